@@ -1,0 +1,230 @@
+// Bushshrike-LSU shared definitions
+
+`ifndef BSK_DEFINES_VH
+`define BSK_DEFINES_VH
+
+// Store sequence numbers
+`ifndef BSK_SSN_W
+`define BSK_SSN_W 20
+`endif
+
+// Data and address widths
+`define BSK_XLEN 64
+`define BSK_VA_W 64
+`define BSK_PA_W 48
+`define BSK_PC_W 64
+`define BSK_IMM_W 12
+`define BSK_ASID_W 16
+`define BSK_LINE_W 42
+`define BSK_GRAN_W 45
+`define BSK_PAGE_OFF_W 12
+`define BSK_VPN_W 52
+`define BSK_PPN_W 44
+
+// Load queue
+`ifndef BSK_LQ_IDX_W
+`define BSK_LQ_IDX_W 8
+`endif
+`define BSK_LQ_N (1 << `BSK_LQ_IDX_W)
+`define BSK_LQ_PTR_W (`BSK_LQ_IDX_W + 1)
+
+// Store queue
+`ifndef BSK_SQ_IDX_W
+`define BSK_SQ_IDX_W 7
+`endif
+`define BSK_SQ_N (1 << `BSK_SQ_IDX_W)
+
+// Checkpoints
+`define BSK_CKPT_N 16
+`define BSK_CKPT_W 4
+`ifndef BSK_CKPT_MAX_LD
+`define BSK_CKPT_MAX_LD 128
+`endif
+`ifndef BSK_CKPT_MAX_ST
+`define BSK_CKPT_MAX_ST 64
+`endif
+
+// Dispatch group
+`define BSK_DISP_SLOTS 3
+`define BSK_SLOT_W 2
+
+// SSBF
+`define BSK_EVT_W 3
+`ifndef BSK_SSBF_ROW_W
+`define BSK_SSBF_ROW_W 7
+`endif
+`define BSK_SSBF_ROWS (1 << `BSK_SSBF_ROW_W)
+`define BSK_SSBF_GRANS 8
+`define BSK_STAMP_W (`BSK_SSN_W + `BSK_EVT_W)
+
+// L1 data cache
+`define BSK_L1_WAY_W 3
+`define BSK_L1_WAYS 8
+`define BSK_L1_SET_W 6
+`define BSK_L1_SETS 64
+`define BSK_L1_BANK_W 3
+`define BSK_L1_BANKS 8
+`define BSK_L1_TAG_W 36
+`define BSK_L1_WORD_IDX_W 9
+`define BSK_MSHR_W 5
+`define BSK_MSHR_N 32
+`define BSK_WBB_W 2
+`define BSK_WBB_N 4
+`define BSK_SB_W 3
+`define BSK_SB_N 8
+
+// Cluster port
+`define BSK_BEAT_W 256
+`define BSK_CL_ID_W 5
+`define BSK_SNP_ID_W 4
+`define BSK_WB_ID_W 5
+
+// Forwarding predictor
+`define BSK_LDPRED_W 9
+`define BSK_STPRED_W 7
+`define BSK_PCH_W 16
+
+// Re-execution result
+`define BSK_RX_W 2
+`define BSK_RX_MATCH 2'd0
+`define BSK_RX_MISMATCH 2'd1
+`define BSK_RX_RETRY 2'd2
+
+// DTLB and PMP
+`define BSK_DTLB_N 48
+`define BSK_DTLB_W 6
+`define BSK_PMP_N 16
+`define BSK_PMP_ADDR_W 54
+
+// Operation classes at dispatch and issue
+`define BSK_OP_W 3
+`define BSK_OP_LOAD 3'd0
+`define BSK_OP_STORE 3'd1
+`define BSK_OP_LR 3'd2
+`define BSK_OP_SC 3'd3
+`define BSK_OP_AMO 3'd4
+`define BSK_OP_FENCE 3'd5
+`define BSK_OP_SFENCE 3'd6
+
+// Auxiliary operation field
+`define BSK_AUX_W 8
+`define BSK_AMO_SWAP 4'd0
+`define BSK_AMO_ADD 4'd1
+`define BSK_AMO_XOR 4'd2
+`define BSK_AMO_AND 4'd3
+`define BSK_AMO_OR 4'd4
+`define BSK_AMO_MIN 4'd5
+`define BSK_AMO_MAX 4'd6
+`define BSK_AMO_MINU 4'd7
+`define BSK_AMO_MAXU 4'd8
+
+// Access size, log2 of bytes
+`define BSK_SIZE_W 2
+`define BSK_SIZE_B 2'd0
+`define BSK_SIZE_H 2'd1
+`define BSK_SIZE_W4 2'd2
+`define BSK_SIZE_D 2'd3
+
+// Load result status
+`define BSK_RES_W 2
+`define BSK_RES_DATA 2'd0
+`define BSK_RES_REPLAY 2'd1
+`define BSK_RES_FAULT 2'd2
+`define BSK_RES_DEFER 2'd3
+
+// Wake conditions of a replayed load
+`define BSK_WAKE_W 3
+`define BSK_WAKE_NOW 3'd0
+`define BSK_WAKE_STORE 3'd1
+`define BSK_WAKE_COMPLETE 3'd2
+`define BSK_WAKE_FILL 3'd3
+`define BSK_WAKE_TLB 3'd4
+`define BSK_WAKE_MSHR 3'd5
+
+// Exception causes
+`define BSK_CAUSE_W 4
+`define BSK_CAUSE_LD_MISALIGN 4'd4
+`define BSK_CAUSE_LD_ACCESS 4'd5
+`define BSK_CAUSE_ST_MISALIGN 4'd6
+`define BSK_CAUSE_ST_ACCESS 4'd7
+`define BSK_CAUSE_LD_PAGE 4'd13
+`define BSK_CAUSE_ST_PAGE 4'd15
+
+// Rollback request kinds
+`define BSK_RBQ_W 2
+`define BSK_RBQ_MISMATCH 2'd0
+`define BSK_RBQ_SPLIT 2'd1
+`define BSK_RBQ_FAULT 2'd2
+`define BSK_RBQ_REFETCH 2'd3
+
+// Privilege levels
+`define BSK_PRIV_U 2'd0
+`define BSK_PRIV_S 2'd1
+`define BSK_PRIV_M 2'd3
+
+// Walker reply
+`define BSK_WALK_OK 2'd0
+`define BSK_WALK_PAGE_FAULT 2'd1
+`define BSK_WALK_ACCESS_FAULT 2'd2
+
+// Cluster request opcodes
+`define BSK_CREQ_W 3
+`define BSK_CREQ_READ_SHARED 3'd0
+`define BSK_CREQ_READ_UNIQUE 3'd1
+`define BSK_CREQ_CLEAN_UNIQUE 3'd2
+`define BSK_CREQ_READ_NOSNOOP 3'd3
+`define BSK_CREQ_WRITE_NOSNOOP 3'd4
+
+// Cluster response opcodes
+`define BSK_CRSP_W 3
+`define BSK_CRSP_DATA 3'd0
+`define BSK_CRSP_UPG_ACK 3'd1
+`define BSK_CRSP_UNC_DATA 3'd2
+`define BSK_CRSP_WR_ACK 3'd3
+`define BSK_CRSP_WB_ACK 3'd4
+`define BSK_CRSP_ERROR 3'd5
+
+// Granted line states
+`define BSK_GRANT_W 2
+`define BSK_GRANT_S 2'd1
+`define BSK_GRANT_E 2'd2
+`define BSK_GRANT_M 2'd3
+
+// Snoop opcodes
+`define BSK_CSNP_W 1
+`define BSK_CSNP_INVALIDATE 1'd0
+`define BSK_CSNP_DOWNGRADE 1'd1
+
+// Writeback channel opcodes
+`define BSK_CWB_W 2
+`define BSK_CWB_WRITEBACK 2'd0
+`define BSK_CWB_SNP_DATA 2'd1
+`define BSK_CWB_SNP_ACK 2'd2
+
+// L1 line states
+`define BSK_MESI_W 2
+`define BSK_MESI_I 2'd0
+`define BSK_MESI_S 2'd1
+`define BSK_MESI_E 2'd2
+`define BSK_MESI_M 2'd3
+
+// Mode register fields
+`define BSK_MODE_W 22
+`define BSK_MODE_SSBD 0
+`define BSK_MODE_PRED_OFF 1
+`define BSK_MODE_PRED_FLUSH 2
+`define BSK_MODE_DSC_OFF 3
+`define BSK_MODE_SSBF_SIZE 5:4
+`define BSK_MODE_SSBF_HASH 6
+`define BSK_MODE_WAY_EN 15:8
+`define BSK_MODE_MSHR_CAP 21:16
+`define BSK_MODE_RESET 22'h20FF00
+
+// CSR addresses
+`define BSK_CSR_ADDR_W 12
+`define BSK_CSR_MODE 12'h7C0
+`define BSK_CSR_STATUS 12'h7C1
+`define BSK_CSR_CNT_BASE 12'h7D0
+`define BSK_CNT_N 11
+
+`endif
