@@ -669,6 +669,52 @@ instant between the instant of the previous committed load and the cycle in whic
 completed, byte by byte, or else memory. Memory is the coherence order of the L2
 with the own stores that have completed.
 
+Physical memory attributes
+--------------------------
+
+The attribute of a physical address comes from a fixed table.
+
+================================= ==================== ================================
+Range                             Attribute            Access
+================================= ==================== ================================
+``0x0000_0000_0000`` to           uncached I/O         loads and stores performed
+``0x0000_0FFF_FFFF``                                   on the cluster, never cached
+``0x0000_1000_0000`` to           none                 access fault
+``0x0000_7FFF_FFFF``
+``0x0000_8000_0000`` to           cacheable memory     cached, coherent
+``0x007F_FFFF_FFFF``
+``0x0080_0000_0000`` and above    none                 access fault
+================================= ==================== ================================
+
+A misaligned access to I/O raises an address-misaligned fault. An LR, SC or AMO
+outside cacheable memory raises an access fault. Every other misaligned access
+is performed, split in two at the 8-byte boundary, each part translated and
+checked on its own.
+
+Fences and atomics
+------------------
+
+A FENCE whose predecessor set contains W or O and whose successor set contains R
+holds every younger load in verification until ``ssn_complete`` reaches the
+fence's ``ssn_older``. An uncached store completes only when its WriteAck
+arrives, so this also orders device writes before later loads. Every other
+ordering that a fence asks for already holds, because loads verify and stores
+drain in program order.
+
+AMO and SC are performed at the commit point after every older store has
+completed, with the line held in M and locked against snoops. An AMO returns the
+old value. An SC succeeds when the reservation is valid and the line is still in
+M or E. A failed SC completes its SSN without writing. LR is verified like a
+load, obtains its line with ownership and sets the reservation on its 64-byte
+line when it commits. A snoop to a reserved line is held off for at most 64
+cycles. A misaligned LR, SC or AMO raises an address-misaligned fault. A load
+predicted to forward from an AMO or SC never forwards and replays with wake
+COMPLETE.
+
+SFENCE.VMA waits at its commit point until every older store has completed,
+flushes the DTLB (all entries, one ASID keeping global entries, one address, or
+both, after its ``aux`` flags) and raises a REFETCH rollback request.
+
 Requests that meet
 ------------------
 

@@ -1,0 +1,271 @@
+Bushshrike-LSU microarchitecture
+================================
+
+Bushshrike-LSU keeps memory order without an address CAM on either queue. Every
+store-queue operation gets a store sequence number (SSN). A load finds the store
+it should forward from by prediction and reads exactly that store-queue slot. An
+in-order verification pass before commit checks every load against an
+address-indexed SSN Bloom filter (SSBF), and the few loads the filter cannot clear
+are re-executed against the L1. Decoupled store completion (DSC) lets a verified
+store complete while its checkpoint is still live, and silent deterministic
+replay (SDR) rebuilds register state after a rollback from load values kept in
+the load queue. The mechanisms follow the Decoupled Store Completion and Silent
+Deterministic Replay slides (sections SQIP, SVW and DSC/SDR), at the sizes and
+with the ISA of this unit.
+
+The design runs on one clock at 333 MHz (3.0 ns) with one synchronous reset. The
+port-level behaviour is specified in the interface document. This document
+explains how the unit produces it.
+
+Units
+-----
+
+=========================== ====================== =============================================
+Unit                        Module                 Contents
+=========================== ====================== =============================================
+SSN and checkpoint tracker  ``bsk_ssn_tracker``    SSN counters, LQ pointers, 16 checkpoint
+                                                   marks, dispatch assignment, rollback restore,
+                                                   SSBF wrap-reset trigger
+Load queue                  ``bsk_lq``             256 entries, dispatch and execute fields,
+                                                   committed values kept for replay
+Store queue                 ``bsk_sq``             128 entries in slot SSN mod 128, address and
+                                                   data copies, wake broadcast
+DSC/SDR controller          ``bsk_dsc``            completion eligibility, silent replay port
+Forwarding predictor        ``bsk_fwd_pred``       load-PC and store-PC tables, training
+Load pipes                  ``bsk_load_pipe``      two instances, AGU, DTLB, tags, forwarding,
+                                                   data, align, split accesses
+Store-address pipe          ``bsk_store_pipe``     AGU, DTLB, checks, SQ writes, ownership hint
+SSBF                        ``bsk_ssbf``           128 rows of 8 stamps, events, conservative
+                                                   reset
+Verify pipe                 ``bsk_verify``         in-order verification, re-execution, commit,
+                                                   rollback requests
+Store buffer                ``bsk_sb``             8 line entries, adjacent coalescing, two
+                                                   drain lanes
+L1 data cache               ``bsk_l1d``            32 KiB, 8 ways, two data copies, four tag
+                                                   copies, 32 MSHRs, writeback buffer
+Coherence and snoop unit    ``bsk_snoop``          snoops, SSBF events, snoop answers
+DTLB and access checks      ``bsk_dtlb``,          48 entries, Sv39 and Sv48, PMP, PMA, walker
+                            ``bsk_pmp``,           port
+                            ``bsk_pma``
+CSRs and counters           ``bsk_csr``            mode and status registers, event counters
+Top                         ``bsk_lsu``            instances and wiring only
+=========================== ====================== =============================================
+
+The atomics and ordering unit (``bsk_atomics``) and the reconfiguration
+sequencer (``bsk_reconfig``) are part of the design but are not built yet. The
+README lists what that leaves out.
+
+Sequence numbers and program order
+----------------------------------
+
+SSNs are ``BSK_SSN_W`` bits (20 by default) and are compared modulo 2^20. The
+comparison is exact because every SSN that is ever compared lies within 2^18 of
+``ssn_verify``. The SSBF conservative reset, triggered each time ``ssn_verify``
+crosses a multiple of 2^18, removes every older stamp from the filter, and the
+store queue holds only 128 stores. A smaller ``BSK_SSN_W`` (10 in the wrap test)
+exercises the wrap quickly.
+
+The tracker keeps ``ssn_dispatch``, ``ssn_verify`` and ``ssn_complete``, and the LQ
+pointers ``lq_tail``, ``lq_commit`` and ``lq_head``. Each load records
+``ssn_older``, so program order between a load and a store is a comparison of the
+load's ``ssn_older`` with the store's SSN. A checkpoint mark is the pair
+{``lq_tail``, ``ssn_dispatch``} at the checkpoint's creation. A checkpoint holds
+at most 128 loads and 64 stores, so a single checkpoint never fills either
+queue.
+
+Load path
+---------
+
+Each load pipe has four stages and returns an aligned hit four cycles after
+issue.
+
+======= =========================================================================
+Stage   Work
+======= =========================================================================
+S1      AGU, split detection, DTLB request, tag-copy read, SQ read at the
+        predicted slot
+S2      DTLB answer, tag compare, hit way registered, SQ entry check, MSHR match
+S3      PMP and PMA answer, forwarding decision, data-bank address and grant,
+        MSHR allocation
+S4      data from the pipe's own data copy, merge, align, sign-extend, result and
+        LQ write
+======= =========================================================================
+
+A predicted SSN ``p`` forwards when ``ssn_complete < p <= ssn_older``, the store
+has its address and data, it is a plain store, and its bytes cover every byte of
+the load. A store that is not ready replays the load with wake STORE. A partial
+overlap, an atomic, or a split load replays it with wake COMPLETE. No overlap
+reads the L1 and counts a prediction miss.
+
+Each load records ``nvul``, a pair of an SSN and a 3-bit event count ordered by
+SSN and then count. A forwarded load records (``p``, 0). A load that reads the L1
+records (``ssn_complete``, event count) as they are in its bank-read cycle, so a
+store written into the L1 in the same cycle is treated as unseen.
+
+A load that crosses an 8-byte boundary goes through its pipe as two parts in
+consecutive cycles, each translated and checked on its own. The parts merge in
+S4 and the load's ``nvul`` is the smaller of the two. A miss allocates or merges
+into an MSHR and the load replays on the fill.
+
+Store path
+----------
+
+The store-address pipe runs the AGU, the DTLB and the access checks, then writes
+the SQ address fields. It reads its own tag copy, and when the line is absent or
+Shared it sends an ownership hint so that the drain usually finds the line
+writable. Store data goes straight into the SQ. When a store has both halves its
+SSN is broadcast on the wake port.
+
+Verification and commit
+-----------------------
+
+The verify pipe walks loads and stores in program order, never past the
+horizon, and verifies up to two loads and one store per cycle. It reads both LQ
+parity banks and the SQ ahead of the commit point, looks the loads' granules up
+in the SSBF two cycles later and commits in order. Whenever it has to wait it
+restarts from the commit point.
+
+A store verifies once its address and data are present and it has no fault. It
+writes (SSN, 0) into its granule, or both granules of a split store, before any
+younger load reads the filter. A load takes its granule's stamp and commits when
+the stamp is not newer than its ``nvul``. Otherwise it is re-executed: once
+``ssn_complete`` has reached its ``ssn_older``, the verify pipe injects it into the
+load pipe of its parity ahead of issued loads. The re-execution reads the L1 only
+and compares its value with the LQ value. A match commits. A mismatch writes the
+new value, commits, trains the predictor with the store that last stamped the
+granule, and requests a MISMATCH rollback to the load's checkpoint. Replay then
+delivers the new value, so every rollback makes progress.
+
+A faulting load or store stops verification with a FAULT rollback request.
+
+SSBF
+----
+
+The filter has 128 rows of 8 stamps in flops. A row covers a 64-byte line and an
+entry an 8-byte granule. The row index is a hash of PA[47:6] modulo the active row
+count. Hash 0 takes the low line-address bits and hash 1 XOR-folds the line
+address. The active size is 1,024, 512, 256 or 128 entries.
+
+A verifying store writes (SSN, 0) into its granule. Store stamps only grow,
+because a verifying store is younger than every earlier store.
+
+A snoop invalidation or downgrade, and the L1's own eviction of a line, is an
+event. The event count increments and every entry of the line's row takes the
+larger of its stamp and (``ssn_complete``, event count). The write is made before
+the snoop is answered and before an evicted line leaves. A row write never lowers
+an entry, so a verified store that has not completed keeps its stamp. The event
+count clears when ``ssn_complete`` moves. If it would overflow, the event stamps
+(``ssn_complete + 1``, 0).
+
+While a store above ``ssn_complete`` already has bytes in the L1 (the first half of
+a line-crossing store, or a second drain lane that finished first), an event
+stamps (that SSN + 1, 0). Without this, a load that forwarded from that store
+would keep its stamp across a later write by another agent and commit the
+store's bytes after an older load had seen the other agent's flag.
+
+A conservative reset clears every valid bit in one cycle and sets the floor to
+the largest stamp that can be in the filter. Size and hash changes and the SSN
+wrap trigger it. The filter has two read ports, one granule write and one row
+write per cycle, and a read sees the writes of its own cycle.
+
+For every granule, a lookup is never older than the youngest verified store to
+it, nor than the last event on its line.
+
+Decoupled completion and silent replay
+--------------------------------------
+
+With DSC on, every verified store may complete. With DSC off, a store may
+complete only once its checkpoint has retired. Eligible stores move in order from
+the SQ into the store buffer. A store merges into the youngest entry when that
+entry holds the same line, has not started to drain and holds the store's
+immediate predecessor. A store that spans two lines takes two entries, and the
+first completes to the SSN before the store, so ``ssn_complete`` passes the store
+only once both halves are written.
+
+Entries drain strictly in order through two lanes. A lane looks the line's way
+up once, locks the line from its state check to its last bank write, writes the
+entry's words into both data copies and releases the line. ``ssn_complete`` moves
+to an entry's SSN once it and every older entry have been written.
+
+A rollback to checkpoint ``k`` restores ``lq_tail`` and ``ssn_dispatch`` from mark
+``k``, squashes the uncommitted operations after it with their pipe and verify
+work, and resets the horizon to the commit point. Committed state stays: the
+commit pointers, the store buffer and the SQ slots of committed stores. The core
+then dispatches again from the checkpoint. Operations behind the commit point
+are silent: a silent load gets its value from the LQ on the replay port and a
+silent store keeps its SSN and is dropped. Silent loads never read the L1, so
+neither younger own stores nor other agents' writes can reach them, and replay
+sends no request to the cluster.
+
+L1 data cache
+-------------
+
+The L1 holds 32 KiB in 64 sets of 8 ways of 64-byte lines. It is indexed by
+PA[11:6], which equals VA[11:6], so the tag read starts before translation.
+
+=================== ========================================================
+Array               Organization
+=================== ========================================================
+Data                2 copies x 8 banks (PA[5:3]) x two 256 x 64 single-port
+                    RAMs; copy ``p`` is read by load pipe ``p``, fills and the
+                    drain write both
+Tags                4 copies (load pipe 0, load pipe 1, store probe, control)
+                    x 8 per-way 64 x 36 1R1W RAMs
+State, LRU          valid, MESI and pseudo-LRU bits in flops
+MSHRs               32 entries in flops: read, ownership and uncached kinds
+Writeback buffer    4 lines
+=================== ========================================================
+
+Loads take priority in the banks. The drain writes in slots that loads leave
+free and takes priority when the store buffer is full. A tag or state change to a
+set cancels loads in flight to that set, and they replay. The victim is chosen
+at fill time among enabled, unlocked ways, and a dirty victim goes to the
+writeback buffer.
+
+The snoop unit takes one snoop at a time, writes the SSBF event, and answers
+with SnoopData for a dirty line or SnoopAck otherwise. A snoop to a line locked
+by the drain waits for the release. The cluster protocol and the outcome of every
+race are given in the interface document.
+
+DTLB and access checks
+----------------------
+
+The DTLB has 48 fully associative entries with three lookup ports and pseudo-LRU
+replacement. It holds 4 KiB, 2 MiB and 1 GiB pages with ASID and global bits, and
+installs an Sv48 512 GiB leaf as the 1 GiB page that contains the address. A miss
+starts one walk at a time on the walker port, and the other missing accesses
+replay on the fill. A walk that was outstanding when SFENCE.VMA flushed the DTLB
+is discarded. The LSU does not set A or D, so a clear A bit, or a clear D bit on a
+store, raises a page fault. PMP checks 16 entries per access part. PMA is the
+constant table of the interface document.
+
+RAMs
+----
+
+=============================== ===================================================
+Array                           Organization
+=============================== ===================================================
+LQ dispatch fields              2 parity banks, 1R1W, written at dispatch, read by
+                                verify
+LQ execute fields and values    2 parity banks x 2 copies (verify, replay), 1R1W
+SQ address fields               4 copies (two forwarding reads, verify, store
+                                buffer), 1R1W
+SQ data                         3 copies (two forwarding reads, store buffer), 1R1W
+L1 data and tags                as above
+SSBF, predictor, DTLB, MSHRs,   flops
+store buffer, state bits
+=============================== ===================================================
+
+Every RAM sits behind ``bsk_ram_1p`` or ``bsk_ram_1r1w``. The simulation view is a
+behavioural model, and the ASAP7 view instantiates the platform's fakeram and
+fakeregfile macros. A 1R1W RAM returns the old data when a location is read and
+written in the same cycle. Units that need the new value bypass it themselves.
+
+Timing
+------
+
+The paths to watch at 3.0 ns are the AGU into the tag RAM address, the DTLB
+compare feeding the tag compare in S2 (the hit way is registered and the data
+RAM is clocked at the end of S3), the SSBF read (two stages), the verify chain
+of two loads and one store, the two-cycle predictor lookup, the 32-way MSHR
+match and the 16-entry PMP check.

@@ -1,0 +1,194 @@
+Design review
+=============
+
+The microarchitecture was reviewed before design work started, by reviewers who
+had only the requirements and the plan. Each finding below came with a concrete
+failing case, and the plan was changed for every one of them. A second review of
+the plan added the rows S1 to S6. The last column names the test or run that
+covers the case. A row whose test is not in the suite yet says so, and the
+known-issues list in the README carries it.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R1
+     - An event on a line (snoop, or an eviction of any line sharing the SSBF
+       row) overwrote the row with ``ssn_complete + 1``, lowering the stamp a
+       verified but not yet completed store had written. A younger load then
+       passed verification with a stale value.
+     - Data corruption
+     - Row writes keep the larger of each entry and the event stamp. The SSBF
+       invariant is stated over verified stores.
+     - ``verify_unit`` (row event on a verified, uncompleted store's granule);
+       SBY property not yet written.
+   * - R2
+     - A load predicted to forward from an AMO or SC received the operand
+       instead of the stored value, and a failed SC stores nothing at all.
+       Verification let it through because the stamp equalled ``nvul``.
+     - Data corruption
+     - AMO and SC never forward. A prediction that lands on one replays the
+       load until the atomic completes. Training never points at one.
+     - Not in the suite yet: the atomics unit is not built.
+   * - R3
+     - A line-crossing store moved ``ssn_complete`` past itself after its first
+       half was written, while the second half still waited for ownership. A
+       younger load to the second line read old bytes and committed.
+     - Data corruption
+     - Each store-buffer entry completes to its own SSN, and the first half of
+       a spanning store completes to the SSN before the store.
+     - ``top_cross_store`` (line-crossing and page-crossing store whose second
+       line misses).
+   * - R4
+     - The drain's tag check and its bank writes were cycles apart, so a fill
+       could replace the way in between, and a snoop could read a coalesced
+       entry half written.
+     - Data corruption
+     - The drain locks the line from its state check to its last bank write.
+       Locked lines are never victims, and snoops, evictions and flushes wait
+       for the release.
+     - Cluster protocol model (``make model``); ``l1d_unit`` (fill and snoop
+       against a locked drain).
+   * - R5
+     - After a PTE store and SFENCE.VMA, a younger load that translated early
+       with the old entry committed data from the old page.
+     - Data corruption
+     - SFENCE.VMA waits for older stores, flushes, and raises a REFETCH
+       rollback to the checkpoint opened right after it.
+     - Not in the suite yet: SFENCE.VMA comes with the atomics unit.
+   * - R6
+     - An uncached load was committed when sent. An error response could then
+       no longer be precise, and a rollback before the response made replay
+       read an LQ value that was not there.
+     - Data corruption
+     - Performed and committed are separate states. Verification holds until
+       the result, an error raises a precise FAULT, and replay waits on the
+       value-valid bit.
+     - Not in the suite yet: operations performed at the commit point come
+       with the atomics unit.
+   * - R7
+     - A mode change waited for the commit point to reach the next
+       checkpoint's first memory operation. A polling loop without memory
+       operations hung, and a long miss missed the 64-cycle budget.
+     - Hang, target miss
+     - The core sends an LSU CSR write only after older memory operations
+       commit and opens a checkpoint right after it. The change applies on
+       arrival and is timed from arrival.
+     - Not in the suite yet: the reconfiguration sequencer is not built.
+   * - R8
+     - Both load pipes read one set of single-port banks, so two loads collide
+       one time in eight, and aligned array loops collide every cycle.
+     - Target miss
+     - The data array is kept in two copies, one per load pipe. Fills and the
+       drain write both.
+     - ``top_throughput`` (stream and random all-hit figures).
+   * - R9
+     - One control tag copy served the store probe and the drain, which read it
+       again for every entry, so stores ran at half a store per cycle.
+     - Target miss
+     - A fourth tag copy serves the store probe. The drain looks the way up once
+       per entry. Tags are per-way 1R1W RAMs, so a fill takes no read port.
+     - ``top_throughput``.
+   * - R10
+     - The drain wrote one entry at a time into bank slots that loads left
+       free, and partial words needed a read and a write, so random stores
+       drained at less than one per cycle.
+     - Target miss
+     - Two entries may drain in one cycle when their banks differ, the drain
+       takes priority when the store buffer is full, and partial words read
+       either copy. The throughput stream is defined, and the random figure is
+       reported beside it.
+     - ``top_throughput``.
+   * - R11
+     - An event stamp of ``ssn_complete + 1`` sent every later load to the row
+       into re-execution until a store completed, including the load that
+       replays on the fill that caused the eviction.
+     - Target miss
+     - Stamps and ``nvul`` carry a 3-bit event count below the SSN. A load that
+       reads after an event carries its count and passes.
+     - ``top_alias_random`` (re-execution rate).
+   * - R12
+     - TLB match, tag compare, way encode and the bank address mux in one stage
+       came to about 3.2 ns.
+     - Minor
+     - The hit way is registered at the end of S2 and the data RAM is clocked at
+       the end of S3.
+     - ``make synth`` timing report, not run yet.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - S1
+     - A load that forwarded from a line-crossing store carries ``nvul`` equal
+       to the store's SSN. After the first half is written and the line is
+       unlocked, another agent writes the line and a flag. The snoop's event
+       stamp is lower than the store's stamp, so the row keeps the store's
+       stamp and the load commits the store's bytes although an older load saw
+       the flag. Two drain lanes finishing out of order open the same gap.
+     - Data corruption
+     - While a store above ``ssn_complete`` has bytes in the L1, events stamp
+       (that store's SSN + 1, 0).
+     - ``verify_unit`` (event with the store buffer's written SSN above
+       ``ssn_complete``); top-level directed test not in the suite yet.
+   * - S2
+     - A change of ``satp`` (ASID), privilege or ``mstatus`` takes effect while a
+       younger load has already translated with the old state, and the load
+       commits data from the wrong address space.
+     - Data corruption
+     - Core rule 4: such a change applies only when older memory operations
+       have committed, and every younger memory operation is rolled back and
+       dispatched again.
+     - Core model follows rule 4; a directed test is not in the suite yet.
+   * - S3
+     - An interrupt taken between a performed uncached load and its commit
+       repeats the device read and hands the handler's first load the device
+       value, or makes it wait forever after an error.
+     - Data corruption, hang
+     - ``m_cmt_performed`` shows the mark. Core rule 5 takes interrupts only
+       after ``lq_commit`` passes a performed operation. An error clears the
+       mark before the FAULT request.
+     - Not in the suite yet: operations performed at the commit point come
+       with the atomics unit.
+   * - S4
+     - Replay after a rollback re-executes a ``rdcycle`` whose first value was
+       already stored by a completed store, takes the other branch direction,
+       and dispatches different operations at the committed LQ pointers and
+       SSNs.
+     - Data corruption
+     - Core rule 6: results of non-repeatable reads are saved and reused while
+       replay covers them.
+     - Core model follows rule 6 by replaying a fixed program; no test can
+       show it at the unit's ports.
+   * - S5
+     - A walk started before an SFENCE.VMA flush returns after it and installs
+       the old PTE, which the refetched load then uses.
+     - Data corruption
+     - A walk outstanding at a flush is marked stale, and its reply is
+       discarded without an entry or a fault.
+     - ``dtlb_unit`` (flush during a walk).
+   * - S6
+     - An uncached store followed by ``fence o,r`` and a cacheable load: the
+       load commits before the device has seen the write, because only W to R
+       was enforced.
+     - Ordering violation
+     - Younger loads wait until ``ssn_complete`` reaches the fence's
+       ``ssn_older`` when the predecessor set has W or O and the successor set
+       has R. An uncached store completes only on its WriteAck.
+     - ``verify_unit`` (fence wait); top-level test not in the suite yet.
