@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/bsk_ram_1p.v
+rtl/bsk_ram_1r1w.v

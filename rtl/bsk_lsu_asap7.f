@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/asap7/bsk_ram_1p.v
+rtl/asap7/bsk_ram_1r1w.v
