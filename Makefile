@@ -8,6 +8,7 @@ TOP ?= bsk_lsu
 SIM_LIST ?= rtl/bsk_lsu.f
 ASAP7_LIST ?= rtl/bsk_lsu_asap7.f
 JOBS ?= $(shell nproc)
+export BSK_RUN_ID ?= $(shell date +%s%N)
 
 ASSERT_FILES ?= $(wildcard dv/assert/*_sva.sv)
 VERILATOR_LINT := verilator --lint-only -Wall --default-language 1364-2005 +systemverilogext+sv \
@@ -56,7 +57,8 @@ define test_rule
 .PHONY: run-$(1)
 run-$(1):
 	@TEST_FILES='$$($(1)_FILES)' TEST_DEFINES='$$($(1)_DEFINES)' \
-	  TEST_PLUSARGS='$$($(1)_PLUSARGS)' scripts/run_test.sh $(1) $$($(1)_TOP)
+	  TEST_PLUSARGS='$$($(1)_PLUSARGS)' TEST_BUILD='$$($(1)_BUILD)' \
+	  scripts/run_test.sh $(1) $$($(1)_TOP)
 endef
 $(foreach test,$(TESTS),$(eval $(call test_rule,$(test))))
 

@@ -27,19 +27,36 @@ finish() {
 }
 
 # Build with Verilator
+# Tests that name the same TEST_BUILD share one binary. The first of them to
+# take the lock builds it once per make run, and the others wait for it.
 # Uninitialized state is randomized at run time through the X options below.
-# shellcheck disable=SC2086
-if ! verilator --binary --timing --assert -Wall -Wno-fatal -O2 -Irtl \
-  -j "$verilator_jobs" --build-jobs "$verilator_jobs" \
-  --x-assign unique --x-initial unique \
-  --top-module "$top" --Mdir "$dir/obj" -o sim \
-  lint/verilator.vlt ${TEST_DEFINES:-} ${TEST_FILES:-} >"$dir/build.log" 2>&1; then
+build_name=${TEST_BUILD:-$name}
+build_dir=build/test/_build/$build_name
+run_id=${BSK_RUN_ID:-none}
+mkdir -p "$build_dir"
+(
+  flock 9
+  if [ "$(cat "$build_dir/stamp" 2>/dev/null)" != "$run_id" ] || [ "$run_id" = none ]; then
+    rm -f "$build_dir/stamp" "$build_dir/ok"
+    # shellcheck disable=SC2086
+    if verilator --binary --timing --assert -Wall -Wno-fatal -O2 -Irtl \
+      -j "$verilator_jobs" --build-jobs "$verilator_jobs" \
+      --x-assign unique --x-initial unique \
+      --top-module "$top" --Mdir "$build_dir/obj" -o sim \
+      lint/verilator.vlt ${TEST_DEFINES:-} ${TEST_FILES:-} >"$build_dir/build.log" 2>&1; then
+      touch "$build_dir/ok"
+    fi
+    echo "$run_id" >"$build_dir/stamp"
+  fi
+) 9>"$build_dir.lock"
+cp "$build_dir/build.log" "$dir/build.log" 2>/dev/null || true
+if [ ! -f "$build_dir/ok" ]; then
   finish BUILD-FAIL "$dir/build.log"
 fi
 
 # Run with fixed seeds
 # shellcheck disable=SC2086
-timeout "$run_timeout" "$dir/obj/sim" +verilator+seed+1 +verilator+rand+reset+2 \
+timeout "$run_timeout" "$build_dir/obj/sim" +verilator+seed+1 +verilator+rand+reset+2 \
   ${TEST_PLUSARGS:-} >"$dir/run.log" 2>&1
 exit_code=$?
 
