@@ -124,9 +124,9 @@ with mark (0, 0). The core must never have more than 16 live checkpoints.
 
 A checkpoint holds at most 128 LQ operations and 64 SQ operations.
 ``s_disp_ckpt_full`` is high when the open checkpoint holds more than 126 LQ
-operations or more than 63 SQ operations. While it is high, a group is accepted
-only with a marker at slot 0, so every slot of the group falls in the new
-checkpoint. The core must open a checkpoint to continue.
+operations or more than 63 SQ operations. While it is high, the core must send
+every group with a marker at slot 0, so that every slot of the group falls in the
+new checkpoint. ``s_disp_ready`` does not depend on the marker.
 
 Prediction
 ----------
@@ -755,3 +755,118 @@ the LQ pointers to zero. RAM contents are not reset. While ``rst_n`` is low ever
 first cycle with ``rst_n`` high accepts traffic. Reset affects the whole unit at
 once. The L2 sees the same reset on the cluster port, drops every transaction of
 the unit and clears the unit's directory presence.
+
+Unit boundaries
+---------------
+
+This section is for designers of the units inside ``bsk_lsu``. The top
+``rtl/bsk_lsu.v`` names every internal port. Packed vectors hold element ``i`` at
+``[i*W +: W]``. A response "in cycle t+1" to a request in cycle ``t`` is driven from
+registers or a RAM read that was started at the end of cycle ``t``.
+
+Tracker state and rollback broadcast
+````````````````````````````````````
+
+The tracker drives ``ssn_dispatch``, ``ssn_verify``, ``ssn_complete``, ``lq_tail``,
+``lq_commit``, ``lq_head`` and ``head_ssn`` (the SSN part of the oldest live
+checkpoint's mark) from registers. ``disp_fire`` marks an accepted group,
+``disp_lq_alloc`` and ``disp_sq_alloc`` the slots that take an entry and are not
+silent, and ``disp_slot_ckpt`` the checkpoint of each slot.
+
+``rb_valid`` is high in the cycle of the core's rollback, together with
+``rb_lq_ptr`` and ``rb_ssn`` (the restored ``lq_tail`` and ``ssn_dispatch``) and
+``rb_old_lq_ptr`` and ``rb_old_ssn`` (their values before). Every LQ operation with
+a pointer in ``[rb_lq_ptr, rb_old_lq_ptr)`` and every SQ operation with an SSN in
+``(rb_ssn, rb_old_ssn]`` that has not committed is squashed, including work in the
+``rb_valid`` cycle. For an 8-bit index ``i`` the test is
+``((i - rb_lq_ptr[7:0]) mod 256) < ((rb_old_lq_ptr - rb_lq_ptr) mod 512)``.
+
+Verify advances the commit point with ``ld_commit_n`` (0 to 2 LQ operations) and
+``st_commit`` (the next SQ operation). The store buffer moves ``ssn_complete`` with
+``cmp_valid`` and ``cmp_ssn``, and reports with ``l1_ssn_valid`` and ``l1_ssn`` the
+youngest SSN whose bytes are already in the L1 while ``ssn_complete`` is older. The
+DSC controller gives the store buffer ``elig_ssn``, the youngest SSN that may
+complete.
+
+Queues
+``````
+
+============================= =================================================================
+Port                          Rule
+============================= =================================================================
+LQ execute write              Load pipe ``p`` writes entries of parity ``p`` with DATA, FAULT or
+                              DEFER status, physical addresses of both parts, ``nvul``, value
+                              (tval for FAULT) and cause, and sets the entry's done flag.
+LQ verify read                Request in cycle ``t``, fields and done flag as of cycle ``t`` in
+                              ``t + 1``. A same-cycle write is not seen by either.
+LQ replay read                Request in ``t``, value and value-valid flag in ``t + 1``, from the
+                              second copy.
+SQ address and data write     Taken at the end of the cycle. The wake broadcast follows in the
+                              next cycle once both halves, or a faulting address, are present.
+SQ forwarding read (two)      Request with the SSN in ``t``. In ``t + 1``: whether the slot holds
+                              that SSN, the address, data and fault flags as of ``t``, and the
+                              fields, consistent with the flags.
+SQ verify and fill reads      Request in ``t``, fields in ``t + 1``.
+============================= =================================================================
+
+Load pipes, DTLB and L1
+```````````````````````
+
+============ ============================================================================
+Stage        Boundary traffic
+============ ============================================================================
+S1           DTLB request (VA, length of the part, store, atomic). Tag read of the
+             pipe's own copy by VA[11:6]. SQ forwarding read at the predicted SSN.
+S2           DTLB translation answer from the registered request: hit, miss, PA,
+             page fault. Tag compare with PA[47:12] in the L1, giving hit, way, an
+             MSHR match and an error record match in the same cycle.
+S3           DTLB check answer: PMP, PMA and uncached. Bank read request with set,
+             way and bank, granted in the same cycle. MSHR allocation or merge,
+             answered in the same cycle.
+S4           Data word of the pipe's data copy, and a cancel when a fill, eviction,
+             snoop or flush changed the set after the tag read.
+============ ============================================================================
+
+The fill broadcast says that the line is readable from the next cycle. A pipe
+turns a STORE, FILL or TLB wake condition into NOW when the matching broadcast
+came while the load was in the pipe, so the core never waits for a broadcast it
+has already missed.
+
+The verify pipe injects a re-execution into the pipe of the load's parity with
+the stored physical addresses and LQ value. The pipe takes it ahead of issue,
+reads the L1 only and answers MATCH, MISMATCH (after writing the new value into
+the LQ) or RETRY in the cycle a load result would appear.
+
+Store pipe and L1
+`````````````````
+
+The store pipe reads the probe tag copy in S1 and S2 and sends an ownership hint
+in S3 for a cacheable line that is absent or Shared. The L1 starts a ReadUnique
+or CleanUnique for it when an MSHR is free, and otherwise drops the hint.
+
+Store buffer and L1
+```````````````````
+
+The store buffer drains through two lanes. A lane requests its line, and the L1
+answers with a grant (way, line locked and in M) or a grant error. The lane then
+writes the entry's words with byte masks, each taken with ``s_dr_wr_ready``, and
+releases the line after the last one. Loads whose bank read comes later see the
+new bytes. Uncached stores go one at a time through the uncached port and finish
+with a done pulse that carries the error flag.
+
+SSBF
+````
+
+A read in cycle ``t`` returns its stamp in ``t + 2`` and sees every granule and row
+write made up to and including cycle ``t``. The L1 raises a row write for every
+snoop to a line it holds, before the answer, and for every line that leaves the
+cache, before it leaves. ``evt_count`` is the current event count. The tracker's
+wrap reset and the CSR block's size or hash change trigger a conservative reset.
+
+CSR block
+`````````
+
+The mode outputs follow the mode register from the cycle after a write.
+``mode_pred_flush`` and ``mode_ssbf_reset`` are one-cycle pulses. The event inputs
+count committed loads and stores, replays, re-executions, mismatches, silent
+loads, prediction misses, SSBF resets, L1 misses and bus errors.

@@ -180,7 +180,10 @@ module bsk_lsu (
   wire [              SSN-1:0] ssn_complete;
   wire [              LQP-1:0] lq_tail;
   wire [              LQP-1:0] lq_commit;
+  // The head pointer is a tracker output for its own testbench, no unit reads it
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [              LQP-1:0] lq_head;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [              SSN-1:0] head_ssn;
   wire                         disp_fire;
   wire [            SLOTS-1:0] disp_lq_alloc;

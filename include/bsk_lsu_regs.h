@@ -1,0 +1,57 @@
+/* Bushshrike-LSU CSR map */
+
+#ifndef BSK_LSU_REGS_H
+#define BSK_LSU_REGS_H
+
+/* CSR addresses */
+#define BSK_CSR_MODE 0x7C0u
+#define BSK_CSR_STATUS 0x7C1u
+#define BSK_CSR_CNT_LOAD 0x7D0u
+#define BSK_CSR_CNT_RPLY 0x7D1u
+#define BSK_CSR_CNT_REXE 0x7D2u
+#define BSK_CSR_CNT_MISM 0x7D3u
+#define BSK_CSR_CNT_SLNT 0x7D4u
+#define BSK_CSR_CNT_PMIS 0x7D5u
+#define BSK_CSR_CNT_SPLT 0x7D6u
+#define BSK_CSR_CNT_SRST 0x7D7u
+#define BSK_CSR_CNT_MISS 0x7D8u
+#define BSK_CSR_CNT_MODE 0x7D9u
+#define BSK_CSR_CNT_STOR 0x7DAu
+
+/* Reset values */
+#define BSK_MODE_RESET 0x0020FF00ull
+#define BSK_STATUS_RESET 0x0020FF00ull
+
+/* Mode fields, also the low bits of status */
+#define BSK_MODE_SSBD_SHIFT 0
+#define BSK_MODE_SSBD_MASK 0x1ull
+#define BSK_MODE_PRED_OFF_SHIFT 1
+#define BSK_MODE_PRED_OFF_MASK 0x2ull
+#define BSK_MODE_PRED_FLUSH_SHIFT 2
+#define BSK_MODE_PRED_FLUSH_MASK 0x4ull
+#define BSK_MODE_DSC_OFF_SHIFT 3
+#define BSK_MODE_DSC_OFF_MASK 0x8ull
+#define BSK_MODE_SSBF_SIZE_SHIFT 4
+#define BSK_MODE_SSBF_SIZE_MASK 0x30ull
+#define BSK_MODE_SSBF_HASH_SHIFT 6
+#define BSK_MODE_SSBF_HASH_MASK 0x40ull
+#define BSK_MODE_WAY_EN_SHIFT 8
+#define BSK_MODE_WAY_EN_MASK 0xFF00ull
+#define BSK_MODE_MSHR_CAP_SHIFT 16
+#define BSK_MODE_MSHR_CAP_MASK 0x3F0000ull
+
+/* SSBF_SIZE values */
+#define BSK_SSBF_SIZE_1024 0u
+#define BSK_SSBF_SIZE_512 1u
+#define BSK_SSBF_SIZE_256 2u
+#define BSK_SSBF_SIZE_128 3u
+
+/* Status bits above the mode copy */
+#define BSK_STATUS_CHANGE_BUSY_SHIFT 32
+#define BSK_STATUS_CHANGE_BUSY_MASK 0x100000000ull
+#define BSK_STATUS_FLUSH_BUSY_SHIFT 33
+#define BSK_STATUS_FLUSH_BUSY_MASK 0x200000000ull
+#define BSK_STATUS_BUS_ERROR_SHIFT 34
+#define BSK_STATUS_BUS_ERROR_MASK 0x400000000ull
+
+#endif /* BSK_LSU_REGS_H */

@@ -1,0 +1,166 @@
+// Completion eligibility and silent replay
+
+`include "bsk_defines.vh"
+
+module bsk_dsc (
+    input wire clk,
+    input wire rst_n,
+
+    // Completion eligibility
+    input  wire                  mode_dsc_off,
+    input  wire [`BSK_SSN_W-1:0] ssn_verify,
+    input  wire [`BSK_SSN_W-1:0] head_ssn,
+    output wire [`BSK_SSN_W-1:0] elig_ssn,
+
+    // Dispatch
+    input wire                                     disp_fire,
+    input wire [              `BSK_DISP_SLOTS-1:0] disp_valid,
+    input wire [    `BSK_DISP_SLOTS*`BSK_OP_W-1:0] disp_op,
+    input wire [              `BSK_DISP_SLOTS-1:0] disp_silent,
+    input wire [`BSK_DISP_SLOTS*`BSK_LQ_PTR_W-1:0] disp_lq_ptr,
+    input wire                                     rb_valid,
+
+    // LQ replay reads, one per bank
+    output wire [                1:0] m_lqr_rd_en,
+    output wire [2*`BSK_LQ_IDX_W-1:0] m_lqr_rd_idx,
+    input  wire [                1:0] m_lqr_value_valid,
+    input  wire [    2*`BSK_XLEN-1:0] m_lqr_value,
+
+    // Replay result
+    output wire [                1:0] m_rpl_valid,
+    output wire [2*`BSK_LQ_IDX_W-1:0] m_rpl_lq_idx,
+    output wire [    2*`BSK_XLEN-1:0] m_rpl_data,
+    output wire [                1:0] rpl_count
+);
+
+  localparam integer SSN = `BSK_SSN_W;
+  localparam integer SLOTS = `BSK_DISP_SLOTS;
+  localparam integer OPW = `BSK_OP_W;
+  localparam integer LQI = `BSK_LQ_IDX_W;
+  localparam integer LQP = `BSK_LQ_PTR_W;
+  localparam integer XLEN = `BSK_XLEN;
+  localparam integer DEPTH = `BSK_LQ_N;
+  localparam integer PTR_W = LQI;
+  localparam integer COUNT_W = LQI + 1;
+  localparam [SSN-1:0] SSN_HALF = {1'b1, {(SSN - 1) {1'b0}}};
+
+  // Select the eligibility limit
+  wire [SSN-1:0] head_ahead = head_ssn - ssn_verify;
+  wire head_younger = (head_ahead != {SSN{1'b0}}) && (head_ahead < SSN_HALF);
+  assign elig_ssn = (mode_dsc_off && !head_younger) ? head_ssn : ssn_verify;
+
+  // Collect silent loads of the group
+  reg [1:0] push_count;
+  reg [LQI-1:0] push_idx[0:1];
+  reg [OPW-1:0] slot_op;
+  reg slot_replays;
+  integer slot;
+
+  always @* begin
+    push_count  = 2'd0;
+    push_idx[0] = {LQI{1'b0}};
+    push_idx[1] = {LQI{1'b0}};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      slot_op = disp_op[slot*OPW+:OPW];
+      slot_replays = (slot_op == `BSK_OP_LOAD) || (slot_op == `BSK_OP_LR) ||
+          (slot_op == `BSK_OP_SC) || (slot_op == `BSK_OP_AMO);
+      if (disp_fire && disp_valid[slot] && disp_silent[slot] && slot_replays &&
+          (push_count != 2'd2)) begin
+        push_idx[push_count[0]] = disp_lq_ptr[slot*LQP+:LQI];
+        push_count = push_count + 2'd1;
+      end
+    end
+  end
+
+  // Replay FIFO
+  // The FIFO is as deep as the LQ because every silent load between two
+  // rollbacks lies in the entries from lq_head to lq_commit.
+  reg [LQI-1:0] fifo_reg[0:DEPTH-1];
+  reg [PTR_W-1:0] head_reg;
+  reg [PTR_W-1:0] tail_reg;
+  reg [COUNT_W-1:0] count_reg;
+
+  // Reads in flight
+  // The entries at the FIFO head are read from the LQ, and those whose value
+  // is valid leave in the next cycle. The rest are read again.
+  reg [1:0] inflight_reg;
+  reg [LQI-1:0] inflight_idx_reg[0:1];
+
+  wire [XLEN-1:0] lane_value[0:1];
+  wire [1:0] lane_valid;
+  assign lane_valid[0] = inflight_reg[0] && m_lqr_value_valid[inflight_idx_reg[0][0]];
+  assign lane_valid[1] = lane_valid[0] && inflight_reg[1] &&
+      m_lqr_value_valid[inflight_idx_reg[1][0]];
+  assign lane_value[0] = inflight_idx_reg[0][0] ? m_lqr_value[XLEN+:XLEN] : m_lqr_value[0+:XLEN];
+  assign lane_value[1] = inflight_idx_reg[1][0] ? m_lqr_value[XLEN+:XLEN] : m_lqr_value[0+:XLEN];
+  wire [1:0] pop_count = {1'b0, lane_valid[0]} + {1'b0, lane_valid[1]};
+
+  // Choose the next reads
+  wire [COUNT_W-1:0] remaining = count_reg - {{(COUNT_W - 2) {1'b0}}, pop_count};
+  wire [LQI-1:0] head_entry[0:3];
+  genvar ahead;
+  generate
+    for (ahead = 0; ahead < 4; ahead = ahead + 1) begin : g_ahead
+      wire [PTR_W-1:0] position = head_reg + ahead[PTR_W-1:0];
+      assign head_entry[ahead] = fifo_reg[position];
+    end
+  endgenerate
+
+  wire [LQI-1:0] next_idx0 = (pop_count == 2'd0) ? head_entry[0] :
+      (pop_count == 2'd1) ? head_entry[1] : head_entry[2];
+  wire [LQI-1:0] next_idx1 = (pop_count == 2'd0) ? head_entry[1] :
+      (pop_count == 2'd1) ? head_entry[2] : head_entry[3];
+  wire issue0 = !rb_valid && (remaining != {COUNT_W{1'b0}});
+  wire issue1 = issue0 && (remaining > {{(COUNT_W - 1) {1'b0}}, 1'b1}) &&
+      (next_idx0[0] != next_idx1[0]);
+
+  // Drive the LQ banks
+  assign m_lqr_rd_en[0] = (issue0 && !next_idx0[0]) || (issue1 && !next_idx1[0]);
+  assign m_lqr_rd_en[1] = (issue0 && next_idx0[0]) || (issue1 && next_idx1[0]);
+  assign m_lqr_rd_idx[0+:LQI] = (issue0 && !next_idx0[0]) ? next_idx0 : next_idx1;
+  assign m_lqr_rd_idx[LQI+:LQI] = (issue0 && next_idx0[0]) ? next_idx0 : next_idx1;
+
+  // FIFO state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_reg     <= {PTR_W{1'b0}};
+      tail_reg     <= {PTR_W{1'b0}};
+      count_reg    <= {COUNT_W{1'b0}};
+      inflight_reg <= 2'b00;
+    end else if (rb_valid) begin
+      head_reg     <= {PTR_W{1'b0}};
+      tail_reg     <= {PTR_W{1'b0}};
+      count_reg    <= {COUNT_W{1'b0}};
+      inflight_reg <= 2'b00;
+    end else begin
+      head_reg     <= head_reg + {{(PTR_W - 2) {1'b0}}, pop_count};
+      tail_reg     <= tail_reg + {{(PTR_W - 2) {1'b0}}, push_count};
+      count_reg    <= remaining + {{(COUNT_W - 2) {1'b0}}, push_count};
+      inflight_reg <= {issue1, issue0};
+    end
+  end
+
+  always @(posedge clk) begin
+    inflight_idx_reg[0] <= next_idx0;
+    inflight_idx_reg[1] <= next_idx1;
+  end
+
+  always @(posedge clk) begin
+    if (push_count != 2'd0) begin
+      fifo_reg[tail_reg] <= push_idx[0];
+    end
+    if (push_count == 2'd2) begin
+      fifo_reg[tail_reg+1'b1] <= push_idx[1];
+    end
+  end
+
+  // Replay result
+  // Values read before a rollback are dropped in its cycle, because the core
+  // dispatches those loads again.
+  wire [1:0] send = lane_valid & {2{!rb_valid}};
+  assign m_rpl_valid = send;
+  assign m_rpl_lq_idx = {inflight_idx_reg[1], inflight_idx_reg[0]};
+  assign m_rpl_data = {lane_value[1], lane_value[0]};
+  assign rpl_count = {1'b0, send[0]} + {1'b0, send[1]};
+
+endmodule
