@@ -1,0 +1,106 @@
+// Page walker model
+
+`include "bsk_defines.vh"
+
+// The walk state is updated in order inside the clock process, so blocking
+// assignments are intended there.
+/* verilator lint_off BLKSEQ */
+
+module bsk_walker_model (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic [  `BSK_XLEN-1:0] s_satp,
+    input  logic                   m_walk_valid,
+    output logic                   m_walk_ready,
+    input  logic [ `BSK_VPN_W-1:0] m_walk_vpn,
+    input  logic [`BSK_ASID_W-1:0] m_walk_asid,
+    output logic                   s_walkr_valid,
+    output logic [  `BSK_XLEN-1:0] s_walkr_pte,
+    output logic [            1:0] s_walkr_level,
+    output logic [            1:0] s_walkr_fault
+);
+  import bsk_mem_pkg::*;
+
+  bsk_walker_config cfg;
+  bsk_page_table tables;
+  bsk_rng rng;
+
+  bit busy;
+  bit ready_now;
+  bit reply_now;
+  longint cycle;
+  longint due;
+  bit [63:0] walk_satp;
+  bit [`BSK_VPN_W-1:0] walk_vpn;
+  bit [63:0] reply_pte;
+  bit [1:0] reply_level;
+  bit [1:0] reply_fault;
+
+  logic m_walk_ready_reg;
+  logic s_walkr_valid_reg;
+  logic [`BSK_XLEN-1:0] s_walkr_pte_reg;
+  logic [1:0] s_walkr_level_reg;
+  logic [1:0] s_walkr_fault_reg;
+
+  // Hold valid and ready low in reset
+  assign m_walk_ready  = rst_n && m_walk_ready_reg;
+  assign s_walkr_valid = rst_n && s_walkr_valid_reg;
+  assign s_walkr_pte   = s_walkr_pte_reg;
+  assign s_walkr_level = s_walkr_level_reg;
+  assign s_walkr_fault = s_walkr_fault_reg;
+
+  initial begin
+    cfg = walker_config();
+    tables = page_tables();
+    rng = new(64'(cfg.seed));
+  end
+
+  function automatic void protocol_error(string message);
+    cfg.errors++;
+    if (cfg.fatal != 0) $fatal(1, "[walker] cycle %0d: %s", cycle, message);
+    else $display("[walker] cycle %0d: protocol error: %s", cycle, message);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    reply_now = 0;
+
+    if (!rst_n) begin
+      cycle = 0;
+      busy = 0;
+      ready_now = 0;
+    end else begin
+      // Take a request
+      if (m_walk_valid && ready_now) begin
+        if (busy) protocol_error("walk request while a walk is in progress");
+        if (m_walk_asid != s_satp[59:44])
+          protocol_error($sformatf("walk asid %04h, satp.ASID %04h", m_walk_asid, s_satp[59:44]));
+        busy = 1;
+        walk_satp = s_satp;
+        walk_vpn = m_walk_vpn;
+        due = cycle + longint'(rng.range(cfg.lat_min, cfg.lat_max));
+        cfg.walks++;
+      end
+
+      // Reply when the latency has run out
+      if (busy && cycle >= due) begin
+        tables.walk(walk_satp, walk_vpn, reply_pte, reply_level, reply_fault);
+        busy = 0;
+        reply_now = 1;
+      end
+
+      ready_now = !busy && rng.chance(cfg.ready_pct);
+    end
+
+    m_walk_ready_reg  <= ready_now;
+    s_walkr_valid_reg <= reply_now;
+    if (reply_now) begin
+      s_walkr_pte_reg   <= reply_pte;
+      s_walkr_level_reg <= reply_level;
+      s_walkr_fault_reg <= reply_fault;
+    end
+  end
+
+endmodule
+
+/* verilator lint_on BLKSEQ */
