@@ -731,8 +731,8 @@ Load while its line is being filled              The load misses and merges into
 Load issued with a prediction whose store is     The load replays with wake STORE.
 not yet complete in address or data
 Two misses of one cycle to the same line         One MSHR, both loads replay with wake FILL.
-Store-address and store-data of one SSN in       Both are taken. The SSN is broadcast in the
-the same cycle                                   next cycle.
+Store-address and store-data of one SSN in       Both are taken. The SSN is broadcast once, in
+the same cycle                                   the cycle after both halves are in the SQ.
 Snoop against a load's L1 read                   The load's ``nvul`` decides at verify.
 Rollback against a re-execution in flight        The re-execution is squashed if its load is
                                                  squashed. Otherwise it continues.

@@ -1,0 +1,55 @@
+// Store pipe checker
+
+`include "bsk_defines.vh"
+
+module bsk_store_pipe_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       s_sta_valid,
+    input logic       s_sta_ready,
+    input logic       s_std_ready,
+    input logic       m_tlb_valid,
+    input logic       m_pf_s3_valid,
+    input logic       s3_valid_reg,
+    input logic       second_valid_reg,
+    input logic [1:0] hold_valid_reg,
+    input logic       retry_take,
+    input logic       s2_to_hold,
+    input logic       s1_valid,
+    input logic       s1_split_first,
+    input logic       s1_squash,
+    input logic       s1_killed
+);
+
+  // Ready outputs
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_sta_ready && !s_std_ready);
+  a_data_always_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) s_std_ready);
+  a_address_held_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      second_valid_reg || hold_valid_reg != 2'b00 |-> !s_sta_ready);
+
+  // Held stores
+  a_hold_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_to_hold |-> hold_valid_reg != 2'b11);
+  a_retry_from_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) retry_take |-> hold_valid_reg != 2'b00);
+  a_second_part_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid && s1_split_first && !s1_squash |=> second_valid_reg);
+  a_issue_only_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_sta_valid && s_sta_ready |-> !second_valid_reg && !retry_take);
+
+  // Requests
+  a_lookup_per_part :
+  assert property (@(posedge clk) disable iff (!rst_n) m_tlb_valid == s1_valid);
+  a_hint_needs_access :
+  assert property (@(posedge clk) disable iff (!rst_n) m_pf_s3_valid |-> s3_valid_reg);
+  a_kill_only_second :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_killed |-> second_valid_reg);
+
+endmodule
+
+bind bsk_store_pipe bsk_store_pipe_sva u_sva (.*);

@@ -1,0 +1,11 @@
+UNIT_TESTS += pipe_load
+pipe_load_TOP := tb_bsk_load_pipe
+pipe_load_FILES := rtl/bsk_load_pipe.v dv/assert/bsk_load_pipe_sva.sv dv/unit/pipe/tb_bsk_load_pipe.sv
+pipe_load_DEFINES :=
+pipe_load_PLUSARGS :=
+
+UNIT_TESTS += pipe_store
+pipe_store_TOP := tb_bsk_store_pipe
+pipe_store_FILES := rtl/bsk_store_pipe.v dv/assert/bsk_store_pipe_sva.sv dv/unit/pipe/tb_bsk_store_pipe.sv
+pipe_store_DEFINES :=
+pipe_store_PLUSARGS :=
