@@ -1,0 +1,815 @@
+// DTLB, PMP and PMA unit test
+
+`include "bsk_defines.vh"
+
+module tb_bsk_dtlb;
+
+  localparam int PORTS = 3;
+  localparam int RANDOM_REGIONS = 28;
+  localparam int BULK_PAGES = 64;
+  localparam int REGIONS = RANDOM_REGIONS + BULK_PAGES;
+  localparam logic [63:0] BULK_VA = 64'h0000_0030_0000_0000;
+  localparam int CW = `BSK_CAUSE_W;
+  localparam logic [63:0] GIB = 64'h4000_0000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic [PORTS-1:0] lk_valid;
+  logic [63:0] lk_va[PORTS];
+  logic [PORTS-1:0] lk_store;
+  logic [PORTS-1:0] lk_atomic;
+  logic [3:0] lk_len[PORTS];
+  logic [PORTS-1:0] lk_hit;
+  logic [PORTS-1:0] lk_miss;
+  logic [PORTS*48-1:0] lk_pa;
+  logic [PORTS-1:0] lk_fault;
+  logic [PORTS*CW-1:0] lk_cause;
+  logic [PORTS-1:0] lk_chk_fault;
+  logic [PORTS*CW-1:0] lk_chk_cause;
+  logic [PORTS-1:0] lk_uncached;
+  logic sf_valid;
+  logic sf_use_va;
+  logic sf_use_asid;
+  logic [63:0] sf_va;
+  logic [15:0] sf_asid;
+  logic [1:0] priv;
+  logic [63:0] satp;
+  logic mprv;
+  logic [1:0] mpp;
+  logic sum;
+  logic mxr;
+  logic [7:0] pmpcfg[16];
+  logic [53:0] pmpaddr[16];
+  logic walk_valid;
+  logic walk_ready;
+  logic [51:0] walk_vpn;
+  logic [15:0] walk_asid;
+  logic walkr_valid;
+  logic [63:0] walkr_pte;
+  logic [1:0] walkr_level;
+  logic [1:0] walkr_fault;
+  logic wake_tlb;
+
+  logic [PORTS*64-1:0] lk_va_flat;
+  logic [PORTS*4-1:0] lk_len_flat;
+  logic [16*8-1:0] pmpcfg_flat;
+  logic [16*54-1:0] pmpaddr_flat;
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      lk_va_flat[p*64+:64] = lk_va[p];
+      lk_len_flat[p*4+:4]  = lk_len[p];
+    end
+    for (int i = 0; i < 16; i++) begin
+      pmpcfg_flat[i*8+:8] = pmpcfg[i];
+      pmpaddr_flat[i*54+:54] = pmpaddr[i];
+    end
+  end
+
+  bsk_dtlb dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_lk_valid    (lk_valid),
+      .s_lk_va       (lk_va_flat),
+      .s_lk_store    (lk_store),
+      .s_lk_atomic   (lk_atomic),
+      .s_lk_len      (lk_len_flat),
+      .s_lk_hit      (lk_hit),
+      .s_lk_miss     (lk_miss),
+      .s_lk_pa       (lk_pa),
+      .s_lk_fault    (lk_fault),
+      .s_lk_cause    (lk_cause),
+      .s_lk_chk_fault(lk_chk_fault),
+      .s_lk_chk_cause(lk_chk_cause),
+      .s_lk_uncached (lk_uncached),
+      .s_sf_valid    (sf_valid),
+      .s_sf_use_va   (sf_use_va),
+      .s_sf_use_asid (sf_use_asid),
+      .s_sf_va       (sf_va),
+      .s_sf_asid     (sf_asid),
+      .priv          (priv),
+      .satp          (satp),
+      .mprv          (mprv),
+      .mpp           (mpp),
+      .sum           (sum),
+      .mxr           (mxr),
+      .pmpcfg        (pmpcfg_flat),
+      .pmpaddr       (pmpaddr_flat),
+      .m_walk_valid  (walk_valid),
+      .m_walk_ready  (walk_ready),
+      .m_walk_vpn    (walk_vpn),
+      .m_walk_asid   (walk_asid),
+      .s_walkr_valid (walkr_valid),
+      .s_walkr_pte   (walkr_pte),
+      .s_walkr_level (walkr_level),
+      .s_walkr_fault (walkr_fault),
+      .m_wake_tlb    (wake_tlb)
+  );
+
+  // Page table model with one leaf per region
+  logic [63:0] rg_va[REGIONS];
+  logic [1:0] rg_level[REGIONS];
+  logic [63:0] rg_pte[REGIONS];
+  logic [1:0] rg_fault[REGIONS];
+
+  function automatic logic [63:0] level_size(logic [1:0] level);
+    return 64'd4096 << (9 * level);
+  endfunction
+
+  function automatic int find_region(logic [63:0] va);
+    for (int r = 0; r < REGIONS; r++) begin
+      if (va >= rg_va[r] && va - rg_va[r] < level_size(rg_level[r])) return r;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [3:0] cause_of(bit store, bit page);
+    if (page) return store ? `BSK_CAUSE_ST_PAGE : `BSK_CAUSE_LD_PAGE;
+    return store ? `BSK_CAUSE_ST_ACCESS : `BSK_CAUSE_LD_ACCESS;
+  endfunction
+
+  function automatic logic [1:0] eff_priv();
+    return (priv == `BSK_PRIV_M && mprv) ? mpp : priv;
+  endfunction
+
+  // Translation model with a fault flag and a 56-bit address
+  function automatic void model_translate(input logic [63:0] va, input bit store, output bit fault,
+                                          output logic [3:0] cause, output logic [55:0] pa);
+    int r;
+    logic [63:0] pte;
+    logic [43:0] ppn;
+    logic [1:0] level;
+    bit ok;
+    fault = 1'b0;
+    cause = '0;
+    pa = '0;
+    if (eff_priv() == `BSK_PRIV_M || satp[63:60] == 4'd0) begin
+      if (va[63:48] != 0) begin
+        fault = 1'b1;
+        cause = cause_of(store, 1'b0);
+      end
+      pa = {8'd0, va[47:0]};
+      return;
+    end
+    if ((satp[63:60] == 4'd8 && va[63:38] != {26{va[38]}}) ||
+        (satp[63:60] == 4'd9 && va[63:47] != {17{va[47]}})) begin
+      fault = 1'b1;
+      cause = cause_of(store, 1'b1);
+      return;
+    end
+    r = find_region(va);
+    if (r < 0 || rg_fault[r] == 2'd1) begin
+      fault = 1'b1;
+      cause = cause_of(store, 1'b1);
+      return;
+    end
+    if (rg_fault[r] == 2'd2) begin
+      fault = 1'b1;
+      cause = cause_of(store, 1'b0);
+      return;
+    end
+    pte = rg_pte[r];
+    ppn = pte[53:10];
+    level = rg_level[r];
+    ok = pte[0] && !(pte[2] && !pte[1]) && (pte[1] || pte[3]);
+    if (level != 0 && (ppn & ((44'd1 << (9 * level)) - 1)) != 0) ok = 1'b0;
+    if (!pte[6]) ok = 1'b0;
+    if (store && !(pte[2] && pte[7])) ok = 1'b0;
+    if (!store && !(pte[1] || (pte[3] && mxr))) ok = 1'b0;
+    if (pte[4] && eff_priv() == `BSK_PRIV_S && !sum) ok = 1'b0;
+    if (!pte[4] && eff_priv() == `BSK_PRIV_U) ok = 1'b0;
+    if (!ok) begin
+      fault = 1'b1;
+      cause = cause_of(store, 1'b1);
+      return;
+    end
+    pa = ({ppn, 12'd0} & ~56'(level_size(level) - 1)) | 56'(va & (level_size(level) - 1));
+  endfunction
+
+  // PMP model over single bytes
+  function automatic bit pmp_byte_in(int i, logic [55:0] addr);
+    logic [57:0] lo;
+    logic [57:0] hi;
+    logic [53:0] a;
+    int ones;
+    a = pmpaddr[i];
+    case (pmpcfg[i][4:3])
+      2'd1: begin
+        lo = (i == 0) ? 58'd0 : {2'b00, pmpaddr[i-1], 2'b00};
+        hi = {2'b00, a, 2'b00};
+      end
+      2'd2: begin
+        lo = {2'b00, a, 2'b00};
+        hi = lo + 4;
+      end
+      2'd3: begin
+        ones = 0;
+        while (ones < 54 && a[ones]) ones++;
+        lo = {2'b00, a, 2'b00} & ~((58'd8 << ones) - 1);
+        hi = lo + (58'd8 << ones);
+      end
+      default: return 1'b0;
+    endcase
+    return {2'b00, addr} >= lo && {2'b00, addr} < hi;
+  endfunction
+
+  function automatic bit model_pmp(logic [55:0] pa, int len, bit store);
+    int hits;
+    for (int i = 0; i < 16; i++) begin
+      hits = 0;
+      for (int k = 0; k < len; k++) if (pmp_byte_in(i, pa + 56'(k))) hits++;
+      if (hits != 0) begin
+        if (hits != len) return 1'b0;
+        if (eff_priv() == `BSK_PRIV_M && !pmpcfg[i][7]) return 1'b1;
+        return store ? pmpcfg[i][1] : pmpcfg[i][0];
+      end
+    end
+    return eff_priv() == `BSK_PRIV_M;
+  endfunction
+
+  // Access check model over the PMA table and PMP
+  function automatic void model_check(input logic [55:0] pa, input int len, input bit store,
+                                      input bit atomic, output bit fault, output logic [3:0] cause,
+                                      output bit uncached);
+    bit io;
+    bit mem;
+    io = pa < 56'h1000_0000;
+    mem = pa >= 56'h8000_0000 && pa < 56'h80_0000_0000;
+    uncached = io;
+    fault = 1'b0;
+    cause = cause_of(store, 1'b0);
+    if (io && (len & (len - 1)) != 0 || io && pa % 56'(len) != 0) begin
+      fault = 1'b1;
+      cause = store ? `BSK_CAUSE_ST_MISALIGN : `BSK_CAUSE_LD_MISALIGN;
+      return;
+    end
+    if (!io && !mem) fault = 1'b1;
+    if (atomic && !mem) fault = 1'b1;
+    if (!model_pmp(pa, len, store)) fault = 1'b1;
+  endfunction
+
+  // Walker model
+  int walk_delay;
+  bit walk_busy;
+  logic [51:0] walk_vpn_q;
+  int walks;
+  int wakes;
+  bit walk_hold;
+  always @(posedge clk) begin
+    walkr_valid <= 1'b0;
+    if (!rst_n) begin
+      walk_busy <= 1'b0;
+    end else begin
+      if (walk_valid && walk_ready) begin
+        if (walk_busy) $fatal(1, "second walk while one is outstanding");
+        if (walk_asid != satp[59:44])
+          $fatal(1, "walk ASID %h, satp ASID %h", walk_asid, satp[59:44]);
+        walk_busy  <= 1'b1;
+        walk_vpn_q <= walk_vpn;
+        walk_delay <= $urandom_range(8);
+        walks++;
+      end else if (walk_busy && !walk_hold) begin
+        if (walk_delay != 0) begin
+          walk_delay <= walk_delay - 1;
+        end else begin
+          int r;
+          r = find_region({walk_vpn_q, 12'd0});
+          walkr_valid <= 1'b1;
+          walkr_pte   <= r < 0 ? 64'd0 : rg_pte[r];
+          walkr_level <= r < 0 ? 2'd0 : rg_level[r];
+          walkr_fault <= r < 0 ? 2'd1 : rg_fault[r];
+          walk_busy   <= 1'b0;
+        end
+      end
+      if (wake_tlb) wakes++;
+    end
+  end
+
+  always @(posedge clk) walk_ready <= $urandom_range(3) != 0;
+
+  // Expected answers follow each lookup down the pipe
+  logic [PORTS-1:0] s2_valid;
+  logic [63:0] s2_va[PORTS];
+  logic [PORTS-1:0] s2_store;
+  logic [PORTS-1:0] s2_atomic;
+  logic [3:0] s2_len[PORTS];
+  logic [PORTS-1:0] s3_valid;
+  logic [63:0] s3_va[PORTS];
+  logic [PORTS-1:0] s3_store;
+  logic [PORTS-1:0] s3_atomic;
+  logic [3:0] s3_len[PORTS];
+  int hits;
+  int misses;
+  int faults;
+  int chk_faults;
+  int uncached_hits;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid <= '0;
+      s3_valid <= '0;
+    end else begin
+      s2_valid <= lk_valid;
+      s3_valid <= s2_valid & lk_hit;
+      for (int p = 0; p < PORTS; p++) begin
+        s2_va[p]  <= lk_va[p];
+        s2_len[p] <= lk_len[p];
+        s3_va[p]  <= s2_va[p];
+        s3_len[p] <= s2_len[p];
+      end
+      s2_store  <= lk_store;
+      s2_atomic <= lk_atomic;
+      s3_store  <= s2_store;
+      s3_atomic <= s2_atomic;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < PORTS; p++) begin
+        bit fault;
+        bit uncached;
+        logic [3:0] cause;
+        logic [55:0] pa;
+        if (!s2_valid[p] && (lk_hit[p] || lk_miss[p] || lk_fault[p])) begin
+          $fatal(1, "port %0d answers without a lookup", p);
+        end
+        if (s2_valid[p]) begin
+          model_translate(s2_va[p], s2_store[p], fault, cause, pa);
+          if (int'(lk_hit[p]) + int'(lk_miss[p]) + int'(lk_fault[p]) != 1) begin
+            $fatal(1, "port %0d: hit %b miss %b fault %b", p, lk_hit[p], lk_miss[p], lk_fault[p]);
+          end
+          if (lk_hit[p] && (fault || lk_pa[p*48+:48] != pa[47:0])) begin
+            $fatal(1, "port %0d va %h: hit pa %h, model fault %b pa %h", p, s2_va[p],
+                   lk_pa[p*48+:48], fault, pa);
+          end
+          if (lk_fault[p] && (!fault || lk_cause[p*CW+:CW] != cause)) begin
+            $fatal(1, "port %0d va %h: fault cause %0d, model fault %b cause %0d", p, s2_va[p],
+                   lk_cause[p*CW+:CW], fault, cause);
+          end
+          if (lk_miss[p] && (eff_priv() == `BSK_PRIV_M || satp[63:60] == 4'd0)) begin
+            $fatal(1, "port %0d va %h: miss without translation", p, s2_va[p]);
+          end
+          hits += int'(lk_hit[p]);
+          misses += int'(lk_miss[p]);
+          faults += int'(lk_fault[p]);
+        end
+        if (s3_valid[p]) begin
+          model_translate(s3_va[p], s3_store[p], fault, cause, pa);
+          model_check(pa, int'(s3_len[p]), s3_store[p], s3_atomic[p], fault, cause, uncached);
+          if (lk_chk_fault[p] != fault || (fault && lk_chk_cause[p*CW+:CW] != cause)) begin
+            $fatal(1, "port %0d pa %h len %0d: check fault %b cause %0d, model %b cause %0d", p,
+                   pa, s3_len[p], lk_chk_fault[p], lk_chk_cause[p*CW+:CW], fault, cause);
+          end
+          if (!fault && lk_uncached[p] != uncached) begin
+            $fatal(1, "port %0d pa %h: uncached %b, model %b", p, pa, lk_uncached[p], uncached);
+          end
+          chk_faults += int'(lk_chk_fault[p]);
+          uncached_hits += int'(lk_uncached[p] && !lk_chk_fault[p]);
+        end else if (lk_chk_fault[p] || lk_uncached[p]) begin
+          $fatal(1, "port %0d: check answer without a translated lookup", p);
+        end
+      end
+    end
+  end
+
+  // Watchdog
+  int cycle;
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > 300000) $fatal(1, "watchdog expired");
+  end
+
+  // Stimulus helpers
+  function automatic logic [63:0] pick_va();
+    int r;
+    logic [63:0] va;
+    int kind;
+    kind = $urandom_range(99);
+    r = $urandom_range(RANDOM_REGIONS - 1);
+    va = rg_va[r] + ({$urandom, $urandom} & (level_size(rg_level[r]) - 1));
+    if (kind < 8) va = va ^ (64'd1 << $urandom_range(63, 39));
+    else if (kind < 14) va = va + 64'h10_0000_0000;
+    else if (kind < 20) va = {$urandom, $urandom} & 64'h0000_0000_FFFF_FFFF;
+    return va;
+  endfunction
+
+  task automatic drive_random(int cycles, int pct);
+    for (int c = 0; c < cycles; c++) begin
+      @(posedge clk);
+      #1;
+      for (int p = 0; p < PORTS; p++) begin
+        int offset;
+        lk_valid[p] = $urandom_range(99) < pct;
+        lk_va[p] = pick_va();
+        lk_store[p] = p == 2 || $urandom_range(7) == 0;
+        lk_atomic[p] = $urandom_range(7) == 0;
+        offset = int'(lk_va[p][2:0]);
+        lk_len[p] = 4'($urandom_range(8 - offset, 1));
+      end
+    end
+    @(posedge clk);
+    #1 lk_valid = '0;
+
+    // Translation state may change only with no walk outstanding
+    repeat (3) @(posedge clk);
+    while (walk_valid || walk_busy || walkr_valid) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
+
+  // Sweep accesses of every length across the PMP range edges
+  task automatic sweep_edges(logic [47:0] edges[6]);
+    int port;
+    port = 0;
+    foreach (edges[e]) begin
+      for (int offset = -8; offset < 8; offset++) begin
+        for (int len = 1; len <= 8; len++) begin
+          logic [47:0] addr;
+          addr = edges[e] + 48'(offset);
+          if (int'(addr[2:0]) + len > 8) continue;
+          if (port == 0) begin
+            @(posedge clk);
+            #1 lk_valid = '0;
+          end
+          lk_valid[port] = 1'b1;
+          lk_va[port] = {16'd0, addr};
+          lk_store[port] = len % 2 == 0;
+          lk_atomic[port] = 1'b0;
+          lk_len[port] = 4'(len);
+          port = (port + 1) % PORTS;
+        end
+      end
+    end
+    @(posedge clk);
+    #1 lk_valid = '0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  // One lookup on port 0 until it translates or faults
+  task automatic translate(input logic [63:0] va, input bit store, output bit hit,
+                           output logic [47:0] pa, output int tries);
+    tries = 0;
+    forever begin
+      @(posedge clk);
+      #1;
+      lk_valid = 3'b001;
+      lk_va[0] = va;
+      lk_store[0] = store;
+      lk_atomic[0] = 1'b0;
+      lk_len[0] = 4'd1;
+      @(posedge clk);
+      #1 lk_valid = '0;
+      tries++;
+      if (!lk_miss[0]) break;
+      if (tries > 20) $fatal(1, "va %h never translates", va);
+      while (!wake_tlb) @(posedge clk);
+    end
+    hit = lk_hit[0];
+    pa  = lk_pa[47:0];
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic expect_hit(logic [63:0] va, logic [47:0] expected_pa, int max_tries, string what);
+    bit hit;
+    logic [47:0] pa;
+    int tries;
+    translate(va, 1'b0, hit, pa, tries);
+    if (!hit || pa != expected_pa || tries > max_tries) begin
+      $fatal(1, "%s: va %h hit %b pa %h tries %0d, expected pa %h in %0d", what, va, hit, pa,
+             tries, expected_pa, max_tries);
+    end
+  endtask
+
+  task automatic flush(bit use_va, bit use_asid, logic [63:0] va, logic [15:0] asid);
+    @(posedge clk);
+    #1;
+    sf_valid = 1'b1;
+    sf_use_va = use_va;
+    sf_use_asid = use_asid;
+    sf_va = va;
+    sf_asid = asid;
+    @(posedge clk);
+    #1 sf_valid = 1'b0;
+  endtask
+
+  // Build the page table
+  task automatic build_regions();
+    logic [63:0] targets[6];
+    targets = '{
+        56'h0000_8000_0000,
+        56'h0000_0000_0000,
+        56'h0000_2000_0000,
+        56'h0040_0000_0000,
+        56'h0100_0000_0000,
+        56'h1_0000_0000_0000
+    };
+    for (int r = 0; r < RANDOM_REGIONS; r++) begin
+      logic [63:0] pa;
+      logic [ 1:0] level;
+      logic [ 9:0] flags;
+      level = 2'($urandom_range(2));
+      rg_level[r] = level;
+      rg_va[r] = 64'(r + 1) * 2 * GIB +
+          ({$urandom, $urandom} & (GIB - 1) & ~(level_size(level) - 1));
+      if (r % 2 == 1) rg_va[r] = rg_va[r] | 64'hFFFF_FFC0_0000_0000;
+      pa = targets[$urandom_range(5)] + ({$urandom, $urandom} & 64'h0FFF_F000);
+      pa = pa & ~(level_size(level) - 1);
+      if ($urandom_range(9) == 0) pa = pa | 64'h20_0000;
+      flags = 10'h0CF | 10'(($urandom & 32'h3F) << 1);
+      if ($urandom_range(9) == 0) flags[0] = 1'b0;
+      if ($urandom_range(5) == 0) flags[6] = 1'b0;
+      if ($urandom_range(3) == 0) flags[7] = 1'b0;
+      rg_pte[r]   = {10'd0, pa[55:12], flags};
+      rg_fault[r] = $urandom_range(9) == 0 ? 2'($urandom_range(2, 1)) : 2'd0;
+    end
+    // A 512 GiB leaf, reachable under Sv48 only
+    rg_level[RANDOM_REGIONS-1] = 2'd3;
+    rg_va[RANDOM_REGIONS-1] = 64'h0000_1000_0000_0000;
+    rg_pte[RANDOM_REGIONS-1] = {10'd0, 44'h0_0080_0000_0, 10'h0DF};
+    rg_fault[RANDOM_REGIONS-1] = 2'd0;
+
+    // Small pages for the replacement test
+    for (int i = 0; i < BULK_PAGES; i++) begin
+      rg_level[RANDOM_REGIONS+i] = 2'd0;
+      rg_va[RANDOM_REGIONS+i] = BULK_VA + 64'(i) * 4096;
+      rg_pte[RANDOM_REGIONS+i] = {10'd0, 44'h0_0000_8800_0 + 44'(i), 10'h0C7};
+      rg_fault[RANDOM_REGIONS+i] = 2'd0;
+    end
+  endtask
+
+  // PMP settings
+  task automatic pmp_open();
+    for (int i = 0; i < 16; i++) begin
+      pmpcfg[i]  = 8'h00;
+      pmpaddr[i] = '0;
+    end
+    pmpcfg[15]  = 8'h1F;
+    pmpaddr[15] = '1;
+  endtask
+
+  task automatic pmp_random();
+    logic [55:0] targets[4];
+    targets = '{56'h0000_8000_0000, 56'h0000_0000_0000, 56'h0040_0000_0000, 56'h0000_0000_1000};
+    for (int i = 0; i < 16; i++) begin
+      logic [55:0] base;
+      int k;
+      base = targets[$urandom_range(3)] + 56'($urandom & 32'h0FFF_FFF8);
+      pmpcfg[i] = {$urandom_range(4) == 0, 2'b00, 2'($urandom_range(3)), 3'($urandom_range(7))};
+      case (pmpcfg[i][4:3])
+        2'd3: begin
+          k = $urandom_range(40, 3);
+          base = base & ~((56'd1 << k) - 1);
+          pmpaddr[i] = 54'(base >> 2) | 54'((56'd1 << (k - 3)) - 1);
+        end
+        default: pmpaddr[i] = 54'(base >> 2) + 54'($urandom_range(3));
+      endcase
+    end
+    if ($urandom_range(1) == 0) begin
+      pmpcfg[15]  = 8'h1F;
+      pmpaddr[15] = '1;
+    end
+  endtask
+
+  task automatic set_state(logic [1:0] p, bit m_prv, logic [1:0] m_pp, bit s_um, bit m_xr,
+                           logic [3:0] mode, logic [15:0] asid);
+    priv = p;
+    mprv = m_prv;
+    mpp  = m_pp;
+    sum  = s_um;
+    mxr  = m_xr;
+    satp = {mode, asid, 44'h123};
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    lk_valid = '0;
+    sf_valid = 1'b0;
+    sf_use_va = 1'b0;
+    sf_use_asid = 1'b0;
+    sf_va = '0;
+    sf_asid = '0;
+    walk_hold = 1'b0;
+    for (int p = 0; p < PORTS; p++) begin
+      lk_va[p]  = '0;
+      lk_len[p] = 4'd1;
+    end
+    lk_store  = '0;
+    lk_atomic = '0;
+    set_state(`BSK_PRIV_S, 1'b0, 2'd0, 1'b0, 1'b0, 4'd8, 16'h0001);
+    pmp_open();
+    build_regions();
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // Random traffic over privilege and translation modes
+    for (int phase = 0; phase < 24; phase++) begin
+      logic [1:0] p;
+      logic [3:0] mode;
+      p = phase % 3 == 0 ? `BSK_PRIV_U : phase % 3 == 1 ? `BSK_PRIV_S : `BSK_PRIV_M;
+      mode = phase % 8 < 3 ? 4'd8 : phase % 8 < 6 ? 4'd9 : 4'd0;
+      set_state(p, phase % 4 == 2, 2'($urandom_range(1)), phase % 5 < 2, phase % 7 < 3, mode,
+                16'(phase % 3));
+      if (phase % 6 == 5) pmp_random();
+      else pmp_open();
+      if (phase % 8 == 4) begin
+        build_regions();
+        flush(1'b0, 1'b0, '0, '0);
+      end
+      $display("phase %0d: priv %0d mprv %b mode %0d asid %0d", phase, p, mprv, mode, satp[59:44]);
+      drive_random(1500, 70);
+      $display("  hits %0d misses %0d faults %0d check faults %0d uncached %0d walks %0d", hits,
+               misses, faults, chk_faults, uncached_hits, walks);
+    end
+    if (wakes != walks) $fatal(1, "%0d walks but %0d wakes", walks, wakes);
+
+    // PMP range edges, untranslated
+    $display("directed: PMP edges");
+    begin
+      logic [47:0] edges[6];
+      edges = '{
+          48'h8000_1004,
+          48'h8000_1008,
+          48'h8000_2014,
+          48'h8000_3000,
+          48'h8000_3044,
+          48'h8000_4000
+      };
+      for (int i = 0; i < 16; i++) begin
+        pmpcfg[i]  = 8'h00;
+        pmpaddr[i] = '0;
+      end
+      pmpcfg[0]  = 8'h11;
+      pmpaddr[0] = 54'h8000_1004 >> 2;
+      pmpcfg[1]  = 8'h0B;
+      pmpaddr[1] = 54'h8000_2014 >> 2;
+      pmpcfg[2]  = 8'h19;
+      pmpaddr[2] = (54'h8000_3000 >> 2) | 54'h7;
+      pmpcfg[3]  = 8'h0F;
+      pmpaddr[3] = 54'h8000_3044 >> 2;
+      pmpcfg[4]  = 8'h90;
+      pmpaddr[4] = 54'h8000_4000 >> 2;
+      pmpcfg[5]  = 8'h1B;
+      pmpaddr[5] = (54'h8000_0000 >> 2) | 54'hFFF_FFFF;
+      set_state(`BSK_PRIV_S, 1'b0, 2'd0, 1'b0, 1'b0, 4'd0, 16'h0);
+      sweep_edges(edges);
+      set_state(`BSK_PRIV_M, 1'b0, 2'd0, 1'b0, 1'b0, 4'd8, 16'h0);
+      sweep_edges(edges);
+      set_state(`BSK_PRIV_M, 1'b1, `BSK_PRIV_U, 1'b0, 1'b0, 4'd0, 16'h0);
+      sweep_edges(edges);
+      $display("  check faults %0d", chk_faults);
+    end
+
+    // Touch more pages than entries and keep the recent ones
+    $display("directed: replacement");
+    set_state(`BSK_PRIV_S, 1'b0, 2'd0, 1'b0, 1'b0, 4'd8, 16'h0003);
+    pmp_open();
+    flush(1'b0, 1'b0, '0, '0);
+    for (int i = 0; i < BULK_PAGES; i++) begin
+      expect_hit(BULK_VA + 64'(i) * 4096 + 64'h18, 48'h8800_0018 + 48'(i) * 4096, 2, "bulk fill");
+    end
+    for (int i = BULK_PAGES - 8; i < BULK_PAGES; i++) begin
+      expect_hit(BULK_VA + 64'(i) * 4096, 48'h8800_0000 + 48'(i) * 4096, 1, "recent page");
+    end
+    begin
+      int walks_before;
+      walks_before = walks;
+      for (int i = 0; i < BULK_PAGES; i++) begin
+        expect_hit(BULK_VA + 64'(i) * 4096 + 64'h20, 48'h8800_0020 + 48'(i) * 4096, 2,
+                   "bulk again");
+      end
+      $display("  second pass over %0d pages took %0d walks", BULK_PAGES, walks - walks_before);
+      if (walks - walks_before < BULK_PAGES - `BSK_DTLB_N) $fatal(1, "replacement: too few walks");
+    end
+
+    // Directed translation cases
+    $display("directed: installs, ASIDs and flushes");
+    set_state(`BSK_PRIV_S, 1'b0, 2'd0, 1'b1, 1'b0, 4'd9, 16'h0005);
+    pmp_open();
+    flush(1'b0, 1'b0, '0, '0);
+    rg_va[0] = 64'h0000_0000_4000_0000;
+    rg_level[0] = 2'd0;
+    rg_pte[0] = {10'd0, 44'h0_0000_8000_1, 10'h0C7};
+    rg_fault[0] = 2'd0;
+    rg_va[1] = 64'h0000_0000_4020_0000;
+    rg_level[1] = 2'd1;
+    rg_pte[1] = {10'd0, 44'h0_0000_8040_0, 10'h0E7};
+    rg_fault[1] = 2'd0;
+    rg_va[2] = 64'h0000_0000_4040_0000;
+    rg_level[2] = 2'd0;
+    rg_pte[2] = '0;
+    rg_fault[2] = 2'd1;
+
+    // Miss, walk, then hit without another walk
+    expect_hit(64'h0000_0000_4000_0123, 48'h0000_8000_1123, 2, "install 4K");
+    expect_hit(64'h0000_0000_4000_0FF8, 48'h0000_8000_1FF8, 1, "hit 4K");
+    expect_hit(64'h0000_0000_4023_4567, 48'h0000_8043_4567, 2, "install 2M global");
+    expect_hit(64'h0000_0000_4030_0000, 48'h0000_8050_0000, 1, "hit 2M global");
+    expect_hit(64'h0000_1000_1234_5678, 48'h0080_1234_5678, 2, "512G leaf");
+
+    // Walker page fault answers from the record without a second walk
+    begin
+      bit hit;
+      logic [47:0] pa;
+      int tries;
+      int walks_before;
+      walks_before = walks;
+      translate(64'h0000_0000_4040_0010, 1'b1, hit, pa, tries);
+      if (hit || lk_cause[3:0] != `BSK_CAUSE_ST_PAGE || tries != 2) begin
+        $fatal(1, "fault record: hit %b cause %0d tries %0d", hit, lk_cause[3:0], tries);
+      end
+      translate(64'h0000_0000_4040_0020, 1'b0, hit, pa, tries);
+      if (hit || tries != 1 || walks != walks_before + 1) begin
+        $fatal(1, "fault record reuse: hit %b tries %0d walks %0d", hit, tries,
+               walks - walks_before);
+      end
+    end
+
+    // Give another ASID its own mapping and keep the global page
+    set_state(`BSK_PRIV_S, 1'b0, 2'd0, 1'b1, 1'b0, 4'd9, 16'h0006);
+    rg_pte[0] = {10'd0, 44'h0_0000_8000_7, 10'h0C7};
+    expect_hit(64'h0000_0000_4000_0123, 48'h0000_8000_7123, 2, "new ASID");
+    expect_hit(64'h0000_0000_4030_0000, 48'h0000_8050_0000, 1, "global in new ASID");
+    set_state(`BSK_PRIV_S, 1'b0, 2'd0, 1'b1, 1'b0, 4'd9, 16'h0005);
+    rg_pte[0] = {10'd0, 44'h0_0000_8000_1, 10'h0C7};
+    expect_hit(64'h0000_0000_4000_0123, 48'h0000_8000_1123, 1, "old ASID kept");
+
+    // Flush one ASID and expect a walk for its own page only
+    flush(1'b0, 1'b1, '0, 16'h0005);
+    expect_hit(64'h0000_0000_4000_0123, 48'h0000_8000_1123, 2, "after ASID flush");
+    expect_hit(64'h0000_0000_4030_0000, 48'h0000_8050_0000, 1, "global after ASID flush");
+
+    // Flush one address and expect a walk for that page only
+    flush(1'b1, 1'b0, 64'h0000_0000_4021_0000, '0);
+    expect_hit(64'h0000_0000_4030_0000, 48'h0000_8050_0000, 2, "after VA flush");
+    expect_hit(64'h0000_0000_4000_0123, 48'h0000_8000_1123, 1, "other page after VA flush");
+
+    // Flush everything after a remap
+    rg_pte[0] = {10'd0, 44'h0_0000_8000_9, 10'h0C7};
+    flush(1'b0, 1'b0, '0, '0);
+    expect_hit(64'h0000_0000_4000_0123, 48'h0000_8000_9123, 2, "after full flush");
+
+    // A flush during a walk discards the reply but still wakes
+    begin
+      bit hit;
+      logic [47:0] pa;
+      int tries;
+      int wakes_before;
+      walk_hold = 1'b1;
+      rg_pte[0] = {10'd0, 44'h0_0000_8000_A, 10'h0C7};
+      flush(1'b0, 1'b0, '0, '0);
+      @(posedge clk);
+      #1;
+      lk_valid = 3'b001;
+      lk_va[0] = 64'h0000_0000_4000_0123;
+      lk_store[0] = 1'b0;
+      @(posedge clk);
+      #1 lk_valid = '0;
+      if (!lk_miss[0]) $fatal(1, "stale walk: no miss after flush");
+      while (!walk_busy) @(posedge clk);
+      rg_pte[0] = {10'd0, 44'h0_0000_8000_B, 10'h0C7};
+      flush(1'b0, 1'b0, '0, '0);
+      wakes_before = wakes;
+      walk_hold = 1'b0;
+      repeat (20) @(posedge clk);
+      if (wakes != wakes_before + 1) $fatal(1, "stale walk: no wake");
+      translate(64'h0000_0000_4000_0123, 1'b0, hit, pa, tries);
+      if (!hit || pa != 48'h0000_8000_B123 || tries != 2) begin
+        $fatal(1, "stale walk: hit %b pa %h tries %0d", hit, pa, tries);
+      end
+    end
+
+    // Reset in mid-traffic, then a lookup in the first cycle after it
+    $display("directed: reset");
+    fork
+      drive_random(200, 90);
+      begin
+        repeat (100) @(posedge clk);
+        #2 rst_n = 1'b0;
+        repeat (3) @(posedge clk);
+        #1 rst_n = 1'b1;
+      end
+    join
+    set_state(`BSK_PRIV_S, 1'b0, 2'd0, 1'b1, 1'b0, 4'd9, 16'h0005);
+    repeat (10) @(posedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    if (walk_valid || wake_tlb || lk_hit != 0 || lk_miss != 0 || lk_fault != 0) begin
+      $fatal(1, "reset: outputs active in reset");
+    end
+    rst_n = 1'b1;
+    lk_valid = 3'b001;
+    lk_va[0] = 64'h0000_0000_4000_0123;
+    @(posedge clk);
+    #1 lk_valid = '0;
+    if (!lk_miss[0]) $fatal(1, "reset: entry survived reset");
+
+    $display("hits %0d misses %0d faults %0d check faults %0d walks %0d", hits, misses, faults,
+             chk_faults, walks);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

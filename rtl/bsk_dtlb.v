@@ -1,0 +1,549 @@
+// Data TLB with access checks
+
+`include "bsk_defines.vh"
+
+module bsk_dtlb (
+    input wire clk,
+    input wire rst_n,
+
+    // Lookups from the load pipes (ports 0 and 1) and the store pipe (port 2)
+    input  wire [               2:0] s_lk_valid,
+    input  wire [   3*`BSK_VA_W-1:0] s_lk_va,
+    input  wire [               2:0] s_lk_store,
+    input  wire [               2:0] s_lk_atomic,
+    input  wire [           3*4-1:0] s_lk_len,
+    output wire [               2:0] s_lk_hit,
+    output wire [               2:0] s_lk_miss,
+    output wire [   3*`BSK_PA_W-1:0] s_lk_pa,
+    output wire [               2:0] s_lk_fault,
+    output wire [3*`BSK_CAUSE_W-1:0] s_lk_cause,
+    output wire [               2:0] s_lk_chk_fault,
+    output wire [3*`BSK_CAUSE_W-1:0] s_lk_chk_cause,
+    output wire [               2:0] s_lk_uncached,
+
+    // SFENCE.VMA flush
+    input wire                   s_sf_valid,
+    input wire                   s_sf_use_va,
+    input wire                   s_sf_use_asid,
+    // The flush matches the page number only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [  `BSK_VA_W-1:0] s_sf_va,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`BSK_ASID_W-1:0] s_sf_asid,
+
+    // Translation state
+    input wire [                           1:0] priv,
+    // The root PPN in satp belongs to the walker
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [                 `BSK_XLEN-1:0] satp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire                                  mprv,
+    input wire [                           1:0] mpp,
+    input wire                                  sum,
+    input wire                                  mxr,
+    input wire [              `BSK_PMP_N*8-1:0] pmpcfg,
+    input wire [`BSK_PMP_N*`BSK_PMP_ADDR_W-1:0] pmpaddr,
+
+    // Walker
+    output wire                   m_walk_valid,
+    input  wire                   m_walk_ready,
+    output wire [ `BSK_VPN_W-1:0] m_walk_vpn,
+    output wire [`BSK_ASID_W-1:0] m_walk_asid,
+    input  wire                   s_walkr_valid,
+    // The RSW and upper reserved PTE bits are not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [  `BSK_XLEN-1:0] s_walkr_pte,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [            1:0] s_walkr_level,
+    input  wire [            1:0] s_walkr_fault,
+    output wire                   m_wake_tlb
+);
+
+  localparam integer PORTS = 3;
+  localparam integer N = `BSK_DTLB_N;
+  localparam integer VA = `BSK_VA_W;
+  localparam integer PA = `BSK_PA_W;
+  localparam integer CW = `BSK_CAUSE_W;
+  localparam integer ASID = `BSK_ASID_W;
+  localparam integer TAG = PA - 12;
+
+  localparam [1:0] PAGE_4K = 2'd0;
+  localparam [1:0] PAGE_2M = 2'd1;
+  localparam [1:0] PAGE_1G = 2'd2;
+
+  localparam [1:0] WALK_IDLE = 2'd0;
+  localparam [1:0] WALK_REQ = 2'd1;
+  localparam [1:0] WALK_WAIT = 2'd2;
+
+  localparam [3:0] SATP_SV39 = 4'd8;
+  localparam [3:0] SATP_SV48 = 4'd9;
+
+  // Translation regime
+  wire [1:0] eff_priv = (priv == `BSK_PRIV_M && mprv) ? mpp : priv;
+  wire mode_sv39 = satp[63:60] == SATP_SV39;
+  wire mode_sv48 = satp[63:60] == SATP_SV48;
+  wire translate = (mode_sv39 || mode_sv48) && eff_priv != `BSK_PRIV_M;
+  wire [ASID-1:0] satp_asid = satp[59:44];
+
+  // Entries
+  reg [N-1:0] valid_reg;
+  reg [N-1:0] mru_reg;
+  reg [TAG-1:0] vpn_reg[0:N-1];
+  reg [1:0] size_reg[0:N-1];
+  reg [ASID-1:0] asid_reg[0:N-1];
+  reg [N-1:0] global_reg;
+  reg [TAG-1:0] ppn_reg[0:N-1];
+  reg [N-1:0] perm_r_reg;
+  reg [N-1:0] perm_w_reg;
+  reg [N-1:0] perm_x_reg;
+  reg [N-1:0] perm_u_reg;
+  reg [N-1:0] perm_a_reg;
+  reg [N-1:0] perm_d_reg;
+  reg [N-1:0] beyond_reg;
+
+  // Fault record of the last walk
+  reg record_valid_reg;
+  reg record_access_reg;
+  reg [TAG-1:0] record_vpn_reg;
+  reg [ASID-1:0] record_asid_reg;
+
+  // Walk state
+  reg [1:0] walk_state_reg;
+  reg walk_stale_reg;
+  reg [`BSK_VPN_W-1:0] walk_vpn_reg;
+  reg [ASID-1:0] walk_asid_reg;
+  reg wake_reg;
+
+  // S2 request registers
+  reg [PORTS-1:0] s2_valid_reg;
+  reg [VA-1:0] s2_va_reg[0:PORTS-1];
+  reg [PORTS-1:0] s2_store_reg;
+  reg [PORTS-1:0] s2_atomic_reg;
+  reg [3:0] s2_len_reg[0:PORTS-1];
+
+  // S3 check registers
+  reg [PORTS-1:0] s3_valid_reg;
+  reg [PA-1:0] s3_pa_reg[0:PORTS-1];
+  reg [PORTS-1:0] s3_last_odd_reg;
+  reg [PORTS-1:0] s3_store_reg;
+  reg [PORTS-1:0] s3_atomic_reg;
+  reg [PORTS-1:0] s3_beyond_reg;
+  reg [3:0] s3_len_reg[0:PORTS-1];
+
+  // Register the S1 request
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_reg <= {PORTS{1'b0}};
+    end else begin
+      s2_valid_reg <= s_lk_valid;
+    end
+  end
+
+  always @(posedge clk) begin : request_data
+    integer port;
+    for (port = 0; port < PORTS; port = port + 1) begin
+      s2_va_reg[port]  <= s_lk_va[port*VA+:VA];
+      s2_len_reg[port] <= s_lk_len[port*4+:4];
+    end
+    s2_store_reg  <= s_lk_store;
+    s2_atomic_reg <= s_lk_atomic;
+  end
+
+  // Compare every entry for every port
+  reg [  N-1:0] entry_hit  [0:PORTS-1];
+  reg [TAG-1:0] lookup_tag;
+  always @(*) begin : entry_compare
+    integer port;
+    integer entry;
+    for (port = 0; port < PORTS; port = port + 1) begin
+      lookup_tag = s2_va_reg[port][PA-1:12];
+      for (entry = 0; entry < N; entry = entry + 1) begin
+        entry_hit[port][entry] = valid_reg[entry] &&
+            (global_reg[entry] || asid_reg[entry] == satp_asid) &&
+            vpn_reg[entry][TAG-1:18] == lookup_tag[TAG-1:18] &&
+            (size_reg[entry] == PAGE_1G || vpn_reg[entry][17:9] == lookup_tag[17:9]) &&
+            (size_reg[entry] != PAGE_4K || vpn_reg[entry][8:0] == lookup_tag[8:0]);
+      end
+    end
+  end
+
+  // Resolve each lookup in S2
+  reg [PORTS-1:0] lk_hit;
+  reg [PORTS-1:0] lk_miss;
+  reg [PORTS-1:0] lk_fault;
+  reg [PORTS*CW-1:0] lk_cause;
+  reg [PORTS*PA-1:0] lk_pa;
+  reg [PORTS-1:0] lk_any_hit;
+  reg [TAG-1:0] sel_ppn;
+  reg [1:0] sel_size;
+  reg sel_r;
+  reg sel_w;
+  reg sel_x;
+  reg sel_u;
+  reg sel_a;
+  reg sel_d;
+  reg [PORTS-1:0] lk_beyond;
+  reg [VA-1:0] va;
+  reg bare_fault;
+  reg noncanonical;
+  reg record_hit;
+  reg perm_fault;
+  reg [TAG-1:0] page_ppn;
+  always @(*) begin : lookup_resolve
+    integer port;
+    integer entry;
+    for (port = 0; port < PORTS; port = port + 1) begin
+      va = s2_va_reg[port];
+
+      // Select the hitting entry
+      sel_ppn = {TAG{1'b0}};
+      sel_size = 2'd0;
+      sel_r = 1'b0;
+      sel_w = 1'b0;
+      sel_x = 1'b0;
+      sel_u = 1'b0;
+      sel_a = 1'b0;
+      sel_d = 1'b0;
+      lk_beyond[port] = 1'b0;
+      for (entry = 0; entry < N; entry = entry + 1) begin
+        if (entry_hit[port][entry]) begin
+          sel_ppn = sel_ppn | ppn_reg[entry];
+          sel_size = sel_size | size_reg[entry];
+          sel_r = sel_r | perm_r_reg[entry];
+          sel_w = sel_w | perm_w_reg[entry];
+          sel_x = sel_x | perm_x_reg[entry];
+          sel_u = sel_u | perm_u_reg[entry];
+          sel_a = sel_a | perm_a_reg[entry];
+          sel_d = sel_d | perm_d_reg[entry];
+          lk_beyond[port] = lk_beyond[port] | beyond_reg[entry];
+        end
+      end
+      lk_any_hit[port] = |entry_hit[port];
+
+      // Check the address form
+      bare_fault = !translate && va[VA-1:PA] != {(VA - PA) {1'b0}};
+      if (mode_sv39) noncanonical = translate && va[VA-1:38] != {(VA - 38) {va[38]}};
+      else noncanonical = translate && va[VA-1:47] != {(VA - 47) {va[47]}};
+      record_hit = record_valid_reg && record_vpn_reg == va[PA-1:12] &&
+          record_asid_reg == satp_asid;
+
+      // Check the leaf permissions
+      perm_fault = !sel_a || (s2_store_reg[port] ? !(sel_w && sel_d) : !(sel_r || (sel_x && mxr)));
+      if (sel_u) perm_fault = perm_fault || eff_priv == `BSK_PRIV_S && !sum;
+      else perm_fault = perm_fault || eff_priv == `BSK_PRIV_U;
+
+      // Build the physical address from the page size
+      case (sel_size)
+        PAGE_2M: page_ppn = {sel_ppn[TAG-1:9], va[20:12]};
+        PAGE_1G: page_ppn = {sel_ppn[TAG-1:18], va[29:12]};
+        default: page_ppn = sel_ppn;
+      endcase
+      lk_pa[port*PA+:PA] = translate ? {page_ppn, va[11:0]} : va[PA-1:0];
+
+      // Pick one answer
+      lk_fault[port] = s2_valid_reg[port] && (bare_fault || noncanonical ||
+          (translate && (lk_any_hit[port] ? perm_fault : record_hit)));
+      lk_miss[port] = s2_valid_reg[port] && translate && !noncanonical && !lk_any_hit[port] &&
+          !record_hit;
+      lk_hit[port] = s2_valid_reg[port] && !lk_fault[port] && !lk_miss[port];
+      if (bare_fault || (!noncanonical && !lk_any_hit[port] && record_access_reg)) begin
+        lk_cause[port*CW+:CW] = s2_store_reg[port] ? `BSK_CAUSE_ST_ACCESS : `BSK_CAUSE_LD_ACCESS;
+      end else begin
+        lk_cause[port*CW+:CW] = s2_store_reg[port] ? `BSK_CAUSE_ST_PAGE : `BSK_CAUSE_LD_PAGE;
+      end
+    end
+  end
+
+  assign s_lk_hit   = lk_hit;
+  assign s_lk_miss  = lk_miss;
+  assign s_lk_pa    = lk_pa;
+  assign s_lk_fault = lk_fault;
+  assign s_lk_cause = lk_cause;
+
+  // Register the translated access for the checks
+  // A part never crosses an 8-byte boundary, so only bit 2 of its last byte
+  // offset is needed to find the 4-byte word of the last byte.
+  reg [2:0] last_offset[0:PORTS-1];
+  always @(*) begin : last_byte
+    integer port;
+    for (port = 0; port < PORTS; port = port + 1) begin
+      last_offset[port] = lk_pa[port*PA+:3] + s2_len_reg[port][2:0] - 3'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid_reg <= {PORTS{1'b0}};
+    end else begin
+      s3_valid_reg <= lk_hit;
+    end
+  end
+
+  always @(posedge clk) begin : check_data
+    integer port;
+    for (port = 0; port < PORTS; port = port + 1) begin
+      s3_pa_reg[port] <= lk_pa[port*PA+:PA];
+      s3_last_odd_reg[port] <= last_offset[port][2];
+      s3_len_reg[port] <= s2_len_reg[port];
+    end
+    s3_store_reg  <= s2_store_reg;
+    s3_atomic_reg <= s2_atomic_reg;
+    s3_beyond_reg <= lk_beyond & {PORTS{translate}};
+  end
+
+  // Decode the NAPOT ranges a cycle ahead
+  // Address bits up to the lowest clear bit of pmpaddr are free in a NAPOT
+  // range. The PMP registers change only while no access is in flight, so a
+  // decode one cycle old is safe and keeps the carry chain out of S3.
+  reg [`BSK_PMP_N*`BSK_PMP_ADDR_W-1:0] napot_free_reg;
+  always @(posedge clk) begin : napot_decode
+    integer index;
+    if (!rst_n) begin
+      napot_free_reg <= {(`BSK_PMP_N * `BSK_PMP_ADDR_W) {1'b0}};
+    end else begin
+      for (index = 0; index < `BSK_PMP_N; index = index + 1) begin
+        napot_free_reg[index*`BSK_PMP_ADDR_W+:`BSK_PMP_ADDR_W] <=
+            pmpaddr[index*`BSK_PMP_ADDR_W+:`BSK_PMP_ADDR_W] ^
+            (pmpaddr[index*`BSK_PMP_ADDR_W+:`BSK_PMP_ADDR_W] + 1'b1);
+      end
+    end
+  end
+
+  // Check PMP and PMA in S3
+  genvar check;
+  generate
+    for (check = 0; check < PORTS; check = check + 1) begin : g_check
+      wire pmp_fault;
+      wire pma_fault;
+      wire pma_misaligned;
+      wire pma_uncached;
+
+      bsk_pmp u_pmp (
+          .pmpcfg    (pmpcfg),
+          .pmpaddr   (pmpaddr),
+          .napot_free(napot_free_reg),
+          .priv      (eff_priv),
+          .first_word(s3_pa_reg[check][PA-1:2]),
+          .last_word ({s3_pa_reg[check][PA-1:3], s3_last_odd_reg[check]}),
+          .store     (s3_store_reg[check]),
+          .fault     (pmp_fault)
+      );
+
+      bsk_pma u_pma (
+          .pa        (s3_pa_reg[check]),
+          .len       (s3_len_reg[check]),
+          .atomic    (s3_atomic_reg[check]),
+          .fault     (pma_fault),
+          .misaligned(pma_misaligned),
+          .uncached  (pma_uncached)
+      );
+
+      // A misaligned I/O access reports before any access fault. A page
+      // beyond the 48-bit physical space gives an access fault here, after
+      // its permissions have been checked in S2.
+      assign s_lk_chk_fault[check] = s3_valid_reg[check] &&
+          (pmp_fault || pma_fault || s3_beyond_reg[check]);
+      assign s_lk_chk_cause[check*CW+:CW] = pma_misaligned && !s3_beyond_reg[check] ?
+          (s3_store_reg[check] ? `BSK_CAUSE_ST_MISALIGN : `BSK_CAUSE_LD_MISALIGN) :
+          (s3_store_reg[check] ? `BSK_CAUSE_ST_ACCESS : `BSK_CAUSE_LD_ACCESS);
+      assign s_lk_uncached[check] = s3_valid_reg[check] && pma_uncached && !s3_beyond_reg[check];
+    end
+  endgenerate
+
+  // Start a walk for the lowest missing port
+  reg walk_start;
+  reg [`BSK_VPN_W-1:0] start_vpn;
+  always @(*) begin : walk_pick
+    integer port;
+    walk_start = 1'b0;
+    start_vpn  = {`BSK_VPN_W{1'b0}};
+    for (port = PORTS - 1; port >= 0; port = port - 1) begin
+      if (lk_miss[port]) begin
+        walk_start = walk_state_reg == WALK_IDLE;
+        start_vpn  = s2_va_reg[port][VA-1:12];
+      end
+    end
+  end
+
+  // Decode the walk reply
+  wire [43:0] reply_ppn = s_walkr_pte[53:10];
+  wire reply_v = s_walkr_pte[0];
+  wire reply_r = s_walkr_pte[1];
+  wire reply_w = s_walkr_pte[2];
+  wire reply_x = s_walkr_pte[3];
+  reg reply_misaligned;
+  reg [TAG-1:0] reply_tag_ppn;
+  reg [1:0] reply_size;
+  always @(*) begin
+    case (s_walkr_level)
+      2'd0: begin
+        reply_misaligned = 1'b0;
+        reply_size = PAGE_4K;
+        reply_tag_ppn = reply_ppn[TAG-1:0];
+      end
+      2'd1: begin
+        reply_misaligned = reply_ppn[8:0] != 9'd0;
+        reply_size = PAGE_2M;
+        reply_tag_ppn = reply_ppn[TAG-1:0];
+      end
+      2'd2: begin
+        reply_misaligned = reply_ppn[17:0] != 18'd0;
+        reply_size = PAGE_1G;
+        reply_tag_ppn = reply_ppn[TAG-1:0];
+      end
+      default: begin
+        // Keep the 1 GiB page of the 512 GiB leaf that holds the address
+        reply_misaligned = reply_ppn[26:0] != 27'd0;
+        reply_size = PAGE_1G;
+        reply_tag_ppn = {reply_ppn[TAG-1:27], walk_vpn_reg[26:18], 18'd0};
+      end
+    endcase
+  end
+
+  // PPN bits above the 48-bit physical space name no memory
+  wire reply_beyond = reply_ppn[43:TAG] != {(44 - TAG) {1'b0}};
+  wire reply_bad_leaf = !reply_v || (reply_w && !reply_r) || !(reply_r || reply_x) ||
+      reply_misaligned;
+  wire reply_take = s_walkr_valid && walk_state_reg == WALK_WAIT && !walk_stale_reg && !s_sf_valid;
+  wire reply_page_fault = s_walkr_fault == `BSK_WALK_PAGE_FAULT ||
+      (s_walkr_fault == `BSK_WALK_OK && reply_bad_leaf);
+  wire reply_access_fault = s_walkr_fault == `BSK_WALK_ACCESS_FAULT;
+  wire reply_install = reply_take && !reply_page_fault && !reply_access_fault;
+  wire reply_record = reply_take && (reply_page_fault || reply_access_fault);
+
+  // Choose a free entry, else the first one not recently used
+  // The choice is registered a cycle ahead to keep the 48-entry search off
+  // the install path. Walk replies are at least three cycles apart, so the
+  // registered choice never misses an install.
+  wire [N-1:0] victim_candidates = valid_reg == {N{1'b1}} ? ~mru_reg : ~valid_reg;
+  wire [N-1:0] victim_lowest = victim_candidates & (~victim_candidates + 1'b1);
+  reg [N-1:0] victim_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      victim_reg <= {{(N - 1) {1'b0}}, 1'b1};
+    end else if (victim_lowest == {N{1'b0}}) begin
+      victim_reg <= {{(N - 1) {1'b0}}, 1'b1};
+    end else begin
+      victim_reg <= victim_lowest;
+    end
+  end
+
+  // Match entries against the flush
+  reg [  N-1:0] flush_hit;
+  reg [TAG-1:0] flush_tag;
+  always @(*) begin : flush_match
+    integer entry;
+    flush_tag = s_sf_va[PA-1:12];
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      flush_hit[entry] = s_sf_valid &&
+          (!s_sf_use_asid || (!global_reg[entry] && asid_reg[entry] == s_sf_asid)) &&
+          (!s_sf_use_va || (vpn_reg[entry][TAG-1:18] == flush_tag[TAG-1:18] &&
+          (size_reg[entry] == PAGE_1G || vpn_reg[entry][17:9] == flush_tag[17:9]) &&
+          (size_reg[entry] != PAGE_4K || vpn_reg[entry][8:0] == flush_tag[8:0])));
+    end
+  end
+
+  // Mark used entries, keeping at least one entry unmarked
+  reg [N-1:0] used;
+  reg [N-1:0] mru_set;
+  reg [N-1:0] mru_next;
+  always @(*) begin : usage_update
+    integer port;
+    used = {N{1'b0}};
+    for (port = 0; port < PORTS; port = port + 1) begin
+      if (s2_valid_reg[port] && translate) used = used | entry_hit[port];
+    end
+    if (reply_install) used = used | victim_reg;
+    mru_set  = mru_reg | used;
+    mru_next = (&mru_set) ? used : mru_set;
+  end
+
+  // Update entries
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {N{1'b0}};
+      mru_reg   <= {N{1'b0}};
+    end else begin
+      valid_reg <= (valid_reg | (reply_install ? victim_reg : {N{1'b0}})) & ~flush_hit;
+      mru_reg   <= mru_next & ~flush_hit;
+    end
+  end
+
+  always @(posedge clk) begin : entry_install
+    integer entry;
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      if (reply_install && victim_reg[entry]) begin
+        vpn_reg[entry] <= walk_vpn_reg[TAG-1:0];
+        size_reg[entry] <= reply_size;
+        asid_reg[entry] <= walk_asid_reg;
+        global_reg[entry] <= s_walkr_pte[5];
+        ppn_reg[entry] <= reply_tag_ppn;
+        perm_r_reg[entry] <= reply_r;
+        perm_w_reg[entry] <= reply_w;
+        perm_x_reg[entry] <= reply_x;
+        perm_u_reg[entry] <= s_walkr_pte[4];
+        perm_a_reg[entry] <= s_walkr_pte[6];
+        perm_d_reg[entry] <= s_walkr_pte[7];
+        beyond_reg[entry] <= reply_beyond;
+      end
+    end
+  end
+
+  // Record a faulting walk
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      record_valid_reg <= 1'b0;
+    end else if (s_sf_valid || walk_start) begin
+      record_valid_reg <= 1'b0;
+    end else if (reply_record) begin
+      record_valid_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (reply_record) begin
+      record_access_reg <= reply_access_fault;
+      record_vpn_reg <= walk_vpn_reg[TAG-1:0];
+      record_asid_reg <= walk_asid_reg;
+    end
+  end
+
+  // Run one walk at a time
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_state_reg <= WALK_IDLE;
+      walk_stale_reg <= 1'b0;
+      wake_reg <= 1'b0;
+    end else begin
+      wake_reg <= s_walkr_valid && walk_state_reg == WALK_WAIT;
+      case (walk_state_reg)
+        WALK_IDLE: begin
+          if (walk_start) walk_state_reg <= WALK_REQ;
+          walk_stale_reg <= s_sf_valid && walk_start;
+        end
+        WALK_REQ: begin
+          if (m_walk_ready) walk_state_reg <= WALK_WAIT;
+          if (s_sf_valid) walk_stale_reg <= 1'b1;
+        end
+        WALK_WAIT: begin
+          if (s_walkr_valid) walk_state_reg <= WALK_IDLE;
+          if (s_sf_valid) walk_stale_reg <= 1'b1;
+        end
+        default: walk_state_reg <= WALK_IDLE;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walk_start) begin
+      walk_vpn_reg  <= start_vpn;
+      walk_asid_reg <= satp_asid;
+    end
+  end
+
+  assign m_walk_valid = walk_state_reg == WALK_REQ;
+  assign m_walk_vpn   = walk_vpn_reg;
+  assign m_walk_asid  = walk_asid_reg;
+  assign m_wake_tlb   = wake_reg;
+
+endmodule

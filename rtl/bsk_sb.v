@@ -1,0 +1,496 @@
+// Store buffer
+
+`include "bsk_defines.vh"
+
+module bsk_sb (
+    input wire clk,
+    input wire rst_n,
+
+    // Tracker
+    input wire [`BSK_SSN_W-1:0] elig_ssn,
+    input wire [`BSK_SSN_W-1:0] ssn_complete,
+
+    // SQ fill read
+    output wire                   m_sbf_rd_en,
+    output wire [ `BSK_SSN_W-1:0] m_sbf_rd_ssn,
+    input  wire [  `BSK_OP_W-1:0] m_sbf_op,
+    input  wire [`BSK_SIZE_W-1:0] m_sbf_size,
+    input  wire [  `BSK_PA_W-1:0] m_sbf_paddr,
+    // A second part always starts on an 8-byte boundary
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [  `BSK_PA_W-1:0] m_sbf_paddr2,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                   m_sbf_split,
+    input  wire                   m_sbf_uncached,
+    input  wire [  `BSK_XLEN-1:0] m_sbf_data,
+
+    // Drain lanes
+    output wire [                 1:0] m_dr_req_valid,
+    output wire [   2*`BSK_LINE_W-1:0] m_dr_req_line,
+    input  wire [                 1:0] m_dr_grant_valid,
+    // The L1 keeps the granted way itself
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ 2*`BSK_L1_WAY_W-1:0] m_dr_grant_way,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                 1:0] m_dr_grant_error,
+    output wire [                 1:0] m_dr_wr_valid,
+    output wire [2*`BSK_L1_BANK_W-1:0] m_dr_wr_bank,
+    output wire [     2*`BSK_XLEN-1:0] m_dr_wr_data,
+    output wire [                15:0] m_dr_wr_mask,
+    input  wire [                 1:0] m_dr_wr_ready,
+    output wire [                 1:0] m_dr_release,
+
+    // Uncached store
+    output wire                   m_uc_valid,
+    input  wire                   m_uc_ready,
+    output wire [  `BSK_PA_W-1:0] m_uc_addr,
+    output wire [`BSK_SIZE_W-1:0] m_uc_size,
+    output wire [  `BSK_XLEN-1:0] m_uc_data,
+    output wire [            7:0] m_uc_mask,
+    input  wire                   m_uc_done_valid,
+    input  wire                   m_uc_done_error,
+
+    // Completion
+    output wire                  cmp_valid,
+    output wire [`BSK_SSN_W-1:0] cmp_ssn,
+    output wire                  l1_ssn_valid,
+    output wire [`BSK_SSN_W-1:0] l1_ssn,
+    output wire                  full,
+    output wire                  bus_error
+);
+
+  localparam integer SSN = `BSK_SSN_W;
+  localparam integer LINE = `BSK_LINE_W;
+  localparam integer PA = `BSK_PA_W;
+  localparam integer N = `BSK_SB_N;
+  localparam integer IW = `BSK_SB_W;
+  localparam integer BW = `BSK_L1_BANK_W;
+  localparam [IW:0] FULL_COUNT = N[IW:0];
+
+  localparam [1:0] LANE_IDLE = 2'd0;
+  localparam [1:0] LANE_REQ = 2'd1;
+  localparam [1:0] LANE_WRITE = 2'd2;
+  localparam [1:0] LANE_HOLD = 2'd3;
+
+  localparam [1:0] UC_IDLE = 2'd0;
+  localparam [1:0] UC_SEND = 2'd1;
+  localparam [1:0] UC_WAIT = 2'd2;
+
+  // Compare SSNs modulo their width
+  function automatic younger;
+    input [SSN-1:0] a;
+    input [SSN-1:0] b;
+    reg [SSN-1:0] diff;
+    begin
+      diff = a - b;
+      younger = diff != {SSN{1'b0}} && !diff[SSN-1];
+    end
+  endfunction
+
+  // Entries
+  reg [LINE-1:0] line_reg[0:N-1];
+  reg [511:0] data_reg[0:N-1];
+  reg [63:0] mask_reg[0:N-1];
+  reg [SSN-1:0] cmp_ssn_reg[0:N-1];
+  reg [SSN-1:0] top_ssn_reg[0:N-1];
+  reg [N-1:0] uncached_reg;
+  reg [5:0] uc_offset_reg[0:N-1];
+  reg [`BSK_SIZE_W-1:0] uc_size_reg[0:N-1];
+  reg [N-1:0] done_reg;
+
+  // Queue pointers
+  reg [IW-1:0] head_reg;
+  reg [IW-1:0] tail_reg;
+  reg [IW-1:0] start_reg;
+  reg [IW:0] count_reg;
+
+  // Fill pipeline
+  reg [SSN-1:0] next_ssn_reg;
+  reg fill_valid_reg;
+  reg [SSN-1:0] fill_ssn_reg;
+
+  // Lanes and uncached port
+  reg [1:0] lane_state_reg[0:1];
+  reg [IW-1:0] lane_entry_reg[0:1];
+  reg [7:0] lane_pending_reg[0:1];
+  reg [1:0] uc_state_reg;
+  reg [IW-1:0] uc_entry_reg;
+  reg l1_written_reg;
+  reg [SSN-1:0] l1_ssn_reg;
+  reg bus_error_reg;
+
+  // Issue one SQ read per cycle while the next store is eligible
+  wire rd_en = !younger(next_ssn_reg, elig_ssn) && count_reg != FULL_COUNT;
+
+  // Place the store read last cycle
+  wire fill_atomic = m_sbf_op == `BSK_OP_SC || m_sbf_op == `BSK_OP_AMO;
+  wire [LINE-1:0] fill_line = m_sbf_paddr[PA-1:6];
+  wire [LINE-1:0] fill_line2 = m_sbf_paddr2[PA-1:6];
+  wire fill_cross = m_sbf_split && fill_line2 != fill_line;
+  wire [IW-1:0] youngest = tail_reg - 1'b1;
+
+  // Entries not yet started sit at the young end of the queue
+  wire [IW-1:0] started = start_reg - head_reg;
+  wire start_exists = {1'b0, started} < count_reg;
+
+  // Expand the size into byte lanes
+  reg [7:0] size_mask;
+  always @(*) begin
+    case (m_sbf_size)
+      `BSK_SIZE_B: size_mask = 8'h01;
+      `BSK_SIZE_H: size_mask = 8'h03;
+      `BSK_SIZE_W4: size_mask = 8'h0F;
+      default: size_mask = 8'hFF;
+    endcase
+  end
+
+  // Spread the store over two words, the second holding the split part
+  wire [15:0] lanes_mask = {8'd0, size_mask} << m_sbf_paddr[2:0];
+  wire [127:0] lanes_data = {64'd0, m_sbf_data} << {m_sbf_paddr[2:0], 3'd0};
+  wire [63:0] first_we = {56'd0, lanes_mask[7:0]} << {m_sbf_paddr[5:3], 3'd0};
+  wire [63:0] second_we = m_sbf_split ? {56'd0, lanes_mask[15:8]} << {m_sbf_paddr2[5:3], 3'd0} :
+      64'd0;
+  reg [511:0] fill_data;
+  always @(*) begin : spread_bytes
+    integer byte_index;
+    for (byte_index = 0; byte_index < 64; byte_index = byte_index + 1) begin
+      fill_data[byte_index*8+:8] = first_we[byte_index] ?
+          lanes_data[(byte_index&7)*8+:8] : lanes_data[64+(byte_index&7)*8+:8];
+    end
+  end
+
+  // Merge only behind the immediate predecessor in an entry not yet draining
+  wire merge = start_exists && !uncached_reg[youngest] &&
+      !m_sbf_uncached && !fill_cross && line_reg[youngest] == fill_line &&
+      top_ssn_reg[youngest] == fill_ssn_reg - 1'b1;
+  wire [1:0] need = m_sbf_uncached ? 2'd1 : fill_cross ? 2'd2 : merge ? 2'd0 : 2'd1;
+  wire [IW:0] free_count = N[IW:0] - count_reg;
+  wire room = {{(IW - 1) {1'b0}}, need} <= free_count;
+
+  // Skip an SC or AMO once ssn_complete has reached it and wait there until
+  // then, because another unit performs and completes it.
+  wire atomic_done = !younger(fill_ssn_reg, ssn_complete);
+  wire fill_accept = fill_valid_reg && (fill_atomic ? atomic_done : room);
+  wire fill_reject = fill_valid_reg && !fill_accept;
+  wire fill_store = fill_accept && !fill_atomic;
+  wire [1:0] alloc_count = fill_store ? need : 2'd0;
+  wire [IW-1:0] first_entry = merge ? youngest : tail_reg;
+  wire [IW-1:0] second_entry = fill_cross ? tail_reg + 1'b1 : first_entry;
+
+  // Read a rejected store again, dropping the read behind it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_ssn_reg   <= {{(SSN - 1) {1'b0}}, 1'b1};
+      fill_valid_reg <= 1'b0;
+    end else begin
+      if (fill_reject) next_ssn_reg <= fill_ssn_reg;
+      else if (rd_en) next_ssn_reg <= next_ssn_reg + 1'b1;
+      fill_valid_reg <= rd_en && !fill_reject;
+    end
+  end
+
+  always @(posedge clk) begin
+    fill_ssn_reg <= next_ssn_reg;
+  end
+
+  assign m_sbf_rd_en  = rd_en;
+  assign m_sbf_rd_ssn = next_ssn_reg;
+
+  // Write the store into its entries
+  reg [63:0] entry_we[0:N-1];
+  reg [N-1:0] entry_new;
+  reg [N-1:0] entry_new2;
+  always @(*) begin : entry_enables
+    integer entry;
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      entry_new[entry]  = fill_store && !merge && entry[IW-1:0] == tail_reg;
+      entry_new2[entry] = fill_store && fill_cross && entry[IW-1:0] == second_entry;
+      entry_we[entry]   = 64'd0;
+      if (fill_store && entry[IW-1:0] == first_entry) entry_we[entry] = entry_we[entry] | first_we;
+      if (fill_store && entry[IW-1:0] == second_entry)
+        entry_we[entry] = entry_we[entry] | second_we;
+    end
+  end
+
+  always @(posedge clk) begin : entry_write
+    integer entry;
+    integer byte_index;
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      for (byte_index = 0; byte_index < 64; byte_index = byte_index + 1) begin
+        if (entry_we[entry][byte_index]) begin
+          data_reg[entry][byte_index*8+:8] <= fill_data[byte_index*8+:8];
+        end
+      end
+      if (entry_new[entry] || entry_new2[entry]) mask_reg[entry] <= entry_we[entry];
+      else mask_reg[entry] <= mask_reg[entry] | entry_we[entry];
+
+      if (entry_new[entry]) begin
+        line_reg[entry] <= fill_line;
+        uc_offset_reg[entry] <= m_sbf_paddr[5:0];
+        uc_size_reg[entry] <= m_sbf_size;
+        cmp_ssn_reg[entry] <= fill_cross ? fill_ssn_reg - 1'b1 : fill_ssn_reg;
+      end else if (entry_new2[entry]) begin
+        line_reg[entry] <= fill_line2;
+        cmp_ssn_reg[entry] <= fill_ssn_reg;
+      end else if (entry_we[entry] != 64'd0) begin
+        cmp_ssn_reg[entry] <= fill_ssn_reg;
+      end
+      if (entry_we[entry] != 64'd0) top_ssn_reg[entry] <= fill_ssn_reg;
+    end
+  end
+
+  // Pick the next entry to drain
+  wire start_uncached = uncached_reg[start_reg];
+  wire [LINE-1:0] start_line = line_reg[start_reg];
+
+  // A younger entry asks for its line only once the older lane holds its
+  // grant, so that a locked line never waits on an ownership request.
+  reg [1:0] lane_can_take;
+  always @(*) begin : lane_choice
+    integer lane;
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      lane_can_take[lane] = lane_state_reg[lane] == LANE_IDLE &&
+          (lane_state_reg[1-lane] == LANE_IDLE ||
+          ((lane_state_reg[1-lane] == LANE_WRITE || lane_state_reg[1-lane] == LANE_HOLD) &&
+          line_reg[lane_entry_reg[1-lane]] != start_line));
+    end
+  end
+
+  wire cached_start = start_exists && !start_uncached && uc_state_reg == UC_IDLE &&
+      (lane_can_take[0] || lane_can_take[1]);
+  wire [1:0] lane_start = {cached_start && !lane_can_take[0], cached_start && lane_can_take[0]};
+  wire uc_start = start_exists && start_uncached && start_reg == head_reg &&
+      uc_state_reg == UC_IDLE;
+
+  // Drive each lane
+  reg [1:0] req_valid;
+  reg [2*LINE-1:0] req_line;
+  reg [1:0] wr_valid;
+  reg [2*BW-1:0] wr_bank;
+  reg [127:0] wr_data;
+  reg [15:0] wr_mask;
+  reg [1:0] release_now;
+  reg [BW-1:0] low_bank;
+  reg [IW-1:0] lane_age[0:1];
+  always @(*) begin : lane_drive
+    integer lane;
+    integer word;
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      lane_age[lane] = lane_entry_reg[lane] - head_reg;
+    end
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      low_bank = {BW{1'b0}};
+      for (word = 7; word >= 0; word = word - 1) begin
+        if (lane_pending_reg[lane][word]) low_bank = word[BW-1:0];
+      end
+      req_valid[lane] = lane_state_reg[lane] == LANE_REQ;
+      req_line[lane*LINE+:LINE] = line_reg[lane_entry_reg[lane]];
+      wr_valid[lane] = lane_state_reg[lane] == LANE_WRITE;
+      wr_bank[lane*BW+:BW] = low_bank;
+      wr_data[lane*64+:64] = data_reg[lane_entry_reg[lane]][low_bank*64+:64];
+      wr_mask[lane*8+:8] = mask_reg[lane_entry_reg[lane]][low_bank*8+:8];
+
+      // Unlock lines in entry order so that other agents see the stores in
+      // order. The older lane in HOLD always releases at once, so the two may
+      // release together.
+      release_now[lane] = lane_state_reg[lane] == LANE_HOLD &&
+          !(lane_state_reg[1-lane] != LANE_IDLE && lane_state_reg[1-lane] != LANE_HOLD &&
+          lane_age[1-lane] < lane_age[lane]);
+    end
+  end
+
+  assign m_dr_req_valid = req_valid;
+  assign m_dr_req_line  = req_line;
+  assign m_dr_wr_valid  = wr_valid;
+  assign m_dr_wr_bank   = wr_bank;
+  assign m_dr_wr_data   = wr_data;
+  assign m_dr_wr_mask   = wr_mask;
+  assign m_dr_release   = release_now;
+
+  // Words of an entry that hold bytes
+  reg [7:0] entry_words[0:1];
+  always @(*) begin : word_list
+    integer lane;
+    integer word;
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      for (word = 0; word < 8; word = word + 1) begin
+        entry_words[lane][word] = |mask_reg[lane_entry_reg[lane]][word*8+:8];
+      end
+    end
+  end
+
+  // Step the lanes
+  wire [1:0] lane_requesting = {lane_state_reg[1] == LANE_REQ, lane_state_reg[0] == LANE_REQ};
+  wire [1:0] grant_ok = m_dr_grant_valid & ~m_dr_grant_error;
+  wire [1:0] grant_bad = m_dr_grant_valid & m_dr_grant_error & lane_requesting;
+  reg [1:0] wr_taken;
+  reg [7:0] taken_bit[0:1];
+  always @(*) begin : write_taken
+    integer lane;
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      wr_taken[lane]  = wr_valid[lane] && m_dr_wr_ready[lane];
+      taken_bit[lane] = 8'd1 << wr_bank[lane*BW+:BW];
+    end
+  end
+
+  always @(posedge clk) begin : lane_step
+    integer lane;
+    if (!rst_n) begin
+      for (lane = 0; lane < 2; lane = lane + 1) begin
+        lane_state_reg[lane] <= LANE_IDLE;
+      end
+    end else begin
+      for (lane = 0; lane < 2; lane = lane + 1) begin
+        case (lane_state_reg[lane])
+          LANE_IDLE: if (lane_start[lane]) lane_state_reg[lane] <= LANE_REQ;
+          LANE_REQ: begin
+            if (grant_ok[lane]) lane_state_reg[lane] <= LANE_WRITE;
+            else if (grant_bad[lane]) lane_state_reg[lane] <= LANE_IDLE;
+          end
+          LANE_WRITE: begin
+            if (wr_taken[lane] && lane_pending_reg[lane] == taken_bit[lane]) begin
+              lane_state_reg[lane] <= LANE_HOLD;
+            end
+          end
+          default:   if (release_now[lane]) lane_state_reg[lane] <= LANE_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // Load the word list at the grant, when no store can merge any more
+  always @(posedge clk) begin : lane_words
+    integer lane;
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      if (lane_start[lane]) lane_entry_reg[lane] <= start_reg;
+      if (lane_state_reg[lane] == LANE_REQ) lane_pending_reg[lane] <= entry_words[lane];
+      else if (wr_taken[lane]) lane_pending_reg[lane] <= lane_pending_reg[lane] & ~taken_bit[lane];
+    end
+  end
+
+  // Send an uncached entry on its own
+  wire [IW-1:0] uc_entry = uc_start ? start_reg : uc_entry_reg;
+  wire [2:0] uc_bank = uc_offset_reg[uc_entry_reg][5:3];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      uc_state_reg <= UC_IDLE;
+    end else begin
+      case (uc_state_reg)
+        UC_IDLE: if (uc_start) uc_state_reg <= UC_SEND;
+        UC_SEND: if (m_uc_ready) uc_state_reg <= UC_WAIT;
+        UC_WAIT: if (m_uc_done_valid) uc_state_reg <= UC_IDLE;
+        default: uc_state_reg <= UC_IDLE;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    uc_entry_reg <= uc_entry;
+  end
+
+  assign m_uc_valid = uc_state_reg == UC_SEND;
+  assign m_uc_addr  = {line_reg[uc_entry_reg], uc_offset_reg[uc_entry_reg]};
+  assign m_uc_size  = uc_size_reg[uc_entry_reg];
+  assign m_uc_data  = data_reg[uc_entry_reg][uc_bank*64+:64];
+  assign m_uc_mask  = mask_reg[uc_entry_reg][uc_bank*8+:8];
+
+  // Mark entries finished
+  wire uc_finish = uc_state_reg == UC_WAIT && m_uc_done_valid;
+  reg [N-1:0] finish;
+  always @(*) begin : finish_entries
+    integer lane;
+    finish = {N{1'b0}};
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      if (release_now[lane] || grant_bad[lane]) begin
+        finish[lane_entry_reg[lane]] = 1'b1;
+      end
+    end
+    if (uc_finish) finish[uc_entry_reg] = 1'b1;
+  end
+
+  // Retire finished entries from the head, two at most
+  wire [IW-1:0] head_next = head_reg + 1'b1;
+  wire pop_first = count_reg != 0 && done_reg[head_reg];
+  wire pop_second = pop_first && count_reg > 1 && done_reg[head_next];
+  wire [1:0] pop_count = {1'b0, pop_first} + {1'b0, pop_second};
+  wire [SSN-1:0] pop_ssn = pop_second ? cmp_ssn_reg[head_next] : cmp_ssn_reg[head_reg];
+
+  assign cmp_valid = pop_first && pop_ssn != ssn_complete;
+  assign cmp_ssn   = pop_ssn;
+
+  always @(posedge clk) begin : pointer_update
+    integer entry;
+    if (!rst_n) begin
+      head_reg  <= {IW{1'b0}};
+      tail_reg  <= {IW{1'b0}};
+      start_reg <= {IW{1'b0}};
+      count_reg <= {(IW + 1) {1'b0}};
+      done_reg  <= {N{1'b0}};
+    end else begin
+      head_reg  <= head_reg + {{(IW - 2) {1'b0}}, pop_count};
+      tail_reg  <= tail_reg + {{(IW - 2) {1'b0}}, alloc_count};
+      count_reg <= count_reg - {{(IW - 1) {1'b0}}, pop_count} + {{(IW - 1) {1'b0}}, alloc_count};
+      if (cached_start || uc_start) start_reg <= start_reg + 1'b1;
+      for (entry = 0; entry < N; entry = entry + 1) begin
+        if (entry_new[entry] || entry_new2[entry]) begin
+          done_reg[entry] <= 1'b0;
+        end else if (finish[entry]) begin
+          done_reg[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : uncached_flags
+    integer entry;
+    if (!rst_n) begin
+      uncached_reg <= {N{1'b0}};
+    end else begin
+      for (entry = 0; entry < N; entry = entry + 1) begin
+        if (fill_store && !merge && entry[IW-1:0] == tail_reg) begin
+          uncached_reg[entry] <= m_sbf_uncached;
+        end else if (fill_store && fill_cross && entry[IW-1:0] == second_entry) begin
+          uncached_reg[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Track the youngest store with bytes in the L1 ahead of completion
+  // A written word counts at once, because loads of this core read it in the
+  // next cycle, before the entry releases.
+  wire [SSN-1:0] lane_top0 = top_ssn_reg[lane_entry_reg[0]];
+  wire [SSN-1:0] lane_top1 = top_ssn_reg[lane_entry_reg[1]];
+  wire l1_update = wr_taken[0] || wr_taken[1];
+  wire lane1_younger = lane_age[1] > lane_age[0];
+  wire [SSN-1:0] l1_candidate = !wr_taken[0] || (wr_taken[1] && lane1_younger) ? lane_top1 :
+      lane_top0;
+
+  wire l1_ahead = l1_written_reg && younger(l1_ssn_reg, ssn_complete);
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      l1_written_reg <= 1'b0;
+    end else if (l1_update && (!l1_ahead || younger(l1_candidate, l1_ssn_reg))) begin
+      l1_written_reg <= 1'b1;
+      l1_ssn_reg <= l1_candidate;
+    end else begin
+      l1_written_reg <= l1_ahead;
+    end
+  end
+
+  assign l1_ssn_valid = l1_ahead;
+  assign l1_ssn = l1_ssn_reg;
+
+  // Report dropped stores
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bus_error_reg <= 1'b0;
+    end else begin
+      bus_error_reg <= grant_bad != 2'b00 || (uc_finish && m_uc_done_error);
+    end
+  end
+
+  assign bus_error = bus_error_reg;
+  assign full = count_reg == FULL_COUNT;
+
+endmodule
