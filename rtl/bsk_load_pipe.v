@@ -622,6 +622,10 @@ module bsk_load_pipe #(
     end else if (s3_tlb_fault_reg) begin
       s3_path  = PATH_FAULT;
       s3_cause = s3_tlb_cause_reg;
+    end else if (s3_uncached & s3_split_reg) begin
+      // A split access is misaligned, and the DTLB sees each part as aligned.
+      s3_path  = PATH_FAULT;
+      s3_cause = s3_is_sc_amo ? `BSK_CAUSE_ST_MISALIGN : `BSK_CAUSE_LD_MISALIGN;
     end else if (s3_chk_fault) begin
       s3_path  = PATH_FAULT;
       s3_cause = m_tlb_chk_cause;

@@ -130,6 +130,7 @@ module bsk_store_pipe (
   reg                   first_fault_reg;
   reg [      CAUSE-1:0] first_cause_reg;
   reg                   first_uncached_reg;
+  reg [  `BSK_VA_W-1:0] first_va_reg;
 
   // SQ address write
   reg                   sta_valid_reg;
@@ -321,8 +322,11 @@ module bsk_store_pipe (
   // Stage S3
 
   wire s3_squash = rb_valid & ssn_in_range(s3_ssn_reg, rb_ssn, rb_span);
-  wire s3_fault = s3_tlb_fault_reg | m_tlb_chk_fault;
-  wire [CAUSE-1:0] s3_cause = s3_tlb_fault_reg ? s3_tlb_cause_reg : m_tlb_chk_cause;
+  // A split access to I/O is misaligned, and the DTLB sees each part as aligned.
+  wire s3_io_split = s3_split_reg & m_tlb_uncached;
+  wire s3_fault = s3_tlb_fault_reg | s3_io_split | m_tlb_chk_fault;
+  wire [CAUSE-1:0] s3_cause = s3_tlb_fault_reg ? s3_tlb_cause_reg :
+      s3_io_split ? `BSK_CAUSE_ST_MISALIGN : m_tlb_chk_cause;
   wire s3_first_part = s3_split_reg & ~s3_part2_reg;
 
   // Ask for ownership of an absent or Shared line
@@ -338,6 +342,7 @@ module bsk_store_pipe (
       first_fault_reg    <= s3_fault;
       first_cause_reg    <= s3_cause;
       first_uncached_reg <= m_tlb_uncached;
+      first_va_reg       <= s3_va_reg;
     end
   end
 
@@ -360,7 +365,7 @@ module bsk_store_pipe (
     sta_uncached_reg <= m_tlb_uncached | (s3_split_reg & first_uncached_reg);
     sta_fault_reg    <= first_faulted | s3_fault;
     sta_cause_reg    <= first_faulted ? first_cause_reg : s3_cause;
-    sta_tval_reg     <= s3_va_reg;
+    sta_tval_reg     <= s3_split_reg ? first_va_reg : s3_va_reg;
   end
 
   // Withhold a write whose store is squashed in this cycle

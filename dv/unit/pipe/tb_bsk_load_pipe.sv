@@ -626,6 +626,9 @@ module tb_bsk_load_pipe;
     end else if (part.lookup && part.tlb_fault) begin
       part.status = ST_FAULT;
       part.cause  = `BSK_CAUSE_LD_PAGE;
+    end else if (part.lookup && part.uncached && ld.split) begin
+      part.status = ST_FAULT;
+      part.cause  = is_sc_amo ? `BSK_CAUSE_ST_MISALIGN : `BSK_CAUSE_LD_MISALIGN;
     end else if (part.lookup && part.chk_fault) begin
       part.status = ST_FAULT;
       part.cause  = `BSK_CAUSE_LD_ACCESS;

@@ -236,8 +236,15 @@ module tb_bsk_store_pipe;
     entry.uncached = (page1 >= 0 && page_uncached[page1]) ||
         (entry.split && page2 >= 0 && page_uncached[page2]);
     entry.fault = fault1 || (entry.split && fault2);
-    if (fault1) begin
+    // A split store to I/O is misaligned, below a page fault of the same part
+    if (entry.split && page1 >= 0 && !page_fault[page1] && page_uncached[page1]) begin
+      entry.fault = 1;
+      entry.cause = `BSK_CAUSE_ST_MISALIGN;
+    end else if (fault1) begin
       entry.cause = (page1 < 0 || page_fault[page1]) ? `BSK_CAUSE_ST_PAGE : `BSK_CAUSE_ST_ACCESS;
+    end else if (entry.split && page2 >= 0 && !page_fault[page2] && page_uncached[page2]) begin
+      entry.fault = 1;
+      entry.cause = `BSK_CAUSE_ST_MISALIGN;
     end else begin
       entry.cause = (page2 < 0 || page_fault[page2]) ? `BSK_CAUSE_ST_PAGE : `BSK_CAUSE_ST_ACCESS;
     end
