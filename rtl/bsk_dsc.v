@@ -18,7 +18,15 @@ module bsk_dsc (
     input wire [    `BSK_DISP_SLOTS*`BSK_OP_W-1:0] disp_op,
     input wire [              `BSK_DISP_SLOTS-1:0] disp_silent,
     input wire [`BSK_DISP_SLOTS*`BSK_LQ_PTR_W-1:0] disp_lq_ptr,
-    input wire                                     rb_valid,
+    input wire                                     disp_ckpt_valid,
+    input wire [                  `BSK_SLOT_W-1:0] disp_ckpt_slot,
+    input wire [                  `BSK_CKPT_W-1:0] disp_ckpt_id,
+
+    // Rollback
+    input wire                     rb_valid,
+    input wire [  `BSK_CKPT_W-1:0] rb_id,
+    input wire [`BSK_LQ_PTR_W-1:0] rb_lq_ptr,
+    input wire [`BSK_LQ_PTR_W-1:0] rb_old_lq_ptr,
 
     // LQ replay reads, one per bank
     output wire [                1:0] m_lqr_rd_en,
@@ -40,8 +48,9 @@ module bsk_dsc (
   localparam integer LQP = `BSK_LQ_PTR_W;
   localparam integer XLEN = `BSK_XLEN;
   localparam integer DEPTH = `BSK_LQ_N;
-  localparam integer PTR_W = LQI;
+  localparam integer PTR_W = LQI + 2;
   localparam integer COUNT_W = LQI + 1;
+  localparam integer CKPTS = `BSK_CKPT_N;
   localparam [SSN-1:0] SSN_HALF = {1'b1, {(SSN - 1) {1'b0}}};
 
   // Select the eligibility limit
@@ -51,6 +60,7 @@ module bsk_dsc (
 
   // Collect silent loads of the group
   reg [1:0] push_count;
+  reg [1:0] mark_count;
   reg [LQI-1:0] push_idx[0:1];
   reg [OPW-1:0] slot_op;
   reg slot_replays;
@@ -58,17 +68,24 @@ module bsk_dsc (
 
   always @* begin
     push_count  = 2'd0;
+    mark_count  = 2'd0;
     push_idx[0] = {LQI{1'b0}};
     push_idx[1] = {LQI{1'b0}};
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       slot_op = disp_op[slot*OPW+:OPW];
       slot_replays = (slot_op == `BSK_OP_LOAD) || (slot_op == `BSK_OP_LR) ||
           (slot_op == `BSK_OP_SC) || (slot_op == `BSK_OP_AMO);
+      if (slot[`BSK_SLOT_W-1:0] == disp_ckpt_slot) begin
+        mark_count = push_count;
+      end
       if (disp_fire && disp_valid[slot] && disp_silent[slot] && slot_replays &&
           (push_count != 2'd2)) begin
         push_idx[push_count[0]] = disp_lq_ptr[slot*LQP+:LQI];
         push_count = push_count + 2'd1;
       end
+    end
+    if (disp_ckpt_slot == SLOTS[`BSK_SLOT_W-1:0]) begin
+      mark_count = push_count;
     end
   end
 
@@ -93,7 +110,17 @@ module bsk_dsc (
       m_lqr_value_valid[inflight_idx_reg[1][0]];
   assign lane_value[0] = inflight_idx_reg[0][0] ? m_lqr_value[XLEN+:XLEN] : m_lqr_value[0+:XLEN];
   assign lane_value[1] = inflight_idx_reg[1][0] ? m_lqr_value[XLEN+:XLEN] : m_lqr_value[0+:XLEN];
-  wire [1:0] pop_count = {1'b0, lane_valid[0]} + {1'b0, lane_valid[1]};
+  // Hold back squashed lanes
+  // In a rollback cycle only the values of loads before the mark are sent,
+  // because the core dispatches the others again.
+  wire [LQP-1:0] rb_span = rb_old_lq_ptr - rb_lq_ptr;
+  wire [LQI-1:0] lane0_distance = inflight_idx_reg[0] - rb_lq_ptr[LQI-1:0];
+  wire [LQI-1:0] lane1_distance = inflight_idx_reg[1] - rb_lq_ptr[LQI-1:0];
+  wire [1:0] lane_squashed;
+  assign lane_squashed[0] = rb_valid && ({1'b0, lane0_distance} < rb_span);
+  assign lane_squashed[1] = rb_valid && ({1'b0, lane1_distance} < rb_span);
+  wire [1:0] send = lane_valid & ~lane_squashed;
+  wire [1:0] pop_count = {1'b0, send[0]} + {1'b0, send[1]};
 
   // Choose the next reads
   wire [COUNT_W-1:0] remaining = count_reg - {{(COUNT_W - 2) {1'b0}}, pop_count};
@@ -101,7 +128,7 @@ module bsk_dsc (
   genvar ahead;
   generate
     for (ahead = 0; ahead < 4; ahead = ahead + 1) begin : g_ahead
-      wire [PTR_W-1:0] position = head_reg + ahead[PTR_W-1:0];
+      wire [LQI-1:0] position = head_reg[LQI-1:0] + ahead[LQI-1:0];
       assign head_entry[ahead] = fifo_reg[position];
     end
   endgenerate
@@ -120,6 +147,29 @@ module bsk_dsc (
   assign m_lqr_rd_idx[0+:LQI] = (issue0 && !next_idx0[0]) ? next_idx0 : next_idx1;
   assign m_lqr_rd_idx[LQI+:LQI] = (issue0 && next_idx0[0]) ? next_idx0 : next_idx1;
 
+  // Mark the FIFO tail at every checkpoint
+  // A rollback to checkpoint k cuts the FIFO back to the tail mark of k. The
+  // loads before the mark keep their place and are still sent.
+  reg [PTR_W-1:0] tail_mark_reg[0:CKPTS-1];
+  wire [PTR_W-1:0] new_tail_mark = tail_reg + {{(PTR_W - 2) {1'b0}}, mark_count};
+  integer mark;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (mark = 0; mark < CKPTS; mark = mark + 1) begin
+        tail_mark_reg[mark] <= {PTR_W{1'b0}};
+      end
+    end else if (disp_fire && disp_ckpt_valid) begin
+      tail_mark_reg[disp_ckpt_id] <= new_tail_mark;
+    end
+  end
+
+  // Restore the tail on a rollback
+  wire [PTR_W-1:0] head_next = head_reg + {{(PTR_W - 2) {1'b0}}, pop_count};
+  wire [PTR_W-1:0] rb_tail = tail_mark_reg[rb_id];
+  wire [PTR_W-1:0] rb_keep = rb_tail - head_next;
+  wire rb_keep_none = rb_keep[PTR_W-1] || (rb_keep == {PTR_W{1'b0}});
+
   // FIFO state
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -128,17 +178,19 @@ module bsk_dsc (
       count_reg    <= {COUNT_W{1'b0}};
       inflight_reg <= 2'b00;
     end else if (rb_valid) begin
-      head_reg     <= {PTR_W{1'b0}};
-      tail_reg     <= {PTR_W{1'b0}};
-      count_reg    <= {COUNT_W{1'b0}};
+      head_reg     <= head_next;
+      tail_reg     <= rb_keep_none ? head_next : rb_tail;
+      count_reg    <= rb_keep_none ? {COUNT_W{1'b0}} : rb_keep[COUNT_W-1:0];
       inflight_reg <= 2'b00;
     end else begin
-      head_reg     <= head_reg + {{(PTR_W - 2) {1'b0}}, pop_count};
+      head_reg     <= head_next;
       tail_reg     <= tail_reg + {{(PTR_W - 2) {1'b0}}, push_count};
       count_reg    <= remaining + {{(COUNT_W - 2) {1'b0}}, push_count};
       inflight_reg <= {issue1, issue0};
     end
   end
+
+  wire [LQI-1:0] tail_plus_one = tail_reg[LQI-1:0] + {{(LQI - 1) {1'b0}}, 1'b1};
 
   always @(posedge clk) begin
     inflight_idx_reg[0] <= next_idx0;
@@ -147,17 +199,14 @@ module bsk_dsc (
 
   always @(posedge clk) begin
     if (push_count != 2'd0) begin
-      fifo_reg[tail_reg] <= push_idx[0];
+      fifo_reg[tail_reg[LQI-1:0]] <= push_idx[0];
     end
     if (push_count == 2'd2) begin
-      fifo_reg[tail_reg+1'b1] <= push_idx[1];
+      fifo_reg[tail_plus_one] <= push_idx[1];
     end
   end
 
   // Replay result
-  // Values read before a rollback are dropped in its cycle, because the core
-  // dispatches those loads again.
-  wire [1:0] send = lane_valid & {2{!rb_valid}};
   assign m_rpl_valid = send;
   assign m_rpl_lq_idx = {inflight_idx_reg[1], inflight_idx_reg[0]};
   assign m_rpl_data = {lane_value[1], lane_value[0]};

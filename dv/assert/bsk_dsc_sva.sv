@@ -13,8 +13,8 @@ module bsk_dsc_sva (
     input logic [`BSK_SSN_W-1:0] ssn_verify,
     input logic [`BSK_SSN_W-1:0] elig_ssn,
     input logic [1:0] push_count,
-    input logic [`BSK_LQ_IDX_W-1:0] head_reg,
-    input logic [`BSK_LQ_IDX_W-1:0] tail_reg,
+    input logic [`BSK_LQ_IDX_W+1:0] head_reg,
+    input logic [`BSK_LQ_IDX_W+1:0] tail_reg,
     input logic [`BSK_LQ_IDX_W:0] count_reg,
     input logic [1:0] m_lqr_rd_en,
     input logic [2*`BSK_LQ_IDX_W-1:0] m_lqr_rd_idx,
@@ -26,7 +26,7 @@ module bsk_dsc_sva (
   localparam logic [SSN-1:0] SSN_HALF = {1'b1, {(SSN - 1) {1'b0}}};
 
   wire [SSN-1:0] elig_ahead = elig_ssn - ssn_verify;
-  wire [LQI-1:0] tail_span = tail_reg - head_reg;
+  wire [LQI+1:0] tail_span = tail_reg - head_reg;
 
   // Count the silent slots that wait for a replay value
   function automatic int replay_slots();
@@ -59,7 +59,7 @@ module bsk_dsc_sva (
   a_fifo_no_overflow :
   assert property (32'(count_reg) + 32'(push_count) <= `BSK_LQ_N);
   a_fifo_count :
-  assert property (tail_span == count_reg[LQI-1:0]);
+  assert property (tail_span == {1'b0, count_reg});
 
   // Reads and results
   a_rd_parity0 :
@@ -68,8 +68,6 @@ module bsk_dsc_sva (
   assert property (m_lqr_rd_en[1] |-> m_lqr_rd_idx[LQI]);
   a_lanes_in_order :
   assert property (m_rpl_valid[1] |-> m_rpl_valid[0]);
-  a_no_result_in_rollback :
-  assert property (rb_valid |-> m_rpl_valid == 2'b00);
 
 endmodule
 

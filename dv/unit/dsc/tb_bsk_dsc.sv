@@ -218,7 +218,13 @@ module tb_bsk_dsc;
       .disp_op          (disp_op),
       .disp_silent      (disp_silent),
       .disp_lq_ptr      (disp_lq_ptr),
+      .disp_ckpt_valid  (disp_ckpt_valid),
+      .disp_ckpt_slot   (disp_ckpt_slot),
+      .disp_ckpt_id     (disp_ckpt_id),
       .rb_valid         (rb_valid),
+      .rb_id            (ckpt_rb_id),
+      .rb_lq_ptr        (rb_lq_ptr),
+      .rb_old_lq_ptr    (rb_old_lq_ptr),
       .m_lqr_rd_en      (lqr_rd_en),
       .m_lqr_rd_idx     (lqr_rd_idx),
       .m_lqr_value_valid(lqr_value_valid),
@@ -755,12 +761,11 @@ module tb_bsk_dsc;
     // Replay results in dispatch order
     if (rpl_valid[1] && !rpl_valid[0]) fail("replay lane 1 without lane 0");
     if (rpl_count !== 2'(int'(rpl_valid[0]) + int'(rpl_valid[1]))) fail("rpl_count");
-    if (rollback_now && rpl_valid != 2'b00) fail("replay result in a rollback cycle");
     for (int lane = 0; lane < 2; lane++) begin
       if (rpl_valid[lane]) begin
         int idx;
         if (replay_queue.size() == 0) fail("replay result with none expected");
-        idx = replay_queue.pop_front();
+        idx = int'(lq_index(replay_queue.pop_front()));
         if (rpl_lq_idx[lane*LQI+:LQI] !== LQI'(idx)) begin
           fail($sformatf(
                "replay lane %0d index %0d, expected %0d", lane, rpl_lq_idx[lane*LQI+:LQI], idx));
@@ -779,7 +784,7 @@ module tb_bsk_dsc;
     end
 
     // Replay must not stall on a valid value
-    if (replay_queue.size() != 0 && lq_value_valid[replay_queue[0]] && rpl_valid == 2'b00) begin
+    if (replay_queue.size() != 0 && lq_value_valid[lq_index(replay_queue[0])] && rpl_valid == 2'b00) begin
       replay_stall++;
       if (replay_stall > REPLAY_STALL_LIMIT) fail("replay stalled with its value present");
     end else begin
@@ -846,7 +851,7 @@ module tb_bsk_dsc;
         if (disp_silent[slot]) begin
           stat_silent++;
           if (replays_op(op)) begin
-            replay_queue.push_back(idx);
+            replay_queue.push_back(pos);
             if (pos == commit_pos) stat_performed_replays++;
           end
         end else begin
@@ -896,7 +901,9 @@ module tb_bsk_dsc;
       rb_block = 1;
       foreach (pending[i]) if (pending[i] < dispatch_pos) keep.push_back(pending[i]);
       pending = keep;
-      replay_queue.delete();
+      keep.delete();
+      foreach (replay_queue[i]) if (replay_queue[i] < dispatch_pos) keep.push_back(replay_queue[i]);
+      replay_queue = keep;
       stat_rollbacks++;
     end
   endtask
