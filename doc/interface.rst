@@ -168,9 +168,10 @@ Signal                    Dir    Width      Meaning
 ``s_ld_asid``             in     2 x 16     rs2 value for SFENCE.VMA, else zero
 ========================= ====== ========== ==========================================
 
-The core may issue a load any number of times until it commits. Each issue
-produces exactly one result on the load-result port of the same pipe, unless the
-load is squashed by a rollback first. ``s_ld_ready`` drops while the pipe takes a
+The core issues a load again only after a REPLAY result for its previous issue.
+Each issue produces exactly one result on the load-result port of the same pipe,
+unless the load is squashed by a rollback first. After a DATA, FAULT or DEFER
+result the load is not issued again until it is dispatched again. ``s_ld_ready`` drops while the pipe takes a
 re-execution, the second part of a split access, or a deferred result.
 
 Load result
