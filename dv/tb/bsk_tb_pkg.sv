@@ -1,0 +1,306 @@
+// Top testbench common types
+
+`include "bsk_defines.vh"
+
+// Lint follows neither class members nor virtual-interface signals across
+// packages, so it reports them as unused or undriven.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+// Several classes share one package file
+/* verilator lint_off DECLFILENAME */
+
+package bsk_tb_pkg;
+
+  localparam int SsnW = `BSK_SSN_W;
+  localparam int LqpW = `BSK_LQ_PTR_W;
+  localparam int CkptN = `BSK_CKPT_N;
+
+  typedef logic [SsnW-1:0] ssn_t;
+  typedef logic [LqpW-1:0] lqp_t;
+
+  // Operation life in the core model
+  typedef enum int {
+    OP_WAIT_PRED,
+    OP_READY,
+    OP_ISSUED,
+    OP_WAIT_WAKE,
+    OP_DEFERRED,
+    OP_DONE
+  } op_state_e;
+
+  // Modulo order of sequence numbers
+  function automatic bit ssn_before(ssn_t a, ssn_t b);
+    ssn_t distance = b - a;
+    return distance != 0 && distance < (ssn_t'(1) << (SsnW - 1));
+  endfunction
+
+  function automatic bit ssn_not_after(ssn_t a, ssn_t b);
+    return a == b || ssn_before(a, b);
+  endfunction
+
+  function automatic bit lqp_before(lqp_t a, lqp_t b);
+    lqp_t distance = b - a;
+    return distance != 0 && distance < (lqp_t'(1) << (LqpW - 1));
+  endfunction
+
+  // Stop the test on a check failure
+  function automatic void tb_fail(string msg);
+    $display("ERROR: %s", msg);
+    $fatal(1, "TEST FAILED");
+  endfunction
+
+  // Test knobs, drawn once per test
+  class bsk_tb_knobs;
+    string name = "smoke";
+    int ops = 200;
+    int seed = 1;
+    int max_cycles = 200000;
+
+    rand int unsigned store_pct;
+    rand int unsigned misalign_pct;
+    rand int unsigned cross_page_pct;
+    rand int unsigned pool_lines;
+    rand int unsigned hot_pct;
+    rand int unsigned ckpt_pct;
+    rand int unsigned rollback_permille;
+    rand int unsigned wrong_path_permille;
+    rand int unsigned issue_delay_max;
+    rand int unsigned issue_hold_pct;
+    rand int unsigned hzn_lag_max;
+    rand int unsigned retire_pct;
+
+    bit directed = 0;
+    int unsigned store_delay = 0;
+    int unsigned replay_rollback_pct = 0;
+    int unsigned double_rollback_pct = 10;
+    bit stream = 0;
+    bit random_lines = 0;
+    bit reset_mid = 0;
+    bit csr_poll = 1;
+    bit [47:0] region_base = 48'h8000_0000;
+    int unsigned region_lines = 256;
+
+    constraint c_ranges {
+      store_pct inside {[25 : 45]};
+      misalign_pct inside {[5 : 15]};
+      cross_page_pct inside {[1 : 4]};
+      pool_lines inside {[4 : 24]};
+      hot_pct inside {[50 : 80]};
+      ckpt_pct inside {[4 : 12]};
+      rollback_permille inside {[2 : 8]};
+      wrong_path_permille inside {[3 : 10]};
+      issue_delay_max inside {[2 : 12]};
+      issue_hold_pct inside {[0 : 20]};
+      hzn_lag_max inside {[1 : 16]};
+      retire_pct inside {[30 : 90]};
+    }
+
+    // Set every knob for the named test
+    function void setup(string test_name);
+      int value;
+      name = test_name;
+      if ($value$plusargs("seed=%d", value)) seed = value;
+      void'($urandom(seed));
+      if (this.randomize() == 0) tb_fail("knob randomization failed");
+
+      case (name)
+        "smoke": begin
+          ops = 48;
+          misalign_pct = 0;
+          cross_page_pct = 0;
+          rollback_permille = 0;
+          wrong_path_permille = 0;
+          issue_hold_pct = 0;
+          pool_lines = 4;
+          ckpt_pct = 0;
+        end
+        "random": ops = 3000;
+        "alias": begin
+          ops = 4000;
+          pool_lines = 3;
+          hot_pct = 90;
+          store_pct = 40;
+        end
+        "stream", "stream_random": begin
+          ops = 3000;
+          stream = 1;
+          random_lines = name == "stream_random";
+          misalign_pct = 0;
+          cross_page_pct = 0;
+          rollback_permille = 0;
+          wrong_path_permille = 0;
+          issue_delay_max = 0;
+          issue_hold_pct = 0;
+          hzn_lag_max = 0;
+          retire_pct = 100;
+          ckpt_pct = 2;
+          csr_poll = 0;
+        end
+        "load_to_use": begin
+          ops = 24;
+          store_pct = 0;
+          pool_lines = 1;
+          hot_pct = 100;
+          misalign_pct = 0;
+          cross_page_pct = 0;
+          rollback_permille = 0;
+          wrong_path_permille = 0;
+          issue_hold_pct = 0;
+          issue_delay_max = 30;
+        end
+        "fwd_hole": begin
+          ops = 400;
+          pool_lines = 2;
+          hot_pct = 100;
+          store_pct = 50;
+          store_delay = 40;
+          ckpt_pct = 0;
+          misalign_pct = 0;
+          cross_page_pct = 0;
+          rollback_permille = 0;
+          wrong_path_permille = 0;
+          issue_delay_max = 2;
+        end
+        "cross_store": begin
+          directed = 1;
+          rollback_permille = 0;
+          wrong_path_permille = 0;
+        end
+        "replay_rollback": begin
+          ops = 1500;
+          rollback_permille = 8;
+          replay_rollback_pct = 30;
+        end
+        "double_rollback": begin
+          ops = 1500;
+          rollback_permille = 8;
+          double_rollback_pct = 100;
+        end
+        "reset_mid": begin
+          ops = 1500;
+          reset_mid = 1;
+        end
+        "backpressure": begin
+          ops = 2000;
+          issue_hold_pct = 60;
+          issue_delay_max = 20;
+        end
+        "ssn_wrap": begin
+          ops = 6000;
+          store_pct = 60;
+          rollback_permille = 4;
+        end
+        default:  tb_fail({"unknown test ", name});
+      endcase
+
+      if ($value$plusargs("ops=%d", value)) ops = value;
+      if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
+      $display("[tb] test %s seed %0d ops %0d store %0d%% pool %0d lines", name, seed, ops,
+               store_pct, pool_lines);
+    endfunction
+  endclass
+
+  // One memory operation of the program
+  class bsk_tb_op;
+    int prog = -1;
+    longint dseq;
+    bit wrong_path;
+    logic [2:0] op;
+    logic [1:0] size;
+    bit sign;
+    logic [63:0] va;
+    logic [63:0] base;
+    logic [11:0] imm;
+    logic [63:0] data;
+    logic [63:0] pc;
+
+    // Dispatch results
+    lqp_t lq_ptr;
+    lqp_t lq_next;
+    ssn_t ssn;
+    ssn_t ssn_older;
+    bit silent;
+    longint disp_cycle;
+
+    // Issue state
+    op_state_e state;
+    bit pred_hit;
+    ssn_t pred_ssn;
+    longint ready_at;
+    longint issue_at;
+    longint result_at;
+    logic [2:0] wake;
+    ssn_t wake_arg;
+    bit have_value;
+    logic [63:0] value;
+    int issues;
+    bit sta_sent;
+    bit std_sent;
+    longint sta_ready_at;
+    longint std_ready_at;
+
+    // Commit
+    bit committed;
+    longint commit_cycle;
+    bit mismatch_wait;
+
+    function bit is_load();
+      return op != `BSK_OP_STORE;
+    endfunction
+
+    function bit is_store();
+      return op == `BSK_OP_STORE;
+    endfunction
+
+    function int bytes();
+      return 1 << size;
+    endfunction
+
+    function bit is_split();
+      return (int'(va[2:0]) + bytes()) > 8;
+    endfunction
+
+    function bsk_tb_op copy();
+      bsk_tb_op dup = new();
+      dup.prog = prog;
+      dup.wrong_path = wrong_path;
+      dup.op = op;
+      dup.size = size;
+      dup.sign = sign;
+      dup.va = va;
+      dup.base = base;
+      dup.imm = imm;
+      dup.data = data;
+      dup.pc = pc;
+      return dup;
+    endfunction
+
+    function string describe();
+      return $sformatf(
+          "%s prog %0d va %h size %0d lq %h ssn %h older %h%s%s",
+          is_store() ? "ST" : "LD",
+          prog,
+          va,
+          bytes(),
+          lq_ptr,
+          is_store() ? ssn : '0,
+          ssn_older,
+          wrong_path ? " wrong-path" : "",
+          is_store() ? $sformatf(
+              " data %h", data
+          ) : ""
+      );
+    endfunction
+  endclass
+
+  // Sign or zero extension of a load value
+  function automatic logic [63:0] extend_value(logic [63:0] raw, logic [1:0] size, bit sign);
+    case (size)
+      2'd0: return sign ? {{56{raw[7]}}, raw[7:0]} : {56'd0, raw[7:0]};
+      2'd1: return sign ? {{48{raw[15]}}, raw[15:0]} : {48'd0, raw[15:0]};
+      2'd2: return sign ? {{32{raw[31]}}, raw[31:0]} : {32'd0, raw[31:0]};
+      default: return raw;
+    endcase
+  endfunction
+
+endpackage

@@ -1,0 +1,1355 @@
+// Core model
+
+`include "bsk_defines.vh"
+
+// Lint follows neither class members nor virtual-interface signals across
+// packages, so it reports them as unused or undriven.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+// Several classes share one package file
+/* verilator lint_off DECLFILENAME */
+
+package bsk_core_pkg;
+
+  import bsk_tb_pkg::*;
+  import bsk_ref_pkg::*;
+
+  // Live checkpoint as the core sees it
+  class bsk_ckpt;
+    logic [3:0] id;
+    lqp_t mark_lq;
+    ssn_t mark_ssn;
+    int mark_prog;
+    longint mark_dseq;
+    bit wrong_path;
+    int lq_count;
+    int sq_count;
+  endclass
+
+  // Group accepted in one cycle, kept for its prediction
+  class bsk_disp_group;
+    longint   cycle;
+    bsk_tb_op slots [3];
+  endclass
+
+  // Program source: correct path and junk for wrong paths
+  class bsk_program;
+    bsk_tb_knobs knobs;
+    bsk_tb_op ops[$];
+    logic [47:0] hot_lines[$];
+    logic [47:0] stream_base[3];
+    int stream_pos[3];
+
+    function new(bsk_tb_knobs knobs_in);
+      knobs = knobs_in;
+      for (int i = 0; i < int'(knobs.pool_lines); i++) begin
+        hot_lines.push_back(knobs.region_base + 48'(64 * $urandom_range(knobs.region_lines - 1)));
+      end
+      for (int s = 0; s < 3; s++) begin
+        stream_base[s] = knobs.region_base + 48'(s * 8192 + 8 * $urandom_range(511));
+        stream_pos[s]  = 0;
+      end
+      if (knobs.name == "cross_store") begin
+        add_cross_stores();
+        knobs.ops = ops.size();
+      end
+    endfunction
+
+    function logic [63:0] random_va(int bytes);
+      logic [47:0] line;
+      int offset;
+      if ($urandom_range(99) < knobs.hot_pct) line = hot_lines[$urandom_range(hot_lines.size()-1)];
+      else line = knobs.region_base + 48'(64 * $urandom_range(knobs.region_lines - 1));
+
+      if (bytes > 1 && $urandom_range(99) < knobs.cross_page_pct) begin
+        line   = {line[47:12], 12'hFC0};
+        offset = 64 - bytes + 1 + $urandom_range(bytes - 2);
+      end else if ($urandom_range(99) < knobs.misalign_pct) begin
+        offset = $urandom_range(63);
+      end else begin
+        offset = bytes * $urandom_range(64 / bytes - 1);
+        // Crowd accesses into a few granules so that stores and loads alias
+        if ($urandom_range(99) < knobs.hot_pct) offset = (offset & 'h18) | (offset & (bytes - 1));
+      end
+      return {16'd0, line} + 64'(offset);
+    endfunction
+
+    // Fill in address, immediate and data of an operation
+    function void fill(bsk_tb_op op, bit store, int size, logic [63:0] va);
+      int imm_value = $urandom_range(4095) - 2048;
+      op.op   = store ? `BSK_OP_STORE : `BSK_OP_LOAD;
+      op.size = 2'(size);
+      op.sign = store ? 1'b0 : 1'($urandom_range(1));
+      op.va   = va;
+      op.imm  = 12'(imm_value);
+      op.base = va - {{52{op.imm[11]}}, op.imm};
+      op.data = {$urandom(), $urandom()};
+    endfunction
+
+    function bsk_tb_op make(int index, bit wrong);
+      bsk_tb_op op = new();
+      bit store;
+      int size;
+      op.prog = wrong ? -1 : index;
+      op.wrong_path = wrong;
+
+      if (knobs.stream) begin
+        int stream = index % 3;
+        logic [63:0] va;
+        if (knobs.random_lines) begin
+          va = {16'd0, knobs.region_base} + 64'(8 * $urandom_range(2047));
+        end else begin
+          va = {16'd0, stream_base[stream]} + 64'(8 * stream_pos[stream]);
+          stream_pos[stream] = (stream_pos[stream] + 1) % 512;
+        end
+        fill(op, stream == 2, 3, va);
+        op.pc = 64'h1000 + 64'(4 * stream);
+        return op;
+      end
+
+      store = $urandom_range(99) < knobs.store_pct;
+      size  = $urandom_range(3);
+      fill(op, store, size, random_va(1 << size));
+      op.pc = 64'h1000 + 64'(index[5:0]) * 64'd4;
+      return op;
+    endfunction
+
+    // Line- and page-crossing stores whose second line is not in the L1
+    function void add_cross_stores();
+      for (int round = 0; round < 4; round++) begin
+        logic [63:0] line = {16'd0, knobs.region_base} + 64'(round * 8192 + 128 * $urandom_range(
+            15
+        ));
+        logic [63:0] page = {16'd0, knobs.region_base} + 64'(round * 8192 + 4096 - 64);
+        add_op(0, 3, line);
+        add_op(1, 3, line + 60);
+        add_op(0, 2, line + 64);
+        add_op(0, 3, line + 56);
+        add_op(0, 3, page);
+        add_op(1, 3, page + 60);
+        add_op(0, 2, page + 64);
+        add_op(0, 3, page + 56);
+        add_op(1, 2, page + 62);
+        add_op(0, 1, page + 64);
+      end
+    endfunction
+
+    function void add_op(bit store, int size, logic [63:0] va);
+      bsk_tb_op op = new();
+      op.prog = ops.size();
+      fill(op, store, size, va);
+      op.pc = 64'h2000 + 64'(4 * ops.size());
+      ops.push_back(op);
+    endfunction
+
+    function bsk_tb_op get(int index);
+      while (ops.size() <= index) ops.push_back(make(ops.size(), 0));
+      return ops[index];
+    endfunction
+  endclass
+
+  // Cycles a committed load waits for a MISMATCH request before its value is taken
+  localparam longint MismatchGrace = 16;
+
+  class bsk_core_model;
+    virtual bsk_core_if vif;
+    bsk_tb_knobs knobs;
+    bsk_program source;
+    bsk_ref_model model;
+    bsk_scoreboard sb;
+
+    longint cycle;
+    bit in_reset;
+    bit trace;
+
+    // Dispatch state
+    int next_prog;
+    longint next_dseq;
+    bsk_tb_op window[$];
+    bsk_ckpt ckpts[$];
+    logic [3:0] next_ckpt_id;
+    lqp_t lq_tail;
+    ssn_t ssn_disp;
+    int force_marker_prog;
+
+    // Group on the dispatch port
+    bsk_tb_op group[$];
+    bit group_driven;
+    bit group_marker;
+    int group_marker_slot;
+    bit group_branch;
+    bsk_disp_group pred_wait[$];
+
+    // Wrong path
+    bit on_wrong_path;
+    bit wrong_pending;
+    longint wrong_resolve_at;
+    logic [3:0] wrong_ckpt;
+    int wrong_left;
+
+    // Rollback
+    bit rollback_now;
+    logic [3:0] rollback_id;
+    bit rollback_next;
+    longint last_rollback = -10;
+    logic [3:0] rollback_next_id;
+    longint rollbacks;
+    longint rbq_seen;
+    longint replay_rollbacks;
+    bit replay_rollback_armed;
+    bit replay_rollback_fired;
+
+    // Commit state seen at the ports
+    lqp_t lq_commit;
+    ssn_t ssn_verify;
+    ssn_t ssn_complete;
+    longint last_progress;
+
+    // Issue ports
+    bsk_tb_op ld_hold[2];
+    bsk_tb_op sta_hold;
+    bsk_tb_op std_hold;
+    bit retire_now;
+    bit hzn_now;
+    bsk_tb_op hzn_target;
+    longint hzn_dseq;
+
+    // Wake bookkeeping
+    longint st_bcast[ssn_t];
+    longint fill_bcast[int];
+    longint tlb_bcast;
+
+    // Silent values
+    bsk_tb_op rpl_expect[$];
+    bsk_tb_op rpl_stale[$];
+    logic [63:0] committed_value[int];
+    lqp_t committed_lq[int];
+    ssn_t committed_ssn[int];
+    bsk_tb_op final_wait[$];
+    bit rbq_open;
+    logic [3:0] rbq_open_ckpt;
+    longint rbq_done_at = -1;
+    int last_committed_prog = -1;
+
+    // CSR port
+    logic [11:0] csr_queue[$];
+    bit csr_busy;
+    logic [11:0] csr_addr;
+    logic [11:0] csr_resp_addr;
+    bit csr_wait_resp;
+    logic [63:0] csr_last[int];
+    logic [63:0] csr_value[int];
+
+    // Statistics
+    longint loads_committed;
+    longint stores_verified;
+    longint issues;
+    longint replays;
+    longint silent_loads;
+    longint hit_latency[$];
+
+    function new(virtual bsk_core_if vif_in, bsk_tb_knobs knobs_in, bsk_ref_model model_in,
+                 bsk_scoreboard sb_in);
+      vif = vif_in;
+      knobs = knobs_in;
+      model = model_in;
+      sb = sb_in;
+      source = new(knobs);
+      trace = $test$plusargs("trace");
+      clear();
+    endfunction
+
+    // Forget all unit state, as after reset
+    function void note(string msg);
+      if (trace) $display("[core] %0d: %s", cycle, msg);
+    endfunction
+
+    function void clear();
+      bsk_ckpt first = new();
+      next_dseq = 0;
+      window.delete();
+      ckpts.delete();
+      first.id = 0;
+      first.mark_lq = '0;
+      first.mark_ssn = '0;
+      first.mark_prog = next_prog;
+      first.mark_dseq = 0;
+      ckpts.push_back(first);
+      next_ckpt_id = 1;
+      lq_tail = '0;
+      ssn_disp = '0;
+      force_marker_prog = -1;
+      group.delete();
+      group_driven = 0;
+      pred_wait.delete();
+      on_wrong_path = 0;
+      wrong_pending = 0;
+      rollback_now = 0;
+      rollback_next = 0;
+      lq_commit = '0;
+      ssn_verify = '0;
+      ssn_complete = '0;
+      ld_hold[0] = null;
+      ld_hold[1] = null;
+      sta_hold = null;
+      std_hold = null;
+      hzn_dseq = -1;
+      st_bcast.delete();
+      fill_bcast.delete();
+      tlb_bcast = -1;
+      rpl_expect.delete();
+      rpl_stale.delete();
+      committed_lq.delete();
+      committed_ssn.delete();
+      final_wait.delete();
+      rbq_open = 0;
+      csr_busy = 0;
+      csr_wait_resp = 0;
+      csr_last.delete();
+      last_progress = cycle;
+    endfunction
+
+    // Restart the program after a reset of the unit
+    function void restart();
+      next_prog = source.ops.size();
+      knobs.ops = next_prog + knobs.ops / 2;
+      clear();
+      ckpts[0].mark_prog = next_prog;
+    endfunction
+
+    // Drive phase
+
+    task drive_idle();
+      vif.s_disp_valid <= '0;
+      vif.s_disp_op <= '0;
+      vif.s_disp_size <= '0;
+      vif.s_disp_signed <= '0;
+      vif.s_disp_aux <= '0;
+      vif.s_disp_pc <= '0;
+      vif.s_disp_ckpt_valid <= 1'b0;
+      vif.s_disp_ckpt_slot <= '0;
+      vif.s_ld_valid <= '0;
+      vif.s_ld_lq_idx <= '0;
+      vif.s_ld_op <= '0;
+      vif.s_ld_size <= '0;
+      vif.s_ld_signed <= '0;
+      vif.s_ld_ssn_older <= '0;
+      vif.s_ld_pred_hit <= '0;
+      vif.s_ld_pred_ssn <= '0;
+      vif.s_ld_base <= '0;
+      vif.s_ld_imm <= '0;
+      vif.s_ld_asid <= '0;
+      vif.s_sta_valid <= 1'b0;
+      vif.s_sta_ssn <= '0;
+      vif.s_sta_size <= '0;
+      vif.s_sta_base <= '0;
+      vif.s_sta_imm <= '0;
+      vif.s_std_valid <= 1'b0;
+      vif.s_std_ssn <= '0;
+      vif.s_std_data <= '0;
+      vif.s_ckpt_rb_valid <= 1'b0;
+      vif.s_ckpt_rb_id <= '0;
+      vif.s_ckpt_retire <= 1'b0;
+      vif.s_hzn_valid <= 1'b0;
+      vif.s_hzn_lq_ptr <= '0;
+      vif.s_hzn_ssn <= '0;
+      vif.s_csr_valid <= 1'b0;
+      vif.s_csr_write <= 1'b0;
+      vif.s_csr_addr <= '0;
+      vif.s_csr_wdata <= '0;
+      vif.s_priv <= `BSK_PRIV_M;
+      vif.s_satp <= '0;
+      vif.s_mprv <= 1'b0;
+      vif.s_mpp <= `BSK_PRIV_M;
+      vif.s_sum <= 1'b0;
+      vif.s_mxr <= 1'b0;
+      vif.s_pmpcfg <= '0;
+      vif.s_pmpaddr <= '0;
+    endtask
+
+    function bit ckpt_live(logic [3:0] id);
+      foreach (ckpts[i]) if (ckpts[i].id == id) return 1;
+      return 0;
+    endfunction
+
+    // Choose a rollback for this cycle
+    function void plan_rollback();
+      rollback_now = 0;
+      if (rollback_next) begin
+        rollback_next = 0;
+        if (ckpt_live(rollback_next_id)) begin
+          rollback_now = 1;
+          rollback_id  = rollback_next_id;
+          return;
+        end
+      end
+      if (wrong_pending && cycle >= wrong_resolve_at) begin
+        rollback_now = 1;
+        rollback_id  = wrong_ckpt;
+        return;
+      end
+      if (knobs.rollback_permille != 0 && $urandom_range(999) < knobs.rollback_permille) begin
+        int candidates[$];
+        foreach (ckpts[i]) begin
+          if (!ckpts[i].wrong_path && ckpts[i].mark_prog >= 0) candidates.push_back(i);
+        end
+        if (candidates.size() > 0) begin
+          rollback_now = 1;
+          rollback_id  = ckpts[candidates[$urandom_range(candidates.size()-1)]].id;
+          // Now and then follow with a second rollback in the next cycle
+          if ($urandom_range(99) < knobs.double_rollback_pct) begin
+            rollback_next = 1;
+            rollback_next_id = ckpts[$urandom_range(ckpts.size()-1)].id;
+          end
+        end
+      end
+    endfunction
+
+    function bit program_done();
+      return next_prog >= knobs.ops && !on_wrong_path;
+    endfunction
+
+    function bit ckpt_full_expected();
+      bsk_ckpt open = ckpts[ckpts.size()-1];
+      return open.lq_count > `BSK_CKPT_MAX_LD - 2 || open.sq_count > `BSK_CKPT_MAX_ST - 1;
+    endfunction
+
+    function bit need_marker_now();
+      if (ckpt_full_expected()) return 1;
+      if (!on_wrong_path && force_marker_prog == next_prog) return 1;
+      return 0;
+    endfunction
+
+    // Build the next dispatch group
+    function void build_group();
+      int lq_slots = 0;
+      int sq_slots = 0;
+      bit marker_forced = need_marker_now();
+      group.delete();
+      group_marker = 0;
+      group_marker_slot = 0;
+      group_branch = 0;
+      if (marker_forced && ckpts.size() >= CkptN) return;
+      if (program_done()) return;
+      if (on_wrong_path && wrong_left <= 0) return;
+
+      if (marker_forced) group_marker = 1;
+      else if (ckpts.size() < CkptN && knobs.ckpt_pct != 0 && $urandom_range(99) < knobs.ckpt_pct)
+        group_marker = 1;
+
+      // Start a mispredicted branch, its checkpoint at slot 0
+      if (!on_wrong_path && !program_done() && ckpts.size() < CkptN - 1 && next_prog > last_committed_prog &&
+          knobs.wrong_path_permille != 0 && $urandom_range(
+              999
+          ) < knobs.wrong_path_permille * 3) begin
+        group_branch = 1;
+        group_marker = 1;
+        wrong_left   = 4 + $urandom_range(40);
+      end
+
+      for (int slot = 0; slot < 3; slot++) begin
+        bsk_tb_op op;
+        if (group_branch || on_wrong_path) begin
+          if (wrong_left - slot <= 0) break;
+          op = source.make(0, 1);
+        end else begin
+          if (next_prog + slot >= knobs.ops) break;
+          if (slot > 0 && force_marker_prog == next_prog + slot) break;
+          op = source.get(next_prog + slot).copy();
+        end
+        if (op.is_load() && lq_slots == 2) break;
+        if (op.is_store() && sq_slots == 1) break;
+        lq_slots += int'(op.is_load());
+        sq_slots += int'(op.is_store());
+        group.push_back(op);
+      end
+      if (group_marker && !marker_forced && !group_branch)
+        group_marker_slot = $urandom_range(group.size());
+    endfunction
+
+    task drive_group();
+      logic [  2:0] valid = '0;
+      logic [  8:0] ops = '0;
+      logic [  5:0] sizes = '0;
+      logic [  2:0] signs = '0;
+      logic [191:0] pcs = '0;
+      foreach (group[i]) begin
+        valid[i] = 1'b1;
+        ops[3*i+:3] = group[i].op;
+        sizes[2*i+:2] = group[i].size;
+        signs[i] = group[i].sign;
+        pcs[64*i+:64] = group[i].pc;
+      end
+      vif.s_disp_valid <= valid;
+      vif.s_disp_op <= ops;
+      vif.s_disp_size <= sizes;
+      vif.s_disp_signed <= signs;
+      vif.s_disp_aux <= '0;
+      vif.s_disp_pc <= pcs;
+      vif.s_disp_ckpt_valid <= group_marker;
+      vif.s_disp_ckpt_slot <= 2'(group_marker_slot);
+    endtask
+
+    function bsk_tb_op pick_load(int port);
+      bsk_tb_op choice[$];
+      foreach (window[i]) begin
+        bsk_tb_op op = window[i];
+        if (op.is_load() && !op.silent && op.state == OP_READY && op.ready_at <= cycle &&
+            op.lq_ptr[0] == port[0])
+          choice.push_back(op);
+        if (choice.size() >= 6) break;
+      end
+      if (choice.size() == 0) return null;
+      return choice[$urandom_range(choice.size()-1)];
+    endfunction
+
+    function bsk_tb_op pick_store(bit data_port);
+      bsk_tb_op choice[$];
+      foreach (window[i]) begin
+        bsk_tb_op op = window[i];
+        if (op.is_store() && !op.silent) begin
+          if (!data_port && !op.sta_sent && op.sta_ready_at <= cycle) choice.push_back(op);
+          if (data_port && !op.std_sent && op.std_ready_at <= cycle) choice.push_back(op);
+        end
+        if (choice.size() >= 4) break;
+      end
+      if (choice.size() == 0) return null;
+      return choice[$urandom_range(choice.size()-1)];
+    endfunction
+
+    task drive_issue();
+      logic [1:0] valid = '0;
+      logic [15:0] idx = '0;
+      logic [5:0] ops = '0;
+      logic [3:0] sizes = '0;
+      logic [1:0] signs = '0;
+      logic [2*SsnW-1:0] olders = '0;
+      logic [1:0] hits = '0;
+      logic [2*SsnW-1:0] preds = '0;
+      logic [127:0] bases = '0;
+      logic [23:0] imms = '0;
+
+      for (int port = 0; port < 2; port++) begin
+        bsk_tb_op op = ld_hold[port];
+        if (op != null && op.state != OP_READY) op = null;
+        if (op == null && !rollback_now && $urandom_range(99) >= knobs.issue_hold_pct)
+          op = pick_load(port);
+        ld_hold[port] = op;
+        if (op != null) begin
+          valid[port] = 1'b1;
+          idx[8*port+:8] = op.lq_ptr[7:0];
+          ops[3*port+:3] = op.op;
+          sizes[2*port+:2] = op.size;
+          signs[port] = op.sign;
+          olders[SsnW*port+:SsnW] = op.ssn_older;
+          hits[port] = op.pred_hit;
+          preds[SsnW*port+:SsnW] = op.pred_ssn;
+          bases[64*port+:64] = op.base;
+          imms[12*port+:12] = op.imm;
+        end
+      end
+      vif.s_ld_valid <= valid;
+      vif.s_ld_lq_idx <= idx;
+      vif.s_ld_op <= ops;
+      vif.s_ld_size <= sizes;
+      vif.s_ld_signed <= signs;
+      vif.s_ld_ssn_older <= olders;
+      vif.s_ld_pred_hit <= hits;
+      vif.s_ld_pred_ssn <= preds;
+      vif.s_ld_base <= bases;
+      vif.s_ld_imm <= imms;
+      vif.s_ld_asid <= '0;
+
+      if (sta_hold == null && !rollback_now && $urandom_range(99) >= knobs.issue_hold_pct)
+        sta_hold = pick_store(0);
+      vif.s_sta_valid <= sta_hold != null;
+      if (sta_hold != null) begin
+        vif.s_sta_ssn  <= sta_hold.ssn;
+        vif.s_sta_size <= sta_hold.size;
+        vif.s_sta_base <= sta_hold.base;
+        vif.s_sta_imm  <= sta_hold.imm;
+      end
+
+      if (std_hold == null && !rollback_now && $urandom_range(99) >= knobs.issue_hold_pct)
+        std_hold = pick_store(1);
+      vif.s_std_valid <= std_hold != null;
+      if (std_hold != null) begin
+        vif.s_std_ssn  <= std_hold.ssn;
+        vif.s_std_data <= std_hold.data;
+      end
+    endtask
+
+    function bit may_retire();
+      bsk_ckpt next;
+      if (ckpts.size() < 2) return 0;
+      next = ckpts[1];
+      return !lqp_before(lq_commit, next.mark_lq) && !ssn_before(ssn_verify, next.mark_ssn);
+    endfunction
+
+    // Furthest horizon the non-memory instructions allow
+    function bsk_tb_op pick_horizon();
+      bsk_tb_op best = null;
+      foreach (window[i]) begin
+        bsk_tb_op op = window[i];
+        if (op.wrong_path) break;
+        if (op.dseq <= hzn_dseq || op.silent || op.committed) continue;
+        if (op.disp_cycle + longint'(knobs.hzn_lag_max) > cycle) break;
+        best = op;
+      end
+      return best;
+    endfunction
+
+    task drive_csr();
+      if (!csr_busy && csr_queue.size() > 0) begin
+        csr_busy = 1;
+        csr_addr = csr_queue.pop_front();
+      end
+      vif.s_csr_valid <= csr_busy;
+      vif.s_csr_write <= 1'b0;
+      vif.s_csr_addr  <= csr_addr;
+      vif.s_csr_wdata <= '0;
+    endtask
+
+    task drive();
+      if (in_reset) begin
+        drive_idle();
+        return;
+      end
+
+      plan_rollback();
+      vif.s_ckpt_rb_valid <= rollback_now;
+      vif.s_ckpt_rb_id <= rollback_id;
+
+      // Dispatch, unless a rollback is being sent
+      if (rollback_now) begin
+        group.delete();
+        group_driven = 0;
+      end else if (!group_driven) begin
+        build_group();
+        group_driven = group.size() > 0 || group_marker;
+      end
+      if (group_driven) drive_group();
+      else begin
+        vif.s_disp_valid <= '0;
+        vif.s_disp_ckpt_valid <= 1'b0;
+      end
+
+      drive_issue();
+
+      // Retire and horizon
+      retire_now = !rollback_now && may_retire() && $urandom_range(99) < knobs.retire_pct;
+      vif.s_ckpt_retire <= retire_now;
+      hzn_now = 0;
+      hzn_target = null;
+      if (!rollback_now && (knobs.hzn_lag_max == 0 || $urandom_range(3) != 0))
+        hzn_target = pick_horizon();
+      if (hzn_target != null) begin
+        hzn_now = 1;
+        vif.s_hzn_lq_ptr <= hzn_target.lq_next;
+        vif.s_hzn_ssn <= hzn_target.is_store() ? hzn_target.ssn : hzn_target.ssn_older;
+      end
+      vif.s_hzn_valid <= hzn_now;
+
+      drive_csr();
+    endtask
+
+    // Sample phase
+
+    function bsk_tb_op find_ssn(ssn_t ssn);
+      for (int i = window.size() - 1; i >= 0; i--) begin
+        if (window[i].is_store() && window[i].ssn == ssn) return window[i];
+      end
+      return null;
+    endfunction
+
+    function bsk_ckpt find_ckpt(logic [3:0] id);
+      foreach (ckpts[i]) if (ckpts[i].id == id) return ckpts[i];
+      return null;
+    endfunction
+
+    function void accept_group();
+      int marker_at = group_marker ? group_marker_slot : 4;
+      bsk_disp_group record = new();
+      lqp_t lq_expect = lq_tail;
+      ssn_t ssn_expect = ssn_disp;
+      record.cycle = cycle;
+
+      for (int slot = 0; slot <= group.size(); slot++) begin
+        if (slot == marker_at) begin
+          bsk_ckpt fresh = new();
+          fresh.id = vif.s_disp_ckpt_id;
+          note($sformatf("checkpoint %0d before slot %0d", fresh.id, slot));
+          if (fresh.id != next_ckpt_id)
+            tb_fail($sformatf("checkpoint id %0d given, %0d expected", fresh.id, next_ckpt_id));
+          next_ckpt_id = fresh.id + 1;
+          fresh.mark_lq = lq_expect;
+          fresh.mark_ssn = ssn_expect;
+          fresh.mark_dseq = next_dseq;
+          if (group_branch) begin
+            fresh.wrong_path = 0;
+            fresh.mark_prog = next_prog;
+            wrong_ckpt = fresh.id;
+            wrong_resolve_at = cycle + 10 + longint'($urandom_range(50));
+            wrong_pending = 1;
+            on_wrong_path = 1;
+          end else begin
+            fresh.wrong_path = on_wrong_path;
+            fresh.mark_prog = on_wrong_path ? -1 : (slot < group.size() ? group[slot].prog : next_prog);
+          end
+          if (force_marker_prog >= 0 && fresh.mark_prog == force_marker_prog)
+            force_marker_prog = -1;
+          ckpts.push_back(fresh);
+          if (ckpts.size() > CkptN) tb_fail("more than 16 live checkpoints");
+        end
+        if (slot == group.size()) break;
+
+        begin
+          bsk_tb_op op = group[slot];
+          bsk_ckpt  open = ckpts[ckpts.size()-1];
+          op.dseq = next_dseq++;
+          op.disp_cycle = cycle;
+          op.ssn_older = vif.s_disp_ssn_older[SsnW*slot+:SsnW];
+          op.silent = vif.s_disp_silent[slot];
+          if (op.is_load()) begin
+            op.lq_ptr = vif.s_disp_lq_ptr[LqpW*slot+:LqpW];
+            if (op.lq_ptr != lq_expect)
+              tb_fail($sformatf(
+                      "slot %0d got LQ pointer %h, %h expected", slot, op.lq_ptr, lq_expect));
+            lq_expect  = lq_expect + 1;
+            op.lq_next = lq_expect;
+            open.lq_count++;
+          end else begin
+            op.ssn = vif.s_disp_ssn[SsnW*slot+:SsnW];
+            if (op.ssn != ssn_expect + ssn_t'(1))
+              tb_fail($sformatf(
+                      "slot %0d got SSN %h, %h expected", slot, op.ssn, ssn_expect + ssn_t'(1)));
+            ssn_expect = op.ssn;
+            op.lq_ptr  = lq_expect;
+            op.lq_next = lq_expect;
+            open.sq_count++;
+            st_bcast.delete(op.ssn);
+          end
+          if (op.ssn_older != (op.is_load() ? ssn_expect : ssn_expect - ssn_t'(1)))
+            tb_fail($sformatf(
+                    "slot %0d got ssn_older %h, %h expected",
+                    slot,
+                    op.ssn_older,
+                    op.is_load() ? ssn_expect : ssn_expect - ssn_t'(1)
+                    ));
+          check_silent(op);
+          if (!op.wrong_path) next_prog = op.prog + 1;
+          else wrong_left--;
+
+          if (op.silent) begin
+            if (replay_rollback_armed && !rollback_next && $urandom_range(
+                    99
+                ) < knobs.replay_rollback_pct) begin
+              replay_rollback_armed = 0;
+              replay_rollback_fired = 1;
+              rollback_next = 1;
+              rollback_next_id = ckpts[$urandom_range(ckpts.size()-1)].id;
+              replay_rollbacks++;
+            end
+            op.committed = 1;
+            op.state = OP_DONE;
+            if (op.is_load()) begin
+              rpl_expect.push_back(op);
+              silent_loads++;
+            end
+          end else if (op.is_load()) begin
+            op.state = OP_WAIT_PRED;
+            record.slots[slot] = op;
+          end else begin
+            op.state = OP_DONE;
+            op.sta_ready_at = cycle + 1 + longint'(knobs.store_delay) +
+                longint'($urandom_range(knobs.issue_delay_max));
+            op.std_ready_at = cycle + 1 + longint'(knobs.store_delay) +
+                longint'($urandom_range(knobs.issue_delay_max));
+          end
+          window.push_back(op);
+          note($sformatf("dispatch slot %0d %s%s", slot, op.describe(), op.silent ? " silent" : ""
+               ));
+        end
+      end
+      lq_tail  = lq_expect;
+      ssn_disp = ssn_expect;
+      pred_wait.push_back(record);
+    endfunction
+
+    // Silent flag against the commit point of this cycle
+    function void check_silent(bsk_tb_op op);
+      bit silent_now;
+      bit silent_before;
+      if (op.is_load()) begin
+        silent_now = lqp_before(op.lq_ptr, vif.m_cmt_lq_ptr);
+        silent_before = lqp_before(op.lq_ptr, lq_commit);
+      end else begin
+        silent_now = ssn_not_after(op.ssn, vif.m_cmt_ssn_verify);
+        silent_before = ssn_not_after(op.ssn, ssn_verify);
+      end
+      if (op.silent != silent_now && op.silent != silent_before)
+        tb_fail($sformatf(
+                "%s dispatched with silent %0d, commit point lq %h ssn %h",
+                op.describe(),
+                op.silent,
+                lq_commit,
+                ssn_verify
+                ));
+      if (op.wrong_path && op.silent) tb_fail({"wrong-path operation silent: ", op.describe()});
+      if (op.silent && op.is_load() && committed_lq.exists(
+              op.prog
+          ) && committed_lq[op.prog] != op.lq_ptr)
+        tb_fail($sformatf(
+                "%s replays with LQ pointer %h, committed with %h",
+                op.describe(),
+                op.lq_ptr,
+                committed_lq[op.prog]
+                ));
+      if (op.silent && op.is_store() && committed_ssn.exists(
+              op.prog
+          ) && committed_ssn[op.prog] != op.ssn)
+        tb_fail($sformatf(
+                "%s replays with SSN %h, committed with %h",
+                op.describe(),
+                op.ssn,
+                committed_ssn[op.prog]
+                ));
+    endfunction
+
+    function void sample_predictions();
+      while (pred_wait.size() > 0 && pred_wait[0].cycle + 2 < cycle) void'(pred_wait.pop_front());
+      if (pred_wait.size() == 0 || pred_wait[0].cycle + 2 != cycle) begin
+        if (vif.m_pred_valid != 0)
+          tb_fail("prediction with no group dispatched two cycles earlier");
+        return;
+      end
+      begin
+        bsk_disp_group record = pred_wait.pop_front();
+        for (int slot = 0; slot < 3; slot++) begin
+          bsk_tb_op op = record.slots[slot];
+          bit live = op != null && op.state == OP_WAIT_PRED;
+          if (live && !vif.m_pred_valid[slot]) tb_fail({"no prediction for ", op.describe()});
+          if (!live) continue;
+          op.pred_hit = vif.m_pred_hit[slot];
+          op.pred_ssn = vif.m_pred_ssn[SsnW*slot+:SsnW];
+          if (op.pred_hit && !(ssn_not_after(
+                  op.pred_ssn, op.ssn_older
+              ) && ssn_before(
+                  ssn_complete_at_disp(op), op.pred_ssn
+              )))
+            tb_fail($sformatf(
+                    "prediction SSN %h outside (ssn_complete, %h] for %s",
+                    op.pred_ssn,
+                    op.ssn_older,
+                    op.describe()
+                    ));
+          op.state = OP_READY;
+          op.ready_at = cycle + 1 + longint'($urandom_range(knobs.issue_delay_max));
+        end
+      end
+    endfunction
+
+    // ssn_complete only grows, so the value at prediction time is at least the one at dispatch
+    ssn_t complete_history[longint];
+    function ssn_t ssn_complete_at_disp(bsk_tb_op op);
+      if (complete_history.exists(op.disp_cycle)) return complete_history[op.disp_cycle];
+      return ssn_complete;
+    endfunction
+
+    function bsk_tb_op find_issued(int idx);
+      foreach (window[i]) begin
+        bsk_tb_op op = window[i];
+        if (op.is_load() && !op.silent && op.lq_ptr[7:0] == 8'(idx) &&
+            (op.state == OP_ISSUED || op.state == OP_DEFERRED))
+          return op;
+      end
+      return null;
+    endfunction
+
+    function bit wake_satisfied(bsk_tb_op op);
+      case (op.wake)
+        `BSK_WAKE_NOW: return 1;
+        `BSK_WAKE_STORE, `BSK_WAKE_COMPLETE: return ssn_not_after(op.wake_arg, ssn_complete);
+        `BSK_WAKE_MSHR: return vif.m_wake_mshr_free;
+        default: return 0;
+      endcase
+    endfunction
+
+    function void take_result(int pipe);
+      int idx = int'(vif.m_ldr_lq_idx[8*pipe+:8]);
+      logic [1:0] status = vif.m_ldr_status[2*pipe+:2];
+      bsk_tb_op op = find_issued(idx);
+      if (op == null)
+        tb_fail($sformatf("pipe %0d result for LQ index %h with no issue outstanding", pipe, idx));
+      if (idx % 2 != pipe) tb_fail($sformatf("LQ index %h returned on pipe %0d", idx, pipe));
+      if (op.state == OP_ISSUED && op.result_at != cycle)
+        tb_fail($sformatf(
+                "%s issued at cycle %0d, result at %0d, expected %0d",
+                op.describe(),
+                op.issue_at,
+                cycle,
+                op.result_at
+                ));
+      if (rollback_now && !lqp_before(
+              op.lq_ptr, vif.m_cmt_lq_ptr
+          ) && op.dseq >= find_ckpt(
+              rollback_id
+          ).mark_dseq)
+        tb_fail({"result in the cycle of the rollback that squashes ", op.describe()});
+      if (op.state == OP_DEFERRED && status == `BSK_RES_REPLAY)
+        tb_fail({"REPLAY as the final result of a deferred operation: ", op.describe()});
+
+      note($sformatf(
+           "result pipe %0d status %0d data %h wake %0d arg %h for %s",
+           pipe,
+           status,
+           vif.m_ldr_data[64*pipe+:64],
+           vif.m_ldr_wake[3*pipe+:3],
+           vif.m_ldr_wake_arg[SsnW*pipe+:SsnW],
+           op.describe()
+           ));
+      case (status)
+        `BSK_RES_DATA: begin
+          if (!op.is_split()) hit_latency.push_back(cycle - op.issue_at);
+          op.value = vif.m_ldr_data[64*pipe+:64];
+          op.have_value = 1;
+          op.state = OP_DONE;
+        end
+        `BSK_RES_REPLAY: begin
+          op.wake = vif.m_ldr_wake[3*pipe+:3];
+          op.wake_arg = vif.m_ldr_wake_arg[SsnW*pipe+:SsnW];
+          replays++;
+          check_wake_promise(op);
+          op.state = OP_WAIT_WAKE;
+          if (wake_satisfied(op)) begin
+            op.state = OP_READY;
+            op.ready_at = cycle + 1 + longint'($urandom_range(knobs.issue_delay_max / 2));
+          end
+        end
+        `BSK_RES_FAULT: begin
+          op.state = OP_DONE;
+          $display("[core] cycle %0d fault cause %0d on %s", cycle, vif.m_ldr_cause[4*pipe+:4],
+                   op.describe());
+        end
+        default: op.state = OP_DEFERRED;
+      endcase
+    endfunction
+
+    // The unit never names a wake that a broadcast before the result cycle already satisfied.
+    // An MSHR can be freed by a fill and taken again by this load, so only fills from the
+    // S3 cycle of the access on count for FILL and TLB.
+    function void check_wake_promise(bsk_tb_op op);
+      int arg = int'(op.wake_arg);
+      longint first = op.issue_at + (op.is_split() ? 4 : 3);
+      case (op.wake)
+        `BSK_WAKE_STORE:
+        if (st_bcast.exists(op.wake_arg) && st_bcast[op.wake_arg] < cycle)
+          tb_fail($sformatf(
+                  "%s told to wait for store %h broadcast at cycle %0d",
+                  op.describe(),
+                  op.wake_arg,
+                  st_bcast[op.wake_arg]
+                  ));
+        `BSK_WAKE_FILL:
+        if (fill_bcast.exists(arg) && fill_bcast[arg] >= first && fill_bcast[arg] < cycle)
+          tb_fail($sformatf(
+                  "%s told to wait for MSHR %0d filled at cycle %0d",
+                  op.describe(),
+                  arg,
+                  fill_bcast[arg]
+                  ));
+        `BSK_WAKE_TLB:
+        if (tlb_bcast >= first && tlb_bcast < cycle)
+          tb_fail($sformatf(
+                  "%s told to wait for a TLB fill seen at cycle %0d", op.describe(), tlb_bcast));
+        default: ;
+      endcase
+    endfunction
+
+    function void take_wakes();
+      for (int slot = 0; slot < 2; slot++) begin
+        if (vif.m_wake_st_valid[slot]) st_bcast[vif.m_wake_st_ssn[SsnW*slot+:SsnW]] = cycle;
+      end
+      if (vif.m_wake_fill_valid) fill_bcast[int'(vif.m_wake_fill_mshr)] = cycle;
+      if (vif.m_wake_tlb) tlb_bcast = cycle;
+
+      foreach (window[i]) begin
+        bsk_tb_op op = window[i];
+        bit wake = 0;
+        if (op.state != OP_WAIT_WAKE) continue;
+        case (op.wake)
+          `BSK_WAKE_STORE:
+          wake = ssn_not_after(op.wake_arg, ssn_complete) ||
+              (vif.m_wake_st_valid[0] && vif.m_wake_st_ssn[0+:SsnW] == op.wake_arg) ||
+              (vif.m_wake_st_valid[1] && vif.m_wake_st_ssn[SsnW+:SsnW] == op.wake_arg);
+          `BSK_WAKE_COMPLETE: wake = ssn_not_after(op.wake_arg, ssn_complete);
+          `BSK_WAKE_FILL:
+          wake = vif.m_wake_fill_valid && vif.m_wake_fill_mshr == op.wake_arg[`BSK_MSHR_W-1:0];
+          `BSK_WAKE_TLB: wake = vif.m_wake_tlb;
+          `BSK_WAKE_MSHR: wake = vif.m_wake_mshr_free;
+          default: wake = 1;
+        endcase
+        if (wake) begin
+          op.state = OP_READY;
+          op.ready_at = cycle + 1;
+        end
+      end
+    endfunction
+
+    // Replay values come in dispatch order. A value still owed to a dispatch that a
+    // later rollback discarded may come as well, so it is matched by index.
+    function void take_replays();
+      for (int slot = 0; slot < 2; slot++) begin
+        int idx;
+        logic [63:0] data;
+        bsk_tb_op op = null;
+        if (!vif.m_rpl_valid[slot]) continue;
+        idx  = int'(vif.m_rpl_lq_idx[8*slot+:8]);
+        data = vif.m_rpl_data[64*slot+:64];
+        note($sformatf("replay slot %0d index %h data %h", slot, idx, data));
+        if (rpl_expect.size() != 0 && rpl_expect[0].lq_ptr[7:0] == 8'(idx)) begin
+          op = rpl_expect.pop_front();
+        end else begin
+          foreach (rpl_stale[i]) begin
+            if (rpl_stale[i].lq_ptr[7:0] == 8'(idx)) begin
+              op = rpl_stale[i];
+              rpl_stale.delete(i);
+              break;
+            end
+          end
+        end
+        if (op == null)
+          tb_fail($sformatf(
+                  "replay value for LQ index %h, expected index %s",
+                  idx,
+                  rpl_expect.size() != 0 ? $sformatf(
+                      "%h", rpl_expect[0].lq_ptr[7:0]
+                  ) : "none"
+                  ));
+        silent_value(op, data);
+      end
+    endfunction
+
+    // A silent load gets exactly its committed value
+    function void silent_value(bsk_tb_op op, logic [63:0] data);
+      foreach (final_wait[i]) begin
+        if (final_wait[i].prog == op.prog && final_wait[i].mismatch_wait) begin
+          final_wait[i].value = data;
+          final_wait[i].have_value = 1;
+          final_wait[i].mismatch_wait = 0;
+          flush_final(0);
+          return;
+        end
+      end
+      if (!committed_value.exists(op.prog)) flush_final(1);
+      if (!committed_value.exists(op.prog))
+        tb_fail({"replay value for a load never committed: ", op.describe()});
+      if (committed_value[op.prog] != data)
+        tb_fail($sformatf(
+                "replay of %s gave %h, committed value %h",
+                op.describe(),
+                data,
+                committed_value[op.prog]
+                ));
+    endfunction
+
+    // Check committed loads in commit order once their value can no longer change
+    function void flush_final(bit all);
+      while (final_wait.size() > 0) begin
+        bsk_tb_op op = final_wait[0];
+        if (op.mismatch_wait) break;
+        if (!all && op.commit_cycle + MismatchGrace > cycle) break;
+        void'(final_wait.pop_front());
+        sb.load_final(op);
+        committed_value[op.prog] = op.value;
+      end
+    endfunction
+
+    function void take_commits();
+      lqp_t new_commit = vif.m_cmt_lq_ptr;
+      ssn_t new_verify = vif.m_cmt_ssn_verify;
+      ssn_t new_complete = vif.m_cmt_ssn_complete;
+
+      if (lqp_before(new_commit, lq_commit))
+        tb_fail($sformatf("lq_commit moved back from %h to %h", lq_commit, new_commit));
+      if (ssn_before(new_verify, ssn_verify))
+        tb_fail($sformatf("ssn_verify moved back from %h to %h", ssn_verify, new_verify));
+      if (ssn_before(new_complete, ssn_complete))
+        tb_fail($sformatf("ssn_complete moved back from %h to %h", ssn_complete, new_complete));
+      if (ssn_before(new_verify, new_complete))
+        tb_fail($sformatf("ssn_complete %h passed ssn_verify %h", new_complete, new_verify));
+      if (new_commit != lq_commit || new_verify != ssn_verify) last_progress = cycle;
+
+      // Loads passed by lq_commit, in program order
+      if (new_commit != lq_commit) begin
+        foreach (window[i]) begin
+          bsk_tb_op op = window[i];
+          if (!op.is_load() || op.committed) continue;
+          if (!lqp_before(op.lq_ptr, new_commit)) continue;
+          if (op.wrong_path) tb_fail({"wrong-path load committed: ", op.describe()});
+          op.committed = 1;
+          op.commit_cycle = cycle;
+          committed_lq[op.prog] = op.lq_ptr;
+          if (op.prog > last_committed_prog) last_committed_prog = op.prog;
+          loads_committed++;
+          final_wait.push_back(op);
+        end
+      end
+
+      // Stores reached by ssn_verify, in SSN order
+      while (ssn_before(
+          ssn_verify, new_verify
+      )) begin
+        bsk_tb_op op;
+        ssn_verify = ssn_verify + 1;
+        op = find_ssn(ssn_verify);
+        if (op == null)
+          tb_fail($sformatf("ssn_verify reached %h, no store dispatched with it", ssn_verify));
+        if (op.wrong_path) tb_fail({"wrong-path store committed: ", op.describe()});
+        if (op.committed) continue;
+        op.committed = 1;
+        op.commit_cycle = cycle;
+        committed_ssn[op.prog] = op.ssn;
+        if (op.prog > last_committed_prog) last_committed_prog = op.prog;
+        stores_verified++;
+        model.store_commit(op.prog, op.ssn, op.va, op.bytes(), op.data);
+        note({"commit ", op.describe()});
+      end
+
+      if (new_complete != ssn_complete) note($sformatf("ssn_complete %h", new_complete));
+      lq_commit = new_commit;
+      ssn_complete = new_complete;
+      complete_history[cycle] = ssn_complete;
+      if (complete_history.exists(cycle - 64)) complete_history.delete(cycle - 64);
+      model.complete_upto(ssn_complete, cycle);
+      flush_final(0);
+    endfunction
+
+    function void take_rbq();
+      if (!vif.m_rbq_valid) begin
+        if (rbq_open)
+          tb_fail($sformatf(
+                  "rollback request to checkpoint %0d dropped without that rollback", rbq_open_ckpt
+                  ));
+        return;
+      end
+      if (rbq_done_at == cycle) return;
+      rbq_open = 1;
+      rbq_open_ckpt = vif.m_rbq_ckpt;
+      note($sformatf(
+           "rollback request kind %0d checkpoint %0d lq %h ssn %h",
+           vif.m_rbq_kind,
+           vif.m_rbq_ckpt,
+           vif.m_rbq_lq_ptr,
+           vif.m_rbq_ssn
+           ));
+      case (vif.m_rbq_kind)
+        `BSK_RBQ_MISMATCH: begin
+          bsk_tb_op op = null;
+          foreach (final_wait[i]) if (final_wait[i].lq_ptr == vif.m_rbq_lq_ptr) op = final_wait[i];
+          if (op == null)
+            tb_fail($sformatf(
+                    "MISMATCH request at LQ pointer %h names no load committed in the last %0d cycles",
+                    vif.m_rbq_lq_ptr,
+                    MismatchGrace
+                    ));
+          op.mismatch_wait = 1;
+        end
+        `BSK_RBQ_SPLIT:
+        if (!rollback_now) begin
+          foreach (window[i]) begin
+            bsk_tb_op op = window[i];
+            if (op.lq_ptr == vif.m_rbq_lq_ptr && op.ssn_older == vif.m_rbq_ssn && !op.wrong_path) begin
+              force_marker_prog = op.prog;
+              break;
+            end
+          end
+        end
+        `BSK_RBQ_FAULT:
+        tb_fail($sformatf(
+                "FAULT request cause %0d tval %h at LQ pointer %h",
+                vif.m_rbq_cause,
+                vif.m_rbq_tval,
+                vif.m_rbq_lq_ptr
+                ));
+        default: ;
+      endcase
+      // A rollback in this cycle to the named checkpoint or an older one answers the request
+      if (rollback_now) begin
+        if (!ckpt_live(vif.m_rbq_ckpt) || vif.m_rbq_ckpt == rollback_id) rbq_open = 0;
+        return;
+      end
+      if (!ckpt_live(vif.m_rbq_ckpt))
+        tb_fail($sformatf("rollback request to checkpoint %0d, not live", vif.m_rbq_ckpt));
+      rbq_seen++;
+      rollback_next = 1;
+      rollback_next_id = vif.m_rbq_ckpt;
+    endfunction
+
+    // Apply a rollback sent this cycle
+    function void do_rollback();
+      bsk_ckpt target = find_ckpt(rollback_id);
+      bsk_tb_op kept[$];
+      if (rbq_open) begin
+        int open_index = -1;
+        int target_index = -1;
+        foreach (ckpts[i]) begin
+          if (ckpts[i].id == rbq_open_ckpt) open_index = i;
+          if (ckpts[i] == target) target_index = i;
+        end
+        if (target_index <= open_index) begin
+          rbq_open = 0;
+          rbq_done_at = cycle;
+        end
+      end
+      rollbacks++;
+      note($sformatf(
+           "rollback to checkpoint %0d mark lq %h ssn %h prog %0d",
+           rollback_id,
+           target.mark_lq,
+           target.mark_ssn,
+           target.mark_prog
+           ));
+      while (ckpts[ckpts.size()-1] != target) void'(ckpts.pop_back());
+      target.lq_count = 0;
+      target.sq_count = 0;
+      foreach (window[i]) begin
+        bsk_tb_op op = window[i];
+        if (op.dseq < target.mark_dseq) begin
+          kept.push_back(op);
+          if (op.state == OP_WAIT_WAKE) begin
+            op.state = OP_READY;
+            op.ready_at = cycle + 1;
+          end
+        end else begin
+          if (!op.committed) op.state = OP_DONE;
+        end
+      end
+      window = kept;
+      foreach (rpl_expect[i]) begin
+        if (rpl_expect[i].dseq >= target.mark_dseq) rpl_stale.push_back(rpl_expect[i]);
+      end
+      begin
+        bsk_tb_op still[$];
+        foreach (rpl_expect[i]) begin
+          if (rpl_expect[i].dseq < target.mark_dseq) still.push_back(rpl_expect[i]);
+        end
+        rpl_expect = still;
+      end
+      foreach (ld_hold[port]) begin
+        if (ld_hold[port] != null && ld_hold[port].dseq >= target.mark_dseq) ld_hold[port] = null;
+      end
+      if (sta_hold != null && sta_hold.dseq >= target.mark_dseq) sta_hold = null;
+      if (std_hold != null && std_hold.dseq >= target.mark_dseq) std_hold = null;
+      foreach (pred_wait[i]) begin
+        for (int slot = 0; slot < 3; slot++)
+        if (pred_wait[i].slots[slot] != null && pred_wait[i].slots[slot].dseq >= target.mark_dseq)
+          pred_wait[i].slots[slot] = null;
+      end
+
+      lq_tail = target.mark_lq;
+      ssn_disp = target.mark_ssn;
+      next_prog = target.mark_prog;
+      next_ckpt_id = target.id + 1;
+      on_wrong_path = 0;
+      wrong_pending = 0;
+      last_rollback = cycle;
+      replay_rollback_armed = !replay_rollback_fired;
+      replay_rollback_fired = 0;
+      hzn_dseq = -1;
+      foreach (window[i]) if (window[i].committed || window[i].silent) hzn_dseq = window[i].dseq;
+    endfunction
+
+    function void take_csr();
+      if (csr_wait_resp) begin
+        if (!vif.s_csr_rvalid) tb_fail("no CSR response in the cycle after acceptance");
+        if (vif.s_csr_error) tb_fail($sformatf("CSR %h answered with error", csr_resp_addr));
+        if (csr_last.exists(int'(csr_resp_addr)) && vif.s_csr_rdata < csr_last[int'(csr_resp_addr)])
+          tb_fail($sformatf(
+                  "counter %h moved back from %0d to %0d",
+                  csr_resp_addr,
+                  csr_last[int'(csr_resp_addr)],
+                  vif.s_csr_rdata
+                  ));
+        csr_last[int'(csr_resp_addr)] = vif.s_csr_rdata;
+        csr_value[int'(csr_resp_addr)] = vif.s_csr_rdata;
+        csr_wait_resp = 0;
+      end else if (vif.s_csr_rvalid) tb_fail("CSR response with no access outstanding");
+      if (csr_busy && vif.s_csr_ready) begin
+        csr_resp_addr = csr_addr;
+        csr_busy = 0;
+        csr_wait_resp = 1;
+      end
+    endfunction
+
+    function void sample ();
+      if (in_reset) return;
+
+      // Dispatch handshake
+      if (cycle == last_rollback + 1 && vif.s_disp_ready)
+        tb_fail("s_disp_ready high in the cycle after a rollback");
+      if (vif.s_disp_ckpt_full != ckpt_full_expected())
+        tb_fail($sformatf(
+                "s_disp_ckpt_full %0d, open checkpoint holds %0d LQ and %0d SQ operations",
+                vif.s_disp_ckpt_full,
+                ckpts[ckpts.size()-1].lq_count,
+                ckpts[ckpts.size()-1].sq_count
+                ));
+      if (group_driven && vif.s_disp_ready) begin
+        accept_group();
+        group_driven = 0;
+        group.delete();
+      end
+
+      // Issue handshakes
+      for (int port = 0; port < 2; port++) begin
+        if (ld_hold[port] != null && vif.s_ld_ready[port]) begin
+          bsk_tb_op op = ld_hold[port];
+          op.state = OP_ISSUED;
+          op.issue_at = cycle;
+          op.result_at = cycle + (op.is_split() ? 5 : 4);
+          op.issues++;
+          issues++;
+          note($sformatf("issue port %0d %s", port, op.describe()));
+          ld_hold[port] = null;
+        end
+      end
+      if (sta_hold != null && vif.s_sta_ready) begin
+        sta_hold.sta_sent = 1;
+        sta_hold = null;
+      end
+      if (std_hold != null && vif.s_std_ready) begin
+        std_hold.std_sent = 1;
+        std_hold = null;
+      end
+
+      // Results and commits of this cycle precede the rollback sent in it
+      for (int pipe = 0; pipe < 2; pipe++) if (vif.m_ldr_valid[pipe]) take_result(pipe);
+      take_commits();
+
+      if (rollback_now) do_rollback();
+      if (retire_now) begin
+        void'(ckpts.pop_front());
+        while (window.size() > 0 && window[0].dseq < ckpts[0].mark_dseq) begin
+          if (!window[0].committed)
+            tb_fail({"retired checkpoint held an uncommitted operation: ", window[0].describe()});
+          void'(window.pop_front());
+        end
+      end
+      if (hzn_now) hzn_dseq = hzn_target.dseq;
+
+      sample_predictions();
+      take_wakes();
+      take_replays();
+      take_rbq();
+      take_csr();
+    endfunction
+
+    // Everything dispatched has committed and every store is in memory
+    function bit idle();
+      return program_done() && !group_driven && lq_commit == lq_tail && ssn_verify == ssn_disp &&
+          ssn_complete == ssn_verify && rpl_expect.size() == 0 && !wrong_pending;
+    endfunction
+  endclass
+
+endpackage

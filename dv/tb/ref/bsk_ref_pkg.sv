@@ -1,0 +1,272 @@
+// Reference model and scoreboard
+
+// Lint follows neither class members nor virtual-interface signals across
+// packages, so it reports them as unused or undriven.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+// Several classes share one package file
+/* verilator lint_off DECLFILENAME */
+
+package bsk_ref_pkg;
+
+  import bsk_tb_pkg::*;
+  import bsk_mem_pkg::*;
+
+  // History of one byte of memory
+  class bsk_ref_byte;
+    logic [47:0] addr;
+    logic [7:0] base;
+
+    // Memory versions in time order
+    longint ver_time[$];
+    logic [7:0] ver_value[$];
+
+    // Own committed stores in program order
+    int own_prog[$];
+    logic [7:0] own_value[$];
+    longint own_done[$];
+
+    function new(logic [47:0] addr_in);
+      addr = addr_in;
+      base = bsk_mem::initial_byte(addr_in);
+    endfunction
+
+    function logic [7:0] mem_at(longint instant);
+      for (int i = ver_time.size() - 1; i >= 0; i--) begin
+        if (ver_time[i] <= instant) return ver_value[i];
+      end
+      return base;
+    endfunction
+
+    function logic [7:0] mem_now();
+      if (ver_value.size() == 0) return base;
+      return ver_value[ver_value.size()-1];
+    endfunction
+
+    function int youngest_own_before(int prog);
+      for (int i = own_prog.size() - 1; i >= 0; i--) begin
+        if (own_prog[i] < prog) return i;
+      end
+      return -1;
+    endfunction
+
+    // Value seen by a load at program index prog at one instant
+    function logic [7:0] value_for(int prog, longint instant);
+      int own = youngest_own_before(prog);
+      if (own >= 0 && (own_done[own] < 0 || own_done[own] > instant)) return own_value[own];
+      return mem_at(instant);
+    endfunction
+
+    // Instants in (low, high] at which the value can change
+    function void add_changes(int prog, longint low, longint high, ref longint instants[$]);
+      int own = youngest_own_before(prog);
+      foreach (ver_time[i]) begin
+        if (ver_time[i] > low && ver_time[i] <= high) instants.push_back(ver_time[i]);
+      end
+      if (own >= 0 && own_done[own] > low && own_done[own] <= high)
+        instants.push_back(own_done[own]);
+    endfunction
+  endclass
+
+  // A committed store waiting for ssn_complete
+  class bsk_ref_store;
+    int prog;
+    ssn_t ssn;
+    bsk_ref_byte cells[$];
+    int slots[$];
+  endclass
+
+  // Architectural memory of the unit at transaction level
+  class bsk_ref_model;
+    bsk_ref_byte cells[longint];
+    bsk_ref_store pending[$];
+    int last_store_prog = -1;
+    longint stores_committed;
+    longint stores_completed;
+    longint unit_writes_checked;
+    longint remote_writes;
+
+    function bsk_ref_byte byte_of(logic [47:0] addr);
+      longint key = longint'(addr);
+      if (!cells.exists(key)) cells[key] = new(addr);
+      return cells[key];
+    endfunction
+
+    // Store committed by ssn_verify, in program order
+    function void store_commit(int prog, ssn_t ssn, logic [63:0] va, int bytes, logic [63:0] data);
+      bsk_ref_store store = new();
+      if (prog <= last_store_prog)
+        tb_fail($sformatf("store prog %0d committed after prog %0d", prog, last_store_prog));
+      last_store_prog = prog;
+      store.prog = prog;
+      store.ssn = ssn;
+      for (int i = 0; i < bytes; i++) begin
+        bsk_ref_byte target = byte_of(48'(va + 64'(i)));
+        target.own_prog.push_back(prog);
+        target.own_value.push_back(data[8*i+:8]);
+        target.own_done.push_back(-1);
+        store.cells.push_back(target);
+        store.slots.push_back(target.own_prog.size() - 1);
+      end
+      pending.push_back(store);
+      stores_committed++;
+    endfunction
+
+    // Stores passed by ssn_complete become memory
+    function void complete_upto(ssn_t ssn_complete, longint instant);
+      while (pending.size() > 0 && ssn_not_after(
+          pending[0].ssn, ssn_complete
+      )) begin
+        bsk_ref_store store = pending.pop_front();
+        foreach (store.cells[i]) begin
+          store.cells[i].own_done[store.slots[i]] = instant;
+          store.cells[i].ver_time.push_back(instant);
+          store.cells[i].ver_value.push_back(store.cells[i].own_value[store.slots[i]]);
+        end
+        stores_completed++;
+      end
+    endfunction
+
+    // Write by another agent or by a test
+    function void remote_write(logic [47:0] addr, logic [7:0] value, longint instant);
+      bsk_ref_byte target = byte_of(addr);
+      target.ver_time.push_back(instant);
+      target.ver_value.push_back(value);
+      remote_writes++;
+    endfunction
+
+    // Data written back by the unit must be memory as the model has it. A store that
+    // the L1 holds while ssn_complete has not yet moved is also accepted.
+    function void unit_write(logic [47:0] addr, logic [7:0] value, string what);
+      bsk_ref_byte target = byte_of(addr);
+      logic [7:0] expected = target.mem_now();
+      logic [7:0] committed = expected;
+      if (target.own_value.size() > 0) committed = target.own_value[target.own_value.size()-1];
+      unit_writes_checked++;
+      if (value != expected && value != committed)
+        tb_fail($sformatf("%s byte %h: unit wrote %h, model has %h", what, addr, value, expected));
+    endfunction
+
+    function logic [63:0] raw_value(int prog, logic [63:0] va, int bytes, longint instant);
+      logic [63:0] raw = '0;
+      for (int i = 0; i < bytes; i++) begin
+        raw[8*i+:8] = byte_of(48'(va + 64'(i))).value_for(prog, instant);
+      end
+      return raw;
+    endfunction
+
+    // Earliest instant in [low, high] at which an in-order read gives value, or -1
+    function longint check_load(bsk_tb_op load, logic [63:0] value, longint low, longint high);
+      longint instants[$];
+      instants.push_back(low);
+      for (int i = 0; i < load.bytes(); i++) begin
+        byte_of(48'(load.va + 64'(i))).add_changes(load.prog, low, high, instants);
+      end
+      instants.sort();
+      foreach (instants[i]) begin
+        logic [63:0] expected;
+        expected = extend_value(raw_value(load.prog, load.va, load.bytes(), instants[i]), load.size,
+                                load.sign);
+        if (expected == value) return instants[i];
+      end
+      return -1;
+    endfunction
+
+    // After a reset of the unit, memory is what the L2 holds
+    function void restart();
+      foreach (cells[key]) begin
+        bsk_ref_byte target = cells[key];
+        target.base = shared_mem().read_byte(target.addr);
+        target.ver_time.delete();
+        target.ver_value.delete();
+        target.own_prog.delete();
+        target.own_value.delete();
+        target.own_done.delete();
+      end
+      pending.delete();
+    endfunction
+
+    function bit drained();
+      return pending.size() == 0;
+    endfunction
+  endclass
+
+  // Memory write reports from the L2 model
+  class bsk_ref_observer extends bsk_mem_observer;
+    bsk_ref_model model;
+    longint unit_lines;
+    bit trace;
+
+    function new(bsk_ref_model model_in);
+      super.new();
+      model = model_in;
+      trace = $test$plusargs("trace");
+    endfunction
+
+    virtual function void write_seen(bsk_mem_write write);
+      if (trace) $display("[mem] %s", write.describe());
+      for (int i = 0; i < 64; i++) begin
+        if (write.mask[i]) begin
+          logic [47:0] addr = write.line + 48'(i);
+          case (write.src)
+            BSK_SRC_SETUP, BSK_SRC_AGENT: model.remote_write(addr, write.data[8*i+:8], write.cycle);
+            BSK_SRC_WRITEBACK: model.unit_write(addr, write.data[8*i+:8], "writeback");
+            BSK_SRC_SNOOP_DATA: model.unit_write(addr, write.data[8*i+:8], "snoop data");
+            default: model.unit_write(addr, write.data[8*i+:8], "uncached write");
+          endcase
+        end
+      end
+      if (write.src != BSK_SRC_SETUP && write.src != BSK_SRC_AGENT) unit_lines++;
+    endfunction
+  endclass
+
+  // Committed load values against the memory-ordering rule
+  class bsk_scoreboard;
+    bsk_ref_model model;
+    bsk_tb_op queue[$];
+    longint last_instant;
+    longint loads_checked;
+
+    function new(bsk_ref_model model_in);
+      model = model_in;
+    endfunction
+
+    // Take a committed load whose value is final
+    function void load_final(bsk_tb_op load);
+      longint instant;
+      if (!load.have_value) tb_fail({"load committed without a value: ", load.describe()});
+      instant = model.check_load(load, load.value, last_instant, load.commit_cycle);
+      if (instant < 0) begin
+        logic [63:0] at_low;
+        logic [63:0] at_high;
+        at_low = extend_value(model.raw_value(load.prog, load.va, load.bytes(), last_instant),
+                              load.size, load.sign);
+        at_high = extend_value(
+            model.raw_value(
+                load.prog, load.va, load.bytes(), load.commit_cycle
+            ),
+            load.size,
+            load.sign
+        );
+        tb_fail($sformatf(
+                "committed load %s got %h, model allows %h at cycle %0d .. %h at cycle %0d",
+                load.describe(),
+                load.value,
+                at_low,
+                last_instant,
+                at_high,
+                load.commit_cycle
+                ));
+      end
+      last_instant = instant;
+      loads_checked++;
+    endfunction
+
+    function void report();
+      $display(
+          "[sb] loads checked %0d, stores committed %0d completed %0d, unit writes checked %0d",
+          loads_checked, model.stores_committed, model.stores_completed, model.unit_writes_checked);
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,463 @@
+// Top testbench
+
+`include "bsk_defines.vh"
+
+module tb_top;
+
+  import bsk_tb_pkg::*;
+  import bsk_ref_pkg::*;
+  import bsk_core_pkg::*;
+
+  logic clk;
+  logic rst_n;
+  longint cycle_count;
+
+  // Cluster and walker nets
+  logic m_walk_valid;
+  logic m_walk_ready;
+  logic [`BSK_VPN_W-1:0] m_walk_vpn;
+  logic [`BSK_ASID_W-1:0] m_walk_asid;
+  logic s_walkr_valid;
+  logic [`BSK_XLEN-1:0] s_walkr_pte;
+  logic [1:0] s_walkr_level;
+  logic [1:0] s_walkr_fault;
+  logic m_creq_valid;
+  logic m_creq_ready;
+  logic [`BSK_CREQ_W-1:0] m_creq_op;
+  logic [`BSK_CL_ID_W-1:0] m_creq_id;
+  logic [`BSK_PA_W-1:0] m_creq_addr;
+  logic [`BSK_SIZE_W-1:0] m_creq_size;
+  logic [`BSK_XLEN-1:0] m_creq_data;
+  logic [7:0] m_creq_mask;
+  logic s_cresp_valid;
+  logic [`BSK_CRSP_W-1:0] s_cresp_op;
+  logic [`BSK_CL_ID_W-1:0] s_cresp_id;
+  logic s_cresp_beat;
+  logic [`BSK_GRANT_W-1:0] s_cresp_state;
+  logic [`BSK_BEAT_W-1:0] s_cresp_data;
+  logic s_csnp_valid;
+  logic s_csnp_ready;
+  logic [`BSK_CSNP_W-1:0] s_csnp_op;
+  logic [`BSK_SNP_ID_W-1:0] s_csnp_id;
+  logic [`BSK_PA_W-1:0] s_csnp_addr;
+  logic m_cwb_valid;
+  logic m_cwb_ready;
+  logic [`BSK_CWB_W-1:0] m_cwb_op;
+  logic [`BSK_WB_ID_W-1:0] m_cwb_id;
+  logic [`BSK_PA_W-1:0] m_cwb_addr;
+  logic m_cwb_beat;
+  logic [`BSK_BEAT_W-1:0] m_cwb_data;
+
+  bsk_core_if core_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  bsk_lsu dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_disp_valid(core_if.s_disp_valid),
+      .s_disp_op(core_if.s_disp_op),
+      .s_disp_size(core_if.s_disp_size),
+      .s_disp_signed(core_if.s_disp_signed),
+      .s_disp_aux(core_if.s_disp_aux),
+      .s_disp_pc(core_if.s_disp_pc),
+      .s_disp_ckpt_valid(core_if.s_disp_ckpt_valid),
+      .s_disp_ckpt_slot(core_if.s_disp_ckpt_slot),
+      .s_disp_ready(core_if.s_disp_ready),
+      .s_disp_ckpt_full(core_if.s_disp_ckpt_full),
+      .s_disp_lq_ptr(core_if.s_disp_lq_ptr),
+      .s_disp_ssn(core_if.s_disp_ssn),
+      .s_disp_ssn_older(core_if.s_disp_ssn_older),
+      .s_disp_silent(core_if.s_disp_silent),
+      .s_disp_ckpt_id(core_if.s_disp_ckpt_id),
+      .m_pred_valid(core_if.m_pred_valid),
+      .m_pred_hit(core_if.m_pred_hit),
+      .m_pred_ssn(core_if.m_pred_ssn),
+      .s_ld_valid(core_if.s_ld_valid),
+      .s_ld_ready(core_if.s_ld_ready),
+      .s_ld_lq_idx(core_if.s_ld_lq_idx),
+      .s_ld_op(core_if.s_ld_op),
+      .s_ld_size(core_if.s_ld_size),
+      .s_ld_signed(core_if.s_ld_signed),
+      .s_ld_ssn_older(core_if.s_ld_ssn_older),
+      .s_ld_pred_hit(core_if.s_ld_pred_hit),
+      .s_ld_pred_ssn(core_if.s_ld_pred_ssn),
+      .s_ld_base(core_if.s_ld_base),
+      .s_ld_imm(core_if.s_ld_imm),
+      .s_ld_asid(core_if.s_ld_asid),
+      .m_ldr_valid(core_if.m_ldr_valid),
+      .m_ldr_lq_idx(core_if.m_ldr_lq_idx),
+      .m_ldr_status(core_if.m_ldr_status),
+      .m_ldr_data(core_if.m_ldr_data),
+      .m_ldr_cause(core_if.m_ldr_cause),
+      .m_ldr_wake(core_if.m_ldr_wake),
+      .m_ldr_wake_arg(core_if.m_ldr_wake_arg),
+      .s_sta_valid(core_if.s_sta_valid),
+      .s_sta_ready(core_if.s_sta_ready),
+      .s_sta_ssn(core_if.s_sta_ssn),
+      .s_sta_size(core_if.s_sta_size),
+      .s_sta_base(core_if.s_sta_base),
+      .s_sta_imm(core_if.s_sta_imm),
+      .s_std_valid(core_if.s_std_valid),
+      .s_std_ready(core_if.s_std_ready),
+      .s_std_ssn(core_if.s_std_ssn),
+      .s_std_data(core_if.s_std_data),
+      .m_wake_st_valid(core_if.m_wake_st_valid),
+      .m_wake_st_ssn(core_if.m_wake_st_ssn),
+      .m_wake_fill_valid(core_if.m_wake_fill_valid),
+      .m_wake_fill_mshr(core_if.m_wake_fill_mshr),
+      .m_wake_tlb(core_if.m_wake_tlb),
+      .m_wake_mshr_free(core_if.m_wake_mshr_free),
+      .m_rpl_valid(core_if.m_rpl_valid),
+      .m_rpl_lq_idx(core_if.m_rpl_lq_idx),
+      .m_rpl_data(core_if.m_rpl_data),
+      .s_ckpt_rb_valid(core_if.s_ckpt_rb_valid),
+      .s_ckpt_rb_id(core_if.s_ckpt_rb_id),
+      .s_ckpt_retire(core_if.s_ckpt_retire),
+      .s_hzn_valid(core_if.s_hzn_valid),
+      .s_hzn_lq_ptr(core_if.s_hzn_lq_ptr),
+      .s_hzn_ssn(core_if.s_hzn_ssn),
+      .m_cmt_lq_ptr(core_if.m_cmt_lq_ptr),
+      .m_cmt_ssn_verify(core_if.m_cmt_ssn_verify),
+      .m_cmt_ssn_complete(core_if.m_cmt_ssn_complete),
+      .m_cmt_performed(core_if.m_cmt_performed),
+      .m_rbq_valid(core_if.m_rbq_valid),
+      .m_rbq_kind(core_if.m_rbq_kind),
+      .m_rbq_ckpt(core_if.m_rbq_ckpt),
+      .m_rbq_lq_ptr(core_if.m_rbq_lq_ptr),
+      .m_rbq_ssn(core_if.m_rbq_ssn),
+      .m_rbq_cause(core_if.m_rbq_cause),
+      .m_rbq_tval(core_if.m_rbq_tval),
+      .s_priv(core_if.s_priv),
+      .s_satp(core_if.s_satp),
+      .s_mprv(core_if.s_mprv),
+      .s_mpp(core_if.s_mpp),
+      .s_sum(core_if.s_sum),
+      .s_mxr(core_if.s_mxr),
+      .s_pmpcfg(core_if.s_pmpcfg),
+      .s_pmpaddr(core_if.s_pmpaddr),
+      .s_csr_valid(core_if.s_csr_valid),
+      .s_csr_ready(core_if.s_csr_ready),
+      .s_csr_write(core_if.s_csr_write),
+      .s_csr_addr(core_if.s_csr_addr),
+      .s_csr_wdata(core_if.s_csr_wdata),
+      .s_csr_rvalid(core_if.s_csr_rvalid),
+      .s_csr_rdata(core_if.s_csr_rdata),
+      .s_csr_error(core_if.s_csr_error),
+      .m_err_irq(core_if.m_err_irq),
+      .m_walk_valid(m_walk_valid),
+      .m_walk_ready(m_walk_ready),
+      .m_walk_vpn(m_walk_vpn),
+      .m_walk_asid(m_walk_asid),
+      .s_walkr_valid(s_walkr_valid),
+      .s_walkr_pte(s_walkr_pte),
+      .s_walkr_level(s_walkr_level),
+      .s_walkr_fault(s_walkr_fault),
+      .m_creq_valid(m_creq_valid),
+      .m_creq_ready(m_creq_ready),
+      .m_creq_op(m_creq_op),
+      .m_creq_id(m_creq_id),
+      .m_creq_addr(m_creq_addr),
+      .m_creq_size(m_creq_size),
+      .m_creq_data(m_creq_data),
+      .m_creq_mask(m_creq_mask),
+      .s_cresp_valid(s_cresp_valid),
+      .s_cresp_op(s_cresp_op),
+      .s_cresp_id(s_cresp_id),
+      .s_cresp_beat(s_cresp_beat),
+      .s_cresp_state(s_cresp_state),
+      .s_cresp_data(s_cresp_data),
+      .s_csnp_valid(s_csnp_valid),
+      .s_csnp_ready(s_csnp_ready),
+      .s_csnp_op(s_csnp_op),
+      .s_csnp_id(s_csnp_id),
+      .s_csnp_addr(s_csnp_addr),
+      .m_cwb_valid(m_cwb_valid),
+      .m_cwb_ready(m_cwb_ready),
+      .m_cwb_op(m_cwb_op),
+      .m_cwb_id(m_cwb_id),
+      .m_cwb_addr(m_cwb_addr),
+      .m_cwb_beat(m_cwb_beat),
+      .m_cwb_data(m_cwb_data)
+  );
+
+  bsk_l2_model u_l2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .m_creq_valid(m_creq_valid),
+      .m_creq_ready(m_creq_ready),
+      .m_creq_op(m_creq_op),
+      .m_creq_id(m_creq_id),
+      .m_creq_addr(m_creq_addr),
+      .m_creq_size(m_creq_size),
+      .m_creq_data(m_creq_data),
+      .m_creq_mask(m_creq_mask),
+      .s_cresp_valid(s_cresp_valid),
+      .s_cresp_op(s_cresp_op),
+      .s_cresp_id(s_cresp_id),
+      .s_cresp_beat(s_cresp_beat),
+      .s_cresp_state(s_cresp_state),
+      .s_cresp_data(s_cresp_data),
+      .s_csnp_valid(s_csnp_valid),
+      .s_csnp_ready(s_csnp_ready),
+      .s_csnp_op(s_csnp_op),
+      .s_csnp_id(s_csnp_id),
+      .s_csnp_addr(s_csnp_addr),
+      .m_cwb_valid(m_cwb_valid),
+      .m_cwb_ready(m_cwb_ready),
+      .m_cwb_op(m_cwb_op),
+      .m_cwb_id(m_cwb_id),
+      .m_cwb_addr(m_cwb_addr),
+      .m_cwb_beat(m_cwb_beat),
+      .m_cwb_data(m_cwb_data)
+  );
+
+  bsk_walker_model u_walker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_satp(core_if.s_satp),
+      .m_walk_valid(m_walk_valid),
+      .m_walk_ready(m_walk_ready),
+      .m_walk_vpn(m_walk_vpn),
+      .m_walk_asid(m_walk_asid),
+      .s_walkr_valid(s_walkr_valid),
+      .s_walkr_pte(s_walkr_pte),
+      .s_walkr_level(s_walkr_level),
+      .s_walkr_fault(s_walkr_fault)
+  );
+
+  bsk_tb_knobs knobs;
+  bsk_ref_model model;
+  bsk_scoreboard sb;
+  bsk_ref_observer observer;
+  bsk_core_model core;
+
+  // Clock and cycle count
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial cycle_count = 0;
+  always @(posedge clk) cycle_count <= cycle_count + 1;
+
+  // Run one cycle of the core model
+  task automatic step();
+    @(negedge clk);
+    core.cycle = cycle_count;
+    core.drive();
+    #1;
+    core.sample();
+    if (cycle_count > longint'(knobs.max_cycles))
+      $fatal(
+          1,
+          "watchdog: cycle limit %0d reached, %0d loads committed",
+          knobs.max_cycles,
+          core.loads_committed
+      );
+    if (!core.in_reset && cycle_count - core.last_progress > 20000)
+      $fatal(
+          1,
+          "watchdog: no commit for 20000 cycles at cycle %0d, lq_commit %h lq_tail %h",
+          cycle_count,
+          core.lq_commit,
+          core.lq_tail
+      );
+  endtask
+
+  task automatic hold_reset(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    core.in_reset = 1;
+    repeat (cycles) begin
+      core.cycle = cycle_count;
+      core.drive();
+      @(negedge clk);
+    end
+  endtask
+
+  // Leave reset with traffic in the first cycle
+  task automatic release_reset();
+    rst_n = 1'b1;
+    core.in_reset = 0;
+    core.cycle = cycle_count;
+    core.drive();
+    #1;
+    if (!core_if.s_disp_ready) $fatal(1, "s_disp_ready low in the first cycle after reset");
+    core.sample();
+  endtask
+
+  // Reset in the middle of traffic
+  task automatic reset_mid_traffic();
+    $display("[tb] cycle %0d: reset with %0d loads committed", cycle_count, core.loads_committed);
+    core.flush_final(1);
+    hold_reset(4 + $urandom_range(8));
+    model.restart();
+    sb.last_instant = cycle_count;
+    core.restart();
+    release_reset();
+    $display("[tb] cycle %0d: out of reset", cycle_count);
+  endtask
+
+  // Pull dirty lines out of the L1 through other-agent reads
+  task automatic flush_l1();
+    bit lines[bit [47:0]];
+    bsk_mem_pkg::bsk_l2_config l2 = bsk_mem_pkg::l2_config();
+    l2.agent_permille = 0;
+    foreach (model.cells[addr]) lines[{model.cells[addr].addr[47:6], 6'd0}] = 1;
+    foreach (lines[line]) l2.agent_read(line);
+    $display("[tb] cycle %0d: reading %0d lines back", cycle_count, lines.num());
+    while (l2.directed_ops.size() > 0) step();
+    repeat (2000) step();
+  endtask
+
+  function automatic void check_image();
+    int checked = 0;
+    foreach (model.cells[addr]) begin
+      logic [7:0] seen = bsk_mem_pkg::shared_mem().read_byte(48'(addr));
+      logic [7:0] expected = model.cells[addr].mem_now();
+      if (seen != expected)
+        tb_fail($sformatf("final memory byte %h is %h, model has %h", addr, seen, expected));
+      checked++;
+    end
+    $display("[tb] final image: %0d bytes match", checked);
+  endfunction
+
+  task automatic read_counters();
+    for (int i = 0; i < `BSK_CNT_N; i++) core.csr_queue.push_back(`BSK_CSR_CNT_BASE + 12'(i));
+    while (core.csr_queue.size() > 0 || core.csr_busy || core.csr_wait_resp) step();
+  endtask
+
+  function automatic longint counter(int index);
+    int addr = int'(`BSK_CSR_CNT_BASE) + index;
+    if (!core.csr_value.exists(addr)) return -1;
+    return longint'(core.csr_value[addr]);
+  endfunction
+
+  function automatic string verdict(bit pass);
+    return pass ? "PASS" : "MISS";
+  endfunction
+
+  // Figures against the targets of the specification
+  task automatic report_measures(longint start_cycle, longint start_loads, longint start_stores,
+                                 longint end_cycle, longint end_loads, longint end_stores);
+    real loads_rate;
+    real stores_rate;
+    longint reexec;
+    real percent;
+
+    if (knobs.stream && end_cycle > start_cycle) begin
+      loads_rate  = real'(end_loads - start_loads) / real'(end_cycle - start_cycle);
+      stores_rate = real'(end_stores - start_stores) / real'(end_cycle - start_cycle);
+      $display("MEASURE: %s loads_per_cycle %0.3f stores_per_cycle %0.3f",
+               knobs.random_lines ? "throughput_random" : "throughput_stream", loads_rate,
+               stores_rate);
+      $display("MEASURE: target 2 loads and 1 store per cycle: %s", verdict(
+               loads_rate >= 1.95 && stores_rate >= 0.95));
+    end
+
+    if (knobs.name == "load_to_use") begin
+      longint best = -1;
+      foreach (core.hit_latency[i]) begin
+        if (best < 0 || core.hit_latency[i] < best) best = core.hit_latency[i];
+      end
+      $display("MEASURE: load_to_use_cycles %0d", best);
+      $display("MEASURE: target 4 cycles: %s", verdict(best == 4));
+    end
+
+    reexec = counter(2);
+    if (knobs.name == "alias") begin
+      percent = core.loads_committed == 0 ? 0.0 : 100.0 * real'(reexec) / real'(core.loads_committed);
+      $display("MEASURE: reexec_rate %0d %0d %0.2f", core.loads_committed, reexec, percent);
+      $display("MEASURE: target under 3%%: %s", verdict(percent < 3.0));
+    end
+  endtask
+
+  initial begin : main
+    automatic string test_name;
+    automatic longint start_cycle = 0;
+    automatic longint start_loads = 0;
+    automatic longint start_stores = 0;
+    automatic longint end_cycle = 0;
+    automatic longint end_loads = 0;
+    automatic longint end_stores = 0;
+    automatic bit reset_done = 0;
+    automatic longint total_loads = 0;
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    knobs = new();
+    knobs.setup(test_name);
+    model = new();
+    sb = new(model);
+    observer = new(model);
+    bsk_mem_pkg::shared_mem().add_observer(observer);
+    core = new(core_if, knobs, model, sb);
+
+    rst_n = 1'b0;
+    core.in_reset = 1;
+    core.drive_idle();
+    hold_reset(8);
+    release_reset();
+    $display("[tb] cycle %0d: traffic starts", cycle_count);
+
+    total_loads = 0;
+    for (int i = 0; i < knobs.ops; i++) total_loads += longint'(core.source.get(i).is_load());
+
+    // Main traffic
+    while (!core.idle()) begin
+      step();
+      if (cycle_count % 1000 == 0)
+        $display(
+            "[tb] cycle %0d: dispatched %0d/%0d, loads %0d stores %0d committed, rollbacks %0d",
+            cycle_count,
+            core.next_prog,
+            knobs.ops,
+            core.loads_committed,
+            core.stores_verified,
+            core.rollbacks
+        );
+      if (knobs.csr_poll && cycle_count % 500 == 0) begin
+        core.csr_queue.push_back(`BSK_CSR_CNT_BASE);
+        core.csr_queue.push_back(`BSK_CSR_CNT_BASE + 12'd2);
+      end
+      if (knobs.reset_mid && !reset_done && core.loads_committed > total_loads / 3) begin
+        reset_done = 1;
+        reset_mid_traffic();
+      end
+      if (start_cycle == 0 && core.loads_committed >= total_loads * 4 / 10) begin
+        start_cycle  = cycle_count;
+        start_loads  = core.loads_committed;
+        start_stores = core.stores_verified;
+      end
+      if (end_cycle == 0 && core.loads_committed >= total_loads * 9 / 10) begin
+        end_cycle  = cycle_count;
+        end_loads  = core.loads_committed;
+        end_stores = core.stores_verified;
+      end
+    end
+    core.flush_final(1);
+    $display("[tb] cycle %0d: program done, %0d loads and %0d stores committed, %0d rollbacks",
+             cycle_count, core.loads_committed, core.stores_verified, core.rollbacks);
+
+    // Drain and compare memory
+    flush_l1();
+    if (!model.drained()) tb_fail("committed stores never completed");
+    check_image();
+
+    read_counters();
+    if (!knobs.reset_mid) begin
+      if (counter(0) != core.loads_committed)
+        tb_fail($sformatf("cnt_load %0d, %0d loads committed", counter(0), core.loads_committed));
+      if (counter(10) != core.stores_verified)
+        tb_fail($sformatf("cnt_stor %0d, %0d stores committed", counter(10), core.stores_verified));
+    end
+    sb.report();
+    $display("[tb] issues %0d, replays %0d, silent loads %0d, rollback requests %0d", core.issues,
+             core.replays, core.silent_loads, core.rbq_seen);
+    report_measures(start_cycle, start_loads, start_stores, end_cycle, end_loads, end_stores);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
