@@ -120,7 +120,9 @@ position just before slot ``n``. Slots ``n`` and later belong to the new checkpo
 A marker with no valid slot, or with ``n`` equal to the number of valid slots, comes
 alone or closes the group. At most one marker is sent per cycle. Checkpoint ids are
 given in ring order starting at 1 after reset, and checkpoint 0 is open from reset
-with mark (0, 0). The core must never have more than 16 live checkpoints.
+with mark (0, 0). After a rollback to checkpoint ``k`` the next id is ``k + 1``. The
+core must never have more than 16 live checkpoints. ``s_disp_silent`` follows the
+commit point as it stands in the dispatch cycle.
 
 A checkpoint holds at most 128 LQ operations and 64 SQ operations.
 ``s_disp_ckpt_full`` is high when the open checkpoint holds more than 126 LQ
@@ -207,7 +209,11 @@ Wake             Code  The load may be issued again when
 ================ ===== ================================================================
 
 The unit never reports a wake condition that was already satisfied by a broadcast
-made before the result cycle. A rollback wakes every waiting load.
+made before the result cycle. For FILL this counts broadcasts from the third cycle
+after the issue on, because an MSHR that fills earlier can be allocated again by
+the same load. A rollback wakes every waiting load, and an issue of a squashed
+load that is still waiting for ``s_ld_ready`` may be withdrawn in the cycle after
+the rollback.
 
 A FAULT result carries the cause and tval (the faulting virtual address). The
 fault is recorded in the LQ and raised when verification reaches the load. The
@@ -272,8 +278,10 @@ Signal                     Dir    Width      Meaning
 A silent LOAD, LR, SC or AMO is not issued. The unit returns its committed value
 on this port, in dispatch order, two per cycle at most, starting at the earliest
 the cycle after dispatch. The value of an operation whose result has not arrived
-yet (see performed operations) is sent when it arrives. The core accepts every
-replay result.
+yet (see performed operations) is sent when it arrives. A rollback drops the
+values still owed to the operations it squashes, and the values owed to
+operations before its mark are still sent. The core accepts every replay
+result.
 
 Checkpoints
 -----------
@@ -393,8 +401,9 @@ checks them.
    and the horizon does not pass the write until it has been sent.
 2. The core opens a new checkpoint right after every LSU CSR write and every
    SFENCE.VMA.
-3. After a rollback, the core never sends again a CSR write or an operation that
-   lies behind the commit point.
+3. After a rollback, the core never sends a CSR write again, and never issues
+   again an operation that lies behind the commit point. It dispatches such
+   operations again, and the unit marks them silent.
 4. A change of privilege, ``satp``, ``mstatus`` (MPRV, MPP, SUM, MXR) or a PMP CSR is
    applied only when every older memory operation has committed. The core then
    rolls back every younger memory operation and dispatches it again, as after
@@ -751,8 +760,9 @@ Reset
 ``rst_n`` is synchronous and active low. Reset clears every control register,
 invalidates every L1 line, MSHR, writeback-buffer entry, DTLB entry and SSBF
 entry, empties the store buffer, and sets the SSN counters, the event count and
-the LQ pointers to zero. RAM contents are not reset. While ``rst_n`` is low every
-``ready`` and every ``valid`` output is low and no input transfer is taken. The
+the LQ pointers to zero. RAM contents are not reset. From the first clock edge
+with ``rst_n`` low until reset ends, every ``ready`` and every ``valid`` output is
+low and no input transfer is taken. The
 first cycle with ``rst_n`` high accepts traffic. Reset affects the whole unit at
 once. The L2 sees the same reset on the cluster port, drops every transaction of
 the unit and clears the unit's directory presence.
