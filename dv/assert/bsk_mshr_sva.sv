@@ -1,0 +1,71 @@
+// MSHR file checker
+
+`include "bsk_defines.vh"
+
+module bsk_mshr_sva (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [`BSK_MSHR_N-1:0] busy_reg,
+    input logic [`BSK_MSHR_N-1:0] wake_reg,
+    input logic [`BSK_MSHR_N-1:0] uncached_kind,
+    input logic [`BSK_LINE_W-1:0] line_reg          [`BSK_MSHR_N],
+    input logic [  `BSK_MSHR_W:0] occupied_count_reg,
+    input logic                   fill_take,
+    input logic                   fill_valid,
+    input logic                   fill_done,
+    input logic [`BSK_MSHR_W-1:0] fill_done_id,
+    input logic                   m_creq_valid,
+    input logic                   m_creq_ready,
+    input logic                   s_uc_valid,
+    input logic                   s_uc_ready
+);
+
+  localparam int N = `BSK_MSHR_N;
+
+  // Find two busy entries of one line
+  function automatic logic duplicate_line();
+    for (int i = 0; i < N; i++) begin
+      for (int j = i + 1; j < N; j++) begin
+        if (busy_reg[i] && busy_reg[j] && !uncached_kind[i] && !uncached_kind[j] &&
+            line_reg[i] == line_reg[j])
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // At most one request per line
+  a_one_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !duplicate_line());
+
+  // The occupancy count follows the entries
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n) occupied_count_reg == ($countones(
+      busy_reg | wake_reg
+  )));
+
+  // A wake is only pending for a finished entry
+  a_wake_after_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (wake_reg & busy_reg) == '0);
+
+  // The fill engine takes only what is offered
+  a_fill_take :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> fill_valid);
+
+  // A request is held until taken
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_creq_valid && !m_creq_ready |=> m_creq_valid);
+
+  // A fill finishes an entry that is still busy
+  a_fill_done_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> busy_reg[fill_done_id]);
+
+  // An uncached store is taken only while none is in flight
+  a_one_uncached :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_uc_valid && s_uc_ready |-> !(|(busy_reg & uncached_kind)));
+
+endmodule
+
+bind bsk_mshr bsk_mshr_sva u_sva (.*);

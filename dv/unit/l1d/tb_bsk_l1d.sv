@@ -1,0 +1,1155 @@
+// L1 data cache unit test
+
+`include "bsk_defines.vh"
+
+module tb_bsk_l1d;
+
+  localparam int LW = `BSK_LINE_W;
+  localparam int TW = `BSK_L1_TAG_W;
+  localparam int SW = `BSK_L1_SET_W;
+  localparam int IW = `BSK_MSHR_W;
+  localparam int BW = `BSK_BEAT_W;
+  localparam int MAX_CYCLES = 400000;
+  localparam int LOAD_TIMEOUT = 20000;
+  localparam logic [47:0] UC_BASE = 48'h0000_0000_1000;
+
+  logic clk;
+  logic rst_n = 1'b0;
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // DUT ports
+  logic [1:0] lp_s1_valid;
+  logic [2*SW-1:0] lp_s1_set;
+  logic [1:0] lp_s2_valid;
+  logic [2*TW-1:0] lp_s2_ptag;
+  logic [1:0] lp_s2_hit;
+  logic [5:0] lp_s2_way;
+  logic [1:0] lp_s2_mshr_hit;
+  logic [2*IW-1:0] lp_s2_mshr_id;
+  logic [1:0] lp_s2_err;
+  logic [1:0] lp_s3_rd_valid;
+  logic [2*SW-1:0] lp_s3_set;
+  logic [5:0] lp_s3_way;
+  logic [5:0] lp_s3_bank;
+  logic [1:0] lp_s3_grant;
+  logic [1:0] lp_s3_miss_valid;
+  logic [2*LW-1:0] lp_s3_miss_line;
+  logic [1:0] lp_s3_miss_unique;
+  logic [1:0] lp_s3_miss_ack;
+  logic [2*IW-1:0] lp_s3_miss_id;
+  logic [127:0] lp_s4_data;
+  logic [1:0] lp_s4_cancel;
+  logic pf_s1_valid;
+  logic [SW-1:0] pf_s1_set;
+  logic pf_s2_valid;
+  logic [TW-1:0] pf_s2_ptag;
+  logic pf_s2_hit;
+  logic [1:0] pf_s2_state;
+  logic pf_s3_valid;
+  logic [LW-1:0] pf_s3_line;
+  logic pf_s3_upgrade;
+  logic [1:0] dr_req_valid;
+  logic [2*LW-1:0] dr_req_line;
+  logic [1:0] dr_grant_valid;
+  logic [5:0] dr_grant_way;
+  logic [1:0] dr_grant_error;
+  logic [1:0] dr_wr_valid;
+  logic [5:0] dr_wr_bank;
+  logic [127:0] dr_wr_data;
+  logic [15:0] dr_wr_mask;
+  logic [1:0] dr_wr_ready;
+  logic [1:0] dr_release;
+  logic sb_full;
+  logic uc_valid;
+  logic uc_ready;
+  logic [47:0] uc_addr;
+  logic [1:0] uc_size;
+  logic [63:0] uc_data;
+  logic [7:0] uc_mask;
+  logic uc_done_valid;
+  logic uc_done_error;
+  logic ev_valid;
+  logic [LW-1:0] ev_line;
+  logic wake_fill_valid;
+  logic [IW-1:0] wake_fill_mshr;
+  logic wake_mshr_free;
+  logic [7:0] mode_way_en;
+  logic [5:0] mode_mshr_cap;
+  logic creq_valid;
+  logic creq_ready;
+  logic [2:0] creq_op;
+  logic [4:0] creq_id;
+  logic [47:0] creq_addr;
+  logic [1:0] creq_size;
+  logic [63:0] creq_data;
+  logic [7:0] creq_mask;
+  logic cresp_valid;
+  logic [2:0] cresp_op;
+  logic [4:0] cresp_id;
+  logic cresp_beat;
+  logic [1:0] cresp_state;
+  logic [BW-1:0] cresp_data;
+  logic csnp_valid;
+  logic csnp_ready;
+  logic csnp_op;
+  logic [3:0] csnp_id;
+  logic [47:0] csnp_addr;
+  logic cwb_valid;
+  logic cwb_ready;
+  logic [1:0] cwb_op;
+  logic [4:0] cwb_id;
+  logic [47:0] cwb_addr;
+  logic cwb_beat;
+  logic [BW-1:0] cwb_data;
+  logic l1_miss;
+
+  bsk_l1d dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_lp_s1_valid      (lp_s1_valid),
+      .s_lp_s1_set        (lp_s1_set),
+      .s_lp_s2_valid      (lp_s2_valid),
+      .s_lp_s2_ptag       (lp_s2_ptag),
+      .s_lp_s2_hit        (lp_s2_hit),
+      .s_lp_s2_way        (lp_s2_way),
+      .s_lp_s2_mshr_hit   (lp_s2_mshr_hit),
+      .s_lp_s2_mshr_id    (lp_s2_mshr_id),
+      .s_lp_s2_err        (lp_s2_err),
+      .s_lp_s3_rd_valid   (lp_s3_rd_valid),
+      .s_lp_s3_set        (lp_s3_set),
+      .s_lp_s3_way        (lp_s3_way),
+      .s_lp_s3_bank       (lp_s3_bank),
+      .s_lp_s3_grant      (lp_s3_grant),
+      .s_lp_s3_miss_valid (lp_s3_miss_valid),
+      .s_lp_s3_miss_line  (lp_s3_miss_line),
+      .s_lp_s3_miss_unique(lp_s3_miss_unique),
+      .s_lp_s3_miss_ack   (lp_s3_miss_ack),
+      .s_lp_s3_miss_id    (lp_s3_miss_id),
+      .s_lp_s4_data       (lp_s4_data),
+      .s_lp_s4_cancel     (lp_s4_cancel),
+      .s_pf_s1_valid      (pf_s1_valid),
+      .s_pf_s1_set        (pf_s1_set),
+      .s_pf_s2_valid      (pf_s2_valid),
+      .s_pf_s2_ptag       (pf_s2_ptag),
+      .s_pf_s2_hit        (pf_s2_hit),
+      .s_pf_s2_state      (pf_s2_state),
+      .s_pf_s3_valid      (pf_s3_valid),
+      .s_pf_s3_line       (pf_s3_line),
+      .s_pf_s3_upgrade    (pf_s3_upgrade),
+      .s_dr_req_valid     (dr_req_valid),
+      .s_dr_req_line      (dr_req_line),
+      .s_dr_grant_valid   (dr_grant_valid),
+      .s_dr_grant_way     (dr_grant_way),
+      .s_dr_grant_error   (dr_grant_error),
+      .s_dr_wr_valid      (dr_wr_valid),
+      .s_dr_wr_bank       (dr_wr_bank),
+      .s_dr_wr_data       (dr_wr_data),
+      .s_dr_wr_mask       (dr_wr_mask),
+      .s_dr_wr_ready      (dr_wr_ready),
+      .s_dr_release       (dr_release),
+      .sb_full            (sb_full),
+      .s_uc_valid         (uc_valid),
+      .s_uc_ready         (uc_ready),
+      .s_uc_addr          (uc_addr),
+      .s_uc_size          (uc_size),
+      .s_uc_data          (uc_data),
+      .s_uc_mask          (uc_mask),
+      .s_uc_done_valid    (uc_done_valid),
+      .s_uc_done_error    (uc_done_error),
+      .m_ev_valid         (ev_valid),
+      .m_ev_line          (ev_line),
+      .m_wake_fill_valid  (wake_fill_valid),
+      .m_wake_fill_mshr   (wake_fill_mshr),
+      .m_wake_mshr_free   (wake_mshr_free),
+      .mode_way_en        (mode_way_en),
+      .mode_mshr_cap      (mode_mshr_cap),
+      .m_creq_valid       (creq_valid),
+      .m_creq_ready       (creq_ready),
+      .m_creq_op          (creq_op),
+      .m_creq_id          (creq_id),
+      .m_creq_addr        (creq_addr),
+      .m_creq_size        (creq_size),
+      .m_creq_data        (creq_data),
+      .m_creq_mask        (creq_mask),
+      .s_cresp_valid      (cresp_valid),
+      .s_cresp_op         (cresp_op),
+      .s_cresp_id         (cresp_id),
+      .s_cresp_beat       (cresp_beat),
+      .s_cresp_state      (cresp_state),
+      .s_cresp_data       (cresp_data),
+      .s_csnp_valid       (csnp_valid),
+      .s_csnp_ready       (csnp_ready),
+      .s_csnp_op          (csnp_op),
+      .s_csnp_id          (csnp_id),
+      .s_csnp_addr        (csnp_addr),
+      .m_cwb_valid        (cwb_valid),
+      .m_cwb_ready        (cwb_ready),
+      .m_cwb_op           (cwb_op),
+      .m_cwb_id           (cwb_id),
+      .m_cwb_addr         (cwb_addr),
+      .m_cwb_beat         (cwb_beat),
+      .m_cwb_data         (cwb_data),
+      .l1_miss            (l1_miss)
+  );
+
+  // Memory model
+
+  // The L2 copy of every line and the value every line must have
+  logic [511:0] l2_mem [logic [LW-1:0]];
+  logic [511:0] ref_mem[logic [LW-1:0]];
+
+  function automatic logic [511:0] initial_line(logic [LW-1:0] line);
+    logic [511:0] value;
+    for (int w = 0; w < 8; w++) begin
+      value[w*64+:64] = {line[31:0] ^ 32'h5a5a_0000, 24'h0, 5'd0, w[2:0]} * 64'h9e37_79b9_7f4a_7c15;
+    end
+    return value;
+  endfunction
+
+  function automatic logic [511:0] l2_line(logic [LW-1:0] line);
+    if (!l2_mem.exists(line)) l2_mem[line] = initial_line(line);
+    return l2_mem[line];
+  endfunction
+
+  function automatic logic [511:0] ref_line(logic [LW-1:0] line);
+    if (!ref_mem.exists(line)) ref_mem[line] = l2_line(line);
+    return ref_mem[line];
+  endfunction
+
+  // Address pool
+  // Twenty lines share set 3 and ten share set 5, so fills evict and write
+  // back. Lines with tag 0xE00 and above answer every request with Error.
+  logic [LW-1:0] pool[$];
+  logic [LW-1:0] error_lines[$];
+
+  function automatic logic is_error_line(logic [LW-1:0] line);
+    return line[LW-1:SW] >= 36'hE00;
+  endfunction
+
+  function automatic logic [LW-1:0] pick_line(int error_percent);
+    if ($urandom_range(99) < error_percent)
+      return error_lines[$urandom_range(error_lines.size()-1)];
+    return pool[$urandom_range(pool.size()-1)];
+  endfunction
+
+  // L2 model
+
+  typedef struct {
+    int due;
+    logic [2:0] op;
+    logic [4:0] id;
+    logic [LW-1:0] line;
+    logic [1:0] kind;  // 0 ReadShared, 1 ReadUnique, 2 CleanUnique, 3 other
+  } resp_t;
+
+  // Directory view of the L1: 0 I, 1 S, 2 E or M
+  int dir_state[logic [LW-1:0]];
+  bit line_pending[logic [LW-1:0]];
+  logic [IW-1:0] line_mshr[logic [LW-1:0]];
+  bit wb_pending[logic [LW-1:0]];
+  bit ev_seen[logic [LW-1:0]];
+  bit mshr_busy[32];
+  bit wbb_busy[4];
+  resp_t resp_queue[$];
+  int cycle;
+
+  // Response channel in flight
+  bit resp_second_beat;
+  resp_t resp_current;
+  logic [511:0] resp_line_data;
+  logic [1:0] resp_grant;
+
+  // Snoop in flight
+  bit snoop_issued;
+  bit snoop_waiting;
+  logic [LW-1:0] snoop_line;
+  logic snoop_downgrade;
+  logic [3:0] snoop_id;
+  bit snoop_ev_seen;
+  logic [3:0] csnp_id_sent;
+
+  // Writeback channel collection
+  bit wb_first_seen;
+  logic [1:0] wb_first_op;
+  logic [4:0] wb_first_id;
+  logic [47:0] wb_first_addr;
+  logic [BW-1:0] wb_first_data;
+
+  // Last uncached write seen
+  bit uc_seen;
+  logic [47:0] uc_seen_addr;
+  logic [63:0] uc_seen_data;
+  logic [7:0] uc_seen_mask;
+  logic [1:0] uc_seen_size;
+
+  int count_fills;
+  int count_misses;
+  int count_writebacks;
+  int count_snoops;
+  int count_snoop_data;
+  int count_upgrades;
+  int count_errors;
+  int creq_ready_percent;
+  int cwb_ready_percent;
+  int snoop_per_mille;
+
+  function automatic int dir_of(logic [LW-1:0] line);
+    return dir_state.exists(line) ? dir_state[line] : 0;
+  endfunction
+
+  task automatic l2_take_request();
+    resp_t resp;
+    logic [LW-1:0] line;
+    line = creq_addr[47:6];
+    if (mshr_busy[creq_id]) $fatal(1, "request with busy id %0d", creq_id);
+    mshr_busy[creq_id] = 1;
+    resp.due = cycle + $urandom_range(4, 40);
+    resp.id = creq_id;
+    resp.line = line;
+    if (creq_op == `BSK_CREQ_WRITE_NOSNOOP) begin
+      uc_seen = 1;
+      uc_seen_addr = creq_addr;
+      uc_seen_data = creq_data;
+      uc_seen_mask = creq_mask;
+      uc_seen_size = creq_size;
+      resp.kind = 3;
+      resp.op = (creq_addr[47:12] == 36'hE00) ? `BSK_CRSP_ERROR : `BSK_CRSP_WR_ACK;
+      resp_queue.push_back(resp);
+      return;
+    end
+    if (creq_addr[5:0] != 0) $fatal(1, "line request not aligned: %h", creq_addr);
+    if (line_pending.exists(line) && line_pending[line])
+      $fatal(1, "second request for line %h", line);
+    if (wb_pending.exists(line) && wb_pending[line])
+      $fatal(1, "request for line %h with writeback not acknowledged", line);
+    line_pending[line] = 1;
+    line_mshr[line] = creq_id;
+    case (creq_op)
+      `BSK_CREQ_READ_SHARED: resp.kind = 0;
+      `BSK_CREQ_READ_UNIQUE: resp.kind = 1;
+      `BSK_CREQ_CLEAN_UNIQUE: resp.kind = 2;
+      default: $fatal(1, "unexpected request op %0d", creq_op);
+    endcase
+    resp.op = is_error_line(line) ? `BSK_CRSP_ERROR : `BSK_CRSP_DATA;
+    resp_queue.push_back(resp);
+  endtask
+
+  // Drive the response channel for this cycle
+  task automatic l2_drive_response();
+    cresp_valid = 0;
+    cresp_op = 0;
+    cresp_id = 0;
+    cresp_beat = 0;
+    cresp_state = 0;
+    cresp_data = '0;
+    if (resp_second_beat) begin
+      cresp_valid = 1;
+      cresp_op = `BSK_CRSP_DATA;
+      cresp_id = resp_current.id;
+      cresp_beat = 1;
+      cresp_state = resp_grant;
+      cresp_data = resp_line_data[511:256];
+      resp_second_beat = 0;
+      line_pending[resp_current.line] = 0;
+      mshr_busy[resp_current.id] = 0;
+      count_fills++;
+      return;
+    end
+    for (int k = 0; k < resp_queue.size(); k++) begin
+      resp_t resp;
+      resp = resp_queue[k];
+      if (resp.due > cycle) continue;
+      if (snoop_issued && resp.kind != 3 && resp.line == snoop_line) continue;
+      resp_queue.delete(k);
+      cresp_valid = 1;
+      cresp_id = resp.id;
+      if (resp.op == `BSK_CRSP_DATA && resp.kind == 2 && dir_of(resp.line) == 1) begin
+        cresp_op = `BSK_CRSP_UPG_ACK;
+        dir_state[resp.line] = 2;
+        line_pending[resp.line] = 0;
+        mshr_busy[resp.id] = 0;
+        count_upgrades++;
+      end else if (resp.op == `BSK_CRSP_DATA) begin
+        resp_current   = resp;
+        resp_line_data = l2_line(resp.line);
+        if (resp.kind == 0) resp_grant = ($urandom_range(99) < 30) ? `BSK_GRANT_S : `BSK_GRANT_E;
+        else if (resp.kind == 1)
+          resp_grant = ($urandom_range(99) < 20) ? `BSK_GRANT_M : `BSK_GRANT_E;
+        else resp_grant = `BSK_GRANT_E;
+        dir_state[resp.line] = (resp_grant == `BSK_GRANT_S) ? 1 : 2;
+        ev_seen[resp.line] = 0;
+        cresp_op = `BSK_CRSP_DATA;
+        cresp_beat = 0;
+        cresp_state = resp_grant;
+        cresp_data = resp_line_data[255:0];
+        resp_second_beat = 1;
+      end else begin
+        cresp_op = resp.op;
+        if (resp.op == `BSK_CRSP_WB_ACK) begin
+          wbb_busy[resp.id[1:0]] = 0;
+          wb_pending[resp.line]  = 0;
+        end else begin
+          mshr_busy[resp.id] = 0;
+          if (resp.kind != 3) line_pending[resp.line] = 0;
+          if (resp.op == `BSK_CRSP_ERROR) count_errors++;
+        end
+      end
+      return;
+    end
+  endtask
+
+  // Requests in flight never pass the MSHR cap
+  // Misses from before a lower cap finish first, so the check waits until the
+  // unit reports a free MSHR under the new cap.
+  logic [5:0] cap_seen;
+  bit cap_settled;
+
+  task automatic check_cap();
+    int outstanding;
+    int cap;
+    outstanding = 0;
+    foreach (mshr_busy[k]) outstanding += int'(mshr_busy[k]);
+    cap = (mode_mshr_cap == 0) ? 32 : int'(mode_mshr_cap);
+    if (mode_mshr_cap != cap_seen) cap_settled = 0;
+    cap_seen = mode_mshr_cap;
+    if (!cap_settled) begin
+      cap_settled = wake_mshr_free;
+      return;
+    end
+    if (outstanding > cap) $fatal(1, "%0d requests in flight with a cap of %0d", outstanding, cap);
+    if (outstanding == cap && wake_mshr_free)
+      $fatal(1, "MSHR free reported with %0d requests in flight at the cap", outstanding);
+  endtask
+
+  // Check a line that has just left the L1 or been cleaned
+  task automatic check_l2_line(logic [LW-1:0] line, string what);
+    if (l2_line(line) !== ref_line(line))
+      $fatal(
+          1,
+          "%s: L2 copy of line %h differs from the expected value\n  l2  %h\n  ref %h",
+          what,
+          line,
+          l2_line(
+              line
+          ),
+          ref_line(
+              line
+          )
+      );
+  endtask
+
+  // Take a writeback channel beat
+  task automatic l2_take_writeback();
+    logic [LW-1:0] line;
+    line = cwb_addr[47:6];
+    if (cwb_op == `BSK_CWB_SNP_ACK) begin
+      if (!snoop_waiting || cwb_id[3:0] != snoop_id || line != snoop_line)
+        $fatal(1, "unexpected SnoopAck for line %h", line);
+      if (wb_first_seen) $fatal(1, "SnoopAck between writeback beats");
+      finish_snoop(0);
+      return;
+    end
+    if (!wb_first_seen) begin
+      if (cwb_beat != 0) $fatal(1, "writeback beat 1 without beat 0");
+      wb_first_seen = 1;
+      wb_first_op   = cwb_op;
+      wb_first_id   = cwb_id;
+      wb_first_addr = cwb_addr;
+      wb_first_data = cwb_data;
+      return;
+    end
+    if (cwb_beat != 1 || cwb_op != wb_first_op || cwb_id != wb_first_id || cwb_addr != wb_first_addr)
+      $fatal(1, "writeback beats do not match");
+    wb_first_seen = 0;
+    if (cwb_op == `BSK_CWB_WRITEBACK) begin
+      resp_t resp;
+      if (cwb_id >= 4 || wbb_busy[cwb_id[1:0]]) $fatal(1, "writeback with busy id %0d", cwb_id);
+      if (!ev_seen.exists(line) || !ev_seen[line])
+        $fatal(1, "writeback of line %h without an SSBF event", line);
+      wbb_busy[cwb_id[1:0]] = 1;
+      wb_pending[line] = 1;
+      l2_mem[line] = {cwb_data, wb_first_data};
+      dir_state[line] = 0;
+      check_l2_line(line, "Writeback");
+      count_writebacks++;
+      resp.due  = cycle + $urandom_range(2, 30);
+      resp.op   = `BSK_CRSP_WB_ACK;
+      resp.id   = cwb_id;
+      resp.line = line;
+      resp.kind = 3;
+      resp_queue.push_back(resp);
+    end else if (cwb_op == `BSK_CWB_SNP_DATA) begin
+      if (!snoop_waiting || cwb_id[3:0] != snoop_id || line != snoop_line)
+        $fatal(1, "unexpected SnoopData for line %h", line);
+      if (dir_of(line) != 2) $fatal(1, "SnoopData for line %h that was not granted E or M", line);
+      if (!snoop_ev_seen) $fatal(1, "SnoopData for line %h without an SSBF event", line);
+      l2_mem[line] = {cwb_data, wb_first_data};
+      count_snoop_data++;
+      finish_snoop(1);
+    end else begin
+      $fatal(1, "unexpected writeback op %0d", cwb_op);
+    end
+  endtask
+
+  // Close a snoop and let another agent write the line
+  task automatic finish_snoop(bit with_data);
+    logic [511:0] other;
+    check_l2_line(snoop_line, with_data ? "SnoopData" : "SnoopAck");
+    if (snoop_downgrade) begin
+      if (dir_of(snoop_line) != 0) dir_state[snoop_line] = 1;
+    end else begin
+      dir_state[snoop_line] = 0;
+      if ($urandom_range(99) < 50 && !is_error_line(snoop_line)) begin
+        other = l2_line(snoop_line);
+        other[$urandom_range(7)*64+:64] = {$urandom, $urandom};
+        l2_mem[snoop_line] = other;
+        ref_mem[snoop_line] = other;
+      end
+    end
+    snoop_waiting = 0;
+    snoop_issued  = 0;
+    count_snoops++;
+  endtask
+
+  // Start a snoop on a line with no response still to be sent
+  task automatic l2_start_snoop(logic [LW-1:0] line, logic downgrade);
+    foreach (resp_queue[k]) if (resp_queue[k].kind != 3 && resp_queue[k].line == line) return;
+    if (resp_second_beat && resp_current.line == line) return;
+    snoop_issued = 1;
+    snoop_waiting = 1;
+    snoop_line = line;
+    snoop_downgrade = downgrade;
+    snoop_id = snoop_id + 1;
+    snoop_ev_seen = 0;
+  endtask
+
+  // Load pipes
+
+  typedef struct {
+    bit valid;
+    logic [47:0] addr;
+    int start;
+    bit hit;
+    logic [2:0] way;
+    bit err;
+    bit granted;
+    bit acked;
+    logic [IW-1:0] mshr;
+    logic [63:0] expect_data;
+    bit wake_seen;
+  } load_t;
+
+  typedef struct {
+    logic [47:0] addr;
+    logic [IW-1:0] mshr;
+    int start;
+  } waiter_t;
+
+  load_t st1[2], st2[2], st3[2], st4[2];
+  logic [47:0] replay_queue[2][$];
+  int replay_start[2][$];
+  waiter_t waiters[$];
+  int load_percent;
+  bit loads_enabled;
+  int count_loads;
+  int count_load_faults;
+  int count_replays;
+
+  function automatic logic [63:0] ref_word(logic [47:0] addr);
+    logic [511:0] value;
+    value = ref_line(addr[47:6]);
+    return value[addr[5:3]*64+:64];
+  endfunction
+
+  task automatic drive_loads();
+    for (int p = 0; p < 2; p++) begin
+      lp_s1_valid[p] = st1[p].valid;
+      lp_s1_set[p*SW+:SW] = st1[p].addr[11:6];
+      lp_s2_valid[p] = st2[p].valid;
+      lp_s2_ptag[p*TW+:TW] = st2[p].addr[47:12];
+      lp_s3_rd_valid[p] = st3[p].valid && st3[p].hit;
+      lp_s3_set[p*SW+:SW] = st3[p].addr[11:6];
+      lp_s3_way[p*3+:3] = st3[p].way;
+      lp_s3_bank[p*3+:3] = st3[p].addr[5:3];
+      lp_s3_miss_valid[p] = st3[p].valid && !st3[p].hit && !st3[p].err;
+      lp_s3_miss_line[p*LW+:LW] = st3[p].addr[47:6];
+      lp_s3_miss_unique[p] = st3[p].addr[3] ^ st3[p].addr[9];
+    end
+  endtask
+
+  // Put a replayed load back in age order, as an oldest-first scheduler would
+  task automatic requeue(int p, logic [47:0] addr, int start);
+    int k;
+    k = 0;
+    while (k < replay_start[p].size() && replay_start[p][k] <= start) k++;
+    replay_queue[p].insert(k, addr);
+    replay_start[p].insert(k, start);
+    count_replays++;
+  endtask
+
+  // Sample the S2 and S3 answers and retire S4
+  task automatic sample_loads();
+    for (int p = 0; p < 2; p++) begin
+      if (st2[p].valid) begin
+        logic [LW-1:0] line;
+        line = st2[p].addr[47:6];
+        if (lp_s2_mshr_hit[p] && line_pending.exists(
+                line
+            ) && line_pending[line] && lp_s2_mshr_id[p*IW+:IW] != line_mshr[line])
+          $fatal(
+              1,
+              "S2 names MSHR %0d for line %h, the request went out as %0d",
+              lp_s2_mshr_id[p*IW+:IW],
+              line,
+              line_mshr[line]
+          );
+        st2[p].hit = lp_s2_hit[p];
+        st2[p].way = lp_s2_way[p*3+:3];
+        st2[p].err = lp_s2_err[p] && !lp_s2_hit[p];
+      end
+      if (st3[p].valid) begin
+        st3[p].granted = lp_s3_grant[p];
+        st3[p].acked = lp_s3_miss_ack[p];
+        st3[p].mshr = lp_s3_miss_id[p*IW+:IW];
+        st3[p].expect_data = ref_word(st3[p].addr);
+        if (st3[p].hit && !lp_s3_rd_valid[p]) $fatal(1, "tb: hit without read");
+      end
+    end
+
+    // Catch fill wakes in S3, S4 and the wait list
+    if (wake_fill_valid) begin
+      for (int p = 0; p < 2; p++) begin
+        if (st3[p].valid && st3[p].acked && st3[p].mshr == wake_fill_mshr) st3[p].wake_seen = 1;
+        if (st4[p].valid && st4[p].acked && st4[p].mshr == wake_fill_mshr) st4[p].wake_seen = 1;
+      end
+      for (int k = waiters.size() - 1; k >= 0; k--) begin
+        if (waiters[k].mshr == wake_fill_mshr) begin
+          requeue(int'(waiters[k].addr[3]), waiters[k].addr, waiters[k].start);
+          waiters.delete(k);
+        end
+      end
+    end
+
+    for (int p = 0; p < 2; p++) begin
+      if (!st4[p].valid) continue;
+      if (watch && st4[p].addr == watch_addr)
+        $display(
+            "[%0d] watch p%0d cancel %0d hit %0d grant %0d err %0d ack %0d mshr %0d woken %0d",
+            cycle,
+            p,
+            lp_s4_cancel[p],
+            st4[p].hit,
+            st4[p].granted,
+            st4[p].err,
+            st4[p].acked,
+            st4[p].mshr,
+            st4[p].wake_seen
+        );
+      if (cycle - st4[p].start > LOAD_TIMEOUT)
+        $fatal(1, "load %h made no progress for %0d cycles", st4[p].addr, LOAD_TIMEOUT);
+      if (lp_s4_cancel[p]) begin
+        requeue(p, st4[p].addr, st4[p].start);
+      end else if (st4[p].hit && st4[p].granted) begin
+        if (lp_s4_data[p*64+:64] !== st4[p].expect_data)
+          $fatal(
+              1,
+              "pipe %0d load %h returned %h, expected %h",
+              p,
+              st4[p].addr,
+              lp_s4_data[p*64+:64],
+              st4[p].expect_data
+          );
+        count_loads++;
+      end else if (st4[p].hit) begin
+        requeue(p, st4[p].addr, st4[p].start);
+      end else if (st4[p].err) begin
+        if (!is_error_line(st4[p].addr[47:6]))
+          $fatal(1, "load %h reported a bus error record", st4[p].addr);
+        count_load_faults++;
+      end else if (st4[p].acked) begin
+        if (st4[p].wake_seen) begin
+          requeue(p, st4[p].addr, st4[p].start);
+        end else begin
+          waiter_t waiter;
+          waiter.addr  = st4[p].addr;
+          waiter.mshr  = st4[p].mshr;
+          waiter.start = st4[p].start;
+          waiters.push_back(waiter);
+        end
+      end else begin
+        requeue(p, st4[p].addr, st4[p].start);
+      end
+    end
+  endtask
+
+  task automatic advance_loads();
+    for (int p = 0; p < 2; p++) begin
+      st4[p] = st3[p];
+      st3[p] = st2[p];
+      st2[p] = st1[p];
+      st1[p] = '{default: 0};
+      if (replay_queue[p].size() > 0 && $urandom_range(99) < 80) begin
+        st1[p].valid = 1;
+        st1[p].addr  = replay_queue[p].pop_front();
+        st1[p].start = replay_start[p].pop_front();
+      end else if (loads_enabled && $urandom_range(99) < load_percent) begin
+        logic [LW-1:0] line;
+        line = pick_line(2);
+        st1[p].valid = 1;
+        st1[p].addr = {line, 3'($urandom_range(7)), 3'b000};
+        st1[p].addr[3] = p[0];
+        st1[p].start = cycle;
+      end
+    end
+  endtask
+
+  function automatic bit loads_idle();
+    for (int p = 0; p < 2; p++) begin
+      if (st1[p].valid || st2[p].valid || st3[p].valid || st4[p].valid) return 0;
+      if (replay_queue[p].size() > 0) return 0;
+    end
+    return waiters.size() == 0;
+  endfunction
+
+  // Drain lanes
+
+  typedef enum int {
+    LANE_IDLE,
+    LANE_REQ,
+    LANE_WRITE,
+    LANE_RELEASE
+  } lane_phase_t;
+
+  lane_phase_t lane_phase[2];
+  logic [LW-1:0] lane_line[2];
+  logic [2:0] lane_way[2];
+  int lane_words_left[2];
+  logic [2:0] lane_bank[2];
+  logic [63:0] lane_data[2];
+  logic [7:0] lane_mask[2];
+  int lane_start[2];
+  bit stores_enabled;
+  int store_percent;
+  int count_entries;
+  int count_words;
+  int count_grant_errors;
+
+  task automatic new_word(int l);
+    lane_bank[l] = 3'($urandom_range(7));
+    lane_data[l] = {$urandom, $urandom};
+    lane_mask[l] = ($urandom_range(99) < 50) ? 8'hFF : 8'($urandom_range(1, 254));
+  endtask
+
+  task automatic drive_lanes();
+    for (int l = 0; l < 2; l++) begin
+      dr_req_valid[l] = lane_phase[l] == LANE_REQ;
+      dr_req_line[l*LW+:LW] = lane_line[l];
+      dr_wr_valid[l] = lane_phase[l] == LANE_WRITE;
+      dr_wr_bank[l*3+:3] = lane_bank[l];
+      dr_wr_data[l*64+:64] = lane_data[l];
+      dr_wr_mask[l*8+:8] = lane_mask[l];
+      dr_release[l] = lane_phase[l] == LANE_RELEASE;
+    end
+  endtask
+
+  task automatic sample_lanes();
+    for (int l = 0; l < 2; l++) begin
+      case (lane_phase[l])
+        LANE_IDLE: begin
+          if (stores_enabled && $urandom_range(99) < store_percent) begin
+            lane_line[l] = pick_line(3);
+            lane_words_left[l] = $urandom_range(1, 4);
+            lane_start[l] = cycle;
+            new_word(l);
+            lane_phase[l] = LANE_REQ;
+          end
+        end
+        LANE_REQ: begin
+          if (cycle - lane_start[l] > LOAD_TIMEOUT)
+            $fatal(1, "drain lane %0d got no grant for line %h", l, lane_line[l]);
+          if (dr_grant_valid[l]) begin
+            lane_way[l] = dr_grant_way[l*3+:3];
+            if (!dr_grant_error[l] && lane_phase[1-l] == LANE_WRITE &&
+                lane_line[1-l] == lane_line[l] && lane_way[1-l] != lane_way[l])
+              $fatal(1, "lanes hold line %h in two ways", lane_line[l]);
+            if (dr_grant_error[l]) begin
+              if (!is_error_line(lane_line[l])) $fatal(1, "grant error on line %h", lane_line[l]);
+              count_grant_errors++;
+              lane_phase[l] = LANE_IDLE;
+            end else begin
+              if (is_error_line(lane_line[l])) $fatal(1, "grant on error line %h", lane_line[l]);
+              lane_phase[l] = LANE_WRITE;
+            end
+          end
+        end
+        LANE_WRITE: begin
+          if (dr_wr_ready[l]) begin
+            logic [511:0] value;
+            value = ref_line(lane_line[l]);
+            for (int b = 0; b < 8; b++) begin
+              if (lane_mask[l][b]) value[lane_bank[l]*64+b*8+:8] = lane_data[l][b*8+:8];
+            end
+            ref_mem[lane_line[l]] = value;
+            count_words++;
+            lane_words_left[l]--;
+            if (lane_words_left[l] == 0) lane_phase[l] = LANE_RELEASE;
+            else new_word(l);
+          end
+        end
+        default: begin
+          count_entries++;
+          lane_phase[l] = LANE_IDLE;
+        end
+      endcase
+    end
+  endtask
+
+  // Store probe and uncached stores
+
+  bit pf1_valid, pf2_valid, pf3_valid;
+  logic [LW-1:0] pf1_line, pf2_line, pf3_line;
+  bit pf3_hint;
+  bit pf3_upgrade;
+  int uc_phase;
+  int count_uncached;
+
+  task automatic drive_probe_uc();
+    pf_s1_valid = pf1_valid;
+    pf_s1_set = pf1_line[SW-1:0];
+    pf_s2_valid = pf2_valid;
+    pf_s2_ptag = pf2_line[LW-1:SW];
+    pf_s3_valid = pf3_valid && pf3_hint;
+    pf_s3_line = pf3_line;
+    pf_s3_upgrade = pf3_upgrade;
+    uc_valid = uc_phase == 1;
+  endtask
+
+  task automatic sample_probe_uc();
+    bit hit;
+    logic [1:0] state;
+    hit = pf_s2_hit;
+    state = pf_s2_state;
+    pf3_valid = pf2_valid;
+    pf3_line = pf2_line;
+    pf3_hint = pf2_valid && (!hit || state == `BSK_MESI_S);
+    pf3_upgrade = hit;
+    pf2_valid = pf1_valid;
+    pf2_line = pf1_line;
+    pf1_valid = stores_enabled && $urandom_range(99) < 10;
+    pf1_line = pick_line(0);
+
+    case (uc_phase)
+      0: begin
+        if (stores_enabled && $urandom_range(999) < 3) begin
+          uc_addr = UC_BASE + 48'($urandom_range(255) * 8);
+          if ($urandom_range(99) < 10) uc_addr = 48'hE00_0000 + 48'($urandom_range(255) * 8);
+          uc_size  = 2'd3;
+          uc_data  = {$urandom, $urandom};
+          uc_mask  = 8'($urandom_range(1, 255));
+          uc_seen  = 0;
+          uc_phase = 1;
+        end
+      end
+      1: if (uc_ready) uc_phase = 2;
+      default: begin
+        if (uc_done_valid) begin
+          if (!uc_seen || uc_seen_addr != uc_addr || uc_seen_data != uc_data ||
+              uc_seen_mask != uc_mask || uc_seen_size != uc_size)
+            $fatal(1, "uncached store %h not sent as written", uc_addr);
+          if (uc_done_error != (uc_addr[47:12] == 36'hE00))
+            $fatal(1, "uncached store %h done with wrong error flag", uc_addr);
+          count_uncached++;
+          uc_phase = 0;
+        end
+      end
+    endcase
+  endtask
+
+  // Cycle loop
+
+  task automatic clear_traffic();
+    for (int p = 0; p < 2; p++) begin
+      st1[p] = '{default: 0};
+      st2[p] = '{default: 0};
+      st3[p] = '{default: 0};
+      st4[p] = '{default: 0};
+      replay_queue[p].delete();
+      replay_start[p].delete();
+    end
+    waiters.delete();
+    lane_phase[0] = LANE_IDLE;
+    lane_phase[1] = LANE_IDLE;
+    pf1_valid = 0;
+    pf2_valid = 0;
+    pf3_valid = 0;
+    uc_phase = 0;
+    resp_queue.delete();
+    resp_second_beat = 0;
+    snoop_issued = 0;
+    snoop_waiting = 0;
+    wb_first_seen = 0;
+    foreach (mshr_busy[k]) mshr_busy[k] = 0;
+    foreach (wbb_busy[k]) wbb_busy[k] = 0;
+    dir_state.delete();
+    line_pending.delete();
+    wb_pending.delete();
+    ev_seen.delete();
+  endtask
+
+  task automatic drive_idle();
+    lp_s1_valid = 0;
+    lp_s2_valid = 0;
+    lp_s3_rd_valid = 0;
+    lp_s3_miss_valid = 0;
+    pf_s1_valid = 0;
+    pf_s2_valid = 0;
+    pf_s3_valid = 0;
+    dr_req_valid = 0;
+    dr_wr_valid = 0;
+    dr_release = 0;
+    uc_valid = 0;
+    cresp_valid = 0;
+    csnp_valid = 0;
+    creq_ready = 0;
+    cwb_ready = 0;
+  endtask
+
+  // Check that no valid or ready leaves the unit during reset
+  task automatic check_reset_outputs();
+    if (creq_valid || cwb_valid || csnp_ready || uc_ready || uc_done_valid || ev_valid ||
+        wake_fill_valid || (|dr_grant_valid) || (|dr_wr_ready) || (|lp_s3_grant) ||
+        (|lp_s3_miss_ack))
+      $fatal(1, "valid or ready output during reset");
+  endtask
+
+  bit release_reset;
+  bit trace = $test$plusargs("trace");
+  logic [47:0] watch_addr;
+  bit watch = $value$plusargs("watch=%h", watch_addr);
+
+  // Mode inputs change only at the start of a cycle, like the CSR outputs
+  logic [7:0] next_way_en;
+  logic [5:0] next_mshr_cap;
+
+  task automatic run_cycle();
+    @(negedge clk);
+    cycle++;
+    mode_way_en   = next_way_en;
+    mode_mshr_cap = next_mshr_cap;
+    if (release_reset) begin
+      rst_n = 1;
+      release_reset = 0;
+    end
+
+    // Drive this cycle
+    drive_loads();
+    drive_lanes();
+    drive_probe_uc();
+    l2_drive_response();
+    creq_ready = $urandom_range(99) < creq_ready_percent;
+    cwb_ready = $urandom_range(99) < cwb_ready_percent;
+    sb_full = $urandom_range(99) < sb_full_percent;
+    if (!snoop_issued && $urandom_range(999) < snoop_per_mille) begin
+      l2_start_snoop(pick_line(1), 1'($urandom_range(1)));
+    end
+    csnp_valid = snoop_issued && snoop_waiting && (csnp_id_sent != snoop_id);
+    csnp_op = snoop_downgrade;
+    csnp_id = snoop_id;
+    csnp_addr = {snoop_line, 6'h15};
+    #1;
+
+    // Print channel events
+    if (trace) begin
+      if (ev_valid) $display("[%0d] ev %h", cycle, ev_line);
+      if (cwb_valid && cwb_ready)
+        $display(
+            "[%0d] wb op %0d id %0d addr %h beat %0d", cycle, cwb_op, cwb_id, cwb_addr, cwb_beat
+        );
+      if (creq_valid && creq_ready)
+        $display("[%0d] req op %0d id %0d addr %h", cycle, creq_op, creq_id, creq_addr);
+      if (cresp_valid)
+        $display("[%0d] resp op %0d id %0d beat %0d", cycle, cresp_op, cresp_id, cresp_beat);
+      if (wake_fill_valid) $display("[%0d] wake %0d", cycle, wake_fill_mshr);
+      if (|dr_grant_valid)
+        $display("[%0d] grant %b error %b", cycle, dr_grant_valid, dr_grant_error);
+    end
+
+    // Sample and update the models
+    if (ev_valid) begin
+      ev_seen[ev_line] = 1;
+      if (snoop_issued && ev_line == snoop_line) snoop_ev_seen = 1;
+    end
+    if (csnp_valid && csnp_ready) csnp_id_sent = snoop_id;
+    if (creq_valid && creq_ready) l2_take_request();
+    if (l1_miss && !(|lp_s3_miss_ack)) $fatal(1, "l1_miss without a miss acknowledge");
+    if (l1_miss) count_misses++;
+    check_cap();
+    if (cwb_valid && cwb_ready) l2_take_writeback();
+    sample_loads();
+    sample_lanes();
+    sample_probe_uc();
+    advance_loads();
+  endtask
+
+  task automatic run_reset(int cycles);
+    rst_n = 0;
+    drive_idle();
+    for (int k = 0; k < cycles; k++) begin
+      @(negedge clk);
+      #1;
+      check_reset_outputs();
+    end
+    clear_traffic();
+    // Dirty lines are lost with the reset, so the L2 copy becomes the truth.
+    foreach (l2_mem[line]) ref_mem[line] = l2_mem[line];
+    foreach (ref_mem[line]) if (!l2_mem.exists(line)) ref_mem[line] = l2_line(line);
+    csnp_id_sent = snoop_id;
+
+    // Present a load, a snoop and a drain request in the first cycle out of reset
+    st1[0].valid = 1;
+    st1[0].addr  = {pool[0], 6'h00};
+    st1[0].start = cycle;
+    l2_start_snoop(pool[1], 0);
+    lane_line[1] = pool[2];
+    lane_words_left[1] = 1;
+    lane_start[1] = cycle;
+    new_word(1);
+    lane_phase[1] = LANE_REQ;
+    release_reset = 1;
+  endtask
+
+  task automatic run_phase(string name, int cycles);
+    $display("[%0d] phase %s: %0d cycles", cycle, name, cycles);
+    for (int k = 0; k < cycles; k++) begin
+      run_cycle();
+      if (cycle > MAX_CYCLES) $fatal(1, "cycle watchdog");
+    end
+    $display("[%0d]   loads %0d, faults %0d, replays %0d, entries %0d, words %0d", cycle,
+             count_loads, count_load_faults, count_replays, count_entries, count_words);
+    $display("[%0d]   fills %0d, upgrades %0d, writebacks %0d, snoops %0d (%0d with data)", cycle,
+             count_fills, count_upgrades, count_writebacks, count_snoops, count_snoop_data);
+  endtask
+
+  // Stop new traffic and let everything in flight finish
+  task automatic quiesce(string name);
+    int start;
+    start = cycle;
+    loads_enabled = 0;
+    stores_enabled = 0;
+    snoop_per_mille = 0;
+    while (!(loads_idle() && lane_phase[0] == LANE_IDLE && lane_phase[1] == LANE_IDLE &&
+             uc_phase == 0 && resp_queue.size() == 0 && !resp_second_beat && !snoop_issued &&
+             !creq_valid && !cwb_valid && !pf1_valid && !pf2_valid && !pf3_valid)) begin
+      run_cycle();
+      if (cycle - start > LOAD_TIMEOUT) $fatal(1, "%s: traffic did not drain", name);
+    end
+    // Let late fills and wakes settle
+    for (int k = 0; k < 50; k++) run_cycle();
+    $display("[%0d] %s: idle", cycle, name);
+  endtask
+
+  // Invalidate every pool line and compare the L2 image with the model
+  task automatic flush_check(string name);
+    foreach (pool[k]) begin
+      int start;
+      start = cycle;
+      while (snoop_issued) run_cycle();
+      l2_start_snoop(pool[k], 0);
+      while (snoop_issued) begin
+        run_cycle();
+        if (cycle - start > 2000) $fatal(1, "%s: snoop to %h not answered", name, pool[k]);
+      end
+    end
+    $display("[%0d] %s: memory image matches for %0d lines", cycle, name, pool.size());
+  endtask
+
+  // Read the plusargs
+  // +seed=N picks another random stream. +stress keeps the store buffer
+  // mostly full, raises the load and store rates and leaves two ways enabled.
+  int seed;
+  bit stress;
+  int sb_full_percent;
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    stress = $test$plusargs("stress");
+    sb_full_percent = stress ? 80 : 10;
+    for (int k = 1; k <= 20; k++) pool.push_back({36'(k), 6'd3});
+    for (int k = 1; k <= 10; k++) pool.push_back({36'(k + 100), 6'd5});
+    for (int k = 0; k < 10; k++) pool.push_back({36'(k + 200), 6'($urandom_range(63))});
+    error_lines.push_back({36'hE00, 6'd7});
+    error_lines.push_back({36'hE01, 6'd3});
+    cycle = 0;
+    snoop_id = 0;
+    csnp_id_sent = 0;
+    next_way_en = 8'hFF;
+    next_mshr_cap = 6'd0;
+    mode_way_en = next_way_en;
+    mode_mshr_cap = next_mshr_cap;
+    creq_ready_percent = 80;
+    cwb_ready_percent = 80;
+    clear_traffic();
+    drive_idle();
+
+    // Reset, then traffic from the first cycle
+    $display("[%0d] reset", cycle);
+    run_reset(5);
+    loads_enabled = 1;
+    stores_enabled = 1;
+    load_percent = stress ? 90 : 60;
+    store_percent = stress ? 60 : 20;
+    snoop_per_mille = 20;
+    if (stress) next_way_en = 8'h81;
+    $display("[%0d] seed %0d, stress %0d", cycle, seed, stress);
+    run_phase("mixed", 20000);
+    next_way_en = 8'hFF;
+
+    // Small MSHR cap, slow channels and two ways
+    next_mshr_cap = 6'd3;
+    next_way_en = 8'h06;
+    creq_ready_percent = 30;
+    cwb_ready_percent = 30;
+    run_phase("cap", 8000);
+    next_mshr_cap = 6'd0;
+    next_way_en = 8'hFF;
+    creq_ready_percent = 80;
+    cwb_ready_percent = 80;
+
+    // Snoop-heavy traffic
+    snoop_per_mille = 200;
+    run_phase("snoops", 8000);
+    quiesce("first half");
+    flush_check("first half");
+
+    // Reset in the middle of traffic
+    loads_enabled   = 1;
+    stores_enabled  = 1;
+    snoop_per_mille = 20;
+    run_phase("before reset", 3000);
+    $display("[%0d] reset under traffic", cycle);
+    run_reset(3);
+    loads_enabled  = 1;
+    stores_enabled = 1;
+    run_phase("after reset", 15000);
+    quiesce("second half");
+    flush_check("second half");
+
+    if (count_loads < 1000 || count_words < 500 || count_writebacks < 10 || count_snoop_data < 10 ||
+        count_upgrades < 1 || count_grant_errors < 1 || count_load_faults < 1 || count_uncached < 1)
+      $fatal(
+          1,
+          "traffic too thin: loads %0d words %0d writebacks %0d snoop data %0d upgrades %0d",
+          count_loads,
+          count_words,
+          count_writebacks,
+          count_snoop_data,
+          count_upgrades
+      );
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

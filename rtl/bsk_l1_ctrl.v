@@ -1,0 +1,600 @@
+// L1 control pipe and fill engine
+
+`include "bsk_defines.vh"
+
+module bsk_l1_ctrl (
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire [`BSK_L1_WAYS-1:0] mode_way_en,
+
+    // Tag write to every copy
+    output reg                      tag_wr_en,
+    output wire [`BSK_L1_SET_W-1:0] tag_wr_set,
+    output wire [`BSK_L1_WAY_W-1:0] tag_wr_way,
+    output wire [`BSK_L1_TAG_W-1:0] tag_wr_tag,
+
+    // Line state and replacement
+    output wire [`BSK_L1_SETS*`BSK_L1_WAYS*`BSK_MESI_W-1:0] line_state,
+    input  wire [                                      1:0] touch_valid,
+    input  wire [                      2*`BSK_L1_SET_W-1:0] touch_set,
+    input  wire [                      2*`BSK_L1_WAY_W-1:0] touch_way,
+    output reg                                              change_valid,
+    output wire [                        `BSK_L1_SET_W-1:0] change_set,
+    output wire [                        `BSK_L1_WAY_W-1:0] change_way,
+    output reg                                              m_ev_valid,
+    output reg  [                          `BSK_LINE_W-1:0] m_ev_line,
+
+    // Snoop lookups
+    input  wire                               snoop_req,
+    input  wire [            `BSK_LINE_W-1:0] snoop_line,
+    input  wire                               snoop_downgrade,
+    output reg                                snoop_ack,
+    output wire                               snoop_hit,
+    output wire                               snoop_dirty,
+    output reg                                snoop_data_valid,
+    output wire [`BSK_L1_BANKS*`BSK_XLEN-1:0] snoop_data,
+
+    // Drain lane lookups
+    input  wire [                1:0] lane_req,
+    input  wire [  2*`BSK_LINE_W-1:0] lane_line,
+    output reg  [                1:0] lane_res_valid,
+    output wire [                1:0] lane_res_code,
+    output wire [  `BSK_L1_WAY_W-1:0] lane_res_way,
+    output wire [    `BSK_MSHR_W-1:0] lane_res_id,
+    input  wire [                1:0] lane_waiting,
+    input  wire [  2*`BSK_MSHR_W-1:0] lane_wait_id,
+    output reg  [                1:0] install_grant,
+    output wire [  `BSK_L1_WAY_W-1:0] install_way,
+    input  wire [                1:0] lock_valid,
+    input  wire [2*`BSK_L1_SET_W-1:0] lock_set,
+    input  wire [2*`BSK_L1_WAY_W-1:0] lock_way,
+
+    // MSHR file
+    output wire [  `BSK_LINE_W-1:0] query_line,
+    input  wire                     query_hit,
+    input  wire [  `BSK_MSHR_W-1:0] query_id,
+    input  wire                     query_pending,
+    output reg                      lane_alloc_valid,
+    output wire [  `BSK_LINE_W-1:0] lane_alloc_line,
+    output wire                     lane_alloc_upgrade,
+    output wire [`BSK_L1_WAY_W-1:0] lane_alloc_way,
+    input  wire                     lane_alloc_ack,
+    input  wire [  `BSK_MSHR_W-1:0] lane_alloc_id,
+    output wire [`BSK_L1_SET_W-1:0] pin_set,
+    output wire [  `BSK_MSHR_W-1:0] pin_skip_id,
+    input  wire [ `BSK_L1_WAYS-1:0] pin_ways,
+    input  wire                     fill_valid,
+    input  wire [  `BSK_MSHR_W-1:0] fill_id,
+    input  wire [  `BSK_LINE_W-1:0] fill_line,
+    input  wire                     fill_upgrade,
+    input  wire [ `BSK_GRANT_W-1:0] fill_state,
+    input  wire [`BSK_L1_WAY_W-1:0] fill_way,
+    output wire                     fill_take,
+    output reg                      fill_done,
+    output wire                     fill_defer,
+    output wire [  `BSK_MSHR_W-1:0] fill_done_id,
+    output reg                      fill_rd_en,
+    output wire [  `BSK_MSHR_W-1:0] fill_rd_id,
+    output reg                      fill_rd_beat,
+    input  wire [  `BSK_BEAT_W-1:0] fill_rd_data,
+
+    // Writeback buffer
+    output reg                                wbb_alloc_valid,
+    output wire [            `BSK_LINE_W-1:0] wbb_alloc_line,
+    input  wire                               wbb_full,
+    output wire                               wbb_data_valid,
+    output wire [`BSK_L1_BANKS*`BSK_XLEN-1:0] wbb_data,
+
+    // Whole-line bank access
+    output wire                               drain_urgent,
+    output reg                                maint_valid,
+    output reg                                maint_write,
+    output reg  [                        1:0] maint_copy,
+    output reg  [          `BSK_L1_BANKS-1:0] maint_banks,
+    output reg  [     `BSK_L1_WORD_IDX_W-1:0] maint_addr,
+    output wire [            `BSK_BEAT_W-1:0] maint_wdata,
+    input  wire [`BSK_L1_BANKS*`BSK_XLEN-1:0] copy0_rdata,
+    input  wire [`BSK_L1_BANKS*`BSK_XLEN-1:0] copy1_rdata
+);
+
+  localparam WAYS = `BSK_L1_WAYS;
+  localparam SW = `BSK_L1_SET_W;
+  localparam WW = `BSK_L1_WAY_W;
+  localparam TW = `BSK_L1_TAG_W;
+  localparam LW = `BSK_LINE_W;
+  localparam MW = `BSK_MESI_W;
+  localparam PLRU_W = WAYS - 1;
+
+  // Control pipe requesters
+  localparam SRC_FILL = 2'd0;
+  localparam SRC_SNOOP = 2'd1;
+  localparam SRC_LANE0 = 2'd2;
+  localparam SRC_LANE1 = 2'd3;
+
+  // Fill engine operations
+  localparam OP_VICTIM = 2'd0;
+  localparam OP_INSTALL = 2'd1;
+  localparam OP_UPGRADE = 2'd2;
+
+  // Lane results
+  localparam RES_GRANT = 2'd0;
+  localparam RES_WAIT = 2'd1;
+  localparam RES_RETRY = 2'd2;
+
+  // Fill engine states
+  localparam FILL_IDLE = 4'd0;
+  localparam FILL_VICTIM = 4'd1;
+  localparam FILL_VREAD = 4'd2;
+  localparam FILL_VCAPTURE = 4'd3;
+  localparam FILL_WRITE0 = 4'd5;
+  localparam FILL_WRITE1 = 4'd6;
+  localparam FILL_INSTALL = 4'd7;
+  localparam FILL_UPGRADE = 4'd8;
+
+  // State flops
+  reg [`BSK_L1_SETS*WAYS*MW-1:0] state_reg;
+  reg [`BSK_L1_SETS*PLRU_W-1:0] plru_reg;
+
+  // Control pipe stage 2
+  reg c2_valid_reg;
+  reg [1:0] c2_src_reg;
+  reg [1:0] c2_op_reg;
+  reg [LW-1:0] c2_line_reg;
+  reg c2_downgrade_reg;
+
+  // Fill engine
+  reg [3:0] fill_state_reg;
+  reg [`BSK_MSHR_W-1:0] fill_id_reg;
+  reg [LW-1:0] fill_line_reg;
+  reg [`BSK_GRANT_W-1:0] fill_grant_reg;
+  reg [WW-1:0] fill_way_reg;
+
+  // Snoop line read
+  reg snoop_read_reg;
+  reg [`BSK_L1_WORD_IDX_W-1:0] snoop_addr_reg;
+
+  assign line_state = state_reg;
+
+  // Let the fill use the banks unless a snoop read is due
+  wire fill_vread_go = (fill_state_reg == FILL_VREAD) && !snoop_read_reg;
+  wire fill_write_go = ((fill_state_reg == FILL_WRITE0) || (fill_state_reg == FILL_WRITE1)) &&
+      !snoop_read_reg;
+
+  // Arbitrate the control pipe
+  // No lookup starts beside an install, because the tag RAM would return the
+  // tags from before the install. The install lookup itself starts with the
+  // last data write, which lands before the install acts in the next cycle.
+  wire fill_last_write = (fill_state_reg == FILL_WRITE1) && fill_write_go;
+  wire fill_op_req = (fill_state_reg == FILL_VICTIM) || (fill_state_reg == FILL_INSTALL) ||
+      (fill_state_reg == FILL_UPGRADE) || fill_last_write;
+  wire [1:0] fill_op = (fill_state_reg == FILL_VICTIM) ? OP_VICTIM :
+      (fill_state_reg == FILL_UPGRADE) ? OP_UPGRADE : OP_INSTALL;
+  wire c2_live = c2_valid_reg && rst_n;
+  wire c2_install = c2_live && (c2_src_reg == SRC_FILL) && (c2_op_reg == OP_INSTALL);
+  wire [3:0] requests = {lane_req[1], lane_req[0], snoop_req, fill_op_req};
+  reg [3:0] eligible;
+  reg c1_valid;
+  reg [1:0] c1_src;
+  reg [LW-1:0] c1_line;
+  always @* begin : p_arbitrate
+    integer k;
+    eligible = requests;
+    if (c2_valid_reg) begin
+      eligible[c2_src_reg] = 1'b0;
+    end
+    if (c2_install || !rst_n) begin
+      eligible = 4'd0;
+    end
+    c1_valid = |eligible;
+    c1_src   = SRC_FILL;
+    for (k = 3; k >= 0; k = k - 1) begin
+      if (eligible[k]) begin
+        c1_src = k[1:0];
+      end
+    end
+    case (c1_src)
+      SRC_FILL:  c1_line = fill_line_reg;
+      SRC_SNOOP: c1_line = snoop_line;
+      SRC_LANE0: c1_line = lane_line[0+:LW];
+      SRC_LANE1: c1_line = lane_line[LW+:LW];
+      default:   c1_line = fill_line_reg;
+    endcase
+  end
+
+  // Read the control tag copy
+  wire [WAYS*TW-1:0] c2_tags;
+  bsk_l1_tags u_tags (
+      .clk    (clk),
+      .rd_en  (c1_valid),
+      .rd_set (c1_line[SW-1:0]),
+      .rd_tags(c2_tags),
+      .wr_en  (tag_wr_en),
+      .wr_set (tag_wr_set),
+      .wr_way (tag_wr_way),
+      .wr_tag (tag_wr_tag)
+  );
+
+  // Compare tags in stage 2
+  wire [  SW-1:0] c2_set = c2_line_reg[SW-1:0];
+  wire [  TW-1:0] c2_tag = c2_line_reg[LW-1:SW];
+  reg  [WAYS-1:0] way_match;
+  reg  [WAYS-1:0] way_valid;
+  reg  [WAYS-1:0] way_locked;
+  reg  [  WW-1:0] hit_way;
+  always @* begin : p_compare
+    integer w;
+    integer l;
+    way_locked = {WAYS{1'b0}};
+    hit_way = {WW{1'b0}};
+    for (w = 0; w < WAYS; w = w + 1) begin
+      way_valid[w] = state_reg[(c2_set*WAYS+w)*MW+:MW] != `BSK_MESI_I;
+      way_match[w] = way_valid[w] && (c2_tags[w*TW+:TW] == c2_tag);
+      if (way_match[w]) begin
+        hit_way = w[WW-1:0];
+      end
+    end
+    for (l = 0; l < 2; l = l + 1) begin
+      if (lock_valid[l] && (lock_set[l*SW+:SW] == c2_set)) begin
+        way_locked[lock_way[l*WW+:WW]] = 1'b1;
+      end
+    end
+  end
+  wire c2_hit = |way_match;
+  wire [MW-1:0] hit_state = state_reg[{c2_set, hit_way}*MW+:MW];
+
+  // Choose a victim
+  // An all-zero way enable is taken as all ways, so a fill never waits for good.
+  wire [WAYS-1:0] enabled_ways = (mode_way_en == {WAYS{1'b0}}) ? {WAYS{1'b1}} : mode_way_en;
+  wire [WAYS-1:0] candidates = enabled_ways & ~way_locked & ~pin_ways;
+  wire [WAYS-1:0] invalid_candidates = candidates & ~way_valid;
+  wire [PLRU_W-1:0] set_plru = plru_reg[c2_set*PLRU_W+:PLRU_W];
+
+  // Walk the tree, turning away from halves with no candidate
+  wire [1:0] quarter_any = {|candidates[7:4], |candidates[3:0]};
+  wire plru_level0 = set_plru[0] ? quarter_any[1] : !quarter_any[0];
+  wire [3:0] half = plru_level0 ? candidates[7:4] : candidates[3:0];
+  wire plru_level1 = set_plru[1+plru_level0] ? (|half[3:2]) : !(|half[1:0]);
+  wire [1:0] pair = plru_level1 ? half[3:2] : half[1:0];
+  wire plru_level2 = set_plru[3+{plru_level0, plru_level1}] ? pair[1] : !pair[0];
+  wire [WW-1:0] plru_way = {plru_level0, plru_level1, plru_level2};
+  reg [WW-1:0] victim_way;
+  always @* begin : p_victim
+    integer w;
+    victim_way = plru_way;
+    for (w = WAYS - 1; w >= 0; w = w - 1) begin
+      if (invalid_candidates[w]) begin
+        victim_way = w[WW-1:0];
+      end
+    end
+    if (c2_hit) begin
+      victim_way = hit_way;
+    end
+  end
+  wire [MW-1:0] victim_state = state_reg[{c2_set, victim_way}*MW+:MW];
+  wire victim_valid = victim_state != `BSK_MESI_I;
+  wire victim_dirty = victim_state == `BSK_MESI_M;
+
+  // Decode the stage-2 operation
+  wire c2_fill = c2_live && (c2_src_reg == SRC_FILL);
+  wire c2_snoop = c2_live && (c2_src_reg == SRC_SNOOP);
+  wire c2_lane = c2_live && c2_src_reg[1];
+  wire c2_victim = c2_fill && (c2_op_reg == OP_VICTIM);
+  wire c2_upgrade = c2_fill && (c2_op_reg == OP_UPGRADE);
+  wire victim_retry = c2_victim && !c2_hit &&
+      ((candidates == {WAYS{1'b0}}) || (victim_dirty && wbb_full));
+  wire victim_ok = c2_victim && !victim_retry;
+  wire snoop_blocked = (c2_hit && way_locked[hit_way]) || (query_hit && query_pending);
+  wire lane_owned = c2_hit && ((hit_state == `BSK_MESI_E) || (hit_state == `BSK_MESI_M));
+
+  assign query_line = c2_line_reg;
+  assign lane_alloc_line = c2_line_reg;
+  assign lane_alloc_upgrade = c2_hit;
+  assign lane_alloc_way = hit_way;
+  assign pin_set = c2_set;
+  assign pin_skip_id = fill_id_reg;
+
+  // Find lanes that wait on the filling MSHR
+  wire [1:0] lane_wait_match = {
+    lane_waiting[1] && (lane_wait_id[`BSK_MSHR_W+:`BSK_MSHR_W] == fill_id_reg),
+    lane_waiting[0] && (lane_wait_id[0+:`BSK_MSHR_W] == fill_id_reg)
+  };
+  assign install_way = fill_way_reg;
+
+  // Act on the stage-2 operation
+  reg state_we;
+  reg [WW-1:0] state_way;
+  reg [MW-1:0] state_value;
+  reg plru_touch;
+  reg [WW-1:0] plru_touch_way;
+  reg fill_step;
+  reg snoop_read_next;
+  always @* begin
+    state_we = 1'b0;
+    state_way = hit_way;
+    state_value = `BSK_MESI_I;
+    plru_touch = 1'b0;
+    plru_touch_way = fill_way_reg;
+    change_valid = 1'b0;
+    m_ev_valid = 1'b0;
+    m_ev_line = c2_line_reg;
+    snoop_ack = 1'b0;
+    snoop_read_next = 1'b0;
+    lane_res_valid = 2'b00;
+    lane_alloc_valid = 1'b0;
+    wbb_alloc_valid = 1'b0;
+    tag_wr_en = 1'b0;
+    fill_done = 1'b0;
+    fill_step = 1'b0;
+    install_grant = 2'b00;
+
+    // Snoop
+    if (c2_snoop) begin
+      if (!snoop_blocked) begin
+        snoop_ack = 1'b1;
+        if (c2_hit) begin
+          m_ev_valid = 1'b1;
+          state_we = 1'b1;
+          state_value = c2_downgrade_reg ? `BSK_MESI_S : `BSK_MESI_I;
+          change_valid = state_value != hit_state;
+          snoop_read_next = hit_state == `BSK_MESI_M;
+        end
+      end
+    end
+
+    // Drain lane
+    if (c2_lane) begin
+      lane_res_valid[c2_src_reg[0]] = 1'b1;
+      if (lane_owned) begin
+        state_we = 1'b1;
+        state_value = `BSK_MESI_M;
+      end else if (!query_hit) begin
+        lane_alloc_valid = 1'b1;
+      end
+    end
+
+    // Victim
+    if (victim_ok) begin
+      fill_step = 1'b1;
+      state_way = victim_way;
+      if (victim_valid) begin
+        state_we = 1'b1;
+        state_value = `BSK_MESI_I;
+        change_valid = 1'b1;
+        m_ev_valid = 1'b1;
+        m_ev_line = {c2_tags[victim_way*TW+:TW], c2_set};
+        wbb_alloc_valid = victim_dirty && !c2_hit;
+      end
+    end
+
+    // Install
+    // A lane waiting on this MSHR takes the line at once when it is owned, so
+    // that other fills cannot evict it before the lane looks again.
+    if (c2_install) begin
+      fill_step = 1'b1;
+      fill_done = 1'b1;
+      tag_wr_en = 1'b1;
+      state_we = 1'b1;
+      state_way = fill_way_reg;
+      state_value = (fill_grant_reg == 2'd0) ? `BSK_MESI_S : fill_grant_reg;
+      change_valid = 1'b1;
+      plru_touch = 1'b1;
+      if ((fill_grant_reg == `BSK_GRANT_E) || (fill_grant_reg == `BSK_GRANT_M)) begin
+        install_grant = lane_wait_match;
+        if (|lane_wait_match) begin
+          state_value = `BSK_MESI_M;
+        end
+      end
+    end
+
+    // Upgrade
+    if (c2_upgrade) begin
+      fill_step = 1'b1;
+      fill_done = 1'b1;
+      state_way = fill_way_reg;
+      if (way_match[fill_way_reg] &&
+          (state_reg[{c2_set, fill_way_reg}*MW+:MW] == `BSK_MESI_S)) begin
+        state_we = 1'b1;
+        state_value = (|lane_wait_match) ? `BSK_MESI_M : `BSK_MESI_E;
+        install_grant = lane_wait_match;
+      end
+    end
+  end
+
+  assign change_set = c2_set;
+  assign change_way = state_way;
+  assign tag_wr_set = c2_set;
+  assign tag_wr_way = fill_way_reg;
+  assign tag_wr_tag = c2_tag;
+  assign wbb_alloc_line = {c2_tags[victim_way*TW+:TW], c2_set};
+  assign snoop_hit = c2_hit;
+  assign snoop_dirty = c2_hit && (hit_state == `BSK_MESI_M);
+
+  // Give lane results in the act cycle
+  assign lane_res_code = lane_owned ? RES_GRANT :
+      (query_hit || lane_alloc_ack) ? RES_WAIT : RES_RETRY;
+  assign lane_res_way = hit_way;
+  assign lane_res_id = query_hit ? query_id : lane_alloc_id;
+
+  // Grant whole-line bank access
+  // A snoop read goes first, in the cycle after its lookup, so that no fill
+  // can overwrite the way before the data is out.
+  wire [`BSK_L1_WORD_IDX_W-1:0] fill_addr = {fill_line_reg[SW-1:0], fill_way_reg};
+  always @* begin
+    maint_valid  = 1'b0;
+    maint_write  = 1'b0;
+    maint_copy   = 2'b00;
+    maint_banks  = {`BSK_L1_BANKS{1'b0}};
+    maint_addr   = fill_addr;
+    fill_rd_en   = 1'b0;
+    fill_rd_beat = 1'b0;
+    if (snoop_read_reg) begin
+      maint_valid = 1'b1;
+      maint_copy  = 2'b10;
+      maint_banks = {`BSK_L1_BANKS{1'b1}};
+      maint_addr  = snoop_addr_reg;
+    end else if (fill_vread_go) begin
+      maint_valid = 1'b1;
+      maint_copy  = 2'b01;
+      maint_banks = {`BSK_L1_BANKS{1'b1}};
+    end else if (fill_write_go) begin
+      maint_valid = 1'b1;
+      maint_write = 1'b1;
+      maint_copy  = 2'b11;
+      maint_banks = (fill_state_reg == FILL_WRITE0) ? 8'h0F : 8'hF0;
+    end
+
+    // Read beat 0 as the fill is taken, it stays on the read port until beat 1
+    if (fill_take) begin
+      fill_rd_en = 1'b1;
+    end
+    if ((fill_state_reg == FILL_WRITE0) && fill_write_go) begin
+      fill_rd_en   = 1'b1;
+      fill_rd_beat = 1'b1;
+    end
+  end
+  assign maint_wdata = fill_rd_data;
+  assign snoop_data = copy1_rdata;
+  assign wbb_data = copy0_rdata;
+  assign wbb_data_valid = fill_state_reg == FILL_VCAPTURE;
+  assign fill_rd_id = fill_take ? fill_id : fill_id_reg;
+  assign fill_done_id = fill_id_reg;
+  assign fill_take = (fill_state_reg == FILL_IDLE) && fill_valid && rst_n;
+  assign fill_defer = victim_retry;
+
+  // Ask the banks for the drain while a snoop or a fill waits on it
+  reg snoop_lock_wait_reg;
+  reg victim_wait_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snoop_lock_wait_reg <= 1'b0;
+      victim_wait_reg <= 1'b0;
+    end else begin
+      if (c2_snoop && c2_hit && way_locked[hit_way]) begin
+        snoop_lock_wait_reg <= 1'b1;
+      end else if (snoop_ack) begin
+        snoop_lock_wait_reg <= 1'b0;
+      end
+      if (victim_retry) begin
+        victim_wait_reg <= 1'b1;
+      end else if (victim_ok) begin
+        victim_wait_reg <= 1'b0;
+      end
+    end
+  end
+  assign drain_urgent = snoop_lock_wait_reg || victim_wait_reg;
+
+  // Step the fill engine
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_state_reg <= FILL_IDLE;
+    end else begin
+      case (fill_state_reg)
+        FILL_IDLE: begin
+          if (fill_take) begin
+            fill_state_reg <= fill_upgrade ? FILL_UPGRADE : FILL_VICTIM;
+          end
+        end
+        FILL_VICTIM: begin
+          if (victim_ok) begin
+            fill_state_reg <= (victim_dirty && !c2_hit) ? FILL_VREAD : FILL_WRITE0;
+          end else if (victim_retry) begin
+            fill_state_reg <= FILL_IDLE;
+          end
+        end
+        FILL_VREAD: begin
+          if (fill_vread_go) begin
+            fill_state_reg <= FILL_VCAPTURE;
+          end
+        end
+        FILL_VCAPTURE: begin
+          fill_state_reg <= FILL_WRITE0;
+        end
+        FILL_WRITE0: begin
+          if (fill_write_go) begin
+            fill_state_reg <= FILL_WRITE1;
+          end
+        end
+        FILL_WRITE1: begin
+          if (fill_write_go) begin
+            fill_state_reg <= FILL_INSTALL;
+          end
+        end
+        default: begin
+          if (fill_step) begin
+            fill_state_reg <= FILL_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill_take) begin
+      fill_id_reg <= fill_id;
+      fill_line_reg <= fill_line;
+      fill_grant_reg <= fill_state;
+      fill_way_reg <= fill_way;
+    end
+    if (victim_ok) begin
+      fill_way_reg <= victim_way;
+    end
+  end
+
+  // Advance the control pipe
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      c2_valid_reg <= 1'b0;
+      snoop_read_reg <= 1'b0;
+      snoop_data_valid <= 1'b0;
+    end else begin
+      c2_valid_reg <= c1_valid;
+      snoop_read_reg <= snoop_read_next;
+      snoop_data_valid <= snoop_read_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    c2_src_reg <= c1_src;
+    c2_op_reg <= fill_op;
+    c2_line_reg <= c1_line;
+    c2_downgrade_reg <= snoop_downgrade;
+    if (snoop_ack) begin
+      snoop_addr_reg <= {c2_set, hit_way};
+    end
+  end
+
+  // Update line state and replacement bits
+  function automatic [PLRU_W-1:0] plru_update;
+    input [PLRU_W-1:0] bits;
+    input [WW-1:0] way;
+    begin
+      plru_update = bits;
+      plru_update[0] = !way[2];
+      plru_update[1+way[2]] = !way[1];
+      plru_update[3+way[2:1]] = !way[0];
+    end
+  endfunction
+
+  always @(posedge clk) begin : p_state
+    integer t;
+    if (!rst_n) begin
+      state_reg <= {(`BSK_L1_SETS * WAYS * MW) {1'b0}};
+      plru_reg  <= {(`BSK_L1_SETS * PLRU_W) {1'b0}};
+    end else begin
+      if (state_we) begin
+        state_reg[{c2_set, state_way}*MW+:MW] <= state_value;
+      end
+      for (t = 0; t < 2; t = t + 1) begin
+        if (touch_valid[t]) begin
+          plru_reg[touch_set[t*SW+:SW]*PLRU_W+:PLRU_W] <=
+              plru_update(plru_reg[touch_set[t*SW+:SW]*PLRU_W+:PLRU_W], touch_way[t*WW+:WW]);
+        end
+      end
+      if (plru_touch) begin
+        plru_reg[c2_set*PLRU_W+:PLRU_W] <=
+            plru_update(plru_reg[c2_set*PLRU_W+:PLRU_W], plru_touch_way);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,219 @@
+// L1 store drain lanes
+
+`include "bsk_defines.vh"
+
+module bsk_l1_drain (
+    input wire clk,
+    input wire rst_n,
+
+    // Store buffer lanes
+    input  wire [                 1:0] s_dr_req_valid,
+    input  wire [   2*`BSK_LINE_W-1:0] s_dr_req_line,
+    output wire [                 1:0] s_dr_grant_valid,
+    output reg  [ 2*`BSK_L1_WAY_W-1:0] s_dr_grant_way,
+    output reg  [                 1:0] s_dr_grant_error,
+    input  wire [                 1:0] s_dr_wr_valid,
+    input  wire [2*`BSK_L1_BANK_W-1:0] s_dr_wr_bank,
+    input  wire [     2*`BSK_XLEN-1:0] s_dr_wr_data,
+    input  wire [                15:0] s_dr_wr_mask,
+    output wire [                 1:0] s_dr_wr_ready,
+    input  wire [                 1:0] s_dr_release,
+
+    // Control pipe lookups
+    output wire [              1:0] lane_req,
+    output wire [2*`BSK_LINE_W-1:0] lane_line,
+    input  wire [              1:0] lane_res_valid,
+    input  wire [              1:0] lane_res_code,
+    input  wire [`BSK_L1_WAY_W-1:0] lane_res_way,
+    input  wire [  `BSK_MSHR_W-1:0] lane_res_id,
+    output wire [              1:0] lane_waiting,
+    output wire [2*`BSK_MSHR_W-1:0] lane_wait_id,
+    input  wire [              1:0] install_grant,
+    input  wire [`BSK_L1_WAY_W-1:0] install_way,
+
+    // Fill wake of the awaited MSHR
+    input wire                   wake_valid,
+    input wire [`BSK_MSHR_W-1:0] wake_id,
+    input wire                   wake_error,
+    input wire                   wake_own,
+
+    // Locked lines
+    output reg  [                1:0] lock_valid,
+    output wire [2*`BSK_L1_SET_W-1:0] lock_set,
+    output wire [2*`BSK_L1_WAY_W-1:0] lock_way,
+
+    // Bank access
+    output reg  [                     1:0] bank_wr_req,
+    output reg  [                     1:0] bank_rd_req,
+    output wire [    2*`BSK_L1_BANK_W-1:0] bank_sel,
+    output wire [2*`BSK_L1_WORD_IDX_W-1:0] bank_addr,
+    output reg  [         2*`BSK_XLEN-1:0] bank_wdata,
+    output reg  [                     1:0] rmw_busy,
+    input  wire [                     1:0] bank_wr_grant,
+    input  wire [                     1:0] bank_rd_grant,
+    input  wire [         2*`BSK_XLEN-1:0] bank_rd_data
+);
+
+  localparam LW = `BSK_LINE_W;
+  localparam SW = `BSK_L1_SET_W;
+  localparam WW = `BSK_L1_WAY_W;
+  localparam XW = `BSK_XLEN;
+
+  // Lane states
+  localparam LANE_IDLE = 2'd0;
+  localparam LANE_LOOKUP = 2'd1;
+  localparam LANE_WAIT = 2'd2;
+  localparam LANE_OWN = 2'd3;
+
+  // Word write states
+  localparam WRITE_IDLE = 2'd0;
+  localparam WRITE_MERGE = 2'd1;
+  localparam WRITE_STORE = 2'd2;
+
+  // Lane results
+  localparam RES_GRANT = 2'd0;
+  localparam RES_WAIT = 2'd1;
+
+  reg [1:0] lane_state_reg[0:1];
+  reg [1:0] grant_valid_reg;
+  reg [1:0] write_state_reg[0:1];
+  reg [LW-1:0] line_reg[0:1];
+  reg [WW-1:0] way_reg[0:1];
+  reg [`BSK_MSHR_W-1:0] wait_id_reg[0:1];
+  reg [XW-1:0] merged_reg[0:1];
+
+  // Merge store bytes into the old word
+  function automatic [XW-1:0] merge_bytes;
+    input [XW-1:0] old_word;
+    input [XW-1:0] new_word;
+    input [7:0] mask;
+    integer b;
+    begin
+      for (b = 0; b < 8; b = b + 1) begin
+        merge_bytes[b*8+:8] = mask[b] ? new_word[b*8+:8] : old_word[b*8+:8];
+      end
+    end
+  endfunction
+
+  assign s_dr_grant_valid = grant_valid_reg & {2{rst_n}};
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
+      wire own = lane_state_reg[lane] == LANE_OWN;
+      wire full_word = s_dr_wr_mask[lane*8+:8] == 8'hFF;
+      wire write_idle = write_state_reg[lane] == WRITE_IDLE;
+
+      // Request bank slots
+      always @* begin
+        bank_wr_req[lane] = own && ((write_idle && s_dr_wr_valid[lane] && full_word) ||
+                                    (write_state_reg[lane] == WRITE_STORE));
+        bank_rd_req[lane] = own && write_idle && s_dr_wr_valid[lane] && !full_word;
+        bank_wdata[lane*XW+:XW] = (write_state_reg[lane] == WRITE_STORE) ? merged_reg[lane] :
+            s_dr_wr_data[lane*XW+:XW];
+        rmw_busy[lane] = !write_idle;
+        lock_valid[lane] = own;
+      end
+
+      assign bank_sel[lane*`BSK_L1_BANK_W+:`BSK_L1_BANK_W] =
+          s_dr_wr_bank[lane*`BSK_L1_BANK_W+:`BSK_L1_BANK_W];
+      assign bank_addr[lane*`BSK_L1_WORD_IDX_W+:`BSK_L1_WORD_IDX_W] = {
+        line_reg[lane][SW-1:0], way_reg[lane]
+      };
+      assign s_dr_wr_ready[lane] = bank_wr_grant[lane];
+      assign lane_req[lane] = lane_state_reg[lane] == LANE_LOOKUP;
+      assign lane_waiting[lane] = lane_state_reg[lane] == LANE_WAIT;
+      assign lane_wait_id[lane*`BSK_MSHR_W+:`BSK_MSHR_W] = wait_id_reg[lane];
+      assign lane_line[lane*LW+:LW] = line_reg[lane];
+      assign lock_set[lane*SW+:SW] = line_reg[lane][SW-1:0];
+      assign lock_way[lane*WW+:WW] = way_reg[lane];
+
+      // Step the lane
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          lane_state_reg[lane]   <= LANE_IDLE;
+          write_state_reg[lane]  <= WRITE_IDLE;
+          grant_valid_reg[lane]  <= 1'b0;
+          s_dr_grant_error[lane] <= 1'b0;
+        end else begin
+          grant_valid_reg[lane]  <= 1'b0;
+          s_dr_grant_error[lane] <= 1'b0;
+          case (lane_state_reg[lane])
+            // The store buffer still holds the old request in the grant cycle.
+            LANE_IDLE: begin
+              if (s_dr_req_valid[lane] && !grant_valid_reg[lane]) begin
+                lane_state_reg[lane] <= LANE_LOOKUP;
+              end
+            end
+            LANE_LOOKUP: begin
+              if (lane_res_valid[lane]) begin
+                if (lane_res_code == RES_GRANT) begin
+                  lane_state_reg[lane]  <= LANE_OWN;
+                  grant_valid_reg[lane] <= 1'b1;
+                end else if (lane_res_code == RES_WAIT) begin
+                  lane_state_reg[lane] <= LANE_WAIT;
+                end
+              end
+            end
+            LANE_WAIT: begin
+              if (install_grant[lane]) begin
+                lane_state_reg[lane]  <= LANE_OWN;
+                grant_valid_reg[lane] <= 1'b1;
+              end else if (wake_valid && (wake_id == wait_id_reg[lane])) begin
+                if (wake_error && wake_own) begin
+                  lane_state_reg[lane]   <= LANE_IDLE;
+                  grant_valid_reg[lane]  <= 1'b1;
+                  s_dr_grant_error[lane] <= 1'b1;
+                end else begin
+                  lane_state_reg[lane] <= LANE_LOOKUP;
+                end
+              end
+            end
+            default: begin
+              if (s_dr_release[lane]) begin
+                lane_state_reg[lane] <= LANE_IDLE;
+              end
+            end
+          endcase
+
+          // Read, merge and store a partial word
+          case (write_state_reg[lane])
+            WRITE_IDLE: begin
+              if (bank_rd_grant[lane]) begin
+                write_state_reg[lane] <= WRITE_MERGE;
+              end
+            end
+            WRITE_MERGE: begin
+              write_state_reg[lane] <= WRITE_STORE;
+            end
+            default: begin
+              if (bank_wr_grant[lane]) begin
+                write_state_reg[lane] <= WRITE_IDLE;
+              end
+            end
+          endcase
+        end
+      end
+
+      always @(posedge clk) begin
+        if ((lane_state_reg[lane] == LANE_IDLE) && s_dr_req_valid[lane] && !grant_valid_reg[lane]) begin
+          line_reg[lane] <= s_dr_req_line[lane*LW+:LW];
+        end
+        if ((lane_state_reg[lane] == LANE_LOOKUP) && lane_res_valid[lane]) begin
+          way_reg[lane] <= lane_res_way;
+          wait_id_reg[lane] <= lane_res_id;
+          s_dr_grant_way[lane*WW+:WW] <= lane_res_way;
+        end
+        if ((lane_state_reg[lane] == LANE_WAIT) && install_grant[lane]) begin
+          way_reg[lane] <= install_way;
+          s_dr_grant_way[lane*WW+:WW] <= install_way;
+        end
+        if (write_state_reg[lane] == WRITE_MERGE) begin
+          merged_reg[lane] <= merge_bytes(bank_rd_data[lane*XW+:XW], s_dr_wr_data[lane*XW+:XW],
+                                          s_dr_wr_mask[lane*8+:8]);
+        end
+      end
+    end
+  endgenerate
+
+endmodule

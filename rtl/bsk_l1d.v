@@ -1,0 +1,792 @@
+// L1 data cache
+
+`include "bsk_defines.vh"
+
+module bsk_l1d (
+    input wire clk,
+    input wire rst_n,
+
+    // Load pipes
+    input  wire [                 1:0] s_lp_s1_valid,
+    input  wire [ 2*`BSK_L1_SET_W-1:0] s_lp_s1_set,
+    input  wire [                 1:0] s_lp_s2_valid,
+    input  wire [ 2*`BSK_L1_TAG_W-1:0] s_lp_s2_ptag,
+    output reg  [                 1:0] s_lp_s2_hit,
+    output reg  [ 2*`BSK_L1_WAY_W-1:0] s_lp_s2_way,
+    output wire [                 1:0] s_lp_s2_mshr_hit,
+    output wire [   2*`BSK_MSHR_W-1:0] s_lp_s2_mshr_id,
+    output wire [                 1:0] s_lp_s2_err,
+    input  wire [                 1:0] s_lp_s3_rd_valid,
+    input  wire [ 2*`BSK_L1_SET_W-1:0] s_lp_s3_set,
+    input  wire [ 2*`BSK_L1_WAY_W-1:0] s_lp_s3_way,
+    input  wire [2*`BSK_L1_BANK_W-1:0] s_lp_s3_bank,
+    output reg  [                 1:0] s_lp_s3_grant,
+    input  wire [                 1:0] s_lp_s3_miss_valid,
+    input  wire [   2*`BSK_LINE_W-1:0] s_lp_s3_miss_line,
+    input  wire [                 1:0] s_lp_s3_miss_unique,
+    output wire [                 1:0] s_lp_s3_miss_ack,
+    output wire [   2*`BSK_MSHR_W-1:0] s_lp_s3_miss_id,
+    output wire [     2*`BSK_XLEN-1:0] s_lp_s4_data,
+    output wire [                 1:0] s_lp_s4_cancel,
+
+    // Store probe
+    input  wire                     s_pf_s1_valid,
+    input  wire [`BSK_L1_SET_W-1:0] s_pf_s1_set,
+    input  wire                     s_pf_s2_valid,
+    input  wire [`BSK_L1_TAG_W-1:0] s_pf_s2_ptag,
+    output wire                     s_pf_s2_hit,
+    output wire [  `BSK_MESI_W-1:0] s_pf_s2_state,
+    input  wire                     s_pf_s3_valid,
+    input  wire [  `BSK_LINE_W-1:0] s_pf_s3_line,
+    input  wire                     s_pf_s3_upgrade,
+
+    // Store drain
+    input  wire [                 1:0] s_dr_req_valid,
+    input  wire [   2*`BSK_LINE_W-1:0] s_dr_req_line,
+    output wire [                 1:0] s_dr_grant_valid,
+    output wire [ 2*`BSK_L1_WAY_W-1:0] s_dr_grant_way,
+    output wire [                 1:0] s_dr_grant_error,
+    input  wire [                 1:0] s_dr_wr_valid,
+    input  wire [2*`BSK_L1_BANK_W-1:0] s_dr_wr_bank,
+    input  wire [     2*`BSK_XLEN-1:0] s_dr_wr_data,
+    input  wire [                15:0] s_dr_wr_mask,
+    output wire [                 1:0] s_dr_wr_ready,
+    input  wire [                 1:0] s_dr_release,
+    input  wire                        sb_full,
+
+    // Uncached store
+    input  wire                   s_uc_valid,
+    output wire                   s_uc_ready,
+    input  wire [  `BSK_PA_W-1:0] s_uc_addr,
+    input  wire [`BSK_SIZE_W-1:0] s_uc_size,
+    input  wire [  `BSK_XLEN-1:0] s_uc_data,
+    input  wire [            7:0] s_uc_mask,
+    output wire                   s_uc_done_valid,
+    output wire                   s_uc_done_error,
+
+    // SSBF line events
+    output wire                   m_ev_valid,
+    output wire [`BSK_LINE_W-1:0] m_ev_line,
+
+    // Wakes
+    output wire                   m_wake_fill_valid,
+    output wire [`BSK_MSHR_W-1:0] m_wake_fill_mshr,
+    output wire                   m_wake_mshr_free,
+
+    // Mode
+    input wire [`BSK_L1_WAYS-1:0] mode_way_en,
+    input wire [   `BSK_MSHR_W:0] mode_mshr_cap,
+
+    // Request channel
+    output wire                    m_creq_valid,
+    input  wire                    m_creq_ready,
+    output wire [ `BSK_CREQ_W-1:0] m_creq_op,
+    output wire [`BSK_CL_ID_W-1:0] m_creq_id,
+    output wire [   `BSK_PA_W-1:0] m_creq_addr,
+    output wire [ `BSK_SIZE_W-1:0] m_creq_size,
+    output wire [   `BSK_XLEN-1:0] m_creq_data,
+    output wire [             7:0] m_creq_mask,
+
+    // Response channel
+    input wire                    s_cresp_valid,
+    input wire [ `BSK_CRSP_W-1:0] s_cresp_op,
+    input wire [`BSK_CL_ID_W-1:0] s_cresp_id,
+    input wire                    s_cresp_beat,
+    input wire [`BSK_GRANT_W-1:0] s_cresp_state,
+    input wire [ `BSK_BEAT_W-1:0] s_cresp_data,
+
+    // Snoop channel
+    input  wire                     s_csnp_valid,
+    output wire                     s_csnp_ready,
+    input  wire [  `BSK_CSNP_W-1:0] s_csnp_op,
+    input  wire [`BSK_SNP_ID_W-1:0] s_csnp_id,
+    input  wire [    `BSK_PA_W-1:0] s_csnp_addr,
+
+    // Writeback channel
+    output wire                    m_cwb_valid,
+    input  wire                    m_cwb_ready,
+    output wire [  `BSK_CWB_W-1:0] m_cwb_op,
+    output wire [`BSK_WB_ID_W-1:0] m_cwb_id,
+    output wire [   `BSK_PA_W-1:0] m_cwb_addr,
+    output wire                    m_cwb_beat,
+    output wire [ `BSK_BEAT_W-1:0] m_cwb_data,
+
+    output wire l1_miss
+);
+
+  localparam WAYS = `BSK_L1_WAYS;
+  localparam BANKS = `BSK_L1_BANKS;
+  localparam SW = `BSK_L1_SET_W;
+  localparam WW = `BSK_L1_WAY_W;
+  localparam TW = `BSK_L1_TAG_W;
+  localparam BKW = `BSK_L1_BANK_W;
+  localparam AW = `BSK_L1_WORD_IDX_W;
+  localparam XW = `BSK_XLEN;
+  localparam LW = `BSK_LINE_W;
+  localparam MW = `BSK_MESI_W;
+  localparam IW = `BSK_MSHR_W;
+
+  // Control pipe and fill engine
+  wire tag_wr_en;
+  wire [SW-1:0] tag_wr_set;
+  wire [WW-1:0] tag_wr_way;
+  wire [TW-1:0] tag_wr_tag;
+  wire [`BSK_L1_SETS*WAYS*MW-1:0] line_state;
+  reg [1:0] touch_valid;
+  wire change_valid;
+  wire [SW-1:0] change_set;
+  wire [WW-1:0] change_way;
+  wire snoop_req;
+  wire [LW-1:0] snoop_line;
+  wire snoop_downgrade;
+  wire snoop_ack;
+  wire snoop_hit;
+  wire snoop_dirty;
+  wire snoop_data_valid;
+  wire [BANKS*XW-1:0] snoop_data;
+  wire [1:0] lane_req;
+  wire [2*LW-1:0] lane_line;
+  wire [1:0] lane_res_valid;
+  wire [1:0] lane_res_code;
+  wire [WW-1:0] lane_res_way;
+  wire [IW-1:0] lane_res_id;
+  wire [1:0] lane_waiting;
+  wire [2*IW-1:0] lane_wait_id;
+  wire [1:0] install_grant;
+  wire [WW-1:0] install_way;
+  wire [1:0] lock_valid;
+  wire [2*SW-1:0] lock_set;
+  wire [2*WW-1:0] lock_way;
+  wire [LW-1:0] query_line;
+  wire query_hit;
+  wire [IW-1:0] query_id;
+  wire query_pending;
+  wire lane_alloc_valid;
+  wire [LW-1:0] lane_alloc_line;
+  wire lane_alloc_upgrade;
+  wire [WW-1:0] lane_alloc_way;
+  wire lane_alloc_ack;
+  wire [IW-1:0] lane_alloc_id;
+  wire [SW-1:0] pin_set;
+  wire [IW-1:0] pin_skip_id;
+  wire [WAYS-1:0] pin_ways;
+  wire fill_valid;
+  wire [IW-1:0] fill_id;
+  wire [LW-1:0] fill_line;
+  wire fill_upgrade;
+  wire [`BSK_GRANT_W-1:0] fill_state;
+  wire [WW-1:0] fill_way;
+  wire fill_take;
+  wire fill_done;
+  wire fill_defer;
+  wire drain_urgent;
+  wire [IW-1:0] fill_done_id;
+  wire fill_rd_en;
+  wire [IW-1:0] fill_rd_id;
+  wire fill_rd_beat;
+  wire [`BSK_BEAT_W-1:0] fill_rd_data;
+  wire wbb_alloc_valid;
+  wire [LW-1:0] wbb_alloc_line;
+  wire wbb_full;
+  wire wbb_data_valid;
+  wire [BANKS*XW-1:0] wbb_data;
+  wire [`BSK_WBB_N*LW-1:0] wbb_line;
+  wire [`BSK_WBB_N-1:0] wbb_pending;
+  wire [`BSK_WBB_N-1:0] wbb_unsent;
+  wire maint_valid;
+  wire maint_write;
+  wire [1:0] maint_copy;
+  wire [BANKS-1:0] maint_banks;
+  wire [AW-1:0] maint_addr;
+  wire [`BSK_BEAT_W-1:0] maint_wdata;
+  wire [2*BANKS*XW-1:0] copy_rdata;
+  wire wake_error;
+  wire wake_own;
+  wire answer_valid;
+  wire answer_with_data;
+  wire [`BSK_SNP_ID_W-1:0] answer_id;
+  wire [LW-1:0] answer_line;
+  wire [BANKS*XW-1:0] answer_data;
+  wire answer_done;
+  wire [1:0] bank_wr_req;
+  wire [1:0] bank_rd_req;
+  wire [2*BKW-1:0] bank_sel;
+  wire [2*AW-1:0] bank_addr;
+  wire [2*XW-1:0] bank_wdata;
+  wire [1:0] rmw_busy;
+  reg [1:0] bank_wr_grant;
+  reg [1:0] bank_rd_grant;
+  wire [2*XW-1:0] bank_rd_data;
+
+  // Track loads from the tag read
+  reg [1:0] s2_track_reg;
+  reg [2*SW-1:0] s2_set_reg;
+  reg [1:0] s2_cancel_reg;
+  reg [1:0] s3_track_reg;
+  reg [2*SW-1:0] s3_set_reg;
+  reg [1:0] s3_cancel_reg;
+  reg [1:0] s4_cancel_reg;
+  reg [1:0] s3_hit_reg;
+  reg [1:0] s4_hit_reg;
+  reg [2*WW-1:0] s3_way_reg;
+  reg [2*WW-1:0] s4_way_reg;
+  reg [2*WAYS-1:0] s2_ways_reg;
+  reg [2*WAYS-1:0] s3_ways_reg;
+  reg [2*WAYS-1:0] s4_ways_reg;
+  reg [2*BKW-1:0] s4_bank_reg;
+
+  // Track the store probe
+  reg pf_s2_track_reg;
+  reg [SW-1:0] pf_s2_set_reg;
+  reg pf_s2_cancel_reg;
+  reg [SW-1:0] pf_s3_set_reg;
+  reg pf_s3_cancel_reg;
+  reg pf_s3_hit_reg;
+  reg [MW-1:0] pf_s3_state_reg;
+  reg [WW-1:0] pf_s3_way_reg;
+
+  function automatic [MW-1:0] state_of;
+    input [`BSK_L1_SETS*WAYS*MW-1:0] states;
+    input [SW-1:0] set;
+    input [WW-1:0] way;
+    begin
+      state_of = states[{set, way}*MW+:MW];
+    end
+  endfunction
+
+  // Read the load pipe tag copies
+  wire [2*WAYS*TW-1:0] lp_tags;
+  genvar pipe;
+  generate
+    for (pipe = 0; pipe < 2; pipe = pipe + 1) begin : g_lp_tags
+      bsk_l1_tags u_tags (
+          .clk    (clk),
+          .rd_en  (s_lp_s1_valid[pipe]),
+          .rd_set (s_lp_s1_set[pipe*SW+:SW]),
+          .rd_tags(lp_tags[pipe*WAYS*TW+:WAYS*TW]),
+          .wr_en  (tag_wr_en),
+          .wr_set (tag_wr_set),
+          .wr_way (tag_wr_way),
+          .wr_tag (tag_wr_tag)
+      );
+    end
+  endgenerate
+
+  // Compare load tags in S2
+  always @* begin : p_lp_hit
+    integer p;
+    integer w;
+    reg [SW-1:0] set;
+    for (p = 0; p < 2; p = p + 1) begin
+      set = s2_set_reg[p*SW+:SW];
+      s_lp_s2_hit[p] = 1'b0;
+      s_lp_s2_way[p*WW+:WW] = {WW{1'b0}};
+      for (w = 0; w < WAYS; w = w + 1) begin
+        if ((lp_tags[(p*WAYS+w)*TW+:TW] == s_lp_s2_ptag[p*TW+:TW]) && (state_of(
+                line_state, set, w[WW-1:0]
+            ) != `BSK_MESI_I)) begin
+          s_lp_s2_hit[p] = s_lp_s2_valid[p];
+          s_lp_s2_way[p*WW+:WW] = w[WW-1:0];
+        end
+      end
+    end
+  end
+
+  // Read and compare the probe tag copy
+  wire [WAYS*TW-1:0] pf_tags;
+  bsk_l1_tags u_pf_tags (
+      .clk    (clk),
+      .rd_en  (s_pf_s1_valid),
+      .rd_set (s_pf_s1_set),
+      .rd_tags(pf_tags),
+      .wr_en  (tag_wr_en),
+      .wr_set (tag_wr_set),
+      .wr_way (tag_wr_way),
+      .wr_tag (tag_wr_tag)
+  );
+
+  reg pf_hit;
+  reg [WW-1:0] pf_way;
+  always @* begin : p_pf_hit
+    integer w;
+    pf_hit = 1'b0;
+    pf_way = {WW{1'b0}};
+    for (w = 0; w < WAYS; w = w + 1) begin
+      if ((pf_tags[w*TW+:TW] == s_pf_s2_ptag) && (state_of(
+              line_state, pf_s2_set_reg, w[WW-1:0]
+          ) != `BSK_MESI_I)) begin
+        pf_hit = s_pf_s2_valid;
+        pf_way = w[WW-1:0];
+      end
+    end
+  end
+  wire [MW-1:0] pf_state = state_of(line_state, pf_s2_set_reg, pf_way);
+  assign s_pf_s2_hit   = pf_hit;
+  assign s_pf_s2_state = pf_hit ? pf_state : `BSK_MESI_I;
+
+  // Cancel on a set change after the tag read
+  // A change in the S1 cycle counts as well, because the tag RAM returns the
+  // tags from before a write in the cycle of the read. A hit is cancelled only
+  // by a change to its own way, a miss by any change to the set.
+  wire [WAYS-1:0] change_ways = {{(WAYS - 1) {1'b0}}, 1'b1} << change_way;
+  wire [1:0] s1_change;
+  wire [1:0] s2_change;
+  wire [1:0] s3_change;
+  wire [1:0] miss_change;
+  genvar p_index;
+  generate
+    for (p_index = 0; p_index < 2; p_index = p_index + 1) begin : g_change
+      assign s1_change[p_index] = change_valid && (change_set == s_lp_s1_set[p_index*SW+:SW]);
+      assign s2_change[p_index] = change_valid && (change_set == s2_set_reg[p_index*SW+:SW]);
+      assign s3_change[p_index] = change_valid && (change_set == s3_set_reg[p_index*SW+:SW]);
+      assign miss_change[p_index] = change_valid &&
+          (change_set == s_lp_s3_miss_line[p_index*LW+:SW]);
+    end
+  endgenerate
+  wire pf_s1_change = change_valid && (change_set == s_pf_s1_set);
+  wire pf_s2_change = change_valid && (change_set == pf_s2_set_reg);
+  wire pf_s3_change = change_valid && (change_set == s_pf_s3_line[SW-1:0]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_track_reg <= 2'b00;
+      s2_cancel_reg <= 2'b00;
+      s3_track_reg <= 2'b00;
+      s3_cancel_reg <= 2'b00;
+      s4_cancel_reg <= 2'b00;
+      s3_hit_reg <= 2'b00;
+      s4_hit_reg <= 2'b00;
+      pf_s2_track_reg <= 1'b0;
+      pf_s2_cancel_reg <= 1'b0;
+      pf_s3_cancel_reg <= 1'b0;
+      pf_s3_hit_reg <= 1'b0;
+    end else begin
+      s2_track_reg <= s_lp_s1_valid;
+      s2_cancel_reg <= s_lp_s1_valid & s1_change;
+      s3_track_reg <= s2_track_reg;
+      s3_cancel_reg <= s2_track_reg & (s2_cancel_reg | s2_change);
+      s4_cancel_reg <= s3_track_reg & (s3_cancel_reg | s3_change);
+      s3_hit_reg <= s_lp_s2_hit;
+      s4_hit_reg <= s3_hit_reg;
+      pf_s2_track_reg <= s_pf_s1_valid;
+      pf_s2_cancel_reg <= s_pf_s1_valid && pf_s1_change;
+      pf_s3_cancel_reg <= pf_s2_track_reg && (pf_s2_cancel_reg || pf_s2_change);
+      pf_s3_hit_reg <= pf_hit;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_set_reg <= s_lp_s1_set;
+    s3_set_reg <= s2_set_reg;
+    s3_way_reg <= s_lp_s2_way;
+    s4_way_reg <= s3_way_reg;
+    s2_ways_reg <= {
+      s1_change[1] ? change_ways : {WAYS{1'b0}}, s1_change[0] ? change_ways : {WAYS{1'b0}}
+    };
+    s3_ways_reg <= s2_ways_reg |
+        {s2_change[1] ? change_ways : {WAYS{1'b0}}, s2_change[0] ? change_ways : {WAYS{1'b0}}};
+    s4_ways_reg <= s3_ways_reg |
+        {s3_change[1] ? change_ways : {WAYS{1'b0}}, s3_change[0] ? change_ways : {WAYS{1'b0}}};
+    s4_bank_reg <= s_lp_s3_bank;
+    pf_s2_set_reg <= s_pf_s1_set;
+    pf_s3_set_reg <= pf_s2_set_reg;
+    pf_s3_state_reg <= pf_state;
+    pf_s3_way_reg <= pf_way;
+  end
+  generate
+    for (p_index = 0; p_index < 2; p_index = p_index + 1) begin : g_cancel
+      assign s_lp_s4_cancel[p_index] = s4_cancel_reg[p_index] && (!s4_hit_reg[p_index] ||
+          s4_ways_reg[p_index*WAYS+s4_way_reg[p_index*WW+:WW]]);
+    end
+  endgenerate
+
+  // Keep only hints that still match the S2 lookup
+  wire probe_valid = s_pf_s3_valid && !pf_s3_cancel_reg && !pf_s3_change &&
+      (s_pf_s3_line[SW-1:0] == pf_s3_set_reg) &&
+      (s_pf_s3_upgrade ? (pf_s3_hit_reg && (pf_s3_state_reg == `BSK_MESI_S)) : !pf_s3_hit_reg);
+
+  // Miss status holding registers
+  bsk_mshr u_mshr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mode_mshr_cap(mode_mshr_cap),
+      .lookup_valid({s_pf_s2_valid, s_lp_s2_valid}),
+      .lookup_line({
+        s_pf_s2_ptag,
+        pf_s2_set_reg,
+        s_lp_s2_ptag[TW+:TW],
+        s2_set_reg[SW+:SW],
+        s_lp_s2_ptag[0+:TW],
+        s2_set_reg[0+:SW]
+      }),
+      .lookup_hit(s_lp_s2_mshr_hit),
+      .lookup_id(s_lp_s2_mshr_id),
+      .lookup_err(s_lp_s2_err),
+      .miss_valid(s_lp_s3_miss_valid),
+      .miss_line(s_lp_s3_miss_line),
+      .miss_unique(s_lp_s3_miss_unique),
+      .miss_block((s3_cancel_reg & s3_track_reg) | miss_change),
+      .miss_ack(s_lp_s3_miss_ack),
+      .miss_id(s_lp_s3_miss_id),
+      .load_alloc(l1_miss),
+      .probe_valid(probe_valid),
+      .probe_line(s_pf_s3_line),
+      .probe_upgrade(s_pf_s3_upgrade),
+      .probe_way(pf_s3_way_reg),
+      .lane_alloc_valid(lane_alloc_valid),
+      .lane_alloc_line(lane_alloc_line),
+      .lane_alloc_upgrade(lane_alloc_upgrade),
+      .lane_alloc_way(lane_alloc_way),
+      .lane_alloc_ack(lane_alloc_ack),
+      .lane_alloc_id(lane_alloc_id),
+      .query_line(query_line),
+      .query_hit(query_hit),
+      .query_id(query_id),
+      .query_pending(query_pending),
+      .pin_set(pin_set),
+      .pin_skip_id(pin_skip_id),
+      .pin_ways(pin_ways),
+      .fill_valid(fill_valid),
+      .fill_id(fill_id),
+      .fill_line(fill_line),
+      .fill_upgrade(fill_upgrade),
+      .fill_state(fill_state),
+      .fill_way(fill_way),
+      .fill_take(fill_take),
+      .fill_done(fill_done),
+      .fill_defer(fill_defer),
+      .fill_done_id(fill_done_id),
+      .fill_rd_en(fill_rd_en),
+      .fill_rd_id(fill_rd_id),
+      .fill_rd_beat(fill_rd_beat),
+      .fill_rd_data(fill_rd_data),
+      .wbb_line(wbb_line),
+      .wbb_pending(wbb_pending),
+      .s_uc_valid(s_uc_valid),
+      .s_uc_ready(s_uc_ready),
+      .s_uc_addr(s_uc_addr),
+      .s_uc_size(s_uc_size),
+      .s_uc_data(s_uc_data),
+      .s_uc_mask(s_uc_mask),
+      .s_uc_done_valid(s_uc_done_valid),
+      .s_uc_done_error(s_uc_done_error),
+      .m_creq_valid(m_creq_valid),
+      .m_creq_ready(m_creq_ready),
+      .m_creq_op(m_creq_op),
+      .m_creq_id(m_creq_id),
+      .m_creq_addr(m_creq_addr),
+      .m_creq_size(m_creq_size),
+      .m_creq_data(m_creq_data),
+      .m_creq_mask(m_creq_mask),
+      .s_cresp_valid(s_cresp_valid),
+      .s_cresp_op(s_cresp_op),
+      .s_cresp_id(s_cresp_id),
+      .s_cresp_beat(s_cresp_beat),
+      .s_cresp_state(s_cresp_state),
+      .s_cresp_data(s_cresp_data),
+      .m_wake_fill_valid(m_wake_fill_valid),
+      .m_wake_fill_mshr(m_wake_fill_mshr),
+      .m_wake_mshr_free(m_wake_mshr_free),
+      .wake_error(wake_error),
+      .wake_own(wake_own)
+  );
+
+  // Control pipe, line state and fill engine
+  bsk_l1_ctrl u_ctrl (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mode_way_en       (mode_way_en),
+      .tag_wr_en         (tag_wr_en),
+      .tag_wr_set        (tag_wr_set),
+      .tag_wr_way        (tag_wr_way),
+      .tag_wr_tag        (tag_wr_tag),
+      .line_state        (line_state),
+      .touch_valid       (touch_valid),
+      .touch_set         (s_lp_s3_set),
+      .touch_way         (s_lp_s3_way),
+      .change_valid      (change_valid),
+      .change_set        (change_set),
+      .change_way        (change_way),
+      .m_ev_valid        (m_ev_valid),
+      .m_ev_line         (m_ev_line),
+      .snoop_req         (snoop_req),
+      .snoop_line        (snoop_line),
+      .snoop_downgrade   (snoop_downgrade),
+      .snoop_ack         (snoop_ack),
+      .snoop_hit         (snoop_hit),
+      .snoop_dirty       (snoop_dirty),
+      .snoop_data_valid  (snoop_data_valid),
+      .snoop_data        (snoop_data),
+      .lane_req          (lane_req),
+      .lane_line         (lane_line),
+      .lane_res_valid    (lane_res_valid),
+      .lane_res_code     (lane_res_code),
+      .lane_res_way      (lane_res_way),
+      .lane_res_id       (lane_res_id),
+      .lane_waiting      (lane_waiting),
+      .lane_wait_id      (lane_wait_id),
+      .install_grant     (install_grant),
+      .install_way       (install_way),
+      .lock_valid        (lock_valid),
+      .lock_set          (lock_set),
+      .lock_way          (lock_way),
+      .query_line        (query_line),
+      .query_hit         (query_hit),
+      .query_id          (query_id),
+      .query_pending     (query_pending),
+      .lane_alloc_valid  (lane_alloc_valid),
+      .lane_alloc_line   (lane_alloc_line),
+      .lane_alloc_upgrade(lane_alloc_upgrade),
+      .lane_alloc_way    (lane_alloc_way),
+      .lane_alloc_ack    (lane_alloc_ack),
+      .lane_alloc_id     (lane_alloc_id),
+      .pin_set           (pin_set),
+      .pin_skip_id       (pin_skip_id),
+      .pin_ways          (pin_ways),
+      .fill_valid        (fill_valid),
+      .fill_id           (fill_id),
+      .fill_line         (fill_line),
+      .fill_upgrade      (fill_upgrade),
+      .fill_state        (fill_state),
+      .fill_way          (fill_way),
+      .fill_take         (fill_take),
+      .fill_done         (fill_done),
+      .fill_defer        (fill_defer),
+      .fill_done_id      (fill_done_id),
+      .fill_rd_en        (fill_rd_en),
+      .fill_rd_id        (fill_rd_id),
+      .fill_rd_beat      (fill_rd_beat),
+      .fill_rd_data      (fill_rd_data),
+      .wbb_alloc_valid   (wbb_alloc_valid),
+      .wbb_alloc_line    (wbb_alloc_line),
+      .wbb_full          (wbb_full),
+      .wbb_data_valid    (wbb_data_valid),
+      .wbb_data          (wbb_data),
+      .drain_urgent      (drain_urgent),
+      .maint_valid       (maint_valid),
+      .maint_write       (maint_write),
+      .maint_copy        (maint_copy),
+      .maint_banks       (maint_banks),
+      .maint_addr        (maint_addr),
+      .maint_wdata       (maint_wdata),
+      .copy0_rdata       (copy_rdata[0+:BANKS*XW]),
+      .copy1_rdata       (copy_rdata[BANKS*XW+:BANKS*XW])
+  );
+
+  // Writeback buffer and writeback channel
+  bsk_wbb u_wbb (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid     (wbb_alloc_valid),
+      .alloc_line      (wbb_alloc_line),
+      .data_valid      (wbb_data_valid),
+      .data            (wbb_data),
+      .full            (wbb_full),
+      .wbb_line        (wbb_line),
+      .wbb_pending     (wbb_pending),
+      .wbb_unsent      (wbb_unsent),
+      .s_cresp_valid   (s_cresp_valid),
+      .s_cresp_op      (s_cresp_op),
+      .s_cresp_id      (s_cresp_id),
+      .answer_valid    (answer_valid),
+      .answer_with_data(answer_with_data),
+      .answer_id       (answer_id),
+      .answer_line     (answer_line),
+      .answer_data     (answer_data),
+      .answer_done     (answer_done),
+      .m_cwb_valid     (m_cwb_valid),
+      .m_cwb_ready     (m_cwb_ready),
+      .m_cwb_op        (m_cwb_op),
+      .m_cwb_id        (m_cwb_id),
+      .m_cwb_addr      (m_cwb_addr),
+      .m_cwb_beat      (m_cwb_beat),
+      .m_cwb_data      (m_cwb_data)
+  );
+
+  // Snoop unit
+  bsk_snoop u_snoop (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_csnp_valid    (s_csnp_valid),
+      .s_csnp_ready    (s_csnp_ready),
+      .s_csnp_op       (s_csnp_op),
+      .s_csnp_id       (s_csnp_id),
+      .s_csnp_addr     (s_csnp_addr),
+      .snoop_req       (snoop_req),
+      .snoop_line      (snoop_line),
+      .snoop_downgrade (snoop_downgrade),
+      .snoop_ack       (snoop_ack),
+      .snoop_hit       (snoop_hit),
+      .snoop_dirty     (snoop_dirty),
+      .snoop_data_valid(snoop_data_valid),
+      .snoop_data      (snoop_data),
+      .wbb_line        (wbb_line),
+      .wbb_unsent      (wbb_unsent),
+      .answer_valid    (answer_valid),
+      .answer_with_data(answer_with_data),
+      .answer_id       (answer_id),
+      .answer_line     (answer_line),
+      .answer_data     (answer_data),
+      .answer_done     (answer_done)
+  );
+
+  // Drain lanes
+  bsk_l1_drain u_drain (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_dr_req_valid  (s_dr_req_valid),
+      .s_dr_req_line   (s_dr_req_line),
+      .s_dr_grant_valid(s_dr_grant_valid),
+      .s_dr_grant_way  (s_dr_grant_way),
+      .s_dr_grant_error(s_dr_grant_error),
+      .s_dr_wr_valid   (s_dr_wr_valid),
+      .s_dr_wr_bank    (s_dr_wr_bank),
+      .s_dr_wr_data    (s_dr_wr_data),
+      .s_dr_wr_mask    (s_dr_wr_mask),
+      .s_dr_wr_ready   (s_dr_wr_ready),
+      .s_dr_release    (s_dr_release),
+      .lane_req        (lane_req),
+      .lane_line       (lane_line),
+      .lane_res_valid  (lane_res_valid),
+      .lane_res_code   (lane_res_code),
+      .lane_res_way    (lane_res_way),
+      .lane_res_id     (lane_res_id),
+      .wake_valid      (m_wake_fill_valid),
+      .wake_id         (m_wake_fill_mshr),
+      .wake_error      (wake_error),
+      .wake_own        (wake_own),
+      .lane_waiting    (lane_waiting),
+      .lane_wait_id    (lane_wait_id),
+      .install_grant   (install_grant),
+      .install_way     (install_way),
+      .lock_valid      (lock_valid),
+      .lock_set        (lock_set),
+      .lock_way        (lock_way),
+      .bank_wr_req     (bank_wr_req),
+      .bank_rd_req     (bank_rd_req),
+      .bank_sel        (bank_sel),
+      .bank_addr       (bank_addr),
+      .bank_wdata      (bank_wdata),
+      .rmw_busy        (rmw_busy),
+      .bank_wr_grant   (bank_wr_grant),
+      .bank_rd_grant   (bank_rd_grant),
+      .bank_rd_data    (bank_rd_data)
+  );
+
+  // Arbitrate the data banks
+  wire drain_first = sb_full || drain_urgent;
+  // Whole-line fill and snoop accesses come first. The drain takes banks that
+  // the loads leave free, or any bank while the store buffer is full or a
+  // snoop or fill waits for a locked line.
+  reg [2*BANKS-1:0] bank_en;
+  reg [2*BANKS-1:0] bank_we;
+  reg [2*BANKS*AW-1:0] ram_addr;
+  reg [2*BANKS*XW-1:0] ram_wdata;
+  reg [2*BANKS-1:0] maint_use;
+  reg [2*BANKS-1:0] load_use;
+  reg [2*BANKS-1:0] drain_use;
+  reg [1:0] lane_blocked;
+  reg [1:0] rd_copy;
+  reg [2:0] lane_free;
+  always @* begin : p_banks
+    integer c;
+    integer b;
+    integer l;
+    integer sel;
+    for (c = 0; c < 2; c = c + 1) begin
+      for (b = 0; b < BANKS; b = b + 1) begin
+        maint_use[c*BANKS+b] = maint_valid && maint_copy[c] && maint_banks[b];
+        load_use[c*BANKS+b]  = s_lp_s3_rd_valid[c] && (s_lp_s3_bank[c*BKW+:BKW] == b[BKW-1:0]);
+      end
+    end
+
+    // Serve lane 0 first, and keep a lane off a bank with the other's merge
+    lane_blocked[0] = rmw_busy[1] && (bank_sel[0+:BKW] == bank_sel[BKW+:BKW]);
+    lane_blocked[1] = !lane_blocked[0] && (bank_sel[0+:BKW] == bank_sel[BKW+:BKW]) &&
+        (bank_wr_req[0] || bank_rd_req[0] || rmw_busy[0]);
+    drain_use = {2 * BANKS{1'b0}};
+    for (l = 0; l < 2; l = l + 1) begin
+      sel = {29'd0, bank_sel[l*BKW+:BKW]};
+      lane_free[0] = !maint_use[sel] && (drain_first || !load_use[sel]);
+      lane_free[1] = !maint_use[BANKS+sel] && (drain_first || !load_use[BANKS+sel]);
+      lane_free[2] = !lane_blocked[l] && !drain_use[sel] && !drain_use[BANKS+sel];
+      bank_wr_grant[l] = bank_wr_req[l] && lane_free[0] && lane_free[1] && lane_free[2] && rst_n;
+      bank_rd_grant[l] = bank_rd_req[l] && (lane_free[0] || lane_free[1]) && lane_free[2] && rst_n;
+      rd_copy[l] = !lane_free[0];
+      if (bank_wr_grant[l]) begin
+        drain_use[sel] = 1'b1;
+        drain_use[BANKS+sel] = 1'b1;
+      end
+      if (bank_rd_grant[l]) begin
+        drain_use[rd_copy[l]*BANKS+sel] = 1'b1;
+      end
+    end
+
+    // Give the loads what is left
+    for (c = 0; c < 2; c = c + 1) begin
+      sel = {29'd0, s_lp_s3_bank[c*BKW+:BKW]};
+      s_lp_s3_grant[c] = s_lp_s3_rd_valid[c] && rst_n && !maint_use[c*BANKS+sel] &&
+          !drain_use[c*BANKS+sel];
+      touch_valid[c] = s_lp_s3_grant[c];
+    end
+
+    // Drive the RAM ports
+    for (c = 0; c < 2; c = c + 1) begin
+      for (b = 0; b < BANKS; b = b + 1) begin
+        bank_en[c*BANKS+b] = load_use[c*BANKS+b];
+        bank_we[c*BANKS+b] = 1'b0;
+        ram_addr[(c*BANKS+b)*AW+:AW] = {s_lp_s3_set[c*SW+:SW], s_lp_s3_way[c*WW+:WW]};
+        ram_wdata[(c*BANKS+b)*XW+:XW] = maint_wdata[(b%4)*XW+:XW];
+        for (l = 1; l >= 0; l = l - 1) begin
+          if (bank_sel[l*BKW+:BKW] == b[BKW-1:0]) begin
+            if (bank_wr_grant[l] || (bank_rd_grant[l] && (rd_copy[l] == c[0]))) begin
+              bank_en[c*BANKS+b] = 1'b1;
+              bank_we[c*BANKS+b] = bank_wr_grant[l];
+              ram_addr[(c*BANKS+b)*AW+:AW] = bank_addr[l*AW+:AW];
+              ram_wdata[(c*BANKS+b)*XW+:XW] = bank_wdata[l*XW+:XW];
+            end
+          end
+        end
+        if (maint_use[c*BANKS+b]) begin
+          bank_en[c*BANKS+b] = 1'b1;
+          bank_we[c*BANKS+b] = maint_write;
+          ram_addr[(c*BANKS+b)*AW+:AW] = maint_addr;
+          ram_wdata[(c*BANKS+b)*XW+:XW] = maint_wdata[(b%4)*XW+:XW];
+        end
+      end
+    end
+  end
+
+  // Data copies, copy p read by load pipe p
+  genvar copy;
+  generate
+    for (copy = 0; copy < 2; copy = copy + 1) begin : g_data
+      bsk_l1_data u_data (
+          .clk       (clk),
+          .bank_en   (bank_en[copy*BANKS+:BANKS]),
+          .bank_we   (bank_we[copy*BANKS+:BANKS]),
+          .bank_addr (ram_addr[copy*BANKS*AW+:BANKS*AW]),
+          .bank_wdata(ram_wdata[copy*BANKS*XW+:BANKS*XW]),
+          .bank_rdata(copy_rdata[copy*BANKS*XW+:BANKS*XW])
+      );
+    end
+  endgenerate
+
+  // Return load and merge read data
+  reg [1:0] rd_copy_reg;
+  reg [2*BKW-1:0] rd_bank_reg;
+  always @(posedge clk) begin
+    rd_copy_reg <= rd_copy;
+    rd_bank_reg <= bank_sel;
+  end
+
+  generate
+    for (pipe = 0; pipe < 2; pipe = pipe + 1) begin : g_read
+      localparam [0:0] COPY = pipe;
+      assign s_lp_s4_data[pipe*XW+:XW] = copy_rdata[{COPY, s4_bank_reg[pipe*BKW+:BKW]}*XW+:XW];
+      assign bank_rd_data[pipe*XW+:XW] =
+          copy_rdata[{rd_copy_reg[pipe], rd_bank_reg[pipe*BKW+:BKW]}*XW+:XW];
+    end
+  endgenerate
+
+endmodule
