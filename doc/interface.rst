@@ -662,6 +662,17 @@ Error on a ReadShared or ReadUnique             The MSHR ends. Loads that wait o
                                                 the error.
 Error on the ownership request of a             The store is dropped, ``BUS_ERROR`` is set and
 committed store                                 ``m_err_irq`` rises. ``ssn_complete`` moves past it.
+Snoop after the last Data beat of a fill, but   Held until the line is installed, then answered
+before the line is installed                    from it. The L2 sends WritebackAck without
+                                                waiting for snoop answers, because a fill can
+                                                wait for a writeback-buffer entry.
+Snoop to a line whose UpgradeAck has arrived    Held until the line is E, then answered.
+but is not yet applied
+Line with a CleanUnique outstanding             Never chosen as a victim until the answer.
+CleanUnique answered with Data while the line   The line is invalidated with an SSBF event and
+is still present                                refilled in the same way.
+Drain lane waiting on a ReadShared that ends    The lane sends its own ReadUnique. Only an Error
+in Error                                        on an ownership request is a bus error.
 =============================================== ==============================================
 
 The outcomes in this table are checked by the cluster protocol model (``make
