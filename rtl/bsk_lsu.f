@@ -1,3 +1,27 @@
 +incdir+rtl
 rtl/bsk_ram_1p.v
 rtl/bsk_ram_1r1w.v
+rtl/bsk_ssn_tracker.v
+rtl/bsk_lq.v
+rtl/bsk_sq.v
+rtl/bsk_dsc.v
+rtl/bsk_fwd_pred.v
+rtl/bsk_load_pipe.v
+rtl/bsk_store_pipe.v
+rtl/bsk_ssbf.v
+rtl/bsk_verify.v
+rtl/bsk_verify_rx.v
+rtl/bsk_sb.v
+rtl/bsk_l1d.v
+rtl/bsk_l1_ctrl.v
+rtl/bsk_l1_data.v
+rtl/bsk_l1_drain.v
+rtl/bsk_l1_tags.v
+rtl/bsk_mshr.v
+rtl/bsk_wbb.v
+rtl/bsk_snoop.v
+rtl/bsk_dtlb.v
+rtl/bsk_pmp.v
+rtl/bsk_pma.v
+rtl/bsk_csr.v
+rtl/bsk_lsu.v

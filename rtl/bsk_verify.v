@@ -1,0 +1,836 @@
+// In-order verification and commit
+
+`include "bsk_defines.vh"
+
+module bsk_verify (
+    input wire clk,
+    input wire rst_n,
+
+    // Tracker state
+    input wire [`BSK_LQ_PTR_W-1:0] lq_tail,
+    input wire [`BSK_LQ_PTR_W-1:0] lq_commit,
+    input wire [   `BSK_SSN_W-1:0] ssn_dispatch,
+    input wire [   `BSK_SSN_W-1:0] ssn_verify,
+    input wire [   `BSK_SSN_W-1:0] ssn_complete,
+
+    // Horizon
+    input wire                     s_hzn_valid,
+    input wire [`BSK_LQ_PTR_W-1:0] s_hzn_lq_ptr,
+    input wire [   `BSK_SSN_W-1:0] s_hzn_ssn,
+
+    // Rollback broadcast
+    // Every rollback restarts verification from the commit point, so the
+    // squash range and the core's checkpoint id are not needed here.
+    input wire                     rb_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`BSK_LQ_PTR_W-1:0] rb_lq_ptr,
+    input wire [`BSK_LQ_PTR_W-1:0] rb_old_lq_ptr,
+    input wire [   `BSK_SSN_W-1:0] rb_ssn,
+    input wire                     ckpt_rb_valid,
+    input wire [  `BSK_CKPT_W-1:0] ckpt_rb_id,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // LQ verify read, one entry per parity bank
+    output wire [                1:0] m_lqv_rd_en,
+    output wire [2*`BSK_LQ_IDX_W-1:0] m_lqv_rd_idx,
+    input  wire [                1:0] m_lqv_done,
+    input  wire [    2*`BSK_OP_W-1:0] m_lqv_op,
+    input  wire [  2*`BSK_SIZE_W-1:0] m_lqv_size,
+    input  wire [                1:0] m_lqv_signed,
+    input  wire [   2*`BSK_AUX_W-1:0] m_lqv_aux,
+    input  wire [   2*`BSK_PCH_W-1:0] m_lqv_pc,
+    input  wire [  2*`BSK_CKPT_W-1:0] m_lqv_ckpt,
+    input  wire [   2*`BSK_SSN_W-1:0] m_lqv_ssn_older,
+    input  wire [   2*`BSK_RES_W-1:0] m_lqv_status,
+    input  wire [    2*`BSK_PA_W-1:0] m_lqv_paddr,
+    input  wire [    2*`BSK_PA_W-1:0] m_lqv_paddr2,
+    input  wire [                1:0] m_lqv_split,
+    input  wire [   2*`BSK_SSN_W-1:0] m_lqv_nvul_ssn,
+    input  wire [   2*`BSK_EVT_W-1:0] m_lqv_nvul_evt,
+    input  wire [    2*`BSK_XLEN-1:0] m_lqv_value,
+    input  wire [ 2*`BSK_CAUSE_W-1:0] m_lqv_cause,
+    // Uncached loads arrive with status DEFER, which already holds verification.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                1:0] m_lqv_uncached,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // SQ verify read
+    output wire                    m_sqv_rd_en,
+    output wire [  `BSK_SSN_W-1:0] m_sqv_rd_ssn,
+    input  wire                    m_sqv_addr_valid,
+    input  wire                    m_sqv_data_valid,
+    input  wire [   `BSK_OP_W-1:0] m_sqv_op,
+    // The stamped granules follow from paddr, paddr2 and split alone.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ `BSK_SIZE_W-1:0] m_sqv_size,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [ `BSK_CKPT_W-1:0] m_sqv_ckpt,
+    // Stamps cover whole granules, so PA[2:0] is not needed.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [   `BSK_PA_W-1:0] m_sqv_paddr,
+    input  wire [   `BSK_PA_W-1:0] m_sqv_paddr2,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                    m_sqv_split,
+    input  wire                    m_sqv_fault,
+    input  wire [`BSK_CAUSE_W-1:0] m_sqv_cause,
+    input  wire [   `BSK_XLEN-1:0] m_sqv_tval,
+
+    // SSBF
+    output wire [              1:0] m_ssbf_rd_valid,
+    output wire [2*`BSK_GRAN_W-1:0] m_ssbf_rd_gran,
+    input  wire [ 2*`BSK_SSN_W-1:0] m_ssbf_rd_ssn,
+    input  wire [ 2*`BSK_EVT_W-1:0] m_ssbf_rd_evt,
+    output wire                     m_ssbf_gw_valid,
+    output wire [  `BSK_GRAN_W-1:0] m_ssbf_gw_gran,
+    output wire [   `BSK_SSN_W-1:0] m_ssbf_gw_ssn,
+
+    // Re-execution, one per load pipe
+    output wire [                1:0] m_rx_valid,
+    input  wire [                1:0] m_rx_ready,
+    output wire [2*`BSK_LQ_IDX_W-1:0] m_rx_lq_idx,
+    output wire [  2*`BSK_SIZE_W-1:0] m_rx_size,
+    output wire [                1:0] m_rx_signed,
+    output wire [    2*`BSK_PA_W-1:0] m_rx_paddr,
+    output wire [    2*`BSK_PA_W-1:0] m_rx_paddr2,
+    output wire [                1:0] m_rx_split,
+    output wire [    2*`BSK_XLEN-1:0] m_rx_value,
+    input  wire [                1:0] s_rxr_valid,
+    input  wire [2*`BSK_LQ_IDX_W-1:0] s_rxr_lq_idx,
+    input  wire [    2*`BSK_RX_W-1:0] s_rxr_status,
+    // The pipe writes the new value into the LQ itself.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [    2*`BSK_XLEN-1:0] s_rxr_value,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Predictor training
+    output wire                  m_train_valid,
+    output wire [`BSK_PCH_W-1:0] m_train_pc,
+    output wire [`BSK_SSN_W-1:0] m_train_ssn,
+
+    // Commit advance
+    output wire [1:0] ld_commit_n,
+    output wire       st_commit,
+    output wire       performed,
+
+    // Rollback request
+    output wire                     m_rbq_valid,
+    output wire [   `BSK_RBQ_W-1:0] m_rbq_kind,
+    output wire [  `BSK_CKPT_W-1:0] m_rbq_ckpt,
+    output wire [`BSK_LQ_PTR_W-1:0] m_rbq_lq_ptr,
+    output wire [   `BSK_SSN_W-1:0] m_rbq_ssn,
+    output wire [ `BSK_CAUSE_W-1:0] m_rbq_cause,
+    output wire [    `BSK_XLEN-1:0] m_rbq_tval,
+
+    // Events
+    output wire rx_started,
+    output wire mismatch
+);
+
+  localparam integer SSN = `BSK_SSN_W;
+  localparam integer EVT = `BSK_EVT_W;
+  localparam integer LQP = `BSK_LQ_PTR_W;
+  localparam integer LQI = `BSK_LQ_IDX_W;
+  localparam integer PA = `BSK_PA_W;
+  localparam integer XLEN = `BSK_XLEN;
+  localparam integer OPW = `BSK_OP_W;
+  localparam integer RESW = `BSK_RES_W;
+  localparam integer AUXW = `BSK_AUX_W;
+  localparam integer PCH = `BSK_PCH_W;
+  localparam integer CKW = `BSK_CKPT_W;
+  localparam integer CAW = `BSK_CAUSE_W;
+  localparam integer SZW = `BSK_SIZE_W;
+  localparam integer GRAN_W = `BSK_GRAN_W;
+
+  // Load classes
+  localparam [2:0] LD_CHECK = 3'd0;
+  localparam [2:0] LD_PASS = 3'd1;
+  localparam [2:0] LD_FENCE_WAIT = 3'd2;
+  localparam [2:0] LD_FAULT = 3'd3;
+  localparam [2:0] LD_WAIT = 3'd4;
+
+  // Store classes
+  localparam [1:0] ST_READY = 2'd0;
+  localparam [1:0] ST_FAULT = 2'd1;
+  localparam [1:0] ST_WAIT = 2'd2;
+
+  // Load record layout
+  localparam integer R_CLASS = 0;
+  localparam integer R_PTR = R_CLASS + 3;
+  localparam integer R_OLDER = R_PTR + LQP;
+  localparam integer R_NVUL_SSN = R_OLDER + SSN;
+  localparam integer R_NVUL_EVT = R_NVUL_SSN + SSN;
+  localparam integer R_SPLIT = R_NVUL_EVT + EVT;
+  localparam integer R_CKPT = R_SPLIT + 1;
+  localparam integer R_PC = R_CKPT + CKW;
+  localparam integer R_SIZE = R_PC + PCH;
+  localparam integer R_SIGNED = R_SIZE + SZW;
+  localparam integer R_PADDR = R_SIGNED + 1;
+  localparam integer R_PADDR2 = R_PADDR + PA;
+  localparam integer R_VALUE = R_PADDR2 + PA;
+  localparam integer R_CAUSE = R_VALUE + XLEN;
+  localparam integer LREC = R_CAUSE + CAW;
+
+  // Store record layout
+  localparam integer S_CLASS = 0;
+  localparam integer S_SSN = S_CLASS + 2;
+  localparam integer S_SPLIT = S_SSN + SSN;
+  localparam integer S_GRAN = S_SPLIT + 1;
+  localparam integer S_GRAN2 = S_GRAN + GRAN_W;
+  localparam integer S_CKPT = S_GRAN2 + GRAN_W;
+  localparam integer S_CAUSE = S_CKPT + CKW;
+  localparam integer S_TVAL = S_CAUSE + CAW;
+  localparam integer SREC = S_TVAL + XLEN;
+
+  // Store fields carried to the decision
+  localparam integer D_CLASS = 0;
+  localparam integer D_SSN = D_CLASS + 2;
+  localparam integer D_CKPT = D_SSN + SSN;
+  localparam integer D_CAUSE = D_CKPT + CKW;
+  localparam integer D_TVAL = D_CAUSE + CAW;
+  localparam integer DREC = D_TVAL + XLEN;
+
+  localparam integer LBUF_N = 8;
+  localparam integer SBUF_N = 4;
+  localparam [LQP-1:0] LBUF_ISSUE_MAX = 6;
+  localparam [SSN-1:0] SBUF_ISSUE_MAX = 3;
+
+  // a is older than b, modulo 2^SSN
+  function automatic ssn_older;
+    input [SSN-1:0] a;
+    input [SSN-1:0] b;
+    reg [SSN-1:0] diff;
+    begin
+      diff = b - a;
+      ssn_older = (diff != {SSN{1'b0}}) && !diff[SSN-1];
+    end
+  endfunction
+
+  // LQ pointer a is older than b
+  function automatic lq_older;
+    input [LQP-1:0] a;
+    input [LQP-1:0] b;
+    reg [LQP-1:0] diff;
+    begin
+      diff = b - a;
+      lq_older = (diff != {LQP{1'b0}}) && (diff <= `BSK_LQ_N);
+    end
+  endfunction
+
+  // Stamp a is newer than stamp b
+  function automatic stamp_newer;
+    input [SSN-1:0] a_ssn;
+    input [EVT-1:0] a_evt;
+    input [SSN-1:0] b_ssn;
+    input [EVT-1:0] b_evt;
+    begin
+      if (a_ssn == b_ssn) stamp_newer = a_evt > b_evt;
+      else stamp_newer = ssn_older(b_ssn, a_ssn);
+    end
+  endfunction
+
+  // Horizon, held
+  reg [LQP-1:0] hzn_lq_reg;
+  reg [SSN-1:0] hzn_ssn_reg;
+
+  // Stop after a fault marker until the decision raises it
+  reg halt_reg;
+
+  // Read streams and their buffers
+  reg [LQP-1:0] rd_lq_reg;
+  reg [LQP-1:0] cons_lq_reg;
+  reg [LBUF_N-1:0] lbuf_valid_reg;
+  reg [LREC-1:0] lbuf_reg[0:LBUF_N-1];
+  reg [1:0] lpend_valid_reg;
+  reg [5:0] lpend_slot_reg;
+  reg [2*LQP-1:0] lpend_ptr_reg;
+
+  reg [SSN-1:0] rd_ssn_reg;
+  reg [SSN-1:0] cons_ssn_reg;
+  reg [SBUF_N-1:0] sbuf_valid_reg;
+  reg [SREC-1:0] sbuf_reg[0:SBUF_N-1];
+  reg spend_valid_reg;
+  reg [SSN-1:0] spend_ssn_reg;
+  reg half_done_reg;
+
+  // Pipeline to the stamp return: P1 one cycle after consume, P2 two
+  reg p1_valid_reg;
+  reg [1:0] p1_ld_valid_reg;
+  reg [2*LREC-1:0] p1_ld_rec_reg;
+  reg p1_st_valid_reg;
+  reg [1:0] p1_st_pos_reg;
+  reg [DREC-1:0] p1_st_rec_reg;
+  reg [LQP-1:0] p1_st_lq_reg;
+
+  reg p2_valid_reg;
+  reg [1:0] p2_ld_valid_reg;
+  reg [2*LREC-1:0] p2_ld_rec_reg;
+  reg p2_st_valid_reg;
+  reg [1:0] p2_st_pos_reg;
+  reg [DREC-1:0] p2_st_rec_reg;
+  reg [LQP-1:0] p2_st_lq_reg;
+
+  wire rx_active;
+  wire running = !m_rbq_valid && !rx_active && !halt_reg;
+
+  // Read the LQ up to two entries ahead
+  wire [LQP-1:0] rd_lq_next1 = rd_lq_reg + 1'b1;
+  wire [LQP-1:0] lq_fill = rd_lq_reg - cons_lq_reg;
+  wire rd0_open = lq_older(rd_lq_reg, hzn_lq_reg) && lq_older(rd_lq_reg, lq_tail);
+  wire rd1_open = lq_older(rd_lq_next1, hzn_lq_reg) && lq_older(rd_lq_next1, lq_tail);
+  wire lq_issue0 = running && rd0_open && (lq_fill <= LBUF_ISSUE_MAX);
+  wire lq_issue1 = lq_issue0 && rd1_open;
+  wire rd_bank = rd_lq_reg[0];
+
+  assign m_lqv_rd_en[0] = rd_bank ? lq_issue1 : lq_issue0;
+  assign m_lqv_rd_en[1] = rd_bank ? lq_issue0 : lq_issue1;
+  assign m_lqv_rd_idx[0*LQI+:LQI] = rd_bank ? rd_lq_next1[LQI-1:0] : rd_lq_reg[LQI-1:0];
+  assign m_lqv_rd_idx[1*LQI+:LQI] = rd_bank ? rd_lq_reg[LQI-1:0] : rd_lq_next1[LQI-1:0];
+
+  // Classify what each bank returns
+  wire [2*LREC-1:0] bank_rec;
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      wire [OPW-1:0] op = m_lqv_op[bank*OPW+:OPW];
+      wire [RESW-1:0] status = m_lqv_status[bank*RESW+:RESW];
+      // Only the W and O predecessor bits and the R successor bit order anything here.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [AUXW-1:0] aux = m_lqv_aux[bank*AUXW+:AUXW];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire fence_orders = (aux[4] || aux[6]) && aux[1];
+      reg [2:0] load_class;
+      always @* begin
+        if (op == `BSK_OP_FENCE) load_class = fence_orders ? LD_FENCE_WAIT : LD_PASS;
+        else if (!m_lqv_done[bank]) load_class = LD_WAIT;
+        else if (status == `BSK_RES_FAULT) load_class = LD_FAULT;
+        else if ((op == `BSK_OP_LOAD || op == `BSK_OP_LR) && status == `BSK_RES_DATA)
+          load_class = LD_CHECK;
+        else load_class = LD_WAIT;
+      end
+      assign bank_rec[bank*LREC+:LREC] = {
+        m_lqv_cause[bank*CAW+:CAW],
+        m_lqv_value[bank*XLEN+:XLEN],
+        m_lqv_paddr2[bank*PA+:PA],
+        m_lqv_paddr[bank*PA+:PA],
+        m_lqv_signed[bank],
+        m_lqv_size[bank*SZW+:SZW],
+        m_lqv_pc[bank*PCH+:PCH],
+        m_lqv_ckpt[bank*CKW+:CKW],
+        m_lqv_split[bank],
+        m_lqv_nvul_evt[bank*EVT+:EVT],
+        m_lqv_nvul_ssn[bank*SSN+:SSN],
+        m_lqv_ssn_older[bank*SSN+:SSN],
+        lpend_ptr_reg[bank*LQP+:LQP],
+        load_class
+      };
+    end
+  endgenerate
+
+  // Read the SQ one store ahead
+  wire [SSN-1:0] sq_fill = rd_ssn_reg - cons_ssn_reg;
+  wire sq_open = !ssn_older(hzn_ssn_reg, rd_ssn_reg) && !ssn_older(ssn_dispatch, rd_ssn_reg);
+  wire sq_issue = running && sq_open && (sq_fill <= SBUF_ISSUE_MAX);
+
+  assign m_sqv_rd_en  = sq_issue;
+  assign m_sqv_rd_ssn = rd_ssn_reg;
+
+  reg [1:0] store_class;
+  always @* begin
+    if (m_sqv_fault) store_class = ST_FAULT;
+    else if (m_sqv_addr_valid && m_sqv_data_valid && m_sqv_op == `BSK_OP_STORE)
+      store_class = ST_READY;
+    else store_class = ST_WAIT;
+  end
+
+  wire [SREC-1:0] sq_rec = {
+    m_sqv_tval,
+    m_sqv_cause,
+    m_sqv_ckpt,
+    m_sqv_paddr2[PA-1:3],
+    m_sqv_paddr[PA-1:3],
+    m_sqv_split,
+    spend_ssn_reg,
+    store_class
+  };
+
+  // Consume in program order
+  wire [LQP-1:0] cons_lq_next1 = cons_lq_reg + 1'b1;
+  wire [2:0] l0_slot = cons_lq_reg[2:0];
+  wire [2:0] l1_slot = cons_lq_next1[2:0];
+  wire [1:0] s_slot = cons_ssn_reg[1:0];
+  wire l0_present = lbuf_valid_reg[l0_slot];
+  wire l1_present = lbuf_valid_reg[l1_slot];
+  wire s_present = sbuf_valid_reg[s_slot];
+  wire [LREC-1:0] l0_rec = lbuf_reg[l0_slot];
+  wire [LREC-1:0] l1_rec = lbuf_reg[l1_slot];
+  wire [SREC-1:0] s_rec = sbuf_reg[s_slot];
+
+  wire [2:0] l0_class = l0_rec[R_CLASS+:3];
+  wire [2:0] l1_class = l1_rec[R_CLASS+:3];
+  wire [1:0] s_class = s_rec[S_CLASS+:2];
+  wire l0_split = l0_rec[R_SPLIT];
+  wire l1_split = l1_rec[R_SPLIT];
+  wire s_split = s_rec[S_SPLIT];
+  wire [GRAN_W-1:0] l0_gran = l0_rec[R_PADDR+3+:GRAN_W];
+  wire [GRAN_W-1:0] l0_gran2 = l0_rec[R_PADDR2+3+:GRAN_W];
+  wire [GRAN_W-1:0] l1_gran = l1_rec[R_PADDR+3+:GRAN_W];
+  wire [GRAN_W-1:0] s_write_gran = half_done_reg ? s_rec[S_GRAN2+:GRAN_W] : s_rec[S_GRAN+:GRAN_W];
+
+  // Place the next store by its SSN alone, so that a store still being read holds back younger loads
+  wire s_exists = !ssn_older(hzn_ssn_reg, cons_ssn_reg) && !ssn_older(ssn_dispatch, cons_ssn_reg);
+  wire l0_beyond = !(lq_older(cons_lq_reg, hzn_lq_reg) && lq_older(cons_lq_reg, lq_tail));
+  wire l1_beyond = !(lq_older(cons_lq_next1, hzn_lq_reg) && lq_older(cons_lq_next1, lq_tail));
+  wire s_before_l0 = l0_present ? !ssn_older(l0_rec[R_OLDER+:SSN], cons_ssn_reg) : l0_beyond;
+  wire s_before_l1 = l1_present ? !ssn_older(l1_rec[R_OLDER+:SSN], cons_ssn_reg) : l1_beyond;
+  wire s_first = s_exists && s_before_l0;
+  wire s_second = s_exists && !s_first && l0_present && s_before_l1;
+
+  // Let a load follow the store only when no other older store is pending, since one store goes per cycle
+  wire l0_follows_s = (l0_rec[R_OLDER+:SSN] == cons_ssn_reg);
+  wire l1_follows_s = (l1_rec[R_OLDER+:SSN] == cons_ssn_reg);
+  wire l0_blocked = s_first && !l0_follows_s;
+  wire l1_blocked = (s_first || s_second) && !l1_follows_s;
+
+  // Open a fence once every older store is complete
+  wire l0_fence_open = !ssn_older(ssn_complete, l0_rec[R_OLDER+:SSN]);
+  wire l1_fence_open = !ssn_older(ssn_complete, l1_rec[R_OLDER+:SSN]);
+
+  localparam [1:0] ITEM_L0 = 2'd0;
+  localparam [1:0] ITEM_L1 = 2'd1;
+  localparam [1:0] ITEM_S = 2'd2;
+  localparam [1:0] ITEM_NONE = 2'd3;
+
+  reg [5:0] order;
+  reg go;
+  reg take_l0;
+  reg take_l1;
+  reg take_s;
+  reg s_half;
+  reg l0_check;
+  reg l1_check;
+  reg refetch_ld;
+  reg refetch_st;
+  reg fault_taken;
+  reg [1:0] loads_before_s;
+  reg [1:0] item;
+  reg conflict;
+  integer position;
+
+  always @* begin
+    if (s_first) order = {ITEM_L1, ITEM_L0, ITEM_S};
+    else if (s_second) order = {ITEM_L1, ITEM_S, ITEM_L0};
+    else order = {ITEM_NONE, ITEM_L1, ITEM_L0};
+
+    go = running;
+    take_l0 = 1'b0;
+    take_l1 = 1'b0;
+    take_s = 1'b0;
+    s_half = 1'b0;
+    l0_check = 1'b0;
+    l1_check = 1'b0;
+    refetch_ld = 1'b0;
+    refetch_st = 1'b0;
+    fault_taken = 1'b0;
+    loads_before_s = 2'd0;
+    conflict = 1'b0;
+
+    for (position = 0; position < 3; position = position + 1) begin
+      item = order[2*position+:2];
+      if (go) begin
+        case (item)
+          ITEM_L0: begin
+            if (!l0_present || l0_blocked) begin
+              go = 1'b0;
+            end else begin
+              case (l0_class)
+                LD_CHECK: begin
+                  take_l0  = 1'b1;
+                  l0_check = 1'b1;
+                end
+                LD_PASS: take_l0 = 1'b1;
+                LD_FENCE_WAIT: begin
+                  if (l0_fence_open) take_l0 = 1'b1;
+                  else go = 1'b0;
+                end
+                LD_FAULT: begin
+                  take_l0 = 1'b1;
+                  fault_taken = 1'b1;
+                  go = 1'b0;
+                end
+                default: begin
+                  go = 1'b0;
+                  refetch_ld = 1'b1;
+                end
+              endcase
+            end
+          end
+
+          ITEM_L1: begin
+            if (!l1_present || l1_blocked) begin
+              go = 1'b0;
+            end else begin
+              case (l1_class)
+                // Use port 1 unless the first load is split
+                LD_CHECK: begin
+                  if (l1_split || (l0_check && l0_split)) begin
+                    go = 1'b0;
+                  end else begin
+                    take_l1  = 1'b1;
+                    l1_check = 1'b1;
+                  end
+                end
+                LD_PASS: take_l1 = 1'b1;
+                LD_FENCE_WAIT: begin
+                  if (l1_fence_open) take_l1 = 1'b1;
+                  else go = 1'b0;
+                end
+                LD_FAULT: begin
+                  take_l1 = 1'b1;
+                  fault_taken = 1'b1;
+                  go = 1'b0;
+                end
+                default: begin
+                  go = 1'b0;
+                  refetch_ld = 1'b1;
+                end
+              endcase
+            end
+          end
+
+          ITEM_S: begin
+            loads_before_s = {1'b0, take_l0} + {1'b0, take_l1};
+            if (!s_present) go = 1'b0;
+            else
+              case (s_class)
+                ST_FAULT: begin
+                  take_s = 1'b1;
+                  fault_taken = 1'b1;
+                  go = 1'b0;
+                end
+                ST_READY: begin
+                  // Hold the store when an older load of this cycle reads its granule, because that
+                  // load would see the stamp and re-execute for nothing.
+                  conflict = (l0_check && (l0_gran == s_write_gran ||
+                                         (l0_split && l0_gran2 == s_write_gran))) ||
+                    (l1_check && l1_gran == s_write_gran);
+                  if (conflict) begin
+                    go = 1'b0;
+                  end else if (s_split && !half_done_reg) begin
+                    s_half = 1'b1;
+                    go = 1'b0;
+                  end else begin
+                    take_s = 1'b1;
+                  end
+                end
+                default: begin
+                  go = 1'b0;
+                  refetch_st = 1'b1;
+                end
+              endcase
+          end
+
+          default: go = 1'b0;
+        endcase
+      end
+    end
+  end
+
+  wire [1:0] loads_taken = {1'b0, take_l0} + {1'b0, take_l1};
+
+  // Issue the SSBF lookups and the store stamp
+  assign m_ssbf_rd_valid[0] = l0_check;
+  assign m_ssbf_rd_valid[1] = (l0_check && l0_split) || l1_check;
+  assign m_ssbf_rd_gran[0+:GRAN_W] = l0_gran;
+  assign m_ssbf_rd_gran[GRAN_W+:GRAN_W] = (l0_check && l0_split) ? l0_gran2 : l1_gran;
+  assign m_ssbf_gw_valid = (take_s && s_class == ST_READY) || s_half;
+  assign m_ssbf_gw_gran = s_write_gran;
+  assign m_ssbf_gw_ssn = cons_ssn_reg;
+
+  // Decide commits on the returned stamps
+  wire [LREC-1:0] d0_rec = p2_ld_rec_reg[0+:LREC];
+  wire [LREC-1:0] d1_rec = p2_ld_rec_reg[LREC+:LREC];
+  wire [SSN-1:0] port0_ssn = m_ssbf_rd_ssn[0+:SSN];
+  wire [EVT-1:0] port0_evt = m_ssbf_rd_evt[0+:EVT];
+  wire [SSN-1:0] port1_ssn = m_ssbf_rd_ssn[SSN+:SSN];
+  wire [EVT-1:0] port1_evt = m_ssbf_rd_evt[EVT+:EVT];
+  wire port1_above = stamp_newer(port1_ssn, port1_evt, port0_ssn, port0_evt);
+  wire d0_use_port1 = d0_rec[R_SPLIT] && port1_above;
+  wire [SSN-1:0] d0_stamp_ssn = d0_use_port1 ? port1_ssn : port0_ssn;
+  wire [EVT-1:0] d0_stamp_evt = d0_use_port1 ? port1_evt : port0_evt;
+  wire d0_clean = !stamp_newer(
+      d0_stamp_ssn, d0_stamp_evt, d0_rec[R_NVUL_SSN+:SSN], d0_rec[R_NVUL_EVT+:EVT]
+  );
+  wire d1_clean = !stamp_newer(
+      port1_ssn, port1_evt, d1_rec[R_NVUL_SSN+:SSN], d1_rec[R_NVUL_EVT+:EVT]
+  );
+
+  reg decide_go;
+  reg [1:0] decide_loads;
+  reg decide_store;
+  reg decide_rx;
+  reg decide_rx_second;
+  reg decide_fault;
+  reg [1:0] fault_item;
+  reg [1:0] d_item;
+  reg [2:0] d_class;
+  integer d_position;
+
+  always @* begin
+    decide_go = p2_valid_reg && !rb_valid;
+    decide_loads = 2'd0;
+    decide_store = 1'b0;
+    decide_rx = 1'b0;
+    decide_rx_second = 1'b0;
+    decide_fault = 1'b0;
+    fault_item = ITEM_L0;
+    d_class = LD_PASS;
+
+    for (d_position = 0; d_position < 3; d_position = d_position + 1) begin
+      if (d_position[1:0] == p2_st_pos_reg) d_item = ITEM_S;
+      else if (d_position[1:0] > p2_st_pos_reg) d_item = d_position[1:0] - 2'd1;
+      else d_item = d_position[1:0];
+
+      if (decide_go) begin
+        case (d_item)
+          ITEM_S: begin
+            if (p2_st_valid_reg) begin
+              if (p2_st_rec_reg[D_CLASS+:2] == ST_FAULT) begin
+                decide_fault = 1'b1;
+                fault_item = ITEM_S;
+                decide_go = 1'b0;
+              end else begin
+                decide_store = 1'b1;
+              end
+            end
+          end
+
+          ITEM_L0, ITEM_L1: begin
+            if (p2_ld_valid_reg[d_item[0]]) begin
+              d_class = d_item[0] ? d1_rec[R_CLASS+:3] : d0_rec[R_CLASS+:3];
+              if (d_class == LD_FAULT) begin
+                decide_fault = 1'b1;
+                fault_item = d_item;
+                decide_go = 1'b0;
+              end else if (d_class == LD_CHECK && !(d_item[0] ? d1_clean : d0_clean)) begin
+                decide_rx = 1'b1;
+                decide_rx_second = d_item[0];
+                decide_go = 1'b0;
+              end else begin
+                decide_loads = decide_loads + 2'd1;
+              end
+            end
+          end
+
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Re-execute, train and request rollbacks
+  wire rx_commit;
+  wire fault_second = fault_item[0];
+  wire fault_store = (fault_item == ITEM_S);
+  wire [LREC-1:0] rx_rec = decide_rx_second ? d1_rec : d0_rec;
+
+  bsk_verify_rx u_rx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rb_valid(rb_valid),
+      .ssn_complete(ssn_complete),
+      .start(decide_rx),
+      .start_ptr(rx_rec[R_PTR+:LQP]),
+      .start_ssn_older(rx_rec[R_OLDER+:SSN]),
+      .start_ckpt(rx_rec[R_CKPT+:CKW]),
+      .start_pc(rx_rec[R_PC+:PCH]),
+      .start_size(rx_rec[R_SIZE+:SZW]),
+      .start_signed(rx_rec[R_SIGNED]),
+      .start_paddr(rx_rec[R_PADDR+:PA]),
+      .start_paddr2(rx_rec[R_PADDR2+:PA]),
+      .start_split(rx_rec[R_SPLIT]),
+      .start_value(rx_rec[R_VALUE+:XLEN]),
+      .start_stamp_ssn(decide_rx_second ? port1_ssn : d0_stamp_ssn),
+      .start_stamp_evt(decide_rx_second ? port1_evt : d0_stamp_evt),
+      .fault(decide_fault),
+      .fault_ckpt     (fault_store ? p2_st_rec_reg[D_CKPT+:CKW] :
+                       fault_second ? d1_rec[R_CKPT+:CKW] : d0_rec[R_CKPT+:CKW]),
+      .fault_ptr      (fault_store ? p2_st_lq_reg :
+                       fault_second ? d1_rec[R_PTR+:LQP] : d0_rec[R_PTR+:LQP]),
+      .fault_ssn_older(fault_store ? p2_st_rec_reg[D_SSN+:SSN] - 1'b1 :
+                       fault_second ? d1_rec[R_OLDER+:SSN] : d0_rec[R_OLDER+:SSN]),
+      .fault_cause    (fault_store ? p2_st_rec_reg[D_CAUSE+:CAW] :
+                       fault_second ? d1_rec[R_CAUSE+:CAW] : d0_rec[R_CAUSE+:CAW]),
+      .fault_tval     (fault_store ? p2_st_rec_reg[D_TVAL+:XLEN] :
+                       fault_second ? d1_rec[R_VALUE+:XLEN] : d0_rec[R_VALUE+:XLEN]),
+      .m_rx_valid(m_rx_valid),
+      .m_rx_ready(m_rx_ready),
+      .m_rx_lq_idx(m_rx_lq_idx),
+      .m_rx_size(m_rx_size),
+      .m_rx_signed(m_rx_signed),
+      .m_rx_paddr(m_rx_paddr),
+      .m_rx_paddr2(m_rx_paddr2),
+      .m_rx_split(m_rx_split),
+      .m_rx_value(m_rx_value),
+      .s_rxr_valid(s_rxr_valid),
+      .s_rxr_lq_idx(s_rxr_lq_idx),
+      .s_rxr_status(s_rxr_status),
+      .m_train_valid(m_train_valid),
+      .m_train_pc(m_train_pc),
+      .m_train_ssn(m_train_ssn),
+      .m_rbq_valid(m_rbq_valid),
+      .m_rbq_kind(m_rbq_kind),
+      .m_rbq_ckpt(m_rbq_ckpt),
+      .m_rbq_lq_ptr(m_rbq_lq_ptr),
+      .m_rbq_ssn(m_rbq_ssn),
+      .m_rbq_cause(m_rbq_cause),
+      .m_rbq_tval(m_rbq_tval),
+      .active(rx_active),
+      .commit(rx_commit),
+      .rx_started(rx_started),
+      .mismatch(mismatch)
+  );
+
+  // Drive the commit outputs
+  assign ld_commit_n = rx_commit ? 2'd1 : decide_loads;
+  assign st_commit   = decide_store;
+  assign performed   = 1'b0;
+
+  // Restart from the commit point that follows this cycle's commits
+  wire restart = rb_valid || decide_rx || decide_fault || rx_commit;
+  wire [LQP-1:0] restart_lq = lq_commit + {{(LQP - 2) {1'b0}}, ld_commit_n};
+  wire [SSN-1:0] restart_ssn = ssn_verify + {{(SSN - 1) {1'b0}}, st_commit} + 1'b1;
+  wire consume_ok = !restart;
+
+  // Hold the horizon
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hzn_lq_reg  <= {LQP{1'b0}};
+      hzn_ssn_reg <= {SSN{1'b0}};
+    end else if (rb_valid) begin
+      hzn_lq_reg  <= lq_commit;
+      hzn_ssn_reg <= ssn_verify;
+    end else if (s_hzn_valid) begin
+      hzn_lq_reg  <= s_hzn_lq_ptr;
+      hzn_ssn_reg <= s_hzn_ssn;
+    end
+  end
+
+  // Advance the load stream
+  integer lslot;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_lq_reg       <= {LQP{1'b0}};
+      cons_lq_reg     <= {LQP{1'b0}};
+      lbuf_valid_reg  <= {LBUF_N{1'b0}};
+      lpend_valid_reg <= 2'b00;
+    end else if (restart) begin
+      rd_lq_reg       <= restart_lq;
+      cons_lq_reg     <= restart_lq;
+      lbuf_valid_reg  <= {LBUF_N{1'b0}};
+      lpend_valid_reg <= 2'b00;
+    end else if (refetch_ld) begin
+      rd_lq_reg       <= cons_lq_reg + {{(LQP - 2) {1'b0}}, loads_taken};
+      cons_lq_reg     <= cons_lq_reg + {{(LQP - 2) {1'b0}}, loads_taken};
+      lbuf_valid_reg  <= {LBUF_N{1'b0}};
+      lpend_valid_reg <= 2'b00;
+    end else begin
+      rd_lq_reg <= rd_lq_reg + {{(LQP - 1) {1'b0}}, lq_issue0} + {{(LQP - 1) {1'b0}}, lq_issue1};
+      cons_lq_reg <= cons_lq_reg + {{(LQP - 2) {1'b0}}, loads_taken};
+      lpend_valid_reg <= m_lqv_rd_en;
+      for (lslot = 0; lslot < 2; lslot = lslot + 1) begin
+        if (lpend_valid_reg[lslot]) lbuf_valid_reg[lpend_slot_reg[3*lslot+:3]] <= 1'b1;
+      end
+      if (take_l0) lbuf_valid_reg[l0_slot] <= 1'b0;
+      if (take_l1) lbuf_valid_reg[l1_slot] <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    lpend_slot_reg[0+:3] <= m_lqv_rd_idx[0+:3];
+    lpend_slot_reg[3+:3] <= m_lqv_rd_idx[LQI+:3];
+    lpend_ptr_reg[0+:LQP] <= rd_bank ? rd_lq_next1 : rd_lq_reg;
+    lpend_ptr_reg[LQP+:LQP] <= rd_bank ? rd_lq_reg : rd_lq_next1;
+    for (lslot = 0; lslot < 2; lslot = lslot + 1) begin
+      if (lpend_valid_reg[lslot]) begin
+        lbuf_reg[lpend_slot_reg[3*lslot+:3]] <= bank_rec[lslot*LREC+:LREC];
+      end
+    end
+  end
+
+  // Advance the store stream
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_ssn_reg      <= {{(SSN - 1) {1'b0}}, 1'b1};
+      cons_ssn_reg    <= {{(SSN - 1) {1'b0}}, 1'b1};
+      sbuf_valid_reg  <= {SBUF_N{1'b0}};
+      spend_valid_reg <= 1'b0;
+      half_done_reg   <= 1'b0;
+    end else if (restart) begin
+      rd_ssn_reg      <= restart_ssn;
+      cons_ssn_reg    <= restart_ssn;
+      sbuf_valid_reg  <= {SBUF_N{1'b0}};
+      spend_valid_reg <= 1'b0;
+      half_done_reg   <= 1'b0;
+    end else if (refetch_st) begin
+      rd_ssn_reg      <= cons_ssn_reg;
+      sbuf_valid_reg  <= {SBUF_N{1'b0}};
+      spend_valid_reg <= 1'b0;
+    end else begin
+      rd_ssn_reg <= rd_ssn_reg + {{(SSN - 1) {1'b0}}, sq_issue};
+      spend_valid_reg <= sq_issue;
+      if (spend_valid_reg) sbuf_valid_reg[spend_ssn_reg[1:0]] <= 1'b1;
+      if (take_s) begin
+        sbuf_valid_reg[s_slot] <= 1'b0;
+        cons_ssn_reg <= cons_ssn_reg + 1'b1;
+        half_done_reg <= 1'b0;
+      end else if (s_half) begin
+        half_done_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    spend_ssn_reg <= rd_ssn_reg;
+    if (spend_valid_reg) sbuf_reg[spend_ssn_reg[1:0]] <= sq_rec;
+  end
+
+  // Halt behind a fault marker
+  always @(posedge clk) begin
+    if (!rst_n || restart) halt_reg <= 1'b0;
+    else if (fault_taken) halt_reg <= 1'b1;
+  end
+
+  // Carry each group to the stamp return
+  always @(posedge clk) begin
+    if (!rst_n || restart) begin
+      p1_valid_reg <= 1'b0;
+      p2_valid_reg <= 1'b0;
+    end else begin
+      p1_valid_reg <= consume_ok && (take_l0 || take_s);
+      p2_valid_reg <= p1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    p1_ld_valid_reg <= {take_l1, take_l0};
+    p1_ld_rec_reg <= {l1_rec, l0_rec};
+    p1_st_valid_reg <= take_s;
+    p1_st_pos_reg <= take_s ? loads_before_s : 2'd3;
+    p1_st_rec_reg <= {
+      s_rec[S_TVAL+:XLEN],
+      s_rec[S_CAUSE+:CAW],
+      s_rec[S_CKPT+:CKW],
+      s_rec[S_SSN+:SSN],
+      s_rec[S_CLASS+:2]
+    };
+    p1_st_lq_reg <= cons_lq_reg + {{(LQP - 2) {1'b0}}, loads_before_s};
+
+    p2_ld_valid_reg <= p1_ld_valid_reg;
+    p2_ld_rec_reg <= p1_ld_rec_reg;
+    p2_st_valid_reg <= p1_st_valid_reg;
+    p2_st_pos_reg <= p1_st_pos_reg;
+    p2_st_rec_reg <= p1_st_rec_reg;
+    p2_st_lq_reg <= p1_st_lq_reg;
+  end
+
+endmodule
