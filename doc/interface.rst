@@ -639,6 +639,22 @@ Ordering and flow control:
   not hold is answered with SnoopAck.
 - The L1 requests a line at most once at a time. It sends no request for a line
   while that line has a Writeback not yet acknowledged.
+- The L2 sends no response of a line to the L1 while its snoop of that line to
+  the L1 is unanswered, and it answers requests for other lines without waiting
+  for a snoop answer. It may serve requests in order and keep an imprecise
+  directory (clean lines dropped silently, or the L1 still listed as a sharer
+  after a Downgrade).
+- An Error ends a request with no state change at either side.
+- A drain lane takes its grant only when every older store-buffer entry holds its
+  grant or has been written. Lanes may then write in either order. A lane holds
+  the line lock only from its grant to its last bank write, never while it waits
+  for an older entry or for the cluster, so a held snoop never waits on a request.
+- A line with a CleanUnique outstanding is neither chosen as a victim nor
+  dropped. Data for a CleanUnique whose line is absent is installed in E.
+- A snoop of a line locked by the drain is answered, and its SSBF row written, no
+  earlier than the cycle after the last bank write. The event stamp is formed
+  from ``ssn_complete``, the event count and the store buffer's written SSN as
+  registered at the start of the cycle.
 
 Races and their outcomes:
 
@@ -682,13 +698,15 @@ Memory ordering
 ---------------
 
 The unit gives a stronger model than RVWMO: loads appear to execute in program
-order and stores become visible in program order. A store becomes visible to
-other agents when ``ssn_complete`` passes it, at the latest. The value of every
-committed load is the value that an in-order re-execution would read at one
-instant between the instant of the previous committed load and the cycle in which
-``lq_commit`` passes it. That value is the youngest older own store that has not
-completed, byte by byte, or else memory. Memory is the coherence order of the L2
-with the own stores that have completed.
+order and stores become visible in program order. An own store enters the
+coherence order when its bytes are written into the L1 (or, uncached, when the
+WriteAck arrives). That happens after ``ssn_verify`` passes the store and no later
+than ``ssn_complete`` passing it. The value of every committed load is the value
+that an in-order re-execution would read at one instant between the instant of
+the previous committed load and the cycle in which ``lq_commit`` passes it. That
+value is, byte by byte, the youngest older own store whose bytes are not yet in
+the L1, or else memory. Memory is the coherence order of the L2 with the own
+stores that have entered it.
 
 Physical memory attributes
 --------------------------

@@ -405,6 +405,10 @@ module bsk_l1d (
       (s_pf_s3_line[SW-1:0] == pf_s3_set_reg) &&
       (s_pf_s3_upgrade ? (pf_s3_hit_reg && (pf_s3_state_reg == `BSK_MESI_S)) : !pf_s3_hit_reg);
 
+  // Report an error record only for a load that misses
+  wire [1:0] lookup_err;
+  assign s_lp_s2_err = lookup_err & ~s_lp_s2_hit;
+
   // Miss status holding registers
   bsk_mshr u_mshr (
       .clk(clk),
@@ -421,7 +425,7 @@ module bsk_l1d (
       }),
       .lookup_hit(s_lp_s2_mshr_hit),
       .lookup_id(s_lp_s2_mshr_id),
-      .lookup_err(s_lp_s2_err),
+      .lookup_err(lookup_err),
       .miss_valid(s_lp_s3_miss_valid),
       .miss_line(s_lp_s3_miss_line),
       .miss_unique(s_lp_s3_miss_unique),

@@ -557,6 +557,16 @@ module bsk_mshr (
         wait_wb_reg[slot_b] <= wbb_hit_b[`BSK_WBB_W];
         wait_idx_reg[slot_b] <= wbb_hit_b[`BSK_WBB_W-1:0];
       end
+
+      // Drop error records of a line that is requested again
+      // The line may come back through the new request, and a stale record
+      // would fault later loads that hit or miss on it.
+      for (i = 0; i < N; i = i + 1) begin
+        if ((alloc_a && (alloc_a_kind != KIND_UNCACHED) && (line_reg[i] == alloc_a_line)) ||
+            (alloc_b && (alloc_b_kind != KIND_UNCACHED) && (line_reg[i] == alloc_b_line))) begin
+          err_reg[i] <= 1'b0;
+        end
+      end
       if (uc_take) begin
         uc_busy_reg <= 1'b1;
       end

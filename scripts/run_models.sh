@@ -34,6 +34,6 @@ for model in "${models[@]}"; do
     echo "model: $name: FAIL ($out/$name.log)" >&2
     exit 1
   fi
-  grep -E 'states|rules fired' "$out/$name.log" || true
+  grep -E '^[[:space:]]+[0-9]+ states, ' "$out/$name.log" || true
   echo "model: $name: passed in $(($(date +%s) - start)) s"
 done
