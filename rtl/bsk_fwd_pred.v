@@ -235,10 +235,11 @@ module bsk_fwd_pred (
     end
   end
 
+  integer ssn_slot;
   always @(posedge clk) begin
-    for (store_slot = 0; store_slot < SLOTS; store_slot = store_slot + 1) begin
-      if (a_store_reg[store_slot]) begin
-        store_ssn_reg[a_store_pc_reg[store_slot*ST_W+:ST_W]] <= a_store_ssn_reg[store_slot*SSN+:SSN];
+    for (ssn_slot = 0; ssn_slot < SLOTS; ssn_slot = ssn_slot + 1) begin
+      if (a_store_reg[ssn_slot]) begin
+        store_ssn_reg[a_store_pc_reg[ssn_slot*ST_W+:ST_W]] <= a_store_ssn_reg[ssn_slot*SSN+:SSN];
       end
     end
   end

@@ -19,13 +19,13 @@ module bsk_verify (
     input wire [   `BSK_SSN_W-1:0] s_hzn_ssn,
 
     // Rollback broadcast
-    // Every rollback restarts verification from the commit point, so the
-    // squash range and the core's checkpoint id are not needed here.
+    // Every rollback restarts verification from the commit point. The squash
+    // range matters only to a re-execution and a held request.
     input wire                     rb_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`BSK_LQ_PTR_W-1:0] rb_lq_ptr,
     input wire [`BSK_LQ_PTR_W-1:0] rb_old_lq_ptr,
     input wire [   `BSK_SSN_W-1:0] rb_ssn,
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire                     ckpt_rb_valid,
     input wire [  `BSK_CKPT_W-1:0] ckpt_rb_id,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -97,10 +97,17 @@ module bsk_verify (
     input  wire [                1:0] s_rxr_valid,
     input  wire [2*`BSK_LQ_IDX_W-1:0] s_rxr_lq_idx,
     input  wire [    2*`BSK_RX_W-1:0] s_rxr_status,
+    input  wire [  2*`BSK_WAKE_W-1:0] s_rxr_wake,
+    input  wire [  2*`BSK_MSHR_W-1:0] s_rxr_mshr,
     // The pipe writes the new value into the LQ itself.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [    2*`BSK_XLEN-1:0] s_rxr_value,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Wake broadcasts
+    input wire                   wake_fill_valid,
+    input wire [`BSK_MSHR_W-1:0] wake_fill_mshr,
+    input wire                   wake_mshr_free,
 
     // Predictor training
     output wire                  m_train_valid,
@@ -637,6 +644,9 @@ module bsk_verify (
       .clk(clk),
       .rst_n(rst_n),
       .rb_valid(rb_valid),
+      .rb_lq_ptr(rb_lq_ptr),
+      .rb_old_lq_ptr(rb_old_lq_ptr),
+      .rb_ssn(rb_ssn),
       .ssn_complete(ssn_complete),
       .start(decide_rx),
       .start_ptr(rx_rec[R_PTR+:LQP]),
@@ -674,6 +684,11 @@ module bsk_verify (
       .s_rxr_valid(s_rxr_valid),
       .s_rxr_lq_idx(s_rxr_lq_idx),
       .s_rxr_status(s_rxr_status),
+      .s_rxr_wake(s_rxr_wake),
+      .s_rxr_mshr(s_rxr_mshr),
+      .wake_fill_valid(wake_fill_valid),
+      .wake_fill_mshr(wake_fill_mshr),
+      .wake_mshr_free(wake_mshr_free),
       .m_train_valid(m_train_valid),
       .m_train_pc(m_train_pc),
       .m_train_ssn(m_train_ssn),
@@ -716,7 +731,7 @@ module bsk_verify (
   end
 
   // Advance the load stream
-  integer lslot;
+  integer valid_slot;
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_lq_reg       <= {LQP{1'b0}};
@@ -737,22 +752,23 @@ module bsk_verify (
       rd_lq_reg <= rd_lq_reg + {{(LQP - 1) {1'b0}}, lq_issue0} + {{(LQP - 1) {1'b0}}, lq_issue1};
       cons_lq_reg <= cons_lq_reg + {{(LQP - 2) {1'b0}}, loads_taken};
       lpend_valid_reg <= m_lqv_rd_en;
-      for (lslot = 0; lslot < 2; lslot = lslot + 1) begin
-        if (lpend_valid_reg[lslot]) lbuf_valid_reg[lpend_slot_reg[3*lslot+:3]] <= 1'b1;
+      for (valid_slot = 0; valid_slot < 2; valid_slot = valid_slot + 1) begin
+        if (lpend_valid_reg[valid_slot]) lbuf_valid_reg[lpend_slot_reg[3*valid_slot+:3]] <= 1'b1;
       end
       if (take_l0) lbuf_valid_reg[l0_slot] <= 1'b0;
       if (take_l1) lbuf_valid_reg[l1_slot] <= 1'b0;
     end
   end
 
+  integer data_slot;
   always @(posedge clk) begin
     lpend_slot_reg[0+:3] <= m_lqv_rd_idx[0+:3];
     lpend_slot_reg[3+:3] <= m_lqv_rd_idx[LQI+:3];
     lpend_ptr_reg[0+:LQP] <= rd_bank ? rd_lq_next1 : rd_lq_reg;
     lpend_ptr_reg[LQP+:LQP] <= rd_bank ? rd_lq_reg : rd_lq_next1;
-    for (lslot = 0; lslot < 2; lslot = lslot + 1) begin
-      if (lpend_valid_reg[lslot]) begin
-        lbuf_reg[lpend_slot_reg[3*lslot+:3]] <= bank_rec[lslot*LREC+:LREC];
+    for (data_slot = 0; data_slot < 2; data_slot = data_slot + 1) begin
+      if (lpend_valid_reg[data_slot]) begin
+        lbuf_reg[lpend_slot_reg[3*data_slot+:3]] <= bank_rec[data_slot*LREC+:LREC];
       end
     end
   end

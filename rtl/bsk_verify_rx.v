@@ -6,8 +6,11 @@ module bsk_verify_rx (
     input wire clk,
     input wire rst_n,
 
-    input wire                  rb_valid,
-    input wire [`BSK_SSN_W-1:0] ssn_complete,
+    input wire                     rb_valid,
+    input wire [`BSK_LQ_PTR_W-1:0] rb_lq_ptr,
+    input wire [`BSK_LQ_PTR_W-1:0] rb_old_lq_ptr,
+    input wire [   `BSK_SSN_W-1:0] rb_ssn,
+    input wire [   `BSK_SSN_W-1:0] ssn_complete,
 
     // Load that failed its stamp check, at the commit point
     input wire                     start,
@@ -45,6 +48,13 @@ module bsk_verify_rx (
     input  wire [                1:0] s_rxr_valid,
     input  wire [2*`BSK_LQ_IDX_W-1:0] s_rxr_lq_idx,
     input  wire [    2*`BSK_RX_W-1:0] s_rxr_status,
+    input  wire [  2*`BSK_WAKE_W-1:0] s_rxr_wake,
+    input  wire [  2*`BSK_MSHR_W-1:0] s_rxr_mshr,
+
+    // Wake broadcasts
+    input wire                   wake_fill_valid,
+    input wire [`BSK_MSHR_W-1:0] wake_fill_mshr,
+    input wire                   wake_mshr_free,
 
     // Predictor training
     output wire                  m_train_valid,
@@ -78,18 +88,18 @@ module bsk_verify_rx (
   localparam integer CAW = `BSK_CAUSE_W;
   localparam integer SZW = `BSK_SIZE_W;
   localparam integer RXW = `BSK_RX_W;
+  localparam integer WKW = `BSK_WAKE_W;
+  localparam integer MSW = `BSK_MSHR_W;
 
   localparam [2:0] RX_IDLE = 3'd0;
   localparam [2:0] RX_WAIT = 3'd1;
   localparam [2:0] RX_SEND = 3'd2;
   localparam [2:0] RX_RESULT = 3'd3;
-  localparam [2:0] RX_BACKOFF = 3'd4;
-
-  // A RETRY usually means a miss, so give the fill a few cycles before trying again
-  localparam [3:0] BACKOFF_CYCLES = 4'd8;
+  localparam [2:0] RX_SLEEP = 3'd4;
 
   reg [2:0] state_reg;
-  reg [3:0] backoff_reg;
+  reg [WKW-1:0] wake_reg;
+  reg [MSW-1:0] mshr_reg;
   reg [LQP-1:0] ptr_reg;
   reg [SSN-1:0] ssn_older_reg;
   reg [CKW-1:0] ckpt_reg;
@@ -122,18 +132,52 @@ module bsk_verify_rx (
     end
   endfunction
 
+  // LQ pointer a is older than b
+  function automatic lq_older;
+    input [LQP-1:0] a;
+    input [LQP-1:0] b;
+    reg [LQP-1:0] diff;
+    begin
+      diff = b - a;
+      lq_older = (diff != {LQP{1'b0}}) && (diff <= `BSK_LQ_N);
+    end
+  endfunction
+
+  // Find out whether a rollback squashes the load
+  wire [LQP-1:0] rb_span = rb_old_lq_ptr - rb_lq_ptr;
+  wire [LQP-1:0] rb_offset = ptr_reg - rb_lq_ptr;
+  wire squashed = rb_valid && (rb_offset < rb_span);
+
+  // Release the request on a rollback to its checkpoint or an older one
+  wire rb_releases = rb_valid && !lq_older(
+      rbq_lq_ptr_reg, rb_lq_ptr
+  ) && !ssn_older(
+      rbq_ssn_reg, rb_ssn
+  );
+
   // Decode the pipe answer
   wire parity = ptr_reg[0];
   wire [LQI-1:0] idx = ptr_reg[LQI-1:0];
   wire may_issue = !ssn_older(ssn_complete, ssn_older_reg);
   wire sending = (state_reg == RX_SEND);
   wire taken = sending && m_rx_ready[parity];
-  wire result = (state_reg == RX_RESULT) && !rb_valid && s_rxr_valid[parity] &&
+  wire result = (state_reg == RX_RESULT) && !squashed && s_rxr_valid[parity] &&
       (s_rxr_lq_idx[parity*LQI+:LQI] == idx);
   wire [RXW-1:0] status = s_rxr_status[parity*RXW+:RXW];
   wire match = result && status == `BSK_RX_MATCH;
   wire differ = result && status == `BSK_RX_MISMATCH;
   wire retry = result && !match && !differ;
+
+  // Wake a RETRY on its fill or a free MSHR
+  // The pipe has already turned a fill seen before the result cycle into NOW.
+  // Other wake kinds do not occur on the L1-only path and retry at once.
+  wire [WKW-1:0] result_wake = s_rxr_wake[parity*WKW+:WKW];
+  wire [MSW-1:0] result_mshr = s_rxr_mshr[parity*MSW+:MSW];
+  wire result_sleeps = (result_wake == `BSK_WAKE_FILL &&
+                        !(wake_fill_valid && wake_fill_mshr == result_mshr)) ||
+      result_wake == `BSK_WAKE_MSHR;
+  wire sleep_ends = (wake_reg == `BSK_WAKE_FILL) ? (wake_fill_valid && wake_fill_mshr == mshr_reg) :
+      wake_mshr_free;
 
   // Drive the pipe of the load parity
   genvar pipe;
@@ -153,29 +197,32 @@ module bsk_verify_rx (
   // Step the re-execution
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg   <= RX_IDLE;
-      backoff_reg <= 4'd0;
-    end else if (rb_valid) begin
+      state_reg <= RX_IDLE;
+    end else if (squashed) begin
       state_reg <= RX_IDLE;
     end else begin
       case (state_reg)
-        RX_IDLE: if (start) state_reg <= RX_WAIT;
-        RX_WAIT: if (may_issue) state_reg <= RX_SEND;
-        RX_SEND: if (taken) state_reg <= RX_RESULT;
+        RX_IDLE:  if (start) state_reg <= RX_WAIT;
+        RX_WAIT:  if (may_issue) state_reg <= RX_SEND;
+        RX_SEND:  if (taken) state_reg <= RX_RESULT;
         RX_RESULT: begin
           if (match || differ) begin
             state_reg <= RX_IDLE;
           end else if (retry) begin
-            state_reg   <= RX_BACKOFF;
-            backoff_reg <= BACKOFF_CYCLES;
+            state_reg <= result_sleeps ? RX_SLEEP : RX_WAIT;
           end
         end
-        RX_BACKOFF: begin
-          backoff_reg <= backoff_reg - 4'd1;
-          if (backoff_reg == 4'd1) state_reg <= RX_WAIT;
-        end
-        default: state_reg <= RX_IDLE;
+        RX_SLEEP: if (sleep_ends) state_reg <= RX_WAIT;
+        default:  state_reg <= RX_IDLE;
       endcase
+    end
+  end
+
+  // Keep the RETRY wake condition
+  always @(posedge clk) begin
+    if (retry) begin
+      wake_reg <= result_wake;
+      mshr_reg <= result_mshr;
     end
   end
 
@@ -197,12 +244,15 @@ module bsk_verify_rx (
     end
   end
 
-  // Hold the rollback request until any rollback
+  // Hold the rollback request
+  // A request raised in a rollback cycle belongs to a load before the mark, so it is kept.
   always @(posedge clk) begin
-    if (!rst_n || rb_valid) begin
+    if (!rst_n) begin
       rbq_valid_reg <= 1'b0;
     end else if (fault || differ) begin
       rbq_valid_reg <= 1'b1;
+    end else if (rb_releases) begin
+      rbq_valid_reg <= 1'b0;
     end
   end
 

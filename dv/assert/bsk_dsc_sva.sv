@@ -5,7 +5,6 @@
 module bsk_dsc_sva (
     input logic clk,
     input logic rst_n,
-    input logic rb_valid,
     input logic disp_fire,
     input logic [`BSK_DISP_SLOTS-1:0] disp_valid,
     input logic [`BSK_DISP_SLOTS*`BSK_OP_W-1:0] disp_op,

@@ -7,6 +7,8 @@ module bsk_verify_sva (
     input logic                       rst_n,
     input logic [     `BSK_SSN_W-1:0] ssn_verify,
     input logic                       rb_valid,
+    input logic [  `BSK_LQ_PTR_W-1:0] rb_lq_ptr,
+    input logic [     `BSK_SSN_W-1:0] rb_ssn,
     input logic [                1:0] m_lqv_rd_en,
     input logic [2*`BSK_LQ_IDX_W-1:0] m_lqv_rd_idx,
     input logic                       m_ssbf_gw_valid,
@@ -30,6 +32,7 @@ module bsk_verify_sva (
 
   localparam int SSN = `BSK_SSN_W;
   localparam int LQI = `BSK_LQ_IDX_W;
+  localparam int LQP = `BSK_LQ_PTR_W;
 
   function automatic logic ssn_older(logic [SSN-1:0] a, logic [SSN-1:0] b);
     logic [SSN-1:0] diff;
@@ -37,14 +40,32 @@ module bsk_verify_sva (
     return (diff != '0) && !diff[SSN-1];
   endfunction
 
+  function automatic logic lq_older(logic [LQP-1:0] a, logic [LQP-1:0] b);
+    logic [LQP-1:0] diff;
+    diff = b - a;
+    return (diff != '0) && (diff <= `BSK_LQ_N);
+  endfunction
+
+  // A rollback to the request's checkpoint or an older one lies at or before its position
+  wire rb_releases = rb_valid && !lq_older(
+      m_rbq_lq_ptr, rb_lq_ptr
+  ) && !ssn_older(
+      m_rbq_ssn, rb_ssn
+  );
+
   // At most two loads commit per cycle
   a_commit_count :
   assert property (@(posedge clk) disable iff (!rst_n) ld_commit_n != 2'd3);
 
-  // Nothing commits while a rollback request is held or in a rollback cycle
+  // Nothing commits while a rollback request is held
   a_no_commit_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (m_rbq_valid || rb_valid) |-> (ld_commit_n == 2'd0 && !st_commit));
+      m_rbq_valid |-> (ld_commit_n == 2'd0 && !st_commit));
+
+  // Only a re-execution that survives the rollback commits in its cycle
+  a_rollback_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_valid |-> (!st_commit && ld_commit_n <= 2'd1));
 
   // Performed operations are not handled here yet
   a_no_performed :
@@ -93,10 +114,10 @@ module bsk_verify_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       mismatch |=> (m_rbq_valid && m_rbq_kind == `BSK_RBQ_MISMATCH));
 
-  // The rollback request is held, unchanged, until a rollback
+  // The rollback request is held, unchanged, until a rollback at or before it
   a_rbq_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (m_rbq_valid && !rb_valid) |=>
+      (m_rbq_valid && !rb_releases) |=>
           (m_rbq_valid && $stable(
       m_rbq_kind
   ) && $stable(
@@ -107,7 +128,8 @@ module bsk_verify_sva (
       m_rbq_ssn
   )));
   a_rbq_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) rb_valid |=> !m_rbq_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_rbq_valid && rb_releases && !mismatch) |=> !m_rbq_valid);
 
 endmodule
 

@@ -78,6 +78,11 @@ module tb_bsk_verify;
   logic [2*LQI-1:0] rxr_lq_idx;
   logic [2*`BSK_RX_W-1:0] rxr_status;
   logic [2*XLEN-1:0] rxr_value;
+  logic [2*`BSK_WAKE_W-1:0] rxr_wake;
+  logic [2*`BSK_MSHR_W-1:0] rxr_mshr;
+  logic wake_fill_valid;
+  logic [`BSK_MSHR_W-1:0] wake_fill_mshr;
+  logic wake_mshr_free;
   logic rw_valid;
   logic [LINE_W-1:0] rw_line;
   logic l1_ssn_valid;
@@ -194,6 +199,11 @@ module tb_bsk_verify;
       .s_rxr_lq_idx    (rxr_lq_idx),
       .s_rxr_status    (rxr_status),
       .s_rxr_value     (rxr_value),
+      .s_rxr_wake      (rxr_wake),
+      .s_rxr_mshr      (rxr_mshr),
+      .wake_fill_valid (wake_fill_valid),
+      .wake_fill_mshr  (wake_fill_mshr),
+      .wake_mshr_free  (wake_mshr_free),
       .m_train_valid   (train_valid),
       .m_train_pc      (train_pc),
       .m_train_ssn     (train_ssn),
@@ -311,6 +321,17 @@ module tb_bsk_verify;
   int rx_due[2];
   logic [LQI-1:0] rx_idx_pending[2];
 
+  // RETRY wake model: the next re-execution may go once the named fill or a free MSHR is seen
+  logic [`BSK_WAKE_W-1:0] rx_sleep_wake;
+  logic [`BSK_MSHR_W-1:0] rx_sleep_mshr;
+  int rx_fill_due;
+  int stat_fill_wakes;
+  int stat_mshr_wakes;
+
+  // A re-executed load lay before the horizon when it was sent, and a rollback does not stop it
+  logic rx_sent_valid;
+  logic [LQP-1:0] rx_sent_ptr;
+
   // Pending rollback and events
   int rollback_delay;
   logic pending_event;
@@ -318,6 +339,8 @@ module tb_bsk_verify;
   logic pending_event_write;
   logic split_half_written;
   logic prev_rbq;
+  logic rbq_must_hold;
+  int stat_younger_rollbacks;
 
   // Statistics
   int stat_ld_commits;
@@ -487,8 +510,9 @@ module tb_bsk_verify;
     entry = lq[ptr[LQI-1:0]];
     if (!entry.live || !lq_older(ptr, lq_tail))
       $fatal(1, "cycle %0d: commit of LQ %0d that does not exist", cycle, ptr);
-    if (!lq_older(ptr, s_hzn_lq_ptr_held))
+    if (!lq_older(ptr, s_hzn_lq_ptr_held) && !(rx_sent_valid && rx_sent_ptr == ptr))
       $fatal(1, "cycle %0d: LQ %0d committed past the horizon", cycle, ptr);
+    if (rx_sent_valid && rx_sent_ptr == ptr) rx_sent_valid = 0;
     if (ssn_older(verify_after, entry.ssn_older)) begin
       $fatal(
           1,
@@ -528,6 +552,12 @@ module tb_bsk_verify;
       rb_valid <= 1'b0;
       rx_ready <= 2'b00;
       rxr_valid <= 2'b00;
+      wake_fill_valid <= 1'b0;
+      wake_mshr_free <= 1'b0;
+      rx_sleep_wake = `BSK_WAKE_NOW;
+      rx_fill_due = 0;
+      stat_fill_wakes = 0;
+      stat_mshr_wakes = 0;
       rw_valid <= 1'b0;
       l1_ssn_valid <= 1'b0;
       wrap_reset <= 1'b0;
@@ -542,6 +572,9 @@ module tb_bsk_verify;
       pending_event = 0;
       split_half_written = 0;
       prev_rbq = 0;
+      rx_sent_valid = 0;
+      rbq_must_hold = 0;
+      stat_younger_rollbacks = 0;
       for (int gran = 0; gran < GRANS; gran++) store_ref_valid[gran] = 0;
       for (int line = 0; line < LINES; line++) event_ref_valid[line] = 0;
       for (int idx = 0; idx < LQN; idx++) lq[idx].live = 0;
@@ -556,6 +589,7 @@ module tb_bsk_verify;
       logic [LQP-1:0] commit_after;
       logic [SSN-1:0] next_complete;
       logic rolling_back;
+      logic to_request;
       logic [LQP-1:0] rb_tail;
       logic [SSN-1:0] rb_dispatch;
       logic [EVT-1:0] count_cur;
@@ -668,6 +702,29 @@ module tb_bsk_verify;
       if (cycle - last_commit_cycle > WATCHDOG_CYCLES)
         $fatal(1, "cycle %0d: no commit for %0d cycles", cycle, WATCHDOG_CYCLES);
 
+      // A mismatch of a load that the rollback of this cycle leaves alone is still taken
+      for (int pipe = 0; pipe < 2; pipe++) begin
+        if (rxr_valid[pipe] && rxr_status[pipe*2+:2] == `BSK_RX_MISMATCH) begin
+          logic [LQI-1:0] idx;
+          logic squashed;
+          idx = rxr_lq_idx[pipe*LQI+:LQI];
+          squashed = rb_valid && (int'(LQI'(idx - rb_lq_ptr[LQI-1:0])) <
+                                  int'(LQP'(rb_old_lq_ptr - rb_lq_ptr)));
+          if (!squashed && !mismatch)
+            $fatal(1, "cycle %0d: mismatch of LQ %0d not taken", cycle, idx);
+        end
+      end
+
+      // Rollback request held across a rollback after its position
+      if (rbq_must_hold && !rbq_valid) begin
+        $fatal(1, "cycle %0d: rollback request dropped by a rollback after its position", cycle);
+      end
+      rbq_must_hold = 0;
+      if (rb_valid && rbq_valid) begin
+        rbq_must_hold = lq_older(rbq_lq_ptr, rb_lq_ptr) || ssn_older(rbq_ssn, rb_ssn);
+        if (rbq_must_hold) stat_younger_rollbacks++;
+      end
+
       // Rollback request fields
       if (rbq_valid && !prev_rbq) begin
         if (rbq_kind == `BSK_RBQ_MISMATCH) begin
@@ -734,6 +791,8 @@ module tb_bsk_verify;
           idx   = rx_lq_idx[pipe*LQI+:LQI];
           entry = lq[idx];
           if (rx_busy[pipe]) $fatal(1, "cycle %0d: second re-execution on pipe %0d", cycle, pipe);
+          if (rx_sleep_wake != `BSK_WAKE_NOW)
+            $fatal(1, "cycle %0d: re-execution sent before its wake condition", cycle);
           if (idx[0] != pipe[0] || !rx_started)
             $fatal(1, "cycle %0d: re-execution of %0d on pipe %0d", cycle, idx, pipe);
           if (ssn_older(ssn_complete, entry.ssn_older))
@@ -746,6 +805,8 @@ module tb_bsk_verify;
             $fatal(1, "cycle %0d: re-execution packet of %0d differs from the LQ", cycle, idx);
           end
           rx_busy[pipe] = 1;
+          rx_sent_valid = 1;
+          rx_sent_ptr = lq_commit;
           rx_due[pipe] = cycle + 3;
           rx_idx_pending[pipe] = idx;
         end
@@ -758,9 +819,22 @@ module tb_bsk_verify;
           rxr_valid[pipe] <= 1'b1;
           rxr_lq_idx[pipe*LQI+:LQI] <= rx_idx_pending[pipe];
           rxr_value[pipe*XLEN+:XLEN] <= value;
+          rxr_wake[pipe*`BSK_WAKE_W+:`BSK_WAKE_W] <= `BSK_WAKE_NOW;
           if ($urandom_range(99) < retry_percent) begin
+            int kind;
             rxr_status[pipe*2+:2] <= `BSK_RX_RETRY;
             stat_retry++;
+            kind = $urandom_range(9);
+            if (kind < 5) begin
+              rx_sleep_wake = `BSK_WAKE_FILL;
+              rx_sleep_mshr = `BSK_MSHR_W'($urandom);
+              rx_fill_due   = cycle + $urandom_range(12);
+              rxr_wake[pipe*`BSK_WAKE_W+:`BSK_WAKE_W] <= `BSK_WAKE_FILL;
+              rxr_mshr[pipe*`BSK_MSHR_W+:`BSK_MSHR_W] <= rx_sleep_mshr;
+            end else if (kind < 7) begin
+              rx_sleep_wake = `BSK_WAKE_MSHR;
+              rxr_wake[pipe*`BSK_WAKE_W+:`BSK_WAKE_W] <= `BSK_WAKE_MSHR;
+            end
           end else if (value == entry.value) begin
             rxr_status[pipe*2+:2] <= `BSK_RX_MATCH;
             stat_match++;
@@ -776,6 +850,33 @@ module tb_bsk_verify;
         rx_ready[pipe] <= ($urandom_range(99) < 70);
       end
 
+      // Fill and free-MSHR broadcasts, seen by the unit in the next cycle
+      // A broadcast seen together with the RETRY result counts for it.
+      begin
+        logic [`BSK_MSHR_W-1:0] other_mshr;
+        logic free_next;
+        wake_fill_valid <= 1'b0;
+        if (rx_sleep_wake == `BSK_WAKE_FILL && cycle >= rx_fill_due) begin
+          wake_fill_valid <= 1'b1;
+          wake_fill_mshr  <= rx_sleep_mshr;
+          rx_sleep_wake = `BSK_WAKE_NOW;
+          stat_fill_wakes++;
+        end else if ($urandom_range(99) < 20) begin
+          other_mshr = `BSK_MSHR_W'($urandom);
+          wake_fill_valid <= 1'b1;
+          wake_fill_mshr  <= other_mshr;
+          if (rx_sleep_wake == `BSK_WAKE_FILL && other_mshr == rx_sleep_mshr) begin
+            rx_sleep_wake = `BSK_WAKE_NOW;
+          end
+        end
+        free_next = ($urandom_range(99) < 30);
+        wake_mshr_free <= free_next;
+        if (rx_sleep_wake == `BSK_WAKE_MSHR && free_next) begin
+          rx_sleep_wake = `BSK_WAKE_NOW;
+          stat_mshr_wakes++;
+        end
+      end
+
       // Rollback taken this cycle: squash after the mark, keep what committed meanwhile
       if (rb_valid) begin
         logic [LQP-1:0] old_tail;
@@ -786,19 +887,27 @@ module tb_bsk_verify;
         for (int pipe = 0; pipe < 2; pipe++) begin
           if (rx_busy[pipe] && !lq[rx_idx_pending[pipe]].live) rx_busy[pipe] = 0;
         end
+        if (rx_sent_valid && !lq[rx_sent_ptr[LQI-1:0]].live) rx_sleep_wake = `BSK_WAKE_NOW;
         s_hzn_lq_ptr_held = lq_commit;
         s_hzn_ssn_held = ssn_verify;
         stat_rollbacks++;
       end
 
       // Rollback for next cycle, after a request or at random
+      // A random rollback may come while a request waits, and then its mark lies after the request.
       rolling_back = 0;
+      to_request   = 0;
       rb_valid <= 1'b0;
       if (rb_valid) begin
         rolling_back = 0;
       end else if (rollback_delay > 0) begin
         rollback_delay--;
-        if (rollback_delay == 0) rolling_back = 1;
+        if (rollback_delay == 0) begin
+          rolling_back = 1;
+          to_request   = rbq_valid;
+        end else if ($urandom_range(99) < 10) begin
+          rolling_back = 1;
+        end
       end else if (dispatch_on && $urandom_range(9999) < 5) begin
         rolling_back = 1;
       end
@@ -949,9 +1058,16 @@ module tb_bsk_verify;
       ssn_dispatch <= next_dispatch;
       if (rolling_back) begin
         rb_valid <= 1'b1;
-        rb_lq_ptr <= commit_after;
         rb_old_lq_ptr <= next_tail;
-        rb_ssn <= verify_after;
+        if (to_request) begin
+          rb_lq_ptr <= rbq_lq_ptr;
+          rb_ssn <= rbq_ssn;
+        end else begin
+          logic [LQP-1:0] mark;
+          mark = commit_after + LQP'($urandom_range(int'(LQP'(next_tail - commit_after))));
+          rb_lq_ptr <= mark;
+          rb_ssn <= (mark == next_tail) ? next_dispatch : lq[mark[LQI-1:0]].ssn_older;
+        end
       end
 
       // Horizon, which the core never moves in a rollback cycle
@@ -1139,14 +1255,17 @@ module tb_bsk_verify;
              stat_double_commit_cycles);
     $display("re-executions: %0d match, %0d mismatch, %0d retry; %0d trainings", stat_match,
              stat_mismatch, stat_retry, stat_train);
-    $display("rollback requests: %0d mismatch, %0d fault; %0d rollbacks", stat_mismatch_rbq,
-             stat_fault_rbq, stat_rollbacks);
+    $display("retry wakes: %0d fill, %0d free MSHR", stat_fill_wakes, stat_mshr_wakes);
+    $display("rollback requests: %0d mismatch, %0d fault; %0d rollbacks, %0d after a held request",
+             stat_mismatch_rbq, stat_fault_rbq, stat_rollbacks, stat_younger_rollbacks);
     $display("line events %0d, conservative resets %0d (%0d pulses), horizon hold cycles %0d",
              stat_events, stat_resets, stat_reset_pulses, stat_hold_cycles);
     if (stat_match == 0 || stat_mismatch == 0 || stat_retry == 0)
       $fatal(1, "a re-execution outcome was never seen");
     if (stat_fault_rbq == 0 || stat_mismatch_rbq == 0)
       $fatal(1, "a rollback request kind was never seen");
+    if (stat_fill_wakes == 0 || stat_mshr_wakes == 0) $fatal(1, "a retry wake kind was never seen");
+    if (stat_younger_rollbacks == 0) $fatal(1, "no rollback came after a held request");
     if (stat_train == 0) $fatal(1, "no predictor training seen");
     if (stat_events == 0) $fatal(1, "no line events");
     if (stat_resets == 0 && SSN <= 12) $fatal(1, "small SSN build never crossed a wrap reset");
