@@ -875,7 +875,12 @@ has already missed.
 The verify pipe injects a re-execution into the pipe of the load's parity with
 the stored physical addresses and LQ value. The pipe takes it ahead of issue,
 reads the L1 only and answers MATCH, MISMATCH (after writing the new value into
-the LQ) or RETRY in the cycle a load result would appear.
+the LQ) or RETRY in the cycle a load result would appear. A RETRY carries its
+wake condition on the pipe's ``m_ldr_wake`` and ``m_ldr_wake_arg`` (without
+``m_ldr_valid``), and the verify pipe waits for that fill or a free MSHR before
+it injects the load again. A rollback squashes a re-execution only when its load
+is squashed, and releases a held rollback request only when the rollback
+position is not after the request's position.
 
 Store pipe and L1
 `````````````````
