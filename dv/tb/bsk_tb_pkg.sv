@@ -80,6 +80,20 @@ package bsk_tb_pkg;
     bit [47:0] region_base = 48'h8000_0000;
     int unsigned region_lines = 256;
 
+    // Translation, ordering and error knobs
+    bit [3:0] vm_mode = 0;
+    int unsigned ctx_switch_permille = 0;
+    int unsigned fault_pct = 0;
+    int unsigned fence_pct = 0;
+    int unsigned unc_pct = 0;
+    int unsigned err_load_pct = 0;
+    int unsigned err_store_pct = 0;
+    bit [47:0] err_base = 48'h0000_9000_0000;
+    bit check_mshr_wake = 0;
+    bit quiet_on_request = 0;
+    bit check_wbb = 0;
+    int unsigned agent_permille = 0;
+
     constraint c_ranges {
       store_pct inside {[25 : 45]};
       misalign_pct inside {[5 : 15]};
@@ -190,6 +204,73 @@ package bsk_tb_pkg;
           store_pct = 60;
           rollback_permille = 4;
         end
+        "vm_sv39", "vm_sv48": begin
+          ops = 2000;
+          vm_mode = name == "vm_sv39" ? 4'd8 : 4'd9;
+          ctx_switch_permille = 8;
+          fault_pct = 3;
+          quiet_on_request = 1;
+          cross_page_pct = 6;
+          rollback_permille = 3;
+        end
+        "vm_faults": begin
+          ops = 1200;
+          vm_mode = 4'd8;
+          ctx_switch_permille = 15;
+          fault_pct = 12;
+          quiet_on_request = 1;
+          cross_page_pct = 15;
+          rollback_permille = 2;
+          wrong_path_permille = 3;
+        end
+        "fence": begin
+          ops = 2000;
+          fence_pct = 6;
+          unc_pct = 12;
+          misalign_pct = 0;
+          cross_page_pct = 0;
+        end
+        "csr_regs": begin
+          directed = 1;
+          ops = 0;
+          csr_poll = 0;
+        end
+        "mshr_full", "wbb_full", "drain_race", "replay_snoop", "s1_cross", "reset_busy": begin
+          directed = name != "replay_snoop" && name != "drain_race";
+          csr_poll = 0;
+          rollback_permille = 0;
+          wrong_path_permille = 0;
+          misalign_pct = 0;
+          cross_page_pct = 0;
+          if (name == "replay_snoop") begin
+            ops = 2500;
+            pool_lines = 2;
+            hot_pct = 95;
+            store_pct = 50;
+            rollback_permille = 25;
+            retire_pct = 5;
+            agent_permille = 60;
+          end
+          if (name == "drain_race") begin
+            ops = 2500;
+            pool_lines = 1;
+            hot_pct = 100;
+            store_pct = 75;
+            misalign_pct = 20;
+            issue_delay_max = 2;
+            agent_permille = 80;
+          end
+          reset_mid = name == "reset_busy";
+          check_mshr_wake = name == "mshr_full";
+          check_wbb = name == "wbb_full";
+        end
+        "bus_error": begin
+          ops = 1500;
+          err_load_pct = 3;
+          err_store_pct = 3;
+          rollback_permille = 2;
+          quiet_on_request = 1;
+        end
         default:  tb_fail({"unknown test ", name});
       endcase
 
@@ -213,6 +294,21 @@ package bsk_tb_pkg;
     logic [11:0] imm;
     logic [63:0] data;
     logic [63:0] pc;
+    logic [7:0] aux;
+
+    // Translation as the reference model expects it
+    int ctx;
+    bit ctx_switch;
+    logic [47:0] byte_pa[8];
+    bit uncached;
+    bit fault;
+    logic [3:0] cause;
+    logic [63:0] tval;
+    logic [63:0] tval_alt;
+    bit bus_error;
+    int unc_before;
+    int gate;
+    int issue_ctx;
 
     // Dispatch results
     lqp_t lq_ptr;
@@ -245,7 +341,20 @@ package bsk_tb_pkg;
     bit mismatch_wait;
 
     function bit is_load();
+      return op == `BSK_OP_LOAD;
+    endfunction
+
+    function bit takes_lq();
       return op != `BSK_OP_STORE;
+    endfunction
+
+    function bit is_fence();
+      return op == `BSK_OP_FENCE;
+    endfunction
+
+    // FENCE with W or O before and R after
+    function bit fence_holds_loads();
+      return is_fence() && (aux[6] || aux[4]) && aux[1];
     endfunction
 
     function bit is_store();
@@ -272,20 +381,37 @@ package bsk_tb_pkg;
       dup.imm = imm;
       dup.data = data;
       dup.pc = pc;
+      dup.aux = aux;
+      dup.ctx = ctx;
+      dup.ctx_switch = ctx_switch;
+      dup.byte_pa = byte_pa;
+      dup.uncached = uncached;
+      dup.fault = fault;
+      dup.cause = cause;
+      dup.tval = tval;
+      dup.tval_alt = tval_alt;
+      dup.bus_error = bus_error;
+      dup.unc_before = unc_before;
+      dup.gate = gate;
       return dup;
     endfunction
 
     function string describe();
       return $sformatf(
-          "%s prog %0d va %h size %0d lq %h ssn %h older %h%s%s",
-          is_store() ? "ST" : "LD",
+          "%s prog %0d va %h pa %h size %0d lq %h ssn %h older %h%s%s",
+          is_store() ? "ST" : (is_fence() ? $sformatf(
+              "FENCE %02h", aux
+          ) : "LD"),
           prog,
           va,
+          byte_pa[0],
           bytes(),
           lq_ptr,
           is_store() ? ssn : '0,
           ssn_older,
-          wrong_path ? " wrong-path" : "",
+          {
+            wrong_path ? " wrong-path" : "", fault ? $sformatf(" fault %0d", cause) : ""
+          },
           is_store() ? $sformatf(
               " data %h", data
           ) : ""

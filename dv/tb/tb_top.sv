@@ -227,6 +227,30 @@ module tb_top;
       .s_walkr_fault(s_walkr_fault)
   );
 
+  // Cluster monitors of the directed tests
+  int wb_open;
+  int wb_open_max;
+  longint snoops_wbb_full;
+  longint snoops_in_replay;
+  longint writebacks;
+  bit in_replay;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_open <= 0;
+    end else begin
+      wb_open <= wb_open + int'(m_cwb_valid && m_cwb_ready && m_cwb_op == `BSK_CWB_WRITEBACK &&
+                                !m_cwb_beat) - int'(s_cresp_valid && s_cresp_op == `BSK_CRSP_WB_ACK);
+      if (m_cwb_valid && m_cwb_ready && m_cwb_op == `BSK_CWB_WRITEBACK && !m_cwb_beat)
+        writebacks <= writebacks + 1;
+      if (wb_open > wb_open_max) wb_open_max <= wb_open;
+      if (s_csnp_valid && s_csnp_ready) begin
+        if (wb_open >= `BSK_WBB_N) snoops_wbb_full <= snoops_wbb_full + 1;
+        if (in_replay) snoops_in_replay <= snoops_in_replay + 1;
+      end
+    end
+  end
+
   bsk_tb_knobs knobs;
   bsk_ref_model model;
   bsk_scoreboard sb;
@@ -249,6 +273,7 @@ module tb_top;
     core.drive();
     #1;
     core.sample();
+    in_replay = core.rpl_expect.size() != 0;
     if (cycle_count > longint'(knobs.max_cycles))
       $fatal(
           1,
@@ -265,6 +290,8 @@ module tb_top;
           core.lq_tail
       );
   endtask
+
+  logic [11:0] bad_csr[5] = '{12'h7C2, 12'h7BF, 12'h7CF, 12'h7DB, 12'h300};
 
   task automatic hold_reset(int cycles);
     @(negedge clk);
@@ -325,8 +352,80 @@ module tb_top;
   endfunction
 
   task automatic read_counters();
-    for (int i = 0; i < `BSK_CNT_N; i++) core.csr_queue.push_back(`BSK_CSR_CNT_BASE + 12'(i));
-    while (core.csr_queue.size() > 0 || core.csr_busy || core.csr_wait_resp) step();
+    for (int i = 0; i < `BSK_CNT_N; i++) core.csr_read(`BSK_CSR_CNT_BASE + 12'(i));
+    wait_csr();
+  endtask
+
+  task automatic wait_csr();
+    while (!core.csr_idle()) step();
+  endtask
+
+  // Read one CSR and return the value
+  task automatic csr_read_now(logic [11:0] addr, output logic [63:0] value, input bit error = 0);
+    core.csr_read(addr, error);
+    wait_csr();
+    value = core.csr_done[$].rdata;
+  endtask
+
+  task automatic csr_expect(logic [11:0] addr, logic [63:0] expected, string what);
+    logic [63:0] value;
+    csr_read_now(addr, value);
+    if (value != expected)
+      tb_fail($sformatf("CSR %h (%s) reads %h, expected %h", addr, what, value, expected));
+    $display("[tb] cycle %0d: CSR %h (%s) = %h", cycle_count, addr, what, value);
+  endtask
+
+  // Reset values, read and write, unknown addresses
+  task automatic csr_register_test();
+    logic [63:0] value;
+    $display("[tb] cycle %0d: CSR reset values", cycle_count);
+    csr_expect(`BSK_CSR_MODE, 64'(`BSK_MODE_RESET), "mode");
+    csr_expect(`BSK_CSR_STATUS, 64'(`BSK_MODE_RESET), "status");
+    for (int i = 0; i < `BSK_CNT_N; i++)
+      csr_expect(`BSK_CSR_CNT_BASE + 12'(i), 64'd0, $sformatf("counter %0d", i));
+
+    $display("[tb] cycle %0d: counters take writes", cycle_count);
+    for (int i = 0; i < `BSK_CNT_N; i++)
+      core.csr_write(`BSK_CSR_CNT_BASE + 12'(i), 64'h0123_4567_0000_0000 + 64'(i * 17));
+    wait_csr();
+    for (int i = 0; i < `BSK_CNT_N; i++)
+      csr_expect(`BSK_CSR_CNT_BASE + 12'(i), 64'h0123_4567_0000_0000 + 64'(i * 17), $sformatf(
+                 "counter %0d", i));
+    for (int i = 0; i < `BSK_CNT_N; i++) core.csr_write(`BSK_CSR_CNT_BASE + 12'(i), 64'd0);
+    wait_csr();
+
+    $display("[tb] cycle %0d: unknown addresses answer with error", cycle_count);
+    foreach (bad_csr[i]) begin
+      core.csr_read(bad_csr[i], 1);
+      core.csr_write(bad_csr[i], 64'hFFFF, 1);
+    end
+    wait_csr();
+
+    $display("[tb] cycle %0d: BUS_ERROR is clear and ignores a write of 1", cycle_count);
+    core.csr_write(`BSK_CSR_STATUS, 64'd1 << 34);
+    wait_csr();
+    csr_expect(`BSK_CSR_STATUS, 64'(`BSK_MODE_RESET), "status");
+    if (core_if.m_err_irq) tb_fail("m_err_irq high with BUS_ERROR clear");
+
+    $display("[tb] cycle %0d: mode write with nothing in flight", cycle_count);
+    core.csr_write(`BSK_CSR_MODE, 64'(`BSK_MODE_RESET) | 64'h1);
+    core.marker_request = 1;
+    wait_csr();
+    csr_expect(`BSK_CSR_MODE, 64'(`BSK_MODE_RESET) | 64'h1, "mode");
+    repeat (100) step();
+    csr_read_now(`BSK_CSR_STATUS, value);
+    if (value[31:0] != (32'(`BSK_MODE_RESET) | 32'h1) || value[32])
+      tb_fail($sformatf(
+              "status %h 100 cycles after a mode write of SSBD, expected %h",
+              value,
+              32'(`BSK_MODE_RESET) | 32'h1
+              ));
+    core.csr_write(`BSK_CSR_MODE, 64'(`BSK_MODE_RESET));
+    core.marker_request = 1;
+    wait_csr();
+    repeat (100) step();
+    csr_expect(`BSK_CSR_STATUS, 64'(`BSK_MODE_RESET), "status");
+    csr_expect(`BSK_CSR_CNT_BASE + 12'd9, 64'd2, "cnt_mode");
   endtask
 
   function automatic longint counter(int index);
@@ -368,10 +467,122 @@ module tb_top;
 
     reexec = counter(2);
     if (knobs.name == "alias") begin
-      percent = core.loads_committed == 0 ? 0.0 : 100.0 * real'(reexec) / real'(core.loads_committed);
-      $display("MEASURE: reexec_rate %0d %0d %0.2f", core.loads_committed, reexec, percent);
+      longint loads = counter(0);
+      percent = loads <= 0 ? 0.0 : 100.0 * real'(reexec) / real'(loads);
+      $display("MEASURE: reexec_rate cnt_load %0d cnt_rexe %0d %0.2f%%", loads, reexec, percent);
       $display("MEASURE: target under 3%%: %s", verdict(percent < 3.0));
     end
+  endtask
+
+  // Knobs of the L2 and walker models for each test
+  function automatic void configure_models();
+    bsk_mem_pkg::bsk_l2_config l2 = bsk_mem_pkg::l2_config();
+    if (knobs.agent_permille != 0) l2.agent_permille = int'(knobs.agent_permille);
+    if (knobs.err_load_pct + knobs.err_store_pct != 0) begin
+      l2.err_base = knobs.err_base;
+      l2.err_size = 48'h2000;
+    end
+    case (knobs.name)
+      "mshr_full", "reset_busy": begin
+        l2.lat_min = 300;
+        l2.lat_short = 400;
+        l2.lat_max = 500;
+        l2.creq_ready_pct = 100;
+      end
+      "wbb_full": begin
+        l2.lat_min = 10;
+        l2.lat_short = 30;
+        l2.wb_lat_max = 400;
+        l2.cwb_ready_pct = 40;
+      end
+      "s1_cross": begin
+        l2.lat_min   = 300;
+        l2.lat_short = 300;
+        l2.lat_max   = 300;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic bit prog_committed(int prog);
+    return core.committed_ssn.exists(prog) || core.committed_lq.exists(prog);
+  endfunction
+
+  // Second review case S1: the other agent writes the first line of a half-drained
+  // crossing store and then a flag, before the younger loads may verify
+  task automatic run_s1_rounds();
+    bsk_mem_pkg::bsk_l2_config l2 = bsk_mem_pkg::l2_config();
+    foreach (core.source.s1_store_prog[round]) begin
+      int store_prog = core.source.s1_store_prog[round];
+      logic [47:0] line = 48'h8030_0000 + 48'(256 * round);
+      while (!(prog_committed(store_prog - 1) && core.ssn_complete == core.ssn_verify)) step();
+      core.gate_open = 2 * round + 1;
+      $display("[tb] cycle %0d: S1 round %0d, crossing store issued", cycle_count, round);
+      while (!prog_committed(store_prog)) step();
+      repeat (20) step();
+      l2.agent_write(line + 56, 64'hA5A5_5A5A_0000_0000 + 64'(round), 8'hF0);
+      l2.agent_write(48'h8030_1000, 64'h0F1A_6000 + 64'(round), 8'hFF);
+      while (l2.directed_ops.size() != 0 || l2.agents_active != 0) step();
+      $display("[tb] cycle %0d: S1 round %0d, line and flag written", cycle_count, round);
+      repeat (5) step();
+      core.gate_open = 2 * round + 2;
+      while (!prog_committed(core.source.s1_load_prog[round])) step();
+    end
+  endtask
+
+  // Snoops at the dirty lines of one set while they are evicted
+  function automatic void wbb_agents();
+    bsk_mem_pkg::bsk_l2_config l2 = bsk_mem_pkg::l2_config();
+    logic [47:0] line = 48'h8020_0140 + 48'(4096 * $urandom_range(11));
+    if (cycle_count % 40 != 0 || l2.directed_ops.size() > 2) return;
+    if ($urandom_range(1) == 0) l2.agent_read(line);
+    else l2.agent_write(line + 48'(8 * $urandom_range(7)), {$urandom(), $urandom()}, 8'hFF);
+  endfunction
+
+  // Test-specific checks after the traffic
+  task automatic final_checks();
+    logic [63:0] status;
+    $display(
+        "[tb] covers: traps %0d fault results %0d context switches %0d fences %0d held loads %0d",
+        core.traps, core.fault_results, core.ctx_switches, core.fences_committed,
+        core.fence_held_loads);
+    $display("[tb] covers: second-part faults %0d, with the tval of the part %0d",
+             core.traps_second_part, core.tval_of_part);
+    $display(
+        "[tb] covers: MSHR wakes %0d, writebacks %0d, most open %0d, snoops with the buffer full %0d",
+        core.mshr_wakes, writebacks, wb_open_max, snoops_wbb_full);
+    $display("[tb] covers: rollbacks behind completed stores %0d, snoops during replay %0d",
+             core.rollbacks_behind_complete, snoops_in_replay);
+
+    if (knobs.vm_mode != 0 && (core.traps == 0 || core.ctx_switches < 2))
+      tb_fail("translation test reached no trap or fewer than two context switches");
+    if (knobs.fence_pct != 0 && (core.fence_held_loads == 0 || model.unc_seen == 0))
+      tb_fail("fence test held no load behind a fence or sent no device write");
+    if (knobs.check_mshr_wake && core.mshr_wakes == 0)
+      tb_fail("no load was told to wait for a free MSHR");
+    if (knobs.check_wbb && wb_open_max < `BSK_WBB_N)
+      tb_fail($sformatf(
+              "at most %0d writebacks were open, the buffer holds %0d", wb_open_max, `BSK_WBB_N));
+    if (knobs.name == "replay_snoop" && (core.rollbacks_behind_complete == 0 ||
+                                         snoops_in_replay == 0))
+      tb_fail("no rollback behind completed stores with a snoop during replay");
+    if (knobs.name == "s1_cross" && model.early_visible == 0)
+      tb_fail("no crossing store was shown by the L1 before it completed");
+
+    // A dropped store sets BUS_ERROR, which holds m_err_irq until written with 1
+    if (knobs.err_store_pct != 0) begin
+      csr_read_now(`BSK_CSR_STATUS, status);
+      $display("[tb] cycle %0d: status %h, m_err_irq %0d, %0d stores dropped", cycle_count, status,
+               core_if.m_err_irq, model.stores_dropped);
+      if (model.stores_dropped == 0) tb_fail("no store was dropped on an ownership error");
+      if (!status[34] || !core_if.m_err_irq)
+        tb_fail("BUS_ERROR or m_err_irq low after a dropped store");
+      core.csr_write(`BSK_CSR_STATUS, 64'(status[31:0]) | (64'd1 << 34));
+      wait_csr();
+      csr_read_now(`BSK_CSR_STATUS, status);
+      if (status[34] || core_if.m_err_irq) tb_fail("BUS_ERROR not cleared by a write of 1");
+    end
+    if (knobs.err_load_pct != 0 && core.traps == 0) tb_fail("no load faulted on an L2 error");
   endtask
 
   initial begin : main
@@ -399,7 +610,10 @@ module tb_top;
     core.drive_idle();
     hold_reset(8);
     release_reset();
+    configure_models();
+    if (knobs.name == "csr_regs") csr_register_test();
     $display("[tb] cycle %0d: traffic starts", cycle_count);
+    if (knobs.name == "s1_cross") run_s1_rounds();
 
     total_loads = 0;
     for (int i = 0; i < knobs.ops; i++) total_loads += longint'(core.source.get(i).is_load());
@@ -418,9 +632,10 @@ module tb_top;
             core.rollbacks
         );
       if (knobs.csr_poll && cycle_count % 500 == 0) begin
-        core.csr_queue.push_back(`BSK_CSR_CNT_BASE);
-        core.csr_queue.push_back(`BSK_CSR_CNT_BASE + 12'd2);
+        core.csr_read(`BSK_CSR_CNT_BASE);
+        core.csr_read(`BSK_CSR_CNT_BASE + 12'd2);
       end
+      if (knobs.check_wbb) wbb_agents();
       if (knobs.reset_mid && !reset_done && core.loads_committed > total_loads / 3) begin
         reset_done = 1;
         reset_mid_traffic();
@@ -447,11 +662,24 @@ module tb_top;
 
     read_counters();
     if (!knobs.reset_mid) begin
-      if (counter(0) != core.loads_committed)
-        tb_fail($sformatf("cnt_load %0d, %0d loads committed", counter(0), core.loads_committed));
+      // A committed FENCE may count as a load or not
+      if (counter(
+              0
+          ) != core.loads_committed && counter(
+              0
+          ) != core.loads_committed + core.fences_committed)
+        tb_fail($sformatf(
+                "cnt_load %0d, %0d loads and %0d fences committed",
+                counter(
+                    0
+                ),
+                core.loads_committed,
+                core.fences_committed
+                ));
       if (counter(10) != core.stores_verified)
         tb_fail($sformatf("cnt_stor %0d, %0d stores committed", counter(10), core.stores_verified));
     end
+    final_checks();
     sb.report();
     $display("[tb] issues %0d, replays %0d, silent loads %0d, rollback requests %0d", core.issues,
              core.replays, core.silent_loads, core.rbq_seen);

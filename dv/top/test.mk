@@ -2,7 +2,7 @@
 # Every test runs one shared testbench binary and picks its program with +test.
 
 TOP_TB_FILES := -f rtl/bsk_lsu.f $(wildcard dv/assert/*_sva.sv) \
-  dv/tb/bsk_mem_pkg.sv dv/tb/bsk_tb_pkg.sv dv/tb/ref/bsk_ref_pkg.sv \
+  dv/tb/bsk_mem_pkg.sv dv/tb/bsk_tb_pkg.sv dv/tb/ref/bsk_vm_pkg.sv dv/tb/ref/bsk_ref_pkg.sv \
   dv/tb/core/bsk_core_pkg.sv dv/tb/core/bsk_core_if.sv \
   dv/tb/l2/bsk_l2_model.sv dv/tb/walker/bsk_walker_model.sv dv/tb/tb_top.sv
 
@@ -101,3 +101,87 @@ top_ssn_wrap_FILES := $(TOP_TB_FILES)
 top_ssn_wrap_DEFINES := +define+BSK_SSN_W=10
 top_ssn_wrap_BUILD := top_tb_ssn10
 top_ssn_wrap_PLUSARGS := +test=ssn_wrap +seed=21 $(TOP_L2_ARGS)
+
+TOP_TESTS += top_vm_sv39
+top_vm_sv39_TOP := tb_top
+top_vm_sv39_FILES := $(TOP_TB_FILES)
+top_vm_sv39_DEFINES :=
+top_vm_sv39_BUILD := top_tb
+top_vm_sv39_PLUSARGS := +test=vm_sv39 +seed=40 $(TOP_AGENT_ARGS)
+
+TOP_TESTS += top_vm_sv48
+top_vm_sv48_TOP := tb_top
+top_vm_sv48_FILES := $(TOP_TB_FILES)
+top_vm_sv48_DEFINES :=
+top_vm_sv48_BUILD := top_tb
+top_vm_sv48_PLUSARGS := +test=vm_sv48 +seed=41 $(TOP_AGENT_ARGS)
+
+TOP_TESTS += top_vm_faults
+top_vm_faults_TOP := tb_top
+top_vm_faults_FILES := $(TOP_TB_FILES)
+top_vm_faults_DEFINES :=
+top_vm_faults_BUILD := top_tb
+top_vm_faults_PLUSARGS := +test=vm_faults +seed=42 $(TOP_L2_ARGS) +walk_ready_pct=50
+
+TOP_TESTS += top_fence
+top_fence_TOP := tb_top
+top_fence_FILES := $(TOP_TB_FILES)
+top_fence_DEFINES :=
+top_fence_BUILD := top_tb
+top_fence_PLUSARGS := +test=fence +seed=43 $(TOP_AGENT_ARGS)
+
+TOP_TESTS += top_csr_regs
+top_csr_regs_TOP := tb_top
+top_csr_regs_FILES := $(TOP_TB_FILES)
+top_csr_regs_DEFINES :=
+top_csr_regs_BUILD := top_tb
+top_csr_regs_PLUSARGS := +test=csr_regs $(TOP_L2_ARGS)
+
+TOP_TESTS += top_mshr_full
+top_mshr_full_TOP := tb_top
+top_mshr_full_FILES := $(TOP_TB_FILES)
+top_mshr_full_DEFINES :=
+top_mshr_full_BUILD := top_tb
+top_mshr_full_PLUSARGS := +test=mshr_full +seed=44 $(TOP_L2_ARGS)
+
+TOP_TESTS += top_wbb_full
+top_wbb_full_TOP := tb_top
+top_wbb_full_FILES := $(TOP_TB_FILES)
+top_wbb_full_DEFINES :=
+top_wbb_full_BUILD := top_tb
+top_wbb_full_PLUSARGS := +test=wbb_full +seed=45 $(TOP_L2_ARGS)
+
+TOP_TESTS += top_drain_race
+top_drain_race_TOP := tb_top
+top_drain_race_FILES := $(TOP_TB_FILES)
+top_drain_race_DEFINES :=
+top_drain_race_BUILD := top_tb
+top_drain_race_PLUSARGS := +test=drain_race +seed=46 $(TOP_L2_ARGS)
+
+TOP_TESTS += top_replay_snoop
+top_replay_snoop_TOP := tb_top
+top_replay_snoop_FILES := $(TOP_TB_FILES)
+top_replay_snoop_DEFINES :=
+top_replay_snoop_BUILD := top_tb
+top_replay_snoop_PLUSARGS := +test=replay_snoop +seed=47 $(TOP_L2_ARGS)
+
+TOP_TESTS += top_bus_error
+top_bus_error_TOP := tb_top
+top_bus_error_FILES := $(TOP_TB_FILES)
+top_bus_error_DEFINES :=
+top_bus_error_BUILD := top_tb
+top_bus_error_PLUSARGS := +test=bus_error +seed=48 $(TOP_AGENT_ARGS)
+
+TOP_TESTS += top_reset_busy
+top_reset_busy_TOP := tb_top
+top_reset_busy_FILES := $(TOP_TB_FILES)
+top_reset_busy_DEFINES :=
+top_reset_busy_BUILD := top_tb
+top_reset_busy_PLUSARGS := +test=reset_busy +seed=49 $(TOP_L2_ARGS)
+
+TOP_TESTS += top_s1_cross
+top_s1_cross_TOP := tb_top
+top_s1_cross_FILES := $(TOP_TB_FILES)
+top_s1_cross_DEFINES :=
+top_s1_cross_BUILD := top_tb
+top_s1_cross_PLUSARGS := +test=s1_cross $(TOP_L2_ARGS)

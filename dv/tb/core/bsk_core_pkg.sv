@@ -12,6 +12,7 @@
 package bsk_core_pkg;
 
   import bsk_tb_pkg::*;
+  import bsk_vm_pkg::*;
   import bsk_ref_pkg::*;
 
   // Live checkpoint as the core sees it
@@ -24,6 +25,8 @@ package bsk_core_pkg;
     bit wrong_path;
     int lq_count;
     int sq_count;
+    bit ctx_switch;
+    int ctx_to;
   endclass
 
   // Group accepted in one cycle, kept for its prediction
@@ -40,8 +43,25 @@ package bsk_core_pkg;
     logic [47:0] stream_base[3];
     int stream_pos[3];
 
+    // Translation contexts, 0 is machine mode without translation
+    bsk_vm_space space;
+    bsk_ctx contexts[$];
+    int gen_ctx;
+    int wrong_ctx;
+    int active_ctx;
+    int no_switch_prog = -1;
+    int unc_count;
+
     function new(bsk_tb_knobs knobs_in);
+      bsk_ctx machine = new();
       knobs = knobs_in;
+      contexts.push_back(machine);
+      gen_ctx = 0;
+      if (knobs.vm_mode != 0) begin
+        space = new();
+        space.build(knobs.vm_mode);
+        foreach (space.contexts[i]) contexts.push_back(space.contexts[i]);
+      end
       for (int i = 0; i < int'(knobs.pool_lines); i++) begin
         hot_lines.push_back(knobs.region_base + 48'(64 * $urandom_range(knobs.region_lines - 1)));
       end
@@ -53,6 +73,85 @@ package bsk_core_pkg;
         add_cross_stores();
         knobs.ops = ops.size();
       end
+      if (knobs.name == "mshr_full" || knobs.name == "reset_busy") add_mshr_misses();
+      if (knobs.name == "wbb_full") add_set_evictions();
+      if (knobs.name == "s1_cross") add_s1_case();
+      if (knobs.directed && knobs.name != "cross_store") knobs.ops = ops.size();
+    endfunction
+
+    // Expected translation and fault of an operation
+    function void classify(bsk_tb_op op);
+      bsk_access result;
+      op.ctx = active_ctx;
+      foreach (op.byte_pa[i]) op.byte_pa[i] = 0;
+      if (op.is_fence()) return;
+      result = check_access(contexts[op.ctx], op.va, op.bytes(), op.is_store());
+      foreach (op.byte_pa[i]) op.byte_pa[i] = result.byte_pa[i];
+      op.fault = result.fault;
+      op.cause = result.cause;
+      op.tval = result.tval;
+      op.tval_alt = result.tval_alt;
+      op.uncached = result.uncached && !result.fault;
+      op.bus_error = 0;
+      if (!op.fault && knobs.err_load_pct + knobs.err_store_pct != 0 &&
+          op.byte_pa[0][47:13] == knobs.err_base[47:13]) begin
+        if (op.is_store()) op.bus_error = 1;
+        else begin
+          op.fault = 1;
+          op.cause = `BSK_CAUSE_LD_ACCESS;
+        end
+      end
+    endfunction
+
+    // Address in the translated test space. Draw until the access faults or not, as
+    // asked, under the context of the generator.
+    function logic [63:0] vm_va(int bytes, bit store);
+      bit faulting = $urandom_range(99) < knobs.fault_pct;
+      logic [63:0] va = 0;
+      for (int attempt = 0; attempt < 40; attempt++) begin
+        bsk_access result;
+        va = vm_page_va(bytes, store);
+        result = check_access(contexts[active_ctx], va, bytes, store);
+        if (result.fault == faulting && !(result.uncached && !store)) return va;
+      end
+      return va;
+    endfunction
+
+    function logic [63:0] vm_page_va(int bytes, bit store);
+      bsk_vm_page page;
+      logic [63:0] offset;
+      page = space.pages[$urandom_range(space.pages.size()-1)];
+      if (page.store_only && !store) page = space.pages[0];
+
+      // Page crossing, then hot lines of the page
+      if (bytes > 1 && page.level == 0 && !page.store_only && $urandom_range(
+              99
+          ) < knobs.cross_page_pct) begin
+        int start = 4097 - bytes + int'($urandom_range(bytes - 2));
+        return page.va + 64'(start);
+      end
+      if (page.name == "pmp edges") begin
+        int edges[6] = '{'h38, 'h48, 'h100, 'h180, 'h40, 'hF8};
+        int start = edges[$urandom_range(5)] + int'($urandom_range(15)) - 8;
+        offset = 64'(start);
+      end else begin
+        int lines[5] = '{0, 1, 2, 5, 63};
+        offset = 64'(64 * lines[$urandom_range(4)]);
+        if (page.level > 0) offset += 64'(4096 * $urandom_range(3) + (1 << (11 + 9 * page.level)));
+        offset += 64'(8 * $urandom_range(3));
+      end
+      if (page.store_only || $urandom_range(99) >= knobs.misalign_pct)
+        offset = offset & ~64'(bytes - 1);
+      return page.va + offset;
+    endfunction
+
+    // Drop the program from a trapped operation on and continue on a new path
+    function void truncate(int prog, int ctx);
+      while (ops.size() > prog) void'(ops.pop_back());
+      gen_ctx = ctx;
+      no_switch_prog = prog;
+      unc_count = 0;
+      foreach (ops[i]) unc_count += int'(ops[i].uncached && !ops[i].fault);
     endfunction
 
     function logic [63:0] random_va(int bytes);
@@ -84,6 +183,8 @@ package bsk_core_pkg;
       op.imm  = 12'(imm_value);
       op.base = va - {{52{op.imm[11]}}, op.imm};
       op.data = {$urandom(), $urandom()};
+      op.aux  = 0;
+      classify(op);
     endfunction
 
     function bsk_tb_op make(int index, bit wrong);
@@ -107,9 +208,49 @@ package bsk_core_pkg;
         return op;
       end
 
+      // Switch the translation context now and then
+      if (!wrong && knobs.vm_mode != 0 && index != no_switch_prog &&
+          (gen_ctx == 0 || $urandom_range(
+              999
+          ) < knobs.ctx_switch_permille)) begin
+        int next = 1 + $urandom_range(contexts.size() - 2);
+        if (next == gen_ctx) next = 1 + next % (contexts.size() - 1);
+        gen_ctx = next;
+        op.ctx_switch = 1;
+      end
+      active_ctx = wrong ? wrong_ctx : gen_ctx;
+
+      if ($urandom_range(99) < knobs.fence_pct) begin
+        op.op  = `BSK_OP_FENCE;
+        op.aux = 8'($urandom_range(255));
+        if ($urandom_range(2) == 0)
+          op.aux = {($urandom_range(1) != 0) ? 4'b0100 : 4'b0001, 4'b0010};
+        op.pc = 64'h1000 + 64'(index[5:0]) * 64'd4;
+        op.va = 0;
+        op.unc_before = unc_count;
+        classify(op);
+        return op;
+      end
+
       store = $urandom_range(99) < knobs.store_pct;
       size  = $urandom_range(3);
-      fill(op, store, size, random_va(1 << size));
+      if (knobs.vm_mode != 0) begin
+        logic [63:0] va = vm_va(1 << size, store);
+        fill(op, store, size, va);
+        // Loads never go to the device
+        if (op.uncached && !store) fill(op, 1, size, va);
+      end else if (store && $urandom_range(99) < knobs.unc_pct) begin
+        fill(op, 1, size, 64'h0100_0000 + 64'((8 * $urandom_range(31)) & ~((1 << size) - 1)));
+      end else if ($urandom_range(99) < knobs.err_load_pct + knobs.err_store_pct) begin
+        logic [63:0] line = {16'd0, knobs.err_base} + (store ? 64'h1000 : 64'h0) +
+            64'(64 * $urandom_range(
+            3
+        ));
+        fill(op, store, size, line + 64'((8 * $urandom_range(7)) & ~((1 << size) - 1)));
+      end else begin
+        fill(op, store, size, random_va(1 << size));
+      end
+      if (op.uncached && !wrong) unc_count++;
       op.pc = 64'h1000 + 64'(index[5:0]) * 64'd4;
       return op;
     endfunction
@@ -142,9 +283,68 @@ package bsk_core_pkg;
       ops.push_back(op);
     endfunction
 
+    // More independent misses than MSHRs
+    function void add_mshr_misses();
+      for (int i = 0; i < 48; i++) begin
+        int offset = 64 * i + 8 * (i % 8);
+        add_op(0, 3, 64'h8010_0000 + 64'(offset));
+      end
+      for (int i = 0; i < 16; i++) add_op(0, 3, 64'h8010_0000 + 64'(64 * i));
+      for (int i = 40; i < 48; i++) add_op(1, 3, 64'h8010_0000 + 64'(64 * i));
+    endfunction
+
+    // Dirty more lines of one set than it has ways, then evict them with loads
+    function void add_set_evictions();
+      for (int round = 0; round < 2; round++) begin
+        for (int way = 0; way < 12; way++)
+        add_op(1, 3, 64'h8020_0140 + 64'(4096 * way) + 64'(8 * round));
+        for (int way = 12; way < 24; way++) add_op(0, 3, 64'h8020_0140 + 64'(4096 * way));
+        for (int way = 0; way < 12; way += 3) add_op(0, 3, 64'h8020_0140 + 64'(4096 * way));
+      end
+    endfunction
+
+    // Second review case S1, one round per line pair so that the predictor trains
+    int s1_store_prog[$];
+    int s1_load_prog [$];
+    function void add_s1_case();
+      for (int round = 0; round < 6; round++) add_op(1, 3, 64'h8030_0008 + 64'(256 * round));
+      add_op(0, 3, 64'h8030_1000);
+      for (int round = 0; round < 6; round++) begin
+        logic [63:0] line = 64'h8030_0000 + 64'(256 * round);
+        int base = ops.size();
+        add_op(1, 3, line + 60);
+        add_op(0, 3, 64'h8030_1000);
+        add_op(0, 2, line + 60);
+        ops[base].gate   = 2 * round + 1;
+        ops[base+1].gate = 2 * round + 2;
+        ops[base+2].gate = 2 * round + 1;
+        for (int i = 0; i < 3; i++) ops[base+i].pc = 64'h3000 + 64'(4 * i);
+        s1_store_prog.push_back(base);
+        s1_load_prog.push_back(base + 2);
+      end
+    endfunction
+
     function bsk_tb_op get(int index);
       while (ops.size() <= index) ops.push_back(make(ops.size(), 0));
       return ops[index];
+    endfunction
+  endclass
+
+  // One access on the CSR port
+  class bsk_csr_access;
+    logic [11:0] addr;
+    bit write;
+    logic [63:0] wdata;
+    bit expect_error;
+    bit error;
+    logic [63:0] rdata;
+
+    function new(logic [11:0] addr_in, bit write_in = 0, logic [63:0] wdata_in = 0,
+                 bit expect_error_in = 0);
+      addr = addr_in;
+      write = write_in;
+      wdata = wdata_in;
+      expect_error = expect_error_in;
     endfunction
   endclass
 
@@ -232,13 +432,38 @@ package bsk_core_pkg;
     int last_committed_prog = -1;
 
     // CSR port
-    logic [11:0] csr_queue[$];
+    bsk_csr_access csr_queue[$];
     bit csr_busy;
-    logic [11:0] csr_addr;
-    logic [11:0] csr_resp_addr;
+    bsk_csr_access csr_now;
+    bsk_csr_access csr_resp;
     bit csr_wait_resp;
     logic [63:0] csr_last[int];
     logic [63:0] csr_value[int];
+    bsk_csr_access csr_done[$];
+
+    // Translation context and traps
+    int ctx_live;
+    int ctx_applied_prog = -1;
+    longint ctx_switches;
+    bit trap_pending;
+    bsk_tb_op trap_op;
+    longint traps;
+    longint traps_second_part;
+    longint tval_of_part;
+    longint fault_results;
+    int gate_open;
+    bit marker_request;
+
+    // Fence and device order
+    bit fence_wait;
+    ssn_t fence_wait_ssn;
+    int fence_unc_need;
+    longint fences_committed;
+    longint fence_held_loads;
+
+    // Cover counts of the directed tests
+    longint mshr_wakes;
+    longint rollbacks_behind_complete;
 
     // Statistics
     longint loads_committed;
@@ -367,6 +592,24 @@ package bsk_core_pkg;
       vif.s_pmpaddr <= '0;
     endtask
 
+    task drive_ctx();
+      bsk_ctx ctx = source.contexts[ctx_live];
+      logic [`BSK_PMP_N*8-1:0] cfg = '0;
+      logic [`BSK_PMP_N*`BSK_PMP_ADDR_W-1:0] addr = '0;
+      for (int i = 0; i < `BSK_PMP_N; i++) begin
+        cfg[8*i+:8] = ctx.pmpcfg[i];
+        addr[`BSK_PMP_ADDR_W*i+:`BSK_PMP_ADDR_W] = ctx.pmpaddr[i];
+      end
+      vif.s_priv <= ctx.priv;
+      vif.s_satp <= ctx.satp;
+      vif.s_mprv <= ctx.mprv;
+      vif.s_mpp <= ctx.mpp;
+      vif.s_sum <= ctx.sum;
+      vif.s_mxr <= ctx.mxr;
+      vif.s_pmpcfg <= cfg;
+      vif.s_pmpaddr <= addr;
+    endtask
+
     function bit ckpt_live(logic [3:0] id);
       foreach (ckpts[i]) if (ckpts[i].id == id) return 1;
       return 0;
@@ -382,6 +625,24 @@ package bsk_core_pkg;
           rollback_id  = rollback_next_id;
           return;
         end
+      end
+      // Some tests send no rollback of their own while a request is visible
+      if (knobs.quiet_on_request && vif.m_rbq_valid) return;
+
+      // Apply a context switch once everything older has committed, and send the
+      // younger operations, which may have used the old context, round again
+      foreach (ckpts[i]) begin
+        bsk_ckpt ckpt = ckpts[i];
+        if (!ckpt.ctx_switch || ckpt.mark_prog <= ctx_applied_prog || rbq_open) continue;
+        if (lq_commit != ckpt.mark_lq || ssn_verify != ckpt.mark_ssn) continue;
+        rollback_now = 1;
+        rollback_id = ckpt.id;
+        ctx_live = ckpt.ctx_to;
+        ctx_applied_prog = ckpt.mark_prog;
+        ctx_switches++;
+        $display("[core] cycle %0d: context %s from prog %0d", cycle,
+                 source.contexts[ctx_live].describe(), ckpt.mark_prog);
+        return;
       end
       if (wrong_pending && cycle >= wrong_resolve_at) begin
         rollback_now = 1;
@@ -414,9 +675,25 @@ package bsk_core_pkg;
       return open.lq_count > `BSK_CKPT_MAX_LD - 2 || open.sq_count > `BSK_CKPT_MAX_ST - 1;
     endfunction
 
+    // A context switch not yet applied, at this program index
+    function bit ctx_pending_at(int prog);
+      bsk_tb_op op;
+      if (prog >= knobs.ops) return 0;
+      op = source.get(prog);
+      return op.ctx_switch && prog > ctx_applied_prog;
+    endfunction
+
+    // The switch gets a checkpoint of its own right before it
+    function bit ctx_marker_needed();
+      bsk_ckpt open = ckpts[ckpts.size()-1];
+      if (on_wrong_path || !ctx_pending_at(next_prog)) return 0;
+      return !(open.ctx_switch && open.mark_prog == next_prog);
+    endfunction
+
     function bit need_marker_now();
       if (ckpt_full_expected()) return 1;
       if (!on_wrong_path && force_marker_prog == next_prog) return 1;
+      if (ctx_marker_needed()) return 1;
       return 0;
     endfunction
 
@@ -430,6 +707,12 @@ package bsk_core_pkg;
       group_marker_slot = 0;
       group_branch = 0;
       if (marker_forced && ckpts.size() >= CkptN) return;
+
+      // A checkpoint alone, as the core opens after an LSU CSR write
+      if (marker_request && !on_wrong_path && ckpts.size() < CkptN) begin
+        group_marker = 1;
+        return;
+      end
       if (program_done()) return;
       if (on_wrong_path && wrong_left <= 0) return;
 
@@ -439,7 +722,9 @@ package bsk_core_pkg;
 
       // Start a mispredicted branch, its checkpoint at slot 0
       if (!on_wrong_path && !program_done() && ckpts.size() < CkptN - 1 && next_prog > last_committed_prog &&
-          knobs.wrong_path_permille != 0 && $urandom_range(
+          !ctx_pending_at(
+              next_prog
+          ) && knobs.wrong_path_permille != 0 && $urandom_range(
               999
           ) < knobs.wrong_path_permille * 3) begin
         group_branch = 1;
@@ -451,15 +736,17 @@ package bsk_core_pkg;
         bsk_tb_op op;
         if (group_branch || on_wrong_path) begin
           if (wrong_left - slot <= 0) break;
+          source.wrong_ctx = ctx_live;
           op = source.make(0, 1);
         end else begin
           if (next_prog + slot >= knobs.ops) break;
           if (slot > 0 && force_marker_prog == next_prog + slot) break;
+          if (slot > 0 && ctx_pending_at(next_prog + slot)) break;
           op = source.get(next_prog + slot).copy();
         end
-        if (op.is_load() && lq_slots == 2) break;
+        if (op.takes_lq() && lq_slots == 2) break;
         if (op.is_store() && sq_slots == 1) break;
-        lq_slots += int'(op.is_load());
+        lq_slots += int'(op.takes_lq());
         sq_slots += int'(op.is_store());
         group.push_back(op);
       end
@@ -473,9 +760,11 @@ package bsk_core_pkg;
       logic [  5:0] sizes = '0;
       logic [  2:0] signs = '0;
       logic [191:0] pcs = '0;
+      logic [ 23:0] auxes = '0;
       foreach (group[i]) begin
         valid[i] = 1'b1;
         ops[3*i+:3] = group[i].op;
+        auxes[8*i+:8] = group[i].aux;
         sizes[2*i+:2] = group[i].size;
         signs[i] = group[i].sign;
         pcs[64*i+:64] = group[i].pc;
@@ -484,7 +773,7 @@ package bsk_core_pkg;
       vif.s_disp_op <= ops;
       vif.s_disp_size <= sizes;
       vif.s_disp_signed <= signs;
-      vif.s_disp_aux <= '0;
+      vif.s_disp_aux <= auxes;
       vif.s_disp_pc <= pcs;
       vif.s_disp_ckpt_valid <= group_marker;
       vif.s_disp_ckpt_slot <= 2'(group_marker_slot);
@@ -495,7 +784,7 @@ package bsk_core_pkg;
       foreach (window[i]) begin
         bsk_tb_op op = window[i];
         if (op.is_load() && !op.silent && op.state == OP_READY && op.ready_at <= cycle &&
-            op.lq_ptr[0] == port[0])
+            op.lq_ptr[0] == port[0] && op.gate <= gate_open)
           choice.push_back(op);
         if (choice.size() >= 6) break;
       end
@@ -507,7 +796,7 @@ package bsk_core_pkg;
       bsk_tb_op choice[$];
       foreach (window[i]) begin
         bsk_tb_op op = window[i];
-        if (op.is_store() && !op.silent) begin
+        if (op.is_store() && !op.silent && op.gate <= gate_open) begin
           if (!data_port && !op.sta_sent && op.sta_ready_at <= cycle) choice.push_back(op);
           if (data_port && !op.std_sent && op.std_ready_at <= cycle) choice.push_back(op);
         end
@@ -592,6 +881,8 @@ package bsk_core_pkg;
       foreach (window[i]) begin
         bsk_tb_op op = window[i];
         if (op.wrong_path) break;
+        if (op.ctx_switch && op.prog > ctx_applied_prog) break;
+        if (op.gate > gate_open) break;
         if (op.dseq <= hzn_dseq || op.silent || op.committed) continue;
         if (op.disp_cycle + longint'(knobs.hzn_lag_max) > cycle) break;
         best = op;
@@ -602,12 +893,14 @@ package bsk_core_pkg;
     task drive_csr();
       if (!csr_busy && csr_queue.size() > 0) begin
         csr_busy = 1;
-        csr_addr = csr_queue.pop_front();
+        csr_now  = csr_queue.pop_front();
       end
       vif.s_csr_valid <= csr_busy;
-      vif.s_csr_write <= 1'b0;
-      vif.s_csr_addr  <= csr_addr;
-      vif.s_csr_wdata <= '0;
+      if (csr_busy) begin
+        vif.s_csr_write <= csr_now.write;
+        vif.s_csr_addr  <= csr_now.addr;
+        vif.s_csr_wdata <= csr_now.wdata;
+      end
     endtask
 
     task drive();
@@ -619,6 +912,7 @@ package bsk_core_pkg;
       plan_rollback();
       vif.s_ckpt_rb_valid <= rollback_now;
       vif.s_ckpt_rb_id <= rollback_id;
+      drive_ctx();
 
       // Dispatch, unless a rollback is being sent
       if (rollback_now) begin
@@ -698,8 +992,14 @@ package bsk_core_pkg;
           end
           if (force_marker_prog >= 0 && fresh.mark_prog == force_marker_prog)
             force_marker_prog = -1;
+          if (!on_wrong_path && !group_branch && slot < group.size() &&
+              group[slot].ctx_switch && group[slot].prog > ctx_applied_prog) begin
+            fresh.ctx_switch = 1;
+            fresh.ctx_to = group[slot].ctx;
+          end
           ckpts.push_back(fresh);
           if (ckpts.size() > CkptN) tb_fail("more than 16 live checkpoints");
+          if (group.size() == 0) marker_request = 0;
         end
         if (slot == group.size()) break;
 
@@ -710,7 +1010,7 @@ package bsk_core_pkg;
           op.disp_cycle = cycle;
           op.ssn_older = vif.s_disp_ssn_older[SsnW*slot+:SsnW];
           op.silent = vif.s_disp_silent[slot];
-          if (op.is_load()) begin
+          if (op.takes_lq()) begin
             op.lq_ptr = vif.s_disp_lq_ptr[LqpW*slot+:LqpW];
             if (op.lq_ptr != lq_expect)
               tb_fail($sformatf(
@@ -729,12 +1029,12 @@ package bsk_core_pkg;
             open.sq_count++;
             st_bcast.delete(op.ssn);
           end
-          if (op.ssn_older != (op.is_load() ? ssn_expect : ssn_expect - ssn_t'(1)))
+          if (op.ssn_older != (op.takes_lq() ? ssn_expect : ssn_expect - ssn_t'(1)))
             tb_fail($sformatf(
                     "slot %0d got ssn_older %h, %h expected",
                     slot,
                     op.ssn_older,
-                    op.is_load() ? ssn_expect : ssn_expect - ssn_t'(1)
+                    op.takes_lq() ? ssn_expect : ssn_expect - ssn_t'(1)
                     ));
           check_silent(op);
           if (!op.wrong_path) next_prog = op.prog + 1;
@@ -756,6 +1056,8 @@ package bsk_core_pkg;
               rpl_expect.push_back(op);
               silent_loads++;
             end
+          end else if (op.is_fence()) begin
+            op.state = OP_DONE;
           end else if (op.is_load()) begin
             op.state = OP_WAIT_PRED;
             record.slots[slot] = op;
@@ -780,7 +1082,7 @@ package bsk_core_pkg;
     function void check_silent(bsk_tb_op op);
       bit silent_now;
       bit silent_before;
-      if (op.is_load()) begin
+      if (op.takes_lq()) begin
         silent_now = lqp_before(op.lq_ptr, vif.m_cmt_lq_ptr);
         silent_before = lqp_before(op.lq_ptr, lq_commit);
       end else begin
@@ -796,7 +1098,7 @@ package bsk_core_pkg;
                 ssn_verify
                 ));
       if (op.wrong_path && op.silent) tb_fail({"wrong-path operation silent: ", op.describe()});
-      if (op.silent && op.is_load() && committed_lq.exists(
+      if (op.silent && op.takes_lq() && committed_lq.exists(
               op.prog
           ) && committed_lq[op.prog] != op.lq_ptr)
         tb_fail($sformatf(
@@ -908,6 +1210,29 @@ package bsk_core_pkg;
            vif.m_ldr_wake_arg[SsnW*pipe+:SsnW],
            op.describe()
            ));
+      // Results under the context the model used must agree with its fault
+      if (op.issue_ctx == op.ctx) begin
+        if (status == `BSK_RES_DATA && op.fault)
+          tb_fail({"DATA result, the model expects a fault: ", op.describe()});
+        if (status == `BSK_RES_FAULT && !op.fault)
+          tb_fail($sformatf(
+                  "FAULT result cause %0d tval %h, the model expects none: %s",
+                  vif.m_ldr_cause[4*pipe+:4],
+                  vif.m_ldr_data[64*pipe+:64],
+                  op.describe()
+                  ));
+        if (status == `BSK_RES_FAULT && (vif.m_ldr_cause[4*pipe+:4] != op.cause ||
+            (vif.m_ldr_data[64*pipe+:64] != op.tval && vif.m_ldr_data[64*pipe+:64] != op.tval_alt)))
+          tb_fail($sformatf(
+                  "FAULT result cause %0d tval %h, the model expects cause %0d tval %h: %s",
+                  vif.m_ldr_cause[4*pipe+:4],
+                  vif.m_ldr_data[64*pipe+:64],
+                  op.cause,
+                  op.tval,
+                  op.describe()
+                  ));
+      end
+
       case (status)
         `BSK_RES_DATA: begin
           if (!op.is_split()) hit_latency.push_back(cycle - op.issue_at);
@@ -919,6 +1244,7 @@ package bsk_core_pkg;
           op.wake = vif.m_ldr_wake[3*pipe+:3];
           op.wake_arg = vif.m_ldr_wake_arg[SsnW*pipe+:SsnW];
           replays++;
+          if (op.wake == `BSK_WAKE_MSHR) mshr_wakes++;
           check_wake_promise(op);
           op.state = OP_WAIT_WAKE;
           if (wake_satisfied(op)) begin
@@ -928,8 +1254,8 @@ package bsk_core_pkg;
         end
         `BSK_RES_FAULT: begin
           op.state = OP_DONE;
-          $display("[core] cycle %0d fault cause %0d on %s", cycle, vif.m_ldr_cause[4*pipe+:4],
-                   op.describe());
+          fault_results++;
+          note($sformatf("fault cause %0d on %s", vif.m_ldr_cause[4*pipe+:4], op.describe()));
         end
         default: op.state = OP_DEFERRED;
       endcase
@@ -1084,13 +1410,41 @@ package bsk_core_pkg;
       if (new_commit != lq_commit) begin
         foreach (window[i]) begin
           bsk_tb_op op = window[i];
-          if (!op.is_load() || op.committed) continue;
+          if (!op.takes_lq() || op.committed) continue;
           if (!lqp_before(op.lq_ptr, new_commit)) continue;
           if (op.wrong_path) tb_fail({"wrong-path load committed: ", op.describe()});
+          if (op.fault) tb_fail({"committed although the model expects a fault: ", op.describe()});
           op.committed = 1;
           op.commit_cycle = cycle;
           committed_lq[op.prog] = op.lq_ptr;
           if (op.prog > last_committed_prog) last_committed_prog = op.prog;
+          if (op.is_fence()) begin
+            fences_committed++;
+            if (op.fence_holds_loads()) begin
+              fence_wait = 1;
+              fence_wait_ssn = op.ssn_older;
+              fence_unc_need = op.unc_before;
+            end
+            continue;
+          end
+          // Loads behind a W or O to R fence wait for the older stores to complete
+          if (fence_wait) begin
+            if (ssn_before(new_complete, fence_wait_ssn))
+              tb_fail($sformatf(
+                      "%s committed with ssn_complete %h before the fence's ssn_older %h",
+                      op.describe(),
+                      new_complete,
+                      fence_wait_ssn
+                      ));
+            if (model.unc_seen < longint'(fence_unc_need))
+              tb_fail($sformatf(
+                      "%s committed after a fence with %0d of %0d older device writes seen",
+                      op.describe(),
+                      model.unc_seen,
+                      fence_unc_need
+                      ));
+            fence_held_loads++;
+          end
           loads_committed++;
           final_wait.push_back(op);
         end
@@ -1107,12 +1461,13 @@ package bsk_core_pkg;
           tb_fail($sformatf("ssn_verify reached %h, no store dispatched with it", ssn_verify));
         if (op.wrong_path) tb_fail({"wrong-path store committed: ", op.describe()});
         if (op.committed) continue;
+        if (op.fault) tb_fail({"committed although the model expects a fault: ", op.describe()});
         op.committed = 1;
         op.commit_cycle = cycle;
         committed_ssn[op.prog] = op.ssn;
         if (op.prog > last_committed_prog) last_committed_prog = op.prog;
         stores_verified++;
-        model.store_commit(op.prog, op.ssn, op.va, op.bytes(), op.data);
+        model.store_commit(op);
         note({"commit ", op.describe()});
       end
 
@@ -1165,13 +1520,7 @@ package bsk_core_pkg;
             end
           end
         end
-        `BSK_RBQ_FAULT:
-        tb_fail($sformatf(
-                "FAULT request cause %0d tval %h at LQ pointer %h",
-                vif.m_rbq_cause,
-                vif.m_rbq_tval,
-                vif.m_rbq_lq_ptr
-                ));
+        `BSK_RBQ_FAULT: if (!rollback_now) check_fault_request();
         default: ;
       endcase
       // A rollback in this cycle to the named checkpoint or an older one answers the request
@@ -1184,6 +1533,57 @@ package bsk_core_pkg;
       rbq_seen++;
       rollback_next = 1;
       rollback_next_id = vif.m_rbq_ckpt;
+    endfunction
+
+    // The FAULT request must name the oldest uncommitted operation, which the model
+    // expects to fault with this cause and tval
+    function void check_fault_request();
+      bsk_tb_op op = null;
+      foreach (window[i]) begin
+        if (window[i].committed || window[i].silent || window[i].wrong_path) continue;
+        op = window[i];
+        break;
+      end
+      if (op == null)
+        tb_fail($sformatf(
+                "FAULT request cause %0d tval %h at LQ pointer %h with nothing uncommitted",
+                vif.m_rbq_cause,
+                vif.m_rbq_tval,
+                vif.m_rbq_lq_ptr
+                ));
+      if (!op.fault)
+        tb_fail($sformatf(
+                "FAULT request cause %0d tval %h lq %h ssn %h, the model expects no fault for %s",
+                vif.m_rbq_cause,
+                vif.m_rbq_tval,
+                vif.m_rbq_lq_ptr,
+                vif.m_rbq_ssn,
+                op.describe()
+                ));
+      if (vif.m_rbq_cause != op.cause ||
+          (vif.m_rbq_tval != op.tval && vif.m_rbq_tval != op.tval_alt))
+        tb_fail($sformatf(
+                "FAULT request cause %0d tval %h for %s, model expects cause %0d tval %h",
+                vif.m_rbq_cause,
+                vif.m_rbq_tval,
+                op.describe(),
+                op.cause,
+                op.tval
+                ));
+      if (vif.m_rbq_lq_ptr != op.lq_ptr ||
+          (vif.m_rbq_ssn != op.ssn_older && !(op.is_store() && vif.m_rbq_ssn == op.ssn)))
+        tb_fail($sformatf(
+                "FAULT request at lq %h ssn %h, faulting operation is %s",
+                vif.m_rbq_lq_ptr,
+                vif.m_rbq_ssn,
+                op.describe()
+                ));
+      if (op.tval_alt != op.tval) begin
+        traps_second_part++;
+        tval_of_part += longint'(vif.m_rbq_tval == op.tval_alt);
+      end
+      trap_pending = 1;
+      trap_op = op;
     endfunction
 
     // Apply a rollback sent this cycle
@@ -1203,6 +1603,17 @@ package bsk_core_pkg;
         end
       end
       rollbacks++;
+      if (ssn_before(target.mark_ssn, ssn_complete)) rollbacks_behind_complete++;
+
+      // Trap at the faulting operation: drop it and continue on a new path
+      if (trap_pending && rbq_done_at == cycle) begin
+        traps++;
+        $display("[core] cycle %0d: trap cause %0d at %s", cycle, trap_op.cause,
+                 trap_op.describe());
+        source.truncate(trap_op.prog, trap_op.ctx);
+        if (knobs.ops < trap_op.prog + 1) knobs.ops = trap_op.prog + 1;
+      end
+      trap_pending = 0;
       note($sformatf(
            "rollback to checkpoint %0d mark lq %h ssn %h prog %0d",
            rollback_id,
@@ -1260,23 +1671,55 @@ package bsk_core_pkg;
       foreach (window[i]) if (window[i].committed || window[i].silent) hzn_dseq = window[i].dseq;
     endfunction
 
+    function void csr_read(logic [11:0] addr, bit expect_error = 0);
+      bsk_csr_access access = new(addr, 0, 0, expect_error);
+      csr_queue.push_back(access);
+    endfunction
+
+    function void csr_write(logic [11:0] addr, logic [63:0] data, bit expect_error = 0);
+      bsk_csr_access access = new(addr, 1, data, expect_error);
+      csr_queue.push_back(access);
+    endfunction
+
+    function bit csr_idle();
+      return csr_queue.size() == 0 && !csr_busy && !csr_wait_resp;
+    endfunction
+
     function void take_csr();
       if (csr_wait_resp) begin
+        int key = int'(csr_resp.addr);
         if (!vif.s_csr_rvalid) tb_fail("no CSR response in the cycle after acceptance");
-        if (vif.s_csr_error) tb_fail($sformatf("CSR %h answered with error", csr_resp_addr));
-        if (csr_last.exists(int'(csr_resp_addr)) && vif.s_csr_rdata < csr_last[int'(csr_resp_addr)])
+        csr_resp.error = vif.s_csr_error;
+        csr_resp.rdata = vif.s_csr_rdata;
+        csr_done.push_back(csr_resp);
+        if (vif.s_csr_error != csr_resp.expect_error)
           tb_fail($sformatf(
-                  "counter %h moved back from %0d to %0d",
-                  csr_resp_addr,
-                  csr_last[int'(csr_resp_addr)],
-                  vif.s_csr_rdata
+                  "CSR %s %h answered with error %0d",
+                  csr_resp.write ? "write" : "read",
+                  csr_resp.addr,
+                  vif.s_csr_error
                   ));
-        csr_last[int'(csr_resp_addr)] = vif.s_csr_rdata;
-        csr_value[int'(csr_resp_addr)] = vif.s_csr_rdata;
+        if (csr_resp.write && vif.s_csr_rdata != 0)
+          tb_fail($sformatf(
+                  "CSR write %h answered with read data %h", csr_resp.addr, vif.s_csr_rdata));
+        if (csr_resp.write) csr_last.delete(key);
+        else if (!csr_resp.expect_error) begin
+          if (key >= int'(`BSK_CSR_CNT_BASE) && csr_last.exists(
+                  key
+              ) && vif.s_csr_rdata < csr_last[key])
+            tb_fail($sformatf(
+                    "counter %h moved back from %0d to %0d",
+                    csr_resp.addr,
+                    csr_last[key],
+                    vif.s_csr_rdata
+                    ));
+          csr_last[key]  = vif.s_csr_rdata;
+          csr_value[key] = vif.s_csr_rdata;
+        end
         csr_wait_resp = 0;
       end else if (vif.s_csr_rvalid) tb_fail("CSR response with no access outstanding");
       if (csr_busy && vif.s_csr_ready) begin
-        csr_resp_addr = csr_addr;
+        csr_resp = csr_now;
         csr_busy = 0;
         csr_wait_resp = 1;
       end
@@ -1307,6 +1750,7 @@ package bsk_core_pkg;
           bsk_tb_op op = ld_hold[port];
           op.state = OP_ISSUED;
           op.issue_at = cycle;
+          op.issue_ctx = ctx_live;
           op.result_at = cycle + (op.is_split() ? 5 : 4);
           op.issues++;
           issues++;

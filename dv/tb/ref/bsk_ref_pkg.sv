@@ -43,6 +43,26 @@ package bsk_ref_pkg;
       return ver_value[ver_value.size()-1];
     endfunction
 
+    // A unit write that shows a pending own store makes it visible from then on
+    function bit show_own(logic [7:0] value, longint instant);
+      if (value == mem_now()) return 0;
+      for (int i = own_prog.size() - 1; i >= 0 && own_done[i] < 0; i--) begin
+        if (own_value[i] == value) begin
+          for (int j = 0; j <= i; j++) if (own_done[j] < 0) own_done[j] = instant;
+          ver_time.push_back(instant);
+          ver_value.push_back(value);
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function bit own_pending(logic [7:0] value);
+      for (int i = own_prog.size() - 1; i >= 0 && own_done[i] < 0; i--)
+      if (own_value[i] == value) return 1;
+      return 0;
+    endfunction
+
     function int youngest_own_before(int prog);
       for (int i = own_prog.size() - 1; i >= 0; i--) begin
         if (own_prog[i] < prog) return i;
@@ -72,6 +92,7 @@ package bsk_ref_pkg;
   class bsk_ref_store;
     int prog;
     ssn_t ssn;
+    bit dropped;
     bsk_ref_byte cells[$];
     int slots[$];
   endclass
@@ -85,6 +106,15 @@ package bsk_ref_pkg;
     longint stores_completed;
     longint unit_writes_checked;
     longint remote_writes;
+    longint early_visible;
+    longint stores_dropped;
+
+    // Device writes expected in program order
+    logic [47:0] unc_addr[$];
+    logic [63:0] unc_data[$];
+    logic [7:0] unc_mask[$];
+    longint unc_seen;
+    longint unc_committed;
 
     function bsk_ref_byte byte_of(logic [47:0] addr);
       longint key = longint'(addr);
@@ -93,20 +123,28 @@ package bsk_ref_pkg;
     endfunction
 
     // Store committed by ssn_verify, in program order
-    function void store_commit(int prog, ssn_t ssn, logic [63:0] va, int bytes, logic [63:0] data);
+    function void store_commit(bsk_tb_op op);
       bsk_ref_store store = new();
-      if (prog <= last_store_prog)
-        tb_fail($sformatf("store prog %0d committed after prog %0d", prog, last_store_prog));
-      last_store_prog = prog;
-      store.prog = prog;
-      store.ssn = ssn;
-      for (int i = 0; i < bytes; i++) begin
-        bsk_ref_byte target = byte_of(48'(va + 64'(i)));
-        target.own_prog.push_back(prog);
-        target.own_value.push_back(data[8*i+:8]);
+      if (op.prog <= last_store_prog)
+        tb_fail($sformatf("store prog %0d committed after prog %0d", op.prog, last_store_prog));
+      last_store_prog = op.prog;
+      store.prog = op.prog;
+      store.ssn = op.ssn;
+      store.dropped = op.bus_error;
+      for (int i = 0; i < op.bytes(); i++) begin
+        bsk_ref_byte target = byte_of(op.byte_pa[i]);
+        target.own_prog.push_back(op.prog);
+        target.own_value.push_back(op.data[8*i+:8]);
         target.own_done.push_back(-1);
         store.cells.push_back(target);
         store.slots.push_back(target.own_prog.size() - 1);
+      end
+      if (op.uncached) begin
+        logic [47:0] dword = {op.byte_pa[0][47:3], 3'd0};
+        unc_addr.push_back(dword);
+        unc_data.push_back(op.data << (8 * op.byte_pa[0][2:0]));
+        unc_mask.push_back(8'(((32'd1 << op.bytes()) - 1) << op.byte_pa[0][2:0]));
+        unc_committed++;
       end
       pending.push_back(store);
       stores_committed++;
@@ -119,11 +157,15 @@ package bsk_ref_pkg;
       )) begin
         bsk_ref_store store = pending.pop_front();
         foreach (store.cells[i]) begin
+          // Bytes already shown by a unit write, and dropped stores, add no version
+          if (store.cells[i].own_done[store.slots[i]] >= 0) continue;
           store.cells[i].own_done[store.slots[i]] = instant;
+          if (store.dropped) continue;
           store.cells[i].ver_time.push_back(instant);
           store.cells[i].ver_value.push_back(store.cells[i].own_value[store.slots[i]]);
         end
         stores_completed++;
+        stores_dropped += longint'(store.dropped);
       end
     endfunction
 
@@ -135,22 +177,59 @@ package bsk_ref_pkg;
       remote_writes++;
     endfunction
 
-    // Data written back by the unit must be memory as the model has it. A store that
-    // the L1 holds while ssn_complete has not yet moved is also accepted.
-    function void unit_write(logic [47:0] addr, logic [7:0] value, string what);
+    // Data written by the unit must be memory as the model has it, or the bytes of a
+    // committed own store that has not completed, which then become visible.
+    function void unit_write(logic [47:0] addr, logic [7:0] value, string what, longint instant);
       bsk_ref_byte target = byte_of(addr);
       logic [7:0] expected = target.mem_now();
-      logic [7:0] committed = expected;
-      if (target.own_value.size() > 0) committed = target.own_value[target.own_value.size()-1];
       unit_writes_checked++;
-      if (value != expected && value != committed)
+      if (value == expected) return;
+      if (!target.own_pending(value))
         tb_fail($sformatf("%s byte %h: unit wrote %h, model has %h", what, addr, value, expected));
+      if (target.show_own(value, instant)) early_visible++;
     endfunction
 
-    function logic [63:0] raw_value(int prog, logic [63:0] va, int bytes, longint instant);
+    // Device writes arrive in program order
+    function void device_write(logic [47:0] line, logic [511:0] data, logic [63:0] mask);
+      logic [47:0] dword;
+      logic [7:0] lane_mask;
+      logic [63:0] lane_data;
+      int first = 0;
+      while (first < 64 && !mask[first]) first++;
+      dword = line + 48'(first & ~7);
+      lane_mask = mask[(first&~7)+:8];
+      lane_data = data[8*(first&~7)+:64];
+      if (unc_addr.size() == 0)
+        tb_fail($sformatf("device write to %h with no uncached store committed", dword));
+      if (unc_addr[0] != dword || unc_mask[0] != lane_mask ||
+          ((unc_data[0] ^ lane_data) & mask_bits(
+              lane_mask
+          )) != 0)
+        tb_fail($sformatf(
+                "device write %h mask %h data %h, next in program order is %h mask %h data %h",
+                dword,
+                lane_mask,
+                lane_data,
+                unc_addr[0],
+                unc_mask[0],
+                unc_data[0]
+                ));
+      void'(unc_addr.pop_front());
+      void'(unc_data.pop_front());
+      void'(unc_mask.pop_front());
+      unc_seen++;
+    endfunction
+
+    static function logic [63:0] mask_bits(logic [7:0] mask);
+      logic [63:0] bits;
+      for (int i = 0; i < 8; i++) bits[8*i+:8] = {8{mask[i]}};
+      return bits;
+    endfunction
+
+    function logic [63:0] raw_value(bsk_tb_op load, longint instant);
       logic [63:0] raw = '0;
-      for (int i = 0; i < bytes; i++) begin
-        raw[8*i+:8] = byte_of(48'(va + 64'(i))).value_for(prog, instant);
+      for (int i = 0; i < load.bytes(); i++) begin
+        raw[8*i+:8] = byte_of(load.byte_pa[i]).value_for(load.prog, instant);
       end
       return raw;
     endfunction
@@ -160,13 +239,12 @@ package bsk_ref_pkg;
       longint instants[$];
       instants.push_back(low);
       for (int i = 0; i < load.bytes(); i++) begin
-        byte_of(48'(load.va + 64'(i))).add_changes(load.prog, low, high, instants);
+        byte_of(load.byte_pa[i]).add_changes(load.prog, low, high, instants);
       end
       instants.sort();
       foreach (instants[i]) begin
         logic [63:0] expected;
-        expected = extend_value(raw_value(load.prog, load.va, load.bytes(), instants[i]), load.size,
-                                load.sign);
+        expected = extend_value(raw_value(load, instants[i]), load.size, load.sign);
         if (expected == value) return instants[i];
       end
       return -1;
@@ -184,6 +262,9 @@ package bsk_ref_pkg;
         target.own_done.delete();
       end
       pending.delete();
+      unc_addr.delete();
+      unc_data.delete();
+      unc_mask.delete();
     endfunction
 
     function bit drained();
@@ -210,12 +291,15 @@ package bsk_ref_pkg;
           logic [47:0] addr = write.line + 48'(i);
           case (write.src)
             BSK_SRC_SETUP, BSK_SRC_AGENT: model.remote_write(addr, write.data[8*i+:8], write.cycle);
-            BSK_SRC_WRITEBACK: model.unit_write(addr, write.data[8*i+:8], "writeback");
-            BSK_SRC_SNOOP_DATA: model.unit_write(addr, write.data[8*i+:8], "snoop data");
-            default: model.unit_write(addr, write.data[8*i+:8], "uncached write");
+            BSK_SRC_WRITEBACK: model.unit_write(addr, write.data[8*i+:8], "writeback", write.cycle);
+            BSK_SRC_SNOOP_DATA:
+            model.unit_write(addr, write.data[8*i+:8], "snoop data", write.cycle);
+            default: model.unit_write(addr, write.data[8*i+:8], "uncached write", write.cycle);
           endcase
         end
       end
+      if (write.src == BSK_SRC_WRITE_NOSNOOP)
+        model.device_write(write.line, write.data, write.mask);
       if (write.src != BSK_SRC_SETUP && write.src != BSK_SRC_AGENT) unit_lines++;
     endfunction
   endclass
@@ -239,15 +323,8 @@ package bsk_ref_pkg;
       if (instant < 0) begin
         logic [63:0] at_low;
         logic [63:0] at_high;
-        at_low = extend_value(model.raw_value(load.prog, load.va, load.bytes(), last_instant),
-                              load.size, load.sign);
-        at_high = extend_value(
-            model.raw_value(
-                load.prog, load.va, load.bytes(), load.commit_cycle
-            ),
-            load.size,
-            load.sign
-        );
+        at_low  = extend_value(model.raw_value(load, last_instant), load.size, load.sign);
+        at_high = extend_value(model.raw_value(load, load.commit_cycle), load.size, load.sign);
         tb_fail($sformatf(
                 "committed load %s got %h, model allows %h at cycle %0d .. %h at cycle %0d",
                 load.describe(),
@@ -264,8 +341,11 @@ package bsk_ref_pkg;
 
     function void report();
       $display(
-          "[sb] loads checked %0d, stores committed %0d completed %0d, unit writes checked %0d",
-          loads_checked, model.stores_committed, model.stores_completed, model.unit_writes_checked);
+          "[sb] loads checked %0d, stores committed %0d completed %0d dropped %0d, unit writes checked %0d",
+          loads_checked, model.stores_committed, model.stores_completed, model.stores_dropped,
+          model.unit_writes_checked);
+      $display("[sb] device writes %0d of %0d in order, own bytes shown early %0d", model.unc_seen,
+               model.unc_committed, model.early_visible);
     endfunction
   endclass
 

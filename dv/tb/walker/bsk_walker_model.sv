@@ -31,6 +31,9 @@ module bsk_walker_model (
   longint cycle;
   longint due;
   bit [63:0] walk_satp;
+  bit request_seen;
+  bit [63:0] request_satp;
+  bit [63:0] last_satp;
   bit [`BSK_VPN_W-1:0] walk_vpn;
   bit [63:0] reply_pte;
   bit [1:0] reply_level;
@@ -69,14 +72,29 @@ module bsk_walker_model (
       cycle = 0;
       busy = 0;
       ready_now = 0;
+      request_seen = 0;
     end else begin
+      // Keep satp as it stood when the request appeared, because the core may
+      // switch contexts while a walk of a squashed access waits for ready. A
+      // request raised in the cycle of a switch may carry the ASID of the cycle
+      // before, and then walks with that satp.
+      if (m_walk_valid && !request_seen) begin
+        request_seen = 1;
+        request_satp = s_satp;
+        if (m_walk_asid != s_satp[59:44] && m_walk_asid == last_satp[59:44])
+          request_satp = last_satp;
+      end
+
       // Take a request
       if (m_walk_valid && ready_now) begin
         if (busy) protocol_error("walk request while a walk is in progress");
-        if (m_walk_asid != s_satp[59:44])
-          protocol_error($sformatf("walk asid %04h, satp.ASID %04h", m_walk_asid, s_satp[59:44]));
+        if (m_walk_asid != request_satp[59:44])
+          protocol_error(
+              $sformatf(
+              "walk asid %04h, satp.ASID %04h at the request", m_walk_asid, request_satp[59:44]));
         busy = 1;
-        walk_satp = s_satp;
+        request_seen = 0;
+        walk_satp = request_satp;
         walk_vpn = m_walk_vpn;
         due = cycle + longint'(rng.range(cfg.lat_min, cfg.lat_max));
         cfg.walks++;
@@ -91,6 +109,7 @@ module bsk_walker_model (
 
       ready_now = !busy && rng.chance(cfg.ready_pct);
     end
+    last_satp = s_satp;
 
     m_walk_ready_reg  <= ready_now;
     s_walkr_valid_reg <= reply_now;

@@ -229,7 +229,14 @@ module tb_bsk_l1d;
     return line[LW-1:SW] >= 36'hE00;
   endfunction
 
+  // Send all traffic to these lines while the list is not empty
+  logic [LW-1:0] hot_lines[$];
+  bit check_priority;
+  bit priority_broken;
+  int priority_loads;
+
   function automatic logic [LW-1:0] pick_line(int error_percent);
+    if (hot_lines.size() > 0) return hot_lines[$urandom_range(hot_lines.size()-1)];
     if ($urandom_range(99) < error_percent)
       return error_lines[$urandom_range(error_lines.size()-1)];
     return pool[$urandom_range(pool.size()-1)];
@@ -616,6 +623,11 @@ module tb_bsk_l1d;
         st3[p].mshr = lp_s3_miss_id[p*IW+:IW];
         st3[p].expect_data = ref_word(st3[p].addr);
         if (st3[p].hit && !lp_s3_rd_valid[p]) $fatal(1, "tb: hit without read");
+        if (check_priority && !priority_broken && st3[p].hit) begin
+          if (!lp_s3_grant[p] && !sb_full)
+            $fatal(1, "load %h lost its bank while the store buffer had room", st3[p].addr);
+          priority_loads++;
+        end
       end
     end
 
@@ -977,6 +989,9 @@ module tb_bsk_l1d;
         $display("[%0d] grant %b error %b", cycle, dr_grant_valid, dr_grant_error);
     end
 
+    // Stop the priority check once a line request goes out
+    if (check_priority && creq_valid && creq_op != `BSK_CREQ_WRITE_NOSNOOP) priority_broken = 1;
+
     // Sample and update the models
     if (ev_valid) begin
       ev_seen[ev_line] = 1;
@@ -1136,6 +1151,29 @@ module tb_bsk_l1d;
     run_phase("after reset", 15000);
     quiesce("second half");
     flush_check("second half");
+
+    // Give loads the banks while the store buffer has room
+    // The hot lines are first loaded and written, so that the checked phase
+    // sends no line request and has no fill or snoop on the banks.
+    hot_lines = '{pool[30], pool[31], pool[32], pool[33]};
+    sb_full_percent = 0;
+    load_percent = 90;
+    store_percent = 60;
+    loads_enabled = 1;
+    stores_enabled = 1;
+    run_phase("priority warm-up", 1000);
+    quiesce("priority warm-up");
+    loads_enabled  = 1;
+    stores_enabled = 1;
+    check_priority = 1;
+    run_phase("load priority", 3000);
+    check_priority = 0;
+    if (priority_broken) $fatal(1, "load priority: a line request went out during the check");
+    $display("[%0d]   %0d hit loads checked for bank priority", cycle, priority_loads);
+    quiesce("load priority");
+    hot_lines.delete();
+    sb_full_percent = stress ? 80 : 10;
+    flush_check("load priority");
 
     if (count_loads < 1000 || count_words < 500 || count_writebacks < 10 || count_snoop_data < 10 ||
         count_upgrades < 1 || count_grant_errors < 1 || count_load_faults < 1 || count_uncached < 1)
