@@ -52,6 +52,18 @@ module bsk_ssbf (
   reg [SSN-1:0] entry_ssn_reg[0:ENTRIES-1];
   reg [EVT-1:0] entry_evt_reg[0:ENTRIES-1];
 
+  // Partial line tags and a row alias stamp
+  // An entry keeps the tag of the line that stamped it. A store from another
+  // line moves the entry's stamp into the row's alias stamp first, and a lookup
+  // whose tag differs takes the alias stamp. Stamps only move up, so a lookup
+  // is never older than before, and distant lines stop sharing entries.
+  localparam integer TAG_W = 6;
+  reg [ENTRIES-1:0] entry_tagged_reg;
+  reg [TAG_W-1:0] entry_tag_reg[0:ENTRIES-1];
+  reg [ROWS-1:0] alias_valid_reg;
+  reg [SSN-1:0] alias_ssn_reg[0:ROWS-1];
+  reg [EVT-1:0] alias_evt_reg[0:ROWS-1];
+
   // Floor and the largest stamps made since the last reset
   reg [SSN-1:0] floor_ssn_reg;
   reg [EVT-1:0] floor_evt_reg;
@@ -162,12 +174,41 @@ module bsk_ssbf (
   end
 
   // Write the stamp array
+  wire [TAG_W-1:0] store_tag = s_gw_gran[3+ROW_W+:TAG_W];
+  wire [ROW_W-1:0] store_row = store_idx[IDX_W-1:3];
+  wire store_hit_valid = entry_valid_reg[store_idx];
+  wire store_same_tag = store_hit_valid && entry_tagged_reg[store_idx] &&
+      entry_tag_reg[store_idx] == store_tag;
+  wire store_row_event = s_rw_valid && event_row == store_row;
+  reg [SSN-1:0] spill_ssn;
+  reg [EVT-1:0] spill_evt;
+  always @* begin
+    spill_ssn = alias_valid_reg[store_row] ? alias_ssn_reg[store_row] : floor_ssn_reg;
+    spill_evt = alias_valid_reg[store_row] ? alias_evt_reg[store_row] : floor_evt_reg;
+    if (store_hit_valid && newer(
+            entry_ssn_reg[store_idx], entry_evt_reg[store_idx], spill_ssn, spill_evt
+        )) begin
+      spill_ssn = entry_ssn_reg[store_idx];
+      spill_evt = entry_evt_reg[store_idx];
+    end
+    if (store_row_event && newer(event_ssn, event_evt, spill_ssn, spill_evt)) begin
+      spill_ssn = event_ssn;
+      spill_evt = event_evt;
+    end
+  end
+  wire row_alias_raise = !alias_valid_reg[event_row] || newer(
+      event_ssn, event_evt, alias_ssn_reg[event_row], alias_evt_reg[event_row]
+  );
   integer slot;
   always @(posedge clk) begin
     if (!rst_n) begin
-      entry_valid_reg <= {ENTRIES{1'b0}};
+      entry_valid_reg  <= {ENTRIES{1'b0}};
+      entry_tagged_reg <= {ENTRIES{1'b0}};
+      alias_valid_reg  <= {ROWS{1'b0}};
     end else if (conservative_reset) begin
-      entry_valid_reg <= {ENTRIES{1'b0}};
+      entry_valid_reg  <= {ENTRIES{1'b0}};
+      entry_tagged_reg <= {ENTRIES{1'b0}};
+      alias_valid_reg  <= {ROWS{1'b0}};
     end else begin
       if (s_rw_valid) begin
         for (slot = 0; slot < GRANS; slot = slot + 1) begin
@@ -175,15 +216,28 @@ module bsk_ssbf (
             entry_ssn_reg[{event_row, slot[2:0]}] <= event_ssn;
             entry_evt_reg[{event_row, slot[2:0]}] <= event_evt;
           end
+          if (!entry_valid_reg[{event_row, slot[2:0]}])
+            entry_tagged_reg[{event_row, slot[2:0]}] <= 1'b0;
           entry_valid_reg[{event_row, slot[2:0]}] <= 1'b1;
+        end
+        if (row_alias_raise) begin
+          alias_ssn_reg[event_row]   <= event_ssn;
+          alias_evt_reg[event_row]   <= event_evt;
+          alias_valid_reg[event_row] <= 1'b1;
         end
       end
 
-      // A store stamp is never below an event stamp of the same cycle, so it wins
       if (s_gw_valid) begin
-        entry_ssn_reg[store_idx]   <= s_gw_ssn;
-        entry_evt_reg[store_idx]   <= {EVT{1'b0}};
+        entry_ssn_reg[store_idx] <= s_gw_ssn;
+        entry_evt_reg[store_idx] <= {EVT{1'b0}};
         entry_valid_reg[store_idx] <= 1'b1;
+        entry_tag_reg[store_idx] <= store_tag;
+        entry_tagged_reg[store_idx] <= 1'b1;
+        if (!store_same_tag) begin
+          alias_ssn_reg[store_row]   <= spill_ssn;
+          alias_evt_reg[store_row]   <= spill_evt;
+          alias_valid_reg[store_row] <= 1'b1;
+        end
       end
     end
   end
@@ -242,9 +296,13 @@ module bsk_ssbf (
 
       // Take the larger of the entry and the floor
       wire [IDX_W-1:0] idx = lookup_idx_reg[port*IDX_W+:IDX_W];
-      wire hit_valid = entry_valid_reg[idx];
-      wire [SSN-1:0] hit_ssn = entry_ssn_reg[idx];
-      wire [EVT-1:0] hit_evt = entry_evt_reg[idx];
+      reg  [TAG_W-1:0] tag_reg;
+      always @(posedge clk) if (s_rd_valid[port]) tag_reg <= gran_in[3+ROW_W+:TAG_W];
+      wire [ROW_W-1:0] row = idx[IDX_W-1:3];
+      wire tag_ok = !entry_tagged_reg[idx] || entry_tag_reg[idx] == tag_reg;
+      wire hit_valid = tag_ok ? entry_valid_reg[idx] : alias_valid_reg[row];
+      wire [SSN-1:0] hit_ssn = tag_ok ? entry_ssn_reg[idx] : alias_ssn_reg[row];
+      wire [EVT-1:0] hit_evt = tag_ok ? entry_evt_reg[idx] : alias_evt_reg[row];
       wire take_entry = hit_valid && newer(hit_ssn, hit_evt, floor_ssn_reg, floor_evt_reg);
 
       always @(posedge clk) begin
