@@ -146,6 +146,13 @@ entry an 8-byte granule. The row index is a hash of PA[47:6] modulo the active r
 count. Hash 0 takes the low line-address bits and hash 1 XOR-folds the line
 address. The active size is 1,024, 512, 256 or 128 entries.
 
+Each entry also keeps a 6-bit partial tag of the line that stamped it, and each
+row keeps an alias stamp. A store from another line first moves the entry's
+stamp into the row's alias stamp, events raise the alias stamp with the row, and
+a lookup whose tag differs from the entry's takes the alias stamp. This keeps
+streams that lie a multiple of 8 KiB apart from re-executing each other's loads,
+and it never returns a stamp lower than the untagged filter would.
+
 A verifying store writes (SSN, 0) into its granule. Store stamps only grow,
 because a verifying store is younger than every earlier store.
 

@@ -28,8 +28,9 @@ First review
      - Data corruption
      - Row writes keep the larger of each entry and the event stamp. The SSBF
        invariant is stated over verified stores.
-     - ``verify_unit`` (row event on a verified, uncompleted store's granule);
-       SBY property not yet written.
+     - ``verify_random`` (row event on a verified, uncompleted store's granule,
+       with the SSBF invariant checked every cycle); ``make formal`` (SSBF
+       invariant at small size).
    * - R2
      - A load predicted to forward from an AMO or SC received the operand
        instead of the stored value, and a failed SC stores nothing at all.
@@ -55,8 +56,8 @@ First review
      - The drain locks the line from its state check to its last bank write.
        Locked lines are never victims, and snoops, evictions and flushes wait
        for the release.
-     - Cluster protocol model (``make model``); ``l1d_unit`` (fill and snoop
-       against a locked drain).
+     - Cluster protocol and drain pipeline models (``make model``); ``l1d_unit``
+       and ``top_drain_race`` (fill and snoop against a locked drain).
    * - R5
      - After a PTE store and SFENCE.VMA, a younger load that translated early
        with the old entry committed data from the old page.
@@ -89,14 +90,15 @@ First review
      - Target miss
      - The data array is kept in two copies, one per load pipe. Fills and the
        drain write both.
-     - ``top_throughput`` (stream and random all-hit figures).
+     - ``top_stream`` and ``top_stream_random`` (stream and random all-hit
+       figures).
    * - R9
      - One control tag copy served the store probe and the drain, which read it
        again for every entry, so stores ran at half a store per cycle.
      - Target miss
      - A fourth tag copy serves the store probe. The drain looks the way up once
        per entry. Tags are per-way 1R1W RAMs, so a fill takes no read port.
-     - ``top_throughput``.
+     - ``top_stream`` and ``top_stream_random``.
    * - R10
      - The drain wrote one entry at a time into bank slots that loads left
        free, and partial words needed a read and a write, so random stores
@@ -106,7 +108,7 @@ First review
        takes priority when the store buffer is full, and partial words read
        either copy. The throughput stream is defined, and the random figure is
        reported beside it.
-     - ``top_throughput``.
+     - ``top_stream`` and ``top_stream_random``.
    * - R11
      - An event stamp of ``ssn_complete + 1`` sent every later load to the row
        into re-execution until a store completed, including the load that
@@ -114,7 +116,7 @@ First review
      - Target miss
      - Stamps and ``nvul`` carry a 3-bit event count below the SSN. A load that
        reads after an event carries its count and passes.
-     - ``top_alias_random`` (re-execution rate).
+     - ``top_alias`` (re-execution rate).
    * - R12
      - TLB match, tag compare, way encode and the bank address mux in one stage
        came to about 3.2 ns.
@@ -122,6 +124,33 @@ First review
      - The hit way is registered at the end of S2 and the data RAM is clocked at
        the end of S3.
      - ``make synth`` timing report, not run yet.
+
+Measurement
+-----------
+
+One fault was shown by a measurement on the throughput stream, and the SSBF was
+changed for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - M1
+     - The untagged filter reaches only 8 KiB. A store stream that trails a load
+       stream by a multiple of 8 KiB stamps the entries the loads read, every
+       load re-executes and waits for ``ssn_complete``, verification stalls and
+       the LQ fills. The stream ran at 0.1 to 0.8 loads per cycle.
+     - Target miss
+     - Each entry keeps a 6-bit partial line tag, and each row an alias stamp. A
+       store from another line moves the entry's stamp into the alias stamp, and
+       a lookup whose tag differs takes the alias stamp. No stamp is lowered.
+     - ``top_stream`` (2.0 loads and 1.0 store per cycle); ``verify_random`` and
+       ``verify_wrap`` with the SSBF invariant checked every cycle.
 
 Second review
 -------------
@@ -145,8 +174,9 @@ Second review
      - Data corruption
      - While a store above ``ssn_complete`` has bytes in the L1, events stamp
        (that store's SSN + 1, 0).
-     - ``verify_unit`` (event with the store buffer's written SSN above
-       ``ssn_complete``); top-level directed test not in the suite yet.
+     - ``verify_random`` (event with the store buffer's written SSN above
+       ``ssn_complete``); ``top_s1_cross`` (the case at the ports); drain
+       pipeline model (``make model``).
    * - S2
      - A change of ``satp`` (ASID), privilege or ``mstatus`` takes effect while a
        younger load has already translated with the old state, and the load
@@ -155,7 +185,7 @@ Second review
      - Core rule 4: such a change applies only when older memory operations
        have committed, and every younger memory operation is rolled back and
        dispatched again.
-     - Core model follows rule 4; a directed test is not in the suite yet.
+     - ``top_vm_sv39`` and ``top_vm_sv48`` (ASID switches under rule 4).
    * - S3
      - An interrupt taken between a performed uncached load and its commit
        repeats the device read and hands the handler's first load the device
@@ -182,7 +212,8 @@ Second review
      - Data corruption
      - A walk outstanding at a flush is marked stale, and its reply is
        discarded without an entry or a fault.
-     - ``dtlb_unit`` (flush during a walk).
+     - ``dtlb_unit`` (flush during a walk). The flush inputs are tied off at
+       the top until SFENCE.VMA is built.
    * - S6
      - An uncached store followed by ``fence o,r`` and a cacheable load: the
        load commits before the device has seen the write, because only W to R
@@ -191,4 +222,5 @@ Second review
      - Younger loads wait until ``ssn_complete`` reaches the fence's
        ``ssn_older`` when the predecessor set has W or O and the successor set
        has R. An uncached store completes only on its WriteAck.
-     - ``verify_unit`` (fence wait); top-level test not in the suite yet.
+     - ``verify_random`` (fence wait); ``top_fence`` (device store, ``fence
+       o,r``, cacheable load).
