@@ -150,8 +150,10 @@ Each entry also keeps a 6-bit partial tag of the line that stamped it, and each
 row keeps an alias stamp. A store from another line first moves the entry's
 stamp into the row's alias stamp, events raise the alias stamp with the row, and
 a lookup whose tag differs from the entry's takes the alias stamp. This keeps
-streams that lie a multiple of 8 KiB apart from re-executing each other's loads,
-and it never returns a stamp lower than the untagged filter would.
+streams that lie a multiple of 8 KiB apart from re-executing each other's loads.
+A stamp leaves an entry only into the alias stamp, so a lookup is still never
+older than the youngest verified store to its granule or the last event on its
+line.
 
 A verifying store writes (SSN, 0) into its granule. Store stamps only grow,
 because a verifying store is younger than every earlier store.
