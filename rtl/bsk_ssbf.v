@@ -55,8 +55,9 @@ module bsk_ssbf (
   // Partial line tags and a row alias stamp
   // An entry keeps the tag of the line that stamped it. A store from another
   // line moves the entry's stamp into the row's alias stamp first, and a lookup
-  // whose tag differs takes the alias stamp. Stamps only move up, so a lookup
-  // is never older than before, and distant lines stop sharing entries.
+  // whose tag differs takes the alias stamp. A stamp leaves an entry only into
+  // the alias stamp, so a lookup still covers every store to its granule and
+  // every event on its line.
   localparam integer TAG_W = 6;
   reg [ENTRIES-1:0] entry_tagged_reg;
   reg [TAG_W-1:0] entry_tag_reg[0:ENTRIES-1];
