@@ -22,7 +22,7 @@ include $(wildcard dv/unit/*/test.mk)
 -include dv/top/test.mk
 TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
-.PHONY: ci lint lint-sim lint-asap7 lint-assert test elab model clean
+.PHONY: ci lint lint-sim lint-asap7 lint-assert test elab model formal clean
 
 # Run the CI checks in order, even under make -j
 ci:
@@ -74,6 +74,31 @@ elab:
 	@command -v yosys >/dev/null || { echo "elab: yosys not found" >&2; exit 1; }
 	@mkdir -p build/elab
 	BSK_TOP=$(TOP) BSK_FILE_LIST=$(SIM_LIST) yosys -q -l build/elab/elab.log -c scripts/elab.tcl
+
+# Run the mutant share of every unit whose tests pass
+MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )))
+
+.PHONY: mutants
+mutants:
+	@MUTANT_JOBS=$(MUTANT_JOBS) scripts/mutants.sh run
+
+# Prove the SymbiYosys properties at small sizes
+FORMAL ?= ssbf sb mshr
+formal:
+	@command -v sby >/dev/null || { echo "formal: sby not found" >&2; exit 1; }
+	@mkdir -p build/formal
+	@failed=0; \
+	for proof in $(FORMAL); do \
+	  echo "formal: $$proof"; \
+	  if timeout 330 sby -f --prefix build/formal/$$proof dv/formal/$$proof/$$proof.sby \
+	      >build/formal/$$proof.log 2>&1; then \
+	    grep -o 'build/formal/[a-z_]*\] DONE ([A-Z]*' build/formal/$$proof.log | \
+	      sed 's#^build/formal/\([a-z_]*\)\] DONE (#formal: \1 #'; \
+	  else \
+	    echo "formal: $$proof FAIL (build/formal/$$proof.log)"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
 
 # Check the rumur models, outside CI
 model:

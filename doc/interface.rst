@@ -903,7 +903,9 @@ SSBF
 ````
 
 A read in cycle ``t`` returns its stamp in ``t + 2`` and sees every granule and row
-write made up to and including cycle ``t``. The L1 raises a row write for every
+write made up to and including cycle ``t``. Every granule of a store is stamped
+before any of its bytes reach the L1, which holds because a store moves into the
+store buffer only after it has verified. The L1 raises a row write for every
 snoop to a line it holds, before the answer, and for every line that leaves the
 cache, before it leaves. ``evt_count`` is the current event count. The tracker's
 wrap reset and the CSR block's size or hash change trigger a conservative reset.

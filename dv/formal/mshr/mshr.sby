@@ -1,0 +1,24 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 15
+cover: mode cover
+cover: depth 15
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top bsk_mshr_formal bsk_ram_1r1w.v bsk_mshr.v bsk_mshr_formal.sv
+prep -top bsk_mshr_formal
+memory_map
+opt -fast
+
+[files]
+rtl/bsk_defines.vh
+rtl/bsk_ram_1r1w.v
+rtl/bsk_mshr.v
+dv/formal/mshr/bsk_mshr_formal.sv

@@ -1,0 +1,144 @@
+// Store buffer order checker
+
+`include "bsk_defines.vh"
+
+module bsk_sb_order_sva (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic [      `BSK_SSN_W-1:0] elig_ssn,
+    input logic [      `BSK_SSN_W-1:0] ssn_complete,
+    input logic                        m_sbf_rd_en,
+    input logic [      `BSK_SSN_W-1:0] m_sbf_rd_ssn,
+    input logic [       `BSK_OP_W-1:0] m_sbf_op,
+    input logic [     `BSK_SIZE_W-1:0] m_sbf_size,
+    input logic [       `BSK_PA_W-1:0] m_sbf_paddr,
+    input logic                        m_sbf_uncached,
+    input logic [       `BSK_XLEN-1:0] m_sbf_data,
+    input logic [   2*`BSK_LINE_W-1:0] m_dr_req_line,
+    input logic [                 1:0] m_dr_grant_valid,
+    input logic [                 1:0] m_dr_grant_error,
+    input logic [                 1:0] m_dr_wr_valid,
+    input logic [2*`BSK_L1_BANK_W-1:0] m_dr_wr_bank,
+    input logic [     2*`BSK_XLEN-1:0] m_dr_wr_data,
+    input logic [                15:0] m_dr_wr_mask,
+    input logic [                 1:0] m_dr_wr_ready,
+    input logic                        cmp_valid,
+    input logic [      `BSK_SSN_W-1:0] cmp_ssn
+);
+
+  localparam int SSN = `BSK_SSN_W;
+  localparam int LINE = `BSK_LINE_W;
+  localparam int PA = `BSK_PA_W;
+  localparam int SQ_W = `BSK_SQ_IDX_W;
+
+  function automatic logic ssn_after(input logic [SSN-1:0] a, input logic [SSN-1:0] b);
+    logic [SSN-1:0] distance;
+    distance = a - b;
+    return distance != '0 && distance < (SSN'(1) << (SSN - 1));
+  endfunction
+
+  // Watch the first byte of the first cacheable plain store read after reset
+  logic watching_reg;
+  logic [PA-1:0] watch_addr_reg;
+  logic fill_reg;
+  logic [SQ_W-1:0] fill_slot_reg;
+  wire plain_store = m_sbf_op == `BSK_OP_STORE && !m_sbf_uncached;
+  wire fill_now = fill_reg && plain_store;
+  wire watching = watching_reg || fill_now;
+  wire [PA-1:0] watch_addr = watching_reg ? watch_addr_reg : m_sbf_paddr;
+
+  // Record the watched byte of each store read from the SQ, by slot
+  logic [7:0] value_by_slot[`BSK_SQ_N];
+  logic [`BSK_SQ_N-1:0] covers_by_slot;
+  wire [PA-1:0] watch_offset = watch_addr - m_sbf_paddr;
+  wire covers_watch = fill_now && watch_addr >= m_sbf_paddr &&
+      watch_offset < (PA'(1) << m_sbf_size);
+  logic dropped_reg;
+
+  // Track the line each lane holds and the last value of the watched byte
+  logic written_reg;
+  logic [7:0] written_value_reg;
+  logic [LINE-1:0] lane_line_reg[2];
+  logic [1:0] lane_hit;
+  logic [7:0] lane_value[2];
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      lane_hit[lane] = m_dr_wr_valid[lane] && m_dr_wr_ready[lane] &&
+          lane_line_reg[lane] == watch_addr[PA-1:6] &&
+          m_dr_wr_bank[lane*3+:3] == watch_addr[5:3] && m_dr_wr_mask[lane*8+int'(watch_addr[2:0])];
+      lane_value[lane] = m_dr_wr_data[lane*64+watch_addr[2:0]*8+:8];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watching_reg <= 1'b0;
+      fill_reg <= 1'b0;
+      written_reg <= 1'b0;
+      dropped_reg <= 1'b0;
+      covers_by_slot <= '0;
+    end else begin
+      fill_reg <= m_sbf_rd_en;
+      fill_slot_reg <= m_sbf_rd_ssn[SQ_W-1:0];
+      watching_reg <= watching;
+      watch_addr_reg <= watch_addr;
+      if (m_dr_grant_error != 2'b00) dropped_reg <= 1'b1;
+      if (covers_watch) begin
+        covers_by_slot[fill_slot_reg] <= 1'b1;
+        value_by_slot[fill_slot_reg]  <= m_sbf_data[watch_offset[2:0]*8+:8];
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (m_dr_grant_valid[lane]) lane_line_reg[lane] <= m_dr_req_line[lane*LINE+:LINE];
+      end
+      if (|lane_hit) begin
+        written_reg <= 1'b1;
+        written_value_reg <= lane_hit[1] ? lane_value[1] : lane_value[0];
+      end
+      if (cmp_valid) begin
+        for (logic [SSN-1:0] ssn = ssn_complete + 1'b1; ssn != cmp_ssn + 1'b1; ssn++) begin
+          covers_by_slot[ssn[SQ_W-1:0]] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Find the youngest store to the watched byte that completes now
+  logic due;
+  logic [7:0] due_value;
+  always_comb begin
+    due = 1'b0;
+    due_value = '0;
+    if (cmp_valid) begin
+      for (logic [SSN-1:0] ssn = ssn_complete + 1'b1; ssn != cmp_ssn + 1'b1; ssn++) begin
+        if (covers_by_slot[ssn[SQ_W-1:0]]) begin
+          due = 1'b1;
+          due_value = value_by_slot[ssn[SQ_W-1:0]];
+        end
+      end
+    end
+  end
+
+  // Read only eligible stores from the SQ
+  a_fill_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) m_sbf_rd_en |-> !ssn_after(
+      m_sbf_rd_ssn, elig_ssn
+  ));
+
+  // Move completion forward, over eligible stores only
+  a_complete_order :
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_valid |-> ssn_after(
+      cmp_ssn, ssn_complete
+  ) && !ssn_after(
+      cmp_ssn, elig_ssn
+  ));
+
+  // Find a completed store's value in the L1
+  // The check stops after the first dropped entry, because a bus error completes a store unwritten.
+  a_complete_visible :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      due && !dropped_reg && m_dr_grant_error == 2'b00 |->
+      written_reg && written_value_reg == due_value);
+
+endmodule
+
+bind bsk_sb bsk_sb_order_sva u_sb_order_sva (.*);

@@ -1,0 +1,23 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 13
+cover: mode cover
+cover: depth 13
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DBSK_SSN_W=5 --top bsk_sb_formal bsk_sb.v bsk_sb_formal.sv
+prep -top bsk_sb_formal
+memory_map
+opt -fast
+
+[files]
+rtl/bsk_defines.vh
+rtl/bsk_sb.v
+dv/formal/sb/bsk_sb_formal.sv

@@ -1,0 +1,425 @@
+// SSBF invariant proof harness
+
+`include "bsk_defines.vh"
+
+module bsk_ssbf_formal (
+    input logic clk,
+    input logic rst_n,
+    input logic [`BSK_GRAN_W-1:0] watch_gran,
+
+    input logic [              1:0] rd_valid,
+    input logic [2*`BSK_GRAN_W-1:0] rd_gran,
+
+    input logic                   gw_valid,
+    input logic [`BSK_GRAN_W-1:0] gw_gran,
+    input logic                   gw_ahead,
+
+    input logic                   rw_valid,
+    input logic [`BSK_LINE_W-1:0] rw_line,
+
+    input logic                  verify_step,
+    input logic [`BSK_SSN_W-1:0] complete_step,
+    input logic                  l1_valid,
+    input logic [`BSK_SSN_W-1:0] l1_ssn,
+
+    input logic       mode_reset,
+    input logic [1:0] mode_size_in,
+    input logic       mode_hash_in
+);
+
+  localparam int SSN = `BSK_SSN_W;
+  localparam int EVT = `BSK_EVT_W;
+  localparam int GRAN = `BSK_GRAN_W;
+  localparam int LINE = `BSK_LINE_W;
+  localparam logic [SSN-1:0] ONE = SSN'(1);
+
+  // Limit the verified stores not yet completed, a reduced SQ
+  localparam logic [SSN-1:0] SQ_DEPTH = SSN'(4);
+
+  // Trust comparisons only inside this distance of ssn_verify
+  localparam logic [SSN-1:0] WINDOW = SSN'(1) << (SSN - 2);
+
+  // Keep addresses in a few low lines so that rows alias under both hashes
+  localparam int ADDR_BITS = 7;
+  always_comb begin
+    assume (watch_gran[GRAN-1:ADDR_BITS] == '0);
+    assume (gw_gran[GRAN-1:ADDR_BITS] == '0);
+    assume (rw_line[LINE-1:ADDR_BITS-3] == '0);
+    assume (rd_gran[GRAN-1:ADDR_BITS] == '0);
+    assume (rd_gran[2*GRAN-1:GRAN+ADDR_BITS] == '0);
+  end
+
+  // Hold the watched granule from the first cycle
+  logic [GRAN-1:0] watch_gran_reg;
+  wire  [LINE-1:0] watch_line = watch_gran[GRAN-1:3];
+
+  // Order stamps modulo 2^SSN, written apart from the design
+  function automatic logic ssn_after(input logic [SSN-1:0] a, input logic [SSN-1:0] b);
+    logic [SSN-1:0] distance;
+    distance = a - b;
+    return distance != '0 && distance < (SSN'(1) << (SSN - 1));
+  endfunction
+
+  function automatic logic stamp_below(input logic [SSN-1:0] a_ssn, input logic [EVT-1:0] a_evt,
+                                       input logic [SSN-1:0] b_ssn, input logic [EVT-1:0] b_evt);
+    return ssn_after(b_ssn, a_ssn) || (a_ssn == b_ssn && a_evt < b_evt);
+  endfunction
+
+  // The proof tools start from the declaration value, so it stands in for a reset
+  /* verilator lint_off PROCASSINIT */
+  logic first_cycle_reg = 1'b1;
+  /* verilator lint_on PROCASSINIT */
+  always_ff @(posedge clk) begin
+    first_cycle_reg <= 1'b0;
+    watch_gran_reg  <= watch_gran;
+  end
+
+  // Hold reset in the first cycle only
+  always_comb begin
+    assume (rst_n == !first_cycle_reg);
+    if (!first_cycle_reg) assume (watch_gran == watch_gran_reg);
+  end
+
+  // Model the tracker counters
+  logic [SSN-1:0] ssn_verify_reg;
+  logic [SSN-1:0] ssn_complete_reg;
+  logic [SSN-1:0] last_stamp_reg;
+  logic stamped_reg;
+  logic wrap_reset_reg;
+  logic [1:0] mode_size_reg;
+  logic mode_hash_reg;
+
+  wire [SSN-1:0] backlog = ssn_verify_reg - ssn_complete_reg;
+  wire [SSN-1:0] ssn_verify_next = ssn_verify_reg + {{(SSN - 1) {1'b0}}, verify_step};
+  wire [SSN-1:0] ssn_complete_next = ssn_complete_reg + complete_step;
+
+  // Keep ssn_complete behind ssn_verify and the backlog within the SQ
+  always_comb begin
+    assume (complete_step <= backlog);
+    if (verify_step) assume (backlog < SQ_DEPTH);
+  end
+
+  // Stamp the next store, or the second granule of the last one
+  wire [SSN-1:0] gw_ssn = gw_ahead ? ssn_verify_reg + ONE : ssn_verify_reg;
+  always_comb begin
+    if (gw_valid && !gw_ahead) assume (stamped_reg && ssn_verify_reg == last_stamp_reg);
+  end
+
+  // Stamp every granule of a store before any of its bytes reach the L1
+  logic [SSN-1:0] l1_top_reg;
+  wire l1_raises = l1_valid && ssn_after(l1_ssn, l1_top_reg);
+  wire [SSN-1:0] l1_top = l1_raises ? l1_ssn : l1_top_reg;
+  always_comb begin
+    if (gw_valid) assume (ssn_after(gw_ssn, ssn_complete_reg));
+    if (gw_valid) assume (ssn_after(gw_ssn, l1_top));
+  end
+
+  // Take bytes in the L1 ahead of completion from verified stores
+  always_comb begin
+    if (l1_valid) begin
+      assume (ssn_after(l1_ssn, ssn_complete_reg));
+      assume (!ssn_after(l1_ssn, ssn_verify_reg));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ssn_verify_reg <= '0;
+      ssn_complete_reg <= '0;
+      last_stamp_reg <= '0;
+      stamped_reg <= 1'b0;
+      l1_top_reg <= '0;
+      wrap_reset_reg <= 1'b0;
+      mode_size_reg <= 2'd0;
+      mode_hash_reg <= 1'b0;
+    end else begin
+      ssn_verify_reg   <= ssn_verify_next;
+      ssn_complete_reg <= ssn_complete_next;
+      if (gw_valid) last_stamp_reg <= gw_ssn;
+      stamped_reg <= gw_valid;
+      l1_top_reg <= ssn_after(ssn_complete_next, l1_top) ? ssn_complete_next : l1_top;
+
+      // Pulse the wrap reset after ssn_verify lands on a multiple of the window
+      wrap_reset_reg <= verify_step && ssn_verify_next[SSN-3:0] == '0;
+
+      // Change size or hash only with the mode reset pulse
+      if (mode_reset) begin
+        mode_size_reg <= mode_size_in;
+        mode_hash_reg <= mode_hash_in;
+      end
+    end
+  end
+
+  logic [2*SSN-1:0] rd_ssn;
+  logic [2*EVT-1:0] rd_evt;
+  logic [  EVT-1:0] evt_count;
+  logic             mode_reset_now;
+  logic [      1:0] mode_size_now;
+  logic             mode_hash_now;
+
+  assign mode_reset_now = mode_reset && rst_n;
+  assign mode_size_now  = mode_size_reg;
+  assign mode_hash_now  = mode_hash_reg;
+
+  // Leave the outputs outside the property open
+  /* verilator lint_off PINCONNECTEMPTY */
+  bsk_ssbf u_ssbf (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_rd_valid     (rd_valid),
+      .s_rd_gran      (rd_gran),
+      .s_rd_ssn       (rd_ssn),
+      .s_rd_evt       (rd_evt),
+      .s_gw_valid     (gw_valid),
+      .s_gw_gran      (gw_gran),
+      .s_gw_ssn       (gw_ssn),
+      .s_rw_valid     (rw_valid),
+      .s_rw_line      (rw_line),
+      .ssn_complete   (ssn_complete_reg),
+      .ssn_verify     (ssn_verify_reg),
+      .sb_l1_ssn_valid(l1_valid),
+      .sb_l1_ssn      (l1_ssn),
+      .wrap_reset     (wrap_reset_reg),
+      .mode_reset     (mode_reset_now),
+      .mode_size      (mode_size_now),
+      .mode_hash      (mode_hash_now),
+      .evt_count      (evt_count),
+      .reset_pulse    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Count events in the reference
+  logic [EVT-1:0] ref_count_reg;
+  logic [SSN-1:0] ref_count_base_reg;
+  wire [EVT-1:0] ref_count = (ref_count_base_reg == ssn_complete_reg) ? ref_count_reg : '0;
+  wire ref_count_top = ref_count == {EVT{1'b1}};
+
+  // Work out the reference event stamp of this cycle
+  logic [SSN-1:0] event_ssn;
+  logic [EVT-1:0] event_evt;
+  always_comb begin
+    if (l1_valid) begin
+      event_ssn = l1_ssn + ONE;
+      event_evt = '0;
+    end else if (ref_count_top) begin
+      event_ssn = ssn_complete_reg + ONE;
+      event_evt = '0;
+    end else begin
+      event_ssn = ssn_complete_reg;
+      event_evt = ref_count + 1'b1;
+    end
+  end
+
+  // Track the youngest store and largest event on the watched granule
+  logic store_seen_reg;
+  logic [SSN-1:0] store_ssn_reg;
+  logic event_seen_reg;
+  logic [SSN-1:0] event_ssn_reg;
+  logic [EVT-1:0] event_evt_reg;
+
+  wire store_now = gw_valid && gw_gran == watch_gran;
+  wire event_now = rw_valid && rw_line == watch_line;
+  wire event_raises = !event_seen_reg || stamp_below(
+      event_ssn_reg, event_evt_reg, event_ssn, event_evt
+  );
+
+  // Forget stamps that have left the compare window
+  wire [SSN-1:0] window_top = ssn_verify_reg + ONE;
+  wire store_seen_next = store_now || (store_seen_reg && (window_top - store_ssn_reg) < WINDOW);
+  wire [SSN-1:0] store_ssn_next = store_now ? gw_ssn : store_ssn_reg;
+  wire event_take = event_now && event_raises;
+  wire event_seen_next = event_take || (event_seen_reg && (window_top - event_ssn_reg) < WINDOW);
+  wire [SSN-1:0] event_ssn_next = event_take ? event_ssn : event_ssn_reg;
+  wire [EVT-1:0] event_evt_next = event_take ? event_evt : event_evt_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_count_reg <= '0;
+      ref_count_base_reg <= '0;
+      store_seen_reg <= 1'b0;
+      store_ssn_reg <= '0;
+      event_seen_reg <= 1'b0;
+      event_ssn_reg <= '0;
+      event_evt_reg <= '0;
+    end else begin
+      ref_count_base_reg <= ssn_complete_reg;
+      if (rw_valid) ref_count_reg <= ref_count_top ? ref_count : ref_count + 1'b1;
+      else ref_count_reg <= ref_count;
+      store_seen_reg <= store_seen_next;
+      store_ssn_reg  <= store_ssn_next;
+      event_seen_reg <= event_seen_next;
+      event_ssn_reg  <= event_ssn_next;
+      event_evt_reg  <= event_evt_next;
+    end
+  end
+
+  // Carry the bound of each lookup to its answer two cycles later
+  logic [1:0] check_store_reg;
+  logic [1:0] check_event_reg;
+  logic [1:0] answer_store_reg;
+  logic [1:0] answer_event_reg;
+  logic [SSN-1:0] bound_store_ssn_reg;
+  logic [SSN-1:0] bound_event_ssn_reg;
+  logic [EVT-1:0] bound_event_evt_reg;
+  logic [SSN-1:0] answer_store_ssn_reg;
+  logic [SSN-1:0] answer_event_ssn_reg;
+  logic [EVT-1:0] answer_event_evt_reg;
+
+  // Both ports watch the same granule, so one bound per stage serves both
+  wire [1:0] watch_hit = {
+    rd_valid[1] && rd_gran[GRAN+:GRAN] == watch_gran, rd_valid[0] && rd_gran[0+:GRAN] == watch_gran
+  };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_store_reg  <= 2'b00;
+      check_event_reg  <= 2'b00;
+      answer_store_reg <= 2'b00;
+      answer_event_reg <= 2'b00;
+    end else begin
+      check_store_reg  <= watch_hit & {2{store_seen_next}};
+      check_event_reg  <= watch_hit & {2{event_seen_next}};
+      answer_store_reg <= check_store_reg;
+      answer_event_reg <= check_event_reg;
+    end
+    bound_store_ssn_reg  <= store_ssn_next;
+    bound_event_ssn_reg  <= event_ssn_next;
+    bound_event_evt_reg  <= event_evt_next;
+    answer_store_ssn_reg <= bound_store_ssn_reg;
+    answer_event_ssn_reg <= bound_event_ssn_reg;
+    answer_event_evt_reg <= bound_event_evt_reg;
+  end
+
+  // Check the invariant on both lookup ports
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      if (rst_n && answer_store_reg[port]) begin
+        assert (
+            !stamp_below(rd_ssn[port*SSN+:SSN], rd_evt[port*EVT+:EVT], answer_store_ssn_reg, '0));
+      end
+      if (rst_n && answer_event_reg[port]) begin
+        assert (!stamp_below(rd_ssn[port*SSN+:SSN], rd_evt[port*EVT+:EVT], answer_event_ssn_reg,
+                             answer_event_evt_reg));
+      end
+    end
+  end
+
+  // Check the event count seen by loads
+  always_comb begin
+    if (rst_n && !first_cycle_reg) assert (evt_count == ref_count);
+  end
+
+  // Strengthen the induction
+  // These look inside the filter so that k-induction closes. They are
+  // asserted like the invariant itself, so a wrong one fails the proof.
+  localparam int ROW_W = `BSK_SSBF_ROW_W;
+  localparam int IDX_W = ROW_W + 3;
+
+  function automatic logic [ROW_W-1:0] watch_row(input logic [LINE-1:0] line,
+                                                 input logic [1:0] size, input logic hash);
+    logic [ROW_W-1:0] folded;
+    folded = '0;
+    for (int bit_index = 0; bit_index < LINE; bit_index++) begin
+      folded[bit_index%ROW_W] ^= line[bit_index];
+    end
+    return (hash ? folded : line[ROW_W-1:0]) & ({ROW_W{1'b1}} >> size);
+  endfunction
+
+  wire [IDX_W-1:0] watch_idx = {
+    watch_row(watch_line, mode_size_reg, mode_hash_reg), watch_gran[2:0]
+  };
+  wire watch_valid = u_ssbf.entry_valid_reg[watch_idx];
+  wire [SSN-1:0] watch_ssn = u_ssbf.entry_ssn_reg[watch_idx];
+  wire [EVT-1:0] watch_evt = u_ssbf.entry_evt_reg[watch_idx];
+  wire [SSN-1:0] floor_ssn = u_ssbf.floor_ssn_reg;
+  wire [EVT-1:0] floor_evt = u_ssbf.floor_evt_reg;
+  wire [SSN-1:0] store_max = u_ssbf.store_max_reg;
+  wire [SSN-1:0] evt_max_ssn = u_ssbf.evt_max_ssn_reg;
+  wire [EVT-1:0] evt_max_evt = u_ssbf.evt_max_evt_reg;
+
+  // Work out the stamp a lookup of the watched granule would return now
+  wire watch_entry = watch_valid && stamp_below(floor_ssn, floor_evt, watch_ssn, watch_evt);
+  wire [SSN-1:0] effective_ssn = watch_entry ? watch_ssn : floor_ssn;
+  wire [EVT-1:0] effective_evt = watch_entry ? watch_evt : floor_evt;
+
+  // Bound every stamp by the previous wrap window, less the backlog, and ssn_verify + 1
+  wire [SSN-1:0] window_base = {ssn_verify_reg[SSN-1:SSN-2], {(SSN - 2) {1'b0}}} -
+      (wrap_reset_reg ? WINDOW : '0) - SQ_DEPTH - SSN'(2);
+  function automatic logic in_window(input logic [SSN-1:0] value);
+    return (value - window_base) <= (window_top - window_base);
+  endfunction
+
+  // Find the smallest SSN the next store stamp can carry
+  wire second_granule = stamped_reg && last_stamp_reg == ssn_verify_reg && ssn_after(
+      ssn_verify_reg, ssn_complete_reg
+  ) && ssn_after(
+      ssn_verify_reg, l1_top_reg
+  );
+  wire [SSN-1:0] stamp_top = second_granule ? ssn_verify_reg : window_top;
+
+  always_comb begin
+    if (rst_n && !first_cycle_reg) begin
+      assert (backlog <= SQ_DEPTH);
+      assert (u_ssbf.count_ssn_reg == ref_count_base_reg);
+      assert (u_ssbf.count_reg == ref_count_reg);
+      assert (in_window(floor_ssn));
+      assert (in_window(store_max));
+      assert (in_window(evt_max_ssn));
+      assert (in_window(l1_top_reg));
+      assert (!ssn_after(ssn_complete_reg, l1_top_reg) && !ssn_after(l1_top_reg, ssn_verify_reg));
+      assert (!stamp_below(
+          store_max, '0, floor_ssn, floor_evt
+      ) || !stamp_below(
+          evt_max_ssn, evt_max_evt, floor_ssn, floor_evt
+      ));
+      if (watch_valid) begin
+        assert (in_window(watch_ssn));
+        assert (!stamp_below(stamp_top, '0, watch_ssn, watch_evt));
+        assert (!stamp_below(
+            store_max, '0, watch_ssn, watch_evt
+        ) || !stamp_below(
+            evt_max_ssn, evt_max_evt, watch_ssn, watch_evt
+        ));
+      end
+      if (store_seen_reg) begin
+        assert ((window_top - store_ssn_reg) <= WINDOW);
+        assert (!ssn_after(store_ssn_reg, stamp_top));
+        assert (!stamp_below(effective_ssn, effective_evt, store_ssn_reg, '0));
+      end
+      if (event_seen_reg) begin
+        assert ((window_top - event_ssn_reg) <= WINDOW);
+        assert (!stamp_below(stamp_top, '0, event_ssn_reg, event_evt_reg));
+        assert (!stamp_below(effective_ssn, effective_evt, event_ssn_reg, event_evt_reg));
+      end
+    end
+  end
+
+  // Check lookups of the watched granule in the first stage
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      if (rst_n && (check_store_reg[port] || check_event_reg[port])) begin
+        assert (u_ssbf.lookup_valid_reg[port]);
+        assert (u_ssbf.lookup_idx_reg[port*IDX_W+:IDX_W] == watch_idx ||
+                u_ssbf.entry_valid_reg == '0);
+      end
+      if (rst_n && check_store_reg[port]) begin
+        assert (store_seen_reg && store_ssn_reg == bound_store_ssn_reg);
+      end
+      if (rst_n && check_event_reg[port]) begin
+        assert (event_seen_reg && event_ssn_reg == bound_event_ssn_reg &&
+                event_evt_reg == bound_event_evt_reg);
+      end
+    end
+  end
+
+  // Cover the main cases
+  logic wrapped_reg;
+  always_ff @(posedge clk) wrapped_reg <= rst_n && (wrapped_reg || wrap_reset_reg);
+
+  always_comb begin
+    if (rst_n) cover (answer_event_reg != 2'b00 && answer_event_evt_reg != '0);
+    if (rst_n) cover (event_take && l1_valid && event_seen_reg);
+    if (rst_n) cover (answer_store_reg != 2'b00 && wrapped_reg);
+  end
+
+endmodule

@@ -1,0 +1,138 @@
+// SSBF invariant checker
+
+`include "bsk_defines.vh"
+
+module bsk_ssbf_inv_sva (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [              1:0] s_rd_valid,
+    input logic [2*`BSK_GRAN_W-1:0] s_rd_gran,
+    input logic [ 2*`BSK_SSN_W-1:0] s_rd_ssn,
+    input logic [ 2*`BSK_EVT_W-1:0] s_rd_evt,
+    input logic                     s_gw_valid,
+    input logic [  `BSK_GRAN_W-1:0] s_gw_gran,
+    input logic [   `BSK_SSN_W-1:0] s_gw_ssn,
+    input logic                     s_rw_valid,
+    input logic [  `BSK_LINE_W-1:0] s_rw_line,
+    input logic [   `BSK_SSN_W-1:0] ssn_complete,
+    input logic [   `BSK_SSN_W-1:0] ssn_verify,
+    input logic                     sb_l1_ssn_valid,
+    input logic [   `BSK_SSN_W-1:0] sb_l1_ssn,
+    input logic [   `BSK_EVT_W-1:0] evt_count
+);
+
+  localparam int SSN = `BSK_SSN_W;
+  localparam int EVT = `BSK_EVT_W;
+  localparam int GRAN = `BSK_GRAN_W;
+  localparam int LINE = `BSK_LINE_W;
+  localparam logic [SSN-1:0] ONE = SSN'(1);
+  localparam logic [SSN-1:0] WINDOW = SSN'(1) << (SSN - 2);
+
+  function automatic logic ssn_after(input logic [SSN-1:0] a, input logic [SSN-1:0] b);
+    logic [SSN-1:0] distance;
+    distance = a - b;
+    return distance != '0 && distance < (SSN'(1) << (SSN - 1));
+  endfunction
+
+  function automatic logic stamp_below(input logic [SSN-1:0] a_ssn, input logic [EVT-1:0] a_evt,
+                                       input logic [SSN-1:0] b_ssn, input logic [EVT-1:0] b_evt);
+    return ssn_after(b_ssn, a_ssn) || (a_ssn == b_ssn && a_evt < b_evt);
+  endfunction
+
+  // Watch the granule of the first store stamp after reset
+  logic watching_reg;
+  logic [GRAN-1:0] watch_gran_reg;
+  wire watching = watching_reg || s_gw_valid;
+  wire [GRAN-1:0] watch_gran = watching_reg ? watch_gran_reg : s_gw_gran;
+  wire [LINE-1:0] watch_line = watch_gran[GRAN-1:3];
+
+  // Work out the reference event count and event stamp
+  logic [EVT-1:0] count_reg;
+  logic [SSN-1:0] count_base_reg;
+  wire [EVT-1:0] count = (count_base_reg == ssn_complete) ? count_reg : '0;
+  wire count_top = count == {EVT{1'b1}};
+
+  logic [SSN-1:0] event_ssn;
+  logic [EVT-1:0] event_evt;
+  always_comb begin
+    if (sb_l1_ssn_valid) begin
+      event_ssn = sb_l1_ssn + ONE;
+      event_evt = '0;
+    end else if (count_top) begin
+      event_ssn = ssn_complete + ONE;
+      event_evt = '0;
+    end else begin
+      event_ssn = ssn_complete;
+      event_evt = count + 1'b1;
+    end
+  end
+
+  // Track the youngest store and largest event on the watched granule
+  logic store_seen_reg;
+  logic [SSN-1:0] store_ssn_reg;
+  logic event_seen_reg;
+  logic [SSN-1:0] event_ssn_reg;
+  logic [EVT-1:0] event_evt_reg;
+
+  wire [SSN-1:0] window_top = ssn_verify + ONE;
+  wire store_now = watching && s_gw_valid && s_gw_gran == watch_gran;
+  wire event_now = watching && s_rw_valid && s_rw_line == watch_line;
+  wire event_take = event_now && (!event_seen_reg || stamp_below(
+      event_ssn_reg, event_evt_reg, event_ssn, event_evt
+  ));
+  wire store_seen_next = store_now || (store_seen_reg && (window_top - store_ssn_reg) < WINDOW);
+  wire [SSN-1:0] store_ssn_next = store_now ? s_gw_ssn : store_ssn_reg;
+  wire event_seen_next = event_take || (event_seen_reg && (window_top - event_ssn_reg) < WINDOW);
+  wire [SSN-1:0] event_ssn_next = event_take ? event_ssn : event_ssn_reg;
+  wire [EVT-1:0] event_evt_next = event_take ? event_evt : event_evt_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watching_reg <= 1'b0;
+      count_reg <= '0;
+      count_base_reg <= '0;
+      store_seen_reg <= 1'b0;
+      event_seen_reg <= 1'b0;
+    end else begin
+      watching_reg   <= watching;
+      watch_gran_reg <= watch_gran;
+      count_base_reg <= ssn_complete;
+      if (s_rw_valid) count_reg <= count_top ? count : count + 1'b1;
+      else count_reg <= count;
+      store_seen_reg <= store_seen_next;
+      store_ssn_reg  <= store_ssn_next;
+      event_seen_reg <= event_seen_next;
+      event_ssn_reg  <= event_ssn_next;
+      event_evt_reg  <= event_evt_next;
+    end
+  end
+
+  // Answer each lookup no older than the reference of its cycle
+  for (genvar port = 0; port < 2; port++) begin : g_port
+    wire watch_read = watching && s_rd_valid[port] && s_rd_gran[port*GRAN+:GRAN] == watch_gran;
+
+    a_store_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) watch_read && store_seen_next |-> ##2
+        !stamp_below(
+        s_rd_ssn[port*SSN+:SSN], s_rd_evt[port*EVT+:EVT], $past(store_ssn_next, 2), '0
+    ));
+
+    a_event_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) watch_read && event_seen_next |-> ##2
+        !stamp_below(
+        s_rd_ssn[port*SSN+:SSN],
+        s_rd_evt[port*EVT+:EVT],
+        $past(
+            event_ssn_next, 2
+        ),
+        $past(
+            event_evt_next, 2)
+    ));
+  end
+
+  a_event_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> evt_count == count);
+
+endmodule
+
+bind bsk_ssbf bsk_ssbf_inv_sva u_ssbf_inv_sva (.*);
