@@ -29,6 +29,7 @@ ci:
 	@$(MAKE) --no-print-directory lint
 	@$(MAKE) --no-print-directory test
 	@$(MAKE) --no-print-directory elab
+	@$(MAKE) --no-print-directory mutants
 
 # Lint both shipped builds and the bound checkers
 lint: lint-sim lint-asap7 lint-assert

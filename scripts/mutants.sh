@@ -1,13 +1,23 @@
 #!/usr/bin/env bash
 # RTL mutants
 # Usage: mutants.sh draw [count] [seed]   add rows to dv/mutants/table.csv
-#        mutants.sh run <id> [test]       run one mutant on a copy of the tree
+#        mutants.sh run [id...]           run rows on copies of the tree
+#        mutants.sh record                write the last results into the table
 set -euo pipefail
 
-cd "$(dirname "$0")/.."
+self=$(cd "$(dirname "$0")" && pwd)/$(basename "$0")
+cd "$(dirname "$self")/.."
 table=dv/mutants/table.csv
+dropped=dv/mutants/dropped.csv
+test_map=dv/mutants/tests.txt
+known_issues=dv/known_issues.txt
 file_list=rtl/bsk_lsu.f
-run_timeout=${MUTANT_TIMEOUT:-900}
+work_dir=${MUTANT_DIR:-build/mutants}
+jobs=${MUTANT_JOBS:-4}
+run_timeout=${MUTANT_TIMEOUT:-300}
+cxx_opt=${MUTANT_OPT:--O0}
+max_waived=2
+columns="id,file,line,kind,operator,old_text,new_text,test,status,note"
 
 # Mutation operators, shared by draw and its applicability check
 # shellcheck disable=SC2016
@@ -65,7 +75,7 @@ sub step_constant {
 sub zero_operand {
   my ($expr) = @_;
   while ($expr =~ /(?<![\w`\x27.\$])([A-Za-z_]\w*)\b(?!\s*([\[(]|<?=(?!=)))/g) {
-    next if $keyword{$1};
+    next if $keyword{$1} || $1 =~ /^[A-Z][A-Z0-9_]*$/;
     my $end = pos($expr);
     my $begin = $end - length($1);
     return substr($expr, 0, $begin) . "1\x27b0" . substr($expr, $end);
@@ -97,6 +107,8 @@ our @operators = qw(invert eq lt const zero andor);
 '
 
 # List mutable lines as file, line, kind and operators
+# Reset branches and loop headers are left out, because a fault there breaks
+# every test at once or does not build.
 list_candidates() {
   perl -e "$mutate_perl"'
     for my $file (@ARGV) {
@@ -114,12 +126,145 @@ list_candidates() {
         $in_always = 0 if $in_always && (($seen_begin && $depth <= 0) || (!$seen_begin && $code =~ /;/));
         next if $code =~ /^\s*$/;
         next if $code =~ /^\s*(input|output|inout|wire|reg|localparam|parameter|integer|genvar|module|endmodule|always|`|\.|\)|\/\*|\*)/;
+        next if $code =~ /\brst_n\b/ || $code =~ /^\s*for\s*\(/;
         my @ops = grep { defined mutate($text, $_) } @operators;
         next unless @ops;
-        my $control = $inside && $code =~ /\b(\w+_(next|reg)|\w*state\w*)\s*(\[[^\]]*\]\s*)*<?=(?!=)/;
+        my $control = $inside
+          && $code =~ /(?:^\s*|\)\s*|\belse\s+)(\w+_(next|reg)|\w*state\w*)\s*(\[[^\]]*\]\s*)*<?=(?!=)/;
         print join("\t", $file, $., $control ? "control" : "other", join(",", @ops)), "\n";
       }
     }' "$@"
+}
+
+# Read and write the table
+# shellcheck disable=SC2016
+table_perl='
+our @columns = split /,/, $ENV{COLUMNS_CSV};
+
+sub read_table {
+  my ($path) = @_;
+  my (@comments, @rows);
+  return (\@comments, \@rows) unless -f $path;
+  open(my $fh, "<", $path) or die "$path: $!";
+  while (my $text = <$fh>) {
+    chomp $text;
+    if ($text =~ /^#/) { push @comments, $text; next; }
+    next if $text =~ /^id,/ || $text =~ /^\s*$/;
+    my @fields;
+    while ($text =~ /\G("(?:[^"]|"")*"|[^,]*)(,|$)/g) {
+      my ($field, $separator) = ($1, $2);
+      if ($field =~ s/^"(.*)"$/$1/s) { $field =~ s/""/"/g; }
+      push @fields, $field;
+      last if $separator eq "";
+    }
+    my %row;
+    @row{@columns} = map { defined $_ ? $_ : "" } @fields[0 .. $#columns];
+    push @rows, \%row;
+  }
+  return (\@comments, \@rows);
+}
+
+sub quote {
+  my ($text) = @_;
+  $text =~ s/"/""/g;
+  return "\"$text\"";
+}
+
+sub write_table {
+  my ($path, $comments, $rows) = @_;
+  open(my $fh, ">", "$path.tmp") or die "$path: $!";
+  print $fh "$_\n" for @$comments;
+  print $fh join(",", @columns), "\n";
+  for my $row (@$rows) {
+    print $fh join(",", map {
+      my $field = $row->{$_};
+      /^(old_text|new_text|note)$/ ? quote($field) : $field;
+    } @columns), "\n";
+  }
+  close($fh);
+  rename("$path.tmp", $path) or die "$path: $!";
+}
+'
+
+# Print an endless seeded byte stream for shuf
+# A constant stream such as the output of yes makes shuf pick lines close
+# together, so the seed starts a pseudo-random generator instead.
+random_bytes() {
+  SEED=$1 perl -MDigest::MD5=md5 -e 'srand(unpack("N", md5($ENV{SEED}))); $| = 1;
+    print pack("C*", map { int(rand(256)) } 1 .. 4096) while 1;' 2>/dev/null || true
+}
+
+# Print the test that covers a file
+test_of() {
+  awk -v file="$1" '$1 == file { print $2 }' "$test_map"
+}
+
+# Tell whether a test is listed as known failing
+known_failing() {
+  grep -Eq "^$1[[:space:]]*:" "$known_issues" 2>/dev/null
+}
+
+draw() {
+  local count=${1:-30}
+  local seed=${2:-1}
+  local files=() candidates next_id control_count file
+  for file in $(grep -E '^rtl/.*\.v$' "$file_list"); do
+    if [ -n "$(test_of "$file")" ]; then
+      files+=("$file")
+    fi
+  done
+  if [ "${#files[@]}" -eq 0 ]; then
+    echo "mutants: no file of $file_list has a test in $test_map" >&2
+    exit 1
+  fi
+
+  # Start the table with its header
+  if [ ! -f "$table" ]; then
+    {
+      echo "# Deliberate test bugs. Each row is a one-line fault put into the RTL on purpose, to"
+      echo "# show that its test catches it. scripts/mutants.sh applies a row only to a copy of"
+      echo "# the tree under build/, never to rtl/ itself."
+      echo "$columns"
+    } >"$table"
+  fi
+
+  # Leave out lines that already have a row, here or among the dropped ones
+  candidates=$(mktemp)
+  COLUMNS_CSV=$columns perl -e "$table_perl"'
+    my %used;
+    for my $path ($ENV{TABLE}, $ENV{DROPPED}) {
+      my (undef, $rows) = read_table($path);
+      $used{"$_->{file}\t$_->{old_text}"} = 1 for @$rows;
+    }
+    while (my $entry = <STDIN>) {
+      my ($file, $line) = split /\t/, $entry;
+      my $text = `sed -n "${line}p" "$file"`;
+      chomp $text;
+      print $entry unless $used{"$file\t$text"};
+    }' < <(list_candidates "${files[@]}") >"$candidates"
+  echo "mutants: $(wc -l <"$candidates") candidate lines in ${#files[@]} files"
+
+  # Number new rows after the highest id ever used
+  next_id=$({ cat "$table" "$dropped" 2>/dev/null || true; } | sed -n -E 's/^M0*([0-9]+),.*/\1/p' | sort -n | tail -n 1)
+  next_id=${next_id:-0}
+
+  # Draw half from control logic
+  control_count=$((count / 2))
+  {
+    grep -P '\tcontrol\t' "$candidates" | shuf -n "$control_count" --random-source=<(random_bytes "$seed")
+    grep -P '\tother\t' "$candidates" | shuf -n "$((count - control_count))" --random-source=<(random_bytes "$seed")
+  } | while IFS=$'\t' read -r file line kind ops; do
+    next_id=$((next_id + 1))
+    local id op old new test
+    id=$(printf 'M%03d' "$next_id")
+    op=$(tr ',' '\n' <<<"$ops" | shuf -n 1 --random-source=<(random_bytes "$seed$next_id"))
+    old=$(sed -n "${line}p" "$file")
+    new=$(OLD="$old" OP="$op" perl -e "$mutate_perl"'print mutate($ENV{OLD}, $ENV{OP});')
+    test=$(test_of "$file")
+    echo "$id,$file,$line,$kind,$op,$(csv_quote "$old"),$(csv_quote "$new"),$test,drawn,\"\""
+    echo "mutants: $id $kind $op $file:$line ($test)" >&2
+  done >>"$table"
+  rm -f "$candidates"
 }
 
 # Quote a field for CSV
@@ -128,117 +273,199 @@ csv_quote() {
   printf '"%s"' "$text"
 }
 
-draw() {
-  local count=${1:-30}
-  local seed=${2:-1}
-  local files candidates next_id control_count
-  mapfile -t files < <(grep -E '^rtl/.*\.v$' "$file_list" | grep -v -E '/bsk_ram_(1p|1r1w)\.v$')
-  if [ "${#files[@]}" -eq 0 ]; then
-    echo "mutants: no unit files in $file_list" >&2
-    exit 1
-  fi
-
-  # Start the table with its header
-  mkdir -p "$(dirname "$table")"
-  if [ ! -f "$table" ]; then
-    {
-      echo "# Deliberate one-line RTL faults for testing the tests. Never apply them to the tree."
-      echo "# Each row is applied to a copy under build/mutants/<id>/ by scripts/mutants.sh run."
-      echo "id,file,line,old_text,new_text,test,status"
-    } >"$table"
-  fi
-
-  # Leave out lines that already have a row
-  candidates=$(mktemp)
-  list_candidates "${files[@]}" | while IFS=$'\t' read -r file line kind ops; do
-    grep -q "^M[0-9]*,$file,$line," "$table" || printf '%s\t%s\t%s\t%s\n' "$file" "$line" "$kind" "$ops"
-  done >"$candidates"
-  echo "mutants: $(wc -l <"$candidates") candidate lines in ${#files[@]} files"
-
-  # Draw half from control logic
-  control_count=$((count / 2))
-  next_id=$(grep -c '^M[0-9]' "$table" || true)
-  {
-    grep -P '\tcontrol\t' "$candidates" | shuf -n "$control_count" --random-source=<(yes "$seed")
-    grep -P '\tother\t' "$candidates" | shuf -n "$((count - control_count))" --random-source=<(yes "$seed")
-  } | while IFS=$'\t' read -r file line kind ops; do
-    next_id=$((next_id + 1))
-    local id op old new
-    id=$(printf 'M%03d' "$next_id")
-    op=$(tr ',' '\n' <<<"$ops" | shuf -n 1 --random-source=<(yes "$seed$next_id"))
-    old=$(sed -n "${line}p" "$file")
-    new=$(OLD="$old" OP="$op" perl -e "$mutate_perl"'print mutate($ENV{OLD}, $ENV{OP});')
-    echo "$id,$file,$line,$(csv_quote "$old"),$(csv_quote "$new"),,drawn" >>"$table"
-    echo "mutants: $id $kind $op $file:$line"
-  done
-  rm -f "$candidates"
+# Print the fields of one row, separated by NUL
+row_fields() {
+  ID=$1 COLUMNS_CSV=$columns perl -e "$table_perl"'
+    my (undef, $rows) = read_table($ENV{TABLE});
+    my ($row) = grep { $_->{id} eq $ENV{ID} } @$rows;
+    exit 1 unless $row;
+    print join("\0", map { $row->{$_} } @columns);'
 }
 
-# Set the test and status of one row
-record() {
-  local id=$1 test=$2 status=$3
-  perl -i -pe "s/^($id,.*),[^,\n]*,[^,\n]*\$/\$1,$test,$status/" "$table"
-  echo "mutants: $id $status${test:+ ($test)}"
-}
-
-run() {
+# Run one row on its own copy of the tree and leave the result in results/<id>
+run_one() {
   local id=$1
-  local test=${2:-}
-  local row file line old new copy start result
-  row=$(grep "^$id," "$table") || {
+  local fields=() file line old new test copy at start result status log
+  mapfile -d '' -t fields < <(row_fields "$id") || true
+  if [ "${#fields[@]}" -eq 0 ]; then
     echo "mutants: no row $id" >&2
     exit 1
-  }
-  file=$(cut -d, -f2 <<<"$row")
-  line=$(cut -d, -f3 <<<"$row")
-  old=$(ROW="$row" perl -e '$ENV{ROW} =~ /^[^,]*,[^,]*,[^,]*,"((?:[^"]|"")*)","((?:[^"]|"")*)"/; ($_ = $1) =~ s/""/"/g; print;')
-  new=$(ROW="$row" perl -e '$ENV{ROW} =~ /^[^,]*,[^,]*,[^,]*,"((?:[^"]|"")*)","((?:[^"]|"")*)"/; ($_ = $2) =~ s/""/"/g; print;')
-  if [ -z "$test" ]; then
-    test=$(sed -E 's/.*,([^,]*),[^,]*$/\1/' <<<"$row")
   fi
-  if [ -z "$test" ]; then
-    echo "mutants: name a test for $id" >&2
-    exit 1
-  fi
+  file=${fields[1]}
+  line=${fields[2]}
+  old=${fields[5]}
+  new=${fields[6]}
+  test=${MUTANT_TEST:-${fields[7]}}
+  result=$work_dir/results/$id
+  mkdir -p "$work_dir/results"
+  rm -f "$result"
 
-  # Copy the tree, never touch the original
-  copy=build/mutants/$id
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  rsync -a --exclude /build --exclude /.git ./ "$copy/"
-  if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
-    record "$id" "" line-gone
+  # Stop at a test that is not registered
+  if [ -z "$test" ] || ! make -n --no-print-directory "run-$test" >/dev/null 2>&1; then
+    echo "$id no-test ${test:--} 0" >"$result"
+    echo "mutants: $id has no registered test (${test:-none})" >&2
     return
   fi
-  NEW="$new" perl -i -pe "\$_ = \"\$ENV{NEW}\\n\" if \$. == $line" "$copy/$file"
+
+  # Copy the tree without build/ and .git/
+  # The copy is built from its own directory, so that -Irtl finds the copy of
+  # every RTL file and never the original.
+  copy=$work_dir/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar -c --exclude=./build --exclude=./.git . | tar -x -C "$copy"
+
+  # Find the line again, nearest to where it was drawn
+  at=$(OLD="$old" LINE="$line" perl -ne '
+    chomp;
+    push @hits, $. if $_ eq $ENV{OLD};
+    END {
+      my ($best) = sort { abs($a - $ENV{LINE}) <=> abs($b - $ENV{LINE}) } @hits;
+      print $best // "";
+    }' "$copy/$file")
+  if [ -z "$at" ]; then
+    echo "$id line-gone $test 0" >"$result"
+    echo "mutants: $id line-gone ($file:$line)"
+    return
+  fi
+  NEW="$new" AT="$at" perl -i -pe '$_ = "$ENV{NEW}\n" if $. == $ENV{AT}' "$copy/$file"
 
   # Run the test on the copy
-  echo "mutants: $id on $file:$line with $test"
+  # The C++ compiler runs without optimization by default, because the build
+  # takes most of the time of a row and the simulations are short.
+  echo "mutants: $id start $file:$at with $test"
   start=$SECONDS
-  (cd "$copy" && TEST_TIMEOUT=$run_timeout make --no-print-directory "run-$test") || true
-  result=$(cat "$copy/build/test/$test/status" 2>/dev/null || echo MISSING)
+  (cd "$copy" && TEST_TIMEOUT=$run_timeout make --no-print-directory "run-$test" \
+    OPT_FAST="$cxx_opt" OPT_GLOBAL="$cxx_opt") >"$copy/make.log" 2>&1 || true
+  status=$(cat "$copy/build/test/$test/status" 2>/dev/null || echo MISSING)
+  log=$copy/build/test/$test/run.log
 
-  # A build error or a wall-clock timeout is not a kill
-  case $result in
-    PASS) record "$id" "" "survived-$test" ;;
-    BUILD-FAIL | MISSING) record "$id" "" no-build ;;
+  # Count a failure message or the watchdog as a kill, never a build error or timeout
+  case $status in
+    PASS) status=survived ;;
+    BUILD-FAIL | MISSING) status=no-build ;;
     *)
-      if grep -q -E '%Fatal|%Error' "$copy/build/test/$test/run.log"; then
-        record "$id" "$test" killed
-      elif [ $((SECONDS - start)) -ge "$run_timeout" ]; then
-        record "$id" "" "timeout-$test"
+      if grep -Eq '%(Fatal|Error)' "$log"; then
+        status=killed
+      elif [ "$(($(date +%s) - $(stat -c %Y "$copy/build/test/$test/build.log")))" -ge "$run_timeout" ]; then
+        status=timeout
       else
-        record "$id" "" "no-verdict-$test"
+        status=no-verdict
       fi
       ;;
   esac
+  echo "$id $status $test $((SECONDS - start))" >"$result"
+  echo "mutants: $id $status ($test, $((SECONDS - start)) s)"
+
+  # Keep the logs, drop the simulator
+  rm -rf "$copy/build/test/_build"
 }
 
+# List the rows that run by default
+active_rows() {
+  COLUMNS_CSV=$columns perl -e "$table_perl"'
+    my (undef, $rows) = read_table($ENV{TABLE});
+    for my $row (@$rows) {
+      next if $row->{status} =~ /^(waived|equivalent)$/;
+      print "$row->{id}\t$row->{test}\n";
+    }' | while IFS=$'\t' read -r id test; do
+    if known_failing "$test"; then
+      echo "mutants: $id skipped, $test is known failing" >&2
+    else
+      echo "$id $test"
+    fi
+  done
+}
+
+# Put the rows of the largest tests first, so that the slowest builds do not come last
+order_rows() {
+  local id test
+  local -A weight=()
+  while read -r id test; do
+    if [ -z "${weight[$test]:-}" ]; then
+      weight[$test]=$(make -n --no-print-directory "run-$test" 2>/dev/null |
+        sed -n "s/.*TEST_FILES='\([^']*\)'.*/\1/p" | xargs -r cat 2>/dev/null | wc -c)
+    fi
+    echo "${weight[$test]} $id"
+  done | sort -k1,1nr -k2,2 | cut -d' ' -f2
+}
+
+run() {
+  local ids=("$@") id failed=0 waived start result status test seconds
+  if [ "${#ids[@]}" -eq 0 ]; then
+    mapfile -t ids < <(active_rows | order_rows)
+  fi
+  if [ "${#ids[@]}" -eq 0 ]; then
+    echo "mutants: no row to run" >&2
+    exit 1
+  fi
+
+  # Run the rows in parallel
+  echo "mutants: ${#ids[@]} rows, $jobs at a time, $run_timeout s limit each"
+  start=$SECONDS
+  printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -n 1 "$self" run-one || true
+
+  # Summarize
+  echo
+  printf '%-6s %-12s %-18s %s\n' id result test seconds
+  for id in "${ids[@]}"; do
+    result=$(cat "$work_dir/results/$id" 2>/dev/null || echo "$id missing - 0")
+    read -r _ status test seconds <<<"$result"
+    printf '%-6s %-12s %-18s %s\n' "$id" "$status" "$test" "$seconds"
+    [ "$status" = killed ] || failed=$((failed + 1))
+  done
+  waived=$(grep -c -E ',waived,' "$table" || true)
+  echo "mutants: $((${#ids[@]} - failed)) of ${#ids[@]} killed, $waived waived, $((SECONDS - start)) s"
+  if [ "$waived" -gt "$max_waived" ]; then
+    echo "mutants: $waived rows are waived, at most $max_waived may be" >&2
+    exit 1
+  fi
+  if [ "$failed" -gt 0 ]; then
+    echo "mutants: $failed rows not killed" >&2
+    exit 1
+  fi
+}
+
+# Write the last results into the table
+# Rows that did not build or whose line is gone move to the dropped list.
+record() {
+  COLUMNS_CSV=$columns RESULTS=$work_dir/results perl -e "$table_perl"'
+    my ($comments, $rows) = read_table($ENV{TABLE});
+    my ($dropped_comments, $dropped) = read_table($ENV{DROPPED});
+    @$dropped_comments = ("# Rows that left the mutant table because they did not build or their line is gone.")
+      unless @$dropped_comments;
+    my @kept;
+    for my $row (@$rows) {
+      my $path = "$ENV{RESULTS}/$row->{id}";
+      if (open(my $fh, "<", $path)) {
+        my ($id, $status, $test) = split " ", scalar <$fh>;
+        if ($status =~ /^(no-build|line-gone)$/) {
+          $row->{status} = $status;
+          push @$dropped, $row;
+          print "mutants: $row->{id} leaves the table ($status)\n";
+          next;
+        }
+        $row->{test} = $test if $status eq "killed";
+        $row->{status} = $status;
+        print "mutants: $row->{id} $status\n";
+      }
+      push @kept, $row;
+    }
+    write_table($ENV{TABLE}, $comments, \@kept);
+    write_table($ENV{DROPPED}, $dropped_comments, $dropped) if @$dropped;'
+}
+
+export TABLE=$table DROPPED=$dropped
 case ${1:-} in
   draw) draw "${2:-30}" "${3:-1}" ;;
-  run) run "${2:?mutant id}" "${3:-}" ;;
+  run)
+    shift
+    run "$@"
+    ;;
+  run-one) run_one "${2:?mutant id}" ;;
+  record) record ;;
   *)
-    echo "usage: $0 draw [count] [seed] | run <id> [test]" >&2
+    echo "usage: $0 draw [count] [seed] | run [id...] | record" >&2
     exit 2
     ;;
 esac

@@ -15,3 +15,9 @@ fwd_pred_random_TOP := tb_bsk_fwd_pred
 fwd_pred_random_FILES := rtl/bsk_fwd_pred.v dv/assert/bsk_fwd_pred_sva.sv dv/unit/verify/tb_bsk_fwd_pred.sv
 fwd_pred_random_DEFINES :=
 fwd_pred_random_PLUSARGS :=
+
+UNIT_TESTS += verify_sbuf_fill
+verify_sbuf_fill_TOP := tb_bsk_verify_sbuf
+verify_sbuf_fill_FILES := $(verify_random_FILES) dv/unit/verify/tb_bsk_verify_sbuf.sv
+verify_sbuf_fill_DEFINES :=
+verify_sbuf_fill_PLUSARGS := +cycles=30000
