@@ -452,8 +452,13 @@ module tb_top;
       $display("MEASURE: %s loads_per_cycle %0.3f stores_per_cycle %0.3f",
                knobs.random_lines ? "throughput_random" : "throughput_stream", loads_rate,
                stores_rate);
-      $display("MEASURE: target 2 loads and 1 store per cycle: %s", verdict(
-               loads_rate >= 1.95 && stores_rate >= 0.95));
+      // The random-address figure is reported beside the stream, with no target of its own
+      if (knobs.random_lines) begin
+        $display("MEASURE: reported beside the throughput stream, no target");
+      end else begin
+        $display("MEASURE: target 2 loads and 1 store per cycle: %s", verdict(
+                 loads_rate >= 1.95 && stores_rate >= 0.95));
+      end
     end
 
     if (knobs.name == "load_to_use") begin

@@ -36,14 +36,14 @@ top_stream_TOP := tb_top
 top_stream_FILES := $(TOP_TB_FILES)
 top_stream_DEFINES :=
 top_stream_BUILD := top_tb
-top_stream_PLUSARGS := +test=stream +seed=13 $(TOP_L2_ARGS)
+top_stream_PLUSARGS := +test=stream +seed=13 +ops=9000 $(TOP_L2_ARGS)
 
 TOP_TESTS += top_stream_random
 top_stream_random_TOP := tb_top
 top_stream_random_FILES := $(TOP_TB_FILES)
 top_stream_random_DEFINES :=
 top_stream_random_BUILD := top_tb
-top_stream_random_PLUSARGS := +test=stream_random +seed=14 $(TOP_L2_ARGS)
+top_stream_random_PLUSARGS := +test=stream_random +seed=14 +ops=9000 $(TOP_L2_ARGS)
 
 TOP_TESTS += top_load_to_use
 top_load_to_use_TOP := tb_top
