@@ -30,7 +30,7 @@ First review
        invariant is stated over verified stores.
      - ``verify_random`` (row event on a verified, uncompleted store's granule,
        with the SSBF invariant checked every cycle); ``make formal`` (SSBF
-       invariant at small size).
+       invariant at small size, bounded to depth 11).
    * - R2
      - A load predicted to forward from an AMO or SC received the operand
        instead of the stored value, and a failed SC stores nothing at all.
