@@ -427,3 +427,25 @@ LR, SC, AMO, SFENCE.VMA and uncached loads are not driven, because the atomics
 and ordering unit is not built. Mode changes under traffic, with their SPLIT
 rollbacks under DSC off, are not driven either. Spike traces are not replayed
 yet.
+
+These cases wait for the atomics and ordering unit, and each becomes a directed
+test when it lands:
+
+=========================================== ==============================================
+Case                                        Test to add
+=========================================== ==============================================
+second review S3: an interrupt between a    uncached device load taking 300 cycles, the
+performed operation and its commit, and an  core rolling back before it and again after
+error result on a performed operation       it; an error result followed by a rollback
+second review S5: a walk outstanding across page remapped by a store, SFENCE.VMA while a
+SFENCE.VMA                                  younger load's walk is in flight, refetched
+                                            load must use the new page
+design review R2: forwarding from an AMO    trained amoadd then load loop; SC failing
+or SC                                       after a stolen reservation with a younger load
+design review R5: SFENCE.VMA refetch        remap, SFENCE.VMA, early load and store
+design review R6: performed operations      uncached load with an error response followed
+                                            by a store; rollback while an uncached load,
+                                            AMO and SC are outstanding
+design review R7: mode change latency       each mode with a full store buffer and with
+                                            an outstanding miss, and a polling loop
+=========================================== ==============================================
