@@ -549,6 +549,7 @@ module bsk_verify (
   assign m_ssbf_rd_valid[1] = (l0_check && l0_split) || l1_check;
   assign m_ssbf_rd_gran[0+:GRAN_W] = l0_gran;
   assign m_ssbf_rd_gran[GRAN_W+:GRAN_W] = (l0_check && l0_split) ? l0_gran2 : l1_gran;
+  assign m_ssbf_gw_valid = (take_s && s_class == ST_READY) || s_half;
   assign m_ssbf_gw_gran = s_write_gran;
   assign m_ssbf_gw_ssn = cons_ssn_reg;
 
@@ -714,10 +715,6 @@ module bsk_verify (
   wire [LQP-1:0] restart_lq = lq_commit + {{(LQP - 2) {1'b0}}, ld_commit_n};
   wire [SSN-1:0] restart_ssn = ssn_verify + {{(SSN - 1) {1'b0}}, st_commit} + 1'b1;
   wire consume_ok = !restart;
-
-  // Drop the store stamp in a restart cycle. The store is read again after the
-  // restart, and a rollback may squash it and leave a stamp above every older load.
-  assign m_ssbf_gw_valid = ((take_s && s_class == ST_READY) || s_half) && !restart;
 
   // Hold the horizon
   always @(posedge clk) begin
