@@ -107,3 +107,4 @@ Timing at 333 MHz, synthesis and layout have not been run.
 | Walk across a `satp` write | A walk requested in the cycle of the write carries the old ASID. Core rule 4 rolls the younger accesses back, but the reply may still be installed under the old ASID. |
 | L1 fills and `cnt_miss` | The L1 installs one fill at a time (about 6 cycles each), and `cnt_miss` counts at most one miss per cycle. |
 | `tb_bsk_l1d.sv` | slang reports names used before their declaration. Verilator builds it. |
+| CI time | `.ci/run` took 756 s on 8 cores against the aim of ten minutes. `make mutants` takes about 300 s of it. |
