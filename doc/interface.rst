@@ -308,7 +308,7 @@ The oldest checkpoint may be retired once every operation before the next
 checkpoint's mark has committed, that is when ``lq_commit`` and ``ssn_verify`` have
 reached that mark. At least one checkpoint stays live. Retiring frees the LQ
 entries of the oldest checkpoint and, with DSC off, makes its stores eligible to
-complete.
+complete (see DSC off and SPLIT).
 
 Horizon
 -------
@@ -357,8 +357,9 @@ Kind           Code Raised when
 ``MISMATCH``   0    A re-executed load read a value other than the one in the LQ. The load
                     has committed with the new value. ``m_rbq_ckpt`` is its checkpoint.
 ``SPLIT``      1    With DSC off, verification waits at an operation for a store of its own
-                    checkpoint. The core rolls back to ``m_rbq_ckpt`` and opens a new
-                    checkpoint just before the operation at ``m_rbq_lq_ptr``/``m_rbq_ssn``.
+                    checkpoint (see DSC off and SPLIT). The core rolls back to ``m_rbq_ckpt``
+                    and opens a new checkpoint just before the operation at
+                    ``m_rbq_lq_ptr``/``m_rbq_ssn``.
 ``FAULT``      2    Verification reached a faulting operation, or a performed operation
                     returned an error. Nothing at or after it has committed. The core rolls
                     back and traps at the operation.
@@ -500,10 +501,20 @@ Address        Name      Reset                   Contents
 ``0x7D8``      cnt_miss  0                       L1 misses that allocated an MSHR
 ``0x7D9``      cnt_mode  0                       completed mode changes
 ``0x7DA``      cnt_stor  0                       committed SQ operations
+``0x7DB``      cnt_rmis  0                       MISMATCH rollback requests
+``0x7DC``      cnt_rflt  0                       FAULT rollback requests
+``0x7DD``      cnt_rref  0                       REFETCH rollback requests
+``0x7DE``      cnt_roll  0                       rollbacks taken (``s_ckpt_rb_valid``)
+``0x7DF``      cnt_flsh  0                       eviction requests of the way-disable
+                                                 flush that have finished
 ============== ========= ======================= =====================================
 
-Counters count up by the number of events per cycle and wrap. A write sets the
-counter.
+Counters count up by the number of events per cycle and wrap. Every event is
+counted, also when two arrive in one cycle (two loads committed, two REPLAY
+results, two prediction misses, two silent loads answered, two L1 misses). A
+write sets the counter, and the events of the write's cycle are not added. A
+rollback request is counted in the cycle ``m_rbq_valid`` rises. ``cnt_mode``
+counts a change in the cycle it completes.
 
 Mode register fields (the active copy in ``status`` has the same layout):
 
@@ -516,8 +527,9 @@ Bits      Field            Meaning
 3         ``DSC_OFF``      stores complete only when their checkpoint retires
 5:4       ``SSBF_SIZE``    active entries: 0 1,024, 1 512, 2 256, 3 128
 6         ``SSBF_HASH``    0 low line-address bits, 1 XOR-folded line address
-15:8      ``WAY_EN``       L1 ways that may allocate
-21:16     ``MSHR_CAP``     MSHRs that may be allocated, 1 to 32 (0 reads as 32)
+15:8      ``WAY_EN``       L1 ways that may allocate (0 is stored as ``0xFF``)
+21:16     ``MSHR_CAP``     MSHRs that may be allocated, 1 to 32 (0 or more than 32 is stored
+                           as 32)
 ========= ================ =================================================================
 
 Status register bits above the mode copy:
@@ -525,17 +537,166 @@ Status register bits above the mode copy:
 ========= ================ =================================================================
 Bits      Field            Meaning
 ========= ================ =================================================================
-32        ``CHANGE_BUSY``  a mode change is in progress
-33        ``FLUSH_BUSY``   the way-disable flush is running
+32        ``CHANGE_BUSY``  a mode change is in progress (see Mode changes)
+33        ``FLUSH_BUSY``   the way-disable flush is running (see L1 way disable)
 34        ``BUS_ERROR``    sticky, a committed store got an error; write 1 to clear
 ========= ================ =================================================================
 
-A write to ``mode`` arrives with the commit point at the boundary of the
-checkpoint that the core opens after it (rules 1 and 2). Verification holds until
-the change is in force, while dispatch and issue go on. The change is complete in
-the cycle from which every new operation sees the new mode and ``status`` shows
-it. It completes within the store-buffer drain time at its arrival plus 64
-cycles.
+Bits 7 and 63:22 of ``mode`` and bits 31:22 and 63:35 of ``status`` read 0. A
+write to ``status`` changes only ``BUS_ERROR``.
+
+Mode changes
+------------
+
+Every write to ``mode`` is a mode change, also one that writes the value already
+held. You send it under core rules 1 and 2, so it arrives with every older
+memory operation committed and a checkpoint opened right after it. The change
+takes effect at that checkpoint boundary. Dispatch, issue, the store buffer and
+the cluster port go on during a change, and verification does not pass the
+boundary until the change has completed.
+
+A change accepted in cycle ``t`` runs as follows:
+
+======== ==========================================================================
+Cycle    Action
+======== ==========================================================================
+``t``    The write is accepted and verification stops at the boundary.
+``t+1``  Every mode output switches to the new value and ``CHANGE_BUSY`` is set.
+         The SSBF conservative reset, the predictor flush and the start of the
+         way-disable flush take place in this cycle. ``mode`` reads the new value.
+``t+3``  The change is complete. ``status`` shows the new mode, ``CHANGE_BUSY``
+         is clear, ``cnt_mode`` counts the change and verification resumes.
+======== ==========================================================================
+
+A change is complete in the cycle from which every load result and every
+prediction follows the new mode. It completes exactly three cycles after it is
+accepted, well inside the required bound of the store-buffer drain time at its
+arrival plus 64 cycles. You can time it by reading ``status`` until
+``CHANGE_BUSY`` is clear.
+
+While ``CHANGE_BUSY`` is set, a write to ``mode`` is not accepted:
+``s_csr_ready`` is low while ``s_csr_write`` is high and ``s_csr_addr`` is
+``0x7C0``, for at most two cycles. It never depends on ``s_csr_valid``. Reads,
+and writes to every other CSR, are accepted during a change. Changes therefore
+never overlap.
+
+What each field does at the switch in ``t+1``:
+
+================ ==========================================================================
+Field            Effect
+================ ==========================================================================
+``SSBD``         Loads in S3 from ``t+1`` on follow the new setting.
+``PRED_OFF``     No hit is reported for a group accepted in ``t`` or later. A load that
+                 carries an earlier prediction is still handled as predicted.
+``PRED_FLUSH``   Both predictor tables are cleared in ``t+1``, in one cycle, so no busy bit
+                 is needed. Groups accepted from ``t+1`` on find empty tables, and training
+                 in ``t+1`` is dropped. Dispatch and prediction go on.
+``DSC_OFF``      The completion limit changes (see DSC off and SPLIT).
+``SSBF_SIZE``,   When either differs from the active value, the SSBF takes a conservative
+``SSBF_HASH``    reset in ``t+1`` and indexes with the new size and hash from then on. The
+                 reset is counted in ``cnt_srst``. Verification holds, so no lookup spans the
+                 switch. Stores already stamped lie under the reset floor.
+``WAY_EN``       Fills from ``t+1`` on choose their victim among the new ways only. Newly
+                 disabled ways are flushed in the background (see L1 way disable).
+``MSHR_CAP``     From ``t+1`` on a miss allocates an MSHR only while fewer than ``MSHR_CAP``
+                 are busy, and otherwise replays with wake MSHR. ``m_wake_mshr_free`` is high
+                 only while one can be allocated under the cap. MSHRs already busy above a
+                 lowered cap finish normally.
+================ ==========================================================================
+
+Speculative store bypass disable
+--------------------------------
+
+With ``SSBD`` set, a LOAD or LR executes only once ``ssn_complete`` is not older
+than its ``ssn_older``, that is, once every older store has been written into the
+L1 or performed on the cluster. Until then each issue ends in a REPLAY result
+with wake COMPLETE and argument ``ssn_older``. The translation and access checks
+still run and can give a FAULT result, but the load neither forwards, nor reads
+the L1, nor allocates an MSHR. A load therefore never executes ahead of an older
+store, whether that store's address is known or not, and verification never
+overturns a load value because of an own older store. A value can still be
+overturned by another agent's write, which gives a MISMATCH rollback as usual.
+Re-executions are not affected, because they start only once ``ssn_complete`` has
+reached the load's ``ssn_older``.
+
+DSC off and SPLIT
+-----------------
+
+With ``DSC_OFF`` clear, a store may complete as soon as it has committed. With
+``DSC_OFF`` set, a store may complete once it has committed and its checkpoint has
+retired, with one exception: the stores that had committed when ``DSC_OFF`` was
+set complete as before, so switching DSC off never holds back a committed store.
+Stores complete in SSN order in both modes. Clearing ``DSC_OFF`` makes every
+committed store eligible from ``t+1``. You can switch in either direction with
+stores in the store buffer and loads waiting in verification.
+
+With DSC off, verification can wait for a store that cannot complete. An
+operation X needs ``ssn_complete`` to reach X's ``ssn_older`` before it verifies,
+and the store at that SSN belongs to X's own checkpoint, which cannot retire
+before X commits (the reference slides, Decoupled Store Completion,
+"Store-Load Serialization: CPR"). Verification waits for ``ssn_complete`` at:
+
+- a load that is re-executed,
+- a FENCE that orders older stores before younger loads,
+- an operation performed at the commit point,
+- with ``SSBD`` set, a LOAD or LR that has no result yet.
+
+The unit raises a SPLIT rollback request when, in one cycle, ``DSC_OFF`` is set,
+X is the oldest operation that has not committed and verification waits at X for
+one of these reasons, ``ssn_complete`` is older than X's ``ssn_older``, and X's
+``ssn_older`` is younger than both the mark of X's checkpoint and the last store
+committed when ``DSC_OFF`` was set. The request is raised at most two cycles after
+these conditions first hold. It carries X's checkpoint in ``m_rbq_ckpt`` and X's
+position in ``m_rbq_lq_ptr`` and ``m_rbq_ssn``.
+
+The core rolls back to ``m_rbq_ckpt`` and dispatches again with a marker just
+before X. The operations of the checkpoint ahead of X have committed, so they come
+back silent, the checkpoint can retire, and its stores complete. X then lies in a
+checkpoint that holds no store older than X, so the same X never raises SPLIT
+again. Every SPLIT request is counted in ``cnt_splt``.
+
+L1 way disable
+--------------
+
+``WAY_EN`` names the L1 ways in which a fill may place a line. A set never runs
+out of ways, because an all-zero write is stored as ``0xFF``. Hits are not
+affected by ``WAY_EN``: a line in a disabled way can be read and written until it
+is flushed. A re-enabled way allocates from ``t+1``.
+
+When a change clears bits of ``WAY_EN``, the flush walker evicts every line of
+those ways. It walks the disabled ways one at a time, lowest first, and sends one
+eviction request for every set, set 0 first, on the lowest priority of the L1
+control pipe, so loads, snoops, fills and drains are never held up by it. An
+eviction is made exactly as a victim's: the SSBF row event is written before the
+line leaves, a dirty line goes to the writeback buffer and out as a Writeback,
+and the line is invalidated. A request to an invalid line finishes at once.
+``FLUSH_BUSY`` is set from ``t+1`` until every request of every disabled way has
+finished. A mode change does not wait for the flush, and a write to ``mode`` is
+accepted while ``FLUSH_BUSY`` is set.
+
+================================================ ============================================
+Case                                             Outcome
+================================================ ============================================
+Eviction request to a line locked by the store   Waits until the drain releases the line,
+drain or by an atomic                            then evicts it.
+Eviction request to a line with a CleanUnique    Waits for the answer, then evicts the line.
+outstanding
+Snoop to a line that is being evicted            The control pipe takes one at a time. A
+                                                 snoop that comes second finds the line in
+                                                 the writeback buffer or absent and is
+                                                 answered as such.
+Fill into a set that is being walked             The fill places its line in an enabled way
+                                                 only.
+Load in flight to a set that an eviction         The load replays, as for any change to its
+changes                                          set.
+Later store or load to an evicted line           Misses and fetches the line into an enabled
+                                                 way.
+Write that re-enables a way under the walk       The walk of that way stops after the
+                                                 requests already sent. Its remaining lines
+                                                 stay valid.
+Write that disables more ways during a walk      The new ways are walked after the current
+                                                 one.
+================================================ ============================================
 
 Cluster port
 ------------
@@ -778,7 +939,8 @@ Rollback against a re-execution in flight        The re-execution is squashed if
 Rollback against a load result of the same       A squashed load produces no result. The
 cycle                                            result of a load before the mark is given.
 Mode write against traffic                       Dispatch and issue go on. Verification holds
-                                                 until the change is in force.
+                                                 until the change is complete (see Mode
+                                                 changes).
 Dispatch of a silent load and its value not      The replay port waits for the value.
 yet present
 ================================================ ============================================
@@ -913,7 +1075,23 @@ wrap reset and the CSR block's size or hash change trigger a conservative reset.
 CSR block
 `````````
 
-The mode outputs follow the mode register from the cycle after a write.
-``mode_pred_flush`` and ``mode_ssbf_reset`` are one-cycle pulses. The event inputs
-count committed loads and stores, replays, re-executions, mismatches, silent
-loads, prediction misses, SSBF resets, L1 misses and bus errors.
+``bsk_csr`` decodes the CSR port and holds ``mode``, the sticky bus error and
+the read data. ``bsk_reconfig`` runs each change and drives the active mode.
+The mode outputs follow the new value from the cycle after the write.
+``mode_pred_flush`` and ``mode_ssbf_reset`` are one-cycle pulses in that cycle,
+and ``mode_change`` is high from the write until the change completes.
+``bsk_counters`` holds the event counters, and its event inputs count committed
+loads and stores, replays, re-executions, mismatches, silent loads, prediction
+misses, SSBF resets, L1 misses (a 0 to 2 count), rollback requests by kind,
+rollbacks taken and finished flush requests.
+
+The verify pipe stops at the boundary while ``mode_change`` is high. It reports
+with ``wait_valid`` that verification waits at the oldest operation that has not
+committed, with that operation's position and checkpoint and whether it waits for
+``ssn_complete``. ``bsk_dsc`` answers with ``split_req``, and the verify pipe then
+raises the SPLIT request at that position.
+
+``bsk_l1_flush`` walks the disabled ways. It sends ``m_fl_valid`` with
+``m_fl_set`` and ``m_fl_way`` to the L1 control pipe, which takes a request with
+``s_fl_ready`` and answers each taken request with one ``m_fl_done_valid`` pulse,
+in any later cycle.

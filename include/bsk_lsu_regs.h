@@ -17,6 +17,11 @@
 #define BSK_CSR_CNT_MISS 0x7D8u
 #define BSK_CSR_CNT_MODE 0x7D9u
 #define BSK_CSR_CNT_STOR 0x7DAu
+#define BSK_CSR_CNT_RMIS 0x7DBu
+#define BSK_CSR_CNT_RFLT 0x7DCu
+#define BSK_CSR_CNT_RREF 0x7DDu
+#define BSK_CSR_CNT_ROLL 0x7DEu
+#define BSK_CSR_CNT_FLSH 0x7DFu
 
 /* Reset values */
 #define BSK_MODE_RESET 0x0020FF00ull
@@ -45,6 +50,10 @@
 #define BSK_SSBF_SIZE_512 1u
 #define BSK_SSBF_SIZE_256 2u
 #define BSK_SSBF_SIZE_128 3u
+
+/* Mode change timing, in cycles from the accepted write */
+#define BSK_MODE_SWITCH_CYCLES 1u
+#define BSK_MODE_COMPLETE_CYCLES 3u
 
 /* Status bits above the mode copy */
 #define BSK_STATUS_CHANGE_BUSY_SHIFT 32
