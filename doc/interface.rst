@@ -513,8 +513,10 @@ Counters count up by the number of events per cycle and wrap. Every event is
 counted, also when two arrive in one cycle (two loads committed, two REPLAY
 results, two prediction misses, two silent loads answered, two L1 misses). A
 write sets the counter, and the events of the write's cycle are not added. A
-rollback request is counted in the cycle ``m_rbq_valid`` rises. ``cnt_mode``
-counts a change in the cycle it completes.
+rollback request is counted in the cycle ``m_rbq_valid`` rises. A read accepted
+in cycle ``t`` returns the count of the events up to cycle ``t-1``, each event
+taken in the cycle it shows on the ports (for commits, the cycle before
+``m_cmt_lq_ptr`` or ``m_cmt_ssn_verify`` moves).
 
 Mode register fields (the active copy in ``status`` has the same layout):
 
@@ -565,7 +567,7 @@ Cycle    Action
          The SSBF conservative reset, the predictor flush and the start of the
          way-disable flush take place in this cycle. ``mode`` reads the new value.
 ``t+3``  The change is complete. ``status`` shows the new mode, ``CHANGE_BUSY``
-         is clear, ``cnt_mode`` counts the change and verification resumes.
+         is clear, ``cnt_mode`` includes the change and verification resumes.
 ======== ==========================================================================
 
 A change is complete in the cycle from which every load result and every

@@ -1,4 +1,4 @@
-// LSU CSRs and event counters
+// LSU CSRs
 
 `include "bsk_defines.vh"
 
@@ -27,17 +27,25 @@ module bsk_csr (
     output wire [   `BSK_MSHR_W:0] mode_mshr_cap,
     output wire                    mode_ssbf_reset,
 
+    // Mode change in progress, from the write until it completes
+    output wire mode_change,
+    input  wire flush_busy,
+
     // Events
-    input wire [1:0] ev_commit_ld,
-    input wire       ev_commit_st,
-    input wire [1:0] ev_replay,
-    input wire       ev_reexec,
-    input wire       ev_mismatch,
-    input wire [1:0] ev_silent,
-    input wire [1:0] ev_pred_miss,
-    input wire       ev_ssbf_reset,
-    input wire       ev_l1_miss,
-    input wire       bus_error,
+    input wire [           1:0] ev_commit_ld,
+    input wire                  ev_commit_st,
+    input wire [           1:0] ev_replay,
+    input wire                  ev_reexec,
+    input wire                  ev_mismatch,
+    input wire [           1:0] ev_silent,
+    input wire [           1:0] ev_pred_miss,
+    input wire                  ev_ssbf_reset,
+    input wire [           1:0] ev_l1_miss,
+    input wire                  ev_rbq_valid,
+    input wire [`BSK_RBQ_W-1:0] ev_rbq_kind,
+    input wire                  ev_rollback,
+    input wire                  ev_flush_done,
+    input wire                  bus_error,
 
     // Error interrupt
     output wire m_err_irq
@@ -45,8 +53,7 @@ module bsk_csr (
 
   localparam integer XLEN = `BSK_XLEN;
   localparam integer MODE_W = `BSK_MODE_W;
-  localparam integer CNT_N = `BSK_CNT_N;
-  localparam integer CNT_SEL_W = 4;
+  localparam integer WAYS = `BSK_L1_WAYS;
   localparam [`BSK_CSR_ADDR_W-1:0] CNT_COUNT = `BSK_CNT_N;
   localparam integer CAP_W = `BSK_MSHR_W + 1;
   localparam [CAP_W-1:0] CAP_MAX = `BSK_MSHR_N;
@@ -54,67 +61,76 @@ module bsk_csr (
   localparam integer STATUS_FLUSH_BUSY = 33;
   localparam integer STATUS_BUS_ERROR = 34;
 
-  // Counter numbers, in address order
-  localparam [CNT_SEL_W-1:0] CNT_LOAD = 4'd0;
-  localparam [CNT_SEL_W-1:0] CNT_RPLY = 4'd1;
-  localparam [CNT_SEL_W-1:0] CNT_REXE = 4'd2;
-  localparam [CNT_SEL_W-1:0] CNT_MISM = 4'd3;
-  localparam [CNT_SEL_W-1:0] CNT_SLNT = 4'd4;
-  localparam [CNT_SEL_W-1:0] CNT_PMIS = 4'd5;
-  localparam [CNT_SEL_W-1:0] CNT_SPLT = 4'd6;
-  localparam [CNT_SEL_W-1:0] CNT_SRST = 4'd7;
-  localparam [CNT_SEL_W-1:0] CNT_MISS = 4'd8;
-  localparam [CNT_SEL_W-1:0] CNT_MODE = 4'd9;
-  localparam [CNT_SEL_W-1:0] CNT_STOR = 4'd10;
-
   // Writable mode bits
   // PRED_FLUSH and bit 7 are never stored.
   localparam [MODE_W-1:0] MODE_STORED = 22'h3F_FF7B;
 
   reg [MODE_W-1:0] mode_reg;
-  reg pred_flush_reg;
-  reg ssbf_reset_reg;
   reg bus_error_reg;
   reg rvalid_reg;
   reg error_reg;
   reg [XLEN-1:0] rdata_reg;
-  reg [XLEN-1:0] counter_reg[0:CNT_N-1];
+
+  wire change_busy;
+  wire change_done;
+  wire [MODE_W-1:0] status_mode;
+  wire [XLEN-1:0] counter_value;
 
   // Decode the access
-  wire accept = s_csr_valid && rst_n;
   wire is_mode = (s_csr_addr == `BSK_CSR_MODE);
   wire is_status = (s_csr_addr == `BSK_CSR_STATUS);
   wire [`BSK_CSR_ADDR_W-1:0] counter_offset = s_csr_addr - `BSK_CSR_CNT_BASE;
   wire is_counter = (counter_offset < CNT_COUNT);
-  wire [CNT_SEL_W-1:0] counter_sel = counter_offset[CNT_SEL_W-1:0];
+
+  // Hold a mode write while a change runs
+  // Ready looks at the write flag and address but never at valid.
+  assign s_csr_ready = rst_n && !(change_busy && s_csr_write && is_mode);
+
+  wire accept = s_csr_valid && s_csr_ready;
   wire mode_write = accept && s_csr_write && is_mode;
   wire status_write = accept && s_csr_write && is_status;
+  wire counter_write = accept && s_csr_write && is_counter;
 
   // Normalize a mode write
   // MSHR_CAP holds 1 to 32, and a write of 0 or of more than 32 stores 32.
+  // An all-zero WAY_EN stores every way, so a set always has a way to fill.
   wire [CAP_W-1:0] cap_written = s_csr_wdata[`BSK_MODE_MSHR_CAP];
   wire cap_saturates = (cap_written == {CAP_W{1'b0}}) || (cap_written > CAP_MAX);
+  wire [WAYS-1:0] ways_written = s_csr_wdata[`BSK_MODE_WAY_EN];
+  wire ways_none = (ways_written == {WAYS{1'b0}});
   wire [MODE_W-1:0] mode_written = {
-    cap_saturates ? CAP_MAX : cap_written, s_csr_wdata[15:0] & MODE_STORED[15:0]
+    cap_saturates ? CAP_MAX : cap_written,
+    ways_none ? {WAYS{1'b1}} : ways_written,
+    s_csr_wdata[7:0] & MODE_STORED[7:0]
   };
 
   wire ssbf_changed = (mode_written[`BSK_MODE_SSBF_SIZE] != mode_reg[`BSK_MODE_SSBF_SIZE]) ||
       (mode_written[`BSK_MODE_SSBF_HASH] != mode_reg[`BSK_MODE_SSBF_HASH]);
 
-  // Mode register and pulses
+  // Mode register
   always @(posedge clk) begin
     if (!rst_n) begin
-      mode_reg       <= `BSK_MODE_RESET;
-      pred_flush_reg <= 1'b0;
-      ssbf_reset_reg <= 1'b0;
-    end else begin
-      pred_flush_reg <= mode_write && s_csr_wdata[`BSK_MODE_PRED_FLUSH];
-      ssbf_reset_reg <= mode_write && ssbf_changed;
-      if (mode_write) begin
-        mode_reg <= mode_written;
-      end
+      mode_reg <= `BSK_MODE_RESET;
+    end else if (mode_write) begin
+      mode_reg <= mode_written;
     end
   end
+
+  // Sequence the change
+  bsk_reconfig u_reconfig (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mode_write        (mode_write),
+      .pred_flush_written(s_csr_wdata[`BSK_MODE_PRED_FLUSH]),
+      .ssbf_changed      (ssbf_changed),
+      .mode_requested    (mode_reg),
+      .change_busy       (change_busy),
+      .change_hold       (mode_change),
+      .change_done       (change_done),
+      .status_mode       (status_mode),
+      .mode_pred_flush   (mode_pred_flush),
+      .mode_ssbf_reset   (mode_ssbf_reset)
+  );
 
   // Sticky bus error
   // A new error in the cycle of a clearing write stays set.
@@ -128,54 +144,39 @@ module bsk_csr (
     end
   end
 
-  // Count events
-  wire [1:0] replay_count = {1'b0, ev_replay[0]} + {1'b0, ev_replay[1]};
-  wire [1:0] pred_miss_count = {1'b0, ev_pred_miss[0]} + {1'b0, ev_pred_miss[1]};
-  reg [1:0] increment[0:CNT_N-1];
-
-  always @* begin
-    increment[CNT_LOAD] = ev_commit_ld;
-    increment[CNT_RPLY] = replay_count;
-    increment[CNT_REXE] = {1'b0, ev_reexec};
-    increment[CNT_MISM] = {1'b0, ev_mismatch};
-    increment[CNT_SLNT] = ev_silent;
-    increment[CNT_PMIS] = pred_miss_count;
-    increment[CNT_SPLT] = 2'd0;
-    increment[CNT_SRST] = {1'b0, ev_ssbf_reset};
-    increment[CNT_MISS] = {1'b0, ev_l1_miss};
-    increment[CNT_MODE] = {1'b0, mode_write};
-    increment[CNT_STOR] = {1'b0, ev_commit_st};
-  end
-
-  // Counters
-  // A write sets the counter and drops the events of its cycle.
-  integer counter;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (counter = 0; counter < CNT_N; counter = counter + 1) begin
-        counter_reg[counter] <= {XLEN{1'b0}};
-      end
-    end else begin
-      for (counter = 0; counter < CNT_N; counter = counter + 1) begin
-        if (accept && s_csr_write && is_counter && (counter_sel == counter[CNT_SEL_W-1:0])) begin
-          counter_reg[counter] <= s_csr_wdata;
-        end else begin
-          counter_reg[counter] <= counter_reg[counter] + {{(XLEN - 2) {1'b0}}, increment[counter]};
-        end
-      end
-    end
-  end
+  // Event counters
+  bsk_counters u_counters (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_valid     (counter_write),
+      .wr_sel       (counter_offset[3:0]),
+      .wr_data      (s_csr_wdata),
+      .rd_sel       (counter_offset[3:0]),
+      .rd_data      (counter_value),
+      .ev_commit_ld (ev_commit_ld),
+      .ev_commit_st (ev_commit_st),
+      .ev_replay    (ev_replay),
+      .ev_reexec    (ev_reexec),
+      .ev_mismatch  (ev_mismatch),
+      .ev_silent    (ev_silent),
+      .ev_pred_miss (ev_pred_miss),
+      .ev_ssbf_reset(ev_ssbf_reset),
+      .ev_l1_miss   (ev_l1_miss),
+      .ev_mode_done (change_done),
+      .ev_rbq_valid (ev_rbq_valid),
+      .ev_rbq_kind  (ev_rbq_kind),
+      .ev_rollback  (ev_rollback),
+      .ev_flush_done(ev_flush_done)
+  );
 
   // Read data
-  // No mode change or flush is ever in progress here, so both busy bits read 0.
-  wire [XLEN-1:0] mode_word = {{(XLEN - MODE_W) {1'b0}}, mode_reg};
-  reg  [XLEN-1:0] status_word;
-  reg  [XLEN-1:0] read_word;
+  reg [XLEN-1:0] status_word;
+  reg [XLEN-1:0] read_word;
 
   always @* begin
-    status_word = mode_word;
-    status_word[STATUS_CHANGE_BUSY] = 1'b0;
-    status_word[STATUS_FLUSH_BUSY] = 1'b0;
+    status_word = {{(XLEN - MODE_W) {1'b0}}, status_mode};
+    status_word[STATUS_CHANGE_BUSY] = change_busy;
+    status_word[STATUS_FLUSH_BUSY] = flush_busy;
     status_word[STATUS_BUS_ERROR] = bus_error_reg;
   end
 
@@ -183,11 +184,11 @@ module bsk_csr (
     if (s_csr_write) begin
       read_word = {XLEN{1'b0}};
     end else if (is_mode) begin
-      read_word = mode_word;
+      read_word = {{(XLEN - MODE_W) {1'b0}}, mode_reg};
     end else if (is_status) begin
       read_word = status_word;
     end else if (is_counter) begin
-      read_word = counter_reg[counter_sel];
+      read_word = counter_value;
     end else begin
       read_word = {XLEN{1'b0}};
     end
@@ -208,7 +209,6 @@ module bsk_csr (
     end
   end
 
-  assign s_csr_ready = rst_n;
   assign s_csr_rvalid = rvalid_reg;
   assign s_csr_rdata = rdata_reg;
   assign s_csr_error = error_reg;
@@ -216,13 +216,11 @@ module bsk_csr (
   // Mode outputs
   assign mode_ssbd = mode_reg[`BSK_MODE_SSBD];
   assign mode_pred_off = mode_reg[`BSK_MODE_PRED_OFF];
-  assign mode_pred_flush = pred_flush_reg;
   assign mode_dsc_off = mode_reg[`BSK_MODE_DSC_OFF];
   assign mode_ssbf_size = mode_reg[`BSK_MODE_SSBF_SIZE];
   assign mode_ssbf_hash = mode_reg[`BSK_MODE_SSBF_HASH];
   assign mode_way_en = mode_reg[`BSK_MODE_WAY_EN];
   assign mode_mshr_cap = mode_reg[`BSK_MODE_MSHR_CAP];
-  assign mode_ssbf_reset = ssbf_reset_reg;
   assign m_err_irq = bus_error_reg;
 
 endmodule

@@ -225,6 +225,6 @@
 `define BSK_CSR_MODE 12'h7C0
 `define BSK_CSR_STATUS 12'h7C1
 `define BSK_CSR_CNT_BASE 12'h7D0
-`define BSK_CNT_N 11
+`define BSK_CNT_N 16
 
 `endif

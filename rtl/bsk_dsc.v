@@ -8,9 +8,19 @@ module bsk_dsc (
 
     // Completion eligibility
     input  wire                  mode_dsc_off,
+    input  wire                  mode_ssbd,
     input  wire [`BSK_SSN_W-1:0] ssn_verify,
+    input  wire [`BSK_SSN_W-1:0] ssn_complete,
     input  wire [`BSK_SSN_W-1:0] head_ssn,
     output wire [`BSK_SSN_W-1:0] elig_ssn,
+
+    // Verification wait and SPLIT decision
+    input  wire                   wait_valid,
+    input  wire                   wait_complete,
+    input  wire                   wait_load,
+    input  wire [ `BSK_SSN_W-1:0] wait_ssn_older,
+    input  wire [`BSK_CKPT_W-1:0] wait_ckpt,
+    output wire                   split_req,
 
     // Dispatch
     input wire                                     disp_fire,
@@ -18,6 +28,7 @@ module bsk_dsc (
     input wire [    `BSK_DISP_SLOTS*`BSK_OP_W-1:0] disp_op,
     input wire [              `BSK_DISP_SLOTS-1:0] disp_silent,
     input wire [`BSK_DISP_SLOTS*`BSK_LQ_PTR_W-1:0] disp_lq_ptr,
+    input wire [   `BSK_DISP_SLOTS*`BSK_SSN_W-1:0] disp_ssn_older,
     input wire                                     disp_ckpt_valid,
     input wire [                  `BSK_SLOT_W-1:0] disp_ckpt_slot,
     input wire [                  `BSK_CKPT_W-1:0] disp_ckpt_id,
@@ -53,10 +64,92 @@ module bsk_dsc (
   localparam integer CKPTS = `BSK_CKPT_N;
   localparam [SSN-1:0] SSN_HALF = {1'b1, {(SSN - 1) {1'b0}}};
 
+  // a is older than b, modulo 2^SSN
+  function automatic ssn_older;
+    input [SSN-1:0] a;
+    input [SSN-1:0] b;
+    reg [SSN-1:0] diff;
+    begin
+      diff = b - a;
+      ssn_older = (diff != {SSN{1'b0}}) && (diff < SSN_HALF);
+    end
+  endfunction
+
+  // Keep the stores committed when DSC went off eligible
+  // The floor is dropped once the oldest checkpoint mark passes it, so that it
+  // never falls out of the SSN comparison window.
+  reg dsc_off_reg;
+  reg floor_valid_reg;
+  reg [SSN-1:0] floor_reg;
+  wire dsc_off_rise = mode_dsc_off && !dsc_off_reg;
+  wire floor_valid = dsc_off_rise || floor_valid_reg;
+  wire [SSN-1:0] floor_ssn = dsc_off_rise ? ssn_verify : floor_reg;
+  wire floor_above_head = floor_valid && ssn_older(head_ssn, floor_ssn);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dsc_off_reg     <= 1'b0;
+      floor_valid_reg <= 1'b0;
+      floor_reg       <= {SSN{1'b0}};
+    end else begin
+      dsc_off_reg     <= mode_dsc_off;
+      floor_valid_reg <= mode_dsc_off && floor_above_head;
+      floor_reg       <= floor_ssn;
+    end
+  end
+
   // Select the eligibility limit
-  wire [SSN-1:0] head_ahead = head_ssn - ssn_verify;
-  wire head_younger = (head_ahead != {SSN{1'b0}}) && (head_ahead < SSN_HALF);
-  assign elig_ssn = (mode_dsc_off && !head_younger) ? head_ssn : ssn_verify;
+  wire [SSN-1:0] limit_ssn = floor_above_head ? floor_ssn : head_ssn;
+  assign elig_ssn = (mode_dsc_off && !ssn_older(ssn_verify, limit_ssn)) ? limit_ssn : ssn_verify;
+
+  // Record the SSN part of every checkpoint mark
+  reg [SSN-1:0] mark_ssn_reg[0:CKPTS-1];
+  wire [OPW-1:0] last_op = disp_op[(SLOTS-1)*OPW+:OPW];
+  wire last_sq = disp_valid[SLOTS-1] && ((last_op == `BSK_OP_STORE) ||
+      (last_op == `BSK_OP_SC) || (last_op == `BSK_OP_AMO));
+  wire [SSN-1:0] group_end_ssn = disp_ssn_older[(SLOTS-1)*SSN+:SSN] + {{(SSN - 1) {1'b0}}, last_sq};
+  reg [SSN-1:0] new_mark_ssn;
+  integer mark_slot;
+
+  always @* begin
+    new_mark_ssn = group_end_ssn;
+    for (mark_slot = 0; mark_slot < SLOTS; mark_slot = mark_slot + 1) begin
+      if (disp_ckpt_slot == mark_slot[`BSK_SLOT_W-1:0]) begin
+        new_mark_ssn = disp_ssn_older[mark_slot*SSN+:SSN];
+      end
+    end
+  end
+  integer mark_ckpt;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (mark_ckpt = 0; mark_ckpt < CKPTS; mark_ckpt = mark_ckpt + 1) begin
+        mark_ssn_reg[mark_ckpt] <= {SSN{1'b0}};
+      end
+    end else if (disp_fire && disp_ckpt_valid) begin
+      mark_ssn_reg[disp_ckpt_id] <= new_mark_ssn;
+    end
+  end
+
+  // Detect the checkpoint and store deadlock
+  // The store at the wait's ssn_older lies in the waiting operation's own
+  // checkpoint and cannot complete before that checkpoint retires.
+  wire wait_for_store = wait_complete || (mode_ssbd && wait_load);
+  wire store_own = ssn_older(mark_ssn_reg[wait_ckpt], wait_ssn_older);
+  wire store_held = !floor_valid || ssn_older(floor_ssn, wait_ssn_older);
+  wire store_missing = ssn_older(ssn_complete, wait_ssn_older);
+  reg split_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      split_reg <= 1'b0;
+    end else begin
+      split_reg <= !rb_valid && mode_dsc_off && wait_valid && wait_for_store && store_own &&
+          store_held && store_missing;
+    end
+  end
+
+  assign split_req = split_reg;
 
   // Collect silent loads of the group
   reg [1:0] push_count;
