@@ -243,22 +243,40 @@ module bsk_dsc (
   // Mark the FIFO tail at every checkpoint
   // A rollback to checkpoint k cuts the FIFO back to the tail mark of k. The
   // loads before the mark keep their place and are still sent.
+  // A mark that the head passes moves with the head. An old checkpoint can see
+  // more pushes than the pointers count, from replays after repeated rollbacks,
+  // and a mark left behind would alias ahead of the head.
   reg [PTR_W-1:0] tail_mark_reg[0:CKPTS-1];
   wire [PTR_W-1:0] new_tail_mark = tail_reg + {{(PTR_W - 2) {1'b0}}, mark_count};
+  wire [PTR_W-1:0] head_next = head_reg + {{(PTR_W - 2) {1'b0}}, pop_count};
+  wire [CKPTS-1:0] mark_passed;
   integer mark;
+
+  genvar passed_ckpt;
+  generate
+    for (passed_ckpt = 0; passed_ckpt < CKPTS; passed_ckpt = passed_ckpt + 1) begin : g_mark
+      wire [PTR_W-1:0] lead = tail_mark_reg[passed_ckpt] - head_reg;
+      assign mark_passed[passed_ckpt] = (lead < {{(PTR_W - 2) {1'b0}}, pop_count});
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (mark = 0; mark < CKPTS; mark = mark + 1) begin
         tail_mark_reg[mark] <= {PTR_W{1'b0}};
       end
-    end else if (disp_fire && disp_ckpt_valid) begin
-      tail_mark_reg[disp_ckpt_id] <= new_tail_mark;
+    end else begin
+      for (mark = 0; mark < CKPTS; mark = mark + 1) begin
+        if (disp_fire && disp_ckpt_valid && (disp_ckpt_id == mark[`BSK_CKPT_W-1:0])) begin
+          tail_mark_reg[mark] <= new_tail_mark;
+        end else if (mark_passed[mark]) begin
+          tail_mark_reg[mark] <= head_next;
+        end
+      end
     end
   end
 
   // Restore the tail on a rollback
-  wire [PTR_W-1:0] head_next = head_reg + {{(PTR_W - 2) {1'b0}}, pop_count};
   wire [PTR_W-1:0] rb_tail = tail_mark_reg[rb_id];
   wire [PTR_W-1:0] rb_keep = rb_tail - head_next;
   wire rb_keep_none = rb_keep[PTR_W-1] || (rb_keep == {PTR_W{1'b0}});

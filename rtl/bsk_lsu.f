@@ -23,5 +23,7 @@ rtl/bsk_snoop.v
 rtl/bsk_dtlb.v
 rtl/bsk_pmp.v
 rtl/bsk_pma.v
+rtl/bsk_reconfig.v
+rtl/bsk_counters.v
 rtl/bsk_csr.v
 rtl/bsk_lsu.v

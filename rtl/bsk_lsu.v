@@ -222,6 +222,17 @@ module bsk_lsu (
   wire [     `BSK_L1_WAYS-1:0] mode_way_en;
   wire [        `BSK_MSHR_W:0] mode_mshr_cap;
   wire                         mode_ssbf_reset;
+  wire                         mode_change;
+  wire                         flush_busy;
+  wire                         flush_done;
+
+  // Verification wait and SPLIT decision
+  wire                         vf_wait_valid;
+  wire                         vf_wait_complete;
+  wire                         vf_wait_load;
+  wire [              SSN-1:0] vf_wait_ssn_older;
+  wire [      `BSK_CKPT_W-1:0] vf_wait_ckpt;
+  wire                         split_req;
 
   // SSBF event count and row events
   wire [       `BSK_EVT_W-1:0] evt_count;
@@ -591,14 +602,23 @@ module bsk_lsu (
       .clk              (clk),
       .rst_n            (rst_n),
       .mode_dsc_off     (mode_dsc_off),
+      .mode_ssbd        (mode_ssbd),
       .ssn_verify       (ssn_verify),
+      .ssn_complete     (ssn_complete),
       .head_ssn         (head_ssn),
       .elig_ssn         (elig_ssn),
+      .wait_valid       (vf_wait_valid),
+      .wait_complete    (vf_wait_complete),
+      .wait_load        (vf_wait_load),
+      .wait_ssn_older   (vf_wait_ssn_older),
+      .wait_ckpt        (vf_wait_ckpt),
+      .split_req        (split_req),
       .disp_fire        (disp_fire),
       .disp_valid       (s_disp_valid),
       .disp_op          (s_disp_op),
       .disp_silent      (s_disp_silent),
       .disp_lq_ptr      (s_disp_lq_ptr),
+      .disp_ssn_older   (s_disp_ssn_older),
       .disp_ckpt_valid  (s_disp_ckpt_valid),
       .disp_ckpt_slot   (s_disp_ckpt_slot),
       .disp_ckpt_id     (s_disp_ckpt_id),
@@ -1096,39 +1116,58 @@ module bsk_lsu (
       .m_wake_tlb    (m_wake_tlb)
   );
 
-  // CSRs and event counters
+  // Pending verify and L1 hooks
+  assign vf_wait_valid = 1'b0;
+  assign vf_wait_complete = 1'b0;
+  assign vf_wait_load = 1'b0;
+  assign vf_wait_ssn_older = {SSN{1'b0}};
+  assign vf_wait_ckpt = {`BSK_CKPT_W{1'b0}};
+  assign flush_busy = 1'b0;
+  assign flush_done = 1'b0;
+
+  // CSRs, mode changes and event counters
+  wire [1:0] ldr_replay = m_ldr_valid & {
+    m_ldr_status[`BSK_RES_W+:`BSK_RES_W] == `BSK_RES_REPLAY,
+    m_ldr_status[0+:`BSK_RES_W] == `BSK_RES_REPLAY
+  };
+
   bsk_csr u_csr (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_csr_valid(s_csr_valid),
-      .s_csr_ready(s_csr_ready),
-      .s_csr_write(s_csr_write),
-      .s_csr_addr(s_csr_addr),
-      .s_csr_wdata(s_csr_wdata),
-      .s_csr_rvalid(s_csr_rvalid),
-      .s_csr_rdata(s_csr_rdata),
-      .s_csr_error(s_csr_error),
-      .mode_ssbd(mode_ssbd),
-      .mode_pred_off(mode_pred_off),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_csr_valid    (s_csr_valid),
+      .s_csr_ready    (s_csr_ready),
+      .s_csr_write    (s_csr_write),
+      .s_csr_addr     (s_csr_addr),
+      .s_csr_wdata    (s_csr_wdata),
+      .s_csr_rvalid   (s_csr_rvalid),
+      .s_csr_rdata    (s_csr_rdata),
+      .s_csr_error    (s_csr_error),
+      .mode_ssbd      (mode_ssbd),
+      .mode_pred_off  (mode_pred_off),
       .mode_pred_flush(mode_pred_flush),
-      .mode_dsc_off(mode_dsc_off),
-      .mode_ssbf_size(mode_ssbf_size),
-      .mode_ssbf_hash(mode_ssbf_hash),
-      .mode_way_en(mode_way_en),
-      .mode_mshr_cap(mode_mshr_cap),
+      .mode_dsc_off   (mode_dsc_off),
+      .mode_ssbf_size (mode_ssbf_size),
+      .mode_ssbf_hash (mode_ssbf_hash),
+      .mode_way_en    (mode_way_en),
+      .mode_mshr_cap  (mode_mshr_cap),
       .mode_ssbf_reset(mode_ssbf_reset),
-      .ev_commit_ld(vf_ld_commit_n),
-      .ev_commit_st(vf_st_commit),
-      .ev_replay      (m_ldr_valid & {m_ldr_status[`BSK_RES_W+:`BSK_RES_W] == `BSK_RES_REPLAY,
-                                      m_ldr_status[0+:`BSK_RES_W] == `BSK_RES_REPLAY}),
-      .ev_reexec(rx_started),
-      .ev_mismatch(vf_mismatch),
-      .ev_silent(rpl_count),
-      .ev_pred_miss(pred_miss),
-      .ev_ssbf_reset(ssbf_reset_pulse),
-      .ev_l1_miss(l1_miss),
-      .bus_error(sb_bus_error),
-      .m_err_irq(m_err_irq)
+      .mode_change    (mode_change),
+      .flush_busy     (flush_busy),
+      .ev_commit_ld   (vf_ld_commit_n),
+      .ev_commit_st   (vf_st_commit),
+      .ev_replay      (ldr_replay),
+      .ev_reexec      (rx_started),
+      .ev_mismatch    (vf_mismatch),
+      .ev_silent      (rpl_count),
+      .ev_pred_miss   (pred_miss),
+      .ev_ssbf_reset  (ssbf_reset_pulse),
+      .ev_l1_miss     ({1'b0, l1_miss}),
+      .ev_rbq_valid   (m_rbq_valid),
+      .ev_rbq_kind    (m_rbq_kind),
+      .ev_rollback    (rb_valid),
+      .ev_flush_done  (flush_done),
+      .bus_error      (sb_bus_error),
+      .m_err_irq      (m_err_irq)
   );
 
 endmodule

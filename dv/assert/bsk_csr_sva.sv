@@ -7,11 +7,15 @@ module bsk_csr_sva (
     input logic rst_n,
     input logic s_csr_valid,
     input logic s_csr_ready,
+    input logic s_csr_write,
+    input logic [`BSK_CSR_ADDR_W-1:0] s_csr_addr,
     input logic s_csr_rvalid,
     input logic s_csr_error,
     input logic [`BSK_MSHR_W:0] mode_mshr_cap,
     input logic m_err_irq,
-    input logic bus_error
+    input logic bus_error,
+    input logic mode_change,
+    input logic mode_ssbf_reset
 );
 
   default clocking cb @(posedge clk);
@@ -25,6 +29,14 @@ module bsk_csr_sva (
   assert property (!(s_csr_valid && s_csr_ready) |=> !s_csr_rvalid);
   a_error_with_response :
   assert property (s_csr_error |-> s_csr_rvalid);
+
+  // Only a mode write waits, and only during a change
+  a_ready_low_for_mode_write :
+  assert property (!s_csr_ready |-> s_csr_write && s_csr_addr == `BSK_CSR_MODE && mode_change);
+
+  // A change holds verification for three cycles
+  a_change_bounded :
+  assert property (mode_change [* 3] |=> !mode_change || $past(s_csr_valid && s_csr_ready));
 
   // Active mode ranges
   a_mshr_cap :

@@ -5,8 +5,29 @@
 module tb_bsk_csr;
 
   localparam int CYCLES = 20000;
-  localparam int CNT_N = `BSK_CNT_N;
-  localparam logic [63:0] MODE_RESET = 64'(`BSK_MODE_RESET);
+  localparam int CNT_N = 16;
+  localparam logic [63:0] MODE_RESET = 64'h0020_FF00;
+  localparam logic [11:0] ADDR_MODE = 12'h7C0;
+  localparam logic [11:0] ADDR_STATUS = 12'h7C1;
+  localparam logic [11:0] ADDR_CNT = 12'h7D0;
+
+  // Counter numbers from the CSR map
+  localparam int C_LOAD = 0;
+  localparam int C_RPLY = 1;
+  localparam int C_REXE = 2;
+  localparam int C_MISM = 3;
+  localparam int C_SLNT = 4;
+  localparam int C_PMIS = 5;
+  localparam int C_SPLT = 6;
+  localparam int C_SRST = 7;
+  localparam int C_MISS = 8;
+  localparam int C_MODE = 9;
+  localparam int C_STOR = 10;
+  localparam int C_RMIS = 11;
+  localparam int C_RFLT = 12;
+  localparam int C_RREF = 13;
+  localparam int C_ROLL = 14;
+  localparam int C_FLSH = 15;
 
   logic clk;
   logic rst_n;
@@ -29,6 +50,8 @@ module tb_bsk_csr;
   wire [7:0] mode_way_en;
   wire [5:0] mode_mshr_cap;
   wire mode_ssbf_reset;
+  wire mode_change;
+  logic flush_busy;
   logic [1:0] ev_commit_ld;
   logic ev_commit_st;
   logic [1:0] ev_replay;
@@ -37,7 +60,11 @@ module tb_bsk_csr;
   logic [1:0] ev_silent;
   logic [1:0] ev_pred_miss;
   logic ev_ssbf_reset;
-  logic ev_l1_miss;
+  logic [1:0] ev_l1_miss;
+  logic ev_rbq_valid;
+  logic [1:0] ev_rbq_kind;
+  logic ev_rollback;
+  logic ev_flush_done;
   logic bus_error;
   wire err_irq;
 
@@ -61,6 +88,8 @@ module tb_bsk_csr;
       .mode_way_en    (mode_way_en),
       .mode_mshr_cap  (mode_mshr_cap),
       .mode_ssbf_reset(mode_ssbf_reset),
+      .mode_change    (mode_change),
+      .flush_busy     (flush_busy),
       .ev_commit_ld   (ev_commit_ld),
       .ev_commit_st   (ev_commit_st),
       .ev_replay      (ev_replay),
@@ -70,23 +99,36 @@ module tb_bsk_csr;
       .ev_pred_miss   (ev_pred_miss),
       .ev_ssbf_reset  (ev_ssbf_reset),
       .ev_l1_miss     (ev_l1_miss),
+      .ev_rbq_valid   (ev_rbq_valid),
+      .ev_rbq_kind    (ev_rbq_kind),
+      .ev_rollback    (ev_rollback),
+      .ev_flush_done  (ev_flush_done),
       .bus_error      (bus_error),
       .m_err_irq      (err_irq)
   );
 
   // Register model
   logic [63:0] mode_model;
+  logic [63:0] active_model;
   logic [63:0] counters[CNT_N];
   bit bus_error_model;
+  bit switch_model;
+  bit settle_model;
+  bit rbq_prev;
   bit expect_response;
   bit expect_error;
   logic [63:0] expect_rdata;
   bit expect_flush;
   bit expect_ssbf_reset;
+  bit held;
   int cycle;
   int stat_reads;
   int stat_writes;
   int stat_errors;
+  int stat_changes;
+  int stat_blocked;
+  int stat_busy_reads;
+  int stat_double;
 
   task automatic fail(string message);
     $fatal(1, "cycle %0d: %s", cycle, message);
@@ -94,11 +136,16 @@ module tb_bsk_csr;
 
   task automatic model_reset();
     mode_model = MODE_RESET;
+    active_model = MODE_RESET;
     for (int counter = 0; counter < CNT_N; counter++) counters[counter] = '0;
     bus_error_model = 0;
+    switch_model = 0;
+    settle_model = 0;
+    rbq_prev = 0;
     expect_response = 0;
     expect_flush = 0;
     expect_ssbf_reset = 0;
+    held = 0;
   endtask
 
   // Stored form of a mode write
@@ -109,27 +156,22 @@ module tb_bsk_csr;
     cap  = int'(data[21:16]);
     if (cap == 0 || cap > 32) cap = 32;
     mode[21:16] = 6'(cap);
+    if (data[15:8] == 8'h00) mode[15:8] = 8'hFF;
     return mode;
   endfunction
 
   // Pick an address, sometimes outside the map
   function automatic logic [11:0] pick_address();
-    case ($urandom_range(
-        5
-    ))
-      0: return `BSK_CSR_MODE;
-      1: return `BSK_CSR_STATUS;
-      2: return 12'($urandom);
-      3: return 12'h7C2 + 12'($urandom_range(13));
-      default: return `BSK_CSR_CNT_BASE + 12'($urandom_range(CNT_N - 1));
+    case ($urandom_range(6))
+      0, 1: return ADDR_MODE;
+      2: return ADDR_STATUS;
+      3: return 12'($urandom);
+      4: return 12'h7C2 + 12'($urandom_range(13));
+      default: return ADDR_CNT + 12'($urandom_range(CNT_N - 1));
     endcase
   endfunction
 
-  task automatic drive_idle();
-    csr_valid = 1'b0;
-    csr_write = 1'b0;
-    csr_addr = '0;
-    csr_wdata = '0;
+  task automatic drive_events_idle();
     ev_commit_ld = '0;
     ev_commit_st = 1'b0;
     ev_replay = '0;
@@ -138,13 +180,25 @@ module tb_bsk_csr;
     ev_silent = '0;
     ev_pred_miss = '0;
     ev_ssbf_reset = 1'b0;
-    ev_l1_miss = 1'b0;
+    ev_l1_miss = '0;
+    ev_rbq_valid = 1'b0;
+    ev_rbq_kind = '0;
+    ev_rollback = 1'b0;
+    ev_flush_done = 1'b0;
     bus_error = 1'b0;
+    flush_busy = 1'b0;
   endtask
 
-  // Check outputs against the model
+  task automatic drive_idle();
+    csr_valid = 1'b0;
+    csr_write = 1'b0;
+    csr_addr = '0;
+    csr_wdata = '0;
+    drive_events_idle();
+  endtask
+
+  // Check registered outputs against the model
   task automatic check_outputs();
-    if (csr_ready !== 1'b1) fail("s_csr_ready low outside reset");
     if (csr_rvalid !== expect_response) fail("response valid");
     if (expect_response) begin
       if (csr_error !== expect_error) fail($sformatf("error flag %0b", csr_error));
@@ -166,10 +220,13 @@ module tb_bsk_csr;
     int increment[CNT_N];
     logic [63:0] read_value;
     bit known;
+    bit busy;
+    bit accept;
+    bit mode_write;
     int counter_index;
-    drive_idle();
+    logic [63:0] status_value;
 
-    // Events
+    // Events, at most two of a kind per cycle
     ev_commit_ld = 2'($urandom_range(2));
     ev_commit_st = 1'($urandom);
     ev_replay = 2'($urandom);
@@ -178,75 +235,188 @@ module tb_bsk_csr;
     ev_silent = 2'($urandom_range(2));
     ev_pred_miss = 2'($urandom);
     ev_ssbf_reset = $urandom_range(15) == 0;
-    ev_l1_miss = 1'($urandom);
+    ev_l1_miss = 2'($urandom_range(2));
+    if ($urandom_range(3) == 0) begin
+      ev_rbq_valid = !ev_rbq_valid;
+      if (ev_rbq_valid) ev_rbq_kind = 2'($urandom);
+    end
+    ev_rollback = $urandom_range(9) == 0;
+    ev_flush_done = 1'($urandom);
+    flush_busy = $urandom_range(3) == 0;
     bus_error = $urandom_range(199) == 0;
+    if (ev_commit_ld == 2 && ev_replay == 3 && ev_pred_miss == 3) stat_double++;
 
-    // Access
-    if ($urandom_range(1) == 0) begin
-      csr_valid = 1'b1;
-      csr_write = $urandom_range(2) == 0;
-      csr_addr  = pick_address();
-      csr_wdata = {$urandom, $urandom};
-      if (csr_addr == `BSK_CSR_STATUS && $urandom_range(1) == 0) csr_wdata[34] = 1'b1;
+    // Access, held while it waits for ready
+    if (!held) begin
+      csr_valid = 1'b0;
+      csr_write = 1'b0;
+      if ($urandom_range(1) == 0) begin
+        csr_valid = 1'b1;
+        csr_write = $urandom_range(2) != 0;
+        csr_addr  = pick_address();
+        csr_wdata = {$urandom, $urandom};
+        if ($urandom_range(7) == 0) csr_wdata[15:8] = 8'h00;
+        if (csr_addr == ADDR_STATUS && $urandom_range(1) == 0) csr_wdata[34] = 1'b1;
+      end
     end
 
+    // Check ready and the verification hold
+    busy = switch_model || settle_model;
+    #1;
+    if (csr_ready !== !(busy && csr_write && csr_addr == ADDR_MODE)) begin
+      fail($sformatf("s_csr_ready %0b with busy %0b", csr_ready, busy));
+    end
+    accept = csr_valid && csr_ready;
+    mode_write = accept && csr_write && csr_addr == ADDR_MODE;
+    if (mode_change !== (mode_write || busy)) fail("mode_change");
+    if (csr_valid && !csr_ready) stat_blocked++;
+    held = csr_valid && !csr_ready;
+
     // Expected response in the next cycle
-    counter_index = int'(csr_addr) - int'(`BSK_CSR_CNT_BASE);
-    known = csr_addr == `BSK_CSR_MODE || csr_addr == `BSK_CSR_STATUS ||
+    counter_index = int'(csr_addr) - int'(ADDR_CNT);
+    known = csr_addr == ADDR_MODE || csr_addr == ADDR_STATUS ||
         (counter_index >= 0 && counter_index < CNT_N);
-    if (csr_addr == `BSK_CSR_MODE) read_value = mode_model;
-    else if (csr_addr == `BSK_CSR_STATUS) read_value = mode_model | (64'(bus_error_model) << 34);
+    status_value = active_model | (64'(busy) << 32) | (64'(flush_busy) << 33) |
+        (64'(bus_error_model) << 34);
+    if (csr_addr == ADDR_MODE) read_value = mode_model;
+    else if (csr_addr == ADDR_STATUS) read_value = status_value;
     else if (known) read_value = counters[counter_index];
     else read_value = '0;
-    expect_response = csr_valid;
-    expect_error = csr_valid && !known;
-    expect_rdata = (csr_valid && !csr_write) ? read_value : '0;
-    if (csr_valid) begin
+    expect_response = accept;
+    expect_error = accept && !known;
+    expect_rdata = (accept && !csr_write) ? read_value : '0;
+    if (accept) begin
       if (csr_write) stat_writes++;
       else stat_reads++;
       if (!known) stat_errors++;
+      if (!csr_write && csr_addr == ADDR_STATUS && busy) stat_busy_reads++;
     end
 
     // Counter increments
-    increment[0]  = int'(ev_commit_ld);
-    increment[1]  = int'(ev_replay[0]) + int'(ev_replay[1]);
-    increment[2]  = int'(ev_reexec);
-    increment[3]  = int'(ev_mismatch);
-    increment[4]  = int'(ev_silent);
-    increment[5]  = int'(ev_pred_miss[0]) + int'(ev_pred_miss[1]);
-    increment[6]  = 0;
-    increment[7]  = int'(ev_ssbf_reset);
-    increment[8]  = int'(ev_l1_miss);
-    increment[9]  = int'(csr_valid && csr_write && csr_addr == `BSK_CSR_MODE);
-    increment[10] = int'(ev_commit_st);
+    increment[C_LOAD] = int'(ev_commit_ld);
+    increment[C_RPLY] = int'(ev_replay[0]) + int'(ev_replay[1]);
+    increment[C_REXE] = int'(ev_reexec);
+    increment[C_MISM] = int'(ev_mismatch);
+    increment[C_SLNT] = int'(ev_silent);
+    increment[C_PMIS] = int'(ev_pred_miss[0]) + int'(ev_pred_miss[1]);
+    increment[C_SPLT] = int'(ev_rbq_valid && !rbq_prev && ev_rbq_kind == 2'd1);
+    increment[C_SRST] = int'(ev_ssbf_reset);
+    increment[C_MISS] = int'(ev_l1_miss);
+    increment[C_MODE] = int'(settle_model);
+    increment[C_STOR] = int'(ev_commit_st);
+    increment[C_RMIS] = int'(ev_rbq_valid && !rbq_prev && ev_rbq_kind == 2'd0);
+    increment[C_RFLT] = int'(ev_rbq_valid && !rbq_prev && ev_rbq_kind == 2'd2);
+    increment[C_RREF] = int'(ev_rbq_valid && !rbq_prev && ev_rbq_kind == 2'd3);
+    increment[C_ROLL] = int'(ev_rollback);
+    increment[C_FLSH] = int'(ev_flush_done);
     for (int counter = 0; counter < CNT_N; counter++) begin
-      if (csr_valid && csr_write && csr_addr == `BSK_CSR_CNT_BASE + 12'(counter)) begin
+      if (accept && csr_write && csr_addr == ADDR_CNT + 12'(counter)) begin
         counters[counter] = csr_wdata;
       end else begin
         counters[counter] += 64'(increment[counter]);
       end
     end
+    rbq_prev = ev_rbq_valid;
 
-    // Mode and status writes
+    // Change sequence: switch in t+1, complete in t+3
+    if (settle_model) active_model = mode_model;
+    settle_model = switch_model;
+    switch_model = mode_write;
     expect_flush = 0;
     expect_ssbf_reset = 0;
-    if (csr_valid && csr_write && csr_addr == `BSK_CSR_MODE) begin
+    if (mode_write) begin
       logic [63:0] written;
       written = mode_from_write(csr_wdata);
       expect_flush = csr_wdata[2];
       expect_ssbf_reset = written[6:4] != mode_model[6:4];
       mode_model = written;
+      stat_changes++;
     end
     if (bus_error) bus_error_model = 1;
-    else if (csr_valid && csr_write && csr_addr == `BSK_CSR_STATUS && csr_wdata[34]) begin
+    else if (accept && csr_write && csr_addr == ADDR_STATUS && csr_wdata[34]) begin
       bus_error_model = 0;
     end
 
-    #1;
     @(posedge clk);
     #1;
     cycle++;
     check_outputs();
+  endtask
+
+  // Check one change from its write to completion
+  task automatic directed_change();
+    logic [63:0] old_mode;
+    logic [63:0] count_before;
+    $display("cycle %0d: directed change with a second write and status polls", cycle);
+    while (switch_model || settle_model || held) run_cycle();
+    drive_idle();
+    old_mode = active_model;
+    count_before = counters[C_MODE];
+
+    // Write, then poll status each cycle
+    csr_valid = 1'b1;
+    csr_write = 1'b1;
+    csr_addr = ADDR_MODE;
+    csr_wdata = 64'h0000_0000_0012_0F39;
+    @(posedge clk);
+    #1;
+    cycle++;
+    for (int poll = 1; poll <= 3; poll++) begin
+      csr_valid = 1'b1;
+      csr_write = 1'b0;
+      csr_addr  = ADDR_STATUS;
+      @(posedge clk);
+      #1;
+      cycle++;
+      if (!csr_rvalid) fail("status poll not answered");
+      if (poll < 3 && (csr_rdata[32] !== 1'b1 || csr_rdata[21:0] !== old_mode[21:0])) begin
+        fail($sformatf("status %h in poll %0d, expected busy and the old mode", csr_rdata, poll));
+      end
+    end
+    csr_valid = 1'b0;
+    @(posedge clk);
+    #1;
+    cycle++;
+    if (csr_rdata[32] !== 1'b0 || csr_rdata[21:0] !== 22'h12_0F39) begin
+      fail($sformatf("status %h in cycle t+3, expected the new mode", csr_rdata));
+    end
+
+    // A second write is held for two cycles at most
+    csr_valid = 1'b1;
+    csr_write = 1'b1;
+    csr_addr = ADDR_MODE;
+    csr_wdata = 64'h0000_0000_0020_FF00;
+    #1;
+    if (!csr_ready) fail("write refused with no change running");
+    @(posedge clk);
+    #1;
+    cycle++;
+    csr_wdata = 64'h0000_0000_0001_0000;
+    for (int wait_cycle = 0; wait_cycle < 2; wait_cycle++) begin
+      if (csr_ready) fail("second write accepted during the change");
+      @(posedge clk);
+      #1;
+      cycle++;
+    end
+    if (!csr_ready) fail("second write still held after two cycles");
+    @(posedge clk);
+    #1;
+    cycle++;
+    csr_valid = 1'b0;
+
+    // Let the changes finish, then read cnt_mode
+    repeat (4) @(posedge clk);
+    #1;
+    if (mode_way_en !== 8'hFF || mode_mshr_cap !== 6'd1) fail("WAY_EN of zero not stored as 0xFF");
+    csr_valid = 1'b1;
+    csr_write = 1'b0;
+    csr_addr  = ADDR_CNT + 12'(C_MODE);
+    @(posedge clk);
+    #1;
+    csr_valid = 1'b0;
+    if (csr_rdata !== count_before + 3) fail($sformatf("cnt_mode %0d after three changes", csr_rdata));
+    @(posedge clk);
+    #1;
   endtask
 
   // Clock
@@ -269,7 +439,7 @@ module tb_bsk_csr;
 
     // Read the reset values in the first cycle after reset
     csr_valid = 1'b1;
-    csr_addr  = `BSK_CSR_STATUS;
+    csr_addr  = ADDR_STATUS;
     #1;
     if (csr_ready !== 1'b1) fail("s_csr_ready low in the first cycle after reset");
     @(posedge clk);
@@ -278,8 +448,22 @@ module tb_bsk_csr;
     cycle++;
     drive_idle();
 
+    // Directed change from a quiet reset state
+    rst_n = 1'b0;
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    model_reset();
+    directed_change();
+    rst_n = 1'b0;
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    model_reset();
+    drive_idle();
+
     while (cycle < CYCLES) begin
-      if (cycle == CYCLES / 2) begin
+      if (cycle == CYCLES / 2 && !held) begin
         $display("cycle %0d: reset in mid-traffic", cycle);
         drive_idle();
         rst_n = 1'b0;
@@ -291,10 +475,13 @@ module tb_bsk_csr;
       end
       run_cycle();
       if (cycle % 5000 == 0) begin
-        $display("cycle %0d: %0d reads, %0d writes, %0d unknown addresses", cycle, stat_reads,
-                 stat_writes, stat_errors);
+        $display("cycle %0d: %0d reads, %0d writes, %0d unknown, %0d changes, %0d held writes",
+                 cycle, stat_reads, stat_writes, stat_errors, stat_changes, stat_blocked);
       end
     end
+    $display("%0d status reads during a change, %0d cycles with two events of three kinds",
+             stat_busy_reads, stat_double);
+    if (stat_busy_reads == 0 || stat_blocked == 0 || stat_double == 0) fail("coverage hole");
     $display("TEST PASSED");
     $finish;
   end

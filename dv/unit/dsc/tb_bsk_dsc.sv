@@ -46,6 +46,15 @@ module tb_bsk_dsc;
   logic cmp_valid;
   logic [SSN-1:0] cmp_ssn;
   logic dsc_off;
+  logic ssbd;
+
+  // Verification wait, driven from the model
+  logic wait_valid;
+  logic wait_complete;
+  logic wait_load;
+  logic [SSN-1:0] wait_ssn_older;
+  logic [CKW-1:0] wait_ckpt;
+  wire split_req;
 
   // Tracker outputs
   wire disp_ready;
@@ -210,14 +219,23 @@ module tb_bsk_dsc;
       .clk              (clk),
       .rst_n            (rst_n),
       .mode_dsc_off     (dsc_off),
+      .mode_ssbd        (ssbd),
       .ssn_verify       (ssn_verify),
+      .ssn_complete     (ssn_complete),
       .head_ssn         (head_ssn),
       .elig_ssn         (elig_ssn),
+      .wait_valid       (wait_valid),
+      .wait_complete    (wait_complete),
+      .wait_load        (wait_load),
+      .wait_ssn_older   (wait_ssn_older),
+      .wait_ckpt        (wait_ckpt),
+      .split_req        (split_req),
       .disp_fire        (disp_fire),
       .disp_valid       (disp_valid),
       .disp_op          (disp_op),
       .disp_silent      (disp_silent),
       .disp_lq_ptr      (disp_lq_ptr),
+      .disp_ssn_older   (disp_ssn_older),
       .disp_ckpt_valid  (disp_ckpt_valid),
       .disp_ckpt_slot   (disp_ckpt_slot),
       .disp_ckpt_id     (disp_ckpt_id),
@@ -291,6 +309,13 @@ module tb_bsk_dsc;
   int perform_due;
   bit wrap_expected;
   int exec_state[PROG_N];
+  int prog_ckpt[PROG_N];
+  int verify_seen;
+  int elig_seen;
+  int stores_held_until;
+  bit floor_set;
+  int floor_count;
+  bit expect_split;
   int pending[$];
   int replay_queue[$];
   int replay_stall;
@@ -314,6 +339,10 @@ module tb_bsk_dsc;
   int stat_wraps;
   int stat_vr_checks;
   int stat_performed_replays;
+  int stat_floor_cycles;
+  int stat_waits;
+  int stat_splits;
+  int stat_floor_spared;
 
   // Classify operations
   function automatic bit is_lq_op(logic [OPW-1:0] op);
@@ -396,6 +425,9 @@ module tb_bsk_dsc;
     replay_stall = 0;
     vr_check[0]  = 0;
     vr_check[1]  = 0;
+    floor_set = 0;
+    expect_split = 0;
+    stores_held_until = 0;
     for (int idx = 0; idx < LQN; idx++) begin
       lq_done[idx] = 0;
       lq_value_valid[idx] = 0;
@@ -433,6 +465,11 @@ module tb_bsk_dsc;
     exe_uncached = '0;
     vr_rd_en = 2'b00;
     vr_rd_idx = '0;
+    wait_valid = 1'b0;
+    wait_complete = 1'b0;
+    wait_load = 1'b0;
+    wait_ssn_older = '0;
+    wait_ckpt = '0;
   endtask
 
   // Check registered outputs
@@ -451,8 +488,21 @@ module tb_bsk_dsc;
     if (head_ssn !== SSN'(head_count)) fail("head_ssn");
     if (ssbf_wrap_reset !== wrap_expected) fail("ssbf_wrap_reset");
     if (ssbf_wrap_reset) stat_wraps++;
-    elig_count = (dsc_off && head_count < verify_count) ? head_count : verify_count;
-    if (elig_ssn !== SSN'(elig_count)) fail($sformatf("elig_ssn %0h", elig_ssn));
+    verify_seen = verify_count;
+
+    // Stores committed when DSC went off stay eligible
+    if (floor_set && head_count >= floor_count) floor_set = 0;
+    elig_count = head_count;
+    if (floor_set) begin
+      elig_count = floor_count;
+      stat_floor_cycles++;
+    end
+    if (!dsc_off || elig_count > verify_count) elig_count = verify_count;
+    if (elig_ssn !== SSN'(elig_count)) begin
+      fail($sformatf("elig_ssn %0h, expected %0h", elig_ssn, SSN'(elig_count)));
+    end
+    elig_seen = elig_count;
+    if (split_req !== expect_split) fail($sformatf("split_req %0b", split_req));
 
     // Compare verify reads with their snapshots
     for (int bank = 0; bank < 2; bank++) begin
@@ -538,7 +588,7 @@ module tb_bsk_dsc;
         logic [OPW-1:0] op;
         op = prog_op[pos];
         if (op == `BSK_OP_STORE) begin
-          if (commit_st) break;
+          if (commit_st || cycle < stores_held_until) break;
           commit_st = 1;
         end else if (op == `BSK_OP_FENCE) begin
           if (commit_lq == 2) break;
@@ -559,11 +609,11 @@ module tb_bsk_dsc;
     ld_commit_n = 2'(commit_lq);
     st_commit   = commit_st;
 
-    // Complete stores toward ssn_verify
+    // Complete eligible stores
     complete_to = complete_count;
-    if ($urandom_range(2) == 0 && complete_count < sq_count(commit_pos)) begin
+    if ($urandom_range(2) == 0 && complete_count < elig_seen && cycle >= stores_held_until) begin
       complete_to = complete_count + $urandom_range(1, 3);
-      if (complete_to > sq_count(commit_pos)) complete_to = sq_count(commit_pos);
+      if (complete_to > elig_seen) complete_to = elig_seen;
       cmp_valid = 1'b1;
       cmp_ssn   = SSN'(complete_to);
     end
@@ -639,6 +689,33 @@ module tb_bsk_dsc;
       vr_expect_disp[bank] = lq_disp[idx];
       vr_expect_exe[bank] = lq_exe[idx];
       vr_expect_done[bank] = lq_done[idx];
+    end
+
+    // Report a verification wait at a live operation
+    expect_split = 0;
+    if (dispatch_pos > commit_pos && $urandom_range(2) != 0) begin
+      int wait_pos;
+      int wait_count;
+      int mark_count;
+      bit for_store;
+      wait_pos = ($urandom_range(1) == 0 || floor_set) ? commit_pos :
+          $urandom_range(commit_pos, dispatch_pos - 1);
+      wait_count = sq_count(wait_pos);
+      mark_count = sq_count(mark_pos[prog_ckpt[wait_pos]]);
+      wait_valid = 1'b1;
+      wait_complete = $urandom_range(2) == 0;
+      wait_load = 1'($urandom);
+      wait_ssn_older = SSN'(wait_count);
+      wait_ckpt = CKW'(prog_ckpt[wait_pos]);
+      for_store = wait_complete || (ssbd && wait_load);
+      expect_split = !rollback_now && dsc_off && for_store && mark_count < wait_count &&
+          complete_count < wait_count;
+      if (expect_split && floor_set && floor_count >= wait_count) begin
+        expect_split = 0;
+        stat_floor_spared++;
+      end
+      stat_waits++;
+      if (expect_split) stat_splits++;
     end
 
     // Offer a dispatch group
@@ -848,6 +925,8 @@ module tb_bsk_dsc;
         pos = group_pos[slot];
         op  = prog_op[pos];
         idx = int'(lq_index(pos));
+        prog_ckpt[pos] = (group_marker && slot >= group_marker_slot) ? (open_ckpt + 1) & 15 :
+            open_ckpt;
         if (disp_silent[slot]) begin
           stat_silent++;
           if (replays_op(op)) begin
@@ -936,12 +1015,36 @@ module tb_bsk_dsc;
     rst_n = 1'b1;
   endtask
 
+  // Change the DSC mode and the checkpoint length by phase
+  // The mode moves after the registered checks, so the design sees the switch
+  // in the cycle whose ssn_verify the model has just checked.
+  task automatic change_modes();
+    bit next_off;
+    next_off = (cycle % 3000 == 0) ? !dsc_off : 1'($urandom_range(1));
+    if (next_off && !dsc_off) begin
+      floor_set   = 1;
+      floor_count = verify_seen;
+      // Hold store commits and completion for a while, so that waits meet
+      // stores that are under the floor and not yet complete.
+      stores_held_until = cycle + 40;
+    end
+    if (!next_off) floor_set = 0;
+    dsc_off = next_off;
+    ssbd = 1'($urandom_range(1));
+    case ($urandom_range(2))
+      0: marker_odds = 6;
+      1: marker_odds = 40;
+      default: marker_odds = 400;
+    endcase
+  endtask
+
   // Run one cycle of traffic
   task automatic run_cycle(bit allow_dispatch, bit allow_rollback);
     @(posedge clk);
     #1;
     cycle++;
     check_registered();
+    if (cycle % 1500 == 0) change_modes();
     plan_cycle(allow_dispatch, allow_rollback);
     #1;
     check_comb();
@@ -957,6 +1060,7 @@ module tb_bsk_dsc;
     $display("tb_bsk_dsc: SSN width %0d, %0d cycles", SSN, cycles_total);
     build_program();
     dsc_off = 1'b0;
+    ssbd = 1'b0;
     marker_odds = 40;
     cycle = 0;
     hold_reset(4);
@@ -968,17 +1072,6 @@ module tb_bsk_dsc;
         $display("cycle %0d: reset in mid-traffic", cycle);
         hold_reset(3);
         model_reset(dispatch_pos + 64);
-      end
-      // Change the DSC mode and the checkpoint length by phase
-      if (cycle % 3000 == 0) begin
-        dsc_off = 1'($urandom_range(1));
-        case ($urandom_range(
-            2
-        ))
-          0: marker_odds = 6;
-          1: marker_odds = 40;
-          default: marker_odds = 400;
-        endcase
       end
       if (dispatch_pos + 8 >= PROG_N) break;
       run_cycle(1'b1, 1'b1);
@@ -1004,7 +1097,11 @@ module tb_bsk_dsc;
              stat_rollbacks, stat_retires, stat_silent, stat_replayed);
     $display("performed replays %0d, full cycles %0d, wrap pulses %0d, verify reads %0d",
              stat_performed_replays, stat_full_cycles, stat_wraps, stat_vr_checks);
+    $display("DSC-off floor cycles %0d, waits %0d, SPLIT decisions %0d, spared by the floor %0d",
+             stat_floor_cycles, stat_waits, stat_splits, stat_floor_spared);
     if (stat_rollbacks < 20) fail("too few rollbacks");
+    if (stat_splits < 20) fail("too few SPLIT decisions");
+    if (stat_floor_cycles == 0 || stat_floor_spared == 0) fail("DSC-off floor never used");
     if (stat_replayed < 100) fail("too few replay results");
     if (stat_full_cycles == 0) fail("checkpoint limit never reached");
     if (stat_lq_full_exact == 0) fail("LQ count of a checkpoint never reached its limit exactly");
