@@ -90,6 +90,22 @@
 `define BSK_RX_MISMATCH 2'd1
 `define BSK_RX_RETRY 2'd2
 
+// Verify pipe classes and items
+`define BSK_VLD_W 3
+`define BSK_VLD_CHECK 3'd0
+`define BSK_VLD_PASS 3'd1
+`define BSK_VLD_FENCE_WAIT 3'd2
+`define BSK_VLD_FAULT 3'd3
+`define BSK_VLD_WAIT 3'd4
+`define BSK_VST_W 2
+`define BSK_VST_READY 2'd0
+`define BSK_VST_FAULT 2'd1
+`define BSK_VST_WAIT 2'd2
+`define BSK_VITEM_L0 2'd0
+`define BSK_VITEM_L1 2'd1
+`define BSK_VITEM_S 2'd2
+`define BSK_VITEM_NONE 2'd3
+
 // DTLB and PMP
 `define BSK_DTLB_N 48
 `define BSK_DTLB_W 6

@@ -6,11 +6,17 @@ rtl/bsk_lq.v
 rtl/bsk_sq.v
 rtl/bsk_dsc.v
 rtl/bsk_fwd_pred.v
+rtl/bsk_load_pipe_agu.v
+rtl/bsk_load_pipe_tag.v
+rtl/bsk_load_pipe_fwd.v
+rtl/bsk_load_pipe_out.v
 rtl/bsk_load_pipe.v
 rtl/bsk_store_pipe.v
 rtl/bsk_ssbf.v
-rtl/bsk_verify.v
+rtl/bsk_verify_order.v
+rtl/bsk_verify_decide.v
 rtl/bsk_verify_rx.v
+rtl/bsk_verify.v
 rtl/bsk_sb.v
 rtl/bsk_l1d.v
 rtl/bsk_l1_ctrl.v

@@ -148,18 +148,6 @@ module bsk_verify (
   localparam integer SZW = `BSK_SIZE_W;
   localparam integer GRAN_W = `BSK_GRAN_W;
 
-  // Load classes
-  localparam [2:0] LD_CHECK = 3'd0;
-  localparam [2:0] LD_PASS = 3'd1;
-  localparam [2:0] LD_FENCE_WAIT = 3'd2;
-  localparam [2:0] LD_FAULT = 3'd3;
-  localparam [2:0] LD_WAIT = 3'd4;
-
-  // Store classes
-  localparam [1:0] ST_READY = 2'd0;
-  localparam [1:0] ST_FAULT = 2'd1;
-  localparam [1:0] ST_WAIT = 2'd2;
-
   // Load record layout
   localparam integer R_CLASS = 0;
   localparam integer R_PTR = R_CLASS + 3;
@@ -220,18 +208,6 @@ module bsk_verify (
     begin
       diff = b - a;
       lq_older = (diff != {LQP{1'b0}}) && (diff <= `BSK_LQ_N);
-    end
-  endfunction
-
-  // Stamp a is newer than stamp b
-  function automatic stamp_newer;
-    input [SSN-1:0] a_ssn;
-    input [EVT-1:0] a_evt;
-    input [SSN-1:0] b_ssn;
-    input [EVT-1:0] b_evt;
-    begin
-      if (a_ssn == b_ssn) stamp_newer = a_evt > b_evt;
-      else stamp_newer = ssn_older(b_ssn, a_ssn);
     end
   endfunction
 
@@ -307,12 +283,12 @@ module bsk_verify (
       wire fence_orders = (aux[4] || aux[6]) && aux[1];
       reg [2:0] load_class;
       always @* begin
-        if (op == `BSK_OP_FENCE) load_class = fence_orders ? LD_FENCE_WAIT : LD_PASS;
-        else if (!m_lqv_done[bank]) load_class = LD_WAIT;
-        else if (status == `BSK_RES_FAULT) load_class = LD_FAULT;
+        if (op == `BSK_OP_FENCE) load_class = fence_orders ? `BSK_VLD_FENCE_WAIT : `BSK_VLD_PASS;
+        else if (!m_lqv_done[bank]) load_class = `BSK_VLD_WAIT;
+        else if (status == `BSK_RES_FAULT) load_class = `BSK_VLD_FAULT;
         else if ((op == `BSK_OP_LOAD || op == `BSK_OP_LR) && status == `BSK_RES_DATA)
-          load_class = LD_CHECK;
-        else load_class = LD_WAIT;
+          load_class = `BSK_VLD_CHECK;
+        else load_class = `BSK_VLD_WAIT;
       end
       assign bank_rec[bank*LREC+:LREC] = {
         m_lqv_cause[bank*CAW+:CAW],
@@ -343,10 +319,10 @@ module bsk_verify (
 
   reg [1:0] store_class;
   always @* begin
-    if (m_sqv_fault) store_class = ST_FAULT;
+    if (m_sqv_fault) store_class = `BSK_VST_FAULT;
     else if (m_sqv_addr_valid && m_sqv_data_valid && m_sqv_op == `BSK_OP_STORE)
-      store_class = ST_READY;
-    else store_class = ST_WAIT;
+      store_class = `BSK_VST_READY;
+    else store_class = `BSK_VST_WAIT;
   end
 
   wire [SREC-1:0] sq_rec = {
@@ -361,9 +337,8 @@ module bsk_verify (
   };
 
   // Consume in program order
-  wire [LQP-1:0] cons_lq_next1 = cons_lq_reg + 1'b1;
   wire [2:0] l0_slot = cons_lq_reg[2:0];
-  wire [2:0] l1_slot = cons_lq_next1[2:0];
+  wire [2:0] l1_slot = cons_lq_reg[2:0] + 3'd1;
   wire [1:0] s_slot = cons_ssn_reg[1:0];
   wire l0_present = lbuf_valid_reg[l0_slot];
   wire l1_present = lbuf_valid_reg[l1_slot];
@@ -383,164 +358,54 @@ module bsk_verify (
   wire [GRAN_W-1:0] l1_gran = l1_rec[R_PADDR+3+:GRAN_W];
   wire [GRAN_W-1:0] s_write_gran = half_done_reg ? s_rec[S_GRAN2+:GRAN_W] : s_rec[S_GRAN+:GRAN_W];
 
-  // Place the next store by its SSN alone, so that a store still being read holds back younger loads
-  wire s_exists = !ssn_older(hzn_ssn_reg, cons_ssn_reg) && !ssn_older(ssn_dispatch, cons_ssn_reg);
-  wire l0_beyond = !(lq_older(cons_lq_reg, hzn_lq_reg) && lq_older(cons_lq_reg, lq_tail));
-  wire l1_beyond = !(lq_older(cons_lq_next1, hzn_lq_reg) && lq_older(cons_lq_next1, lq_tail));
-  wire s_before_l0 = l0_present ? !ssn_older(l0_rec[R_OLDER+:SSN], cons_ssn_reg) : l0_beyond;
-  wire s_before_l1 = l1_present ? !ssn_older(l1_rec[R_OLDER+:SSN], cons_ssn_reg) : l1_beyond;
-  wire s_first = s_exists && s_before_l0;
-  wire s_second = s_exists && !s_first && l0_present && s_before_l1;
+  // Pick what goes this cycle
+  wire take_l0;
+  wire take_l1;
+  wire take_s;
+  wire s_half;
+  wire l0_check;
+  wire l1_check;
+  wire refetch_ld;
+  wire refetch_st;
+  wire fault_taken;
+  wire [1:0] loads_before_s;
 
-  // Let a load follow the store only when no other older store is pending, since one store goes per cycle
-  wire l0_follows_s = (l0_rec[R_OLDER+:SSN] == cons_ssn_reg);
-  wire l1_follows_s = (l1_rec[R_OLDER+:SSN] == cons_ssn_reg);
-  wire l0_blocked = s_first && !l0_follows_s;
-  wire l1_blocked = (s_first || s_second) && !l1_follows_s;
-
-  // Open a fence once every older store is complete
-  wire l0_fence_open = !ssn_older(ssn_complete, l0_rec[R_OLDER+:SSN]);
-  wire l1_fence_open = !ssn_older(ssn_complete, l1_rec[R_OLDER+:SSN]);
-
-  localparam [1:0] ITEM_L0 = 2'd0;
-  localparam [1:0] ITEM_L1 = 2'd1;
-  localparam [1:0] ITEM_S = 2'd2;
-  localparam [1:0] ITEM_NONE = 2'd3;
-
-  reg [5:0] order;
-  reg go;
-  reg take_l0;
-  reg take_l1;
-  reg take_s;
-  reg s_half;
-  reg l0_check;
-  reg l1_check;
-  reg refetch_ld;
-  reg refetch_st;
-  reg fault_taken;
-  reg [1:0] loads_before_s;
-  reg [1:0] item;
-  reg conflict;
-  integer position;
-
-  always @* begin
-    if (s_first) order = {ITEM_L1, ITEM_L0, ITEM_S};
-    else if (s_second) order = {ITEM_L1, ITEM_S, ITEM_L0};
-    else order = {ITEM_NONE, ITEM_L1, ITEM_L0};
-
-    go = running;
-    take_l0 = 1'b0;
-    take_l1 = 1'b0;
-    take_s = 1'b0;
-    s_half = 1'b0;
-    l0_check = 1'b0;
-    l1_check = 1'b0;
-    refetch_ld = 1'b0;
-    refetch_st = 1'b0;
-    fault_taken = 1'b0;
-    loads_before_s = 2'd0;
-    conflict = 1'b0;
-
-    for (position = 0; position < 3; position = position + 1) begin
-      item = order[2*position+:2];
-      if (go) begin
-        case (item)
-          ITEM_L0: begin
-            if (!l0_present || l0_blocked) begin
-              go = 1'b0;
-            end else begin
-              case (l0_class)
-                LD_CHECK: begin
-                  take_l0  = 1'b1;
-                  l0_check = 1'b1;
-                end
-                LD_PASS: take_l0 = 1'b1;
-                LD_FENCE_WAIT: begin
-                  if (l0_fence_open) take_l0 = 1'b1;
-                  else go = 1'b0;
-                end
-                LD_FAULT: begin
-                  take_l0 = 1'b1;
-                  fault_taken = 1'b1;
-                  go = 1'b0;
-                end
-                default: begin
-                  go = 1'b0;
-                  refetch_ld = 1'b1;
-                end
-              endcase
-            end
-          end
-
-          ITEM_L1: begin
-            if (!l1_present || l1_blocked) begin
-              go = 1'b0;
-            end else begin
-              case (l1_class)
-                // Use port 1 unless the first load is split
-                LD_CHECK: begin
-                  if (l1_split || (l0_check && l0_split)) begin
-                    go = 1'b0;
-                  end else begin
-                    take_l1  = 1'b1;
-                    l1_check = 1'b1;
-                  end
-                end
-                LD_PASS: take_l1 = 1'b1;
-                LD_FENCE_WAIT: begin
-                  if (l1_fence_open) take_l1 = 1'b1;
-                  else go = 1'b0;
-                end
-                LD_FAULT: begin
-                  take_l1 = 1'b1;
-                  fault_taken = 1'b1;
-                  go = 1'b0;
-                end
-                default: begin
-                  go = 1'b0;
-                  refetch_ld = 1'b1;
-                end
-              endcase
-            end
-          end
-
-          ITEM_S: begin
-            loads_before_s = {1'b0, take_l0} + {1'b0, take_l1};
-            if (!s_present) go = 1'b0;
-            else
-              case (s_class)
-                ST_FAULT: begin
-                  take_s = 1'b1;
-                  fault_taken = 1'b1;
-                  go = 1'b0;
-                end
-                ST_READY: begin
-                  // Hold the store when an older load of this cycle reads its granule, because that
-                  // load would see the stamp and re-execute for nothing.
-                  conflict = (l0_check && (l0_gran == s_write_gran ||
-                                         (l0_split && l0_gran2 == s_write_gran))) ||
-                    (l1_check && l1_gran == s_write_gran);
-                  if (conflict) begin
-                    go = 1'b0;
-                  end else if (s_split && !half_done_reg) begin
-                    s_half = 1'b1;
-                    go = 1'b0;
-                  end else begin
-                    take_s = 1'b1;
-                  end
-                end
-                default: begin
-                  go = 1'b0;
-                  refetch_st = 1'b1;
-                end
-              endcase
-          end
-
-          default: go = 1'b0;
-        endcase
-      end
-    end
-  end
+  bsk_verify_order u_order (
+      .running(running),
+      .cons_lq(cons_lq_reg),
+      .cons_ssn(cons_ssn_reg),
+      .hzn_lq(hzn_lq_reg),
+      .hzn_ssn(hzn_ssn_reg),
+      .lq_tail(lq_tail),
+      .ssn_dispatch(ssn_dispatch),
+      .ssn_complete(ssn_complete),
+      .l0_present(l0_present),
+      .l0_class(l0_class),
+      .l0_ssn_older(l0_rec[R_OLDER+:SSN]),
+      .l0_split(l0_split),
+      .l0_gran(l0_gran),
+      .l0_gran2(l0_gran2),
+      .l1_present(l1_present),
+      .l1_class(l1_class),
+      .l1_ssn_older(l1_rec[R_OLDER+:SSN]),
+      .l1_split(l1_split),
+      .l1_gran(l1_gran),
+      .s_present(s_present),
+      .s_class(s_class),
+      .s_split(s_split),
+      .half_done(half_done_reg),
+      .s_write_gran(s_write_gran),
+      .take_l0(take_l0),
+      .take_l1(take_l1),
+      .take_s(take_s),
+      .s_half(s_half),
+      .l0_check(l0_check),
+      .l1_check(l1_check),
+      .refetch_ld(refetch_ld),
+      .refetch_st(refetch_st),
+      .fault_taken(fault_taken),
+      .loads_before_s(loads_before_s)
+  );
 
   wire [1:0] loads_taken = {1'b0, take_l0} + {1'b0, take_l1};
 
@@ -549,95 +414,52 @@ module bsk_verify (
   assign m_ssbf_rd_valid[1] = (l0_check && l0_split) || l1_check;
   assign m_ssbf_rd_gran[0+:GRAN_W] = l0_gran;
   assign m_ssbf_rd_gran[GRAN_W+:GRAN_W] = (l0_check && l0_split) ? l0_gran2 : l1_gran;
-  assign m_ssbf_gw_valid = (take_s && s_class == ST_READY) || s_half;
+  assign m_ssbf_gw_valid = (take_s && s_class == `BSK_VST_READY) || s_half;
   assign m_ssbf_gw_gran = s_write_gran;
   assign m_ssbf_gw_ssn = cons_ssn_reg;
 
   // Decide commits on the returned stamps
   wire [LREC-1:0] d0_rec = p2_ld_rec_reg[0+:LREC];
   wire [LREC-1:0] d1_rec = p2_ld_rec_reg[LREC+:LREC];
-  wire [SSN-1:0] port0_ssn = m_ssbf_rd_ssn[0+:SSN];
-  wire [EVT-1:0] port0_evt = m_ssbf_rd_evt[0+:EVT];
-  wire [SSN-1:0] port1_ssn = m_ssbf_rd_ssn[SSN+:SSN];
-  wire [EVT-1:0] port1_evt = m_ssbf_rd_evt[EVT+:EVT];
-  wire port1_above = stamp_newer(port1_ssn, port1_evt, port0_ssn, port0_evt);
-  wire d0_use_port1 = d0_rec[R_SPLIT] && port1_above;
-  wire [SSN-1:0] d0_stamp_ssn = d0_use_port1 ? port1_ssn : port0_ssn;
-  wire [EVT-1:0] d0_stamp_evt = d0_use_port1 ? port1_evt : port0_evt;
-  wire d0_clean = !stamp_newer(
-      d0_stamp_ssn, d0_stamp_evt, d0_rec[R_NVUL_SSN+:SSN], d0_rec[R_NVUL_EVT+:EVT]
+  wire [1:0] decide_loads;
+  wire decide_store;
+  wire decide_rx;
+  wire decide_rx_second;
+  wire decide_fault;
+  wire [1:0] fault_item;
+  wire [SSN-1:0] rx_stamp_ssn;
+  wire [EVT-1:0] rx_stamp_evt;
+
+  bsk_verify_decide u_decide (
+      .group_valid(p2_valid_reg),
+      .rb_valid(rb_valid),
+      .ld_valid(p2_ld_valid_reg),
+      .d0_class(d0_rec[R_CLASS+:3]),
+      .d0_split(d0_rec[R_SPLIT]),
+      .d0_nvul_ssn(d0_rec[R_NVUL_SSN+:SSN]),
+      .d0_nvul_evt(d0_rec[R_NVUL_EVT+:EVT]),
+      .d1_class(d1_rec[R_CLASS+:3]),
+      .d1_nvul_ssn(d1_rec[R_NVUL_SSN+:SSN]),
+      .d1_nvul_evt(d1_rec[R_NVUL_EVT+:EVT]),
+      .st_valid(p2_st_valid_reg),
+      .st_pos(p2_st_pos_reg),
+      .st_class(p2_st_rec_reg[D_CLASS+:2]),
+      .ssbf_ssn(m_ssbf_rd_ssn),
+      .ssbf_evt(m_ssbf_rd_evt),
+      .decide_loads(decide_loads),
+      .decide_store(decide_store),
+      .decide_rx(decide_rx),
+      .decide_rx_second(decide_rx_second),
+      .decide_fault(decide_fault),
+      .fault_item(fault_item),
+      .rx_stamp_ssn(rx_stamp_ssn),
+      .rx_stamp_evt(rx_stamp_evt)
   );
-  wire d1_clean = !stamp_newer(
-      port1_ssn, port1_evt, d1_rec[R_NVUL_SSN+:SSN], d1_rec[R_NVUL_EVT+:EVT]
-  );
-
-  reg decide_go;
-  reg [1:0] decide_loads;
-  reg decide_store;
-  reg decide_rx;
-  reg decide_rx_second;
-  reg decide_fault;
-  reg [1:0] fault_item;
-  reg [1:0] d_item;
-  reg [2:0] d_class;
-  integer d_position;
-
-  always @* begin
-    decide_go = p2_valid_reg && !rb_valid;
-    decide_loads = 2'd0;
-    decide_store = 1'b0;
-    decide_rx = 1'b0;
-    decide_rx_second = 1'b0;
-    decide_fault = 1'b0;
-    fault_item = ITEM_L0;
-    d_class = LD_PASS;
-
-    for (d_position = 0; d_position < 3; d_position = d_position + 1) begin
-      if (d_position[1:0] == p2_st_pos_reg) d_item = ITEM_S;
-      else if (d_position[1:0] > p2_st_pos_reg) d_item = d_position[1:0] - 2'd1;
-      else d_item = d_position[1:0];
-
-      if (decide_go) begin
-        case (d_item)
-          ITEM_S: begin
-            if (p2_st_valid_reg) begin
-              if (p2_st_rec_reg[D_CLASS+:2] == ST_FAULT) begin
-                decide_fault = 1'b1;
-                fault_item = ITEM_S;
-                decide_go = 1'b0;
-              end else begin
-                decide_store = 1'b1;
-              end
-            end
-          end
-
-          ITEM_L0, ITEM_L1: begin
-            if (p2_ld_valid_reg[d_item[0]]) begin
-              d_class = d_item[0] ? d1_rec[R_CLASS+:3] : d0_rec[R_CLASS+:3];
-              if (d_class == LD_FAULT) begin
-                decide_fault = 1'b1;
-                fault_item = d_item;
-                decide_go = 1'b0;
-              end else if (d_class == LD_CHECK && !(d_item[0] ? d1_clean : d0_clean)) begin
-                decide_rx = 1'b1;
-                decide_rx_second = d_item[0];
-                decide_go = 1'b0;
-              end else begin
-                decide_loads = decide_loads + 2'd1;
-              end
-            end
-          end
-
-          default: ;
-        endcase
-      end
-    end
-  end
 
   // Re-execute, train and request rollbacks
   wire rx_commit;
   wire fault_second = fault_item[0];
-  wire fault_store = (fault_item == ITEM_S);
+  wire fault_store = (fault_item == `BSK_VITEM_S);
   wire [LREC-1:0] rx_rec = decide_rx_second ? d1_rec : d0_rec;
 
   bsk_verify_rx u_rx (
@@ -659,8 +481,8 @@ module bsk_verify (
       .start_paddr2(rx_rec[R_PADDR2+:PA]),
       .start_split(rx_rec[R_SPLIT]),
       .start_value(rx_rec[R_VALUE+:XLEN]),
-      .start_stamp_ssn(decide_rx_second ? port1_ssn : d0_stamp_ssn),
-      .start_stamp_evt(decide_rx_second ? port1_evt : d0_stamp_evt),
+      .start_stamp_ssn(rx_stamp_ssn),
+      .start_stamp_evt(rx_stamp_evt),
       .fault(decide_fault),
       .fault_ckpt     (fault_store ? p2_st_rec_reg[D_CKPT+:CKW] :
                        fault_second ? d1_rec[R_CKPT+:CKW] : d0_rec[R_CKPT+:CKW]),

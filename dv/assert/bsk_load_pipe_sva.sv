@@ -98,4 +98,16 @@ module bsk_load_pipe_sva (
 
 endmodule
 
-bind bsk_load_pipe bsk_load_pipe_sva u_sva (.*);
+bind bsk_load_pipe bsk_load_pipe_sva u_sva (
+    .s1_valid(u_agu.s1_valid),
+    .s1_lq_idx(u_agu.s1_lq_idx),
+    .s1_split_first(u_agu.s1_split_first),
+    .s1_squash(u_agu.s1_squash),
+    .second_valid_reg(u_agu.second_valid_reg),
+    .s2_squash(u_tag.s2_squash),
+    .s3_squash(u_fwd.s3_squash),
+    .s4_squash(u_out.s4_squash),
+    .out_squash(u_out.out_squash),
+    .hold_valid_reg(u_out.hold_valid_reg),
+    .*
+);

@@ -1,6 +1,6 @@
 UNIT_TESTS += pipe_load
 pipe_load_TOP := tb_bsk_load_pipe
-pipe_load_FILES := rtl/bsk_load_pipe.v dv/assert/bsk_load_pipe_sva.sv dv/unit/pipe/tb_bsk_load_pipe.sv
+pipe_load_FILES := rtl/bsk_load_pipe_agu.v rtl/bsk_load_pipe_tag.v rtl/bsk_load_pipe_fwd.v rtl/bsk_load_pipe_out.v rtl/bsk_load_pipe.v dv/assert/bsk_load_pipe_sva.sv dv/unit/pipe/tb_bsk_load_pipe.sv
 pipe_load_DEFINES :=
 pipe_load_PLUSARGS :=
 
