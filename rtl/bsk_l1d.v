@@ -11,8 +11,8 @@ module bsk_l1d (
     input  wire [ 2*`BSK_L1_SET_W-1:0] s_lp_s1_set,
     input  wire [                 1:0] s_lp_s2_valid,
     input  wire [ 2*`BSK_L1_TAG_W-1:0] s_lp_s2_ptag,
-    output reg  [                 1:0] s_lp_s2_hit,
-    output reg  [ 2*`BSK_L1_WAY_W-1:0] s_lp_s2_way,
+    output wire [                 1:0] s_lp_s2_hit,
+    output wire [ 2*`BSK_L1_WAY_W-1:0] s_lp_s2_way,
     output wire [                 1:0] s_lp_s2_mshr_hit,
     output wire [   2*`BSK_MSHR_W-1:0] s_lp_s2_mshr_id,
     output wire [                 1:0] s_lp_s2_err,
@@ -20,7 +20,7 @@ module bsk_l1d (
     input  wire [ 2*`BSK_L1_SET_W-1:0] s_lp_s3_set,
     input  wire [ 2*`BSK_L1_WAY_W-1:0] s_lp_s3_way,
     input  wire [2*`BSK_L1_BANK_W-1:0] s_lp_s3_bank,
-    output reg  [                 1:0] s_lp_s3_grant,
+    output wire [                 1:0] s_lp_s3_grant,
     input  wire [                 1:0] s_lp_s3_miss_valid,
     input  wire [   2*`BSK_LINE_W-1:0] s_lp_s3_miss_line,
     input  wire [                 1:0] s_lp_s3_miss_unique,
@@ -132,7 +132,7 @@ module bsk_l1d (
   wire [WW-1:0] tag_wr_way;
   wire [TW-1:0] tag_wr_tag;
   wire [`BSK_L1_SETS*WAYS*MW-1:0] line_state;
-  reg [1:0] touch_valid;
+  wire [1:0] touch_valid;
   wire change_valid;
   wire [SW-1:0] change_set;
   wire [WW-1:0] change_way;
@@ -214,196 +214,64 @@ module bsk_l1d (
   wire [2*AW-1:0] bank_addr;
   wire [2*XW-1:0] bank_wdata;
   wire [1:0] rmw_busy;
-  reg [1:0] bank_wr_grant;
-  reg [1:0] bank_rd_grant;
+  wire [2*SW-1:0] lp_s2_set;
+  wire [1:0] miss_block;
+  wire [2*SW-1:0] lp_s3_miss_set = {s_lp_s3_miss_line[LW+:SW], s_lp_s3_miss_line[0+:SW]};
+  wire [SW-1:0] pf_s2_set;
+  wire probe_valid;
+  wire [WW-1:0] probe_way;
+  wire [1:0] bank_wr_grant;
+  wire [1:0] bank_rd_grant;
   wire [2*XW-1:0] bank_rd_data;
 
-  // Track loads from the tag read
-  reg [1:0] s2_track_reg;
-  reg [2*SW-1:0] s2_set_reg;
-  reg [1:0] s2_cancel_reg;
-  reg [1:0] s3_track_reg;
-  reg [2*SW-1:0] s3_set_reg;
-  reg [1:0] s3_cancel_reg;
-  reg [1:0] s4_cancel_reg;
-  reg [1:0] s3_hit_reg;
-  reg [1:0] s4_hit_reg;
-  reg [2*WW-1:0] s3_way_reg;
-  reg [2*WW-1:0] s4_way_reg;
-  reg [2*WAYS-1:0] s2_ways_reg;
-  reg [2*WAYS-1:0] s3_ways_reg;
-  reg [2*WAYS-1:0] s4_ways_reg;
-  reg [2*BKW-1:0] s4_bank_reg;
-
-  // Track the store probe
-  reg pf_s2_track_reg;
-  reg [SW-1:0] pf_s2_set_reg;
-  reg pf_s2_cancel_reg;
-  reg [SW-1:0] pf_s3_set_reg;
-  reg pf_s3_cancel_reg;
-  reg pf_s3_hit_reg;
-  reg [MW-1:0] pf_s3_state_reg;
-  reg [WW-1:0] pf_s3_way_reg;
-
-  function automatic [MW-1:0] state_of;
-    input [`BSK_L1_SETS*WAYS*MW-1:0] states;
-    input [SW-1:0] set;
-    input [WW-1:0] way;
-    begin
-      state_of = states[{set, way}*MW+:MW];
-    end
-  endfunction
-
-  // Read the load pipe tag copies
-  wire [2*WAYS*TW-1:0] lp_tags;
-  genvar pipe;
-  generate
-    for (pipe = 0; pipe < 2; pipe = pipe + 1) begin : g_lp_tags
-      bsk_l1_tags u_tags (
-          .clk    (clk),
-          .rd_en  (s_lp_s1_valid[pipe]),
-          .rd_set (s_lp_s1_set[pipe*SW+:SW]),
-          .rd_tags(lp_tags[pipe*WAYS*TW+:WAYS*TW]),
-          .wr_en  (tag_wr_en),
-          .wr_set (tag_wr_set),
-          .wr_way (tag_wr_way),
-          .wr_tag (tag_wr_tag)
-      );
-    end
-  endgenerate
-
-  // Compare load tags in S2
-  always @* begin : p_lp_hit
-    integer p;
-    integer w;
-    reg [SW-1:0] set;
-    for (p = 0; p < 2; p = p + 1) begin
-      set = s2_set_reg[p*SW+:SW];
-      s_lp_s2_hit[p] = 1'b0;
-      s_lp_s2_way[p*WW+:WW] = {WW{1'b0}};
-      for (w = 0; w < WAYS; w = w + 1) begin
-        if ((lp_tags[(p*WAYS+w)*TW+:TW] == s_lp_s2_ptag[p*TW+:TW]) && (state_of(
-                line_state, set, w[WW-1:0]
-            ) != `BSK_MESI_I)) begin
-          s_lp_s2_hit[p] = s_lp_s2_valid[p];
-          s_lp_s2_way[p*WW+:WW] = w[WW-1:0];
-        end
-      end
-    end
-  end
-
-  // Read and compare the probe tag copy
-  wire [WAYS*TW-1:0] pf_tags;
-  bsk_l1_tags u_pf_tags (
-      .clk    (clk),
-      .rd_en  (s_pf_s1_valid),
-      .rd_set (s_pf_s1_set),
-      .rd_tags(pf_tags),
-      .wr_en  (tag_wr_en),
-      .wr_set (tag_wr_set),
-      .wr_way (tag_wr_way),
-      .wr_tag (tag_wr_tag)
+  // Load tag lookup
+  bsk_l1_lookup u_lookup (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_lp_s1_valid   (s_lp_s1_valid),
+      .s_lp_s1_set     (s_lp_s1_set),
+      .s_lp_s2_valid   (s_lp_s2_valid),
+      .s_lp_s2_ptag    (s_lp_s2_ptag),
+      .s_lp_s2_hit     (s_lp_s2_hit),
+      .s_lp_s2_way     (s_lp_s2_way),
+      .s_lp_s3_miss_set(lp_s3_miss_set),
+      .s_lp_s4_cancel  (s_lp_s4_cancel),
+      .tag_wr_en       (tag_wr_en),
+      .tag_wr_set      (tag_wr_set),
+      .tag_wr_way      (tag_wr_way),
+      .tag_wr_tag      (tag_wr_tag),
+      .line_state      (line_state),
+      .change_valid    (change_valid),
+      .change_set      (change_set),
+      .change_way      (change_way),
+      .s2_set          (lp_s2_set),
+      .miss_block      (miss_block)
   );
 
-  reg pf_hit;
-  reg [WW-1:0] pf_way;
-  always @* begin : p_pf_hit
-    integer w;
-    pf_hit = 1'b0;
-    pf_way = {WW{1'b0}};
-    for (w = 0; w < WAYS; w = w + 1) begin
-      if ((pf_tags[w*TW+:TW] == s_pf_s2_ptag) && (state_of(
-              line_state, pf_s2_set_reg, w[WW-1:0]
-          ) != `BSK_MESI_I)) begin
-        pf_hit = s_pf_s2_valid;
-        pf_way = w[WW-1:0];
-      end
-    end
-  end
-  wire [MW-1:0] pf_state = state_of(line_state, pf_s2_set_reg, pf_way);
-  assign s_pf_s2_hit   = pf_hit;
-  assign s_pf_s2_state = pf_hit ? pf_state : `BSK_MESI_I;
-
-  // Cancel on a set change after the tag read
-  // A change in the S1 cycle counts as well, because the tag RAM returns the
-  // tags from before a write in the cycle of the read. A hit is cancelled only
-  // by a change to its own way, a miss by any change to the set.
-  wire [WAYS-1:0] change_ways = {{(WAYS - 1) {1'b0}}, 1'b1} << change_way;
-  wire [1:0] s1_change;
-  wire [1:0] s2_change;
-  wire [1:0] s3_change;
-  wire [1:0] miss_change;
-  genvar p_index;
-  generate
-    for (p_index = 0; p_index < 2; p_index = p_index + 1) begin : g_change
-      assign s1_change[p_index] = change_valid && (change_set == s_lp_s1_set[p_index*SW+:SW]);
-      assign s2_change[p_index] = change_valid && (change_set == s2_set_reg[p_index*SW+:SW]);
-      assign s3_change[p_index] = change_valid && (change_set == s3_set_reg[p_index*SW+:SW]);
-      assign miss_change[p_index] = change_valid &&
-          (change_set == s_lp_s3_miss_line[p_index*LW+:SW]);
-    end
-  endgenerate
-  wire pf_s1_change = change_valid && (change_set == s_pf_s1_set);
-  wire pf_s2_change = change_valid && (change_set == pf_s2_set_reg);
-  wire pf_s3_change = change_valid && (change_set == s_pf_s3_line[SW-1:0]);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s2_track_reg <= 2'b00;
-      s2_cancel_reg <= 2'b00;
-      s3_track_reg <= 2'b00;
-      s3_cancel_reg <= 2'b00;
-      s4_cancel_reg <= 2'b00;
-      s3_hit_reg <= 2'b00;
-      s4_hit_reg <= 2'b00;
-      pf_s2_track_reg <= 1'b0;
-      pf_s2_cancel_reg <= 1'b0;
-      pf_s3_cancel_reg <= 1'b0;
-      pf_s3_hit_reg <= 1'b0;
-    end else begin
-      s2_track_reg <= s_lp_s1_valid;
-      s2_cancel_reg <= s_lp_s1_valid & s1_change;
-      s3_track_reg <= s2_track_reg;
-      s3_cancel_reg <= s2_track_reg & (s2_cancel_reg | s2_change);
-      s4_cancel_reg <= s3_track_reg & (s3_cancel_reg | s3_change);
-      s3_hit_reg <= s_lp_s2_hit;
-      s4_hit_reg <= s3_hit_reg;
-      pf_s2_track_reg <= s_pf_s1_valid;
-      pf_s2_cancel_reg <= s_pf_s1_valid && pf_s1_change;
-      pf_s3_cancel_reg <= pf_s2_track_reg && (pf_s2_cancel_reg || pf_s2_change);
-      pf_s3_hit_reg <= pf_hit;
-    end
-  end
-
-  always @(posedge clk) begin
-    s2_set_reg <= s_lp_s1_set;
-    s3_set_reg <= s2_set_reg;
-    s3_way_reg <= s_lp_s2_way;
-    s4_way_reg <= s3_way_reg;
-    s2_ways_reg <= {
-      s1_change[1] ? change_ways : {WAYS{1'b0}}, s1_change[0] ? change_ways : {WAYS{1'b0}}
-    };
-    s3_ways_reg <= s2_ways_reg |
-        {s2_change[1] ? change_ways : {WAYS{1'b0}}, s2_change[0] ? change_ways : {WAYS{1'b0}}};
-    s4_ways_reg <= s3_ways_reg |
-        {s3_change[1] ? change_ways : {WAYS{1'b0}}, s3_change[0] ? change_ways : {WAYS{1'b0}}};
-    s4_bank_reg <= s_lp_s3_bank;
-    pf_s2_set_reg <= s_pf_s1_set;
-    pf_s3_set_reg <= pf_s2_set_reg;
-    pf_s3_state_reg <= pf_state;
-    pf_s3_way_reg <= pf_way;
-  end
-  generate
-    for (p_index = 0; p_index < 2; p_index = p_index + 1) begin : g_cancel
-      assign s_lp_s4_cancel[p_index] = s4_cancel_reg[p_index] && (!s4_hit_reg[p_index] ||
-          s4_ways_reg[p_index*WAYS+s4_way_reg[p_index*WW+:WW]]);
-    end
-  endgenerate
-
-  // Keep only hints that still match the S2 lookup
-  wire probe_valid = s_pf_s3_valid && !pf_s3_cancel_reg && !pf_s3_change &&
-      (s_pf_s3_line[SW-1:0] == pf_s3_set_reg) &&
-      (s_pf_s3_upgrade ? (pf_s3_hit_reg && (pf_s3_state_reg == `BSK_MESI_S)) : !pf_s3_hit_reg);
+  // Store probe lookup
+  bsk_l1_probe u_probe (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_pf_s1_valid  (s_pf_s1_valid),
+      .s_pf_s1_set    (s_pf_s1_set),
+      .s_pf_s2_valid  (s_pf_s2_valid),
+      .s_pf_s2_ptag   (s_pf_s2_ptag),
+      .s_pf_s2_hit    (s_pf_s2_hit),
+      .s_pf_s2_state  (s_pf_s2_state),
+      .s_pf_s3_valid  (s_pf_s3_valid),
+      .s_pf_s3_set    (s_pf_s3_line[SW-1:0]),
+      .s_pf_s3_upgrade(s_pf_s3_upgrade),
+      .tag_wr_en      (tag_wr_en),
+      .tag_wr_set     (tag_wr_set),
+      .tag_wr_way     (tag_wr_way),
+      .tag_wr_tag     (tag_wr_tag),
+      .line_state     (line_state),
+      .change_valid   (change_valid),
+      .change_set     (change_set),
+      .s2_set         (pf_s2_set),
+      .probe_valid    (probe_valid),
+      .probe_way      (probe_way)
+  );
 
   // Report an error record only for a load that misses
   wire [1:0] lookup_err;
@@ -417,11 +285,11 @@ module bsk_l1d (
       .lookup_valid({s_pf_s2_valid, s_lp_s2_valid}),
       .lookup_line({
         s_pf_s2_ptag,
-        pf_s2_set_reg,
+        pf_s2_set,
         s_lp_s2_ptag[TW+:TW],
-        s2_set_reg[SW+:SW],
+        lp_s2_set[SW+:SW],
         s_lp_s2_ptag[0+:TW],
-        s2_set_reg[0+:SW]
+        lp_s2_set[0+:SW]
       }),
       .lookup_hit(s_lp_s2_mshr_hit),
       .lookup_id(s_lp_s2_mshr_id),
@@ -429,14 +297,14 @@ module bsk_l1d (
       .miss_valid(s_lp_s3_miss_valid),
       .miss_line(s_lp_s3_miss_line),
       .miss_unique(s_lp_s3_miss_unique),
-      .miss_block((s3_cancel_reg & s3_track_reg) | miss_change),
+      .miss_block(miss_block),
       .miss_ack(s_lp_s3_miss_ack),
       .miss_id(s_lp_s3_miss_id),
       .load_alloc(l1_miss),
       .probe_valid(probe_valid),
       .probe_line(s_pf_s3_line),
       .probe_upgrade(s_pf_s3_upgrade),
-      .probe_way(pf_s3_way_reg),
+      .probe_way(probe_way),
       .lane_alloc_valid(lane_alloc_valid),
       .lane_alloc_line(lane_alloc_line),
       .lane_alloc_upgrade(lane_alloc_upgrade),
@@ -677,120 +545,35 @@ module bsk_l1d (
       .bank_rd_data    (bank_rd_data)
   );
 
-  // Arbitrate the data banks
-  wire drain_first = sb_full || drain_urgent;
-  // Whole-line fill and snoop accesses come first. The drain takes banks that
-  // the loads leave free, or any bank while the store buffer is full or a
-  // snoop or fill waits for a locked line.
-  reg [2*BANKS-1:0] bank_en;
-  reg [2*BANKS-1:0] bank_we;
-  reg [2*BANKS*AW-1:0] ram_addr;
-  reg [2*BANKS*XW-1:0] ram_wdata;
-  reg [2*BANKS-1:0] maint_use;
-  reg [2*BANKS-1:0] load_use;
-  reg [2*BANKS-1:0] drain_use;
-  reg [1:0] lane_blocked;
-  reg [1:0] rd_copy;
-  reg [2:0] lane_free;
-  always @* begin : p_banks
-    integer c;
-    integer b;
-    integer l;
-    integer sel;
-    for (c = 0; c < 2; c = c + 1) begin
-      for (b = 0; b < BANKS; b = b + 1) begin
-        maint_use[c*BANKS+b] = maint_valid && maint_copy[c] && maint_banks[b];
-        load_use[c*BANKS+b]  = s_lp_s3_rd_valid[c] && (s_lp_s3_bank[c*BKW+:BKW] == b[BKW-1:0]);
-      end
-    end
-
-    // Serve lane 0 first, and keep a lane off a bank with the other's merge
-    lane_blocked[0] = rmw_busy[1] && (bank_sel[0+:BKW] == bank_sel[BKW+:BKW]);
-    lane_blocked[1] = !lane_blocked[0] && (bank_sel[0+:BKW] == bank_sel[BKW+:BKW]) &&
-        (bank_wr_req[0] || bank_rd_req[0] || rmw_busy[0]);
-    drain_use = {2 * BANKS{1'b0}};
-    for (l = 0; l < 2; l = l + 1) begin
-      sel = {29'd0, bank_sel[l*BKW+:BKW]};
-      lane_free[0] = !maint_use[sel] && (drain_first || !load_use[sel]);
-      lane_free[1] = !maint_use[BANKS+sel] && (drain_first || !load_use[BANKS+sel]);
-      lane_free[2] = !lane_blocked[l] && !drain_use[sel] && !drain_use[BANKS+sel];
-      bank_wr_grant[l] = bank_wr_req[l] && lane_free[0] && lane_free[1] && lane_free[2] && rst_n;
-      bank_rd_grant[l] = bank_rd_req[l] && (lane_free[0] || lane_free[1]) && lane_free[2] && rst_n;
-      rd_copy[l] = !lane_free[0];
-      if (bank_wr_grant[l]) begin
-        drain_use[sel] = 1'b1;
-        drain_use[BANKS+sel] = 1'b1;
-      end
-      if (bank_rd_grant[l]) begin
-        drain_use[rd_copy[l]*BANKS+sel] = 1'b1;
-      end
-    end
-
-    // Give the loads what is left
-    for (c = 0; c < 2; c = c + 1) begin
-      sel = {29'd0, s_lp_s3_bank[c*BKW+:BKW]};
-      s_lp_s3_grant[c] = s_lp_s3_rd_valid[c] && rst_n && !maint_use[c*BANKS+sel] &&
-          !drain_use[c*BANKS+sel];
-      touch_valid[c] = s_lp_s3_grant[c];
-    end
-
-    // Drive the RAM ports
-    for (c = 0; c < 2; c = c + 1) begin
-      for (b = 0; b < BANKS; b = b + 1) begin
-        bank_en[c*BANKS+b] = load_use[c*BANKS+b];
-        bank_we[c*BANKS+b] = 1'b0;
-        ram_addr[(c*BANKS+b)*AW+:AW] = {s_lp_s3_set[c*SW+:SW], s_lp_s3_way[c*WW+:WW]};
-        ram_wdata[(c*BANKS+b)*XW+:XW] = maint_wdata[(b%4)*XW+:XW];
-        for (l = 1; l >= 0; l = l - 1) begin
-          if (bank_sel[l*BKW+:BKW] == b[BKW-1:0]) begin
-            if (bank_wr_grant[l] || (bank_rd_grant[l] && (rd_copy[l] == c[0]))) begin
-              bank_en[c*BANKS+b] = 1'b1;
-              bank_we[c*BANKS+b] = bank_wr_grant[l];
-              ram_addr[(c*BANKS+b)*AW+:AW] = bank_addr[l*AW+:AW];
-              ram_wdata[(c*BANKS+b)*XW+:XW] = bank_wdata[l*XW+:XW];
-            end
-          end
-        end
-        if (maint_use[c*BANKS+b]) begin
-          bank_en[c*BANKS+b] = 1'b1;
-          bank_we[c*BANKS+b] = maint_write;
-          ram_addr[(c*BANKS+b)*AW+:AW] = maint_addr;
-          ram_wdata[(c*BANKS+b)*XW+:XW] = maint_wdata[(b%4)*XW+:XW];
-        end
-      end
-    end
-  end
-
-  // Data copies, copy p read by load pipe p
-  genvar copy;
-  generate
-    for (copy = 0; copy < 2; copy = copy + 1) begin : g_data
-      bsk_l1_data u_data (
-          .clk       (clk),
-          .bank_en   (bank_en[copy*BANKS+:BANKS]),
-          .bank_we   (bank_we[copy*BANKS+:BANKS]),
-          .bank_addr (ram_addr[copy*BANKS*AW+:BANKS*AW]),
-          .bank_wdata(ram_wdata[copy*BANKS*XW+:BANKS*XW]),
-          .bank_rdata(copy_rdata[copy*BANKS*XW+:BANKS*XW])
-      );
-    end
-  endgenerate
-
-  // Return load and merge read data
-  reg [1:0] rd_copy_reg;
-  reg [2*BKW-1:0] rd_bank_reg;
-  always @(posedge clk) begin
-    rd_copy_reg <= rd_copy;
-    rd_bank_reg <= bank_sel;
-  end
-
-  generate
-    for (pipe = 0; pipe < 2; pipe = pipe + 1) begin : g_read
-      localparam [0:0] COPY = pipe;
-      assign s_lp_s4_data[pipe*XW+:XW] = copy_rdata[{COPY, s4_bank_reg[pipe*BKW+:BKW]}*XW+:XW];
-      assign bank_rd_data[pipe*XW+:XW] =
-          copy_rdata[{rd_copy_reg[pipe], rd_bank_reg[pipe*BKW+:BKW]}*XW+:XW];
-    end
-  endgenerate
+  // Bank arbiter and data copies
+  bsk_l1_banks u_banks (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_lp_s3_rd_valid(s_lp_s3_rd_valid),
+      .s_lp_s3_set     (s_lp_s3_set),
+      .s_lp_s3_way     (s_lp_s3_way),
+      .s_lp_s3_bank    (s_lp_s3_bank),
+      .s_lp_s3_grant   (s_lp_s3_grant),
+      .s_lp_s4_data    (s_lp_s4_data),
+      .touch_valid     (touch_valid),
+      .sb_full         (sb_full),
+      .drain_urgent    (drain_urgent),
+      .maint_valid     (maint_valid),
+      .maint_write     (maint_write),
+      .maint_copy      (maint_copy),
+      .maint_banks     (maint_banks),
+      .maint_addr      (maint_addr),
+      .maint_wdata     (maint_wdata),
+      .copy_rdata      (copy_rdata),
+      .bank_wr_req     (bank_wr_req),
+      .bank_rd_req     (bank_rd_req),
+      .bank_sel        (bank_sel),
+      .bank_addr       (bank_addr),
+      .bank_wdata      (bank_wdata),
+      .rmw_busy        (rmw_busy),
+      .bank_wr_grant   (bank_wr_grant),
+      .bank_rd_grant   (bank_rd_grant),
+      .bank_rd_data    (bank_rd_data)
+  );
 
 endmodule

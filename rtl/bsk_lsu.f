@@ -13,6 +13,9 @@ rtl/bsk_verify.v
 rtl/bsk_verify_rx.v
 rtl/bsk_sb.v
 rtl/bsk_l1d.v
+rtl/bsk_l1_lookup.v
+rtl/bsk_l1_probe.v
+rtl/bsk_l1_banks.v
 rtl/bsk_l1_ctrl.v
 rtl/bsk_l1_data.v
 rtl/bsk_l1_drain.v

@@ -1,0 +1,167 @@
+// L1 load tag lookup
+
+`include "bsk_defines.vh"
+
+module bsk_l1_lookup (
+    input wire clk,
+    input wire rst_n,
+
+    // Load pipes
+    input  wire [                1:0] s_lp_s1_valid,
+    input  wire [2*`BSK_L1_SET_W-1:0] s_lp_s1_set,
+    input  wire [                1:0] s_lp_s2_valid,
+    input  wire [2*`BSK_L1_TAG_W-1:0] s_lp_s2_ptag,
+    output reg  [                1:0] s_lp_s2_hit,
+    output reg  [2*`BSK_L1_WAY_W-1:0] s_lp_s2_way,
+    input  wire [2*`BSK_L1_SET_W-1:0] s_lp_s3_miss_set,
+    output wire [                1:0] s_lp_s4_cancel,
+
+    // Tag write and line state
+    input wire                                             tag_wr_en,
+    input wire [                        `BSK_L1_SET_W-1:0] tag_wr_set,
+    input wire [                        `BSK_L1_WAY_W-1:0] tag_wr_way,
+    input wire [                        `BSK_L1_TAG_W-1:0] tag_wr_tag,
+    input wire [`BSK_L1_SETS*`BSK_L1_WAYS*`BSK_MESI_W-1:0] line_state,
+    input wire                                             change_valid,
+    input wire [                        `BSK_L1_SET_W-1:0] change_set,
+    input wire [                        `BSK_L1_WAY_W-1:0] change_way,
+
+    // MSHR lookup and allocation
+    output wire [2*`BSK_L1_SET_W-1:0] s2_set,
+    output wire [                1:0] miss_block
+);
+
+  localparam WAYS = `BSK_L1_WAYS;
+  localparam SW = `BSK_L1_SET_W;
+  localparam WW = `BSK_L1_WAY_W;
+  localparam TW = `BSK_L1_TAG_W;
+  localparam MW = `BSK_MESI_W;
+
+  // Track loads from the tag read
+  reg [1:0] s2_track_reg;
+  reg [2*SW-1:0] s2_set_reg;
+  reg [1:0] s2_cancel_reg;
+  reg [1:0] s3_track_reg;
+  reg [2*SW-1:0] s3_set_reg;
+  reg [1:0] s3_cancel_reg;
+  reg [1:0] s4_cancel_reg;
+  reg [1:0] s3_hit_reg;
+  reg [1:0] s4_hit_reg;
+  reg [2*WW-1:0] s3_way_reg;
+  reg [2*WW-1:0] s4_way_reg;
+  reg [2*WAYS-1:0] s2_ways_reg;
+  reg [2*WAYS-1:0] s3_ways_reg;
+  reg [2*WAYS-1:0] s4_ways_reg;
+
+  function automatic [MW-1:0] state_of;
+    input [`BSK_L1_SETS*WAYS*MW-1:0] states;
+    input [SW-1:0] set;
+    input [WW-1:0] way;
+    begin
+      state_of = states[{set, way}*MW+:MW];
+    end
+  endfunction
+
+  // Read the load pipe tag copies
+  wire [2*WAYS*TW-1:0] lp_tags;
+  genvar pipe;
+  generate
+    for (pipe = 0; pipe < 2; pipe = pipe + 1) begin : g_lp_tags
+      bsk_l1_tags u_tags (
+          .clk    (clk),
+          .rd_en  (s_lp_s1_valid[pipe]),
+          .rd_set (s_lp_s1_set[pipe*SW+:SW]),
+          .rd_tags(lp_tags[pipe*WAYS*TW+:WAYS*TW]),
+          .wr_en  (tag_wr_en),
+          .wr_set (tag_wr_set),
+          .wr_way (tag_wr_way),
+          .wr_tag (tag_wr_tag)
+      );
+    end
+  endgenerate
+
+  // Compare load tags in S2
+  always @* begin : p_lp_hit
+    integer p;
+    integer w;
+    reg [SW-1:0] set;
+    for (p = 0; p < 2; p = p + 1) begin
+      set = s2_set_reg[p*SW+:SW];
+      s_lp_s2_hit[p] = 1'b0;
+      s_lp_s2_way[p*WW+:WW] = {WW{1'b0}};
+      for (w = 0; w < WAYS; w = w + 1) begin
+        if ((lp_tags[(p*WAYS+w)*TW+:TW] == s_lp_s2_ptag[p*TW+:TW]) && (state_of(
+                line_state, set, w[WW-1:0]
+            ) != `BSK_MESI_I)) begin
+          s_lp_s2_hit[p] = s_lp_s2_valid[p];
+          s_lp_s2_way[p*WW+:WW] = w[WW-1:0];
+        end
+      end
+    end
+  end
+
+  // Cancel on a set change after the tag read
+  // A change in the S1 cycle counts as well, because the tag RAM returns the
+  // tags from before a write in the cycle of the read. A hit is cancelled only
+  // by a change to its own way, a miss by any change to the set.
+  wire [WAYS-1:0] change_ways = {{(WAYS - 1) {1'b0}}, 1'b1} << change_way;
+  wire [1:0] s1_change;
+  wire [1:0] s2_change;
+  wire [1:0] s3_change;
+  wire [1:0] miss_change;
+  genvar p_index;
+  generate
+    for (p_index = 0; p_index < 2; p_index = p_index + 1) begin : g_change
+      assign s1_change[p_index] = change_valid && (change_set == s_lp_s1_set[p_index*SW+:SW]);
+      assign s2_change[p_index] = change_valid && (change_set == s2_set_reg[p_index*SW+:SW]);
+      assign s3_change[p_index] = change_valid && (change_set == s3_set_reg[p_index*SW+:SW]);
+      assign miss_change[p_index] = change_valid &&
+          (change_set == s_lp_s3_miss_set[p_index*SW+:SW]);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_track_reg <= 2'b00;
+      s2_cancel_reg <= 2'b00;
+      s3_track_reg <= 2'b00;
+      s3_cancel_reg <= 2'b00;
+      s4_cancel_reg <= 2'b00;
+      s3_hit_reg <= 2'b00;
+      s4_hit_reg <= 2'b00;
+    end else begin
+      s2_track_reg <= s_lp_s1_valid;
+      s2_cancel_reg <= s_lp_s1_valid & s1_change;
+      s3_track_reg <= s2_track_reg;
+      s3_cancel_reg <= s2_track_reg & (s2_cancel_reg | s2_change);
+      s4_cancel_reg <= s3_track_reg & (s3_cancel_reg | s3_change);
+      s3_hit_reg <= s_lp_s2_hit;
+      s4_hit_reg <= s3_hit_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_set_reg <= s_lp_s1_set;
+    s3_set_reg <= s2_set_reg;
+    s3_way_reg <= s_lp_s2_way;
+    s4_way_reg <= s3_way_reg;
+    s2_ways_reg <= {
+      s1_change[1] ? change_ways : {WAYS{1'b0}}, s1_change[0] ? change_ways : {WAYS{1'b0}}
+    };
+    s3_ways_reg <= s2_ways_reg |
+        {s2_change[1] ? change_ways : {WAYS{1'b0}}, s2_change[0] ? change_ways : {WAYS{1'b0}}};
+    s4_ways_reg <= s3_ways_reg |
+        {s3_change[1] ? change_ways : {WAYS{1'b0}}, s3_change[0] ? change_ways : {WAYS{1'b0}}};
+  end
+
+  generate
+    for (p_index = 0; p_index < 2; p_index = p_index + 1) begin : g_cancel
+      assign s_lp_s4_cancel[p_index] = s4_cancel_reg[p_index] && (!s4_hit_reg[p_index] ||
+          s4_ways_reg[p_index*WAYS+s4_way_reg[p_index*WW+:WW]]);
+    end
+  endgenerate
+
+  assign s2_set = s2_set_reg;
+  assign miss_block = (s3_cancel_reg & s3_track_reg) | miss_change;
+
+endmodule
