@@ -138,18 +138,10 @@ module bsk_dsc (
   wire store_own = ssn_older(mark_ssn_reg[wait_ckpt], wait_ssn_older);
   wire store_held = !floor_valid || ssn_older(floor_ssn, wait_ssn_older);
   wire store_missing = ssn_older(ssn_complete, wait_ssn_older);
-  reg split_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      split_reg <= 1'b0;
-    end else begin
-      split_reg <= !rb_valid && mode_dsc_off && wait_valid && wait_for_store && store_own &&
-          store_held && store_missing;
-    end
-  end
-
-  assign split_req = split_reg;
+  // Answer in the same cycle, because a load that waits for its result is
+  // seen by verify only every few cycles, between its LQ refetches.
+  assign split_req = !rb_valid && mode_dsc_off && wait_valid && wait_for_store && store_own &&
+      store_held && store_missing;
 
   // Collect silent loads of the group
   reg [1:0] push_count;

@@ -940,7 +940,14 @@ module bsk_lsu (
       .m_rbq_cause     (m_rbq_cause),
       .m_rbq_tval      (m_rbq_tval),
       .rx_started      (rx_started),
-      .mismatch        (vf_mismatch)
+      .mismatch        (vf_mismatch),
+      .mode_hold       (mode_change),
+      .wait_valid      (vf_wait_valid),
+      .wait_complete   (vf_wait_complete),
+      .wait_load       (vf_wait_load),
+      .wait_ssn_older  (vf_wait_ssn_older),
+      .wait_ckpt       (vf_wait_ckpt),
+      .split_req       (split_req)
   );
 
   // Store buffer
@@ -1116,12 +1123,7 @@ module bsk_lsu (
       .m_wake_tlb    (m_wake_tlb)
   );
 
-  // Pending verify and L1 hooks
-  assign vf_wait_valid = 1'b0;
-  assign vf_wait_complete = 1'b0;
-  assign vf_wait_load = 1'b0;
-  assign vf_wait_ssn_older = {SSN{1'b0}};
-  assign vf_wait_ckpt = {`BSK_CKPT_W{1'b0}};
+  // Pending L1 flush port
   assign flush_busy = 1'b0;
   assign flush_done = 1'b0;
 

@@ -130,7 +130,16 @@ module bsk_verify (
 
     // Events
     output wire rx_started,
-    output wire mismatch
+    output wire mismatch,
+
+    // Mode change hold and SPLIT
+    input  wire                   mode_hold,
+    output wire                   wait_valid,
+    output wire                   wait_complete,
+    output wire                   wait_load,
+    output wire [ `BSK_SSN_W-1:0] wait_ssn_older,
+    output wire [`BSK_CKPT_W-1:0] wait_ckpt,
+    input  wire                   split_req
 );
 
   localparam integer SSN = `BSK_SSN_W;
@@ -253,7 +262,7 @@ module bsk_verify (
   reg [LQP-1:0] p2_st_lq_reg;
 
   wire rx_active;
-  wire running = !m_rbq_valid && !rx_active && !halt_reg;
+  wire running = !m_rbq_valid && !rx_active && !halt_reg && !mode_hold;
 
   // Read the LQ up to two entries ahead
   wire [LQP-1:0] rd_lq_next1 = rd_lq_reg + 1'b1;
@@ -456,6 +465,26 @@ module bsk_verify (
       .rx_stamp_evt(rx_stamp_evt)
   );
 
+  // Report a wait at the commit point
+  // The oldest load waits here when nothing older is left to commit.
+  wire rx_waiting;
+  wire [LQP-1:0] rx_wait_ptr;
+  wire [SSN-1:0] rx_wait_ssn_older;
+  wire [CKW-1:0] rx_wait_ckpt;
+  wire l0_at_commit = running && l0_present && !take_l0 && !p1_valid_reg && !p2_valid_reg &&
+      (cons_lq_reg == lq_commit) && (l0_rec[R_OLDER+:SSN] == ssn_verify);
+  wire l0_fence_wait = (l0_class == `BSK_VLD_FENCE_WAIT) &&
+      ssn_older(ssn_complete, l0_rec[R_OLDER+:SSN]);
+  wire l0_undone = (l0_class == `BSK_VLD_WAIT);
+
+  assign wait_valid = !m_rbq_valid && (rx_waiting || (l0_at_commit && (l0_fence_wait || l0_undone)));
+  assign wait_complete = rx_waiting || l0_fence_wait;
+  assign wait_load = !rx_waiting && l0_undone;
+  assign wait_ssn_older = rx_waiting ? rx_wait_ssn_older : l0_rec[R_OLDER+:SSN];
+  assign wait_ckpt = rx_waiting ? rx_wait_ckpt : l0_rec[R_CKPT+:CKW];
+  wire [LQP-1:0] wait_ptr = rx_waiting ? rx_wait_ptr : l0_rec[R_PTR+:LQP];
+  wire split_now = split_req && wait_valid && !rb_valid;
+
   // Re-execute, train and request rollbacks
   wire rx_commit;
   wire fault_second = fault_item[0];
@@ -494,6 +523,14 @@ module bsk_verify (
                        fault_second ? d1_rec[R_CAUSE+:CAW] : d0_rec[R_CAUSE+:CAW]),
       .fault_tval     (fault_store ? p2_st_rec_reg[D_TVAL+:XLEN] :
                        fault_second ? d1_rec[R_VALUE+:XLEN] : d0_rec[R_VALUE+:XLEN]),
+      .split(split_now),
+      .split_ckpt(wait_ckpt),
+      .split_ptr(wait_ptr),
+      .split_ssn_older(wait_ssn_older),
+      .waiting(rx_waiting),
+      .wait_ptr(rx_wait_ptr),
+      .wait_ssn_older(rx_wait_ssn_older),
+      .wait_ckpt(rx_wait_ckpt),
       .m_rx_valid(m_rx_valid),
       .m_rx_ready(m_rx_ready),
       .m_rx_lq_idx(m_rx_lq_idx),

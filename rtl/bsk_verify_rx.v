@@ -35,6 +35,12 @@ module bsk_verify_rx (
     input wire [ `BSK_CAUSE_W-1:0] fault_cause,
     input wire [    `BSK_XLEN-1:0] fault_tval,
 
+    // Operation that waits for a store of its own checkpoint
+    input wire                     split,
+    input wire [  `BSK_CKPT_W-1:0] split_ckpt,
+    input wire [`BSK_LQ_PTR_W-1:0] split_ptr,
+    input wire [   `BSK_SSN_W-1:0] split_ssn_older,
+
     // Re-execution, one per load pipe
     output wire [                1:0] m_rx_valid,
     input  wire [                1:0] m_rx_ready,
@@ -69,6 +75,12 @@ module bsk_verify_rx (
     output wire [   `BSK_SSN_W-1:0] m_rbq_ssn,
     output wire [ `BSK_CAUSE_W-1:0] m_rbq_cause,
     output wire [    `BSK_XLEN-1:0] m_rbq_tval,
+
+    // Wait for ssn_complete before the re-execution
+    output wire                     waiting,
+    output wire [`BSK_LQ_PTR_W-1:0] wait_ptr,
+    output wire [   `BSK_SSN_W-1:0] wait_ssn_older,
+    output wire [  `BSK_CKPT_W-1:0] wait_ckpt,
 
     // Status and events
     output wire active,
@@ -249,7 +261,7 @@ module bsk_verify_rx (
   always @(posedge clk) begin
     if (!rst_n) begin
       rbq_valid_reg <= 1'b0;
-    end else if (fault || differ) begin
+    end else if (fault || differ || split) begin
       rbq_valid_reg <= 1'b1;
     end else if (rb_releases) begin
       rbq_valid_reg <= 1'b0;
@@ -271,6 +283,13 @@ module bsk_verify_rx (
       rbq_ssn_reg    <= fault_ssn_older;
       rbq_cause_reg  <= fault_cause;
       rbq_tval_reg   <= fault_tval;
+    end else if (split) begin
+      rbq_kind_reg   <= `BSK_RBQ_SPLIT;
+      rbq_ckpt_reg   <= split_ckpt;
+      rbq_lq_ptr_reg <= split_ptr;
+      rbq_ssn_reg    <= split_ssn_older;
+      rbq_cause_reg  <= {CAW{1'b0}};
+      rbq_tval_reg   <= {XLEN{1'b0}};
     end
   end
 
@@ -286,6 +305,11 @@ module bsk_verify_rx (
   assign m_rbq_ssn     = rbq_ssn_reg;
   assign m_rbq_cause   = rbq_cause_reg;
   assign m_rbq_tval    = rbq_tval_reg;
+
+  assign waiting        = (state_reg == RX_WAIT) && !may_issue;
+  assign wait_ptr       = ptr_reg;
+  assign wait_ssn_older = ssn_older_reg;
+  assign wait_ckpt      = ckpt_reg;
 
   assign active        = (state_reg != RX_IDLE);
   assign commit        = match || differ;

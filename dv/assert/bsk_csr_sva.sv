@@ -14,8 +14,7 @@ module bsk_csr_sva (
     input logic [`BSK_MSHR_W:0] mode_mshr_cap,
     input logic m_err_irq,
     input logic bus_error,
-    input logic mode_change,
-    input logic mode_ssbf_reset
+    input logic mode_change
 );
 
   default clocking cb @(posedge clk);

@@ -502,7 +502,6 @@ module tb_bsk_dsc;
       fail($sformatf("elig_ssn %0h, expected %0h", elig_ssn, SSN'(elig_count)));
     end
     elig_seen = elig_count;
-    if (split_req !== expect_split) fail($sformatf("split_req %0b", split_req));
 
     // Compare verify reads with their snapshots
     for (int bank = 0; bank < 2; bank++) begin
@@ -825,6 +824,9 @@ module tb_bsk_dsc;
       lq_before += int'(is_lq_op(op));
       sq_before += int'(is_sq_op(op));
     end
+
+    // SPLIT decision for this cycle's wait
+    if (split_req !== expect_split) fail($sformatf("split_req %0b", split_req));
 
     // Rollback broadcast
     if (rb_valid !== rollback_now) fail("rb_valid");

@@ -218,7 +218,14 @@ module tb_bsk_verify;
       .m_rbq_cause     (rbq_cause),
       .m_rbq_tval      (rbq_tval),
       .rx_started      (rx_started),
-      .mismatch        (mismatch)
+      .mismatch        (mismatch),
+      .mode_hold       (1'b0),
+      .wait_valid      (),
+      .wait_complete   (),
+      .wait_load       (),
+      .wait_ssn_older  (),
+      .wait_ckpt       (),
+      .split_req       (1'b0)
   );
 
   bsk_ssbf u_ssbf (
