@@ -47,13 +47,15 @@ Coherence and snoop unit    ``bsk_snoop``          snoops, SSBF events, snoop an
 DTLB and access checks      ``bsk_dtlb``,          48 entries, Sv39 and Sv48, PMP, PMA, walker
                             ``bsk_pmp``,           port
                             ``bsk_pma``
-CSRs and counters           ``bsk_csr``            mode and status registers, event counters
+CSRs and counters           ``bsk_csr``,           mode and status registers, mode change
+                            ``bsk_reconfig``,      sequencer, event counters
+                            ``bsk_counters``
+Way-disable flush walker    ``bsk_l1_flush``       eviction requests for disabled L1 ways
 Top                         ``bsk_lsu``            instances and wiring only
 =========================== ====================== =============================================
 
-The atomics and ordering unit (``bsk_atomics``) and the reconfiguration
-sequencer (``bsk_reconfig``) are part of the design but are not built yet. The
-README lists what that leaves out.
+The atomics and ordering unit (``bsk_atomics``) is part of the design but is
+not built yet. The README lists what that leaves out.
 
 Sequence numbers and program order
 ----------------------------------
@@ -184,7 +186,19 @@ Decoupled completion and silent replay
 --------------------------------------
 
 With DSC on, every verified store may complete. With DSC off, a store may
-complete only once its checkpoint has retired. Eligible stores move in order from
+complete only once its checkpoint has retired. The DSC controller gives the
+store buffer the oldest of ``ssn_verify`` and the oldest live checkpoint's mark,
+raised to ``ssn_verify`` as it stood when DSC went off, so that a switch never
+holds back a store that had already committed.
+
+DSC off brings back the checkpoint/store deadlock of the reference slides: an
+operation that needs ``ssn_complete`` to reach its ``ssn_older`` waits for a store
+of its own checkpoint, which retires only after the operation commits. Verify
+reports where it waits, with the operation's checkpoint and ``ssn_older``. The
+DSC controller keeps the SSN part of every checkpoint mark and answers in the
+same cycle whether that store lies in the operation's own checkpoint and is
+still incomplete. Verify then raises a SPLIT request at the operation, and the
+core splits the checkpoint there. Eligible stores move in order from
 the SQ into the store buffer. A store merges into the youngest entry when that
 entry holds the same line, has not started to drain and holds the store's
 immediate predecessor. A store that spans two lines takes two entries, and the
@@ -269,6 +283,28 @@ Every RAM sits behind ``bsk_ram_1p`` or ``bsk_ram_1r1w``. The simulation view is
 behavioural model, and the ASAP7 view instantiates the platform's fakeram and
 fakeregfile macros. A 1R1W RAM returns the old data when a location is read and
 written in the same cycle. Units that need the new value bypass it themselves.
+
+Mode changes
+------------
+
+A write to ``mode`` is taken by ``bsk_csr`` and stored at once. ``bsk_reconfig``
+switches every mode output in the next cycle and keeps the change busy for two
+more cycles, until no load that read its mode in S3 before the switch is left in
+a load pipe. Verification stops at the checkpoint boundary from the write until
+then, so no SSBF lookup spans a size or hash change and no store crosses a DSC
+switch half verified. The SSBF conservative reset and the predictor flush are
+one-cycle pulses in the switch cycle. A second write to ``mode`` waits on
+``s_csr_ready`` while the change is busy, so changes never overlap.
+
+``bsk_l1_flush`` compares ``WAY_EN`` with its value in the previous cycle. It
+keeps a mask of ways still to flush and walks them one at a time through all 64
+sets, one eviction request per set on the L1 control pipe. A way that is enabled
+again stops at the next request boundary, and a way disabled again during its
+own walk starts over from set 0. ``FLUSH_BUSY`` covers the cycle of the change,
+the walk and every request that has not finished.
+
+``bsk_counters`` holds the sixteen 64-bit event counters. Each adds the number of
+its events in the cycle, up to two, and a CSR write replaces the sum.
 
 Timing
 ------

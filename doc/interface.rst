@@ -641,14 +641,15 @@ before X commits (the reference slides, Decoupled Store Completion,
 - a load that is re-executed,
 - a FENCE that orders older stores before younger loads,
 - an operation performed at the commit point,
-- with ``SSBD`` set, a LOAD or LR that has no result yet.
+- with ``SSBD`` set, an operation that has not received its DATA or FAULT
+  result.
 
 The unit raises a SPLIT rollback request when, in one cycle, ``DSC_OFF`` is set,
 X is the oldest operation that has not committed and verification waits at X for
 one of these reasons, ``ssn_complete`` is older than X's ``ssn_older``, and X's
 ``ssn_older`` is younger than both the mark of X's checkpoint and the last store
-committed when ``DSC_OFF`` was set. The request is raised at most two cycles after
-these conditions first hold. It carries X's checkpoint in ``m_rbq_ckpt`` and X's
+committed when ``DSC_OFF`` was set. ``m_rbq_valid`` rises in the cycle after
+these conditions first hold. The request carries X's checkpoint in ``m_rbq_ckpt`` and X's
 position in ``m_rbq_lq_ptr`` and ``m_rbq_ssn``.
 
 The core rolls back to ``m_rbq_ckpt`` and dispatches again with a marker just
