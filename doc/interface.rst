@@ -639,6 +639,8 @@ before X commits (the reference slides, Decoupled Store Completion,
 "Store-Load Serialization: CPR"). Verification waits for ``ssn_complete`` at:
 
 - a load that is re-executed,
+- a load whose last issue ended in a REPLAY result with wake COMPLETE (a
+  predicted store that overlaps it in part, an atomic or a split store),
 - a FENCE that orders older stores before younger loads,
 - an operation performed at the commit point,
 - with ``SSBD`` set, an operation that has not received its DATA or FAULT

@@ -22,6 +22,14 @@ module bsk_dsc (
     input  wire [`BSK_CKPT_W-1:0] wait_ckpt,
     output wire                   split_req,
 
+    // Load results and the commit point
+    input wire [                 1:0] ldr_valid,
+    input wire [ 2*`BSK_LQ_IDX_W-1:0] ldr_lq_idx,
+    input wire [    2*`BSK_RES_W-1:0] ldr_status,
+    input wire [   2*`BSK_WAKE_W-1:0] ldr_wake,
+    input wire [   `BSK_LQ_IDX_W-1:0] commit_lq_idx,
+    input wire [ `BSK_DISP_SLOTS-1:0] disp_lq_alloc,
+
     // Dispatch
     input wire                                     disp_fire,
     input wire [              `BSK_DISP_SLOTS-1:0] disp_valid,
@@ -131,10 +139,39 @@ module bsk_dsc (
     end
   end
 
+  // Remember loads told to wait for ssn_complete
+  // A load whose predicted store overlaps it only in part replays with wake
+  // COMPLETE and is not issued again before then, so only its last result
+  // tells that it waits for a store.
+  reg [DEPTH-1:0] complete_wait_reg;
+  integer result_pipe;
+  integer alloc_slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      complete_wait_reg <= {DEPTH{1'b0}};
+    end else begin
+      for (alloc_slot = 0; alloc_slot < SLOTS; alloc_slot = alloc_slot + 1) begin
+        if (disp_lq_alloc[alloc_slot]) begin
+          complete_wait_reg[disp_lq_ptr[alloc_slot*LQP+:LQI]] <= 1'b0;
+        end
+      end
+      for (result_pipe = 0; result_pipe < 2; result_pipe = result_pipe + 1) begin
+        if (ldr_valid[result_pipe]) begin
+          complete_wait_reg[ldr_lq_idx[result_pipe*LQI+:LQI]] <=
+              (ldr_status[result_pipe*`BSK_RES_W+:`BSK_RES_W] == `BSK_RES_REPLAY) &&
+              (ldr_wake[result_pipe*`BSK_WAKE_W+:`BSK_WAKE_W] == `BSK_WAKE_COMPLETE);
+        end
+      end
+    end
+  end
+
+  wire commit_load_waits = complete_wait_reg[commit_lq_idx];
+
   // Detect the checkpoint and store deadlock
   // The store at the wait's ssn_older lies in the waiting operation's own
   // checkpoint and cannot complete before that checkpoint retires.
-  wire wait_for_store = wait_complete || (mode_ssbd && wait_load);
+  wire wait_for_store = wait_complete || (wait_load && (mode_ssbd || commit_load_waits));
   wire store_own = ssn_older(mark_ssn_reg[wait_ckpt], wait_ssn_older);
   wire store_held = !floor_valid || ssn_older(floor_ssn, wait_ssn_older);
   wire store_missing = ssn_older(ssn_complete, wait_ssn_older);

@@ -56,6 +56,12 @@ module tb_bsk_dsc;
   logic [CKW-1:0] wait_ckpt;
   wire split_req;
 
+  // Load results seen by the DSC controller
+  logic [1:0] ldr_valid;
+  logic [2*LQI-1:0] ldr_lq_idx;
+  logic [3:0] ldr_status;
+  logic [5:0] ldr_wake;
+
   // Tracker outputs
   wire disp_ready;
   wire disp_ckpt_full;
@@ -230,6 +236,12 @@ module tb_bsk_dsc;
       .wait_ssn_older   (wait_ssn_older),
       .wait_ckpt        (wait_ckpt),
       .split_req        (split_req),
+      .ldr_valid        (ldr_valid),
+      .ldr_lq_idx       (ldr_lq_idx),
+      .ldr_status       (ldr_status),
+      .ldr_wake         (ldr_wake),
+      .commit_lq_idx    (lq_commit[LQI-1:0]),
+      .disp_lq_alloc    (disp_lq_alloc),
       .disp_fire        (disp_fire),
       .disp_valid       (disp_valid),
       .disp_op          (disp_op),
@@ -316,6 +328,8 @@ module tb_bsk_dsc;
   bit floor_set;
   int floor_count;
   bit expect_split;
+  bit complete_wait[LQN];
+  int stat_complete_splits;
   int pending[$];
   int replay_queue[$];
   int replay_stall;
@@ -427,6 +441,7 @@ module tb_bsk_dsc;
     vr_check[1]  = 0;
     floor_set = 0;
     expect_split = 0;
+    for (int idx = 0; idx < LQN; idx++) complete_wait[idx] = 0;
     stores_held_until = 0;
     for (int idx = 0; idx < LQN; idx++) begin
       lq_done[idx] = 0;
@@ -470,6 +485,10 @@ module tb_bsk_dsc;
     wait_load = 1'b0;
     wait_ssn_older = '0;
     wait_ckpt = '0;
+    ldr_valid = '0;
+    ldr_lq_idx = '0;
+    ldr_status = '0;
+    ldr_wake = '0;
   endtask
 
   // Check registered outputs
@@ -706,7 +725,9 @@ module tb_bsk_dsc;
       wait_load = 1'($urandom);
       wait_ssn_older = SSN'(wait_count);
       wait_ckpt = CKW'(prog_ckpt[wait_pos]);
-      for_store = wait_complete || (ssbd && wait_load);
+      for_store = wait_complete ||
+          (wait_load && (ssbd || complete_wait[lq_count(commit_pos) & (LQN - 1)]));
+      if (for_store && !wait_complete && !ssbd) stat_complete_splits++;
       expect_split = !rollback_now && dsc_off && for_store && mark_count < wait_count &&
           complete_count < wait_count;
       if (expect_split && floor_set && floor_count >= wait_count) begin
@@ -716,6 +737,20 @@ module tb_bsk_dsc;
       stat_waits++;
       if (expect_split) stat_splits++;
     end
+
+    // Load results, some of them told to wait for ssn_complete
+    for (int pipe = 0; pipe < 2; pipe++) begin
+      if (dispatch_pos > commit_pos && $urandom_range(3) == 0) begin
+        int result_pos;
+        result_pos = ($urandom_range(1) == 0) ? commit_pos :
+            $urandom_range(commit_pos, dispatch_pos - 1);
+        ldr_valid[pipe] = 1'b1;
+        ldr_lq_idx[pipe*LQI+:LQI] = lq_index(result_pos);
+        ldr_status[pipe*2+:2] = ($urandom_range(1) == 0) ? `BSK_RES_REPLAY : `BSK_RES_DATA;
+        ldr_wake[pipe*3+:3] = ($urandom_range(1) == 0) ? `BSK_WAKE_COMPLETE : 3'($urandom);
+      end
+    end
+    if (ldr_valid == 2'b11 && ldr_lq_idx[0+:LQI] == ldr_lq_idx[LQI+:LQI]) ldr_valid[1] = 1'b0;
 
     // Offer a dispatch group
     group_slots = 0;
@@ -895,6 +930,19 @@ module tb_bsk_dsc;
         lq_done[idx] = 1;
         lq_value_valid[idx] = exe_status[pipe*2+:2] == `BSK_RES_DATA;
         exec_state[exe_pos[pipe]] = (exe_status[pipe*2+:2] == `BSK_RES_DATA) ? 2 : 1;
+      end
+    end
+
+    // Wait flags: dispatch clears, a result sets or clears
+    if (disp_fire) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (disp_lq_alloc[slot]) complete_wait[int'(disp_lq_ptr[slot*LQP+:LQI])] = 0;
+      end
+    end
+    for (int pipe = 0; pipe < 2; pipe++) begin
+      if (ldr_valid[pipe]) begin
+        complete_wait[int'(ldr_lq_idx[pipe*LQI+:LQI])] =
+            ldr_status[pipe*2+:2] == `BSK_RES_REPLAY && ldr_wake[pipe*3+:3] == `BSK_WAKE_COMPLETE;
       end
     end
 
@@ -1103,6 +1151,7 @@ module tb_bsk_dsc;
              stat_floor_cycles, stat_waits, stat_splits, stat_floor_spared);
     if (stat_rollbacks < 20) fail("too few rollbacks");
     if (stat_splits < 20) fail("too few SPLIT decisions");
+    if (stat_complete_splits == 0) fail("no wait from a COMPLETE replay");
     if (stat_floor_cycles == 0 || stat_floor_spared == 0) fail("DSC-off floor never used");
     if (stat_replayed < 100) fail("too few replay results");
     if (stat_full_cycles == 0) fail("checkpoint limit never reached");
