@@ -899,6 +899,55 @@ releases the line after the last one. Loads whose bank read comes later see the
 new bytes. Uncached stores go one at a time through the uncached port and finish
 with a done pulse that carries the error flag.
 
+Way flush and L1
+````````````````
+
+The flush walker evicts one line at a time through the L1 control pipe.
+
+========================== ====== ========== =========================================
+Signal                     Dir    Width      Meaning
+========================== ====== ========== =========================================
+``s_fl_valid``             in     1          flush request valid
+``s_fl_ready``             out    1          request accepted
+``s_fl_set``               in     6          set of the way
+``s_fl_way``               in     3          way to empty
+``m_fl_done_valid``        out    1          one pulse for each accepted request
+========================== ====== ========== =========================================
+
+``s_fl_ready`` is high only while no request is in progress, so one request is
+handled at a time. The L1 evicts the line in the given set and way exactly as it
+evicts a victim for a fill: it writes the SSBF row event in the eviction cycle,
+invalidates the way, and moves a dirty line into the writeback buffer, from which
+it leaves as a Writeback. ``m_fl_done_valid`` rises once the way is invalid and a
+dirty line's data is in the writeback buffer. The Writeback may still be on its
+channel at that time. An empty way is done after one tag lookup. Note that the
+way can take a new line from a later fill unless it has been disabled in
+``WAY_EN`` first.
+
+A flush has the lowest priority in the control pipe. It shares the fill engine
+with fills and takes it after each fill at most, so a fill waits for at most one
+flush. The flush waits, and tries again, while the line is locked by a drain lane
+or an atomic, while a CleanUnique for it is outstanding, and while a dirty line
+finds the writeback buffer full. A locked line makes the drain take its bank
+slots ahead of loads until the flush has evicted it. A reset drops a request in
+progress without a done pulse.
+
+================================================ ============================================
+Case                                             Outcome
+================================================ ============================================
+Flush of a line locked by a drain lane           Evicted after the lane's last bank write of
+                                                 the entry, with the entry's bytes.
+Flush and snoop of one line                      Served in control-pipe order. A snoop first
+                                                 leaves the line invalid (done at once) or
+                                                 Shared (evicted clean). A flush first leaves
+                                                 the snoop a line that is absent or in the
+                                                 writeback buffer.
+Flush of a line with a CleanUnique outstanding   Waits for the answer, then evicts the line.
+Flush and fill to one set                        One after the other on the fill engine.
+Flush of a line while a load reads it            The load is cancelled and replays with wake
+                                                 NOW, as on any set change.
+================================================ ============================================
+
 SSBF
 ````
 

@@ -7,6 +7,13 @@ module bsk_l1_ctrl (
     input wire                    rst_n,
     input wire [`BSK_L1_WAYS-1:0] mode_way_en,
 
+    // Way flush requests
+    input  wire                     s_fl_valid,
+    output wire                     s_fl_ready,
+    input  wire [`BSK_L1_SET_W-1:0] s_fl_set,
+    input  wire [`BSK_L1_WAY_W-1:0] s_fl_way,
+    output reg                      m_fl_done_valid,
+
     // Tag write to every copy
     output reg                      tag_wr_en,
     output wire [`BSK_L1_SET_W-1:0] tag_wr_set,
@@ -106,10 +113,11 @@ module bsk_l1_ctrl (
   localparam PLRU_W = WAYS - 1;
 
   // Control pipe requesters
-  localparam SRC_FILL = 2'd0;
-  localparam SRC_SNOOP = 2'd1;
-  localparam SRC_LANE0 = 2'd2;
-  localparam SRC_LANE1 = 2'd3;
+  localparam SRC_FILL = 3'd0;
+  localparam SRC_SNOOP = 3'd1;
+  localparam SRC_LANE0 = 3'd2;
+  localparam SRC_LANE1 = 3'd3;
+  localparam SRC_FLUSH = 3'd4;
 
   // Fill engine operations
   localparam OP_VICTIM = 2'd0;
@@ -130,6 +138,8 @@ module bsk_l1_ctrl (
   localparam FILL_WRITE1 = 4'd6;
   localparam FILL_INSTALL = 4'd7;
   localparam FILL_UPGRADE = 4'd8;
+  localparam FILL_FLUSH_TAG = 4'd9;
+  localparam FILL_FLUSH_EVICT = 4'd10;
 
   // State flops
   reg [`BSK_L1_SETS*WAYS*MW-1:0] state_reg;
@@ -137,7 +147,7 @@ module bsk_l1_ctrl (
 
   // Control pipe stage 2
   reg c2_valid_reg;
-  reg [1:0] c2_src_reg;
+  reg [2:0] c2_src_reg;
   reg [1:0] c2_op_reg;
   reg [LW-1:0] c2_line_reg;
   reg c2_downgrade_reg;
@@ -148,6 +158,14 @@ module bsk_l1_ctrl (
   reg [LW-1:0] fill_line_reg;
   reg [`BSK_GRANT_W-1:0] fill_grant_reg;
   reg [WW-1:0] fill_way_reg;
+  reg flush_mode_reg;
+  reg flush_turn_reg;
+
+  // Way flush request
+  reg flush_pending_reg;
+  reg [SW-1:0] flush_set_reg;
+  reg [WW-1:0] flush_way_reg;
+  reg [TW-1:0] flush_tag_reg;
 
   // Snoop line read
   reg snoop_read_reg;
@@ -171,10 +189,11 @@ module bsk_l1_ctrl (
       (fill_state_reg == FILL_UPGRADE) ? OP_UPGRADE : OP_INSTALL;
   wire c2_live = c2_valid_reg && rst_n;
   wire c2_install = c2_live && (c2_src_reg == SRC_FILL) && (c2_op_reg == OP_INSTALL);
-  wire [3:0] requests = {lane_req[1], lane_req[0], snoop_req, fill_op_req};
-  reg [3:0] eligible;
+  wire flush_req = (fill_state_reg == FILL_FLUSH_TAG) || (fill_state_reg == FILL_FLUSH_EVICT);
+  wire [4:0] requests = {flush_req, lane_req[1], lane_req[0], snoop_req, fill_op_req};
+  reg [4:0] eligible;
   reg c1_valid;
-  reg [1:0] c1_src;
+  reg [2:0] c1_src;
   reg [LW-1:0] c1_line;
   always @* begin : p_arbitrate
     integer k;
@@ -183,13 +202,13 @@ module bsk_l1_ctrl (
       eligible[c2_src_reg] = 1'b0;
     end
     if (c2_install || !rst_n) begin
-      eligible = 4'd0;
+      eligible = 5'd0;
     end
     c1_valid = |eligible;
     c1_src   = SRC_FILL;
-    for (k = 3; k >= 0; k = k - 1) begin
+    for (k = 4; k >= 0; k = k - 1) begin
       if (eligible[k]) begin
-        c1_src = k[1:0];
+        c1_src = k[2:0];
       end
     end
     case (c1_src)
@@ -197,6 +216,7 @@ module bsk_l1_ctrl (
       SRC_SNOOP: c1_line = snoop_line;
       SRC_LANE0: c1_line = lane_line[0+:LW];
       SRC_LANE1: c1_line = lane_line[LW+:LW];
+      SRC_FLUSH: c1_line = {flush_tag_reg, flush_set_reg};
       default:   c1_line = fill_line_reg;
     endcase
   end
@@ -277,7 +297,7 @@ module bsk_l1_ctrl (
   // Decode the stage-2 operation
   wire c2_fill = c2_live && (c2_src_reg == SRC_FILL);
   wire c2_snoop = c2_live && (c2_src_reg == SRC_SNOOP);
-  wire c2_lane = c2_live && c2_src_reg[1];
+  wire c2_lane = c2_live && ((c2_src_reg == SRC_LANE0) || (c2_src_reg == SRC_LANE1));
   wire c2_victim = c2_fill && (c2_op_reg == OP_VICTIM);
   wire c2_upgrade = c2_fill && (c2_op_reg == OP_UPGRADE);
   wire victim_retry = c2_victim && !c2_hit &&
@@ -285,6 +305,24 @@ module bsk_l1_ctrl (
   wire victim_ok = c2_victim && !victim_retry;
   wire snoop_blocked = (c2_hit && way_locked[hit_way]) || (query_hit && query_pending);
   wire lane_owned = c2_hit && ((hit_state == `BSK_MESI_E) || (hit_state == `BSK_MESI_M));
+
+  // Share the fill engine with way flushes
+  // A waiting flush takes the engine after each fill, so that a steady stream
+  // of fills can delay it by one fill at most.
+  wire flush_start = (fill_state_reg == FILL_IDLE) && flush_pending_reg &&
+      (flush_turn_reg || !fill_valid);
+
+  // Decode the way flush passes
+  // The first pass reads the way's tag. The second looks the whole line up, so
+  // that the MSHR query finds an outstanding upgrade, and evicts it.
+  wire c2_flush = c2_live && (c2_src_reg == SRC_FLUSH);
+  wire flush_tag_pass = c2_flush && (fill_state_reg == FILL_FLUSH_TAG);
+  wire flush_evict_pass = c2_flush && (fill_state_reg == FILL_FLUSH_EVICT);
+  wire flush_empty = flush_tag_pass && !way_valid[flush_way_reg];
+  wire flush_same = c2_hit && (hit_way == flush_way_reg);
+  wire flush_retry = flush_evict_pass && flush_same &&
+      (way_locked[flush_way_reg] || query_hit || (victim_dirty && wbb_full));
+  wire flush_ok = flush_evict_pass && flush_same && !flush_retry;
 
   assign query_line = c2_line_reg;
   assign lane_alloc_line = c2_line_reg;
@@ -364,6 +402,16 @@ module bsk_l1_ctrl (
         m_ev_line = {c2_tags[victim_way*TW+:TW], c2_set};
         wbb_alloc_valid = victim_dirty && !c2_hit;
       end
+    end
+
+    // Way flush eviction
+    if (flush_ok) begin
+      state_we = 1'b1;
+      state_way = flush_way_reg;
+      state_value = `BSK_MESI_I;
+      change_valid = 1'b1;
+      m_ev_valid = 1'b1;
+      wbb_alloc_valid = victim_dirty;
     end
 
     // Install
@@ -458,16 +506,18 @@ module bsk_l1_ctrl (
   assign wbb_data_valid = fill_state_reg == FILL_VCAPTURE;
   assign fill_rd_id = fill_take ? fill_id : fill_id_reg;
   assign fill_done_id = fill_id_reg;
-  assign fill_take = (fill_state_reg == FILL_IDLE) && fill_valid && rst_n;
+  assign fill_take = (fill_state_reg == FILL_IDLE) && fill_valid && rst_n && !flush_start;
   assign fill_defer = victim_retry;
 
   // Ask the banks for the drain while a snoop or a fill waits on it
   reg snoop_lock_wait_reg;
   reg victim_wait_reg;
+  reg flush_wait_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       snoop_lock_wait_reg <= 1'b0;
       victim_wait_reg <= 1'b0;
+      flush_wait_reg <= 1'b0;
     end else begin
       if (c2_snoop && c2_hit && way_locked[hit_way]) begin
         snoop_lock_wait_reg <= 1'b1;
@@ -479,9 +529,14 @@ module bsk_l1_ctrl (
       end else if (victim_ok) begin
         victim_wait_reg <= 1'b0;
       end
+      if (flush_retry) begin
+        flush_wait_reg <= 1'b1;
+      end else if (flush_ok || !flush_pending_reg) begin
+        flush_wait_reg <= 1'b0;
+      end
     end
   end
-  assign drain_urgent = snoop_lock_wait_reg || victim_wait_reg;
+  assign drain_urgent = snoop_lock_wait_reg || victim_wait_reg || flush_wait_reg;
 
   // Step the fill engine
   always @(posedge clk) begin
@@ -492,6 +547,8 @@ module bsk_l1_ctrl (
         FILL_IDLE: begin
           if (fill_take) begin
             fill_state_reg <= fill_upgrade ? FILL_UPGRADE : FILL_VICTIM;
+          end else if (flush_start) begin
+            fill_state_reg <= FILL_FLUSH_TAG;
           end
         end
         FILL_VICTIM: begin
@@ -507,7 +564,7 @@ module bsk_l1_ctrl (
           end
         end
         FILL_VCAPTURE: begin
-          fill_state_reg <= FILL_WRITE0;
+          fill_state_reg <= flush_mode_reg ? FILL_IDLE : FILL_WRITE0;
         end
         FILL_WRITE0: begin
           if (fill_write_go) begin
@@ -517,6 +574,22 @@ module bsk_l1_ctrl (
         FILL_WRITE1: begin
           if (fill_write_go) begin
             fill_state_reg <= FILL_INSTALL;
+          end
+        end
+        FILL_FLUSH_TAG: begin
+          if (flush_empty) begin
+            fill_state_reg <= FILL_IDLE;
+          end else if (flush_tag_pass) begin
+            fill_state_reg <= FILL_FLUSH_EVICT;
+          end
+        end
+        FILL_FLUSH_EVICT: begin
+          if (flush_ok) begin
+            fill_state_reg <= victim_dirty ? FILL_VREAD : FILL_IDLE;
+          end else if (flush_retry) begin
+            fill_state_reg <= FILL_IDLE;
+          end else if (flush_evict_pass) begin
+            fill_state_reg <= FILL_FLUSH_TAG;
           end
         end
         default: begin
@@ -538,7 +611,51 @@ module bsk_l1_ctrl (
     if (victim_ok) begin
       fill_way_reg <= victim_way;
     end
+    if (flush_ok) begin
+      fill_line_reg <= c2_line_reg;
+      fill_way_reg  <= flush_way_reg;
+    end
+    if (s_fl_valid && s_fl_ready) begin
+      flush_set_reg <= s_fl_set;
+      flush_way_reg <= s_fl_way;
+    end
+    if (flush_tag_pass) begin
+      flush_tag_reg <= c2_tags[flush_way_reg*TW+:TW];
+    end
   end
+
+  // Finish way flushes
+  // A clean or empty way is done in its lookup cycle, and a dirty one once its
+  // data has been captured for the writeback buffer.
+  always @* begin
+    m_fl_done_valid = flush_empty || (flush_ok && !victim_dirty) ||
+        ((fill_state_reg == FILL_VCAPTURE) && flush_mode_reg);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_pending_reg <= 1'b0;
+      flush_mode_reg <= 1'b0;
+      flush_turn_reg <= 1'b0;
+    end else begin
+      if (fill_take) begin
+        flush_turn_reg <= 1'b1;
+      end else if (flush_start) begin
+        flush_turn_reg <= 1'b0;
+      end
+      if (s_fl_valid && s_fl_ready) begin
+        flush_pending_reg <= 1'b1;
+      end else if (m_fl_done_valid) begin
+        flush_pending_reg <= 1'b0;
+      end
+      if (fill_take) begin
+        flush_mode_reg <= 1'b0;
+      end else if (flush_ok) begin
+        flush_mode_reg <= 1'b1;
+      end
+    end
+  end
+  assign s_fl_ready = !flush_pending_reg && rst_n;
 
   // Advance the control pipe
   always @(posedge clk) begin

@@ -77,6 +77,13 @@ module bsk_l1d (
     input wire [`BSK_L1_WAYS-1:0] mode_way_en,
     input wire [   `BSK_MSHR_W:0] mode_mshr_cap,
 
+    // Way flush
+    input  wire                     s_fl_valid,
+    output wire                     s_fl_ready,
+    input  wire [`BSK_L1_SET_W-1:0] s_fl_set,
+    input  wire [`BSK_L1_WAY_W-1:0] s_fl_way,
+    output wire                     m_fl_done_valid,
+
     // Request channel
     output wire                    m_creq_valid,
     input  wire                    m_creq_ready,
@@ -368,6 +375,11 @@ module bsk_l1d (
       .clk               (clk),
       .rst_n             (rst_n),
       .mode_way_en       (mode_way_en),
+      .s_fl_valid        (s_fl_valid),
+      .s_fl_ready        (s_fl_ready),
+      .s_fl_set          (s_fl_set),
+      .s_fl_way          (s_fl_way),
+      .m_fl_done_valid   (m_fl_done_valid),
       .tag_wr_en         (tag_wr_en),
       .tag_wr_set        (tag_wr_set),
       .tag_wr_way        (tag_wr_way),

@@ -223,6 +223,15 @@ module bsk_lsu (
   wire [        `BSK_MSHR_W:0] mode_mshr_cap;
   wire                         mode_ssbf_reset;
 
+  // Way flush port of the L1, idle until the flush walker is placed
+  wire                         l1_fl_valid = 1'b0;
+  wire [    `BSK_L1_SET_W-1:0] l1_fl_set = {`BSK_L1_SET_W{1'b0}};
+  wire [    `BSK_L1_WAY_W-1:0] l1_fl_way = {`BSK_L1_WAY_W{1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                         l1_fl_ready;
+  wire                         l1_fl_done_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // SSBF event count and row events
   wire [       `BSK_EVT_W-1:0] evt_count;
   wire                         l1_ev_valid;
@@ -1026,6 +1035,11 @@ module bsk_lsu (
       .m_wake_mshr_free   (m_wake_mshr_free),
       .mode_way_en        (mode_way_en),
       .mode_mshr_cap      (mode_mshr_cap),
+      .s_fl_valid         (l1_fl_valid),
+      .s_fl_ready         (l1_fl_ready),
+      .s_fl_set           (l1_fl_set),
+      .s_fl_way           (l1_fl_way),
+      .m_fl_done_valid    (l1_fl_done_valid),
       .m_creq_valid       (m_creq_valid),
       .m_creq_ready       (m_creq_ready),
       .m_creq_op          (m_creq_op),

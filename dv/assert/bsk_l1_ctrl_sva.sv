@@ -18,7 +18,13 @@ module bsk_l1_ctrl_sva (
     input logic [`BSK_L1_SETS*`BSK_L1_WAYS*`BSK_MESI_W-1:0] state_reg,
     input logic [                                      1:0] lock_valid,
     input logic [                                      1:0] install_grant,
-    input logic [                                      3:0] fill_state_reg
+    input logic [                                      3:0] fill_state_reg,
+    input logic                                             s_fl_valid,
+    input logic                                             s_fl_ready,
+    input logic                                             m_fl_done_valid,
+    input logic                                             flush_pending_reg,
+    input logic                                             flush_ok,
+    input logic [                        `BSK_L1_WAY_W-1:0] flush_way_reg
 );
 
   localparam int MW = `BSK_MESI_W;
@@ -47,9 +53,21 @@ module bsk_l1_ctrl_sva (
   a_install_grant :
   assert property (@(posedge clk) disable iff (!rst_n) (install_grant & lock_valid) == 2'b00);
 
+  // One done per accepted way flush, and a flush never evicts a locked line
+  a_flush_done_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) m_fl_done_valid |-> flush_pending_reg);
+  a_flush_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) s_fl_valid && s_fl_ready |=> flush_pending_reg);
+  a_flush_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) s_fl_ready |-> !flush_pending_reg);
+  a_flush_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_ok |-> !way_locked[flush_way_reg]);
+  a_flush_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !s_fl_ready && !m_fl_done_valid);
+
   // The fill engine stays in its named states
   a_fill_state :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_state_reg <= 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) fill_state_reg <= 4'd10);
 
 endmodule
 

@@ -78,6 +78,11 @@ module tb_bsk_l1d;
   logic wake_mshr_free;
   logic [7:0] mode_way_en;
   logic [5:0] mode_mshr_cap;
+  logic fl_valid;
+  logic fl_ready;
+  logic [SW-1:0] fl_set;
+  logic [2:0] fl_way;
+  logic fl_done_valid;
   logic creq_valid;
   logic creq_ready;
   logic [2:0] creq_op;
@@ -166,6 +171,11 @@ module tb_bsk_l1d;
       .m_wake_mshr_free   (wake_mshr_free),
       .mode_way_en        (mode_way_en),
       .mode_mshr_cap      (mode_mshr_cap),
+      .s_fl_valid         (fl_valid),
+      .s_fl_ready         (fl_ready),
+      .s_fl_set           (fl_set),
+      .s_fl_way           (fl_way),
+      .m_fl_done_valid    (fl_done_valid),
       .m_creq_valid       (creq_valid),
       .m_creq_ready       (creq_ready),
       .m_creq_op          (creq_op),
@@ -880,6 +890,63 @@ module tb_bsk_l1d;
     endcase
   endtask
 
+  // Way flush requests
+  // A flushed way must be empty when its done pulse arrives. With expect_absent
+  // set, no line may be present, so a snoop must find nothing to stamp.
+
+  bit fl_requesting;
+  int fl_outstanding;
+  int fl_accept_cycle;
+  int flush_per_mille;
+  int count_flushes;
+  bit expect_absent;
+
+  task automatic drive_flush();
+    fl_valid = fl_requesting;
+  endtask
+
+  task automatic sample_flush();
+    if (fl_done_valid) begin
+      if (fl_outstanding == 0) $fatal(1, "way flush done without a request");
+      fl_outstanding--;
+      count_flushes++;
+    end
+    if (fl_valid && fl_ready) begin
+      fl_requesting = 0;
+      fl_outstanding++;
+      fl_accept_cycle = cycle;
+    end
+    if (fl_outstanding > 0 && cycle - fl_accept_cycle > LOAD_TIMEOUT)
+      $fatal(1, "way flush of set %0d way %0d not done", fl_set, fl_way);
+    if (!fl_requesting && fl_outstanding == 0 && $urandom_range(999) < flush_per_mille) begin
+      logic [LW-1:0] line;
+      line = pick_line(0);
+      fl_set = ($urandom_range(99) < 70) ? line[SW-1:0] : 6'($urandom_range(63));
+      fl_way = 3'($urandom_range(7));
+      fl_requesting = 1;
+    end
+  endtask
+
+  // Flush every way of every set with nothing else running
+  task automatic flush_all_ways(string name);
+    int start;
+    start = cycle;
+    flush_per_mille = 0;
+    for (int set = 0; set < 64; set++) begin
+      for (int way = 0; way < 8; way++) begin
+        fl_set = 6'(set);
+        fl_way = 3'(way);
+        fl_requesting = 1;
+        while (fl_requesting || fl_outstanding > 0) begin
+          run_cycle();
+          if (cycle - start > 40000) $fatal(1, "%s: flush walk stalled", name);
+        end
+      end
+    end
+    $display("[%0d] %s: 512 ways flushed in %0d cycles, %0d writebacks so far", cycle, name,
+             cycle - start, count_writebacks);
+  endtask
+
   // Cycle loop
 
   task automatic clear_traffic();
@@ -898,6 +965,8 @@ module tb_bsk_l1d;
     pf2_valid = 0;
     pf3_valid = 0;
     uc_phase = 0;
+    fl_requesting = 0;
+    fl_outstanding = 0;
     resp_queue.delete();
     resp_second_beat = 0;
     snoop_issued = 0;
@@ -923,6 +992,7 @@ module tb_bsk_l1d;
     dr_wr_valid = 0;
     dr_release = 0;
     uc_valid = 0;
+    fl_valid = 0;
     cresp_valid = 0;
     csnp_valid = 0;
     creq_ready = 0;
@@ -933,7 +1003,7 @@ module tb_bsk_l1d;
   task automatic check_reset_outputs();
     if (creq_valid || cwb_valid || csnp_ready || uc_ready || uc_done_valid || ev_valid ||
         wake_fill_valid || (|dr_grant_valid) || (|dr_wr_ready) || (|lp_s3_grant) ||
-        (|lp_s3_miss_ack))
+        (|lp_s3_miss_ack) || fl_ready || fl_done_valid)
       $fatal(1, "valid or ready output during reset");
   endtask
 
@@ -960,6 +1030,7 @@ module tb_bsk_l1d;
     drive_loads();
     drive_lanes();
     drive_probe_uc();
+    drive_flush();
     l2_drive_response();
     creq_ready = $urandom_range(99) < creq_ready_percent;
     cwb_ready = $urandom_range(99) < cwb_ready_percent;
@@ -993,6 +1064,8 @@ module tb_bsk_l1d;
     if (check_priority && creq_valid && creq_op != `BSK_CREQ_WRITE_NOSNOOP) priority_broken = 1;
 
     // Sample and update the models
+    if (ev_valid && expect_absent && snoop_issued && ev_line == snoop_line)
+      $fatal(1, "snoop found line %h present after every way was flushed", ev_line);
     if (ev_valid) begin
       ev_seen[ev_line] = 1;
       if (snoop_issued && ev_line == snoop_line) snoop_ev_seen = 1;
@@ -1006,6 +1079,7 @@ module tb_bsk_l1d;
     sample_loads();
     sample_lanes();
     sample_probe_uc();
+    sample_flush();
     advance_loads();
   endtask
 
@@ -1046,6 +1120,7 @@ module tb_bsk_l1d;
              count_loads, count_load_faults, count_replays, count_entries, count_words);
     $display("[%0d]   fills %0d, upgrades %0d, writebacks %0d, snoops %0d (%0d with data)", cycle,
              count_fills, count_upgrades, count_writebacks, count_snoops, count_snoop_data);
+    $display("[%0d]   way flushes %0d", cycle, count_flushes);
   endtask
 
   // Stop new traffic and let everything in flight finish
@@ -1055,8 +1130,10 @@ module tb_bsk_l1d;
     loads_enabled = 0;
     stores_enabled = 0;
     snoop_per_mille = 0;
+    flush_per_mille = 0;
     while (!(loads_idle() && lane_phase[0] == LANE_IDLE && lane_phase[1] == LANE_IDLE &&
              uc_phase == 0 && resp_queue.size() == 0 && !resp_second_beat && !snoop_issued &&
+             !fl_requesting && fl_outstanding == 0 &&
              !creq_valid && !cwb_valid && !pf1_valid && !pf2_valid && !pf3_valid)) begin
       run_cycle();
       if (cycle - start > LOAD_TIMEOUT) $fatal(1, "%s: traffic did not drain", name);
@@ -1117,6 +1194,7 @@ module tb_bsk_l1d;
     load_percent = stress ? 90 : 60;
     store_percent = stress ? 60 : 20;
     snoop_per_mille = 20;
+    flush_per_mille = 20;
     if (stress) next_way_en = 8'h81;
     $display("[%0d] seed %0d, stress %0d", cycle, seed, stress);
     run_phase("mixed", 20000);
@@ -1135,6 +1213,7 @@ module tb_bsk_l1d;
 
     // Snoop-heavy traffic
     snoop_per_mille = 200;
+    flush_per_mille = 50;
     run_phase("snoops", 8000);
     quiesce("first half");
     flush_check("first half");
@@ -1143,6 +1222,7 @@ module tb_bsk_l1d;
     loads_enabled   = 1;
     stores_enabled  = 1;
     snoop_per_mille = 20;
+    flush_per_mille = 20;
     run_phase("before reset", 3000);
     $display("[%0d] reset under traffic", cycle);
     run_reset(3);
@@ -1150,7 +1230,12 @@ module tb_bsk_l1d;
     stores_enabled = 1;
     run_phase("after reset", 15000);
     quiesce("second half");
-    flush_check("second half");
+
+    // Flush every way, then no snoop may find a line
+    flush_all_ways("way flush");
+    expect_absent = 1;
+    flush_check("way flush");
+    expect_absent = 0;
 
     // Give loads the banks while the store buffer has room
     // The hot lines are first loaded and written, so that the checked phase
@@ -1176,7 +1261,8 @@ module tb_bsk_l1d;
     flush_check("load priority");
 
     if (count_loads < 1000 || count_words < 500 || count_writebacks < 10 || count_snoop_data < 10 ||
-        count_upgrades < 1 || count_grant_errors < 1 || count_load_faults < 1 || count_uncached < 1)
+        count_upgrades < 1 || count_grant_errors < 1 || count_load_faults < 1 || count_uncached < 1 ||
+        count_flushes < 700)
       $fatal(
           1,
           "traffic too thin: loads %0d words %0d writebacks %0d snoop data %0d upgrades %0d",
