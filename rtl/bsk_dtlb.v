@@ -85,6 +85,18 @@ module bsk_dtlb (
   wire translate = (mode_sv39 || mode_sv48) && eff_priv != `BSK_PRIV_M;
   wire [ASID-1:0] satp_asid = satp[59:44];
 
+  // Notice a change of translation context
+  // A walk under way when satp or the regime changes, or one that starts in
+  // that cycle, is discarded, so that no entry is installed for a stale context.
+  reg [`BSK_XLEN:0] context_reg;
+  wire [`BSK_XLEN:0] context_now = {translate, satp};
+  wire context_change = context_now != context_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) context_reg <= {(`BSK_XLEN + 1) {1'b0}};
+    else context_reg <= context_now;
+  end
+
   // Entries
   reg [N-1:0] valid_reg;
   reg [N-1:0] mru_reg;
@@ -404,7 +416,8 @@ module bsk_dtlb (
   wire reply_beyond = reply_ppn[43:TAG] != {(44 - TAG) {1'b0}};
   wire reply_bad_leaf = !reply_v || (reply_w && !reply_r) || !(reply_r || reply_x) ||
       reply_misaligned;
-  wire reply_take = s_walkr_valid && walk_state_reg == WALK_WAIT && !walk_stale_reg && !s_sf_valid;
+  wire walk_discard = s_sf_valid || context_change;
+  wire reply_take = s_walkr_valid && walk_state_reg == WALK_WAIT && !walk_stale_reg && !walk_discard;
   wire reply_page_fault = s_walkr_fault == `BSK_WALK_PAGE_FAULT ||
       (s_walkr_fault == `BSK_WALK_OK && reply_bad_leaf);
   wire reply_access_fault = s_walkr_fault == `BSK_WALK_ACCESS_FAULT;
@@ -493,7 +506,7 @@ module bsk_dtlb (
   always @(posedge clk) begin
     if (!rst_n) begin
       record_valid_reg <= 1'b0;
-    end else if (s_sf_valid || walk_start) begin
+    end else if (walk_discard || walk_start) begin
       record_valid_reg <= 1'b0;
     end else if (reply_record) begin
       record_valid_reg <= 1'b1;
@@ -519,15 +532,15 @@ module bsk_dtlb (
       case (walk_state_reg)
         WALK_IDLE: begin
           if (walk_start) walk_state_reg <= WALK_REQ;
-          walk_stale_reg <= s_sf_valid && walk_start;
+          walk_stale_reg <= walk_discard && walk_start;
         end
         WALK_REQ: begin
           if (m_walk_ready) walk_state_reg <= WALK_WAIT;
-          if (s_sf_valid) walk_stale_reg <= 1'b1;
+          if (walk_discard) walk_stale_reg <= 1'b1;
         end
         WALK_WAIT: begin
           if (s_walkr_valid) walk_state_reg <= WALK_IDLE;
-          if (s_sf_valid) walk_stale_reg <= 1'b1;
+          if (walk_discard) walk_stale_reg <= 1'b1;
         end
         default: walk_state_reg <= WALK_IDLE;
       endcase

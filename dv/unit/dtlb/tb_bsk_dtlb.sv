@@ -780,6 +780,40 @@ module tb_bsk_dtlb;
       end
     end
 
+    // A satp change during a walk discards the reply, which was walked under the old root
+    $display("directed: satp change during a walk");
+    begin
+      bit hit;
+      logic [47:0] pa;
+      int tries;
+      int wakes_before;
+      int walks_before;
+      walk_hold = 1'b1;
+      flush(1'b0, 1'b0, '0, '0);
+      @(posedge clk);
+      #1;
+      lk_valid = 3'b001;
+      lk_va[0] = 64'h0000_0000_4000_0123;
+      lk_store[0] = 1'b0;
+      @(posedge clk);
+      #1 lk_valid = '0;
+      if (!lk_miss[0]) $fatal(1, "satp change: no miss after flush");
+      while (!walk_busy) @(posedge clk);
+      #1 satp[43:0] = satp[43:0] + 44'd1;
+      rg_pte[0] = {10'd0, 44'h0_0000_8000_C, 10'h0C7};
+      wakes_before = wakes;
+      walks_before = walks;
+      walk_hold = 1'b0;
+      repeat (20) @(posedge clk);
+      if (wakes != wakes_before + 1) $fatal(1, "satp change: no wake");
+      translate(64'h0000_0000_4000_0123, 1'b0, hit, pa, tries);
+      if (!hit || pa != 48'h0000_8000_C123 || tries != 2 || walks != walks_before + 1) begin
+        $fatal(1, "satp change: hit %b pa %h tries %0d walks %0d", hit, pa, tries,
+               walks - walks_before);
+      end
+      $display("  stale reply discarded, one new walk");
+    end
+
     // Reset in mid-traffic, then a lookup in the first cycle after it
     $display("directed: reset");
     fork
