@@ -49,6 +49,19 @@ module bsk_load_pipe #(
     output wire [    `BSK_RX_W-1:0] m_rxr_status,
     output wire [    `BSK_XLEN-1:0] m_rxr_value,
 
+    // Final result of a performed operation
+    input  wire                     s_pr_valid,
+    output wire                     s_pr_ready,
+    input  wire [`BSK_LQ_IDX_W-1:0] s_pr_lq_idx,
+    input  wire                     s_pr_fault,
+    input  wire [ `BSK_CAUSE_W-1:0] s_pr_cause,
+    input  wire [    `BSK_XLEN-1:0] s_pr_data,
+    input  wire                     s_pr_report,
+
+    // SQ data read for the atomics unit
+    input wire                  s_sqf_valid,
+    input wire [`BSK_SSN_W-1:0] s_sqf_ssn,
+
     // DTLB lookup
     output wire                    m_tlb_valid,
     output wire [   `BSK_VA_W-1:0] m_tlb_va,
@@ -157,6 +170,16 @@ module bsk_load_pipe #(
   wire s2_lookup_reg;
   wire s2_l1_read_reg;
   wire s2_misaligned_reg;
+  wire s2_result_reg;
+  wire s2_report_reg;
+  wire s2_result_fault_reg;
+  wire [`BSK_CAUSE_W-1:0] s2_result_cause_reg;
+  wire s3_result_reg;
+  wire s3_report_reg;
+  wire s3_result_fault_reg;
+  wire [`BSK_CAUSE_W-1:0] s3_result_cause_reg;
+  wire s4_result_reg;
+  wire s4_report_reg;
   wire s3_valid_reg;
   wire s3_rx_reg;
   wire s3_part2_reg;
@@ -238,6 +261,15 @@ module bsk_load_pipe #(
       .s_rx_paddr2(s_rx_paddr2),
       .s_rx_split(s_rx_split),
       .s_rx_value(s_rx_value),
+      .s_pr_valid(s_pr_valid),
+      .s_pr_ready(s_pr_ready),
+      .s_pr_lq_idx(s_pr_lq_idx),
+      .s_pr_fault(s_pr_fault),
+      .s_pr_cause(s_pr_cause),
+      .s_pr_data(s_pr_data),
+      .s_pr_report(s_pr_report),
+      .s_sqf_valid(s_sqf_valid),
+      .s_sqf_ssn(s_sqf_ssn),
       .m_tlb_valid(m_tlb_valid),
       .m_tlb_va(m_tlb_va),
       .m_tlb_store(m_tlb_store),
@@ -266,7 +298,11 @@ module bsk_load_pipe #(
       .s2_paddr_reg(s2_paddr_reg),
       .s2_lookup_reg(s2_lookup_reg),
       .s2_l1_read_reg(s2_l1_read_reg),
-      .s2_misaligned_reg(s2_misaligned_reg)
+      .s2_misaligned_reg(s2_misaligned_reg),
+      .s2_result_reg(s2_result_reg),
+      .s2_report_reg(s2_report_reg),
+      .s2_result_fault_reg(s2_result_fault_reg),
+      .s2_result_cause_reg(s2_result_cause_reg)
   );
 
   // S2, translation and tag compare
@@ -317,6 +353,10 @@ module bsk_load_pipe #(
       .s2_lookup_reg(s2_lookup_reg),
       .s2_l1_read_reg(s2_l1_read_reg),
       .s2_misaligned_reg(s2_misaligned_reg),
+      .s2_result_reg(s2_result_reg),
+      .s2_report_reg(s2_report_reg),
+      .s2_result_fault_reg(s2_result_fault_reg),
+      .s2_result_cause_reg(s2_result_cause_reg),
       .s3_valid_reg(s3_valid_reg),
       .s3_rx_reg(s3_rx_reg),
       .s3_part2_reg(s3_part2_reg),
@@ -351,7 +391,11 @@ module bsk_load_pipe #(
       .s3_fw_data_reg(s3_fw_data_reg),
       .s3_store_seen_reg(s3_store_seen_reg),
       .s3_fill_seen_reg(s3_fill_seen_reg),
-      .s3_tlb_seen_reg(s3_tlb_seen_reg)
+      .s3_tlb_seen_reg(s3_tlb_seen_reg),
+      .s3_result_reg(s3_result_reg),
+      .s3_report_reg(s3_report_reg),
+      .s3_result_fault_reg(s3_result_fault_reg),
+      .s3_result_cause_reg(s3_result_cause_reg)
   );
 
   // S3, forwarding and path
@@ -418,6 +462,10 @@ module bsk_load_pipe #(
       .s3_store_seen_reg(s3_store_seen_reg),
       .s3_fill_seen_reg(s3_fill_seen_reg),
       .s3_tlb_seen_reg(s3_tlb_seen_reg),
+      .s3_result_reg(s3_result_reg),
+      .s3_report_reg(s3_report_reg),
+      .s3_result_fault_reg(s3_result_fault_reg),
+      .s3_result_cause_reg(s3_result_cause_reg),
       .s4_valid_reg(s4_valid_reg),
       .s4_rx_reg(s4_rx_reg),
       .s4_part2_reg(s4_part2_reg),
@@ -437,7 +485,9 @@ module bsk_load_pipe #(
       .s4_nvul_ssn_reg(s4_nvul_ssn_reg),
       .s4_nvul_evt_reg(s4_nvul_evt_reg),
       .s4_uncached_reg(s4_uncached_reg),
-      .s4_tlb_replay_reg(s4_tlb_replay_reg)
+      .s4_tlb_replay_reg(s4_tlb_replay_reg),
+      .s4_result_reg(s4_result_reg),
+      .s4_report_reg(s4_report_reg)
   );
 
   // S4, align, merge and result
@@ -496,7 +546,9 @@ module bsk_load_pipe #(
       .s4_nvul_ssn_reg(s4_nvul_ssn_reg),
       .s4_nvul_evt_reg(s4_nvul_evt_reg),
       .s4_uncached_reg(s4_uncached_reg),
-      .s4_tlb_replay_reg(s4_tlb_replay_reg)
+      .s4_tlb_replay_reg(s4_tlb_replay_reg),
+      .s4_result_reg(s4_result_reg),
+      .s4_report_reg(s4_report_reg)
   );
 
 endmodule

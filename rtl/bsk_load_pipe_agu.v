@@ -31,6 +31,19 @@ module bsk_load_pipe_agu (
     input  wire                     s_rx_split,
     input  wire [    `BSK_XLEN-1:0] s_rx_value,
 
+    // Final result of a performed operation
+    input  wire                     s_pr_valid,
+    output wire                     s_pr_ready,
+    input  wire [`BSK_LQ_IDX_W-1:0] s_pr_lq_idx,
+    input  wire                     s_pr_fault,
+    input  wire [ `BSK_CAUSE_W-1:0] s_pr_cause,
+    input  wire [    `BSK_XLEN-1:0] s_pr_data,
+    input  wire                     s_pr_report,
+
+    // SQ data read for the atomics unit
+    input wire                  s_sqf_valid,
+    input wire [`BSK_SSN_W-1:0] s_sqf_ssn,
+
     // DTLB request
     output wire                 m_tlb_valid,
     output wire [`BSK_VA_W-1:0] m_tlb_va,
@@ -67,7 +80,11 @@ module bsk_load_pipe_agu (
     output reg [`BSK_PA_W-1:0] s2_paddr_reg,
     output reg s2_lookup_reg,
     output reg s2_l1_read_reg,
-    output reg s2_misaligned_reg
+    output reg s2_misaligned_reg,
+    output reg s2_result_reg,
+    output reg s2_report_reg,
+    output reg s2_result_fault_reg,
+    output reg [`BSK_CAUSE_W-1:0] s2_result_cause_reg
 );
 
   localparam integer SSN = `BSK_SSN_W;
@@ -112,13 +129,17 @@ module bsk_load_pipe_agu (
   reg [         PA-1:0] second_paddr_reg;
   reg [            3:0] second_len_reg;
 
-  // Give the second part of a split the slot, then a re-execution, then an issue
+  // Give the second part of a split the slot, then a re-execution, then a final result, then an issue
+  // An SQ data read takes the forwarding port, so it holds the issue back too.
   assign s_rx_ready = rst_n & ~second_valid_reg;
-  assign s_ld_ready = rst_n & ~second_valid_reg & ~s_rx_valid;
+  assign s_pr_ready = rst_n & ~second_valid_reg & ~s_rx_valid;
+  assign s_ld_ready = rst_n & ~second_valid_reg & ~s_rx_valid & ~s_pr_valid & ~s_sqf_valid;
 
   wire rx_take = s_rx_valid & s_rx_ready;
+  wire pr_take = s_pr_valid & s_pr_ready;
   wire issue_take = s_ld_valid & s_ld_ready;
-  wire s1_valid = second_valid_reg | rx_take | issue_take;
+  wire s1_valid = second_valid_reg | rx_take | pr_take | issue_take;
+  wire s1_result = pr_take;
 
   // Add the sign-extended immediate
   wire [VA-1:0] agu_va = s_ld_base + {{(VA - `BSK_IMM_W) {s_ld_imm[`BSK_IMM_W-1]}}, s_ld_imm};
@@ -155,6 +176,16 @@ module bsk_load_pipe_agu (
       s1_word      = s_rx_value;
       s1_va        = agu_va;
       s1_paddr     = s_rx_paddr;
+    end else if (pr_take) begin
+      s1_rx        = 1'b0;
+      s1_lq_idx    = s_pr_lq_idx;
+      s1_op        = `BSK_OP_LOAD;
+      s1_size      = `BSK_SIZE_D;
+      s1_signed    = 1'b0;
+      s1_ssn_older = s_ld_ssn_older;
+      s1_word      = s_pr_data;
+      s1_va        = {VA{1'b0}};
+      s1_paddr     = {PA{1'b0}};
     end else begin
       s1_rx        = 1'b0;
       s1_lq_idx    = s_ld_lq_idx;
@@ -196,10 +227,12 @@ module bsk_load_pipe_agu (
   end
 
   // Squash by LQ index in the rollback cycle
+  // A final result is never dropped, a rollback only keeps it from the core.
   wire s1_squash = rb_valid & lq_in_range(s1_lq_idx, rb_lq_idx, rb_span);
+  wire s1_drop = s1_squash & ~s1_result;
 
   // Look up the DTLB
-  wire s1_lookup = ~s1_rx & ~s1_is_sfence;
+  wire s1_lookup = ~s1_rx & ~s1_result & ~s1_is_sfence;
   assign m_tlb_valid  = s1_valid & s1_lookup;
   assign m_tlb_va     = s1_va;
   assign m_tlb_store  = s1_is_sc_amo;
@@ -207,7 +240,7 @@ module bsk_load_pipe_agu (
   assign m_tlb_len    = s1_len;
 
   // Read the tag copy
-  wire s1_l1_read = s1_rx | s1_is_load;
+  wire s1_l1_read = s1_rx | (s1_is_load & ~s1_result);
   assign m_l1_s1_valid = s1_valid & s1_l1_read;
   assign m_l1_s1_set   = s1_rx ? s1_paddr[11:6] : s1_va[11:6];
 
@@ -215,9 +248,10 @@ module bsk_load_pipe_agu (
   wire pred_after_complete = ssn_older(ssn_complete, s_ld_pred_ssn);
   wire pred_after_older = ssn_older(s_ld_ssn_older, s_ld_pred_ssn);
   wire pred_in_window = pred_after_complete & ~pred_after_older;
-  assign m_fw_rd_en = issue_take & s_ld_pred_hit & pred_in_window &
+  wire pred_read = issue_take & s_ld_pred_hit & pred_in_window &
       ((s_ld_op == `BSK_OP_LOAD) || (s_ld_op == `BSK_OP_LR));
-  assign m_fw_rd_ssn = s_ld_pred_ssn;
+  assign m_fw_rd_en  = pred_read | s_sqf_valid;
+  assign m_fw_rd_ssn = s_sqf_valid ? s_sqf_ssn : s_ld_pred_ssn;
 
   // Keep the second part for the next cycle
   always @(posedge clk) begin
@@ -247,26 +281,30 @@ module bsk_load_pipe_agu (
     if (!rst_n) begin
       s2_valid_reg <= 1'b0;
     end else begin
-      s2_valid_reg <= s1_valid & ~s1_squash;
+      s2_valid_reg <= s1_valid & ~s1_drop;
     end
   end
 
   always @(posedge clk) begin
-    s2_rx_reg         <= s1_rx;
-    s2_part2_reg      <= second_valid_reg;
-    s2_split_reg      <= second_valid_reg | s1_split_first;
-    s2_lq_idx_reg     <= s1_lq_idx;
-    s2_op_reg         <= s1_op;
-    s2_size_reg       <= s1_size;
-    s2_signed_reg     <= s1_signed;
-    s2_ssn_older_reg  <= s1_ssn_older;
-    s2_pred_reg       <= m_fw_rd_en;
-    s2_pred_ssn_reg   <= s_ld_pred_ssn;
-    s2_word_reg       <= s1_word;
-    s2_paddr_reg      <= s1_paddr;
-    s2_lookup_reg     <= s1_lookup;
-    s2_l1_read_reg    <= s1_l1_read;
-    s2_misaligned_reg <= s1_misaligned;
+    s2_rx_reg           <= s1_rx;
+    s2_part2_reg        <= second_valid_reg;
+    s2_split_reg        <= second_valid_reg | s1_split_first;
+    s2_lq_idx_reg       <= s1_lq_idx;
+    s2_op_reg           <= s1_op;
+    s2_size_reg         <= s1_size;
+    s2_signed_reg       <= s1_signed;
+    s2_ssn_older_reg    <= s1_ssn_older;
+    s2_pred_reg         <= pred_read;
+    s2_pred_ssn_reg     <= s_ld_pred_ssn;
+    s2_word_reg         <= s1_word;
+    s2_paddr_reg        <= s1_paddr;
+    s2_lookup_reg       <= s1_lookup;
+    s2_l1_read_reg      <= s1_l1_read;
+    s2_misaligned_reg   <= s1_misaligned;
+    s2_result_reg       <= s1_result;
+    s2_report_reg       <= s_pr_report & ~s1_squash;
+    s2_result_fault_reg <= s_pr_fault;
+    s2_result_cause_reg <= s_pr_cause;
   end
 
 endmodule

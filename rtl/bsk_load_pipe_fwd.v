@@ -78,6 +78,10 @@ module bsk_load_pipe_fwd (
     input wire s3_store_seen_reg,
     input wire s3_fill_seen_reg,
     input wire s3_tlb_seen_reg,
+    input wire s3_result_reg,
+    input wire s3_report_reg,
+    input wire s3_result_fault_reg,
+    input wire [`BSK_CAUSE_W-1:0] s3_result_cause_reg,
 
     // S4 registers
     output reg s4_valid_reg,
@@ -99,7 +103,9 @@ module bsk_load_pipe_fwd (
     output reg [`BSK_SSN_W-1:0] s4_nvul_ssn_reg,
     output reg [`BSK_EVT_W-1:0] s4_nvul_evt_reg,
     output reg s4_uncached_reg,
-    output reg s4_tlb_replay_reg
+    output reg s4_tlb_replay_reg,
+    output reg s4_result_reg,
+    output reg s4_report_reg
 );
 
   localparam integer SSN = `BSK_SSN_W;
@@ -117,6 +123,7 @@ module bsk_load_pipe_fwd (
   localparam [2:0] PATH_REPLAY = 3'd3;
   localparam [2:0] PATH_FORWARD = 3'd4;
   localparam [2:0] PATH_L1 = 3'd5;
+  localparam [2:0] PATH_RESULT = 3'd6;
 
   // Modulo SSN order, first strictly older than second
   function automatic ssn_older;
@@ -218,7 +225,10 @@ module bsk_load_pipe_fwd (
     s3_path_arg  = {SSN{1'b0}};
     s3_cause     = {CAUSE{1'b0}};
     s3_pred_miss = 1'b0;
-    if (s3_tlb_miss_reg) begin
+    if (s3_result_reg) begin
+      s3_path  = PATH_RESULT;
+      s3_cause = s3_result_cause_reg;
+    end else if (s3_tlb_miss_reg) begin
       s3_path      = PATH_TLB;
       s3_path_wake = `BSK_WAKE_TLB;
     end else if (s3_misaligned_reg) begin
@@ -292,6 +302,7 @@ module bsk_load_pipe_fwd (
       PATH_FAULT:            s3_status = `BSK_RES_FAULT;
       PATH_DEFER:            s3_status = `BSK_RES_DEFER;
       PATH_FORWARD:          s3_status = `BSK_RES_DATA;
+      PATH_RESULT:           s3_status = s3_result_fault_reg ? `BSK_RES_FAULT : `BSK_RES_DATA;
       default: begin
         if (s3_l1_hit_reg) begin
           if (m_l1_s3_grant) begin
@@ -333,7 +344,7 @@ module bsk_load_pipe_fwd (
     if (!rst_n) begin
       s4_valid_reg <= 1'b0;
     end else begin
-      s4_valid_reg <= s3_valid_reg & ~s3_squash;
+      s4_valid_reg <= s3_valid_reg & ~(s3_squash & ~s3_result_reg);
     end
   end
 
@@ -357,6 +368,8 @@ module bsk_load_pipe_fwd (
     s4_nvul_evt_reg   <= s3_forward ? {EVT{1'b0}} : evt_count;
     s4_uncached_reg   <= s3_uncached;
     s4_tlb_replay_reg <= (s3_path == PATH_TLB);
+    s4_result_reg     <= s3_result_reg;
+    s4_report_reg     <= s3_report_reg & ~s3_squash;
   end
 
 endmodule

@@ -72,7 +72,9 @@ module bsk_load_pipe_out (
     input wire [`BSK_SSN_W-1:0] s4_nvul_ssn_reg,
     input wire [`BSK_EVT_W-1:0] s4_nvul_evt_reg,
     input wire s4_uncached_reg,
-    input wire s4_tlb_replay_reg
+    input wire s4_tlb_replay_reg,
+    input wire s4_result_reg,
+    input wire s4_report_reg
 );
 
   localparam integer SSN = `BSK_SSN_W;
@@ -183,6 +185,7 @@ module bsk_load_pipe_out (
   reg [EVT-1:0] out_nvul_evt_reg;
   reg [XLEN-1:0] out_exe_value_reg;
   reg out_uncached_reg;
+  reg out_result_reg;
 
   wire s4_squash = rb_valid & lq_in_range(s4_lq_idx_reg, rb_lq_idx, rb_span);
 
@@ -261,14 +264,18 @@ module bsk_load_pipe_out (
   wire [SSN-1:0] final_arg = use_hold ? hold_arg_reg : s4_arg_reg;
   wire [CAUSE-1:0] final_cause = use_hold ? hold_cause_reg : s4_cause_reg;
   wire [XLEN-1:0] final_raw = s4_merge ? merged_raw : s4_raw;
-  wire [XLEN-1:0] final_value = extend(final_raw, s4_size_reg, s4_signed_reg);
+  wire [XLEN-1:0] final_value = s4_result_reg ? s4_word_reg : extend(
+      final_raw, s4_size_reg, s4_signed_reg
+  );
   wire [SSN-1:0] final_nvul_ssn = use_hold_nvul ? hold_nvul_ssn_reg : s4_nvul_ssn_reg;
   wire [EVT-1:0] final_nvul_evt = use_hold_nvul ? hold_nvul_evt_reg : s4_nvul_evt_reg;
   wire [PA-1:0] final_paddr = s4_merge ? hold_paddr_reg : s4_paddr_reg;
   wire final_uncached = s4_uncached_reg | (s4_merge & hold_uncached_reg);
 
   // Register the result
-  wire s4_done = s4_valid_reg & ~s4_first_part & ~s4_squash;
+  // A final result always writes the LQ and reaches the core only if no rollback has passed it
+  wire s4_done = s4_valid_reg & ~s4_first_part & (~s4_squash | s4_result_reg);
+  wire s4_report = ~s4_result_reg | (s4_report_reg & ~s4_squash);
   wire rx_differs = final_value != s4_word_reg;
   wire final_data = final_status == `BSK_RES_DATA;
 
@@ -277,8 +284,10 @@ module bsk_load_pipe_out (
       out_ldr_valid_reg <= 1'b0;
       out_rxr_valid_reg <= 1'b0;
       out_exe_valid_reg <= 1'b0;
+      out_result_reg    <= 1'b0;
     end else begin
-      out_ldr_valid_reg <= s4_done & ~s4_rx_reg;
+      out_result_reg <= s4_result_reg;
+      out_ldr_valid_reg <= s4_done & ~s4_rx_reg & s4_report;
       out_rxr_valid_reg <= s4_done & s4_rx_reg;
       out_exe_valid_reg <= s4_done & (s4_rx_reg ? (final_data & rx_differs) :
           (final_status != `BSK_RES_REPLAY));
@@ -329,7 +338,7 @@ module bsk_load_pipe_out (
   assign m_rxr_status   = out_rx_status_reg;
   assign m_rxr_value    = out_data_reg;
 
-  assign m_exe_valid    = out_exe_valid_reg & ~out_squash;
+  assign m_exe_valid    = out_exe_valid_reg & (~out_squash | out_result_reg);
   assign m_exe_lq_idx   = out_lq_idx_reg;
   assign m_exe_status   = out_exe_status_reg;
   assign m_exe_paddr    = out_paddr_reg;

@@ -61,6 +61,10 @@ module bsk_load_pipe_tag (
     input wire s2_lookup_reg,
     input wire s2_l1_read_reg,
     input wire s2_misaligned_reg,
+    input wire s2_result_reg,
+    input wire s2_report_reg,
+    input wire s2_result_fault_reg,
+    input wire [`BSK_CAUSE_W-1:0] s2_result_cause_reg,
 
     // S3 registers
     output reg s3_valid_reg,
@@ -97,7 +101,11 @@ module bsk_load_pipe_tag (
     output reg [`BSK_XLEN-1:0] s3_fw_data_reg,
     output reg s3_store_seen_reg,
     output reg s3_fill_seen_reg,
-    output reg s3_tlb_seen_reg
+    output reg s3_tlb_seen_reg,
+    output reg s3_result_reg,
+    output reg s3_report_reg,
+    output reg s3_result_fault_reg,
+    output reg [`BSK_CAUSE_W-1:0] s3_result_cause_reg
 );
 
   localparam integer SSN = `BSK_SSN_W;
@@ -154,7 +162,7 @@ module bsk_load_pipe_tag (
     if (!rst_n) begin
       s3_valid_reg <= 1'b0;
     end else begin
-      s3_valid_reg <= s2_valid_reg & ~s2_squash;
+      s3_valid_reg <= s2_valid_reg & ~(s2_squash & ~s2_result_reg);
     end
   end
 
@@ -193,6 +201,10 @@ module bsk_load_pipe_tag (
     s3_store_seen_reg    <= s2_store_seen;
     s3_fill_seen_reg     <= s2_fill_seen;
     s3_tlb_seen_reg      <= wake_tlb;
+    s3_result_reg        <= s2_result_reg;
+    s3_report_reg        <= s2_report_reg & ~s2_squash;
+    s3_result_fault_reg  <= s2_result_fault_reg;
+    s3_result_cause_reg  <= s2_result_cause_reg;
   end
 
 endmodule

@@ -9,6 +9,10 @@ module bsk_load_pipe_sva (
     input logic                     s_ld_ready,
     input logic                     s_rx_valid,
     input logic                     s_rx_ready,
+    input logic                     s_pr_valid,
+    input logic                     s_pr_ready,
+    input logic                     s_pr_report,
+    input logic                     s_sqf_valid,
     input logic                     m_ldr_valid,
     input logic [`BSK_LQ_IDX_W-1:0] m_ldr_lq_idx,
     input logic [   `BSK_RES_W-1:0] m_ldr_status,
@@ -25,6 +29,8 @@ module bsk_load_pipe_sva (
     input logic [`BSK_LQ_IDX_W-1:0] s1_lq_idx,
     input logic                     s1_split_first,
     input logic                     s1_squash,
+    input logic                     s1_result,
+    input logic                     out_result,
     input logic                     s2_squash,
     input logic                     s3_squash,
     input logic                     s4_squash,
@@ -41,6 +47,10 @@ module bsk_load_pipe_sva (
   assert property (@(posedge clk) !rst_n |-> !s_ld_ready && !s_rx_ready);
   a_issue_yields_to_rx :
   assert property (@(posedge clk) disable iff (!rst_n) s_rx_valid |-> !s_ld_ready);
+  a_result_yields_to_rx :
+  assert property (@(posedge clk) disable iff (!rst_n) s_rx_valid |-> !s_pr_ready);
+  a_issue_yields_to_result :
+  assert property (@(posedge clk) disable iff (!rst_n) s_pr_valid || s_sqf_valid |-> !s_ld_ready);
   a_second_part_owns_s1 :
   assert property (@(posedge clk) disable iff (!rst_n)
       second_valid_reg |-> !s_ld_ready && !s_rx_ready);
@@ -67,7 +77,7 @@ module bsk_load_pipe_sva (
 
   a_result_after_four :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s1_valid && !second_valid_reg && !s1_split_first && !s1_squash
+      s1_valid && !second_valid_reg && !s1_split_first && !s1_squash && !(s1_result && !s_pr_report)
       ##1 !s2_squash ##1 !s3_squash ##1 !s4_squash ##1 !out_squash
       |-> result_valid && result_idx == idx_delay[4]);
   a_split_result_after_five :
@@ -82,7 +92,12 @@ module bsk_load_pipe_sva (
   wire exe_load = m_ldr_valid && m_ldr_lq_idx == m_exe_lq_idx && m_ldr_status != `BSK_RES_REPLAY;
   wire exe_rx = m_rxr_valid && m_rxr_lq_idx == m_exe_lq_idx && m_exe_status == `BSK_RES_DATA;
   a_exe_with_result :
-  assert property (@(posedge clk) disable iff (!rst_n) m_exe_valid |-> exe_load || exe_rx);
+  assert property (@(posedge clk) disable iff (!rst_n) m_exe_valid |-> exe_load || exe_rx || out_result);
+
+  // A final result writes the LQ four cycles after it is taken, rollback or not
+  a_result_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid && s1_result |-> ##4 m_exe_valid && m_exe_lq_idx == idx_delay[4]);
   a_exe_never_replay :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_exe_valid |-> m_exe_status != `BSK_RES_REPLAY);
@@ -94,7 +109,8 @@ module bsk_load_pipe_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_l1_s3_rd_valid || m_l1_s3_miss_valid || pred_miss |-> s3_valid_reg);
   a_forward_read_on_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) m_fw_rd_en |-> s_ld_valid && s_ld_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_fw_rd_en |-> (s_ld_valid && s_ld_ready) || s_sqf_valid);
 
 endmodule
 
@@ -103,6 +119,8 @@ bind bsk_load_pipe bsk_load_pipe_sva u_sva (
     .s1_lq_idx(u_agu.s1_lq_idx),
     .s1_split_first(u_agu.s1_split_first),
     .s1_squash(u_agu.s1_squash),
+    .s1_result(u_agu.s1_result),
+    .out_result(u_out.out_result_reg),
     .second_valid_reg(u_agu.second_valid_reg),
     .s2_squash(u_tag.s2_squash),
     .s3_squash(u_fwd.s3_squash),

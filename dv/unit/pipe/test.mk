@@ -9,3 +9,9 @@ pipe_store_TOP := tb_bsk_store_pipe
 pipe_store_FILES := rtl/bsk_store_pipe.v dv/assert/bsk_store_pipe_sva.sv dv/unit/pipe/tb_bsk_store_pipe.sv
 pipe_store_DEFINES :=
 pipe_store_PLUSARGS :=
+
+UNIT_TESTS += pipe_result
+pipe_result_TOP := tb_bsk_load_pipe_result
+pipe_result_FILES := $(filter-out dv/unit/pipe/tb_bsk_load_pipe.sv,$(pipe_load_FILES)) dv/unit/pipe/tb_bsk_load_pipe_result.sv
+pipe_result_DEFINES :=
+pipe_result_PLUSARGS :=
