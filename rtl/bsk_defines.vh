@@ -90,6 +90,10 @@
 `define BSK_RX_MISMATCH 2'd1
 `define BSK_RX_RETRY 2'd2
 
+// Ordering bits of LR, SC and AMO in the aux field
+`define BSK_AUX_AQ 5
+`define BSK_AUX_RL 4
+
 // Verify pipe classes and items
 `define BSK_VLD_W 3
 `define BSK_VLD_CHECK 3'd0
@@ -97,6 +101,7 @@
 `define BSK_VLD_FENCE_WAIT 3'd2
 `define BSK_VLD_FAULT 3'd3
 `define BSK_VLD_WAIT 3'd4
+`define BSK_VLD_PERFORM 3'd5
 `define BSK_VST_W 2
 `define BSK_VST_READY 2'd0
 `define BSK_VST_FAULT 2'd1
@@ -133,6 +138,15 @@
 `define BSK_AMO_MAX 4'd6
 `define BSK_AMO_MINU 4'd7
 `define BSK_AMO_MAXU 4'd8
+
+// L1 atomic port request kinds
+`define BSK_AT_KIND_W 2
+`define BSK_AT_AMO 2'd0
+`define BSK_AT_SC 2'd1
+`define BSK_AT_UCLD 2'd2
+
+// Cycles a reserved line holds off snoops after the reservation is set
+`define BSK_RESV_HOLD 64
 
 // Access size, log2 of bytes
 `define BSK_SIZE_W 2

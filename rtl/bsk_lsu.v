@@ -202,6 +202,7 @@ module bsk_lsu (
   wire [                  1:0] vf_ld_commit_n;
   wire                         vf_st_commit;
   wire                         vf_performed;
+  wire                         at_performed;
 
   // Store buffer to tracker and SSBF
   wire                         sb_cmp_valid;
@@ -430,6 +431,66 @@ module bsk_lsu (
   wire                         vf_mismatch;
   wire                         l1_miss;
 
+  // Verify to the atomics unit
+  wire                         at_start;
+  wire [              LQP-1:0] at_start_ptr;
+  wire [        `BSK_OP_W-1:0] at_start_op;
+  wire [      `BSK_SIZE_W-1:0] at_start_size;
+  wire                         at_start_signed;
+  wire [                  3:0] at_start_func;
+  wire [      `BSK_CKPT_W-1:0] at_start_ckpt;
+  wire [              SSN-1:0] at_start_ssn_older;
+  wire [               PA-1:0] at_start_paddr;
+  wire [             XLEN-1:0] at_start_va;
+  wire                         at_busy;
+  wire                         at_commit;
+  wire                         at_commit_store;
+  wire                         at_stamp_valid;
+  wire [      `BSK_GRAN_W-1:0] at_stamp_gran;
+  wire [              SSN-1:0] at_stamp_ssn;
+  wire                         at_rbq_valid;
+  wire [       `BSK_RBQ_W-1:0] at_rbq_kind;
+  wire [      `BSK_CKPT_W-1:0] at_rbq_ckpt;
+  wire [              LQP-1:0] at_rbq_lq_ptr;
+  wire [              SSN-1:0] at_rbq_ssn;
+  wire [     `BSK_CAUSE_W-1:0] at_rbq_cause;
+  wire [             XLEN-1:0] at_rbq_tval;
+  wire                         at_cmp_valid;
+  wire [              SSN-1:0] at_cmp_ssn;
+  wire                         lr_commit;
+  wire [      `BSK_LINE_W-1:0] lr_line;
+
+  // Atomics unit to the load pipes and the DTLB
+  wire [                  1:0] sqf_valid;
+  wire [              SSN-1:0] sqf_ssn;
+  wire [                  1:0] pr_valid;
+  wire [                  1:0] pr_ready;
+  wire [              LQI-1:0] pr_lq_idx;
+  wire                         pr_fault;
+  wire [     `BSK_CAUSE_W-1:0] pr_cause;
+  wire [             XLEN-1:0] pr_data;
+  wire                         pr_report;
+  wire                         sf_valid;
+  wire                         sf_use_va;
+  wire                         sf_use_asid;
+  wire [        `BSK_VA_W-1:0] sf_va;
+  wire [      `BSK_ASID_W-1:0] sf_asid;
+
+  // L1 atomic port
+  wire                         at_valid;
+  wire [   `BSK_AT_KIND_W-1:0] at_kind;
+  wire [                  3:0] at_func;
+  wire [        `BSK_PA_W-1:0] at_addr;
+  wire [      `BSK_SIZE_W-1:0] at_size;
+  wire [        `BSK_XLEN-1:0] at_data;
+  wire                         resv_set;
+  wire [      `BSK_LINE_W-1:0] resv_line;
+  wire                         resv_clear;
+  wire                         at_ready;
+  wire                         at_done_valid;
+  wire [        `BSK_XLEN-1:0] at_done_data;
+  wire                         at_done_error;
+
   // SSN and checkpoint tracker
   bsk_ssn_tracker u_tracker (
       .clk              (clk),
@@ -462,6 +523,8 @@ module bsk_lsu (
       .vf_performed     (vf_performed),
       .sb_cmp_valid     (sb_cmp_valid),
       .sb_cmp_ssn       (sb_cmp_ssn),
+      .at_cmp_valid     (at_cmp_valid),
+      .at_cmp_ssn       (at_cmp_ssn),
       .ssn_dispatch     (ssn_dispatch),
       .ssn_verify       (ssn_verify),
       .ssn_complete     (ssn_complete),
@@ -680,6 +743,15 @@ module bsk_lsu (
           .m_rxr_lq_idx       (rxr_lq_idx[pipe*LQI+:LQI]),
           .m_rxr_status       (rxr_status[pipe*`BSK_RX_W+:`BSK_RX_W]),
           .m_rxr_value        (rxr_value[pipe*XLEN+:XLEN]),
+          .s_pr_valid         (pr_valid[pipe]),
+          .s_pr_ready         (pr_ready[pipe]),
+          .s_pr_lq_idx        (pr_lq_idx),
+          .s_pr_fault         (pr_fault),
+          .s_pr_cause         (pr_cause),
+          .s_pr_data          (pr_data),
+          .s_pr_report        (pr_report),
+          .s_sqf_valid        (sqf_valid[pipe]),
+          .s_sqf_ssn          (sqf_ssn),
           .m_tlb_valid        (lk_valid[pipe]),
           .m_tlb_va           (lk_va[pipe*`BSK_VA_W+:`BSK_VA_W]),
           .m_tlb_store        (lk_store[pipe]),
@@ -833,94 +905,197 @@ module bsk_lsu (
 
   // In-order verification and commit
   bsk_verify u_verify (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .lq_tail           (lq_tail),
+      .lq_commit         (lq_commit),
+      .ssn_dispatch      (ssn_dispatch),
+      .ssn_verify        (ssn_verify),
+      .ssn_complete      (ssn_complete),
+      .s_hzn_valid       (s_hzn_valid),
+      .s_hzn_lq_ptr      (s_hzn_lq_ptr),
+      .s_hzn_ssn         (s_hzn_ssn),
+      .rb_valid          (rb_valid),
+      .rb_lq_ptr         (rb_lq_ptr),
+      .rb_old_lq_ptr     (rb_old_lq_ptr),
+      .rb_ssn            (rb_ssn),
+      .ckpt_rb_valid     (s_ckpt_rb_valid),
+      .ckpt_rb_id        (s_ckpt_rb_id),
+      .m_lqv_rd_en       (lqv_rd_en),
+      .m_lqv_rd_idx      (lqv_rd_idx),
+      .m_lqv_done        (lqv_done),
+      .m_lqv_op          (lqv_op),
+      .m_lqv_size        (lqv_size),
+      .m_lqv_signed      (lqv_signed),
+      .m_lqv_aux         (lqv_aux),
+      .m_lqv_pc          (lqv_pc),
+      .m_lqv_ckpt        (lqv_ckpt),
+      .m_lqv_ssn_older   (lqv_ssn_older),
+      .m_lqv_status      (lqv_status),
+      .m_lqv_paddr       (lqv_paddr),
+      .m_lqv_paddr2      (lqv_paddr2),
+      .m_lqv_split       (lqv_split),
+      .m_lqv_nvul_ssn    (lqv_nvul_ssn),
+      .m_lqv_nvul_evt    (lqv_nvul_evt),
+      .m_lqv_value       (lqv_value),
+      .m_lqv_cause       (lqv_cause),
+      .m_lqv_uncached    (lqv_uncached),
+      .m_sqv_rd_en       (sqv_rd_en),
+      .m_sqv_rd_ssn      (sqv_rd_ssn),
+      .m_sqv_addr_valid  (sqv_addr_valid),
+      .m_sqv_data_valid  (sqv_data_valid),
+      .m_sqv_op          (sqv_op),
+      .m_sqv_size        (sqv_size),
+      .m_sqv_ckpt        (sqv_ckpt),
+      .m_sqv_paddr       (sqv_paddr),
+      .m_sqv_paddr2      (sqv_paddr2),
+      .m_sqv_split       (sqv_split),
+      .m_sqv_fault       (sqv_fault),
+      .m_sqv_cause       (sqv_cause),
+      .m_sqv_tval        (sqv_tval),
+      .m_ssbf_rd_valid   (ssbf_rd_valid),
+      .m_ssbf_rd_gran    (ssbf_rd_gran),
+      .m_ssbf_rd_ssn     (ssbf_rd_ssn),
+      .m_ssbf_rd_evt     (ssbf_rd_evt),
+      .m_ssbf_gw_valid   (ssbf_gw_valid),
+      .m_ssbf_gw_gran    (ssbf_gw_gran),
+      .m_ssbf_gw_ssn     (ssbf_gw_ssn),
+      .m_rx_valid        (rx_valid),
+      .m_rx_ready        (rx_ready),
+      .m_rx_lq_idx       (rx_lq_idx),
+      .m_rx_size         (rx_size),
+      .m_rx_signed       (rx_signed),
+      .m_rx_paddr        (rx_paddr),
+      .m_rx_paddr2       (rx_paddr2),
+      .m_rx_split        (rx_split),
+      .m_rx_value        (rx_value),
+      .s_rxr_valid       (rxr_valid),
+      .s_rxr_lq_idx      (rxr_lq_idx),
+      .s_rxr_status      (rxr_status),
+      .s_rxr_wake        (m_ldr_wake),
+      .s_rxr_mshr        ({m_ldr_wake_arg[SSN+:`BSK_MSHR_W], m_ldr_wake_arg[0+:`BSK_MSHR_W]}),
+      .s_rxr_value       (rxr_value),
+      .wake_fill_valid   (m_wake_fill_valid),
+      .wake_fill_mshr    (m_wake_fill_mshr),
+      .wake_mshr_free    (m_wake_mshr_free),
+      .m_train_valid     (train_valid),
+      .m_train_pc        (train_pc),
+      .m_train_ssn       (train_ssn),
+      .at_start          (at_start),
+      .at_start_ptr      (at_start_ptr),
+      .at_start_op       (at_start_op),
+      .at_start_size     (at_start_size),
+      .at_start_signed   (at_start_signed),
+      .at_start_func     (at_start_func),
+      .at_start_ckpt     (at_start_ckpt),
+      .at_start_ssn_older(at_start_ssn_older),
+      .at_start_paddr    (at_start_paddr),
+      .at_start_va       (at_start_va),
+      .at_busy           (at_busy),
+      .at_commit         (at_commit),
+      .at_commit_store   (at_commit_store),
+      .at_performed      (at_performed),
+      .at_stamp_valid    (at_stamp_valid),
+      .at_stamp_gran     (at_stamp_gran),
+      .at_stamp_ssn      (at_stamp_ssn),
+      .at_rbq_valid      (at_rbq_valid),
+      .at_rbq_kind       (at_rbq_kind),
+      .at_rbq_ckpt       (at_rbq_ckpt),
+      .at_rbq_lq_ptr     (at_rbq_lq_ptr),
+      .at_rbq_ssn        (at_rbq_ssn),
+      .at_rbq_cause      (at_rbq_cause),
+      .at_rbq_tval       (at_rbq_tval),
+      .lr_commit         (lr_commit),
+      .lr_line           (lr_line),
+      .ld_commit_n       (vf_ld_commit_n),
+      .st_commit         (vf_st_commit),
+      .performed         (vf_performed),
+      .m_rbq_valid       (m_rbq_valid),
+      .m_rbq_kind        (m_rbq_kind),
+      .m_rbq_ckpt        (m_rbq_ckpt),
+      .m_rbq_lq_ptr      (m_rbq_lq_ptr),
+      .m_rbq_ssn         (m_rbq_ssn),
+      .m_rbq_cause       (m_rbq_cause),
+      .m_rbq_tval        (m_rbq_tval),
+      .rx_started        (rx_started),
+      .mismatch          (vf_mismatch)
+  );
+
+  // Atomics and ordering unit
+  bsk_atomics u_atomics (
       .clk             (clk),
       .rst_n           (rst_n),
-      .lq_tail         (lq_tail),
-      .lq_commit       (lq_commit),
-      .ssn_dispatch    (ssn_dispatch),
-      .ssn_verify      (ssn_verify),
+      .start           (at_start),
+      .start_ptr       (at_start_ptr),
+      .start_op        (at_start_op),
+      .start_size      (at_start_size),
+      .start_signed    (at_start_signed),
+      .start_func      (at_start_func),
+      .start_ckpt      (at_start_ckpt),
+      .start_ssn_older (at_start_ssn_older),
+      .start_paddr     (at_start_paddr),
+      .start_va        (at_start_va),
+      .busy            (at_busy),
       .ssn_complete    (ssn_complete),
-      .s_hzn_valid     (s_hzn_valid),
-      .s_hzn_lq_ptr    (s_hzn_lq_ptr),
-      .s_hzn_ssn       (s_hzn_ssn),
       .rb_valid        (rb_valid),
       .rb_lq_ptr       (rb_lq_ptr),
       .rb_old_lq_ptr   (rb_old_lq_ptr),
-      .rb_ssn          (rb_ssn),
-      .ckpt_rb_valid   (s_ckpt_rb_valid),
-      .ckpt_rb_id      (s_ckpt_rb_id),
-      .m_lqv_rd_en     (lqv_rd_en),
-      .m_lqv_rd_idx    (lqv_rd_idx),
-      .m_lqv_done      (lqv_done),
-      .m_lqv_op        (lqv_op),
-      .m_lqv_size      (lqv_size),
-      .m_lqv_signed    (lqv_signed),
-      .m_lqv_aux       (lqv_aux),
-      .m_lqv_pc        (lqv_pc),
-      .m_lqv_ckpt      (lqv_ckpt),
-      .m_lqv_ssn_older (lqv_ssn_older),
-      .m_lqv_status    (lqv_status),
-      .m_lqv_paddr     (lqv_paddr),
-      .m_lqv_paddr2    (lqv_paddr2),
-      .m_lqv_split     (lqv_split),
-      .m_lqv_nvul_ssn  (lqv_nvul_ssn),
-      .m_lqv_nvul_evt  (lqv_nvul_evt),
-      .m_lqv_value     (lqv_value),
-      .m_lqv_cause     (lqv_cause),
-      .m_lqv_uncached  (lqv_uncached),
-      .m_sqv_rd_en     (sqv_rd_en),
-      .m_sqv_rd_ssn    (sqv_rd_ssn),
-      .m_sqv_addr_valid(sqv_addr_valid),
-      .m_sqv_data_valid(sqv_data_valid),
-      .m_sqv_op        (sqv_op),
-      .m_sqv_size      (sqv_size),
-      .m_sqv_ckpt      (sqv_ckpt),
-      .m_sqv_paddr     (sqv_paddr),
-      .m_sqv_paddr2    (sqv_paddr2),
-      .m_sqv_split     (sqv_split),
-      .m_sqv_fault     (sqv_fault),
-      .m_sqv_cause     (sqv_cause),
-      .m_sqv_tval      (sqv_tval),
-      .m_ssbf_rd_valid (ssbf_rd_valid),
-      .m_ssbf_rd_gran  (ssbf_rd_gran),
-      .m_ssbf_rd_ssn   (ssbf_rd_ssn),
-      .m_ssbf_rd_evt   (ssbf_rd_evt),
-      .m_ssbf_gw_valid (ssbf_gw_valid),
-      .m_ssbf_gw_gran  (ssbf_gw_gran),
-      .m_ssbf_gw_ssn   (ssbf_gw_ssn),
-      .m_rx_valid      (rx_valid),
-      .m_rx_ready      (rx_ready),
-      .m_rx_lq_idx     (rx_lq_idx),
-      .m_rx_size       (rx_size),
-      .m_rx_signed     (rx_signed),
-      .m_rx_paddr      (rx_paddr),
-      .m_rx_paddr2     (rx_paddr2),
-      .m_rx_split      (rx_split),
-      .m_rx_value      (rx_value),
-      .s_rxr_valid     (rxr_valid),
-      .s_rxr_lq_idx    (rxr_lq_idx),
-      .s_rxr_status    (rxr_status),
-      .s_rxr_wake      (m_ldr_wake),
-      .s_rxr_mshr      ({m_ldr_wake_arg[SSN+:`BSK_MSHR_W], m_ldr_wake_arg[0+:`BSK_MSHR_W]}),
-      .s_rxr_value     (rxr_value),
-      .wake_fill_valid (m_wake_fill_valid),
-      .wake_fill_mshr  (m_wake_fill_mshr),
-      .wake_mshr_free  (m_wake_mshr_free),
-      .m_train_valid   (train_valid),
-      .m_train_pc      (train_pc),
-      .m_train_ssn     (train_ssn),
-      .ld_commit_n     (vf_ld_commit_n),
-      .st_commit       (vf_st_commit),
-      .performed       (vf_performed),
-      .m_rbq_valid     (m_rbq_valid),
-      .m_rbq_kind      (m_rbq_kind),
-      .m_rbq_ckpt      (m_rbq_ckpt),
-      .m_rbq_lq_ptr    (m_rbq_lq_ptr),
-      .m_rbq_ssn       (m_rbq_ssn),
-      .m_rbq_cause     (m_rbq_cause),
-      .m_rbq_tval      (m_rbq_tval),
-      .rx_started      (rx_started),
-      .mismatch        (vf_mismatch)
+      .rbq_held        (m_rbq_valid),
+      .disp_fire       (disp_fire),
+      .disp_valid      (s_disp_valid),
+      .disp_op         (s_disp_op),
+      .disp_silent     (s_disp_silent),
+      .disp_lq_ptr     (s_disp_lq_ptr),
+      .disp_slot_ckpt  (disp_slot_ckpt),
+      .lr_commit       (lr_commit),
+      .lr_line         (lr_line),
+      .commit          (at_commit),
+      .commit_store    (at_commit_store),
+      .performed       (at_performed),
+      .cmp_valid       (at_cmp_valid),
+      .cmp_ssn         (at_cmp_ssn),
+      .stamp_valid     (at_stamp_valid),
+      .stamp_gran      (at_stamp_gran),
+      .stamp_ssn       (at_stamp_ssn),
+      .rbq_valid       (at_rbq_valid),
+      .rbq_kind        (at_rbq_kind),
+      .rbq_ckpt        (at_rbq_ckpt),
+      .rbq_lq_ptr      (at_rbq_lq_ptr),
+      .rbq_ssn         (at_rbq_ssn),
+      .rbq_cause       (at_rbq_cause),
+      .rbq_tval        (at_rbq_tval),
+      .m_sqf_valid     (sqf_valid),
+      .m_sqf_ssn       (sqf_ssn),
+      .s_sqf_match     (fw_ssn_match),
+      .s_sqf_data_valid(fw_data_valid),
+      .s_sqf_data      (fw_data),
+      .m_pr_valid      (pr_valid),
+      .m_pr_ready      (pr_ready),
+      .m_pr_lq_idx     (pr_lq_idx),
+      .m_pr_fault      (pr_fault),
+      .m_pr_cause      (pr_cause),
+      .m_pr_data       (pr_data),
+      .m_pr_report     (pr_report),
+      .exe_valid       (exe_valid),
+      .exe_lq_idx      (exe_lq_idx),
+      .m_at_valid      (at_valid),
+      .m_at_ready      (at_ready),
+      .m_at_kind       (at_kind),
+      .m_at_func       (at_func),
+      .m_at_addr       (at_addr),
+      .m_at_size       (at_size),
+      .m_at_data       (at_data),
+      .s_atd_valid     (at_done_valid),
+      .s_atd_data      (at_done_data),
+      .s_atd_error     (at_done_error),
+      .m_resv_set      (resv_set),
+      .m_resv_line     (resv_line),
+      .m_resv_clear    (resv_clear),
+      .m_sf_valid      (sf_valid),
+      .m_sf_use_va     (sf_use_va),
+      .m_sf_use_asid   (sf_use_asid),
+      .m_sf_va         (sf_va),
+      .m_sf_asid       (sf_asid)
   );
 
   // Store buffer
@@ -964,6 +1139,17 @@ module bsk_lsu (
       .full            (sb_full),
       .bus_error       (sb_bus_error)
   );
+
+  // Hold the atomic port until the L1 side is in the build
+  // No L1 answers yet, so AMO, SC and uncached loads wait at the commit point.
+  assign at_ready = 1'b0;
+  assign at_done_valid = 1'b0;
+  assign at_done_data = {`BSK_XLEN{1'b0}};
+  assign at_done_error = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire at_port_unused = &{1'b0, at_valid, at_kind, at_func, at_addr, at_size, at_data, resv_set,
+                          resv_line, resv_clear};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // L1 data cache with snoop unit
   bsk_l1d u_l1d (
@@ -1072,11 +1258,11 @@ module bsk_lsu (
       .s_lk_chk_fault(lk_chk_fault),
       .s_lk_chk_cause(lk_chk_cause),
       .s_lk_uncached (lk_uncached),
-      .s_sf_valid    (1'b0),
-      .s_sf_use_va   (1'b0),
-      .s_sf_use_asid (1'b0),
-      .s_sf_va       ({`BSK_VA_W{1'b0}}),
-      .s_sf_asid     ({`BSK_ASID_W{1'b0}}),
+      .s_sf_valid    (sf_valid),
+      .s_sf_use_va   (sf_use_va),
+      .s_sf_use_asid (sf_use_asid),
+      .s_sf_va       (sf_va),
+      .s_sf_asid     (sf_asid),
       .priv          (s_priv),
       .satp          (s_satp),
       .mprv          (s_mprv),

@@ -17,6 +17,7 @@ rtl/bsk_verify_order.v
 rtl/bsk_verify_decide.v
 rtl/bsk_verify_rx.v
 rtl/bsk_verify.v
+rtl/bsk_atomics.v
 rtl/bsk_sb.v
 rtl/bsk_l1d.v
 rtl/bsk_l1_lookup.v

@@ -41,6 +41,8 @@ module bsk_ssn_tracker (
     input wire                  vf_performed,
     input wire                  sb_cmp_valid,
     input wire [`BSK_SSN_W-1:0] sb_cmp_ssn,
+    input wire                  at_cmp_valid,
+    input wire [`BSK_SSN_W-1:0] at_cmp_ssn,
 
     // Counters
     output wire [   `BSK_SSN_W-1:0] ssn_dispatch,
@@ -261,8 +263,11 @@ module bsk_ssn_tracker (
       if (vf_st_commit) begin
         ssn_verify_reg <= ssn_verify_inc;
       end
+      // The store buffer and the atomics unit never complete in the same cycle
       if (sb_cmp_valid) begin
         ssn_complete_reg <= sb_cmp_ssn;
+      end else if (at_cmp_valid) begin
+        ssn_complete_reg <= at_cmp_ssn;
       end
     end
   end

@@ -49,7 +49,7 @@ module bsk_verify (
     input  wire [   2*`BSK_EVT_W-1:0] m_lqv_nvul_evt,
     input  wire [    2*`BSK_XLEN-1:0] m_lqv_value,
     input  wire [ 2*`BSK_CAUSE_W-1:0] m_lqv_cause,
-    // Uncached loads arrive with status DEFER, which already holds verification.
+    // Uncached loads arrive with status DEFER, which marks them as performed at commit.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                1:0] m_lqv_uncached,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -114,6 +114,34 @@ module bsk_verify (
     output wire [`BSK_PCH_W-1:0] m_train_pc,
     output wire [`BSK_SSN_W-1:0] m_train_ssn,
 
+    // Atomics unit
+    output wire                     at_start,
+    output wire [`BSK_LQ_PTR_W-1:0] at_start_ptr,
+    output wire [    `BSK_OP_W-1:0] at_start_op,
+    output wire [  `BSK_SIZE_W-1:0] at_start_size,
+    output wire                     at_start_signed,
+    output wire [              3:0] at_start_func,
+    output wire [  `BSK_CKPT_W-1:0] at_start_ckpt,
+    output wire [   `BSK_SSN_W-1:0] at_start_ssn_older,
+    output wire [    `BSK_PA_W-1:0] at_start_paddr,
+    output wire [    `BSK_XLEN-1:0] at_start_va,
+    input  wire                     at_busy,
+    input  wire                     at_commit,
+    input  wire                     at_commit_store,
+    input  wire                     at_performed,
+    input  wire                     at_stamp_valid,
+    input  wire [  `BSK_GRAN_W-1:0] at_stamp_gran,
+    input  wire [   `BSK_SSN_W-1:0] at_stamp_ssn,
+    input  wire                     at_rbq_valid,
+    input  wire [   `BSK_RBQ_W-1:0] at_rbq_kind,
+    input  wire [  `BSK_CKPT_W-1:0] at_rbq_ckpt,
+    input  wire [`BSK_LQ_PTR_W-1:0] at_rbq_lq_ptr,
+    input  wire [   `BSK_SSN_W-1:0] at_rbq_ssn,
+    input  wire [ `BSK_CAUSE_W-1:0] at_rbq_cause,
+    input  wire [    `BSK_XLEN-1:0] at_rbq_tval,
+    output wire                     lr_commit,
+    output wire [  `BSK_LINE_W-1:0] lr_line,
+
     // Commit advance
     output wire [1:0] ld_commit_n,
     output wire       st_commit,
@@ -163,7 +191,9 @@ module bsk_verify (
   localparam integer R_PADDR2 = R_PADDR + PA;
   localparam integer R_VALUE = R_PADDR2 + PA;
   localparam integer R_CAUSE = R_VALUE + XLEN;
-  localparam integer LREC = R_CAUSE + CAW;
+  localparam integer R_OP = R_CAUSE + CAW;
+  localparam integer R_AUX = R_OP + OPW;
+  localparam integer LREC = R_AUX + AUXW;
 
   // Store record layout
   localparam integer S_CLASS = 0;
@@ -252,8 +282,13 @@ module bsk_verify (
   reg [DREC-1:0] p2_st_rec_reg;
   reg [LQP-1:0] p2_st_lq_reg;
 
+  // Hold younger loads behind an LR with aq until the LR has been decided
+  reg acquire_reg;
+  reg p1_acquire_reg;
+  reg p2_acquire_reg;
+
   wire rx_active;
-  wire running = !m_rbq_valid && !rx_active && !halt_reg;
+  wire running = !m_rbq_valid && !rx_active && !halt_reg && !at_busy && !acquire_reg;
 
   // Read the LQ up to two entries ahead
   wire [LQP-1:0] rd_lq_next1 = rd_lq_reg + 1'b1;
@@ -276,10 +311,7 @@ module bsk_verify (
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
       wire [OPW-1:0] op = m_lqv_op[bank*OPW+:OPW];
       wire [RESW-1:0] status = m_lqv_status[bank*RESW+:RESW];
-      // Only the W and O predecessor bits and the R successor bit order anything here.
-      /* verilator lint_off UNUSEDSIGNAL */
       wire [AUXW-1:0] aux = m_lqv_aux[bank*AUXW+:AUXW];
-      /* verilator lint_on UNUSEDSIGNAL */
       wire fence_orders = (aux[4] || aux[6]) && aux[1];
       reg [2:0] load_class;
       always @* begin
@@ -288,9 +320,12 @@ module bsk_verify (
         else if (status == `BSK_RES_FAULT) load_class = `BSK_VLD_FAULT;
         else if ((op == `BSK_OP_LOAD || op == `BSK_OP_LR) && status == `BSK_RES_DATA)
           load_class = `BSK_VLD_CHECK;
+        else if (status == `BSK_RES_DEFER) load_class = `BSK_VLD_PERFORM;
         else load_class = `BSK_VLD_WAIT;
       end
       assign bank_rec[bank*LREC+:LREC] = {
+        aux,
+        op,
         m_lqv_cause[bank*CAW+:CAW],
         m_lqv_value[bank*XLEN+:XLEN],
         m_lqv_paddr2[bank*PA+:PA],
@@ -358,6 +393,14 @@ module bsk_verify (
   wire [GRAN_W-1:0] l1_gran = l1_rec[R_PADDR+3+:GRAN_W];
   wire [GRAN_W-1:0] s_write_gran = half_done_reg ? s_rec[S_GRAN2+:GRAN_W] : s_rec[S_GRAN+:GRAN_W];
 
+  // Find the ordering bits of an LR
+  wire l0_is_lr = l0_rec[R_OP+:OPW] == `BSK_OP_LR;
+  wire l1_is_lr = l1_rec[R_OP+:OPW] == `BSK_OP_LR;
+  wire l0_release = l0_is_lr && l0_rec[R_AUX+`BSK_AUX_RL];
+  wire l1_release = l1_is_lr && l1_rec[R_AUX+`BSK_AUX_RL];
+  wire l0_acquire = l0_is_lr && l0_rec[R_AUX+`BSK_AUX_AQ];
+  wire l1_acquire = l1_is_lr && l1_rec[R_AUX+`BSK_AUX_AQ];
+
   // Pick what goes this cycle
   wire take_l0;
   wire take_l1;
@@ -367,7 +410,8 @@ module bsk_verify (
   wire l1_check;
   wire refetch_ld;
   wire refetch_st;
-  wire fault_taken;
+  wire halt_taken;
+  wire acquire_taken;
   wire [1:0] loads_before_s;
 
   bsk_verify_order u_order (
@@ -385,11 +429,15 @@ module bsk_verify (
       .l0_split(l0_split),
       .l0_gran(l0_gran),
       .l0_gran2(l0_gran2),
+      .l0_release(l0_release),
+      .l0_acquire(l0_acquire),
       .l1_present(l1_present),
       .l1_class(l1_class),
       .l1_ssn_older(l1_rec[R_OLDER+:SSN]),
       .l1_split(l1_split),
       .l1_gran(l1_gran),
+      .l1_release(l1_release),
+      .l1_acquire(l1_acquire),
       .s_present(s_present),
       .s_class(s_class),
       .s_split(s_split),
@@ -403,7 +451,8 @@ module bsk_verify (
       .l1_check(l1_check),
       .refetch_ld(refetch_ld),
       .refetch_st(refetch_st),
-      .fault_taken(fault_taken),
+      .halt_taken(halt_taken),
+      .acquire_taken(acquire_taken),
       .loads_before_s(loads_before_s)
   );
 
@@ -414,9 +463,11 @@ module bsk_verify (
   assign m_ssbf_rd_valid[1] = (l0_check && l0_split) || l1_check;
   assign m_ssbf_rd_gran[0+:GRAN_W] = l0_gran;
   assign m_ssbf_rd_gran[GRAN_W+:GRAN_W] = (l0_check && l0_split) ? l0_gran2 : l1_gran;
-  assign m_ssbf_gw_valid = (take_s && s_class == `BSK_VST_READY) || s_half;
-  assign m_ssbf_gw_gran = s_write_gran;
-  assign m_ssbf_gw_ssn = cons_ssn_reg;
+  // Stamp an AMO or SC at its commit, when verification is stopped
+  wire stamp_store = (take_s && s_class == `BSK_VST_READY) || s_half;
+  assign m_ssbf_gw_valid = stamp_store || at_stamp_valid;
+  assign m_ssbf_gw_gran  = at_stamp_valid ? at_stamp_gran : s_write_gran;
+  assign m_ssbf_gw_ssn   = at_stamp_valid ? at_stamp_ssn : cons_ssn_reg;
 
   // Decide commits on the returned stamps
   wire [LREC-1:0] d0_rec = p2_ld_rec_reg[0+:LREC];
@@ -426,6 +477,8 @@ module bsk_verify (
   wire decide_rx;
   wire decide_rx_second;
   wire decide_fault;
+  wire decide_perform;
+  wire decide_perform_second;
   wire [1:0] fault_item;
   wire [SSN-1:0] rx_stamp_ssn;
   wire [EVT-1:0] rx_stamp_evt;
@@ -451,16 +504,50 @@ module bsk_verify (
       .decide_rx(decide_rx),
       .decide_rx_second(decide_rx_second),
       .decide_fault(decide_fault),
+      .decide_perform(decide_perform),
+      .decide_perform_second(decide_perform_second),
       .fault_item(fault_item),
       .rx_stamp_ssn(rx_stamp_ssn),
       .rx_stamp_evt(rx_stamp_evt)
   );
+
+  // Hand a performed operation to the atomics unit
+  wire [LREC-1:0] at_rec = decide_perform_second ? d1_rec : d0_rec;
+  assign at_start = decide_perform;
+  assign at_start_ptr = at_rec[R_PTR+:LQP];
+  assign at_start_op = at_rec[R_OP+:OPW];
+  assign at_start_size = at_rec[R_SIZE+:SZW];
+  assign at_start_signed = at_rec[R_SIGNED];
+  assign at_start_func = at_rec[R_AUX+:4];
+  assign at_start_ckpt = at_rec[R_CKPT+:CKW];
+  assign at_start_ssn_older = at_rec[R_OLDER+:SSN];
+  assign at_start_paddr = at_rec[R_PADDR+:PA];
+  assign at_start_va = at_rec[R_VALUE+:XLEN];
 
   // Re-execute, train and request rollbacks
   wire rx_commit;
   wire fault_second = fault_item[0];
   wire fault_store = (fault_item == `BSK_VITEM_S);
   wire [LREC-1:0] rx_rec = decide_rx_second ? d1_rec : d0_rec;
+
+  // Take a rollback request of the atomics unit as a fault of this pipe
+  wire request = decide_fault || at_rbq_valid;
+  wire [CKW-1:0] request_ckpt = at_rbq_valid ? at_rbq_ckpt :
+      fault_store ? p2_st_rec_reg[D_CKPT+:CKW] :
+      fault_second ? d1_rec[R_CKPT+:CKW] : d0_rec[R_CKPT+:CKW];
+  wire [LQP-1:0] request_ptr = at_rbq_valid ? at_rbq_lq_ptr :
+      fault_store ? p2_st_lq_reg :
+      fault_second ? d1_rec[R_PTR+:LQP] : d0_rec[R_PTR+:LQP];
+  wire [SSN-1:0] request_ssn_older = at_rbq_valid ? at_rbq_ssn :
+      fault_store ? p2_st_rec_reg[D_SSN+:SSN] - 1'b1 :
+      fault_second ? d1_rec[R_OLDER+:SSN] : d0_rec[R_OLDER+:SSN];
+  wire [CAW-1:0] request_cause = at_rbq_valid ? at_rbq_cause :
+      fault_store ? p2_st_rec_reg[D_CAUSE+:CAW] :
+      fault_second ? d1_rec[R_CAUSE+:CAW] : d0_rec[R_CAUSE+:CAW];
+  wire [XLEN-1:0] request_tval = at_rbq_valid ? at_rbq_tval :
+      fault_store ? p2_st_rec_reg[D_TVAL+:XLEN] :
+      fault_second ? d1_rec[R_VALUE+:XLEN] : d0_rec[R_VALUE+:XLEN];
+  wire [`BSK_RBQ_W-1:0] request_kind = at_rbq_valid ? at_rbq_kind : `BSK_RBQ_FAULT;
 
   bsk_verify_rx u_rx (
       .clk(clk),
@@ -483,17 +570,13 @@ module bsk_verify (
       .start_value(rx_rec[R_VALUE+:XLEN]),
       .start_stamp_ssn(rx_stamp_ssn),
       .start_stamp_evt(rx_stamp_evt),
-      .fault(decide_fault),
-      .fault_ckpt     (fault_store ? p2_st_rec_reg[D_CKPT+:CKW] :
-                       fault_second ? d1_rec[R_CKPT+:CKW] : d0_rec[R_CKPT+:CKW]),
-      .fault_ptr      (fault_store ? p2_st_lq_reg :
-                       fault_second ? d1_rec[R_PTR+:LQP] : d0_rec[R_PTR+:LQP]),
-      .fault_ssn_older(fault_store ? p2_st_rec_reg[D_SSN+:SSN] - 1'b1 :
-                       fault_second ? d1_rec[R_OLDER+:SSN] : d0_rec[R_OLDER+:SSN]),
-      .fault_cause    (fault_store ? p2_st_rec_reg[D_CAUSE+:CAW] :
-                       fault_second ? d1_rec[R_CAUSE+:CAW] : d0_rec[R_CAUSE+:CAW]),
-      .fault_tval     (fault_store ? p2_st_rec_reg[D_TVAL+:XLEN] :
-                       fault_second ? d1_rec[R_VALUE+:XLEN] : d0_rec[R_VALUE+:XLEN]),
+      .fault(request),
+      .fault_kind(request_kind),
+      .fault_ckpt(request_ckpt),
+      .fault_ptr(request_ptr),
+      .fault_ssn_older(request_ssn_older),
+      .fault_cause(request_cause),
+      .fault_tval(request_tval),
       .m_rx_valid(m_rx_valid),
       .m_rx_ready(m_rx_ready),
       .m_rx_lq_idx(m_rx_lq_idx),
@@ -528,12 +611,32 @@ module bsk_verify (
   );
 
   // Drive the commit outputs
-  assign ld_commit_n = rx_commit ? 2'd1 : decide_loads;
-  assign st_commit   = decide_store;
-  assign performed   = 1'b0;
+  assign ld_commit_n = (rx_commit || at_commit) ? 2'd1 : decide_loads;
+  assign st_commit   = decide_store || at_commit_store;
+  assign performed   = at_performed;
+
+  // Set the reservation for the youngest LR that commits
+  wire d0_lr = d0_rec[R_OP+:OPW] == `BSK_OP_LR;
+  wire d1_lr = d1_rec[R_OP+:OPW] == `BSK_OP_LR;
+  wire decide_lr0 = (decide_loads != 2'd0) && d0_lr;
+  wire decide_lr1 = (decide_loads == 2'd2) && d1_lr;
+  reg rx_lr_reg;
+  reg [`BSK_LINE_W-1:0] rx_line_reg;
+
+  always @(posedge clk) begin
+    if (decide_rx) begin
+      rx_lr_reg   <= rx_rec[R_OP+:OPW] == `BSK_OP_LR;
+      rx_line_reg <= rx_rec[R_PADDR+6+:`BSK_LINE_W];
+    end
+  end
+
+  assign lr_commit = decide_lr0 || decide_lr1 || (rx_commit && rx_lr_reg);
+  assign lr_line = rx_commit ? rx_line_reg :
+      decide_lr1 ? d1_rec[R_PADDR+6+:`BSK_LINE_W] : d0_rec[R_PADDR+6+:`BSK_LINE_W];
 
   // Restart from the commit point that follows this cycle's commits
-  wire restart = rb_valid || decide_rx || decide_fault || rx_commit;
+  wire restart = rb_valid || decide_rx || decide_fault || rx_commit || decide_perform ||
+      at_commit || at_rbq_valid;
   wire [LQP-1:0] restart_lq = lq_commit + {{(LQP - 2) {1'b0}}, ld_commit_n};
   wire [SSN-1:0] restart_ssn = ssn_verify + {{(SSN - 1) {1'b0}}, st_commit} + 1'b1;
   wire consume_ok = !restart;
@@ -632,20 +735,30 @@ module bsk_verify (
     if (spend_valid_reg) sbuf_reg[spend_ssn_reg[1:0]] <= sq_rec;
   end
 
-  // Halt behind a fault marker
+  // Halt behind a fault or a performed operation
   always @(posedge clk) begin
     if (!rst_n || restart) halt_reg <= 1'b0;
-    else if (fault_taken) halt_reg <= 1'b1;
+    else if (halt_taken) halt_reg <= 1'b1;
+  end
+
+  // Hold behind an LR with aq until its group is decided
+  always @(posedge clk) begin
+    if (!rst_n || restart || p2_acquire_reg) acquire_reg <= 1'b0;
+    else if (acquire_taken && consume_ok) acquire_reg <= 1'b1;
   end
 
   // Carry each group to the stamp return
   always @(posedge clk) begin
     if (!rst_n || restart) begin
-      p1_valid_reg <= 1'b0;
-      p2_valid_reg <= 1'b0;
+      p1_valid_reg   <= 1'b0;
+      p2_valid_reg   <= 1'b0;
+      p1_acquire_reg <= 1'b0;
+      p2_acquire_reg <= 1'b0;
     end else begin
-      p1_valid_reg <= consume_ok && (take_l0 || take_s);
-      p2_valid_reg <= p1_valid_reg;
+      p1_valid_reg   <= consume_ok && (take_l0 || take_s);
+      p2_valid_reg   <= p1_valid_reg;
+      p1_acquire_reg <= consume_ok && acquire_taken;
+      p2_acquire_reg <= p1_acquire_reg;
     end
   end
 

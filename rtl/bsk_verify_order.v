@@ -21,11 +21,15 @@ module bsk_verify_order (
     input wire                   l0_split,
     input wire [`BSK_GRAN_W-1:0] l0_gran,
     input wire [`BSK_GRAN_W-1:0] l0_gran2,
+    input wire                   l0_release,
+    input wire                   l0_acquire,
     input wire                   l1_present,
     input wire [ `BSK_VLD_W-1:0] l1_class,
     input wire [ `BSK_SSN_W-1:0] l1_ssn_older,
     input wire                   l1_split,
     input wire [`BSK_GRAN_W-1:0] l1_gran,
+    input wire                   l1_release,
+    input wire                   l1_acquire,
 
     // Oldest store
     input wire                   s_present,
@@ -43,7 +47,8 @@ module bsk_verify_order (
     output reg       l1_check,
     output reg       refetch_ld,
     output reg       refetch_st,
-    output reg       fault_taken,
+    output reg       halt_taken,
+    output reg       acquire_taken,
     output reg [1:0] loads_before_s
 );
 
@@ -88,7 +93,7 @@ module bsk_verify_order (
   wire l0_blocked = s_first && !l0_follows_s;
   wire l1_blocked = (s_first || s_second) && !l1_follows_s;
 
-  // Open a fence once every older store is complete
+  // Open a fence or an LR with rl once every older store is complete
   wire l0_fence_open = !ssn_older(ssn_complete, l0_ssn_older);
   wire l1_fence_open = !ssn_older(ssn_complete, l1_ssn_older);
 
@@ -112,7 +117,8 @@ module bsk_verify_order (
     l1_check = 1'b0;
     refetch_ld = 1'b0;
     refetch_st = 1'b0;
-    fault_taken = 1'b0;
+    halt_taken = 1'b0;
+    acquire_taken = 1'b0;
     loads_before_s = 2'd0;
     conflict = 1'b0;
 
@@ -125,18 +131,27 @@ module bsk_verify_order (
               go = 1'b0;
             end else begin
               case (l0_class)
+                // An LR with rl waits for older stores, one with aq ends the group
                 `BSK_VLD_CHECK: begin
-                  take_l0  = 1'b1;
-                  l0_check = 1'b1;
+                  if (l0_release && !l0_fence_open) begin
+                    go = 1'b0;
+                  end else begin
+                    take_l0  = 1'b1;
+                    l0_check = 1'b1;
+                    if (l0_acquire) begin
+                      acquire_taken = 1'b1;
+                      go = 1'b0;
+                    end
+                  end
                 end
                 `BSK_VLD_PASS: take_l0 = 1'b1;
                 `BSK_VLD_FENCE_WAIT: begin
                   if (l0_fence_open) take_l0 = 1'b1;
                   else go = 1'b0;
                 end
-                `BSK_VLD_FAULT: begin
+                `BSK_VLD_FAULT, `BSK_VLD_PERFORM: begin
                   take_l0 = 1'b1;
-                  fault_taken = 1'b1;
+                  halt_taken = 1'b1;
                   go = 1'b0;
                 end
                 default: begin
@@ -154,11 +169,15 @@ module bsk_verify_order (
               case (l1_class)
                 // Use port 1 unless the first load is split
                 `BSK_VLD_CHECK: begin
-                  if (l1_split || (l0_check && l0_split)) begin
+                  if (l1_split || (l0_check && l0_split) || (l1_release && !l1_fence_open)) begin
                     go = 1'b0;
                   end else begin
                     take_l1  = 1'b1;
                     l1_check = 1'b1;
+                    if (l1_acquire) begin
+                      acquire_taken = 1'b1;
+                      go = 1'b0;
+                    end
                   end
                 end
                 `BSK_VLD_PASS: take_l1 = 1'b1;
@@ -166,9 +185,9 @@ module bsk_verify_order (
                   if (l1_fence_open) take_l1 = 1'b1;
                   else go = 1'b0;
                 end
-                `BSK_VLD_FAULT: begin
+                `BSK_VLD_FAULT, `BSK_VLD_PERFORM: begin
                   take_l1 = 1'b1;
-                  fault_taken = 1'b1;
+                  halt_taken = 1'b1;
                   go = 1'b0;
                 end
                 default: begin
@@ -186,7 +205,7 @@ module bsk_verify_order (
               case (s_class)
                 `BSK_VST_FAULT: begin
                   take_s = 1'b1;
-                  fault_taken = 1'b1;
+                  halt_taken = 1'b1;
                   go = 1'b0;
                 end
                 `BSK_VST_READY: begin

@@ -27,8 +27,9 @@ module bsk_verify_rx (
     input wire [   `BSK_SSN_W-1:0] start_stamp_ssn,
     input wire [   `BSK_EVT_W-1:0] start_stamp_evt,
 
-    // Operation that faulted, at the commit point
+    // Fault or refetch request at the commit point
     input wire                     fault,
+    input wire [   `BSK_RBQ_W-1:0] fault_kind,
     input wire [  `BSK_CKPT_W-1:0] fault_ckpt,
     input wire [`BSK_LQ_PTR_W-1:0] fault_ptr,
     input wire [   `BSK_SSN_W-1:0] fault_ssn_older,
@@ -265,7 +266,7 @@ module bsk_verify_rx (
       rbq_cause_reg  <= {CAW{1'b0}};
       rbq_tval_reg   <= {XLEN{1'b0}};
     end else if (fault) begin
-      rbq_kind_reg   <= `BSK_RBQ_FAULT;
+      rbq_kind_reg   <= fault_kind;
       rbq_ckpt_reg   <= fault_ckpt;
       rbq_lq_ptr_reg <= fault_ptr;
       rbq_ssn_reg    <= fault_ssn_older;

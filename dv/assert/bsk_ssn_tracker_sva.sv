@@ -19,6 +19,8 @@ module bsk_ssn_tracker_sva (
     input logic rb_block_reg,
     input logic sb_cmp_valid,
     input logic [`BSK_SSN_W-1:0] sb_cmp_ssn,
+    input logic at_cmp_valid,
+    input logic [`BSK_SSN_W-1:0] at_cmp_ssn,
     input logic [`BSK_CKPT_W-1:0] oldest_ckpt_reg,
     input logic [`BSK_CKPT_W-1:0] open_ckpt_reg,
     input logic [`BSK_CKPT_W-1:0] next_oldest,
@@ -92,6 +94,12 @@ module bsk_ssn_tracker_sva (
   assert property (verify_past_complete < SSN_HALF);
   a_cmp_forward :
   assert property (sb_cmp_valid |-> cmp_step < SSN_HALF && verify_past_cmp < SSN_HALF);
+
+  // The atomics unit completes its own SSN, next after ssn_complete, and never with the store buffer
+  a_atomic_cmp_alone :
+  assert property (!(sb_cmp_valid && at_cmp_valid));
+  a_atomic_cmp_next :
+  assert property (at_cmp_valid |-> at_cmp_ssn == ssn_complete_reg + 1'b1);
   a_lq_occupancy :
   assert property (tail_span <= LQP'(`BSK_LQ_N));
   a_commit_in_queue :

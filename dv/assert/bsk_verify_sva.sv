@@ -21,6 +21,9 @@ module bsk_verify_sva (
     input logic [                1:0] ld_commit_n,
     input logic                       st_commit,
     input logic                       performed,
+    input logic                       at_busy,
+    input logic                       at_start,
+    input logic                       at_commit,
     input logic                       m_rbq_valid,
     input logic [     `BSK_RBQ_W-1:0] m_rbq_kind,
     input logic [    `BSK_CKPT_W-1:0] m_rbq_ckpt,
@@ -67,9 +70,13 @@ module bsk_verify_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       rb_valid |-> (!st_commit && ld_commit_n <= 2'd1));
 
-  // Performed operations are not handled here yet
-  a_no_performed :
-  assert property (@(posedge clk) disable iff (!rst_n) !performed);
+  // A performed operation belongs to the atomics unit, which starts only while idle
+  a_performed_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) performed |-> at_busy);
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) at_start |-> !at_busy);
+  a_atomic_commit_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) at_commit |-> ld_commit_n == 2'd1);
 
   // Each LQ bank is read only at its own parity
   a_bank0_parity :

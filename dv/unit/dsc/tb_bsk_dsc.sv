@@ -147,6 +147,8 @@ module tb_bsk_dsc;
       .vf_performed     (performed),
       .sb_cmp_valid     (cmp_valid),
       .sb_cmp_ssn       (cmp_ssn),
+      .at_cmp_valid     (1'b0),
+      .at_cmp_ssn       ('0),
       .ssn_dispatch     (ssn_dispatch),
       .ssn_verify       (ssn_verify),
       .ssn_complete     (ssn_complete),

@@ -21,3 +21,9 @@ verify_sbuf_fill_TOP := tb_bsk_verify_sbuf
 verify_sbuf_fill_FILES := $(verify_random_FILES) dv/unit/verify/tb_bsk_verify_sbuf.sv
 verify_sbuf_fill_DEFINES :=
 verify_sbuf_fill_PLUSARGS := +cycles=30000
+
+UNIT_TESTS += verify_atomic
+verify_atomic_TOP := tb_bsk_verify_atomic
+verify_atomic_FILES := rtl/bsk_verify_order.v rtl/bsk_verify_decide.v rtl/bsk_verify_rx.v rtl/bsk_verify.v dv/assert/bsk_verify_sva.sv dv/unit/verify/tb_bsk_verify_atomic.sv
+verify_atomic_DEFINES :=
+verify_atomic_PLUSARGS :=
