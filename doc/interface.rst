@@ -76,11 +76,17 @@ Class            Code LQ    SQ    Issued on
 ``SFENCE``       6    yes   no    load-issue port (rs1 value as ``base``)
 ================ ==== ===== ===== =========================================
 
-``size`` is log2 of the access size in bytes. ``aux`` carries the AMO function
-(bits 3:0, ``BSK_AMO_*``) for AMO, the predecessor set (bits 7:4, I O R W from bit
-7 down) and successor set (bits 3:0) for FENCE, and for SFENCE.VMA bit 0 set when
-rs1 is not ``x0`` and bit 1 set when rs2 is not ``x0``. The aq and rl bits of
-atomics are not sent, because loads verify and stores drain in program order.
+``size`` is log2 of the access size in bytes. ``aux`` carries the fields below.
+Bits that are not listed must be zero.
+
+================ ============ ==========================================================
+Class            Bits         Contents
+================ ============ ==========================================================
+``LR``, ``SC``   5, 4         aq, rl
+``AMO``          5, 4, 3:0    aq, rl, function (``BSK_AMO_*``)
+``FENCE``        7:4, 3:0     predecessor and successor sets, I O R W from the high bit
+``SFENCE``       1, 0         rs2 is not ``x0``, rs1 is not ``x0``
+================ ============ ==========================================================
 
 Dispatch
 --------
@@ -96,7 +102,7 @@ Signal                      Dir    Width        Meaning
 ``s_disp_op``               in     3 x 3        operation class
 ``s_disp_size``             in     3 x 2        log2 of access bytes
 ``s_disp_signed``           in     3            sign-extend load data
-``s_disp_aux``              in     3 x 8        AMO function, fence sets, SFENCE.VMA flags
+``s_disp_aux``              in     3 x 8        aq, rl, AMO function, fence sets, SFENCE.VMA flags
 ``s_disp_pc``               in     3 x 64       PC of the instruction
 ``s_disp_ckpt_valid``       in     1            checkpoint-create marker present
 ``s_disp_ckpt_slot``        in     2            marker sits ahead of this slot (0 to 3)
@@ -174,7 +180,8 @@ The core issues a load again only after a REPLAY result for its previous issue.
 Each issue produces exactly one result on the load-result port of the same pipe,
 unless the load is squashed by a rollback first. After a DATA, FAULT or DEFER
 result the load is not issued again until it is dispatched again. ``s_ld_ready`` drops while the pipe takes a
-re-execution, the second part of a split access, or a deferred result.
+re-execution, the second part of a split access, the final result of a performed
+operation, or an operand read of the atomics unit.
 
 Load result
 -----------
@@ -221,8 +228,22 @@ core must not trap at the result.
 
 A DEFER result says that the operation is performed at the commit point: AMO,
 SC, an uncached load, and SFENCE.VMA. The final DATA or FAULT result for it comes
-later on the same port, when it has been performed. SC returns 0 on success and 1
-on failure. SFENCE.VMA returns 0.
+later on the same port, when it has been performed (see performed operations).
+
+===================== ===================================================================
+Operation             Final DATA result
+===================== ===================================================================
+AMO                   old memory value, sign-extended from 32 bits for the W forms
+SC                    0 on success, 1 on failure
+Uncached load         loaded value, sign- or zero-extended like any load
+SFENCE.VMA            0
+===================== ===================================================================
+
+A bus error gives a FAULT result with tval the virtual address and cause 7
+(store/AMO access fault) for AMO and SC, or 5 (load access fault) for an uncached
+load. No final result is given for an operation that a rollback has passed after
+it was performed. The core dispatches it again as silent and receives its value
+on the replay port.
 
 Store issue
 -----------
@@ -362,19 +383,62 @@ Kind           Code Raised when
 ``FAULT``      2    Verification reached a faulting operation, or a performed operation
                     returned an error. Nothing at or after it has committed. The core rolls
                     back and traps at the operation.
-``REFETCH``    3    An SFENCE.VMA has flushed the DTLB. ``m_rbq_ckpt`` is the checkpoint
-                    opened right after it.
+``REFETCH``    3    An SFENCE.VMA has flushed the DTLB and committed. ``m_rbq_ckpt`` is
+                    the checkpoint opened right after it, the id after the SFENCE.VMA's
+                    own, and the position is the one right after it.
 ============== ==== ========================================================================
 
 Performed operations
 --------------------
 
-AMO, SC and uncached loads are performed when verification reaches them and every
-older store has completed. The operation is marked performed, ``m_cmt_performed``
-rises, and verification holds until the result arrives. The result goes to the
-load-result port and into the LQ, and then ``lq_commit`` passes the operation. A
-performed operation is never sent to the cluster again. An error result clears
-the mark and raises a FAULT rollback request at the operation.
+AMO, SC, uncached loads and SFENCE.VMA are performed at the commit point. When
+verification reaches one of them, it stops and hands the operation to the
+atomics unit, which proceeds as follows:
+
+1. It waits until ``ssn_complete`` equals the operation's ``ssn_older``, so every
+   older store has completed. For AMO and SC it also reads the operand from the
+   operation's SQ slot, and reads it again every 9 cycles until the store-data
+   port has delivered it.
+2. It marks the operation performed. ``m_cmt_performed`` is high from the next
+   cycle for as long as the operation stays at ``lq_commit``.
+3. It sends AMO, SC and the uncached load to the L1 (an uncached load as
+   ReadNoSnoop), or flushes the DTLB for SFENCE.VMA.
+4. It writes the result into the LQ with its value valid and gives the final
+   result on the load-result port of the operation's LQ parity.
+5. It commits the operation. ``lq_commit`` passes it and, for AMO and SC,
+   ``ssn_verify`` and ``ssn_complete`` both move to its SSN in the same cycle. A
+   failed SC completes its SSN without a write. The granule of an AMO or SC is
+   stamped in the SSBF with its SSN, as for a store.
+6. After an SFENCE.VMA it raises a REFETCH request.
+
+A performed operation is never sent again. An error result clears the mark and
+raises a FAULT request at the operation instead of step 5, and no byte of memory
+has changed. A rollback before step 2 that squashes the operation drops it.
+
+A rollback after step 2 that reaches back past the operation does not stop it.
+The operation is silent from then on. Its result is written into the LQ but not
+given on the load-result port, and the replay port sends the value once it is
+there. A silent SFENCE.VMA raises no REFETCH request, because every younger
+operation has been dispatched again after the flush. A FAULT request for a silent
+operation waits until the core has dispatched it again, and it names the
+checkpoint of that dispatch.
+
+The unit adds these cycles to the L1's own latency. Cycle 0 is the cycle in which
+verification hands the operation over, with every older store complete and the
+operand in the SQ.
+
+=============================================== ===========================
+Event                                           Cycle
+=============================================== ===========================
+AMO or SC request to the L1 (``s_at_valid``)    4
+SFENCE.VMA flush of the DTLB                    2
+Final result on the load-result port            L1 answer + 5 (+1)
+``lq_commit`` past the operation                final result + 2
+REFETCH request (``m_rbq_valid``)               SFENCE.VMA final result + 2
+=============================================== ===========================
+
+The term in parentheses applies when the second part of a split load holds the
+first pipe stage in that cycle. An uncached load is requested in cycle 2.
 
 Silent replay
 -------------
@@ -452,9 +516,11 @@ Signal                     Dir    Width      Meaning
 
 The unit sends one walk at a time and accepts every reply. The walker follows
 ``satp`` as it stands at the request. The unit checks the leaf's permissions, A
-and D bits and alignment itself. A reply that arrives after an SFENCE.VMA flush
-that followed its request is discarded without filling the DTLB or raising a
-fault, and the waiting accesses walk again.
+and D bits and alignment itself. A reply is discarded without filling the DTLB or
+raising a fault when an SFENCE.VMA flush, or a change of ``s_satp`` or of the
+translation regime (privilege, MPRV and MPP deciding between Bare and paged),
+came in any cycle from the request to the reply, the request cycle included. The
+waiting accesses then walk again.
 
 CSR port
 --------
@@ -750,9 +816,39 @@ cycles. A misaligned LR, SC or AMO raises an address-misaligned fault. A load
 predicted to forward from an AMO or SC never forwards and replays with wake
 COMPLETE.
 
+The reservation is set in the cycle after an LR commits. It is cleared in the
+cycle after each of these events, and a clear wins over an LR that commits in
+the same cycle:
+
+- every core rollback;
+- every rollback request that verification raises, of any kind;
+- a bus error on an AMO, SC or uncached load.
+
+Every SC also clears it in the L1, whether it succeeds or not. A constrained
+LR/SC loop therefore succeeds once it runs from LR to SC without a rollback.
+
+The aq and rl bits act as follows:
+
+========= ================ ===================================================================
+Bit       Operation        Effect
+========= ================ ===================================================================
+rl        LR               The LR is verified only once ``ssn_complete`` has reached its
+                           ``ssn_older``, like a FENCE W,R.
+aq        LR               No younger load is verified before the LR has committed.
+rl, aq    AMO, SC          No effect beyond the above, because both are performed at the
+                           commit point after every older store has completed, and
+                           verification holds every younger operation until they commit.
+========= ================ ===================================================================
+
+For an LR the two bits add an order to the L1 and the store buffer. Without them
+an LR may be verified, and its line read, while older stores still wait in the
+store buffer, and the load after it may be verified in the same cycle.
+
 SFENCE.VMA waits at its commit point until every older store has completed,
 flushes the DTLB (all entries, one ASID keeping global entries, one address, or
-both, after its ``aux`` flags) and raises a REFETCH rollback request.
+both, after its ``aux`` flags), discards any walk in flight, commits and raises a
+REFETCH rollback request. The address is the ``base`` value sent at issue and
+the ASID is the ``s_ld_asid`` value.
 
 Requests that meet
 ------------------
@@ -781,6 +877,17 @@ Mode write against traffic                       Dispatch and issue go on. Verif
                                                  until the change is in force.
 Dispatch of a silent load and its value not      The replay port waits for the value.
 yet present
+Rollback against an AMO, SC, uncached load or    Before it is marked performed, the operation
+SFENCE.VMA at the commit point                   is dropped if the rollback squashes it.
+                                                 After, it completes and is silent.
+Rollback in the cycle an atomic operation would  The commit or fault request waits for the
+commit or fault                                  next cycle.
+LR commit and a rollback or rollback request     The reservation is cleared.
+in the same cycle
+``s_satp`` change against a walk in flight       The reply is discarded and the accesses
+                                                 walk again under the new ``satp``.
+Operand of an AMO or SC not yet on the           The atomics unit reads the SQ slot again
+store-data port at the commit point              every 9 cycles.
 ================================================ ============================================
 
 Reset
@@ -827,6 +934,11 @@ Verify advances the commit point with ``ld_commit_n`` (0 to 2 LQ operations) and
 youngest SSN whose bytes are already in the L1 while ``ssn_complete`` is older. The
 DSC controller gives the store buffer ``elig_ssn``, the youngest SSN that may
 complete.
+
+The atomics unit is a second completion source (``at_cmp_valid`` and
+``at_cmp_ssn``). It completes the SSN of an AMO or SC in the cycle that commits
+it. The two sources never complete in the same cycle, because the store buffer
+holds nothing older than the operation and nothing younger has verified.
 
 Queues
 ``````
@@ -881,6 +993,65 @@ wake condition on the pipe's ``m_ldr_wake`` and ``m_ldr_wake_arg`` (without
 it injects the load again. A rollback squashes a re-execution only when its load
 is squashed, and releases a held rollback request only when the rollback
 position is not after the request's position.
+
+Atomics unit
+````````````
+
+Verify hands an operation over with ``at_start`` in the cycle it decides the
+operation's group, together with its LQ pointer, class, size, sign, ``aux[3:0]``,
+checkpoint, ``ssn_older``, the address field and the value field of its LQ entry.
+For SFENCE.VMA these hold the ASID and the VA. Verification holds while
+``at_busy`` is high, and restarts from the commit point after ``at_commit``.
+``lr_commit`` and ``lr_line`` name the line of the youngest LR that commits in a
+cycle.
+
+The atomics unit reads the operand of an AMO or SC through the SQ forwarding
+port of the load pipe of the operation's parity (``s_sqf_valid``, ``s_sqf_ssn``).
+The pipe drops ``s_ld_ready`` in that cycle and the SQ answers in the next. The
+final result enters the same pipe on its result channel:
+
+========================== ====== ========== =============================================
+Signal                     Dir    Width      Meaning
+========================== ====== ========== =============================================
+``s_pr_valid``             in     1          final result of a performed operation
+``s_pr_ready``             out    1          taken, unless a re-execution or the second
+                                             part of a split holds the first stage
+``s_pr_lq_idx``            in     LQI        LQ index
+``s_pr_fault``             in     1          FAULT, else DATA
+``s_pr_cause``             in     4          cause for FAULT
+``s_pr_data``              in     64         final value, or tval for FAULT
+``s_pr_report``            in     1          give the result on the load-result port
+========================== ====== ========== =============================================
+
+A result taken in cycle ``t`` writes the LQ in ``t + 4`` whatever rollbacks come
+in between, and appears on the load-result port in ``t + 4`` only while
+``s_pr_report`` is high and no rollback in between has squashed its LQ index.
+
+The L1 atomic port:
+
+========================== ====== ========== =============================================
+Signal                     Dir    Width      Meaning
+========================== ====== ========== =============================================
+``s_at_valid``             in     1          request valid
+``s_at_ready``             out    1          request accepted
+``s_at_kind``              in     2          0 AMO, 1 SC, 2 uncached load (ReadNoSnoop)
+``s_at_func``              in     4          ``BSK_AMO_*``, AMO only
+``s_at_addr``              in     PA         physical address, naturally aligned
+``s_at_size``              in     2          log2 of bytes, 2 or 3 for AMO and SC
+``s_at_data``              in     64         AMO operand or SC store data, low bytes
+``m_at_done_valid``        out    1          one answer per accepted request, any later
+                                             cycle
+``m_at_done_data``         out    64         AMO: old value zero-extended from the size.
+                                             SC: 0 success, 1 failure. Uncached load:
+                                             the loaded bytes in the low bytes.
+``m_at_done_error``        out    1          bus error, nothing was written
+``s_resv_set``             in     1          an LR committed, set the reservation
+``s_resv_line``            in     LINE       line of the LR
+``s_resv_clear``           in     1          clear the reservation
+========================== ====== ========== =============================================
+
+One request is outstanding at a time. ``s_at_*`` stays stable while
+``s_at_valid`` is high and ``s_at_ready`` is low.
 
 Store pipe and L1
 `````````````````
