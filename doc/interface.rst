@@ -415,10 +415,15 @@ A performed operation is never sent again. An error result clears the mark and
 raises a FAULT request at the operation instead of step 5, and no byte of memory
 has changed. A rollback before step 2 that squashes the operation drops it.
 
+SFENCE.VMA is marked performed in step 2 like the others, so ``m_cmt_performed``
+is high for it between its flush and its commit.
+
 A rollback after step 2 that reaches back past the operation does not stop it.
-The operation is silent from then on. Its result is written into the LQ but not
-given on the load-result port, and the replay port sends the value once it is
-there. A silent SFENCE.VMA raises no REFETCH request, because every younger
+The operation is silent from then on. Its result is written into the LQ, and the
+replay port sends the value once it is there. The load-result port gives the
+final result only if no such rollback came before the result's cycle. When a
+rollback comes after that cycle but before the commit, the core receives the
+same value twice, first on the load-result port and then on the replay port. A silent SFENCE.VMA raises no REFETCH request, because every younger
 operation has been dispatched again after the flush. A FAULT request for a silent
 operation waits until the core has dispatched it again, and it names the
 checkpoint of that dispatch.
@@ -439,6 +444,9 @@ REFETCH request (``m_rbq_valid``)               SFENCE.VMA final result + 2
 
 The term in parentheses applies when the second part of a split load holds the
 first pipe stage in that cycle. An uncached load is requested in cycle 2.
+
+``cnt_load`` counts every LQ operation that ``lq_commit`` passes, LR, SC, AMO,
+FENCE and SFENCE.VMA included, and ``cnt_stor`` counts AMO and SC with the stores.
 
 Silent replay
 -------------
