@@ -223,6 +223,9 @@ module tb_bsk_atomics;
   // Stand-ins for the L1, the SQ and the load pipes
   // ---------------------------------------------------------------------
 
+  // Stand-ins accept at once while fast is set
+  bit fast;
+
   // Memory of the stand-in L1, by 8-byte word
   localparam logic [44:0] SEED_BASE = 45'h0000_8000_1000 >> 3;
   logic [63:0] mem[logic [44:0]];
@@ -321,7 +324,7 @@ module tb_bsk_atomics;
     end
   end
 
-  always @(posedge clk) at_ready <= $urandom_range(2) != 0;
+  always @(posedge clk) at_ready <= fast || $urandom_range(2) != 0;
 
   // SQ data of the operation under test, present once sq_present is set
   bit sq_present;
@@ -359,9 +362,9 @@ module tb_bsk_atomics;
         pipe_write[p] <= {pipe_write[p][2:0], pr_valid[p] && pr_ready[p]};
         pipe_idx[p][0] <= pr_lq_idx;
         for (int s = 1; s < 4; s++) pipe_idx[p][s] <= pipe_idx[p][s-1];
-        exe_valid[p] <= pipe_write[p][3];
-        exe_lq_idx[LQI*p+:LQI] <= pipe_idx[p][3];
-        pr_ready[p] <= $urandom_range(3) != 0;
+        exe_valid[p] <= pipe_write[p][2];
+        exe_lq_idx[LQI*p+:LQI] <= pipe_idx[p][2];
+        pr_ready[p] <= fast || $urandom_range(3) != 0;
         if (pr_valid[p] && pr_ready[p]) begin
           results <= results + 1;
           result_fault <= pr_fault;
@@ -402,6 +405,22 @@ module tb_bsk_atomics;
         // busy follows the operation, checked where the test expects a change
       end
     end
+  end
+
+  // Cycles of the steps of the last operation
+  int at_start_cycle;
+  int at_request_cycle;
+  int at_flush_cycle;
+  int at_answer_cycle;
+  int at_write_cycle;
+  int at_commit_cycle;
+  always @(negedge clk) begin
+    if (start) at_start_cycle <= cycle;
+    if (at_valid && at_ready) at_request_cycle <= cycle;
+    if (sf_valid) at_flush_cycle <= cycle;
+    if (atd_valid) at_answer_cycle <= cycle;
+    if (exe_valid != 2'b00) at_write_cycle <= cycle;
+    if (commit) at_commit_cycle <= cycle;
   end
 
   // Hold the L1 request stable until it is taken
@@ -776,6 +795,44 @@ module tb_bsk_atomics;
                  commits, faults, refetches, silent_ops);
     end
     check_memory();
+
+    $display("directed: cycle counts with the L1 and the pipe ready at once");
+    fast = 1;
+    for (int kind = 0; kind < 3; kind++) begin
+      automatic int request_at;
+      automatic int flush_at;
+      automatic int answer_at;
+      automatic int write_at;
+      automatic int commit_at;
+      automatic int start_at;
+      automatic int first_step;
+      op = kind == 0 ? make_op(`BSK_OP_AMO, `BSK_AMO_ADD, 2'd3, base + 48'h8) :
+          kind == 1 ? make_op(`BSK_OP_LOAD, 4'd0, 2'd3, 48'h20) :
+          make_op(`BSK_OP_SFENCE, 4'd3, 2'd3, 48'h1);
+      // Start with the older stores complete and the operand in the SQ
+      fork
+        run_op(op, 0, 0);
+        begin
+          @(negedge clk);
+          ssn_complete = cur_ssn_older;
+          sq_present = 1;
+        end
+      join
+      start_at = at_start_cycle;
+      request_at = at_request_cycle - start_at;
+      flush_at = at_flush_cycle - start_at;
+      answer_at = at_answer_cycle - start_at;
+      write_at = at_write_cycle - start_at;
+      commit_at = at_commit_cycle - start_at;
+      first_step = kind == 2 ? flush_at : request_at;
+      $display("  op %0d: %s at %0d, answer at %0d, result at %0d, commit at %0d", op.op,
+               kind == 2 ? "flush" : "request", first_step, kind == 2 ? flush_at : answer_at,
+               write_at, commit_at);
+      if (first_step != (kind == 0 ? 4 : 2)) fail("request or flush cycle");
+      if (write_at != (kind == 2 ? flush_at : answer_at) + 5) fail("final result cycle");
+      if (commit_at != write_at + 1) fail("commit cycle");
+    end
+    fast = 0;
 
     $display("directed: reset while performing, then an operation right after it");
     op = make_op(`BSK_OP_AMO, `BSK_AMO_SWAP, 2'd3, base);
