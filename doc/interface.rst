@@ -824,16 +824,15 @@ cycles. A misaligned LR, SC or AMO raises an address-misaligned fault. A load
 predicted to forward from an AMO or SC never forwards and replays with wake
 COMPLETE.
 
-The reservation is set in the cycle after an LR commits. It is cleared in the
-cycle after each of these events, and a clear wins over an LR that commits in
-the same cycle:
+The core side sets the reservation (``s_resv_set``) in the cycle after an LR
+commits. It clears it (``s_resv_clear``) in the cycle after each of these events,
+and a clear wins over an LR that commits in the same cycle:
 
 - every core rollback;
 - every rollback request that verification raises, of any kind;
 - a bus error on an AMO, SC or uncached load.
 
-Every SC also clears it in the L1, whether it succeeds or not. A constrained
-LR/SC loop therefore succeeds once it runs from LR to SC without a rollback.
+The L1 clears it as well, on every SC among other events.
 
 The aq and rl bits act as follows:
 
@@ -1035,31 +1034,9 @@ A result taken in cycle ``t`` writes the LQ in ``t + 4`` whatever rollbacks come
 in between, and appears on the load-result port in ``t + 4`` only while
 ``s_pr_report`` is high and no rollback in between has squashed its LQ index.
 
-The L1 atomic port:
-
-========================== ====== ========== =============================================
-Signal                     Dir    Width      Meaning
-========================== ====== ========== =============================================
-``s_at_valid``             in     1          request valid
-``s_at_ready``             out    1          request accepted
-``s_at_kind``              in     2          0 AMO, 1 SC, 2 uncached load (ReadNoSnoop)
-``s_at_func``              in     4          ``BSK_AMO_*``, AMO only
-``s_at_addr``              in     PA         physical address, naturally aligned
-``s_at_size``              in     2          log2 of bytes, 2 or 3 for AMO and SC
-``s_at_data``              in     64         AMO operand or SC store data, low bytes
-``m_at_done_valid``        out    1          one answer per accepted request, any later
-                                             cycle
-``m_at_done_data``         out    64         AMO: old value zero-extended from the size.
-                                             SC: 0 success, 1 failure. Uncached load:
-                                             the loaded bytes in the low bytes.
-``m_at_done_error``        out    1          bus error, nothing was written
-``s_resv_set``             in     1          an LR committed, set the reservation
-``s_resv_line``            in     LINE       line of the LR
-``s_resv_clear``           in     1          clear the reservation
-========================== ====== ========== =============================================
-
-One request is outstanding at a time. ``s_at_*`` stays stable while
-``s_at_valid`` is high and ``s_at_ready`` is low.
+The atomics unit sends AMO, SC and uncached loads to the L1 on the L1 atomic
+port, one at a time, and drives ``s_resv_set``, ``s_resv_line`` and
+``s_resv_clear`` of that port.
 
 Store pipe and L1
 `````````````````
