@@ -431,7 +431,7 @@ module tb_bsk_verify_atomic;
     rst_n = 1'b1;
     while (lq_commit != lq_tail || ssn_verify != ssn_dispatch) begin
       @(negedge clk);
-      if (cycle % 2000 == 0)
+      if (cycle % 200 == 0)
         $display("cycle %0d: %0d of %0d LQ operations committed, %0d atomics", cycle,
                  int'(lq_commit), lq_count, starts);
     end
