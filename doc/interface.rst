@@ -423,8 +423,10 @@ The operation is silent from then on. Its result is written into the LQ, and the
 replay port sends the value once it is there. The load-result port gives the
 final result only if no such rollback came before the result's cycle. When a
 rollback comes after that cycle but before the commit, the core receives the
-same value twice, first on the load-result port and then on the replay port. A silent SFENCE.VMA raises no REFETCH request, because every younger
-operation has been dispatched again after the flush. A FAULT request for a silent
+same value twice, first on the load-result port and then on the replay port.
+
+A silent SFENCE.VMA raises no REFETCH request, because every younger operation
+has been dispatched again after the flush. A FAULT request for a silent
 operation waits until the core has dispatched it again, and it names the
 checkpoint of that dispatch.
 
@@ -437,7 +439,7 @@ Event                                           Cycle
 =============================================== ===========================
 AMO or SC request to the L1 (``s_at_valid``)    4
 SFENCE.VMA flush of the DTLB                    2
-Final result on the load-result port            L1 answer + 5 (+1)
+Final result on the load-result port            L1 answer or flush + 5 (+1)
 ``lq_commit`` past the operation                final result + 2
 REFETCH request (``m_rbq_valid``)               SFENCE.VMA final result + 2
 =============================================== ===========================
