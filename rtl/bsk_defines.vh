@@ -118,6 +118,15 @@
 `define BSK_AMO_MINU 4'd7
 `define BSK_AMO_MAXU 4'd8
 
+// L1 atomic port request kinds
+`define BSK_AT_KIND_W 2
+`define BSK_AT_AMO 2'd0
+`define BSK_AT_SC 2'd1
+`define BSK_AT_UCLD 2'd2
+
+// Cycles a reserved line holds off snoops after the reservation is set
+`define BSK_RESV_HOLD 64
+
 // Access size, log2 of bytes
 `define BSK_SIZE_W 2
 `define BSK_SIZE_B 2'd0

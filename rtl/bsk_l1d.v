@@ -64,6 +64,21 @@ module bsk_l1d (
     output wire                   s_uc_done_valid,
     output wire                   s_uc_done_error,
 
+    // Atomic port
+    input  wire                      s_at_valid,
+    output wire                      s_at_ready,
+    input  wire [`BSK_AT_KIND_W-1:0] s_at_kind,
+    input  wire [               3:0] s_at_func,
+    input  wire [     `BSK_PA_W-1:0] s_at_addr,
+    input  wire [   `BSK_SIZE_W-1:0] s_at_size,
+    input  wire [     `BSK_XLEN-1:0] s_at_data,
+    output wire                      m_at_done_valid,
+    output wire [     `BSK_XLEN-1:0] m_at_done_data,
+    output wire                      m_at_done_error,
+    input  wire                      s_resv_set,
+    input  wire [   `BSK_LINE_W-1:0] s_resv_line,
+    input  wire                      s_resv_clear,
+
     // SSBF line events
     output wire                   m_ev_valid,
     output wire [`BSK_LINE_W-1:0] m_ev_line,
@@ -111,7 +126,7 @@ module bsk_l1d (
     output wire                    m_cwb_beat,
     output wire [ `BSK_BEAT_W-1:0] m_cwb_data,
 
-    output wire l1_miss
+    output wire [1:0] l1_miss_count
 );
 
   localparam WAYS = `BSK_L1_WAYS;
@@ -217,6 +232,36 @@ module bsk_l1d (
   reg [1:0] bank_wr_grant;
   reg [1:0] bank_rd_grant;
   wire [2*XW-1:0] bank_rd_data;
+
+  // Atomic engine
+  wire at_lane_active;
+  wire at_lane_locked;
+  wire at_lane_req_valid;
+  wire [LW-1:0] at_lane_req_line;
+  wire at_lane_wr_valid;
+  wire [BKW-1:0] at_lane_wr_bank;
+  wire [XW-1:0] at_lane_wr_data;
+  wire [7:0] at_lane_wr_mask;
+  wire at_lane_release;
+  wire at_rd_req;
+  wire [BKW-1:0] at_rd_bank;
+  wire [AW-1:0] at_rd_addr;
+  reg at_rd_grant;
+  reg at_rd_copy;
+  wire [XW-1:0] at_rd_data;
+  wire at_ucl_valid;
+  wire at_ucl_ready;
+  wire [`BSK_PA_W-1:0] at_ucl_addr;
+  wire [`BSK_SIZE_W-1:0] at_ucl_size;
+  wire at_ucl_done_valid;
+  wire [XW-1:0] at_ucl_done_data;
+  wire at_ucl_done_error;
+  wire resv_hold;
+  wire [LW-1:0] resv_line;
+  wire [1:0] lane0_grant_valid;
+  wire [1:0] lane0_grant_error;
+  wire [2*WW-1:0] lane0_grant_way;
+  wire [1:0] lane0_wr_ready;
 
   // Track loads from the tag read
   reg [1:0] s2_track_reg;
@@ -432,7 +477,7 @@ module bsk_l1d (
       .miss_block((s3_cancel_reg & s3_track_reg) | miss_change),
       .miss_ack(s_lp_s3_miss_ack),
       .miss_id(s_lp_s3_miss_id),
-      .load_alloc(l1_miss),
+      .load_alloc(l1_miss_count),
       .probe_valid(probe_valid),
       .probe_line(s_pf_s3_line),
       .probe_upgrade(s_pf_s3_upgrade),
@@ -474,6 +519,13 @@ module bsk_l1d (
       .s_uc_mask(s_uc_mask),
       .s_uc_done_valid(s_uc_done_valid),
       .s_uc_done_error(s_uc_done_error),
+      .s_ucl_valid(at_ucl_valid),
+      .s_ucl_ready(at_ucl_ready),
+      .s_ucl_addr(at_ucl_addr),
+      .s_ucl_size(at_ucl_size),
+      .m_ucl_done_valid(at_ucl_done_valid),
+      .m_ucl_done_data(at_ucl_done_data),
+      .m_ucl_done_error(at_ucl_done_error),
       .m_creq_valid(m_creq_valid),
       .m_creq_ready(m_creq_ready),
       .m_creq_op(m_creq_op),
@@ -631,24 +683,106 @@ module bsk_l1d (
       .answer_id       (answer_id),
       .answer_line     (answer_line),
       .answer_data     (answer_data),
-      .answer_done     (answer_done)
+      .answer_done     (answer_done),
+      .resv_hold       (resv_hold),
+      .resv_line       (resv_line)
   );
+
+  // Atomic engine on drain lane 0
+  // Atomics are performed only once every older store has completed, so the
+  // store buffer has nothing to drain while the engine holds the lane.
+  wire lane0_idle = !s_dr_req_valid[0] && !lane_req[0] && !lane_waiting[0] && !lock_valid[0] &&
+      !lane0_grant_valid[0];
+  bsk_l1_atomic u_atomic (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_at_valid         (s_at_valid),
+      .s_at_ready         (s_at_ready),
+      .s_at_kind          (s_at_kind),
+      .s_at_func          (s_at_func),
+      .s_at_addr          (s_at_addr),
+      .s_at_size          (s_at_size),
+      .s_at_data          (s_at_data),
+      .m_at_done_valid    (m_at_done_valid),
+      .m_at_done_data     (m_at_done_data),
+      .m_at_done_error    (m_at_done_error),
+      .s_resv_set         (s_resv_set),
+      .s_resv_line        (s_resv_line),
+      .s_resv_clear       (s_resv_clear),
+      .resv_hold          (resv_hold),
+      .resv_line          (resv_line),
+      .ev_valid           (m_ev_valid),
+      .ev_line            (m_ev_line),
+      .snoop_ack          (snoop_ack),
+      .snoop_line         (snoop_line),
+      .lane_idle          (lane0_idle),
+      .lane_active        (at_lane_active),
+      .lane_req_valid     (at_lane_req_valid),
+      .lane_req_line      (at_lane_req_line),
+      .lane_lookup_valid  (lane_res_valid[0]),
+      .lane_lookup_present(snoop_hit),
+      .lane_grant_valid   (lane0_grant_valid[0]),
+      .lane_grant_way     (lane0_grant_way[0+:WW]),
+      .lane_grant_error   (lane0_grant_error[0]),
+      .lane_wr_valid      (at_lane_wr_valid),
+      .lane_wr_bank       (at_lane_wr_bank),
+      .lane_wr_data       (at_lane_wr_data),
+      .lane_wr_mask       (at_lane_wr_mask),
+      .lane_wr_ready      (lane0_wr_ready[0]),
+      .lane_release       (at_lane_release),
+      .lane_locked        (at_lane_locked),
+      .rd_req             (at_rd_req),
+      .rd_bank            (at_rd_bank),
+      .rd_addr            (at_rd_addr),
+      .rd_grant           (at_rd_grant),
+      .rd_data            (at_rd_data),
+      .ucl_valid          (at_ucl_valid),
+      .ucl_ready          (at_ucl_ready),
+      .ucl_addr           (at_ucl_addr),
+      .ucl_size           (at_ucl_size),
+      .ucl_done_valid     (at_ucl_done_valid),
+      .ucl_done_data      (at_ucl_done_data),
+      .ucl_done_error     (at_ucl_done_error)
+  );
+
+  // Hand lane 0 to the engine while it is active
+  wire [1:0] dr_req_valid = {
+    s_dr_req_valid[1], at_lane_active ? at_lane_req_valid : s_dr_req_valid[0]
+  };
+  wire [2*LW-1:0] dr_req_line = {
+    s_dr_req_line[LW+:LW], at_lane_active ? at_lane_req_line : s_dr_req_line[0+:LW]
+  };
+  wire [1:0] dr_wr_valid = {s_dr_wr_valid[1], at_lane_active ? at_lane_wr_valid : s_dr_wr_valid[0]};
+  wire [2*BKW-1:0] dr_wr_bank = {
+    s_dr_wr_bank[BKW+:BKW], at_lane_active ? at_lane_wr_bank : s_dr_wr_bank[0+:BKW]
+  };
+  wire [2*XW-1:0] dr_wr_data = {
+    s_dr_wr_data[XW+:XW], at_lane_active ? at_lane_wr_data : s_dr_wr_data[0+:XW]
+  };
+  wire [15:0] dr_wr_mask = {
+    s_dr_wr_mask[15:8], at_lane_active ? at_lane_wr_mask : s_dr_wr_mask[7:0]
+  };
+  wire [1:0] dr_release = {s_dr_release[1], at_lane_active ? at_lane_release : s_dr_release[0]};
+  assign s_dr_grant_valid = lane0_grant_valid & {1'b1, !at_lane_active};
+  assign s_dr_grant_error = lane0_grant_error & {1'b1, !at_lane_active};
+  assign s_dr_grant_way = lane0_grant_way;
+  assign s_dr_wr_ready = lane0_wr_ready & {1'b1, !at_lane_active};
 
   // Drain lanes
   bsk_l1_drain u_drain (
       .clk             (clk),
       .rst_n           (rst_n),
-      .s_dr_req_valid  (s_dr_req_valid),
-      .s_dr_req_line   (s_dr_req_line),
-      .s_dr_grant_valid(s_dr_grant_valid),
-      .s_dr_grant_way  (s_dr_grant_way),
-      .s_dr_grant_error(s_dr_grant_error),
-      .s_dr_wr_valid   (s_dr_wr_valid),
-      .s_dr_wr_bank    (s_dr_wr_bank),
-      .s_dr_wr_data    (s_dr_wr_data),
-      .s_dr_wr_mask    (s_dr_wr_mask),
-      .s_dr_wr_ready   (s_dr_wr_ready),
-      .s_dr_release    (s_dr_release),
+      .s_dr_req_valid  (dr_req_valid),
+      .s_dr_req_line   (dr_req_line),
+      .s_dr_grant_valid(lane0_grant_valid),
+      .s_dr_grant_way  (lane0_grant_way),
+      .s_dr_grant_error(lane0_grant_error),
+      .s_dr_wr_valid   (dr_wr_valid),
+      .s_dr_wr_bank    (dr_wr_bank),
+      .s_dr_wr_data    (dr_wr_data),
+      .s_dr_wr_mask    (dr_wr_mask),
+      .s_dr_wr_ready   (lane0_wr_ready),
+      .s_dr_release    (dr_release),
       .lane_req        (lane_req),
       .lane_line       (lane_line),
       .lane_res_valid  (lane_res_valid),
@@ -678,7 +812,7 @@ module bsk_l1d (
   );
 
   // Arbitrate the data banks
-  wire drain_first = sb_full || drain_urgent;
+  wire drain_first = sb_full || drain_urgent || at_lane_locked;
   // Whole-line fill and snoop accesses come first. The drain takes banks that
   // the loads leave free, or any bank while the store buffer is full or a
   // snoop or fill waits for a locked line.
@@ -726,6 +860,15 @@ module bsk_l1d (
       end
     end
 
+    // Read the atomic word from a free copy ahead of the loads
+    sel = {29'd0, at_rd_bank};
+    at_rd_copy = maint_use[sel] || drain_use[sel];
+    at_rd_grant = at_rd_req && rst_n && !(at_rd_copy && (maint_use[BANKS+sel] ||
+        drain_use[BANKS+sel]));
+    if (at_rd_grant) begin
+      drain_use[{at_rd_copy, at_rd_bank}] = 1'b1;
+    end
+
     // Give the loads what is left
     for (c = 0; c < 2; c = c + 1) begin
       sel = {29'd0, s_lp_s3_bank[c*BKW+:BKW]};
@@ -750,6 +893,11 @@ module bsk_l1d (
               ram_wdata[(c*BANKS+b)*XW+:XW] = bank_wdata[l*XW+:XW];
             end
           end
+        end
+        if (at_rd_grant && (at_rd_copy == c[0]) && (at_rd_bank == b[BKW-1:0])) begin
+          bank_en[c*BANKS+b] = 1'b1;
+          bank_we[c*BANKS+b] = 1'b0;
+          ram_addr[(c*BANKS+b)*AW+:AW] = at_rd_addr;
         end
         if (maint_use[c*BANKS+b]) begin
           bank_en[c*BANKS+b] = 1'b1;
@@ -779,10 +927,15 @@ module bsk_l1d (
   // Return load and merge read data
   reg [1:0] rd_copy_reg;
   reg [2*BKW-1:0] rd_bank_reg;
+  reg at_rd_copy_reg;
+  reg [BKW-1:0] at_rd_bank_reg;
   always @(posedge clk) begin
     rd_copy_reg <= rd_copy;
     rd_bank_reg <= bank_sel;
+    at_rd_copy_reg <= at_rd_copy;
+    at_rd_bank_reg <= at_rd_bank;
   end
+  assign at_rd_data = copy_rdata[{at_rd_copy_reg, at_rd_bank_reg}*XW+:XW];
 
   generate
     for (pipe = 0; pipe < 2; pipe = pipe + 1) begin : g_read

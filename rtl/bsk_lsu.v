@@ -428,7 +428,24 @@ module bsk_lsu (
   wire [                  1:0] rpl_count;
   wire                         rx_started;
   wire                         vf_mismatch;
-  wire                         l1_miss;
+  wire [                  1:0] l1_miss_count;
+
+  // L1 atomic port, tied off until the core side drives it
+  wire                         at_valid = 1'b0;
+  wire [   `BSK_AT_KIND_W-1:0] at_kind = `BSK_AT_AMO;
+  wire [                  3:0] at_func = `BSK_AMO_SWAP;
+  wire [        `BSK_PA_W-1:0] at_addr = {`BSK_PA_W{1'b0}};
+  wire [      `BSK_SIZE_W-1:0] at_size = `BSK_SIZE_D;
+  wire [        `BSK_XLEN-1:0] at_data = {`BSK_XLEN{1'b0}};
+  wire                         resv_set = 1'b0;
+  wire [      `BSK_LINE_W-1:0] resv_line = {`BSK_LINE_W{1'b0}};
+  wire                         resv_clear = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                         at_ready;
+  wire                         at_done_valid;
+  wire [        `BSK_XLEN-1:0] at_done_data;
+  wire                         at_done_error;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // SSN and checkpoint tracker
   bsk_ssn_tracker u_tracker (
@@ -1019,6 +1036,19 @@ module bsk_lsu (
       .s_uc_mask          (uc_mask),
       .s_uc_done_valid    (uc_done_valid),
       .s_uc_done_error    (uc_done_error),
+      .s_at_valid         (at_valid),
+      .s_at_ready         (at_ready),
+      .s_at_kind          (at_kind),
+      .s_at_func          (at_func),
+      .s_at_addr          (at_addr),
+      .s_at_size          (at_size),
+      .s_at_data          (at_data),
+      .m_at_done_valid    (at_done_valid),
+      .m_at_done_data     (at_done_data),
+      .m_at_done_error    (at_done_error),
+      .s_resv_set         (resv_set),
+      .s_resv_line        (resv_line),
+      .s_resv_clear       (resv_clear),
       .m_ev_valid         (l1_ev_valid),
       .m_ev_line          (l1_ev_line),
       .m_wake_fill_valid  (m_wake_fill_valid),
@@ -1052,7 +1082,7 @@ module bsk_lsu (
       .m_cwb_addr         (m_cwb_addr),
       .m_cwb_beat         (m_cwb_beat),
       .m_cwb_data         (m_cwb_data),
-      .l1_miss            (l1_miss)
+      .l1_miss_count      (l1_miss_count)
   );
 
   // DTLB, PMP and PMA
@@ -1126,7 +1156,7 @@ module bsk_lsu (
       .ev_silent(rpl_count),
       .ev_pred_miss(pred_miss),
       .ev_ssbf_reset(ssbf_reset_pulse),
-      .ev_l1_miss(l1_miss),
+      .ev_l1_miss(|l1_miss_count),
       .bus_error(sb_bus_error),
       .m_err_irq(m_err_irq)
   );

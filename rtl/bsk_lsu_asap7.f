@@ -12,6 +12,9 @@ rtl/bsk_ssbf.v
 rtl/bsk_verify.v
 rtl/bsk_verify_rx.v
 rtl/bsk_sb.v
+rtl/bsk_l1_atomic_alu.v
+rtl/bsk_l1_atomic_resv.v
+rtl/bsk_l1_atomic.v
 rtl/bsk_l1d.v
 rtl/bsk_l1_ctrl.v
 rtl/bsk_l1_data.v

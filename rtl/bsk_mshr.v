@@ -21,7 +21,7 @@ module bsk_mshr (
     input  wire [              1:0] miss_block,
     output reg  [              1:0] miss_ack,
     output reg  [2*`BSK_MSHR_W-1:0] miss_id,
-    output wire                     load_alloc,
+    output wire [              1:0] load_alloc,
 
     // Store probe ownership hint
     input wire                     probe_valid,
@@ -77,6 +77,15 @@ module bsk_mshr (
     input  wire [            7:0] s_uc_mask,
     output wire                   s_uc_done_valid,
     output reg                    s_uc_done_error,
+
+    // Uncached load of the atomic engine
+    input  wire                   s_ucl_valid,
+    output wire                   s_ucl_ready,
+    input  wire [  `BSK_PA_W-1:0] s_ucl_addr,
+    input  wire [`BSK_SIZE_W-1:0] s_ucl_size,
+    output wire                   m_ucl_done_valid,
+    output reg  [  `BSK_XLEN-1:0] m_ucl_done_data,
+    output reg                    m_ucl_done_error,
 
     // Request channel
     output wire                    m_creq_valid,
@@ -135,9 +144,11 @@ module bsk_mshr (
   reg [`BSK_L1_WAY_W-1:0] way_reg            [0:N-1];
   reg [             IW:0] occupied_count_reg;
 
-  // Uncached store in flight
+  // Uncached access in flight
   reg                     uc_busy_reg;
+  reg                     uc_read_reg;
   reg                     uc_done_reg;
+  reg                     ucl_done_reg;
   reg                     creq_valid_reg;
   reg [    `BSK_PA_W-1:0] uc_addr_reg;
   reg [  `BSK_SIZE_W-1:0] uc_size_reg;
@@ -278,11 +289,13 @@ module bsk_mshr (
   endfunction
 
   // Choose the single other allocation
-  // The drain lane comes first, then the uncached store, then the probe hint.
-  // The hint is dropped when a load misses on its line in the same cycle.
+  // The drain lane comes first, then the uncached store, the uncached load and
+  // the probe hint. The hint is dropped when a load misses on its line in the
+  // same cycle.
   wire other_ok = slot_a_ok && budget_one && rst_n;
   wire uc_ok = other_ok && !lane_alloc_valid && !uc_busy_reg;
-  wire uc_take = s_uc_valid && uc_ok;
+  wire ucl_take = s_ucl_valid && uc_ok && !s_uc_valid;
+  wire uc_take = (s_uc_valid && uc_ok) || ucl_take;
   wire probe_clash = (miss_valid[0] && (miss_line[0+:LW] == probe_line)) ||
       (miss_valid[1] && (miss_line[LW+:LW] == probe_line)) ||
       (last_valid_reg[0] && (last_line_reg[0+:LW] == probe_line)) ||
@@ -298,6 +311,7 @@ module bsk_mshr (
   wire [`BSK_L1_WAY_W-1:0] other_way = lane_take ? lane_alloc_way : probe_way;
 
   assign s_uc_ready = uc_ok;
+  assign s_ucl_ready = uc_ok && !s_uc_valid;
   assign lane_alloc_ack = lane_take;
   assign lane_alloc_id = slot_a;
 
@@ -402,7 +416,7 @@ module bsk_mshr (
 
   wire alloc_a = other_take || alloc_a_load;
   wire alloc_b = alloc_b_load;
-  assign load_alloc = |load_new;
+  assign load_alloc = {&load_new, ^load_new};
 
   // Pick round robin from a pointer
   // New misses take the low entries first, so a fixed priority would starve
@@ -463,15 +477,17 @@ module bsk_mshr (
   // Keep channel valids low during reset
   assign m_creq_valid = creq_valid_reg && rst_n;
   assign s_uc_done_valid = uc_done_reg && rst_n;
+  assign m_ucl_done_valid = ucl_done_reg && rst_n;
 
   // Decode the response
   wire resp_data = s_cresp_valid && (s_cresp_op == `BSK_CRSP_DATA);
   wire resp_upgrade = s_cresp_valid && (s_cresp_op == `BSK_CRSP_UPG_ACK);
   wire resp_write_ack = s_cresp_valid && (s_cresp_op == `BSK_CRSP_WR_ACK);
+  wire resp_uc_data = s_cresp_valid && (s_cresp_op == `BSK_CRSP_UNC_DATA);
   wire resp_error = s_cresp_valid && (s_cresp_op == `BSK_CRSP_ERROR);
   wire [IW-1:0] resp_id = s_cresp_id[IW-1:0];
   wire resp_uncached = uncached_kind[resp_id] && busy_reg[resp_id];
-  wire uc_free = (resp_write_ack || resp_error) && resp_uncached;
+  wire uc_free = (resp_write_ack || resp_uc_data || resp_error) && resp_uncached;
 
   // Count occupied entries
   wire [1:0] alloc_count = {1'b0, alloc_a} + {1'b0, alloc_b};
@@ -516,8 +532,11 @@ module bsk_mshr (
       end
       occupied_count_reg <= {(IW + 1) {1'b0}};
       uc_busy_reg <= 1'b0;
+      uc_read_reg <= 1'b0;
       uc_done_reg <= 1'b0;
+      ucl_done_reg <= 1'b0;
       s_uc_done_error <= 1'b0;
+      m_ucl_done_error <= 1'b0;
       creq_valid_reg <= 1'b0;
       s3_hit_reg <= 3'd0;
       last_valid_reg <= 2'b00;
@@ -529,7 +548,9 @@ module bsk_mshr (
         alloc_b && (alloc_b_kind != KIND_UNCACHED), alloc_a && (alloc_a_kind != KIND_UNCACHED)
       };
       uc_done_reg <= 1'b0;
+      ucl_done_reg <= 1'b0;
       s_uc_done_error <= 1'b0;
+      m_ucl_done_error <= 1'b0;
 
       // Release writeback waits
       for (i = 0; i < N; i = i + 1) begin
@@ -569,6 +590,7 @@ module bsk_mshr (
       end
       if (uc_take) begin
         uc_busy_reg <= 1'b1;
+        uc_read_reg <= ucl_take;
       end
 
       // Send a request
@@ -592,8 +614,13 @@ module bsk_mshr (
       if (uc_free) begin
         busy_reg[resp_id] <= 1'b0;
         uc_busy_reg <= 1'b0;
-        uc_done_reg <= 1'b1;
-        s_uc_done_error <= resp_error;
+        if (uc_read_reg) begin
+          ucl_done_reg <= 1'b1;
+          m_ucl_done_error <= resp_error;
+        end else begin
+          uc_done_reg <= 1'b1;
+          s_uc_done_error <= resp_error;
+        end
       end
       if (resp_error && busy_reg[resp_id] && !uncached_kind[resp_id]) begin
         busy_reg[resp_id] <= 1'b0;
@@ -647,10 +674,13 @@ module bsk_mshr (
       grant_reg[resp_id] <= `BSK_GRANT_E;
     end
     if (uc_take) begin
-      uc_addr_reg <= s_uc_addr;
-      uc_size_reg <= s_uc_size;
-      uc_data_reg <= s_uc_data;
-      uc_mask_reg <= s_uc_mask;
+      uc_addr_reg <= ucl_take ? s_ucl_addr : s_uc_addr;
+      uc_size_reg <= ucl_take ? s_ucl_size : s_uc_size;
+      uc_data_reg <= ucl_take ? {`BSK_XLEN{1'b0}} : s_uc_data;
+      uc_mask_reg <= ucl_take ? 8'd0 : s_uc_mask;
+    end
+    if (uc_free) begin
+      m_ucl_done_data <= s_cresp_data[`BSK_XLEN-1:0];
     end
     if (send_load) begin
       m_creq_id <= {{(`BSK_CL_ID_W - IW) {1'b0}}, send_id};
@@ -658,7 +688,7 @@ module bsk_mshr (
         KIND_READ: m_creq_op <= `BSK_CREQ_READ_SHARED;
         KIND_OWN: m_creq_op <= `BSK_CREQ_READ_UNIQUE;
         KIND_UPGRADE: m_creq_op <= `BSK_CREQ_CLEAN_UNIQUE;
-        default: m_creq_op <= `BSK_CREQ_WRITE_NOSNOOP;
+        default: m_creq_op <= uc_read_reg ? `BSK_CREQ_READ_NOSNOOP : `BSK_CREQ_WRITE_NOSNOOP;
       endcase
       if (uncached_kind[send_id]) begin
         m_creq_addr <= uc_addr_reg;

@@ -36,7 +36,11 @@ module bsk_snoop (
     output wire [          `BSK_SNP_ID_W-1:0] answer_id,
     output wire [            `BSK_LINE_W-1:0] answer_line,
     output wire [`BSK_L1_BANKS*`BSK_XLEN-1:0] answer_data,
-    input  wire                               answer_done
+    input  wire                               answer_done,
+
+    // Reserved line that holds off snoops
+    input wire                   resv_hold,
+    input wire [`BSK_LINE_W-1:0] resv_line
 );
 
   localparam LW = `BSK_LINE_W;
@@ -126,7 +130,9 @@ module bsk_snoop (
   end
 
   assign s_csnp_ready = rst_n && (state_reg == SNOOP_IDLE);
-  assign snoop_req = state_reg == SNOOP_LOOKUP;
+  // Hold the lookup of a reserved line, so a short LR/SC loop can finish
+  wire held = resv_hold && (resv_line == line_reg);
+  assign snoop_req = (state_reg == SNOOP_LOOKUP) && !held;
   assign snoop_line = line_reg;
   assign snoop_downgrade = downgrade_reg;
   assign answer_valid = state_reg == SNOOP_ANSWER;

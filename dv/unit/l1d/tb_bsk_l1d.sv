@@ -104,7 +104,11 @@ module tb_bsk_l1d;
   logic [47:0] cwb_addr;
   logic cwb_beat;
   logic [BW-1:0] cwb_data;
-  logic l1_miss;
+  logic [1:0] l1_miss_count;
+  logic at_ready;
+  logic at_done_valid;
+  logic [63:0] at_done_data;
+  logic at_done_error;
 
   bsk_l1d dut (
       .clk                (clk),
@@ -192,7 +196,20 @@ module tb_bsk_l1d;
       .m_cwb_addr         (cwb_addr),
       .m_cwb_beat         (cwb_beat),
       .m_cwb_data         (cwb_data),
-      .l1_miss            (l1_miss)
+      .s_at_valid         (1'b0),
+      .s_at_ready         (at_ready),
+      .s_at_kind          (`BSK_AT_AMO),
+      .s_at_func          (`BSK_AMO_SWAP),
+      .s_at_addr          (48'd0),
+      .s_at_size          (`BSK_SIZE_D),
+      .s_at_data          (64'd0),
+      .m_at_done_valid    (at_done_valid),
+      .m_at_done_data     (at_done_data),
+      .m_at_done_error    (at_done_error),
+      .s_resv_set         (1'b0),
+      .s_resv_line        ({LW{1'b0}}),
+      .s_resv_clear       (1'b0),
+      .l1_miss_count      (l1_miss_count)
   );
 
   // Memory model
@@ -999,8 +1016,11 @@ module tb_bsk_l1d;
     end
     if (csnp_valid && csnp_ready) csnp_id_sent = snoop_id;
     if (creq_valid && creq_ready) l2_take_request();
-    if (l1_miss && !(|lp_s3_miss_ack)) $fatal(1, "l1_miss without a miss acknowledge");
-    if (l1_miss) count_misses++;
+    if (l1_miss_count > 2'd0 && !(|lp_s3_miss_ack))
+      $fatal(1, "l1_miss_count without a miss acknowledge");
+    if (l1_miss_count > int'($countones(lp_s3_miss_ack)))
+      $fatal(1, "l1_miss_count above the number of acknowledged misses");
+    count_misses += int'(l1_miss_count);
     check_cap();
     if (cwb_valid && cwb_ready) l2_take_writeback();
     sample_loads();
