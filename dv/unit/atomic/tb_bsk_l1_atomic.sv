@@ -8,9 +8,9 @@ module tb_bsk_l1_atomic;
   localparam int IW = `BSK_MSHR_W;
   localparam int BW = `BSK_BEAT_W;
   localparam int DONE_TIMEOUT = 4000;
-  localparam int HOLD = `BSK_RESV_HOLD;
+  localparam int HOLD = 64;
   localparam int LOCK_BOUND = 12;
-  localparam int SNOOP_SLACK = 16;
+  localparam int SNOOP_SLACK = 3;
 
   // Cacheable lines with tag 0xE00 answer every request with Error
   localparam logic [47:0] MEM_BASE = 48'h0000_8000_0000;
@@ -71,6 +71,9 @@ module tb_bsk_l1_atomic;
   logic cwb_beat;
   logic [BW-1:0] cwb_data;
 
+  // Load reads that compete for the atomic word's bank
+  bit load_pressure;
+
   // Unused L1 outputs
   logic [1:0] lp_s2_hit;
   logic [5:0] lp_s2_way;
@@ -110,10 +113,10 @@ module tb_bsk_l1_atomic;
       .s_lp_s2_mshr_hit   (lp_s2_mshr_hit),
       .s_lp_s2_mshr_id    (lp_s2_mshr_id),
       .s_lp_s2_err        (lp_s2_err),
-      .s_lp_s3_rd_valid   (2'b00),
+      .s_lp_s3_rd_valid   ({2{load_pressure}}),
       .s_lp_s3_set        (12'd0),
       .s_lp_s3_way        (6'd0),
-      .s_lp_s3_bank       (6'd0),
+      .s_lp_s3_bank       ({2{at_addr[5:3]}}),
       .s_lp_s3_grant      (lp_s3_grant),
       .s_lp_s3_miss_valid (2'b00),
       .s_lp_s3_miss_line  ({2 * LW{1'b0}}),
@@ -309,6 +312,10 @@ module tb_bsk_l1_atomic;
   logic [3:0] snoop_id;
   int snoop_accept_cycle;
   int snoop_answer_cycle;
+  int snoop_lookup_cycle;
+
+  // Note when the L1 looks the snoop up
+  always @(posedge clk) if (rst_n && dut.snoop_ack) snoop_lookup_cycle <= cycle;
   bit snoop_answer_data;
 
   // Writeback beats
@@ -725,9 +732,9 @@ module tb_bsk_l1_atomic;
       repeat (k * 8) @(posedge clk);
       sc_check(addr, 1'b0, 64'hCAFE_0000 + 64'(k), 1'b0, 0);
       wait_snoop();
-      if (snoop_answer_cycle - set_cycle > HOLD + SNOOP_SLACK)
+      if (snoop_lookup_cycle - set_cycle > HOLD + SNOOP_SLACK)
         $fatal(
-            1, "snoop answered %0d cycles after the reservation", snoop_answer_cycle - set_cycle
+            1, "snoop looked up %0d cycles after the reservation", snoop_lookup_cycle - set_cycle
         );
       if (!snoop_answer_data) $fatal(1, "held snoop of a dirty line answered without data");
     end
@@ -738,14 +745,16 @@ module tb_bsk_l1_atomic;
     set_reservation(addr);
     set_cycle = cycle;
     snoop(addr[47:6], 1'b0, 1'b1);
-    if (snoop_answer_cycle - set_cycle > HOLD + SNOOP_SLACK)
-      $fatal(1, "snoop answered %0d cycles after the reservation", snoop_answer_cycle - set_cycle);
-    if (snoop_answer_cycle - set_cycle < HOLD)
+    if (snoop_lookup_cycle - set_cycle > HOLD + SNOOP_SLACK)
+      $fatal(1, "snoop looked up %0d cycles after the reservation", snoop_lookup_cycle - set_cycle);
+    if (snoop_lookup_cycle - set_cycle < HOLD)
       $fatal(
           1,
-          "snoop answered %0d cycles after the reservation, inside the hold",
-          snoop_answer_cycle - set_cycle
+          "snoop looked up %0d cycles after the reservation, inside the hold",
+          snoop_lookup_cycle - set_cycle
       );
+    $display("[%0d] held snoop looked up %0d cycles after the reservation", cycle,
+             snoop_lookup_cycle - set_cycle);
     sc_check(addr, 1'b0, 64'h1, 1'b1, 0);
   endtask
 
@@ -754,7 +763,8 @@ module tb_bsk_l1_atomic;
     logic [47:0] addr;
     logic [63:0] result;
     logic error;
-    $display("[%0d] snoop against the AMO lock", cycle);
+    $display("[%0d] snoop against the AMO lock, loads in the same bank", cycle);
+    load_pressure = 1'b1;
     for (int k = 0; k < 24; k++) begin
       addr = mem_addr(50 + (k % 4), 8 * (k % 8));
       amo_check(`BSK_AMO_ADD, addr, 1'b0, 64'd3);
@@ -763,16 +773,17 @@ module tb_bsk_l1_atomic;
         begin
           repeat (k % 6) @(posedge clk);
           snoop(addr[47:6], k[1], 1'b1);
-          if (snoop_answer_cycle - snoop_accept_cycle > LOCK_BOUND + SNOOP_SLACK)
+          if (snoop_lookup_cycle - snoop_accept_cycle > LOCK_BOUND + SNOOP_SLACK)
             $fatal(
                 1,
-                "snoop answered %0d cycles after it was taken",
-                snoop_answer_cycle - snoop_accept_cycle
+                "snoop looked up %0d cycles after it was taken",
+                snoop_lookup_cycle - snoop_accept_cycle
             );
         end
       join
     end
     atomic(`BSK_AT_AMO, `BSK_AMO_OR, addr, `BSK_SIZE_D, 64'd0, result, error);
+    load_pressure = 1'b0;
   endtask
 
   // Bus errors
@@ -848,6 +859,21 @@ module tb_bsk_l1_atomic;
       extra++;
     end
     sc_check(addr, 1'b0, 64'h77, 1'b1, 0);
+
+    // Bring the line back before the SC
+    addr = mem_addr(65, 8);
+    amo_check(`BSK_AMO_ADD, addr, 1'b0, 64'd7);
+    set_reservation(addr);
+    evicted.delete(addr[47:6]);
+    while (!evicted.exists(
+        addr[47:6]
+    )) begin
+      if (extra > 80) $fatal(1, "line %h was never evicted", addr[47:6]);
+      amo_check(`BSK_AMO_ADD, mem_addr(65 + 64 * extra, 0), 1'b0, 64'd1);
+      extra++;
+    end
+    amo_check(`BSK_AMO_OR, addr, 1'b0, 64'd0);
+    sc_check(addr, 1'b0, 64'h78, 1'b1, 0);
   endtask
 
   // Random mix against snoops
@@ -891,6 +917,7 @@ module tb_bsk_l1_atomic;
     resv_set = 1'b0;
     resv_clear = 1'b0;
     resv_line = '0;
+    load_pressure = 1'b0;
     at_kind = '0;
     at_func = '0;
     at_addr = '0;
