@@ -537,6 +537,13 @@ the cycle from which every new operation sees the new mode and ``status`` shows
 it. It completes within the store-buffer drain time at its arrival plus 64
 cycles.
 
+A new MSHR is allocated only while fewer than ``MSHR_CAP`` are in use, counting
+uncached accesses and entries whose fill wake has not yet been sent. A cap below
+the number in use lets those misses finish and blocks every new allocation
+until the count falls below it. A load refused by the cap replays with wake
+MSHR, a refused drain or atomic lookup retries, and a refused ownership hint is
+dropped.
+
 Cluster port
 ------------
 
@@ -629,9 +636,11 @@ Ordering and flow control:
   back to back, beat 0 first.
 - The L1 accepts every response outside reset. The L2 sinks the writeback
   channel without waiting on the request channel.
-- The L1 may hold off a snoop (``s_csnp_ready`` low) for a bounded time while the
-  line is locked by the store drain or an atomic. It answers snoops in the order
-  they were accepted.
+- The L1 may hold off a snoop for a bounded time while the line is locked by the
+  store drain or an atomic, or while the line is reserved (see Fences and
+  atomics). A held snoop is accepted, and ``s_csnp_ready`` stays low for later
+  snoops until it is answered. The L1 answers snoops in the order they were
+  accepted.
 - The L2 never sends a snoop for a line to the L1 while a response of that line
   to the L1 is still to be sent. A snoop sent after the last beat of such a
   response reaches the L1 after that beat.
@@ -689,6 +698,33 @@ CleanUnique answered with Data while the line   The line is invalidated with an 
 is still present                                refilled in the same way.
 Drain lane waiting on a ReadShared that ends    The lane sends its own ReadUnique. Only an Error
 in Error                                        on an ownership request is a bus error.
+Snoop to a line locked by an AMO or SC          Held until the atomic's write and release, then
+                                                answered with the new data. The lookup goes
+                                                through no later than 14 cycles after the
+                                                grant.
+Snoop to the reserved line within 64 cycles     Held until the SC to the line completes, the
+of the reservation being set                    reservation is cleared, or 64 cycles have
+                                                passed since the set, whichever comes first.
+                                                The lookup then clears the reservation.
+Snoop to the reserved line after the hold       Looked up at once. Invalidate and Downgrade
+                                                both clear the reservation, hit or miss.
+SC and a snoop of its line in one cycle         Cannot meet. The SC decides at its grant, when
+                                                the line is already locked, so a snoop looked up
+                                                before the grant fails the SC and a later one
+                                                waits for the SC's write.
+Eviction or way-disable flush of the reserved   The reservation is cleared by the line's SSBF
+line                                            event. A line event in the cycle of
+                                                ``s_resv_set`` drops the set.
+SC whose reservation is valid but whose line    The SC fails, even if the line comes back before
+is found absent by its lookup                   the grant, because another agent may have
+                                                written the line unseen.
+SC to a Shared line with a valid reservation    CleanUnique. The SC succeeds if the reservation
+                                                is still valid at the grant. An Invalidate
+                                                before the UpgradeAck clears it, so the
+                                                Data that follows ends in a failed SC.
+Error on the ReadUnique or CleanUnique of an    ``m_at_done_error`` with nothing written. An SC
+AMO or SC                                       also clears the reservation.
+Error on a ReadNoSnoop                          ``m_at_done_error`` with data zero.
 =============================================== ==============================================
 
 The outcomes in this table are checked by the cluster protocol model (``make
@@ -742,13 +778,36 @@ drain in program order.
 
 AMO and SC are performed at the commit point after every older store has
 completed, with the line held in M and locked against snoops. An AMO returns the
-old value. An SC succeeds when the reservation is valid and the line is still in
-M or E. A failed SC completes its SSN without writing. LR is verified like a
+old value. A failed SC completes its SSN without writing. LR is verified like a
 load, obtains its line with ownership and sets the reservation on its 64-byte
-line when it commits. A snoop to a reserved line is held off for at most 64
-cycles. A misaligned LR, SC or AMO raises an address-misaligned fault. A load
-predicted to forward from an AMO or SC never forwards and replays with wake
-COMPLETE.
+line when it commits. A misaligned LR, SC or AMO raises an address-misaligned
+fault. A load predicted to forward from an AMO or SC never forwards and replays
+with wake COMPLETE.
+
+The reservation is held in the L1 as a valid bit and a line address. It is set
+by an LR's commit and cleared by any of these:
+
+- an SC, whatever its outcome;
+- an Invalidate or Downgrade snoop of the line, whether the line is present or
+  not;
+- an eviction or way-disable flush of the line;
+- a clear from the core (``s_resv_clear``).
+
+An SC succeeds when the reservation is valid for its line when the SC starts,
+the SC's ownership lookup never finds the line absent, and the reservation is
+still valid when the line is granted in M. A line held in M or E is granted at
+once. A line held in S is upgraded with CleanUnique first. Every other SC fails
+at once, without a request.
+
+For 64 cycles after the reservation is set, the L1 holds off a snoop of the
+reserved line, so that a constrained LR/SC loop succeeds against a contending
+agent. The hold ends early when the reservation is cleared. The snoop is then
+looked up within three cycles.
+
+The L1 holds the line lock of an AMO or a successful SC for at most 12 cycles,
+from the grant to the release. The word is read in the cycle after the grant or
+up to two cycles later behind a fill, the ALU result is registered one cycle
+later, and the write takes priority over loads in the bank.
 
 SFENCE.VMA waits at its commit point until every older store has completed,
 flushes the DTLB (all entries, one ASID keeping global entries, one address, or
@@ -898,6 +957,45 @@ writes the entry's words with byte masks, each taken with ``s_dr_wr_ready``, and
 releases the line after the last one. Loads whose bank read comes later see the
 new bytes. Uncached stores go one at a time through the uncached port and finish
 with a done pulse that carries the error flag.
+
+L1 atomic port
+``````````````
+
+The atomics unit hands one AMO, SC or uncached load at a time to the L1, at the
+commit point, when every older store has completed. The store buffer is then
+empty, and the L1 performs the AMO or SC on drain lane 0 (ownership request,
+grant and lock), then reads the word, computes, writes both data copies and
+releases the line. An uncached load goes through an uncached MSHR as exactly one
+ReadNoSnoop.
+
+========================== ====== ============== =====================================
+Signal                     Dir    Width          Meaning
+========================== ====== ============== =====================================
+``s_at_valid``             in     1              request valid
+``s_at_ready``             out    1              request accepted
+``s_at_kind``              in     2              0 AMO, 1 SC, 2 uncached load
+                                                 (``BSK_AT_*``)
+``s_at_func``              in     4              AMO function (``BSK_AMO_*``)
+``s_at_addr``              in     48             physical address, aligned to the size
+``s_at_size``              in     2              log2 of bytes (2 or 3 for AMO and SC)
+``s_at_data``              in     64             AMO operand or SC data, low bytes
+``m_at_done_valid``        out    1              one pulse per accepted request
+``m_at_done_data``         out    64             result, low bytes, zero-extended
+``m_at_done_error``        out    1              the request ended in a bus error
+``s_resv_set``             in     1              an LR has committed
+``s_resv_line``            in     42             the LR's line address (PA[47:6])
+``s_resv_clear``           in     1              clear the reservation
+========================== ====== ============== =====================================
+
+``s_at_ready`` is high only while no request is in flight, and at the earliest
+in the cycle of the previous request's done pulse. The done pulse comes at least
+one cycle after acceptance. ``m_at_done_data`` holds the old value for an AMO
+(the addressed word for a W AMO), 0 for a successful SC and 1 for a failed one,
+and the loaded bytes for an uncached load. An error result carries data zero and
+writes nothing. The core sign-extends W results and uncached loads as it needs.
+
+``l1_miss_count`` gives the number of load misses that allocated an MSHR in the
+cycle (0 to 2). It feeds ``cnt_miss``.
 
 SSBF
 ````
