@@ -994,8 +994,10 @@ one cycle after acceptance. ``m_at_done_data`` holds the old value for an AMO
 and the loaded bytes for an uncached load. An error result carries data zero and
 writes nothing. The core sign-extends W results and uncached loads as it needs.
 
-``l1_miss_count`` gives the number of load misses that allocated an MSHR in the
-cycle (0 to 2). It feeds ``cnt_miss``.
+``l1_miss_count`` gives the number of MSHRs allocated for a line request in the
+cycle (0 to 2). Load misses, store ownership hints, drain lanes and atomics all
+count, so ``cnt_miss`` equals the number of ReadShared, ReadUnique and
+CleanUnique requests that the L1 sends once they are out.
 
 SSBF
 ````

@@ -21,7 +21,7 @@ module bsk_mshr (
     input  wire [              1:0] miss_block,
     output reg  [              1:0] miss_ack,
     output reg  [2*`BSK_MSHR_W-1:0] miss_id,
-    output wire [              1:0] load_alloc,
+    output wire [              1:0] line_alloc,
 
     // Store probe ownership hint
     input wire                     probe_valid,
@@ -416,7 +416,9 @@ module bsk_mshr (
 
   wire alloc_a = other_take || alloc_a_load;
   wire alloc_b = alloc_b_load;
-  assign load_alloc = {&load_new, ^load_new};
+  // Count line requests allocated this cycle
+  wire alloc_a_line_kind = alloc_a && (alloc_a_kind != KIND_UNCACHED);
+  assign line_alloc = {alloc_a_line_kind && alloc_b, alloc_a_line_kind ^ alloc_b};
 
   // Pick round robin from a pointer
   // New misses take the low entries first, so a fixed priority would starve

@@ -157,7 +157,7 @@ module bsk_mshr_formal (
       .miss_block(miss_block),
       .miss_ack(miss_ack),
       .miss_id(miss_id),
-      .load_alloc(),
+      .line_alloc(),
       .probe_valid(probe_valid),
       .probe_line(wide_line(lookup_line_reg[5:4])),
       .probe_upgrade(probe_upgrade),

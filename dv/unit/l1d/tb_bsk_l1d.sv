@@ -311,6 +311,7 @@ module tb_bsk_l1d;
 
   int count_fills;
   int count_misses;
+  int count_line_requests;
   int count_writebacks;
   int count_snoops;
   int count_snoop_data;
@@ -1016,11 +1017,12 @@ module tb_bsk_l1d;
     end
     if (csnp_valid && csnp_ready) csnp_id_sent = snoop_id;
     if (creq_valid && creq_ready) l2_take_request();
-    if (l1_miss_count > 2'd0 && !(|lp_s3_miss_ack))
-      $fatal(1, "l1_miss_count without a miss acknowledge");
-    if (l1_miss_count > int'($countones(lp_s3_miss_ack)))
-      $fatal(1, "l1_miss_count above the number of acknowledged misses");
     count_misses += int'(l1_miss_count);
+    if (creq_valid && creq_ready && creq_op != `BSK_CREQ_WRITE_NOSNOOP) count_line_requests++;
+    if (count_line_requests > count_misses)
+      $fatal(
+          1, "%0d line requests sent, %0d allocations counted", count_line_requests, count_misses
+      );
     check_cap();
     if (cwb_valid && cwb_ready) l2_take_writeback();
     sample_loads();
