@@ -440,23 +440,6 @@ module bsk_lsu (
   wire                         vf_mismatch;
   wire [                  1:0] l1_miss_count;
 
-  // L1 atomic port, tied off until the core side drives it
-  wire                         at_valid = 1'b0;
-  wire [   `BSK_AT_KIND_W-1:0] at_kind = `BSK_AT_AMO;
-  wire [                  3:0] at_func = `BSK_AMO_SWAP;
-  wire [        `BSK_PA_W-1:0] at_addr = {`BSK_PA_W{1'b0}};
-  wire [      `BSK_SIZE_W-1:0] at_size = `BSK_SIZE_D;
-  wire [        `BSK_XLEN-1:0] at_data = {`BSK_XLEN{1'b0}};
-  wire                         resv_set = 1'b0;
-  wire [      `BSK_LINE_W-1:0] resv_line = {`BSK_LINE_W{1'b0}};
-  wire                         resv_clear = 1'b0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                         at_ready;
-  wire                         at_done_valid;
-  wire [        `BSK_XLEN-1:0] at_done_data;
-  wire                         at_done_error;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Verify to the atomics unit
   wire                         at_start;
   wire [              LQP-1:0] at_start_ptr;
@@ -1165,17 +1148,6 @@ module bsk_lsu (
       .full            (sb_full),
       .bus_error       (sb_bus_error)
   );
-
-  // Hold the atomic port until the L1 side is in the build
-  // No L1 answers yet, so AMO, SC and uncached loads wait at the commit point.
-  assign at_ready = 1'b0;
-  assign at_done_valid = 1'b0;
-  assign at_done_data = {`BSK_XLEN{1'b0}};
-  assign at_done_error = 1'b0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire at_port_unused = &{1'b0, at_valid, at_kind, at_func, at_addr, at_size, at_data, resv_set,
-                          resv_line, resv_clear};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // L1 data cache with snoop unit
   bsk_l1d u_l1d (
