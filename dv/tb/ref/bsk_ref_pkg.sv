@@ -95,6 +95,11 @@ package bsk_ref_pkg;
     bit dropped;
     bsk_ref_byte cells[$];
     int slots[$];
+
+    // An AMO must find memory as it read it
+    bit rmw;
+    logic [7:0] prior[$];
+    string what;
   endclass
 
   // Architectural memory of the unit at transaction level
@@ -116,6 +121,11 @@ package bsk_ref_pkg;
     longint unc_seen;
     longint unc_committed;
 
+    // Other-agent writes per line, for the reservation check
+    longint line_remote[longint][$];
+    longint sc_failed_stores;
+    longint amo_stores;
+
     function bsk_ref_byte byte_of(logic [47:0] addr);
       longint key = longint'(addr);
       if (!cells.exists(key)) cells[key] = new(addr);
@@ -125,19 +135,28 @@ package bsk_ref_pkg;
     // Store committed by ssn_verify, in program order
     function void store_commit(bsk_tb_op op);
       bsk_ref_store store = new();
+      bit writes = !(op.is_sc() && op.value != 0);
+      logic [63:0] data = op.is_amo() ? op.rmw_data : op.data;
       if (op.prog <= last_store_prog)
         tb_fail($sformatf("store prog %0d committed after prog %0d", op.prog, last_store_prog));
       last_store_prog = op.prog;
       store.prog = op.prog;
       store.ssn = op.ssn;
       store.dropped = op.bus_error;
-      for (int i = 0; i < op.bytes(); i++) begin
+      store.rmw = op.is_amo();
+      store.what = op.describe();
+      sc_failed_stores += longint'(!writes);
+      amo_stores += longint'(op.is_amo());
+
+      // A failed SC completes its SSN with no bytes
+      for (int i = 0; i < op.bytes() && writes; i++) begin
         bsk_ref_byte target = byte_of(op.byte_pa[i]);
         target.own_prog.push_back(op.prog);
-        target.own_value.push_back(op.data[8*i+:8]);
+        target.own_value.push_back(data[8*i+:8]);
         target.own_done.push_back(-1);
         store.cells.push_back(target);
         store.slots.push_back(target.own_prog.size() - 1);
+        if (store.rmw) store.prior.push_back(op.value[8*i+:8]);
       end
       if (op.uncached) begin
         logic [47:0] dword = {op.byte_pa[0][47:3], 3'd0};
@@ -159,6 +178,15 @@ package bsk_ref_pkg;
         foreach (store.cells[i]) begin
           // Bytes already shown by a unit write, and dropped stores, add no version
           if (store.cells[i].own_done[store.slots[i]] >= 0) continue;
+          if (store.rmw && store.cells[i].mem_now() != store.prior[i])
+            tb_fail($sformatf(
+                    "AMO is not atomic: byte %h read as %h, memory holds %h when the AMO becomes visible at cycle %0d: %s",
+                    store.cells[i].addr,
+                    store.prior[i],
+                    store.cells[i].mem_now(),
+                    instant,
+                    store.what
+                    ));
           store.cells[i].own_done[store.slots[i]] = instant;
           if (store.dropped) continue;
           store.cells[i].ver_time.push_back(instant);
@@ -172,9 +200,32 @@ package bsk_ref_pkg;
     // Write by another agent or by a test
     function void remote_write(logic [47:0] addr, logic [7:0] value, longint instant);
       bsk_ref_byte target = byte_of(addr);
+      longint line = longint'({addr[47:6], 6'd0});
       target.ver_time.push_back(instant);
       target.ver_value.push_back(value);
       remote_writes++;
+      if (!line_remote.exists(line) || line_remote[line][$] != instant)
+        line_remote[line].push_back(instant);
+    endfunction
+
+    // First other-agent write of a line in (after, before), or -1
+    function longint remote_line_write(logic [47:0] line, longint from_cycle, longint to_cycle);
+      longint key = longint'(line);
+      if (!line_remote.exists(key)) return -1;
+      foreach (line_remote[key][i]) begin
+        if (line_remote[key][i] > from_cycle && line_remote[key][i] < to_cycle)
+          return line_remote[key][i];
+      end
+      return -1;
+    endfunction
+
+    // Cycle at which the bytes of a committed store became memory, or its commit cycle
+    function longint visible_instant(bsk_tb_op op);
+      bsk_ref_byte target = byte_of(op.byte_pa[0]);
+      for (int i = target.own_prog.size() - 1; i >= 0; i--) begin
+        if (target.own_prog[i] == op.prog && target.own_done[i] >= 0) return target.own_done[i];
+      end
+      return op.commit_cycle;
     endfunction
 
     // Data written by the unit must be memory as the model has it, or the bytes of a
@@ -303,6 +354,8 @@ package bsk_ref_pkg;
       if (write.src != BSK_SRC_SETUP && write.src != BSK_SRC_AGENT) unit_lines++;
     endfunction
   endclass
+
+`include "dv/tb/ref/bsk_atomic_ref.svh"
 
   // Committed load values against the memory-ordering rule
   class bsk_scoreboard;
