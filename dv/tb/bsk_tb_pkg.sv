@@ -94,6 +94,15 @@ package bsk_tb_pkg;
     bit check_wbb = 0;
     int unsigned agent_permille = 0;
 
+    // Atomics, uncached loads and SFENCE.VMA
+    int unsigned amo_pct = 0;
+    int unsigned lrsc_pct = 0;
+    int unsigned unc_load_pct = 0;
+    int unsigned sfence_pct = 0;
+    int unsigned perf_rollback_pct = 0;
+    bit irq_rollbacks = 0;
+    int unsigned contend_gap = 0;
+
     constraint c_ranges {
       store_pct inside {[25 : 45]};
       misalign_pct inside {[5 : 15]};
@@ -271,6 +280,38 @@ package bsk_tb_pkg;
           rollback_permille = 2;
           quiet_on_request = 1;
         end
+        "atomic_random": begin
+          ops = 3000;
+          amo_pct = 5;
+          lrsc_pct = 4;
+          unc_load_pct = 3;
+          unc_pct = 3;
+          fence_pct = 3;
+          sfence_pct = 1;
+          misalign_pct = 3;
+          perf_rollback_pct = 10;
+        end
+        "sc_stolen", "lrsc_contend", "amo_snoop", "uc_irq", "uc_error", "sfence_walk",
+            "amo_miss_sbfull", "amo_fwd", "uc_rollback": begin
+          directed = 1;
+          csr_poll = 0;
+          rollback_permille = 0;
+          wrong_path_permille = 0;
+          misalign_pct = 0;
+          cross_page_pct = 0;
+          irq_rollbacks = name == "uc_irq";
+          perf_rollback_pct = name == "uc_rollback" ? 60 : 0;
+          contend_gap = name == "lrsc_contend" ? 40 : 0;
+          if (name == "uc_error") begin
+            err_base = 48'h0000_0100_2000;
+            err_load_pct = 1;
+            quiet_on_request = 1;
+          end
+          if (name == "sfence_walk") begin
+            vm_mode = 4'd8;
+            quiet_on_request = 1;
+          end
+        end
         default:  tb_fail({"unknown test ", name});
       endcase
 
@@ -340,6 +381,17 @@ package bsk_tb_pkg;
     longint commit_cycle;
     bit mismatch_wait;
 
+    // Operations performed at the commit point
+    bit aq;
+    bit rl;
+    bit sc_loop;
+    int loop_id = -1;
+    logic [15:0] asid;
+    bit performed;
+    bit sq_committed;
+    logic [63:0] rmw_data;
+    int unc_requests;
+
     function bit is_load();
       return op == `BSK_OP_LOAD;
     endfunction
@@ -359,6 +411,43 @@ package bsk_tb_pkg;
 
     function bit is_store();
       return op == `BSK_OP_STORE;
+    endfunction
+
+    function bit is_lr();
+      return op == `BSK_OP_LR;
+    endfunction
+
+    function bit is_sc();
+      return op == `BSK_OP_SC;
+    endfunction
+
+    function bit is_amo();
+      return op == `BSK_OP_AMO;
+    endfunction
+
+    function bit is_sfence();
+      return op == `BSK_OP_SFENCE;
+    endfunction
+
+    // SQ entry: store, SC, AMO
+    function bit takes_sq();
+      return op == `BSK_OP_STORE || op == `BSK_OP_SC || op == `BSK_OP_AMO;
+    endfunction
+
+    // Issued on a load port
+    function bit on_load_port();
+      return op == `BSK_OP_LOAD || op == `BSK_OP_LR || op == `BSK_OP_SC || op == `BSK_OP_AMO ||
+          op == `BSK_OP_SFENCE;
+    endfunction
+
+    // Returns a value on the load-result or replay port
+    function bit reads();
+      return op == `BSK_OP_LOAD || op == `BSK_OP_LR || op == `BSK_OP_SC || op == `BSK_OP_AMO;
+    endfunction
+
+    // Performed at the commit point, with a DEFER result first
+    function bit deferred();
+      return is_sc() || is_amo() || is_sfence() || (is_load() && uncached);
     endfunction
 
     function int bytes();
@@ -393,26 +482,41 @@ package bsk_tb_pkg;
       dup.bus_error = bus_error;
       dup.unc_before = unc_before;
       dup.gate = gate;
+      dup.aq = aq;
+      dup.rl = rl;
+      dup.sc_loop = sc_loop;
+      dup.loop_id = loop_id;
+      dup.asid = asid;
       return dup;
+    endfunction
+
+    function string kind_name();
+      case (op)
+        `BSK_OP_STORE: return "ST";
+        `BSK_OP_LR: return "LR";
+        `BSK_OP_SC: return "SC";
+        `BSK_OP_AMO: return $sformatf("AMO%0d", aux[3:0]);
+        `BSK_OP_FENCE: return $sformatf("FENCE %02h", aux);
+        `BSK_OP_SFENCE: return $sformatf("SFENCE %0d", aux[1:0]);
+        default: return uncached ? "LD-IO" : "LD";
+      endcase
     endfunction
 
     function string describe();
       return $sformatf(
           "%s prog %0d va %h pa %h size %0d lq %h ssn %h older %h%s%s",
-          is_store() ? "ST" : (is_fence() ? $sformatf(
-              "FENCE %02h", aux
-          ) : "LD"),
+          kind_name(),
           prog,
           va,
           byte_pa[0],
           bytes(),
           lq_ptr,
-          is_store() ? ssn : '0,
+          takes_sq() ? ssn : '0,
           ssn_older,
           {
             wrong_path ? " wrong-path" : "", fault ? $sformatf(" fault %0d", cause) : ""
           },
-          is_store() ? $sformatf(
+          takes_sq() ? $sformatf(
               " data %h", data
           ) : ""
       );

@@ -15,6 +15,10 @@ package bsk_core_pkg;
   import bsk_vm_pkg::*;
   import bsk_ref_pkg::*;
 
+  typedef class bsk_atomic_gen;
+  typedef class bsk_atomic_core;
+  typedef class bsk_core_model;
+
   // Live checkpoint as the core sees it
   class bsk_ckpt;
     logic [3:0] id;
@@ -51,6 +55,7 @@ package bsk_core_pkg;
     int active_ctx;
     int no_switch_prog = -1;
     int unc_count;
+    bsk_atomic_gen atomics;
 
     function new(bsk_tb_knobs knobs_in);
       bsk_ctx machine = new();
@@ -76,6 +81,29 @@ package bsk_core_pkg;
       if (knobs.name == "mshr_full" || knobs.name == "reset_busy") add_mshr_misses();
       if (knobs.name == "wbb_full") add_set_evictions();
       if (knobs.name == "s1_cross") add_s1_case();
+      if (knobs.amo_pct + knobs.lrsc_pct + knobs.unc_load_pct + knobs.sfence_pct != 0 ||
+          knobs.irq_rollbacks || knobs.perf_rollback_pct != 0 || knobs.contend_gap != 0)
+        atomics = new(this);
+      case (knobs.name)
+        "sc_stolen", "lrsc_contend", "amo_snoop", "uc_error", "amo_miss_sbfull", "amo_fwd",
+            "sfence_walk":
+        atomics = new(this);
+        default: ;
+      endcase
+      if (atomics != null) begin
+        case (knobs.name)
+          "sc_stolen": atomics.build_sc_stolen();
+          "lrsc_contend": atomics.build_lrsc_contend();
+          "amo_snoop": atomics.build_amo_snoop();
+          "uc_irq": atomics.build_uc_irq();
+          "uc_error": atomics.build_uc_error();
+          "amo_miss_sbfull": atomics.build_amo_miss_sbfull();
+          "amo_fwd": atomics.build_amo_fwd();
+          "uc_rollback": atomics.build_uc_rollback();
+          "sfence_walk": atomics.build_sfence_walk();
+          default: ;
+        endcase
+      end
       if (knobs.directed && knobs.name != "cross_store") knobs.ops = ops.size();
     endfunction
 
@@ -147,7 +175,12 @@ package bsk_core_pkg;
 
     // Drop the program from a trapped operation on and continue on a new path
     function void truncate(int prog, int ctx);
-      while (ops.size() > prog) void'(ops.pop_back());
+      bsk_tb_op dropped[$];
+      while (ops.size() > prog) dropped.push_front(ops.pop_back());
+      if (atomics != null) begin
+        atomics.requeue(dropped);
+        if (knobs.directed && dropped.size() > 0) knobs.ops--;
+      end
       gen_ctx = ctx;
       no_switch_prog = prog;
       unc_count = 0;
@@ -219,6 +252,11 @@ package bsk_core_pkg;
         op.ctx_switch = 1;
       end
       active_ctx = wrong ? wrong_ctx : gen_ctx;
+
+      if (atomics != null) begin
+        bsk_tb_op special = atomics.make(index, wrong);
+        if (special != null) return special;
+      end
 
       if ($urandom_range(99) < knobs.fence_pct) begin
         op.op  = `BSK_OP_FENCE;
@@ -357,6 +395,7 @@ package bsk_core_pkg;
     bsk_program source;
     bsk_ref_model model;
     bsk_scoreboard sb;
+    bsk_atomic_core atomics;
 
     longint cycle;
     bit in_reset;
@@ -480,6 +519,7 @@ package bsk_core_pkg;
       model = model_in;
       sb = sb_in;
       source = new(knobs);
+      if (source.atomics != null) atomics = new(this, source.atomics);
       trace = $test$plusargs("trace");
       clear();
     endfunction
@@ -532,6 +572,7 @@ package bsk_core_pkg;
       csr_wait_resp = 0;
       csr_last.delete();
       last_progress = cycle;
+      if (atomics != null) atomics.clear();
     endfunction
 
     // Restart the program after a reset of the unit
@@ -629,6 +670,12 @@ package bsk_core_pkg;
       // Some tests send no rollback of their own while a request is visible
       if (knobs.quiet_on_request && vif.m_rbq_valid) return;
 
+      // Loop retries, interrupts and rollbacks while an operation is performed
+      if (atomics != null && atomics.plan_rollback(rollback_id)) begin
+        rollback_now = 1;
+        return;
+      end
+
       // Apply a context switch once everything older has committed, and send the
       // younger operations, which may have used the old context, round again
       foreach (ckpts[i]) begin
@@ -690,9 +737,16 @@ package bsk_core_pkg;
       return !(open.ctx_switch && open.mark_prog == next_prog);
     endfunction
 
+    // A checkpoint right after an SFENCE.VMA or a loop SC, or before a chosen operation
+    function bit atomic_marker_at(int prog);
+      if (on_wrong_path || source.atomics == null || !source.atomics.marker_at.exists(prog)) return 0;
+      return ckpts[ckpts.size()-1].mark_prog != prog || ckpts[ckpts.size()-1].wrong_path;
+    endfunction
+
     function bit need_marker_now();
       if (ckpt_full_expected()) return 1;
       if (!on_wrong_path && force_marker_prog == next_prog) return 1;
+      if (atomic_marker_at(next_prog)) return 1;
       if (ctx_marker_needed()) return 1;
       return 0;
     endfunction
@@ -742,12 +796,14 @@ package bsk_core_pkg;
           if (next_prog + slot >= knobs.ops) break;
           if (slot > 0 && force_marker_prog == next_prog + slot) break;
           if (slot > 0 && ctx_pending_at(next_prog + slot)) break;
+          if (slot > 0 && source.atomics != null && source.atomics.marker_at.exists(next_prog + slot))
+            break;
           op = source.get(next_prog + slot).copy();
         end
         if (op.takes_lq() && lq_slots == 2) break;
-        if (op.is_store() && sq_slots == 1) break;
+        if (op.takes_sq() && sq_slots == 1) break;
         lq_slots += int'(op.takes_lq());
-        sq_slots += int'(op.is_store());
+        sq_slots += int'(op.takes_sq());
         group.push_back(op);
       end
       if (group_marker && !marker_forced && !group_branch)
@@ -783,7 +839,7 @@ package bsk_core_pkg;
       bsk_tb_op choice[$];
       foreach (window[i]) begin
         bsk_tb_op op = window[i];
-        if (op.is_load() && !op.silent && op.state == OP_READY && op.ready_at <= cycle &&
+        if (op.on_load_port() && !op.silent && op.state == OP_READY && op.ready_at <= cycle &&
             op.lq_ptr[0] == port[0] && op.gate <= gate_open)
           choice.push_back(op);
         if (choice.size() >= 6) break;
@@ -796,8 +852,9 @@ package bsk_core_pkg;
       bsk_tb_op choice[$];
       foreach (window[i]) begin
         bsk_tb_op op = window[i];
-        if (op.is_store() && !op.silent && op.gate <= gate_open) begin
-          if (!data_port && !op.sta_sent && op.sta_ready_at <= cycle) choice.push_back(op);
+        if (op.takes_sq() && !op.silent && op.gate <= gate_open) begin
+          if (!data_port && op.is_store() && !op.sta_sent && op.sta_ready_at <= cycle)
+            choice.push_back(op);
           if (data_port && !op.std_sent && op.std_ready_at <= cycle) choice.push_back(op);
         end
         if (choice.size() >= 4) break;
@@ -817,6 +874,7 @@ package bsk_core_pkg;
       logic [2*SsnW-1:0] preds = '0;
       logic [127:0] bases = '0;
       logic [23:0] imms = '0;
+      logic [31:0] asids = '0;
 
       for (int port = 0; port < 2; port++) begin
         bsk_tb_op op = ld_hold[port];
@@ -835,6 +893,7 @@ package bsk_core_pkg;
           preds[SsnW*port+:SsnW] = op.pred_ssn;
           bases[64*port+:64] = op.base;
           imms[12*port+:12] = op.imm;
+          asids[16*port+:16] = op.is_sfence() ? op.asid : 16'd0;
         end
       end
       vif.s_ld_valid <= valid;
@@ -847,7 +906,7 @@ package bsk_core_pkg;
       vif.s_ld_pred_ssn <= preds;
       vif.s_ld_base <= bases;
       vif.s_ld_imm <= imms;
-      vif.s_ld_asid <= '0;
+      vif.s_ld_asid <= asids;
 
       if (sta_hold == null && !rollback_now && $urandom_range(99) >= knobs.issue_hold_pct)
         sta_hold = pick_store(0);
@@ -883,6 +942,7 @@ package bsk_core_pkg;
         if (op.wrong_path) break;
         if (op.ctx_switch && op.prog > ctx_applied_prog) break;
         if (op.gate > gate_open) break;
+        if (atomics != null && atomics.blocks_horizon(op)) break;
         if (op.dseq <= hzn_dseq || op.silent || op.committed) continue;
         if (op.disp_cycle + longint'(knobs.hzn_lag_max) > cycle) break;
         best = op;
@@ -940,7 +1000,7 @@ package bsk_core_pkg;
       if (hzn_target != null) begin
         hzn_now = 1;
         vif.s_hzn_lq_ptr <= hzn_target.lq_next;
-        vif.s_hzn_ssn <= hzn_target.is_store() ? hzn_target.ssn : hzn_target.ssn_older;
+        vif.s_hzn_ssn <= hzn_target.takes_sq() ? hzn_target.ssn : hzn_target.ssn_older;
       end
       vif.s_hzn_valid <= hzn_now;
 
@@ -949,9 +1009,15 @@ package bsk_core_pkg;
 
     // Sample phase
 
+    // A silent SC or AMO copy stands for an original kept across the rollback
     function bsk_tb_op find_ssn(ssn_t ssn);
+      if (atomics != null) begin
+        bsk_tb_op kept = atomics.pending_ssn(ssn);
+        if (kept != null) return kept;
+      end
       for (int i = window.size() - 1; i >= 0; i--) begin
-        if (window[i].is_store() && window[i].ssn == ssn) return window[i];
+        if (window[i].silent && (window[i].is_sc() || window[i].is_amo())) continue;
+        if (window[i].takes_sq() && window[i].ssn == ssn) return window[i];
       end
       return null;
     endfunction
@@ -1018,23 +1084,26 @@ package bsk_core_pkg;
             lq_expect  = lq_expect + 1;
             op.lq_next = lq_expect;
             open.lq_count++;
-          end else begin
+          end
+          if (op.takes_sq()) begin
             op.ssn = vif.s_disp_ssn[SsnW*slot+:SsnW];
             if (op.ssn != ssn_expect + ssn_t'(1))
               tb_fail($sformatf(
                       "slot %0d got SSN %h, %h expected", slot, op.ssn, ssn_expect + ssn_t'(1)));
             ssn_expect = op.ssn;
-            op.lq_ptr  = lq_expect;
-            op.lq_next = lq_expect;
+            if (!op.takes_lq()) begin
+              op.lq_ptr  = lq_expect;
+              op.lq_next = lq_expect;
+            end
             open.sq_count++;
             st_bcast.delete(op.ssn);
           end
-          if (op.ssn_older != (op.takes_lq() ? ssn_expect : ssn_expect - ssn_t'(1)))
+          if (op.ssn_older != (op.takes_sq() ? ssn_expect - ssn_t'(1) : ssn_expect))
             tb_fail($sformatf(
                     "slot %0d got ssn_older %h, %h expected",
                     slot,
                     op.ssn_older,
-                    op.takes_lq() ? ssn_expect : ssn_expect - ssn_t'(1)
+                    op.takes_sq() ? ssn_expect - ssn_t'(1) : ssn_expect
                     ));
           check_silent(op);
           if (!op.wrong_path) next_prog = op.prog + 1;
@@ -1052,15 +1121,20 @@ package bsk_core_pkg;
             end
             op.committed = 1;
             op.state = OP_DONE;
-            if (op.is_load()) begin
+            if (atomics != null) atomics.silent_dispatch(op);
+            if (op.reads()) begin
               rpl_expect.push_back(op);
               silent_loads++;
             end
           end else if (op.is_fence()) begin
             op.state = OP_DONE;
-          end else if (op.is_load()) begin
+          end else if (op.is_load() || op.is_lr()) begin
             op.state = OP_WAIT_PRED;
             record.slots[slot] = op;
+          end else if (op.on_load_port()) begin
+            op.state = OP_READY;
+            op.ready_at = cycle + 1 + longint'($urandom_range(knobs.issue_delay_max));
+            op.std_ready_at = cycle + 1 + longint'($urandom_range(knobs.issue_delay_max));
           end else begin
             op.state = OP_DONE;
             op.sta_ready_at = cycle + 1 + longint'(knobs.store_delay) +
@@ -1069,6 +1143,7 @@ package bsk_core_pkg;
                 longint'($urandom_range(knobs.issue_delay_max));
           end
           window.push_back(op);
+          if (atomics != null) atomics.dispatched(op);
           note($sformatf("dispatch slot %0d %s%s", slot, op.describe(), op.silent ? " silent" : ""
                ));
         end
@@ -1085,6 +1160,10 @@ package bsk_core_pkg;
       if (op.takes_lq()) begin
         silent_now = lqp_before(op.lq_ptr, vif.m_cmt_lq_ptr);
         silent_before = lqp_before(op.lq_ptr, lq_commit);
+        if (atomics != null) begin
+          silent_now |= atomics.silent_expected(op, 0);
+          silent_before |= atomics.silent_expected(op, 1);
+        end
       end else begin
         silent_now = ssn_not_after(op.ssn, vif.m_cmt_ssn_verify);
         silent_before = ssn_not_after(op.ssn, ssn_verify);
@@ -1161,10 +1240,11 @@ package bsk_core_pkg;
     function bsk_tb_op find_issued(int idx);
       foreach (window[i]) begin
         bsk_tb_op op = window[i];
-        if (op.is_load() && !op.silent && op.lq_ptr[7:0] == 8'(idx) &&
+        if (op.on_load_port() && !op.silent && op.lq_ptr[7:0] == 8'(idx) &&
             (op.state == OP_ISSUED || op.state == OP_DEFERRED))
           return op;
       end
+      if (atomics != null) return atomics.find_result_op(idx);
       return null;
     endfunction
 
@@ -1192,7 +1272,7 @@ package bsk_core_pkg;
                 cycle,
                 op.result_at
                 ));
-      if (rollback_now && !lqp_before(
+      if (rollback_now && !op.performed && !lqp_before(
               op.lq_ptr, vif.m_cmt_lq_ptr
           ) && op.dseq >= find_ckpt(
               rollback_id
@@ -1200,6 +1280,7 @@ package bsk_core_pkg;
         tb_fail({"result in the cycle of the rollback that squashes ", op.describe()});
       if (op.state == OP_DEFERRED && status == `BSK_RES_REPLAY)
         tb_fail({"REPLAY as the final result of a deferred operation: ", op.describe()});
+      if (atomics != null) atomics.check_result(op, status, vif.m_ldr_data[64*pipe+:64]);
 
       note($sformatf(
            "result pipe %0d status %0d data %h wake %0d arg %h for %s",
@@ -1235,7 +1316,9 @@ package bsk_core_pkg;
 
       case (status)
         `BSK_RES_DATA: begin
-          if (!op.is_split()) hit_latency.push_back(cycle - op.issue_at);
+          if (!op.is_split() && op.state == OP_ISSUED) hit_latency.push_back(cycle - op.issue_at);
+          if (atomics != null && op.state == OP_DEFERRED)
+            atomics.take_value(op, vif.m_ldr_data[64*pipe+:64], "load-result");
           op.value = vif.m_ldr_data[64*pipe+:64];
           op.have_value = 1;
           op.state = OP_DONE;
@@ -1358,6 +1441,7 @@ package bsk_core_pkg;
 
     // A silent load gets exactly its committed value
     function void silent_value(bsk_tb_op op, logic [63:0] data);
+      if (atomics != null && atomics.replay_value(op, data)) return;
       foreach (final_wait[i]) begin
         if (final_wait[i].prog == op.prog && final_wait[i].mismatch_wait) begin
           final_wait[i].value = data;
@@ -1385,8 +1469,12 @@ package bsk_core_pkg;
         bsk_tb_op op = final_wait[0];
         if (op.mismatch_wait) break;
         if (!all && op.commit_cycle + MismatchGrace > cycle) break;
+        if (!all && !op.have_value && op.deferred()) break;
         void'(final_wait.pop_front());
-        sb.load_final(op);
+        if (atomics == null || !atomics.final_value(op)) begin
+          sb.load_final(op);
+          if (atomics != null) atomics.after_final(op);
+        end
         committed_value[op.prog] = op.value;
       end
     endfunction
@@ -1407,6 +1495,7 @@ package bsk_core_pkg;
       if (new_commit != lq_commit || new_verify != ssn_verify) last_progress = cycle;
 
       // Loads passed by lq_commit, in program order
+      if (new_commit != lq_commit && atomics != null) atomics.commit_pending(new_commit);
       if (new_commit != lq_commit) begin
         foreach (window[i]) begin
           bsk_tb_op op = window[i];
@@ -1427,6 +1516,7 @@ package bsk_core_pkg;
             end
             continue;
           end
+          if (atomics != null && atomics.commit_lq(op)) continue;
           // Loads behind a W or O to R fence wait for the older stores to complete
           if (fence_wait) begin
             if (ssn_before(new_complete, fence_wait_ssn))
@@ -1460,8 +1550,17 @@ package bsk_core_pkg;
         if (op == null)
           tb_fail($sformatf("ssn_verify reached %h, no store dispatched with it", ssn_verify));
         if (op.wrong_path) tb_fail({"wrong-path store committed: ", op.describe()});
-        if (op.committed) continue;
         if (op.fault) tb_fail({"committed although the model expects a fault: ", op.describe()});
+        if (!op.is_store()) begin
+          if (op.sq_committed) continue;
+          committed_ssn[op.prog] = op.ssn;
+          stores_verified++;
+          atomics.commit_sq(op);
+          note({"commit SQ part of ", op.describe()});
+          continue;
+        end
+        if (op.committed) continue;
+        if (atomics != null) atomics.check_store_order(op);
         op.committed = 1;
         op.commit_cycle = cycle;
         committed_ssn[op.prog] = op.ssn;
@@ -1521,6 +1620,7 @@ package bsk_core_pkg;
           end
         end
         `BSK_RBQ_FAULT: if (!rollback_now) check_fault_request();
+        `BSK_RBQ_REFETCH: if (atomics != null) atomics.refetch(vif.m_rbq_ckpt);
         default: ;
       endcase
       // A rollback in this cycle to the named checkpoint or an older one answers the request
@@ -1621,6 +1721,7 @@ package bsk_core_pkg;
            target.mark_ssn,
            target.mark_prog
            ));
+      if (atomics != null) atomics.rollback(target);
       while (ckpts[ckpts.size()-1] != target) void'(ckpts.pop_back());
       target.lq_count = 0;
       target.sq_count = 0;
@@ -1768,6 +1869,10 @@ package bsk_core_pkg;
       end
 
       // Results and commits of this cycle precede the rollback sent in it
+      if (atomics != null) begin
+        atomics.sample_performed();
+        atomics.sample_backlog();
+      end
       for (int pipe = 0; pipe < 2; pipe++) if (vif.m_ldr_valid[pipe]) take_result(pipe);
       take_commits();
 
@@ -1792,8 +1897,11 @@ package bsk_core_pkg;
     // Everything dispatched has committed and every store is in memory
     function bit idle();
       return program_done() && !group_driven && lq_commit == lq_tail && ssn_verify == ssn_disp &&
-          ssn_complete == ssn_verify && rpl_expect.size() == 0 && !wrong_pending;
+          ssn_complete == ssn_verify && rpl_expect.size() == 0 && !wrong_pending &&
+          (atomics == null || atomics.idle());
     endfunction
   endclass
+
+`include "dv/tb/core/bsk_core_atomic.svh"
 
 endpackage

@@ -1,0 +1,876 @@
+// Atomics, uncached loads and SFENCE.VMA in the core model
+
+  // Dispatch aux bits of the acquire and release flags
+  localparam int AuxAq = 7;
+  localparam int AuxRl = 6;
+
+  // Attempts a constrained LR/SC loop may take against one contending agent
+  localparam int LoopAttemptBound = 8;
+
+  localparam logic [63:0] DeviceBase = 64'h0100_0000;
+
+  // Atomic and ordering operations of the program
+  class bsk_atomic_gen;
+    bsk_program prog;
+    bsk_tb_knobs knobs;
+
+    // Operations that follow in program order, taken before anything new
+    bsk_tb_op queue[$];
+
+    // Checkpoint markers the core must place before these program indices
+    bit marker_at[int];
+
+    // LR/SC loops
+    int next_loop;
+    bsk_tb_op loop_lr[int];
+    bsk_tb_op loop_sc[int];
+    int loop_attempts[int];
+
+    // Directed-test bookkeeping
+    int lr_progs[$];
+    int sc_progs[$];
+    int amo_progs[$];
+    int phase_end[$];
+    logic [47:0] steal_lines[$];
+    logic [47:0] contend_line;
+
+    function new(bsk_program prog_in);
+      prog  = prog_in;
+      knobs = prog_in.knobs;
+    endfunction
+
+    // Aligned address in the hot lines
+    function logic [63:0] atomic_va(int bytes);
+      logic [47:0] line = prog.hot_lines[$urandom_range(prog.hot_lines.size()-1)];
+      int offset = 8 * $urandom_range(3);
+      if (bytes == 4 && $urandom_range(1) != 0) offset += 4;
+      return {16'd0, line} + 64'(offset);
+    endfunction
+
+    function bsk_tb_op atomic_op(logic [2:0] kind, int size, logic [63:0] va);
+      bsk_tb_op op = new();
+      prog.fill(op, kind != `BSK_OP_LR, size, va);
+      op.op   = kind;
+      op.sign = size == 2;
+      op.imm  = 0;
+      op.base = va;
+      op.aq   = $urandom_range(3) == 0;
+      op.rl   = $urandom_range(3) == 0;
+      if (kind == `BSK_OP_AMO) op.aux = 8'($urandom_range(8));
+      op.aux[AuxAq] = op.aq;
+      op.aux[AuxRl] = op.rl;
+      return op;
+    endfunction
+
+    function bsk_tb_op amo(logic [63:0] va, int size, int func = -1);
+      bsk_tb_op op = atomic_op(`BSK_OP_AMO, size, va);
+      if (func >= 0) op.aux[3:0] = 4'(func);
+      return op;
+    endfunction
+
+    function bsk_tb_op uncached_load(int size, logic [63:0] va);
+      bsk_tb_op op = new();
+      prog.fill(op, 0, size, va);
+      return op;
+    endfunction
+
+    function bsk_tb_op device_va_load();
+      int size = $urandom_range(3);
+      return uncached_load(size, DeviceBase + 64'((8 * $urandom_range(31)) & ~((1 << size) - 1)));
+    endfunction
+
+    function bsk_tb_op sfence(logic [1:0] flags, logic [63:0] va, logic [15:0] asid);
+      bsk_tb_op op = new();
+      op.op   = `BSK_OP_SFENCE;
+      op.size = 3;
+      op.aux  = {6'd0, flags};
+      op.va   = va;
+      op.base = va;
+      op.imm  = 0;
+      op.asid = asid;
+      op.ctx  = prog.active_ctx;
+      foreach (op.byte_pa[i]) op.byte_pa[i] = 0;
+      return op;
+    endfunction
+
+    // LR then SC on one address, as a retry loop or a single attempt
+    function void lr_sc(logic [63:0] va, int size, bit loop, int gate = 0);
+      bsk_tb_op lr = atomic_op(`BSK_OP_LR, size, va);
+      bsk_tb_op sc = atomic_op(`BSK_OP_SC, size, va);
+      sc.sc_loop = loop;
+      sc.gate = gate;
+      if (loop) begin
+        lr.loop_id = next_loop;
+        sc.loop_id = next_loop;
+        loop_lr[next_loop] = lr.copy();
+        loop_sc[next_loop] = sc.copy();
+        loop_attempts[next_loop] = 1;
+        next_loop++;
+      end
+      queue.push_back(lr);
+      queue.push_back(sc);
+    endfunction
+
+    // Give a queued operation its program index
+    function bsk_tb_op take(int index);
+      bsk_tb_op op = queue.pop_front();
+      op.prog = index;
+      if (op.pc == 0) op.pc = 64'h1000 + 64'(index[5:0]) * 64'd4;
+      if (op.is_lr()) lr_progs.push_back(index);
+      if (op.is_sc()) sc_progs.push_back(index);
+      if (op.is_amo()) amo_progs.push_back(index);
+      if (op.is_sfence() || op.sc_loop) marker_at[index+1] = 1;
+      return op;
+    endfunction
+
+    // Next operation of the random mix, or null for a plain one
+    function bsk_tb_op make(int index, bit wrong);
+      int pick;
+      bsk_tb_op op = null;
+      if (!wrong && queue.size() > 0) return take(index);
+      pick = $urandom_range(99);
+
+      if (pick < int'(knobs.amo_pct)) begin
+        int size = 2 + $urandom_range(1);
+        op = amo(atomic_va(1 << size), size);
+      end else if ((pick -= int'(knobs.amo_pct)) < int'(knobs.lrsc_pct)) begin
+        int size = 2 + $urandom_range(1);
+        logic [63:0] va = atomic_va(1 << size);
+        if (wrong) begin
+          op = atomic_op($urandom_range(1) != 0 ? `BSK_OP_LR : `BSK_OP_SC, size, va);
+        end else begin
+          lr_sc(va, size, $urandom_range(1) != 0);
+          return take(index);
+        end
+      end else if ((pick -= int'(knobs.lrsc_pct)) < int'(knobs.unc_load_pct)) begin
+        op = device_va_load();
+      end else if ((pick -= int'(knobs.unc_load_pct)) < int'(knobs.sfence_pct)) begin
+        op = sfence(2'($urandom_range(3)), atomic_va(8), 16'($urandom_range(3)));
+      end
+      if (op == null) return null;
+      if (wrong) begin
+        op.prog = -1;
+        op.wrong_path = 1;
+        op.pc = 64'h1000 + 64'(index[5:0]) * 64'd4;
+        return op;
+      end
+      queue.push_back(op);
+      return take(index);
+    endfunction
+
+    // A failed SC in a loop: the program runs the loop again from its LR, then the
+    // operations that followed the SC
+    function void retry(bsk_tb_op sc);
+      bsk_tb_op tail[$];
+      bsk_tb_op lr_again;
+      bsk_tb_op sc_again;
+      int id = sc.loop_id;
+      while (prog.ops.size() > sc.prog + 1) tail.push_front(prog.ops.pop_back());
+      foreach (marker_at[index]) if (index > sc.prog + 1) marker_at.delete(index);
+      loop_attempts[id]++;
+      lr_again = loop_lr[id].copy();
+      sc_again = loop_sc[id].copy();
+      lr_again.pc = sc.pc - 4;
+      sc_again.pc = sc.pc;
+
+      // The untaken rest of the program follows the operations already generated
+      for (int i = tail.size() - 1; i >= 0; i--) queue.push_front(tail[i].copy());
+      queue.push_front(sc_again);
+      queue.push_front(lr_again);
+      knobs.ops += 2;
+      if (loop_attempts[id] > LoopAttemptBound)
+        tb_fail($sformatf(
+                "LR/SC loop %0d failed %0d times, the bound is %0d attempts: %s",
+                id,
+                loop_attempts[id] - 1,
+                LoopAttemptBound,
+                sc.describe()
+                ));
+    endfunction
+
+    // A trap dropped the program from one operation on. The operations after it
+    // come back in order, so that a directed program goes on.
+    function void requeue(bsk_tb_op dropped[$]);
+      for (int i = dropped.size() - 1; i >= 1; i--) queue.push_front(dropped[i].copy());
+    endfunction
+
+    // Directed programs
+
+    function void add(bsk_tb_op op, int gate = 0);
+      op.gate = gate;
+      queue.push_back(op);
+    endfunction
+
+    function void add_plain(bit store, int size, logic [63:0] va, int gate = 0);
+      bsk_tb_op op = new();
+      prog.fill(op, store, size, va);
+      add(op, gate);
+    endfunction
+
+    // Move the queued program into the program list
+    function void commit_queue();
+      while (queue.size() > 0) begin
+        bsk_tb_op op = take(prog.ops.size());
+        prog.ops.push_back(op);
+      end
+      knobs.ops = prog.ops.size();
+    endfunction
+
+    // Reservations stolen by a snoop before the SC
+    function void build_sc_stolen();
+      for (int round = 0; round < 6; round++) begin
+        logic [63:0] va = 64'h8050_0000 + 64'(512 * round + 8 * (round % 4));
+        int size = 2 + round % 2;
+        steal_lines.push_back(48'(va & ~64'h3F));
+        add_plain(1, 3, 64'h8050_8000 + 64'(64 * round));
+        lr_sc(va, size, 1, round + 1);
+        add_plain(0, size, va, round + 1);
+        add_plain(0, 3, 64'h8050_8000 + 64'(64 * round), round + 1);
+        commit_queue();
+        phase_end.push_back(prog.ops.size());
+      end
+    endfunction
+
+    // LR/SC loops on one line against a contending agent
+    function void build_lrsc_contend();
+      contend_line = 48'h8051_0000;
+      for (int round = 0; round < 24; round++) begin
+        int size = 2 + round % 2;
+        logic [63:0] va = {16'd0, contend_line} + 64'(8 * (round % 8));
+        lr_sc(va, size, 1);
+        if (round % 3 == 0) add_plain(0, 3, 64'h8051_1000 + 64'(64 * (round % 4)));
+        if (round % 4 == 1) add_plain(1, 3, 64'h8051_2000 + 64'(64 * (round % 4)));
+      end
+      commit_queue();
+    endfunction
+
+    // AMOs with a snoop of their line near the cycle they are performed
+    function void build_amo_snoop();
+      for (int round = 0; round < 24; round++) begin
+        logic [63:0] va = 64'h8052_0000 + 64'(64 * (round % 2) + 8 * (round % 8));
+        int size = 2 + round % 2;
+        add(amo(va, size, round % 9));
+        add_plain(0, size, va);
+        add_plain(1, 3, 64'h8052_1000 + 64'(8 * (round % 4)));
+      end
+      commit_queue();
+    endfunction
+
+    // Slow device loads with a checkpoint right before each
+    function void build_uc_irq();
+      for (int round = 0; round < 8; round++) begin
+        add_plain(1, 2, DeviceBase + 64'(8 * round));
+        add_plain(0, 3, 64'h8053_0000 + 64'(64 * (round % 3)));
+        add(uncached_load(2 + round % 2, DeviceBase + 64'(8 * ((round + 5) % 16))));
+        marker_at[prog.ops.size() + queue.size() - 1] = 1;
+        add_plain(1, 3, 64'h8053_0000 + 64'(64 * (round % 3)));
+        add_plain(0, 3, 64'h8053_0000 + 64'(64 * (round % 3)));
+      end
+      commit_queue();
+    endfunction
+
+    // Device loads answered with an error, each followed by a store
+    function void build_uc_error();
+      for (int round = 0; round < 4; round++) begin
+        add(uncached_load(3, DeviceBase + 64'(8 * round)));
+        add_plain(1, 3, 64'h8054_0000 + 64'(64 * round));
+        add(uncached_load(2, 64'h0100_2000 + 64'(8 * round)));
+        add_plain(1, 3, 64'h8054_0000 + 64'(64 * round + 8));
+        add_plain(0, 3, 64'h8054_0000 + 64'(64 * round));
+      end
+      commit_queue();
+    endfunction
+
+    // An AMO that misses behind a store buffer full of missing stores
+    function void build_amo_miss_sbfull();
+      for (int round = 0; round < 3; round++) begin
+        logic [63:0] amo_va = 64'h8056_0000 + 64'(4096 * round + 8 * round);
+        for (int line = 0; line < 12; line++)
+        add_plain(1, 3, 64'h8055_0000 + 64'(4096 * round + 64 * line + 8 * (line % 8)));
+        add(amo(amo_va, 2 + round % 2, `BSK_AMO_ADD + round));
+        add_plain(0, 3, amo_va & ~64'h7);
+        add_plain(0, 3, 64'h8055_0000 + 64'(4096 * round));
+      end
+      commit_queue();
+    endfunction
+
+    // R2: a trained store, amoadd, load loop, then SCs that fail after a steal
+    // with a younger load of the same address
+    function void build_amo_fwd();
+      for (int round = 0; round < 40; round++) begin
+        logic [63:0] va = 64'h8057_0000 + 64'(8 * (round % 2));
+        bsk_tb_op store = new();
+        bsk_tb_op add_op = amo(va, 3, `BSK_AMO_ADD);
+        bsk_tb_op load = new();
+        prog.fill(store, 1, 3, va);
+        prog.fill(load, 0, 3, va);
+        store.pc  = 64'h4000;
+        add_op.pc = 64'h4004;
+        load.pc   = 64'h4008;
+        add(store);
+        add(add_op);
+        add(load);
+      end
+      commit_queue();
+      phase_end.push_back(prog.ops.size());
+      for (int round = 0; round < 8; round++) begin
+        logic [63:0] va = 64'h8057_1000 + 64'(256 * round);
+        bsk_tb_op load = new();
+        steal_lines.push_back(48'(va));
+        lr_sc(va, 3, 0, round + 1);
+        queue[queue.size()-1].pc = 64'h4104;
+        prog.fill(load, 0, 3, va);
+        load.pc = 64'h4108;
+        add(load, round + 1);
+        commit_queue();
+        phase_end.push_back(prog.ops.size());
+      end
+    endfunction
+
+    // Pages of the SFENCE.VMA test and their targets in each round
+    localparam logic [63:0] RemapVa = 64'h1000_0000;
+    localparam logic [63:0] WalkVa = 64'h1000_D000;
+    localparam logic [63:0] MissVa = 64'h1000_E000;
+    localparam bit [7:0] SuperRw = 8'hC6;
+    logic [47:0] remap_pa[3] = '{48'h8001_0000, 48'h8001_E000, 48'h8001_0000};
+    logic [47:0] walk_pa[3] = '{48'h8001_D000, 48'h8001_F000, 48'h8001_F000};
+
+    function void remap(int round);
+      bsk_vm_space space = prog.space;
+      bsk_mem_pkg::page_tables().map(space.root[0], space.mode, RemapVa, remap_pa[round], 0, SuperRw);
+      bsk_mem_pkg::page_tables().map(space.root[0], space.mode, WalkVa, walk_pa[round], 0, SuperRw);
+    endfunction
+
+    // R5 and S5: a page remapped, a missing store ahead of SFENCE.VMA, and younger
+    // accesses that translate early or walk across the flush. The expected
+    // addresses of each round are drawn under that round's mapping.
+    function void build_sfence_walk();
+      bsk_vm_space space = prog.space;
+      bsk_mem_pkg::page_tables().map(space.root[0], space.mode, MissVa, 48'h8003_0000, 0, SuperRw);
+      remap(0);
+      prog.active_ctx = 1;
+
+      // Warm the TLB with the old entries
+      add_plain(0, 3, RemapVa);
+      add_plain(0, 3, RemapVa + 8);
+      add_plain(1, 3, RemapVa + 16);
+      add_plain(0, 3, MissVa);
+      queue[0].ctx_switch = 1;
+      commit_queue();
+      phase_end.push_back(prog.ops.size());
+
+      for (int round = 1; round < 3; round++) begin
+        remap(round);
+        add_plain(1, 3, MissVa + 64'(256 * round), round);
+        add(sfence(round == 1 ? 2'd0 : 2'd1, round == 1 ? 64'd0 : RemapVa, 16'd0), round);
+        add_plain(0, 3, RemapVa, round);
+        add_plain(0, 3, RemapVa + 8, round);
+        add_plain(0, 3, WalkVa + 64'(8 * round), round);
+        add_plain(1, 3, RemapVa + 24, round);
+        add_plain(0, 3, RemapVa + 24, round);
+        add_plain(0, 3, WalkVa + 64'(8 * round), round);
+        commit_queue();
+        phase_end.push_back(prog.ops.size());
+      end
+      remap(0);
+    endfunction
+
+    // Rollbacks while device loads, AMOs and SCs are performed
+    function void build_uc_rollback();
+      for (int round = 0; round < 10; round++) begin
+        logic [63:0] va = 64'h8058_0000 + 64'(64 * (round % 3) + 8 * (round % 4));
+        add(uncached_load(3, DeviceBase + 64'(8 * (round % 8))));
+        add_plain(0, 3, 64'h8058_1000 + 64'(64 * (round % 2)));
+        add(amo(va, 2 + round % 2, round % 9));
+        add_plain(1, 3, 64'h8058_1000 + 64'(64 * (round % 2)));
+        lr_sc(va, 3, round % 2 == 0);
+        add_plain(0, 3, va);
+      end
+      commit_queue();
+    endfunction
+  endclass
+
+  // Runtime state and checks of the operations performed at the commit point
+  class bsk_atomic_core;
+    bsk_core_model core;
+    bsk_atomic_gen gen;
+    bsk_tb_knobs knobs;
+    bsk_ref_model model;
+    bsk_reservation reservation;
+
+    // Operations taken out of the window by a rollback that may still complete
+    bsk_tb_op pending[$];
+    bsk_tb_op squashed[$];
+    bit performed_last;
+
+    // Loop SCs whose branch the horizon must not pass yet
+    bsk_tb_op open_loops[$];
+    bsk_tb_op retry_sc;
+    bit retry_pending;
+
+    // Interrupt and performed-operation rollbacks
+    bit irq_before_done[int];
+    bit irq_after_done[int];
+    bsk_tb_op irq_after_op;
+    bit perf_rolled[int];
+
+    // Counts
+    longint amo_committed;
+    longint lr_committed;
+    longint sc_committed;
+    longint unc_loads_committed;
+    longint sfence_committed;
+    longint refetches;
+    longint irq_before;
+    longint irq_after;
+    longint perf_rollbacks;
+    longint silent_performed;
+    longint retries;
+    longint sc_failed_loop;
+    int max_sb_backlog;
+    longint snoops_while_performed;
+
+    function new(bsk_core_model core_in, bsk_atomic_gen gen_in);
+      core = core_in;
+      gen = gen_in;
+      knobs = core_in.knobs;
+      model = core_in.model;
+      reservation = new();
+    endfunction
+
+    function void clear();
+      pending.delete();
+      squashed.delete();
+      open_loops.delete();
+      retry_pending = 0;
+      irq_after_op = null;
+      performed_last = 0;
+    endfunction
+
+    // The uncommitted LQ operation at a pointer
+    function bsk_tb_op op_at(lqp_t lq_ptr);
+      foreach (pending[i]) if (pending[i].lq_ptr == lq_ptr && !pending[i].committed) return pending[i];
+      foreach (core.window[i]) begin
+        bsk_tb_op op = core.window[i];
+        if (op.takes_lq() && op.lq_ptr == lq_ptr && !op.silent && !op.committed) return op;
+      end
+      return null;
+    endfunction
+
+    function bsk_ckpt youngest_ckpt_before(longint dseq);
+      bsk_ckpt best = null;
+      foreach (core.ckpts[i]) begin
+        if (!core.ckpts[i].wrong_path && core.ckpts[i].mark_prog >= 0 &&
+            core.ckpts[i].mark_dseq <= dseq)
+          best = core.ckpts[i];
+      end
+      return best;
+    endfunction
+
+    // Sample phase
+
+    // An operation is performed only at the commit point, after every older store
+    // has completed
+    function void sample_performed();
+      bsk_tb_op op;
+      bit performed = core.vif.m_cmt_performed;
+      if (performed) begin
+        op = op_at(core.vif.m_cmt_lq_ptr);
+        if (op == null)
+          tb_fail($sformatf(
+                  "m_cmt_performed with no operation outstanding at LQ pointer %h",
+                  core.vif.m_cmt_lq_ptr
+                  ));
+        if (!op.deferred())
+          tb_fail({"m_cmt_performed for an operation that is not performed at commit: ",
+                   op.describe()});
+        if (!op.performed) begin
+          if (ssn_before(core.vif.m_cmt_ssn_complete, op.ssn_older))
+            tb_fail($sformatf(
+                    "%s performed with ssn_complete %h before its older stores",
+                    op.describe(),
+                    core.vif.m_cmt_ssn_complete
+                    ));
+          op.performed = 1;
+          core.note({"performed ", op.describe()});
+          if (op.is_load()) irq_after_op = op;
+          if (op.is_amo() || op.is_sc()) begin
+            int backlog = int'(ssn_t'(core.vif.m_cmt_ssn_verify - core.vif.m_cmt_ssn_complete));
+            if (backlog > max_sb_backlog) max_sb_backlog = backlog;
+          end
+        end
+      end
+      performed_last = performed;
+    endfunction
+
+    // Committed stores ahead of each AMO, seen when it reaches the commit point
+    function void sample_backlog();
+      bsk_tb_op op = op_at(core.vif.m_cmt_lq_ptr);
+      if (op != null && op.is_amo()) begin
+        int backlog = int'(ssn_t'(core.vif.m_cmt_ssn_verify - core.vif.m_cmt_ssn_complete));
+        if (backlog > max_sb_backlog) max_sb_backlog = backlog;
+      end
+    endfunction
+
+    function bsk_tb_op find_result_op(int idx);
+      foreach (pending[i]) begin
+        if (pending[i].lq_ptr[7:0] == 8'(idx) && pending[i].state == OP_DEFERRED) return pending[i];
+      end
+      foreach (squashed[i]) begin
+        if (squashed[i].lq_ptr[7:0] == 8'(idx) && squashed[i].state == OP_DEFERRED) begin
+          bsk_tb_op op = squashed[i];
+          squashed.delete(i);
+          op.performed = 1;
+          pending.push_back(op);
+          return op;
+        end
+      end
+      return null;
+    endfunction
+
+    // Result checks by operation class
+    function void check_result(bsk_tb_op op, logic [1:0] status, logic [63:0] data);
+      bit first = op.state == OP_ISSUED;
+      if (status == `BSK_RES_DEFER && !op.deferred())
+        tb_fail({"DEFER result for an operation performed at issue: ", op.describe()});
+      if (first && status == `BSK_RES_DATA && op.deferred())
+        tb_fail({"DATA at issue for an operation performed at the commit point: ", op.describe()});
+      if (status != `BSK_RES_DATA || first) return;
+      if (op.is_sfence() && data != 0)
+        tb_fail($sformatf("SFENCE.VMA result %h, expected 0: %s", data, op.describe()));
+      if (op.is_sc() && data > 1)
+        tb_fail($sformatf("SC result %h is neither 0 nor 1: %s", data, op.describe()));
+    endfunction
+
+    // A value for a deferred operation, from the result or the replay port
+    function void take_value(bsk_tb_op op, logic [63:0] data, string source);
+      if (op.have_value && op.value != data)
+        tb_fail($sformatf(
+                "%s gave %h on the %s port, %h before", op.describe(), data, source, op.value));
+      op.value = data;
+      op.have_value = 1;
+      if (op.is_sc() && op.sc_loop && !op.wrong_path) loop_result(op);
+    endfunction
+
+    // A loop SC that failed sends the program round the loop again
+    function void loop_result(bsk_tb_op sc);
+      if (sc.value == 0 || sc.prog < 0 || (retry_sc != null && retry_sc.prog == sc.prog &&
+                                           retry_pending)) begin
+        if (sc.value == 0) close_loop(sc);
+        return;
+      end
+      if (core.source.ops[sc.prog].loop_id != sc.loop_id) begin
+        close_loop(sc);
+        return;
+      end
+      retries++;
+      sc_failed_loop++;
+      core.note({"loop SC failed, running the loop again: ", sc.describe()});
+      gen.retry(sc);
+      retry_sc = sc;
+      retry_pending = 1;
+    endfunction
+
+    function void retry_done();
+      retry_pending = 0;
+      close_loop(retry_sc);
+    endfunction
+
+    function void close_loop(bsk_tb_op sc);
+      bsk_tb_op still[$];
+      foreach (open_loops[i]) if (open_loops[i] != sc) still.push_back(open_loops[i]);
+      open_loops = still;
+    endfunction
+
+    // Dispatch of an operation: loop SCs hold the horizon until their result
+    function void dispatched(bsk_tb_op op);
+      if (op.silent) return;
+      if (op.is_sc() && op.sc_loop && !op.wrong_path) open_loops.push_back(op);
+    endfunction
+
+    function bit blocks_horizon(bsk_tb_op op);
+      foreach (open_loops[i]) if (open_loops[i].dseq < op.dseq) return 1;
+      return 0;
+    endfunction
+
+    // The performed operation at the commit point is silent on dispatch
+    function bit silent_expected(bsk_tb_op op, bit previous);
+      lqp_t commit = previous ? core.lq_commit : core.vif.m_cmt_lq_ptr;
+      bit performed = previous ? performed_last : core.vif.m_cmt_performed;
+      return op.takes_lq() && op.lq_ptr == commit && performed;
+    endfunction
+
+    // A silent dispatch of a performed operation names the original
+    function void silent_dispatch(bsk_tb_op op);
+      if (!op.deferred()) return;
+      foreach (squashed[i]) begin
+        if (squashed[i].prog == op.prog && squashed[i].lq_ptr == op.lq_ptr) begin
+          squashed[i].performed = 1;
+          pending.push_back(squashed[i]);
+          squashed.delete(i);
+          break;
+        end
+      end
+      foreach (pending[i]) begin
+        if (pending[i].prog == op.prog && !pending[i].committed) begin
+          silent_performed++;
+          break;
+        end
+      end
+    endfunction
+
+    // Replay value for a performed operation that has not committed yet
+    function bit replay_value(bsk_tb_op op, logic [63:0] data);
+      foreach (pending[i]) begin
+        if (pending[i].prog == op.prog && pending[i].lq_ptr == op.lq_ptr &&
+            !pending[i].committed) begin
+          take_value(pending[i], data, "replay");
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // Rollback to a checkpoint: keep what is performed or half committed
+    function void rollback(bsk_ckpt target);
+      foreach (core.window[i]) begin
+        bsk_tb_op op = core.window[i];
+        if (op.dseq < target.mark_dseq || op.silent) continue;
+        if ((op.performed && !op.committed) ||
+            (op.committed && op.takes_sq() && !op.is_store() && !op.sq_committed))
+          pending.push_back(op);
+        else if (op.state == OP_DEFERRED && !op.committed && !op.wrong_path) squashed.push_back(op);
+      end
+      begin
+        bsk_tb_op still[$];
+        foreach (open_loops[i]) begin
+          if (open_loops[i].dseq < target.mark_dseq || open_loops[i].performed)
+            still.push_back(open_loops[i]);
+        end
+        open_loops = still;
+      end
+      if (retry_pending && target.mark_prog <= retry_sc.prog + 1) retry_done();
+      while (squashed.size() > 8) void'(squashed.pop_front());
+    endfunction
+
+    // A rollback of our own this cycle
+    function bit plan_rollback(output logic [3:0] id);
+      bsk_tb_op op;
+      bsk_ckpt target;
+      id = 0;
+      if (core.vif.m_rbq_valid) return 0;
+
+      // Round the loop again once the SC has failed
+      if (retry_pending) begin
+        foreach (core.ckpts[i]) begin
+          if (!core.ckpts[i].wrong_path && core.ckpts[i].mark_prog == retry_sc.prog + 1) begin
+            id = core.ckpts[i].id;
+            return 1;
+          end
+        end
+        if (core.next_prog <= retry_sc.prog + 1 && !core.on_wrong_path) retry_done();
+      end
+
+      // Interrupts: never between a performed operation and its commit
+      if (knobs.irq_rollbacks && !core.vif.m_cmt_performed && !performed_last) begin
+        op = op_at(core.vif.m_cmt_lq_ptr);
+        if (op != null && op.is_load() && op.uncached && op.state == OP_DEFERRED &&
+            !op.performed && !irq_before_done.exists(op.prog)) begin
+          target = youngest_ckpt_before(op.dseq);
+          irq_before_done[op.prog] = 1;
+          if (target != null) begin
+            irq_before++;
+            id = target.id;
+            $display("[core] cycle %0d: interrupt before the device load %s", core.cycle,
+                     op.describe());
+            return 1;
+          end
+        end
+        if (irq_after_op != null && irq_after_op.committed &&
+            !irq_after_done.exists(irq_after_op.prog)) begin
+          op = irq_after_op;
+          irq_after_done[op.prog] = 1;
+          irq_after_op = null;
+          target = youngest_ckpt_before(op.dseq);
+          if (target != null) begin
+            irq_after++;
+            id = target.id;
+            $display("[core] cycle %0d: interrupt after the device load %s", core.cycle,
+                     op.describe());
+            return 1;
+          end
+        end
+      end
+
+      // Rollbacks while an operation is performed and its result outstanding
+      if (knobs.perf_rollback_pct != 0 && core.vif.m_cmt_performed &&
+          $urandom_range(99) < knobs.perf_rollback_pct) begin
+        op = op_at(core.vif.m_cmt_lq_ptr);
+        if (op != null && op.prog >= 0 && !perf_rolled.exists(op.prog)) begin
+          perf_rolled[op.prog] = 1;
+          target = youngest_ckpt_before(op.dseq);
+          if (target != null) begin
+            perf_rollbacks++;
+            id = target.id;
+            core.note({"rollback while performed: ", op.describe()});
+            return 1;
+          end
+        end
+      end
+      return 0;
+    endfunction
+
+    // Commit of the LQ part. Returns 1 when the operation is not a plain load.
+    function bit commit_lq(bsk_tb_op op);
+      if (op.deferred() && !op.is_sfence() && !op.performed)
+        tb_fail({"committed without m_cmt_performed first: ", op.describe()});
+      if (op.is_load() && op.uncached) begin
+        bsk_tb_op source_op = core.source.ops[op.prog];
+        unc_loads_committed++;
+        if (source_op.unc_requests != 1)
+          tb_fail($sformatf(
+                  "device load committed after %0d ReadNoSnoop requests: %s",
+                  source_op.unc_requests,
+                  op.describe()
+                  ));
+        return 0;
+      end
+      if (op.is_sfence()) begin
+        sfence_committed++;
+        if (!op.have_value) tb_fail({"SFENCE.VMA committed without a result: ", op.describe()});
+        return 1;
+      end
+      if (op.is_lr()) begin
+        lr_committed++;
+        core.final_wait.push_back(op);
+        return 1;
+      end
+      if (op.is_sc() || op.is_amo()) begin
+        if (!op.have_value) tb_fail({"committed before its result arrived: ", op.describe()});
+        if (op.is_sc()) sc_committed++;
+        else amo_committed++;
+        core.final_wait.push_back(op);
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    // Commit of the SQ part of an SC or AMO
+    function void commit_sq(bsk_tb_op op);
+      if (!op.have_value)
+        tb_fail({"ssn_verify passed an operation whose result has not arrived: ", op.describe()});
+      if (op.is_amo()) op.rmw_data = amo_compute(op.aux[3:0], op.size, op.value, op.data);
+      op.sq_committed = 1;
+      model.store_commit(op);
+      foreach (pending[i]) begin
+        if (pending[i] == op && op.committed) begin
+          pending.delete(i);
+          break;
+        end
+      end
+    endfunction
+
+    // Nothing younger than an operation performed at commit commits before it
+    function void check_store_order(bsk_tb_op store);
+      foreach (pending[i]) begin
+        if (!pending[i].committed && pending[i].deferred() && !pending[i].is_sfence())
+          tb_fail($sformatf(
+                  "%s committed before the older %s", store.describe(), pending[i].describe()));
+      end
+      foreach (core.window[i]) begin
+        bsk_tb_op op = core.window[i];
+        if (op.dseq >= store.dseq) break;
+        if (!op.committed && !op.silent && !op.wrong_path && op.deferred())
+          tb_fail($sformatf("%s committed before the older %s", store.describe(), op.describe()));
+      end
+    endfunction
+
+    // Pending operations that lq_commit has passed, before those of the window
+    function void commit_pending(lqp_t new_commit);
+      foreach (pending[i]) begin
+        bsk_tb_op op = pending[i];
+        if (op.committed || !lqp_before(op.lq_ptr, new_commit)) continue;
+        op.committed = 1;
+        op.commit_cycle = core.cycle;
+        core.committed_lq[op.prog] = op.lq_ptr;
+        if (!commit_lq(op)) begin
+          core.loads_committed++;
+          core.final_wait.push_back(op);
+        end
+      end
+      for (int i = pending.size() - 1; i >= 0; i--) begin
+        if (pending[i].committed && (!pending[i].takes_sq() || pending[i].sq_committed))
+          pending.delete(i);
+      end
+    endfunction
+
+    // The SC or AMO that ssn_verify reaches, kept across a rollback
+    function bsk_tb_op pending_ssn(ssn_t ssn);
+      foreach (pending[i]) if (pending[i].takes_sq() && pending[i].ssn == ssn) return pending[i];
+      return null;
+    endfunction
+
+    // Scoreboard of the committed value, in commit order
+    function bit final_value(bsk_tb_op op);
+      if (op.is_sc()) begin
+        reservation.sc_final(model, op);
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    function void after_final(bsk_tb_op op);
+      if (op.is_lr()) reservation.lr_final(op);
+    endfunction
+
+    // Every ReadNoSnoop belongs to the device load at the commit point, once
+    function void unc_request(logic [47:0] addr, logic [1:0] size);
+      bsk_tb_op op = op_at(core.vif.m_cmt_lq_ptr);
+      bsk_tb_op source_op;
+      if (op == null || !op.is_load() || !op.uncached)
+        tb_fail($sformatf(
+                "ReadNoSnoop %h with no device load at the commit point (lq_commit %h)",
+                addr,
+                core.vif.m_cmt_lq_ptr
+                ));
+      if (addr != op.byte_pa[0] || size != op.size)
+        tb_fail($sformatf(
+                "ReadNoSnoop %h size %0d for the device load %s", addr, size, op.describe()));
+      source_op = core.source.ops[op.prog];
+      source_op.unc_requests++;
+      if (source_op.unc_requests > 1)
+        tb_fail($sformatf("second ReadNoSnoop for the device load %s", op.describe()));
+      core.note({"ReadNoSnoop for ", op.describe()});
+    endfunction
+
+    // SFENCE.VMA refetch to the checkpoint opened right after it
+    function void refetch(logic [3:0] ckpt_id);
+      bsk_ckpt target = core.find_ckpt(ckpt_id);
+      bsk_tb_op fence_op;
+      if (target == null || target.mark_prog < 1)
+        tb_fail($sformatf("REFETCH request to checkpoint %0d, not opened after an SFENCE.VMA",
+                          ckpt_id));
+      fence_op = core.source.ops[target.mark_prog-1];
+      if (!fence_op.is_sfence())
+        tb_fail($sformatf(
+                "REFETCH request to checkpoint %0d, whose mark follows %s",
+                ckpt_id,
+                fence_op.describe()
+                ));
+      refetches++;
+    endfunction
+
+    function bit idle();
+      return pending.size() == 0 && !retry_pending && gen.queue.size() == 0;
+    endfunction
+
+    function void report();
+      $display(
+          "[atomics] AMO %0d LR %0d SC %0d (success %0d fail %0d) device loads %0d SFENCE.VMA %0d refetches %0d",
+          amo_committed, lr_committed, sc_committed, reservation.sc_success, reservation.sc_fail,
+          unc_loads_committed, sfence_committed, refetches);
+      $display(
+          "[atomics] loop retries %0d, interrupts before %0d after %0d, rollbacks while performed %0d, silent performed %0d, most committed stores ahead %0d",
+          retries, irq_before, irq_after, perf_rollbacks, silent_performed, max_sb_backlog);
+    endfunction
+  endclass
