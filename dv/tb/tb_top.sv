@@ -266,6 +266,40 @@ module tb_top;
   initial cycle_count = 0;
   always @(posedge clk) cycle_count <= cycle_count + 1;
 
+  // Atomics monitors
+  // A snoop to a reserved line may wait the specification's 64 cycles, plus the
+  // cycles the snoop pipe takes to reach the reservation check.
+  localparam longint SnoopHoldLimit = 64 + 8;
+  int walks_open;
+  longint walks_at_sfence;
+  longint snoop_wait;
+  longint snoop_wait_max;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walks_open <= 0;
+    end else begin
+      walks_open <= walks_open + int'(m_walk_valid && m_walk_ready) - int'(s_walkr_valid);
+    end
+  end
+
+  // Check the cluster traffic of the cycle against the operations at the commit point
+  function automatic void watch_atomics();
+    bsk_tb_op op;
+    if (core.atomics == null || core.in_reset) return;
+    if (m_creq_valid && m_creq_ready && m_creq_op == `BSK_CREQ_READ_NOSNOOP)
+      core.atomics.unc_request(m_creq_addr, m_creq_size);
+    op = core.atomics.op_at(core_if.m_cmt_lq_ptr);
+    if (s_csnp_valid && core_if.m_cmt_performed && op != null &&
+        s_csnp_addr == {op.byte_pa[0][47:6], 6'd0})
+      core.atomics.snoops_while_performed++;
+    if (core_if.m_cmt_performed && op != null && op.is_sfence() && walks_open != 0)
+      walks_at_sfence++;
+    if (s_csnp_valid && !s_csnp_ready) snoop_wait++;
+    else snoop_wait = 0;
+    if (snoop_wait > snoop_wait_max) snoop_wait_max = snoop_wait;
+  endfunction
+
   // Run one cycle of the core model
   task automatic step();
     @(negedge clk);
@@ -273,6 +307,7 @@ module tb_top;
     core.drive();
     #1;
     core.sample();
+    watch_atomics();
     in_replay = core.rpl_expect.size() != 0;
     if (cycle_count > longint'(knobs.max_cycles))
       $fatal(
@@ -500,11 +535,25 @@ module tb_top;
         l2.wb_lat_max = 400;
         l2.cwb_ready_pct = 40;
       end
-      "s1_cross": begin
+      "s1_cross", "uc_irq": begin
         l2.lat_min   = 300;
         l2.lat_short = 300;
         l2.lat_max   = 300;
       end
+      "uc_rollback", "amo_miss_sbfull": begin
+        l2.lat_min   = 200;
+        l2.lat_short = 300;
+        l2.lat_max   = 300;
+      end
+      "sfence_walk": begin
+        bsk_mem_pkg::bsk_walker_config walker = bsk_mem_pkg::walker_config();
+        l2.lat_min = 150;
+        l2.lat_short = 250;
+        l2.lat_max = 250;
+        walker.lat_min = 300;
+        walker.lat_max = 400;
+      end
+      "amo_snoop": l2.snoop_send_pct = 100;
       default: ;
     endcase
   endfunction
@@ -535,6 +584,87 @@ module tb_top;
     end
   endtask
 
+  // Wait for the other agents, with a limit
+  task automatic wait_agents(string what);
+    bsk_mem_pkg::bsk_l2_config l2 = bsk_mem_pkg::l2_config();
+    longint start = cycle_count;
+    while (l2.directed_ops.size() != 0 || l2.agents_active != 0) begin
+      step();
+      if (cycle_count - start > 5000) tb_fail({"other agent never finished: ", what});
+    end
+  endtask
+
+  // Steal the reservation of each gated SC: the LR commits, another agent writes
+  // the line, and only then may the SC issue
+  task automatic run_steal_rounds();
+    bsk_mem_pkg::bsk_l2_config l2 = bsk_mem_pkg::l2_config();
+    bsk_atomic_gen gen = core.source.atomics;
+    foreach (gen.steal_lines[round]) begin
+      int lr_prog = -1;
+      foreach (core.source.ops[i]) begin
+        if (core.source.ops[i].is_lr() && core.source.ops[i].gate == 0 &&
+            i + 1 < core.source.ops.size() && core.source.ops[i+1].is_sc() &&
+            core.source.ops[i+1].gate == round + 1) begin
+          lr_prog = i;
+          break;
+        end
+      end
+      if (lr_prog < 0) tb_fail($sformatf("steal round %0d has no LR", round));
+      while (!prog_committed(lr_prog)) step();
+      $display("[tb] cycle %0d: round %0d, LR committed, stealing line %h", cycle_count, round,
+               gen.steal_lines[round]);
+      l2.agent_write(gen.steal_lines[round] + 48'(8 * (round % 8)), {$urandom(), $urandom()},
+                     8'hFF);
+      wait_agents("steal of a reserved line");
+      core.gate_open = round + 1;
+    end
+  endtask
+
+  // SFENCE.VMA rounds: remap the pages once the older accesses have committed
+  task automatic run_sfence_rounds();
+    bsk_atomic_gen gen = core.source.atomics;
+    foreach (gen.phase_end[round]) begin
+      if (round == gen.phase_end.size() - 1) break;
+      while (!prog_committed(gen.phase_end[round] - 1)) step();
+      gen.remap(round + 1);
+      $display("[tb] cycle %0d: SFENCE.VMA round %0d, pages remapped", cycle_count, round + 1);
+      core.gate_open = round + 1;
+    end
+  endtask
+
+  // Per-cycle traffic of the atomics tests
+  int amo_snoop_due[int];
+  longint contend_next;
+  longint contend_writes;
+
+  function automatic void atomic_traffic();
+    bsk_mem_pkg::bsk_l2_config l2 = bsk_mem_pkg::l2_config();
+    bsk_tb_op op;
+    if (core.atomics == null) return;
+
+    // Contending agent on the loop line
+    if (knobs.contend_gap != 0 && cycle_count >= contend_next && l2.directed_ops.size() == 0) begin
+      l2.agent_write(core.source.atomics.contend_line + 48'(8 * $urandom_range(7)),
+                     {$urandom(), $urandom()}, 8'h0F);
+      contend_writes++;
+      contend_next = cycle_count + longint'(knobs.contend_gap) +
+          longint'($urandom_range(knobs.contend_gap));
+    end
+
+    // Snoop of an AMO's line a few cycles after it reaches the commit point
+    if (knobs.name == "amo_snoop") begin
+      op = core.atomics.op_at(core_if.m_cmt_lq_ptr);
+      if (op != null && op.is_amo() && !amo_snoop_due.exists(op.prog))
+        amo_snoop_due[op.prog] = int'(cycle_count) + op.prog % 8;
+      foreach (amo_snoop_due[prog]) begin
+        if (amo_snoop_due[prog] == int'(cycle_count)) begin
+          bsk_tb_op amo_op = core.source.ops[prog];
+          l2.agent_write({amo_op.byte_pa[0][47:3], 3'd0}, {$urandom(), $urandom()}, 8'hFF);
+        end
+      end
+    end
+  endfunction
+
   // Snoops at the dirty lines of one set while they are evicted
   function automatic void wbb_agents();
     bsk_mem_pkg::bsk_l2_config l2 = bsk_mem_pkg::l2_config();
@@ -542,6 +672,67 @@ module tb_top;
     if (cycle_count % 40 != 0 || l2.directed_ops.size() > 2) return;
     if ($urandom_range(1) == 0) l2.agent_read(line);
     else l2.agent_write(line + 48'(8 * $urandom_range(7)), {$urandom(), $urandom()}, 8'hFF);
+  endfunction
+
+  // Covers of the atomics tests
+  function automatic void atomic_checks();
+    bsk_atomic_core atomics = core.atomics;
+    bsk_reservation reservation = atomics.reservation;
+    atomics.report();
+    $display(
+        "[tb] covers: snoops while performed %0d, walks open at SFENCE.VMA %0d, contending writes %0d, longest snoop hold %0d",
+        atomics.snoops_while_performed, walks_at_sfence, contend_writes, snoop_wait_max);
+    case (knobs.name)
+      "atomic_random":
+      if (atomics.amo_committed == 0 || atomics.sc_committed == 0 || atomics.lr_committed == 0 ||
+          atomics.unc_loads_committed == 0 || atomics.sfence_committed == 0 ||
+          atomics.refetches == 0)
+        tb_fail("the random mix committed no AMO, LR, SC, device load or SFENCE.VMA");
+      "sc_stolen": begin
+        if (reservation.sc_fail < 6 || reservation.sc_success < 6)
+          tb_fail($sformatf(
+                  "%0d SCs failed and %0d succeeded, expected a failure and a success per round",
+                  reservation.sc_fail,
+                  reservation.sc_success
+                  ));
+        if (snoop_wait_max > SnoopHoldLimit)
+          tb_fail($sformatf(
+                  "a snoop was held off for %0d cycles, the bound is %0d",
+                  snoop_wait_max,
+                  SnoopHoldLimit
+                  ));
+      end
+      "lrsc_contend":
+      if (reservation.sc_success != 24 || contend_writes == 0)
+        tb_fail($sformatf(
+                "%0d of 24 LR/SC loops succeeded with %0d contending writes",
+                reservation.sc_success,
+                contend_writes
+                ));
+      "amo_snoop":
+      if (atomics.amo_committed != 24 || atomics.snoops_while_performed == 0)
+        tb_fail("no snoop met a performed AMO on its line");
+      "uc_irq":
+      if (atomics.irq_before == 0 || atomics.irq_after == 0 || atomics.unc_loads_committed != 8)
+        tb_fail("no interrupt just before or just after a performed device load");
+      "sfence_walk":
+      if (atomics.refetches < 2 || walks_at_sfence == 0)
+        tb_fail("no SFENCE.VMA refetch, or no walk in flight at a flush");
+      "amo_miss_sbfull":
+      if (atomics.max_sb_backlog < `BSK_SB_N)
+        tb_fail($sformatf(
+                "at most %0d committed stores were ahead of an AMO, the store buffer holds %0d",
+                atomics.max_sb_backlog,
+                `BSK_SB_N
+                ));
+      "amo_fwd":
+      if (atomics.amo_committed < 40 || reservation.sc_fail < 8)
+        tb_fail("the trained AMO loop or the stolen SCs did not run");
+      "uc_rollback":
+      if (atomics.perf_rollbacks == 0 || atomics.silent_performed == 0)
+        tb_fail("no rollback while an operation was performed");
+      default: ;
+    endcase
   endfunction
 
   // Test-specific checks after the traffic
@@ -559,7 +750,8 @@ module tb_top;
     $display("[tb] covers: rollbacks behind completed stores %0d, snoops during replay %0d",
              core.rollbacks_behind_complete, snoops_in_replay);
 
-    if (knobs.vm_mode != 0 && (core.traps == 0 || core.ctx_switches < 2))
+    if (knobs.vm_mode != 0 && knobs.name != "sfence_walk" &&
+        (core.traps == 0 || core.ctx_switches < 2))
       tb_fail("translation test reached no trap or fewer than two context switches");
     if (knobs.fence_pct != 0 && (core.fence_held_loads == 0 || model.unc_seen == 0))
       tb_fail("fence test held no load behind a fence or sent no device write");
@@ -573,6 +765,7 @@ module tb_top;
       tb_fail("no rollback behind completed stores with a snoop during replay");
     if (knobs.name == "s1_cross" && model.early_visible == 0)
       tb_fail("no crossing store was shown by the L1 before it completed");
+    if (core.atomics != null) atomic_checks();
 
     // A dropped store sets BUS_ERROR, which holds m_err_irq until written with 1
     if (knobs.err_store_pct != 0) begin
@@ -619,6 +812,8 @@ module tb_top;
     if (knobs.name == "csr_regs") csr_register_test();
     $display("[tb] cycle %0d: traffic starts", cycle_count);
     if (knobs.name == "s1_cross") run_s1_rounds();
+    if (knobs.name == "sc_stolen" || knobs.name == "amo_fwd") run_steal_rounds();
+    if (knobs.name == "sfence_walk") run_sfence_rounds();
 
     total_loads = 0;
     for (int i = 0; i < knobs.ops; i++) total_loads += longint'(core.source.get(i).is_load());
@@ -641,6 +836,7 @@ module tb_top;
         core.csr_read(`BSK_CSR_CNT_BASE + 12'd2);
       end
       if (knobs.check_wbb) wbb_agents();
+      atomic_traffic();
       if (knobs.reset_mid && !reset_done && core.loads_committed > total_loads / 3) begin
         reset_done = 1;
         reset_mid_traffic();
@@ -667,19 +863,19 @@ module tb_top;
 
     read_counters();
     if (!knobs.reset_mid) begin
-      // A committed FENCE may count as a load or not
-      if (counter(
-              0
-          ) != core.loads_committed && counter(
-              0
-          ) != core.loads_committed + core.fences_committed)
+      // A committed FENCE, LR, SC, AMO or SFENCE.VMA may count as a load or not
+      automatic longint others = core.fences_committed;
+      if (core.atomics != null)
+        others += core.atomics.lr_committed + core.atomics.sc_committed +
+            core.atomics.amo_committed + core.atomics.sfence_committed;
+      if (counter(0) < core.loads_committed || counter(0) > core.loads_committed + others)
         tb_fail($sformatf(
-                "cnt_load %0d, %0d loads and %0d fences committed",
+                "cnt_load %0d, %0d loads and %0d fences and atomics committed",
                 counter(
                     0
                 ),
                 core.loads_committed,
-                core.fences_committed
+                others
                 ));
       if (counter(10) != core.stores_verified)
         tb_fail($sformatf("cnt_stor %0d, %0d stores committed", counter(10), core.stores_verified));

@@ -185,3 +185,24 @@ top_s1_cross_FILES := $(TOP_TB_FILES)
 top_s1_cross_DEFINES :=
 top_s1_cross_BUILD := top_tb
 top_s1_cross_PLUSARGS := +test=s1_cross $(TOP_L2_ARGS)
+
+# Atomics, ordering and uncached loads
+# The SFENCE.VMA test serves every walk late, so that a walk is in flight when
+# the flush lands.
+TOP_ATOMIC_TESTS := top_atomic_random top_sc_stolen top_lrsc_contend top_amo_snoop top_uc_irq \
+  top_uc_error top_sfence_walk top_amo_miss_sbfull top_amo_fwd top_uc_rollback
+TOP_TESTS += $(TOP_ATOMIC_TESTS)
+$(foreach test,$(TOP_ATOMIC_TESTS),$(eval $(test)_TOP := tb_top))
+$(foreach test,$(TOP_ATOMIC_TESTS),$(eval $(test)_FILES := $(TOP_TB_FILES)))
+$(foreach test,$(TOP_ATOMIC_TESTS),$(eval $(test)_DEFINES :=))
+$(foreach test,$(TOP_ATOMIC_TESTS),$(eval $(test)_BUILD := top_tb))
+top_atomic_random_PLUSARGS := +test=atomic_random +seed=60 $(TOP_AGENT_ARGS)
+top_sc_stolen_PLUSARGS := +test=sc_stolen +seed=61 $(TOP_L2_ARGS)
+top_lrsc_contend_PLUSARGS := +test=lrsc_contend +seed=62 $(TOP_L2_ARGS)
+top_amo_snoop_PLUSARGS := +test=amo_snoop +seed=63 $(TOP_L2_ARGS)
+top_uc_irq_PLUSARGS := +test=uc_irq +seed=64 $(TOP_L2_ARGS)
+top_uc_error_PLUSARGS := +test=uc_error +seed=65 $(TOP_L2_ARGS)
+top_sfence_walk_PLUSARGS := +test=sfence_walk +seed=66 $(TOP_L2_ARGS)
+top_amo_miss_sbfull_PLUSARGS := +test=amo_miss_sbfull +seed=67 $(TOP_L2_ARGS)
+top_amo_fwd_PLUSARGS := +test=amo_fwd +seed=68 $(TOP_L2_ARGS)
+top_uc_rollback_PLUSARGS := +test=uc_rollback +seed=69 $(TOP_L2_ARGS)
