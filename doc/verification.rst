@@ -19,9 +19,12 @@ File                               Contents
 ``dv/tb/bsk_tb_pkg.sv``            knobs of each test, the operation record, modulo compares
 ``dv/tb/core/bsk_core_if.sv``      core-side port bundle used by the core model
 ``dv/tb/core/bsk_core_pkg.sv``     program generator and core model
+``dv/tb/core/bsk_core_atomic.svh`` atomics, uncached loads and SFENCE.VMA in the generator and
+                                   the core model, directed atomics programs
 ``dv/tb/ref/bsk_vm_pkg.sv``        translation contexts, test page tables and PMP regions,
                                    expected translation and fault of an access
 ``dv/tb/ref/bsk_ref_pkg.sv``       reference model, memory observer, scoreboard
+``dv/tb/ref/bsk_atomic_ref.svh``   AMO results and the LR/SC reservation rule
 ``dv/assert/bsk_lsu_ports_sva.sv`` bound assertions and cover points on the core-side ports
 ``dv/top/test.mk``                 the registered top-level tests
 ================================== ===========================================================
@@ -68,8 +71,8 @@ share of accesses is misaligned, and some cross a line or a page. PCs repeat
 every 64 operations so that the forwarding predictor can train. Some tests add
 FENCE operations with random predecessor and successor sets, aligned stores to
 the device page at ``0x0100_0000`` in the I/O range, or accesses to lines that
-the L2 answers with Error. Uncached loads, LR, SC, AMO and SFENCE.VMA are not
-generated, because the unit that performs them is not built yet.
+the L2 answers with Error. The atomics tests add AMOs, LR/SC pairs and loops,
+uncached loads and SFENCE.VMA, which are described in their own section below.
 
 The core model dispatches up to three slots per cycle (two LQ, one SQ) in
 program order and respects ``s_disp_ready``. It places checkpoint markers at
@@ -198,6 +201,60 @@ rollback request takes the value that the replay port delivers for it after the
 rollback instead. A committed load waits 16 cycles for such a request before its
 value is checked.
 
+Atomics, uncached loads and SFENCE.VMA
+--------------------------------------
+
+The generator draws AMOs of every function in W and D form, LR/SC pairs, device
+loads of every size from the page at ``0x0100_0000``, and SFENCE.VMA with random
+flags. Atomics use aligned addresses in the hot lines, so that other agents
+write the reserved lines. The acquire and release flags are drawn at random and
+sent in ``s_disp_aux`` bits 7 and 6. Half of the LR/SC pairs are loops. A loop SC
+holds the horizon until its result arrives, and a failed SC sends the core back
+to the checkpoint that it opens right after the SC. The program then runs the
+LR and SC again before the rest of the program. The core also opens a
+checkpoint right after every SFENCE.VMA (core rule 2) and answers a REFETCH
+request with a rollback to the checkpoint it names.
+
+An AMO, SC or LR is issued on the load port of its LQ parity with its address in
+``s_ld_base`` and a zero immediate. The AMO or SC operand goes to the store-data
+port. SFENCE.VMA carries rs1 in ``s_ld_base`` and rs2 in ``s_ld_asid``. These
+operations take no prediction. The core expects a DEFER result for an AMO, SC,
+SFENCE.VMA and uncached load, and a later DATA or FAULT on the same port.
+
+The core follows ``m_cmt_performed``. An operation that a rollback squashes after
+it was performed is kept aside. Its value may then arrive on the load-result
+port or on the replay port of its silent copy, and both must agree. The core
+treats its commit exactly as if no rollback had happened.
+
+The reference model adds these rules:
+
+======================================= ==========================================================
+Operation                               Expected behaviour
+======================================= ==========================================================
+AMO                                     returns the old value (sign-extended for W) and writes the
+                                        function of the old value and the operand (low 32 bits for
+                                        W). The old value is checked like a load. When the write
+                                        becomes memory, memory must still hold the old value.
+LR                                      checked like a load. Its commit sets the reservation on its
+                                        64-byte line.
+SC                                      returns 0 or 1. A success needs a reservation on the same
+                                        line and no other-agent write to that line between the LR's
+                                        commit and the cycle the SC's bytes became memory. Every
+                                        SC clears the reservation. A failed SC completes its SSN and
+                                        writes no byte.
+uncached load                           checked like a load against device memory. Exactly one
+                                        ReadNoSnoop, sent while ``lq_commit`` sits at the load, with
+                                        its address and size.
+SFENCE.VMA                              result 0, then a REFETCH request to the checkpoint whose mark
+                                        follows it. Younger accesses must use the new translation.
+======================================= ==========================================================
+
+Interrupts are modelled as rollbacks. They are never sent while
+``m_cmt_performed`` is high (core rule 5). In ``top_uc_irq`` one interrupt comes
+when a device load sits at ``lq_commit`` with its DEFER result but is not yet
+performed, and another in the cycle after ``lq_commit`` has passed a performed
+device load. Each goes to the youngest checkpoint at or before the load.
+
 Checks
 ------
 
@@ -245,6 +302,19 @@ CSR reset values, writes, error on unknown       ``tb_top`` (``top_csr_regs``)
 addresses
 payload stable while ``valid`` is high and       ``bsk_lsu_ports_sva``
 ``ready`` low, no transfer in reset
+AMO old value, AMO written value and atomicity   reference model and scoreboard
+SC success only when the reservation allows it,  reservation model
+and a failed SC writes nothing
+DEFER only for operations performed at commit,   core model
+and a final result for each
+performed only at ``lq_commit`` with every older core model
+store complete, and seen performed before commit
+exactly one ReadNoSnoop per uncached load, only  core model and ``tb_top``
+at the commit point
+no store younger than a performed operation      core model
+commits before it
+REFETCH names the checkpoint after SFENCE.VMA    core model
+LR/SC loop succeeds within 8 attempts            core model
 ================================================ ==================================================
 
 At the end of a test the core model waits until every operation has committed
@@ -292,6 +362,19 @@ reading below.
   context switch.
 - PMP follows the privileged architecture: the lowest-numbered entry that
   matches any byte of a part decides, and it must match every byte of the part.
+- The acquire and release flags of atomics are sent in ``s_disp_aux`` bits 7 and
+  6, and the unit must give the same results whatever their value.
+- ``m_cmt_performed`` is high for at least one cycle before ``lq_commit`` passes
+  an AMO, SC or uncached load. It may or may not rise for SFENCE.VMA.
+- ``cnt_load`` may count LR, SC, AMO and SFENCE.VMA or not. ``cnt_stor`` counts SC
+  and AMO, because each takes an SSN.
+- A reservation is cleared by every SC and by another agent's write to its line.
+  A store of the unit's own does not clear it.
+- A snoop of a reserved line that no drain entry locks waits at most 72 cycles
+  for ``s_csnp_ready``, which is the specification's 64 cycles plus 8 for the
+  snoop pipe.
+- A ReadNoSnoop carries the physical address of the first byte and the size of
+  the load.
 
 Tests
 -----
@@ -337,6 +420,28 @@ Test                        Program and conditions
 ``top_reset_busy``          reset while most MSHRs wait for a 300-cycle L2, traffic in the first
                             cycle after it
 ``top_s1_cross``            second review case S1 in six rounds, described below
+``top_atomic_random``       3,000 operations with AMOs, LR/SC pairs and loops, device loads and
+                            stores, fences, SFENCE.VMA and acquire and release flags, with wrong
+                            paths, random rollbacks, rollbacks while an operation is performed,
+                            and other agents writing the hot lines
+``top_sc_stolen``           six LR/SC loops whose SC is held until another agent has written the
+                            reserved line, then a younger load of the SC's address
+``top_lrsc_contend``        24 LR/SC loops on one line while another agent writes it every 40 to
+                            80 cycles
+``top_amo_snoop``           24 AMOs of every function, each met by an other-agent write to its
+                            doubleword 0 to 7 cycles after it reaches the commit point
+``top_uc_irq``              eight device loads behind a 300-cycle L2, each with an interrupt
+                            just before it is performed and another just after it commits
+``top_uc_error``            device loads answered with Error, each followed by a store and a load
+``top_sfence_walk``         Sv39 page remapped twice, a missing store ahead of SFENCE.VMA (all,
+                            then by address), younger loads and stores to the remapped page and a
+                            load whose walk is still in flight at the flush
+``top_amo_miss_sbfull``     an AMO to a missing line behind twelve committed stores to missing
+                            lines, in three rounds
+``top_amo_fwd``             a trained loop of store, amoadd and load of one address, then eight SCs
+                            that fail after a steal with a younger load of the same address
+``top_uc_rollback``         rollbacks while a device load, an AMO or an SC is performed and its
+                            result outstanding
 =========================== ========================================================================
 
 ``top_s1_cross`` first owns six lines and reads a flag line. Each round then
@@ -410,6 +515,18 @@ error on a read and on an ownership     ``top_bus_error``                       
 request
 reset with MSHRs busy                   ``top_reset_busy``                          ``a_reset_outputs``
 second review S1                        ``top_s1_cross``                            own bytes shown early
+AMO functions, W and D, atomicity       ``top_atomic_random``, ``top_amo_snoop``    snoops while performed
+LR/SC reservation, stolen reservation,  ``top_sc_stolen``, ``top_lrsc_contend``,    failed and successful SCs,
+forward progress                        ``top_atomic_random``                       loop retries
+AMO or SC never forwards (R2)           ``top_amo_fwd``                             failed SCs with a younger load
+SFENCE.VMA refetch (R5), walk across    ``top_sfence_walk``                         refetches, walks open at a flush
+a flush (S5)
+performed and committed apart, error    ``top_uc_error``, ``top_uc_rollback``,      rollbacks while performed,
+result, rollback while performed (R6)   ``top_atomic_random``                       silent performed operations
+interrupts around a performed device    ``top_uc_irq``                              interrupts before and after
+load (S3)
+AMO that misses behind a full store     ``top_amo_miss_sbfull``                     most committed stores ahead of
+buffer                                                                              an AMO
 ======================================= =========================================== =================================
 
 ``tb_top`` prints the cover counts of the directed tests in ``[tb] covers:``
@@ -423,29 +540,23 @@ tests themselves.
 Not covered yet
 ---------------
 
-LR, SC, AMO, SFENCE.VMA and uncached loads are not driven, because the atomics
-and ordering unit is not built. Mode changes under traffic, with their SPLIT
-rollbacks under DSC off, are not driven either. Spike traces are not replayed
-yet.
+Mode changes under traffic, with their SPLIT rollbacks under DSC off, are not
+driven. Spike traces are not replayed yet. The atomics tests are in the suite
+and stay in the known-issues list until the atomics and ordering unit is merged.
+No faulting or misaligned atomic, and no AMO or SC answered with Error, is
+generated yet.
 
-These cases wait for the atomics and ordering unit, and each becomes a directed
-test when it lands:
+The walker model reads the page tables when it replies, so a walk that started
+before an SFENCE.VMA always returns the new PTE. ``top_sfence_walk`` therefore
+shows that a walk in flight at a flush ends correctly, but it cannot show that
+a stale reply is dropped (second review S5). A PTE store of the core is made
+by the testbench as a direct page-table write, because the page-table pool lies
+outside every PMA region that the core may access.
 
 =========================================== ==============================================
 Case                                        Test to add
 =========================================== ==============================================
-second review S3: an interrupt between a    uncached device load taking 300 cycles, the
-performed operation and its commit, and an  core rolling back before it and again after
-error result on a performed operation       it; an error result followed by a rollback
-second review S5: a walk outstanding across page remapped by a store, SFENCE.VMA while a
-SFENCE.VMA                                  younger load's walk is in flight, refetched
-                                            load must use the new page
-design review R2: forwarding from an AMO    trained amoadd then load loop; SC failing
-or SC                                       after a stolen reservation with a younger load
-design review R5: SFENCE.VMA refetch        remap, SFENCE.VMA, early load and store
-design review R6: performed operations      uncached load with an error response followed
-                                            by a store; rollback while an uncached load,
-                                            AMO and SC are outstanding
 design review R7: mode change latency       each mode with a full store buffer and with
                                             an outstanding miss, and a polling loop
+second review S5 with a stale walk reply    a walker that reads the PTE at the request
 =========================================== ==============================================
