@@ -429,7 +429,8 @@ Test                        Program and conditions
 ``top_lrsc_contend``        24 LR/SC loops on one line while another agent writes it every 40 to
                             80 cycles
 ``top_amo_snoop``           24 AMOs of every function, each met by an other-agent write to its
-                            doubleword 0 to 7 cycles after it reaches the commit point
+                            doubleword 0 to 7 cycles after it reaches the commit point, or 0 to 3
+                            cycles after it is performed in every other round
 ``top_uc_irq``              eight device loads behind a 300-cycle L2, each with an interrupt
                             just before it is performed and another just after it commits
 ``top_uc_error``            device loads answered with Error, each followed by a store and a load

@@ -293,7 +293,7 @@ module tb_top;
     if (s_csnp_valid && core_if.m_cmt_performed && op != null &&
         s_csnp_addr == {op.byte_pa[0][47:6], 6'd0})
       core.atomics.snoops_while_performed++;
-    if (core_if.m_cmt_performed && op != null && op.is_sfence() && walks_open != 0)
+    if (core_if.m_rbq_valid && core_if.m_rbq_kind == `BSK_RBQ_REFETCH && walks_open != 0)
       walks_at_sfence++;
     if (s_csnp_valid && !s_csnp_ready) snoop_wait++;
     else snoop_wait = 0;
@@ -651,11 +651,15 @@ module tb_top;
           longint'($urandom_range(knobs.contend_gap));
     end
 
-    // Snoop of an AMO's line a few cycles after it reaches the commit point
+    // Snoop of an AMO's line a few cycles after it reaches the commit point, or
+    // after it is performed in every other round
     if (knobs.name == "amo_snoop") begin
       op = core.atomics.op_at(core_if.m_cmt_lq_ptr);
-      if (op != null && op.is_amo() && !amo_snoop_due.exists(op.prog))
-        amo_snoop_due[op.prog] = int'(cycle_count) + op.prog % 8;
+      if (op != null && op.is_amo() && !amo_snoop_due.exists(op.prog)) begin
+        int round = op.prog / 3;
+        if (round % 2 == 0) amo_snoop_due[op.prog] = int'(cycle_count) + round % 8;
+        else if (core_if.m_cmt_performed) amo_snoop_due[op.prog] = int'(cycle_count) + round % 4;
+      end
       foreach (amo_snoop_due[prog]) begin
         if (amo_snoop_due[prog] == int'(cycle_count)) begin
           bsk_tb_op amo_op = core.source.ops[prog];

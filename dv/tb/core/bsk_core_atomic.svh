@@ -27,9 +27,6 @@
     int loop_attempts[int];
 
     // Directed-test bookkeeping
-    int lr_progs[$];
-    int sc_progs[$];
-    int amo_progs[$];
     int phase_end[$];
     logic [47:0] steal_lines[$];
     logic [47:0] contend_line;
@@ -116,9 +113,6 @@
       bsk_tb_op op = queue.pop_front();
       op.prog = index;
       if (op.pc == 0) op.pc = 64'h1000 + 64'(index[5:0]) * 64'd4;
-      if (op.is_lr()) lr_progs.push_back(index);
-      if (op.is_sc()) sc_progs.push_back(index);
-      if (op.is_amo()) amo_progs.push_back(index);
       if (op.is_sfence() || op.sc_loop) marker_at[index+1] = 1;
       return op;
     endfunction
@@ -426,7 +420,6 @@
     longint perf_rollbacks;
     longint silent_performed;
     longint retries;
-    longint sc_failed_loop;
     int max_sb_backlog;
     longint snoops_while_performed;
 
@@ -476,6 +469,7 @@
       bit performed = core.vif.m_cmt_performed;
       if (performed) begin
         op = op_at(core.vif.m_cmt_lq_ptr);
+        if (op == null) op = claim_squashed(core.vif.m_cmt_lq_ptr);
         if (op == null)
           tb_fail($sformatf(
                   "m_cmt_performed with no operation outstanding at LQ pointer %h",
@@ -512,18 +506,27 @@
       end
     endfunction
 
-    function bsk_tb_op find_result_op(int idx);
-      foreach (pending[i]) begin
-        if (pending[i].lq_ptr[7:0] == 8'(idx) && pending[i].state == OP_DEFERRED) return pending[i];
-      end
+    // A squashed operation turns out to have been performed in the rollback cycle
+    function bsk_tb_op claim_squashed(lqp_t lq_ptr);
       foreach (squashed[i]) begin
-        if (squashed[i].lq_ptr[7:0] == 8'(idx) && squashed[i].state == OP_DEFERRED) begin
+        if (squashed[i].lq_ptr == lq_ptr && squashed[i].state == OP_DEFERRED) begin
           bsk_tb_op op = squashed[i];
           squashed.delete(i);
           op.performed = 1;
           pending.push_back(op);
           return op;
         end
+      end
+      return null;
+    endfunction
+
+    function bsk_tb_op find_result_op(int idx);
+      foreach (pending[i]) begin
+        if (pending[i].lq_ptr[7:0] == 8'(idx) && pending[i].state == OP_DEFERRED) return pending[i];
+      end
+      foreach (squashed[i]) begin
+        if (squashed[i].lq_ptr[7:0] == 8'(idx) && squashed[i].state == OP_DEFERRED)
+          return claim_squashed(squashed[i].lq_ptr);
       end
       return null;
     endfunction
@@ -544,12 +547,13 @@
 
     // A value for a deferred operation, from the result or the replay port
     function void take_value(bsk_tb_op op, logic [63:0] data, string source);
+      bit first = !op.have_value;
       if (op.have_value && op.value != data)
         tb_fail($sformatf(
                 "%s gave %h on the %s port, %h before", op.describe(), data, source, op.value));
       op.value = data;
       op.have_value = 1;
-      if (op.is_sc() && op.sc_loop && !op.wrong_path) loop_result(op);
+      if (first && op.is_sc() && op.sc_loop && !op.wrong_path) loop_result(op);
     endfunction
 
     // A loop SC that failed sends the program round the loop again
@@ -564,7 +568,6 @@
         return;
       end
       retries++;
-      sc_failed_loop++;
       core.note({"loop SC failed, running the loop again: ", sc.describe()});
       gen.retry(sc);
       retry_sc = sc;
@@ -861,7 +864,7 @@
     endfunction
 
     function bit idle();
-      return pending.size() == 0 && !retry_pending && gen.queue.size() == 0;
+      return pending.size() == 0 && !retry_pending;
     endfunction
 
     function void report();
