@@ -224,7 +224,7 @@ SFENCE.VMA and uncached load, and a later DATA or FAULT on the same port.
 The core follows ``m_cmt_performed``. An operation that a rollback squashes after
 it was performed is kept aside. Its value may then arrive on the load-result
 port or on the replay port of its silent copy, and both must agree. The core
-treats its commit exactly as if no rollback had happened.
+treats its commit as if no rollback had happened.
 
 The reference model adds these rules:
 

@@ -164,7 +164,7 @@
       loop_attempts[id]++;
       lr_again = loop_lr[id].copy();
       sc_again = loop_sc[id].copy();
-      lr_again.pc = sc.pc - 4;
+      lr_again.pc = prog.ops[sc.prog-1].pc;
       sc_again.pc = sc.pc;
 
       // The untaken rest of the program follows the operations already generated
@@ -805,6 +805,12 @@
         if (pending[i].committed && (!pending[i].takes_sq() || pending[i].sq_committed))
           pending.delete(i);
       end
+    endfunction
+
+    // A performed operation kept across a rollback is older than the whole window
+    function bsk_tb_op oldest_pending();
+      foreach (pending[i]) if (!pending[i].committed) return pending[i];
+      return null;
     endfunction
 
     // The SC or AMO that ssn_verify reaches, kept across a rollback

@@ -1639,7 +1639,9 @@ package bsk_core_pkg;
     // expects to fault with this cause and tval
     function void check_fault_request();
       bsk_tb_op op = null;
+      if (atomics != null) op = atomics.oldest_pending();
       foreach (window[i]) begin
+        if (op != null) break;
         if (window[i].committed || window[i].silent || window[i].wrong_path) continue;
         op = window[i];
         break;
