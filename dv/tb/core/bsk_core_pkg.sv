@@ -15,6 +15,8 @@ package bsk_core_pkg;
   import bsk_vm_pkg::*;
   import bsk_ref_pkg::*;
 
+  `include "dv/tb/core/bsk_spike_trace.svh"
+
   // Live checkpoint as the core sees it
   class bsk_ckpt;
     logic [3:0] id;
@@ -51,9 +53,11 @@ package bsk_core_pkg;
     int active_ctx;
     int no_switch_prog = -1;
     int unc_count;
+    bsk_spike_program spike;
 
     function new(bsk_tb_knobs knobs_in);
       bsk_ctx machine = new();
+      string spike_dir;
       knobs = knobs_in;
       contexts.push_back(machine);
       gen_ctx = 0;
@@ -76,6 +80,10 @@ package bsk_core_pkg;
       if (knobs.name == "mshr_full" || knobs.name == "reset_busy") add_mshr_misses();
       if (knobs.name == "wbb_full") add_set_evictions();
       if (knobs.name == "s1_cross") add_s1_case();
+      if ($value$plusargs("spike=%s", spike_dir)) begin
+        spike = new(spike_dir);
+        spike.fill_program(this);
+      end
       if (knobs.directed && knobs.name != "cross_store") knobs.ops = ops.size();
     endfunction
 
@@ -1388,6 +1396,7 @@ package bsk_core_pkg;
         void'(final_wait.pop_front());
         sb.load_final(op);
         committed_value[op.prog] = op.value;
+        if (source.spike != null) source.spike.check_load(op, this);
       end
     endfunction
 
@@ -1475,6 +1484,7 @@ package bsk_core_pkg;
       lq_commit = new_commit;
       ssn_complete = new_complete;
       complete_history[cycle] = ssn_complete;
+      if (source.spike != null) source.spike.note_complete(cycle, ssn_complete);
       if (complete_history.exists(cycle - 64)) complete_history.delete(cycle - 64);
       model.complete_upto(ssn_complete, cycle);
       flush_final(0);
@@ -1715,6 +1725,7 @@ package bsk_core_pkg;
                     ));
           csr_last[key]  = vif.s_csr_rdata;
           csr_value[key] = vif.s_csr_rdata;
+          if (source.spike != null) source.spike.counter_seen(key, this);
         end
         csr_wait_resp = 0;
       end else if (vif.s_csr_rvalid) tb_fail("CSR response with no access outstanding");
