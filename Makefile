@@ -22,7 +22,16 @@ include $(wildcard dv/unit/*/test.mk)
 -include dv/top/test.mk
 TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
-.PHONY: ci lint lint-sim lint-asap7 lint-assert test elab model formal clean
+.PHONY: ci lint lint-sim lint-asap7 lint-assert test elab model formal clean spike-install
+
+# Install Spike, the reference of the Spike tests, in a virtual environment
+SPIKE_VENV ?= build/venv
+SPIKE_PACKAGE ?= spike==0.0.5.dev20
+spike-install:
+	@echo "spike-install: $(SPIKE_PACKAGE) into $(SPIKE_VENV)"
+	python3 -m venv $(SPIKE_VENV)
+	$(SPIKE_VENV)/bin/pip install --disable-pip-version-check -q $(SPIKE_PACKAGE)
+	$(SPIKE_VENV)/bin/spike --help 2>&1 | sed -n 1p
 
 # Run the CI checks in order, even under make -j
 ci:

@@ -185,3 +185,45 @@ top_s1_cross_FILES := $(TOP_TB_FILES)
 top_s1_cross_DEFINES :=
 top_s1_cross_BUILD := top_tb
 top_s1_cross_PLUSARGS := +test=s1_cross $(TOP_L2_ARGS)
+
+# Spike reference programs
+# Each program is built and run on Spike before its test, and the core model
+# replays the commit trace. Other agents only read, so that memory holds what
+# Spike saw.
+TOP_SPIKE_ARGS := $(TOP_L2_ARGS) +l2_agent_permille=5 +l2_agent_write_pct=0
+
+top_spike_widths_SOURCE := widths.S
+top_spike_widths_SEED := 60
+top_spike_copy_SOURCE := copy.c
+top_spike_copy_SEED := 61
+top_spike_list_SOURCE := list.c
+top_spike_list_SEED := 62
+top_spike_recursion_SOURCE := recursion.c
+top_spike_recursion_SEED := 63
+top_spike_alias16_SOURCE := alias.c -DGRANULES=16 -DSEED=0x16
+top_spike_alias16_SEED := 64
+top_spike_alias32_SOURCE := alias.c -DGRANULES=32 -DSEED=0x3203
+top_spike_alias32_SEED := 65
+top_spike_alias64_SOURCE := alias.c -DGRANULES=64 -DSEED=0x64c7
+top_spike_alias64_SEED := 66
+
+define spike_test
+TOP_TESTS += top_spike_$(1)
+top_spike_$(1)_TOP := tb_top
+top_spike_$(1)_FILES := $$(TOP_TB_FILES)
+top_spike_$(1)_DEFINES :=
+top_spike_$(1)_BUILD := top_tb
+top_spike_$(1)_PLUSARGS := +test=random +seed=$$(top_spike_$(1)_SEED) \
+  +spike=build/spike/top_spike_$(1) $(2) $$(TOP_SPIKE_ARGS)
+.PHONY: spike-$(1)
+run-top_spike_$(1): spike-$(1)
+spike-$(1):
+	@scripts/spike_trace.sh top_spike_$(1) $$(top_spike_$(1)_SOURCE)
+endef
+$(eval $(call spike_test,widths,))
+$(eval $(call spike_test,copy,))
+$(eval $(call spike_test,list,))
+$(eval $(call spike_test,recursion,))
+$(eval $(call spike_test,alias16,+spike_measure))
+$(eval $(call spike_test,alias32,+spike_measure))
+$(eval $(call spike_test,alias64,+spike_measure))
