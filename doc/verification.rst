@@ -23,7 +23,10 @@ File                               Contents
                                    expected translation and fault of an access
 ``dv/tb/ref/bsk_ref_pkg.sv``       reference model, memory observer, scoreboard
 ``dv/assert/bsk_lsu_ports_sva.sv`` bound assertions and cover points on the core-side ports
+``dv/tb/core/bsk_spike_trace.svh`` Spike image and trace reader, replay program, Spike checks
 ``dv/top/test.mk``                 the registered top-level tests
+``dv/tests/cases/spike/``          RV64 programs for Spike, start-up code and linker script
+``scripts/spike_trace.sh``         builds one program and records its Spike trace
 ================================== ===========================================================
 
 The cluster and walker ports are checked by ``bsk_cluster_sva`` and by the L2
@@ -347,6 +350,162 @@ the flag, and only then may the core issue a second load of the flag, which
 lies between the store and the first load. The first load must return the other
 agent's bytes.
 
+Spike reference programs
+------------------------
+
+For single-hart behavior Spike is the independent reference. The programs in
+``dv/tests/cases/spike/`` are compiled and run on Spike when their test runs, and
+the core model replays the commit trace through the unit. Nothing that the flow
+generates is committed.
+
+Tools
+~~~~~
+
+================================= ================================================ ======================
+Tool                              Package                                          Installed by
+================================= ================================================ ======================
+``riscv64-unknown-elf-gcc``,      Debian ``gcc-riscv64-unknown-elf`` (no C         ``.ci/run``
+``riscv64-unknown-elf-objcopy``   library, so the programs are freestanding)
+``dtc``                           Debian ``device-tree-compiler``, which Spike     ``.ci/run``
+                                  calls to build its device tree
+``spike``                         PyPI ``spike`` 0.0.5.dev20 ("Python Bindings of  ``make spike-install``
+                                  Spike RISC-V ISA Simulator"), whose wheel ships
+                                  the simulator binary
+================================= ================================================ ======================
+
+``make spike-install`` creates a virtual environment in ``build/venv`` and
+installs the pinned package there. ``.ci/run`` calls it after the Debian
+packages.
+
+Running a Spike test
+~~~~~~~~~~~~~~~~~~~~
+
+You run a program with ``make run-top_spike_<name>``. The rule first calls
+``scripts/spike_trace.sh``, which writes ``program.elf``, ``image.hex`` and
+``trace.log`` into ``build/spike/top_spike_<name>/``. The program is built from
+``crt.S`` and its source with
+``-march=rv64gc -mabi=lp64d -mcmodel=medany -O2 -ffreestanding -nostdlib`` and
+linked by ``link.ld`` at ``0x8000_0000``, the start of cacheable memory in the
+PMA table. ``image.hex`` is the objcopy Verilog dump of the program with
+``.bss`` turned into zeroed data, because Spike starts from zeroed memory. Spike
+is then run as::
+
+    spike --isa=rv64gc_zicclsm -m0x80000000:0x100000 --log-commits program.elf
+
+``-m`` gives the program 1 MiB at ``0x8000_0000``, and ``--log-commits`` writes
+the trace to standard error. A missing tool, a compile error, a non-zero exit
+of Spike or an empty trace sets the test's status to ``SPIKE-FAIL``, which
+``make test`` counts as a failure.
+
+Note that this Spike traps on every misaligned load and store unless the ISA
+string contains Zicclsm, and it has no ``--misaligned`` option. With
+``_zicclsm`` it performs misaligned and page-crossing accesses itself and logs
+each one once, at its own address. No trap handler emulates them, so every
+misaligned instruction of a program reaches the unit as one misaligned
+operation.
+
+``crt.S`` sets ``mtvec`` and the stack, calls ``main`` and writes
+``(return value << 1) | 1`` to ``tohost``. Spike's host interface then stops
+and exits with the return value, so a program must return 0. A trap writes
+``mcause + 0x100`` instead, which makes Spike exit non-zero. The trace begins
+with five commits of Spike's boot ROM at ``0x1000`` and ends with up to 5,000
+commits of the spin loop after the ``tohost`` store, because the host interface
+polls only that often. The reader skips the boot ROM up to the first commit at
+``0x8000_0000``. The spin loop holds no memory access.
+
+Trace reader and replay
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The test is ``+test=random`` with its own seed, plus ``+spike=<directory>``.
+``bsk_spike_trace.svh`` reads the image and the trace. Every trace line must
+read ``core 0: <privilege> <pc> (<instruction>)`` followed by register writes
+(``x``, ``f``, ``c`` and ``v`` names) and ``mem`` items. The reader decodes the
+instruction, compressed forms included, for its size, sign and destination
+register. The test fails on any of these:
+
+- a line that does not have that form, or an item that does not parse;
+- a load without exactly one read and its register write, or a store without
+  exactly one write whose printed width matches its size;
+- a memory item on any other instruction;
+- a floating-point load or store, an AMO, LR or SC;
+- a commit or an access outside the program's 1 MiB;
+- a trace that never reaches ``0x8000_0000`` or has no memory instruction.
+
+Each load, store and FENCE of the trace becomes one operation of the program, in
+trace order, with Spike's PC, address, size, sign and store data. A FENCE takes
+its predecessor and successor sets from the instruction. Immediates and base
+values are drawn as in the random programs. The image is written into memory
+as setup data before traffic starts.
+
+Everything else runs as in ``top_random``. Loads issue out of order, wrong paths
+dispatch random operations to the lines that the program stores to and are
+squashed, the core rolls back to random checkpoints, and committed loads come
+back through silent replay. Other agents only read (``+l2_agent_write_pct=0``),
+so that memory holds what Spike saw while their snoops still reach the L1. The
+cycle limit is 400,000.
+
+Spike checks
+~~~~~~~~~~~~
+
+These run beside every check of the top-level testbench.
+
+================================================ ==================================================
+Check                                            When
+================================================ ==================================================
+committed value equals Spike's write to ``rd``   as the scoreboard takes the load (a load to
+                                                 ``x0`` has only the scoreboard check)
+every load of the trace commits                  at the final counter read
+memory equals the image with every store of the  at the final counter read, after every line has
+trace applied in order                           been read back from the L1
+================================================ ==================================================
+
+Programs
+~~~~~~~~
+
+=========================== ================= ===================================================== ============
+Test                        Source            Contents                                              Memory
+                                                                                                    instructions
+=========================== ================= ===================================================== ============
+``top_spike_widths``        ``widths.S``      every load width, signed and unsigned, at aligned     1,319
+                                              offsets and at each of 17 offsets across a page
+                                              boundary, stores of every width across line and page
+                                              boundaries read back at once, compressed loads and
+                                              stores, loads to ``x0``, ``fence w,r`` and
+                                              ``fence rw,rw``
+``top_spike_copy``          ``copy.c``        fill and copy loops at every relative alignment,      10,966
+                                              overlapping forward copies, signed sums of the copy
+``top_spike_list``          ``list.c``        96-node shuffled linked list walked six times, with   5,080
+                                              field updates and every third node unlinked
+``top_spike_recursion``     ``recursion.c``   recursion 24 deep with a byte array and three words   7,911
+                                              in every frame, and a Fibonacci call tree
+``top_spike_alias16``       ``alias.c``       aliasing loop over 16 doublewords, seed ``0x16``      9,819
+``top_spike_alias32``       ``alias.c``       the same over 32 doublewords, seed ``0x3203``         9,835
+``top_spike_alias64``       ``alias.c``       the same over 64 doublewords, seed ``0x64c7``         9,867
+=========================== ================= ===================================================== ============
+
+The aliasing loop runs 700 rounds. Each round steps a 64-bit LCG and uses its
+bits for the offsets of six stores (``sd``, ``sh``, ``sb``, two ``sw`` and a
+second ``sd``) and eight loads (``lb``, ``lbu``, ``lh``, ``lhu``, ``lw``,
+``lwu`` and two ``ld``) in a pool of ``GRANULES`` doublewords. Half of the
+accesses take any alignment. Six loads read from 6 bytes below to 9 bytes above
+the address of a store of the same round or of the round before, and the other
+two read anywhere in the pool, so loads read bytes of recent stores at short and
+varying distances. Inline assembly fixes the width and sign of every access.
+
+Measurements of the aliasing programs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The aliasing tests add ``+spike_measure`` and print two ``MEASURE:`` lines,
+neither of which fails the test:
+
+- ``loads behind a store not complete at issue: <k> of <m> (<p>%)`` counts the
+  committed loads that read at least one byte whose youngest older store had an
+  SSN above ``m_cmt_ssn_complete`` in the cycle the load last issued;
+- ``re-execution: <n> of <m> committed loads (<p>%), target < 3%`` divides
+  ``cnt_rexe`` by ``cnt_load``, both read through the CSR port at the end.
+
+The re-execution target of the specification is defined on these programs.
+
 Measurements
 ------------
 
@@ -360,6 +519,7 @@ Line                   Test                    Target
 ``throughput_random``  ``top_stream_random``   reported beside the stream figure
 ``load_to_use_cycles`` ``top_load_to_use``     4 cycles
 ``reexec_rate``        ``top_alias``           under 3% of committed loads
+``re-execution``       ``top_spike_alias*``    under 3% of committed loads
 ====================== ======================= ======================================
 
 Throughput is counted from commits between 40% and 90% of the committed loads,
@@ -425,8 +585,9 @@ Not covered yet
 
 LR, SC, AMO, SFENCE.VMA and uncached loads are not driven, because the atomics
 and ordering unit is not built. Mode changes under traffic, with their SPLIT
-rollbacks under DSC off, are not driven either. Spike traces are not replayed
-yet.
+rollbacks under DSC off, are not driven either. The Spike programs contain no
+AMO, LR or SC, and the trace reader rejects them until the atomics unit is
+built.
 
 These cases wait for the atomics and ordering unit, and each becomes a directed
 test when it lands:

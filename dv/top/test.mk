@@ -190,7 +190,7 @@ top_s1_cross_PLUSARGS := +test=s1_cross $(TOP_L2_ARGS)
 # Each program is built and run on Spike before its test, and the core model
 # replays the commit trace. Other agents only read, so that memory holds what
 # Spike saw.
-TOP_SPIKE_ARGS := $(TOP_L2_ARGS) +l2_agent_permille=5 +l2_agent_write_pct=0
+TOP_SPIKE_ARGS := $(TOP_L2_ARGS) +l2_agent_permille=5 +l2_agent_write_pct=0 +max_cycles=400000
 
 top_spike_widths_SOURCE := widths.S
 top_spike_widths_SEED := 60
