@@ -1,8 +1,6 @@
 #!/usr/bin/env bash
 # Build a Spike program and record its commit trace
 # Usage: spike_trace.sh <test> <source> [compiler flags]...
-# Writes build/spike/<test>/{program.elf,image.hex,trace.log}. On any failure the
-# test's status becomes SPIKE-FAIL, so that make test counts it as failed.
 set -uo pipefail
 
 name=$1
@@ -19,6 +17,8 @@ mkdir -p "$dir" "$status_dir"
 rm -f "$dir"/* "$status_dir/status"
 
 # Fail the test with a reason
+# The status file is written here because make does not run the test after a
+# failed trace, and a status left from an earlier run must not stand.
 fail() {
   echo "spike: $name: $*" >&2
   echo SPIKE-FAIL >"$status_dir/status"
@@ -34,10 +34,9 @@ command -v dtc >/dev/null || fail "dtc not found (apt package device-tree-compil
 
 # Compile the program at the start of cacheable memory
 echo "spike: $name: building $source $*"
-# shellcheck disable=SC2068
 "$gcc" -march=rv64gc -mabi=lp64d -mcmodel=medany -mno-relax -O2 -ffreestanding -fno-builtin \
   -fno-tree-loop-distribute-patterns -nostdlib -nostartfiles -Wall -Werror -I"$cases" \
-  -T "$cases/link.ld" -Wl,--no-warn-rwx-segments $@ "$cases/crt.S" "$cases/$source" \
+  -T "$cases/link.ld" -Wl,--no-warn-rwx-segments "$@" "$cases/crt.S" "$cases/$source" \
   -o "$dir/program.elf" >"$dir/build.log" 2>&1 || fail "compile failed ($dir/build.log)"
 
 # Dump the initial image, zeroed .bss included, as Spike starts from zeroed memory
@@ -53,4 +52,4 @@ code=$?
 [ -s "$dir/trace.log" ] || fail "empty trace"
 accesses=$(grep -c ' mem 0x' "$dir/trace.log")
 [ "$accesses" -gt 0 ] || fail "no memory access in the trace"
-echo "spike: $name: $(wc -l <"$dir/trace.log") commits, $accesses memory accesses"
+echo "spike: $name: $(wc -l <"$dir/trace.log") commits, $accesses with a memory access"
