@@ -25,11 +25,15 @@ TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 .PHONY: ci lint lint-sim lint-asap7 lint-assert test elab model formal clean spike-install
 
 # Install Spike, the reference of the Spike tests, in a virtual environment
+# The spike wheels exist for CPython 3.10 to 3.12 only, so the newest of those
+# on PATH runs the environment.
 SPIKE_VENV ?= build/venv
 SPIKE_PACKAGE ?= spike==0.0.5.dev20
+SPIKE_PYTHON ?= $(firstword $(foreach version,3.12 3.11 3.10,\
+  $(shell command -v python$(version) 2>/dev/null)) python3)
 spike-install:
-	@echo "spike-install: $(SPIKE_PACKAGE) into $(SPIKE_VENV)"
-	python3 -m venv $(SPIKE_VENV)
+	@echo "spike-install: $(SPIKE_PACKAGE) into $(SPIKE_VENV) with $(SPIKE_PYTHON)"
+	$(SPIKE_PYTHON) -m venv $(SPIKE_VENV)
 	$(SPIKE_VENV)/bin/pip install --disable-pip-version-check -q $(SPIKE_PACKAGE)
 	$(SPIKE_VENV)/bin/spike --help 2>&1 | sed -n 1p
 

@@ -429,6 +429,7 @@ register. The test fails on any of these:
 - a memory item on any other instruction;
 - a floating-point load or store, an AMO, LR or SC;
 - a commit or an access outside the program's 1 MiB;
+- a PC that commits two different instructions;
 - a trace that never reaches ``0x8000_0000`` or has no memory instruction.
 
 Each load, store and FENCE of the trace becomes one operation of the program, in

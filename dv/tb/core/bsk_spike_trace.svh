@@ -45,6 +45,7 @@
     logic [7:0] final_image[logic [47:0]];
     int boot_commits;
     int commits;
+    logic [31:0] insn_at[logic [63:0]];
 
     // ssn_complete after each change, in cycle order
     longint complete_cycle[$];
@@ -217,6 +218,9 @@
         if (pc < MemBase || pc >= MemBase + MemSize)
           tb_fail($sformatf("Spike trace line %s commits at pc %h outside the program", where, pc));
         commits++;
+        if (insn_at.exists(pc) && insn_at[pc] != insn[31:0])
+          tb_fail($sformatf("Spike trace line %s shows a second instruction at pc %h", where, pc));
+        insn_at[pc] = insn[31:0];
         parse_commit(words, number, pc, insn[31:0], where);
       end
       $fclose(fd);
