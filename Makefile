@@ -30,7 +30,7 @@ TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 SPIKE_VENV ?= build/venv
 SPIKE_PACKAGE ?= spike==0.0.5.dev20
 SPIKE_PYTHON ?= $(firstword $(foreach version,3.12 3.11 3.10,\
-  $(shell command -v python$(version) 2>/dev/null)) python3)
+  $(shell python$(version) -c 'import venv' >/dev/null 2>&1 && command -v python$(version))) python3)
 spike-install:
 	@echo "spike-install: $(SPIKE_PACKAGE) into $(SPIKE_VENV) with $(SPIKE_PYTHON)"
 	$(SPIKE_PYTHON) -m venv $(SPIKE_VENV)
