@@ -340,6 +340,7 @@ Test                        Program and conditions
 ``top_reset_busy``          reset while most MSHRs wait for a 300-cycle L2, traffic in the first
                             cycle after it
 ``top_s1_cross``            second review case S1 in six rounds, described below
+``top_spike_*``             RV64 programs replayed from their Spike traces, described below
 =========================== ========================================================================
 
 ``top_s1_cross`` first owns six lines and reads a flag line. Each round then
@@ -571,6 +572,7 @@ error on a read and on an ownership     ``top_bus_error``                       
 request
 reset with MSHRs busy                   ``top_reset_busy``                          ``a_reset_outputs``
 second review S1                        ``top_s1_cross``                            own bytes shown early
+single-hart programs against Spike      ``top_spike_*``                             (Spike checks)
 ======================================= =========================================== =================================
 
 ``tb_top`` prints the cover counts of the directed tests in ``[tb] covers:``
