@@ -57,7 +57,7 @@ package bsk_core_pkg;
 
     function new(bsk_tb_knobs knobs_in);
       bsk_ctx machine = new();
-      string spike_dir;
+      string  spike_dir;
       knobs = knobs_in;
       contexts.push_back(machine);
       gen_ctx = 0;

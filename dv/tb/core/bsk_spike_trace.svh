@@ -64,8 +64,9 @@
       read_image({dir, "/image.hex"});
       read_trace({dir, "/trace.log"});
       find_writers();
-      $display("[spike] %s: %0d commits after %0d boot commits, %0d memory instructions, %0d image bytes",
-               dir, commits, boot_commits, accesses.size(), image.num());
+      $display("[spike] %s: %0d commits after %0d in the boot ROM, %0d memory instructions", dir,
+               commits, boot_commits, accesses.size());
+      $display("[spike] image of %0d bytes", image.num());
     endfunction
 
     // Read the image that objcopy wrote in its Verilog hex format
@@ -75,8 +76,9 @@
       logic [63:0] address = 'x;
       fd = $fopen(path, "r");
       if (fd == 0) tb_fail({"cannot open the Spike image ", path});
-      while ($fscanf(fd, "%s", word) == 1) begin
+      forever begin
         logic [63:0] value;
+        if ($fscanf(fd, "%s", word) != 1) break;
         if (word.getc(0) == "@") begin
           if (!parse_hex(word.substr(1, word.len() - 1), 16, value))
             tb_fail({"bad address in the Spike image: ", word});
@@ -112,12 +114,20 @@
       return 1;
     endfunction
 
+    static function bit is_register_name(string word);
+      return word.len() >= 2 && word.getc(0) inside {"x", "f", "c", "v"};
+    endfunction
+
+    static function bit is_hex_word(string word);
+      return word.len() > 2 && word.substr(0, 1) == "0x";
+    endfunction
+
     static function void split_words(string text, ref string words[$]);
       int start = -1;
       words.delete();
       for (int i = 0; i <= text.len(); i++) begin
-        bit blank = i == text.len() || text.getc(i) == " " || text.getc(i) == "\t" ||
-            text.getc(i) == "\n" || text.getc(i) == "\r";
+        byte character = i == text.len() ? " " : text.getc(i);
+        bit  blank = character inside {" ", "\t", "\n", "\r"};
         if (blank && start >= 0) begin
           words.push_back(text.substr(start, i - 1));
           start = -1;
@@ -131,8 +141,8 @@
       logic [2:0] funct3;
       size = 0;
       sign = 0;
-      rd = 0;
-      aux = '0;
+      rd   = 0;
+      aux  = '0;
       if (insn[1:0] != 2'b11) begin
         funct3 = insn[15:13];
         if (insn[1:0] == 2'b00) rd = 8 + int'(insn[4:2]);
@@ -194,19 +204,17 @@
       string words[$];
       fd = $fopen(path, "r");
       if (fd == 0) tb_fail({"cannot open the Spike trace ", path});
-      while ($fgets(text, fd) != 0) begin
+      forever begin
         logic [63:0] pc;
         logic [63:0] insn;
         string where;
+        if ($fgets(text, fd) == 0) break;
         number++;
         where = $sformatf("%s:%0d", path, number);
         split_words(text, words);
 
         // Check the fixed fields of a commit line
-        if (words.size() < 5 || words[0] != "core" || words[1] != "0:" || words[2].len() != 1 ||
-            !parse_hex(words[3], 18, pc) || words[3].len() != 18 || words[4].len() < 8 ||
-            words[4].getc(0) != "(" || words[4].getc(words[4].len() - 1) != ")" ||
-            !parse_hex(words[4].substr(1, words[4].len() - 2), 8, insn))
+        if (!commit_header(words, pc, insn))
           tb_fail({"cannot parse Spike trace line ", where, ": ", text});
 
         // Skip the boot ROM up to the program entry
@@ -226,6 +234,21 @@
       $fclose(fd);
       if (!started) tb_fail({"Spike trace never reaches the program entry: ", path});
       if (accesses.size() == 0) tb_fail({"Spike trace holds no memory instruction: ", path});
+    endfunction
+
+    // Fields "core 0: <privilege> <pc> (<instruction>)"
+    static function bit commit_header(ref string words[$], output logic [63:0] pc,
+                                      output logic [63:0] insn);
+      string bracketed;
+      pc   = '0;
+      insn = '0;
+      if (words.size() < 5 || words[0] != "core" || words[1] != "0:") return 0;
+      if (words[2].len() != 1 || words[3].len() != 18) return 0;
+      if (!parse_hex(words[3], 16, pc)) return 0;
+      bracketed = words[4];
+      if (bracketed.len() < 8 || bracketed.getc(0) != "(") return 0;
+      if (bracketed.getc(bracketed.len() - 1) != ")") return 0;
+      return parse_hex(bracketed.substr(1, bracketed.len() - 2), 8, insn);
     endfunction
 
     function void parse_commit(ref string words[$], input int number, input logic [63:0] pc,
@@ -254,21 +277,20 @@
           access.addr = value;
           mem_items++;
           index += 2;
-          if (index < words.size() && words[index].len() > 2 && words[index].substr(0, 1) == "0x")
-          begin
+          if (index < words.size() && is_hex_word(words[index])) begin
             if (!parse_hex(words[index], 16, value))
               tb_fail({"bad store data on Spike trace line ", where});
             access.data = value;
             data_digits = words[index].len() - 2;
-            have_data = 1;
+            have_data   = 1;
             index++;
           end
         end else begin
-          if (index + 1 >= words.size() || !parse_hex(words[index+1], 16, value) ||
-              words[index].len() < 2 || !(words[index].getc(0) inside {"x", "f", "c", "v"}))
+          bit named = is_register_name(words[index]);
+          if (!named || index + 1 >= words.size() || !parse_hex(words[index+1], 16, value))
             tb_fail({"bad register item on Spike trace line ", where, ": ", words[index]});
           if (words[index] == rd_name) begin
-            have_rd = 1;
+            have_rd  = 1;
             rd_value = value;
           end
           index += 2;
@@ -315,7 +337,7 @@
         for (int i = 0; i < (1 << access.size); i++) begin
           logic [47:0] address = 48'(access.addr) + 48'(i);
           if (access.kind == SPIKE_STORE) begin
-            last_store[address] = prog;
+            last_store[address]  = prog;
             final_image[address] = access.data[8*i+:8];
           end else if (last_store.exists(address)) access.writer[i] = last_store[address];
         end
@@ -338,9 +360,10 @@
         line_data[line][8*address[5:0]+:8] = image[address];
         line_mask[line][address[5:0]] = 1'b1;
       end
-      foreach (line_mask[line])
+      foreach (line_mask[line]) begin
         bsk_mem_pkg::shared_mem().write_line(line, line_data[line], line_mask[line],
                                              bsk_mem_pkg::BSK_SRC_SETUP);
+      end
 
       // One operation per memory instruction, with Spike's address, data and pc
       source.ops.delete();
@@ -349,9 +372,9 @@
         bsk_tb_op op = new();
         op.prog = prog;
         if (access.kind == SPIKE_FENCE) begin
-          op.op = `BSK_OP_FENCE;
+          op.op  = `BSK_OP_FENCE;
           op.aux = access.aux;
-          op.va = 0;
+          op.va  = 0;
           source.classify(op);
         end else begin
           source.fill(op, access.kind == SPIKE_STORE, access.size, access.addr);
@@ -423,8 +446,9 @@
         int writer = access.writer[i];
         if (writer < 0) continue;
         if (!core.committed_ssn.exists(writer))
-          tb_fail($sformatf("load %s committed before its store at program index %0d",
-                            op.describe(), writer));
+          tb_fail($sformatf(
+                  "load %s committed before its store at program index %0d", op.describe(), writer
+                  ));
         if (!ssn_not_after(core.committed_ssn[writer], complete_at(op.issue_at))) behind = 1;
       end
       if (behind) loads_behind_store++;
@@ -440,13 +464,15 @@
       reported = 1;
       check_final_image();
       if (loads_checked != accesses_of(SPIKE_LOAD))
-        tb_fail($sformatf("%0d loads committed, the Spike trace has %0d", loads_checked,
-                          accesses_of(SPIKE_LOAD)));
+        tb_fail(
+            $sformatf(
+            "%0d loads committed, the Spike trace has %0d", loads_checked, accesses_of(SPIKE_LOAD)
+            ));
       $display("[spike] %0d committed loads checked, %0d against Spike's register value",
                loads_checked, loads_with_value);
       if (!measure) return;
 
-      loads = longint'(core.csr_value[load_key]);
+      loads  = longint'(core.csr_value[load_key]);
       reexec = longint'(core.csr_value[rexe_key]);
       $display("MEASURE: loads behind a store not complete at issue: %0d of %0d (%0.2f%%)",
                loads_behind_store, loads_checked, percent(loads_behind_store, loads_checked));
@@ -470,8 +496,12 @@
       foreach (final_image[address]) begin
         logic [7:0] seen = bsk_mem_pkg::shared_mem().read_byte(address);
         if (seen != final_image[address])
-          tb_fail($sformatf("final memory byte %h is %h, Spike's stores leave %h", address, seen,
-                            final_image[address]));
+          tb_fail($sformatf(
+                  "final memory byte %h is %h, Spike's stores leave %h",
+                  address,
+                  seen,
+                  final_image[address]
+                  ));
         checked++;
       end
       $display("[spike] final image: %0d bytes match the program and Spike's stores", checked);
