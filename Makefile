@@ -8,7 +8,9 @@ TOP ?= bsk_lsu
 SIM_LIST ?= rtl/bsk_lsu.f
 ASAP7_LIST ?= rtl/bsk_lsu_asap7.f
 JOBS ?= $(shell nproc)
-export BSK_RUN_ID ?= $(shell date +%s%N)
+# Expand the run id once, so that every test of one make shares its builds
+BSK_RUN_ID := $(or $(BSK_RUN_ID),$(shell date +%s%N))
+export BSK_RUN_ID
 
 ASSERT_FILES ?= $(wildcard dv/assert/*_sva.sv)
 VERILATOR_LINT := verilator --lint-only -Wall --default-language 1364-2005 +systemverilogext+sv \
@@ -22,7 +24,20 @@ include $(wildcard dv/unit/*/test.mk)
 -include dv/top/test.mk
 TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
-.PHONY: ci lint lint-sim lint-asap7 lint-assert test elab model formal clean
+.PHONY: ci lint lint-sim lint-asap7 lint-assert test elab model formal clean spike-install
+
+# Install Spike, the reference of the Spike tests, in a virtual environment
+# The spike wheels exist for CPython 3.10 to 3.12 only, so the newest of those
+# on PATH runs the environment.
+SPIKE_VENV ?= build/venv
+SPIKE_PACKAGE ?= spike==0.0.5.dev20
+SPIKE_PYTHON ?= $(firstword $(foreach version,3.12 3.11 3.10,\
+  $(shell python$(version) -c 'import venv' >/dev/null 2>&1 && command -v python$(version))) python3)
+spike-install:
+	@echo "spike-install: $(SPIKE_PACKAGE) into $(SPIKE_VENV) with $(SPIKE_PYTHON)"
+	$(SPIKE_PYTHON) -m venv $(SPIKE_VENV)
+	$(SPIKE_VENV)/bin/pip install --disable-pip-version-check -q $(SPIKE_PACKAGE)
+	$(SPIKE_VENV)/bin/spike --help 2>&1 | sed -n 1p
 
 # Run the CI checks in order, even under make -j
 ci:

@@ -18,6 +18,7 @@ package bsk_core_pkg;
   typedef class bsk_atomic_gen;
   typedef class bsk_atomic_core;
   typedef class bsk_core_model;
+  `include "dv/tb/core/bsk_spike_trace.svh"
 
   // Live checkpoint as the core sees it
   class bsk_ckpt;
@@ -56,9 +57,11 @@ package bsk_core_pkg;
     int no_switch_prog = -1;
     int unc_count;
     bsk_atomic_gen atomics;
+    bsk_spike_program spike;
 
     function new(bsk_tb_knobs knobs_in);
       bsk_ctx machine = new();
+      string  spike_dir;
       knobs = knobs_in;
       contexts.push_back(machine);
       gen_ctx = 0;
@@ -103,6 +106,10 @@ package bsk_core_pkg;
           "sfence_walk": atomics.build_sfence_walk();
           default: ;
         endcase
+      end
+      if ($value$plusargs("spike=%s", spike_dir)) begin
+        spike = new(spike_dir);
+        spike.fill_program(this);
       end
       if (knobs.directed && knobs.name != "cross_store") knobs.ops = ops.size();
     endfunction
@@ -1476,6 +1483,7 @@ package bsk_core_pkg;
           if (atomics != null) atomics.after_final(op);
         end
         committed_value[op.prog] = op.value;
+        if (source.spike != null) source.spike.check_load(op, this);
       end
     endfunction
 
@@ -1574,6 +1582,7 @@ package bsk_core_pkg;
       lq_commit = new_commit;
       ssn_complete = new_complete;
       complete_history[cycle] = ssn_complete;
+      if (source.spike != null) source.spike.note_complete(cycle, ssn_complete);
       if (complete_history.exists(cycle - 64)) complete_history.delete(cycle - 64);
       model.complete_upto(ssn_complete, cycle);
       flush_final(0);
@@ -1818,6 +1827,7 @@ package bsk_core_pkg;
                     ));
           csr_last[key]  = vif.s_csr_rdata;
           csr_value[key] = vif.s_csr_rdata;
+          if (source.spike != null) source.spike.counter_seen(key, this);
         end
         csr_wait_resp = 0;
       end else if (vif.s_csr_rvalid) tb_fail("CSR response with no access outstanding");
