@@ -830,11 +830,12 @@ The core side sets the reservation (``s_resv_set``) in the cycle after an LR
 commits. It clears it (``s_resv_clear``) in the cycle after each of these events,
 and a clear wins over an LR that commits in the same cycle:
 
-- every core rollback;
-- every rollback request that verification raises, of any kind;
+- a FAULT rollback request, because the core traps;
 - a bus error on an AMO, SC or uncached load.
 
-The L1 clears it as well, on every SC among other events.
+Other rollbacks and rollback requests keep the reservation. A committed LR stays
+committed and replays silently, and the L1 sees every write of another agent to
+the line. The L1 clears the reservation as well, on every SC among other events.
 
 The aq and rl bits act as follows:
 
@@ -891,8 +892,8 @@ SFENCE.VMA at the commit point                   is dropped if the rollback squa
                                                  After, it completes and is silent.
 Rollback in the cycle an atomic operation would  The commit or fault request waits for the
 commit or fault                                  next cycle.
-LR commit and a rollback or rollback request     The reservation is cleared.
-in the same cycle
+LR commit and a FAULT request in the same       The reservation is cleared.
+cycle
 ``s_satp`` change against a walk in flight       The reply is discarded and the accesses
                                                  walk again under the new ``satp``.
 Operand of an AMO or SC not yet on the           The atomics unit reads the SQ slot again

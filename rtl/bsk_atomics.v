@@ -27,6 +27,7 @@ module bsk_atomics (
     input wire [`BSK_LQ_PTR_W-1:0] rb_lq_ptr,
     input wire [`BSK_LQ_PTR_W-1:0] rb_old_lq_ptr,
     input wire                     rbq_held,
+    input wire [   `BSK_RBQ_W-1:0] rbq_held_kind,
 
     // Dispatch, to follow a silent operation into its new checkpoint
     input wire                                     disp_fire,
@@ -396,10 +397,11 @@ module bsk_atomics (
   assign rbq_tval = va_reg;
 
   // Set and clear the reservation
-  // Every core rollback and every rollback request clears it, and a clear
-  // wins over an LR commit of the same cycle.
-  wire rbq_rise = rbq_held && !rbq_held_last_reg;
-  wire resv_kill = rb_valid || rbq_rise || finish_error;
+  // A FAULT request or a bus error clears it, and a clear wins over an LR
+  // commit of the same cycle. Other rollbacks keep it, because a committed LR
+  // stays committed and replays silently.
+  wire fault_rise = rbq_held && !rbq_held_last_reg && (rbq_held_kind == `BSK_RBQ_FAULT);
+  wire resv_kill = fault_rise || finish_error;
 
   always @(posedge clk) begin
     if (!rst_n) begin

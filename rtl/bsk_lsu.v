@@ -1041,6 +1041,7 @@ module bsk_lsu (
       .rb_lq_ptr       (rb_lq_ptr),
       .rb_old_lq_ptr   (rb_old_lq_ptr),
       .rbq_held        (m_rbq_valid),
+      .rbq_held_kind   (m_rbq_kind),
       .disp_fire       (disp_fire),
       .disp_valid      (s_disp_valid),
       .disp_op         (s_disp_op),

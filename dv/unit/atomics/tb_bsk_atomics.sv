@@ -87,6 +87,7 @@ module tb_bsk_atomics;
   logic [LQP-1:0] rb_lq_ptr;
   logic [LQP-1:0] rb_old_lq_ptr;
   logic rbq_held;
+  logic [1:0] rbq_held_kind;
   logic disp_fire;
   logic [2:0] disp_valid;
   logic [8:0] disp_op;
@@ -162,6 +163,7 @@ module tb_bsk_atomics;
       .rb_lq_ptr       (rb_lq_ptr),
       .rb_old_lq_ptr   (rb_old_lq_ptr),
       .rbq_held        (rbq_held),
+      .rbq_held_kind   (rbq_held_kind),
       .disp_fire       (disp_fire),
       .disp_valid      (disp_valid),
       .disp_op         (disp_op),
@@ -562,7 +564,6 @@ module tb_bsk_atomics;
       @(negedge clk);
       if (busy) fail("operation not dropped by the rollback");
       if (l1_requests != requests_before || performed) fail("squashed operation performed");
-      ref_resv_valid = 0;
       cur_active = 0;
       next_ptr = next_ptr + 1'b1;
       return;
@@ -581,7 +582,6 @@ module tb_bsk_atomics;
       // Roll back behind it once it has performed
       while (!performed) @(negedge clk);
       rollback_over(cur_ptr - 1'b1, cur_ptr + 9'd4);
-      ref_resv_valid = 0;
       silent_ops++;
       if (!busy && !commit && !rbq_valid) fail("performed operation dropped by a rollback");
       fork
@@ -728,8 +728,22 @@ module tb_bsk_atomics;
     run_op(make_op(`BSK_OP_SC, 4'd0, 2'd2, base + 48'h44), 0, 0);
     set_lr(base + 48'h20);
     rollback_over(next_ptr - 9'd8, next_ptr);
+    if (resv_clear) fail("a core rollback cleared the reservation");
+    run_op(make_op(`BSK_OP_SC, 4'd0, 2'd3, base + 48'h20), 0, 0);
+    set_lr(base + 48'h20);
+    @(negedge clk);
+    rbq_held = 1'b1;
+    rbq_held_kind = `BSK_RBQ_MISMATCH;
+    @(negedge clk);
+    rbq_held = 1'b0;
+    if (resv_clear) fail("a MISMATCH request cleared the reservation");
+    @(negedge clk);
+    rbq_held = 1'b1;
+    rbq_held_kind = `BSK_RBQ_FAULT;
+    @(negedge clk);
+    rbq_held = 1'b0;
     ref_resv_valid = 0;
-    if (!resv_clear) fail("rollback did not clear the reservation");
+    if (!resv_clear) fail("a FAULT request did not clear the reservation");
     run_op(make_op(`BSK_OP_SC, 4'd0, 2'd3, base + 48'h20), 0, 0);
     check_memory();
 
