@@ -241,9 +241,9 @@ SFENCE.VMA            0
 
 A bus error gives a FAULT result with tval the virtual address and cause 7
 (store/AMO access fault) for AMO and SC, or 5 (load access fault) for an uncached
-load. The final result is given even when a rollback has passed the operation
-after it was performed. The core then dispatches it again as silent and receives
-the same value once more on the replay port.
+load. No final result is given for an operation that a rollback has passed after
+it was performed. The core dispatches it again as silent and receives its value
+on the replay port.
 
 Store issue
 -----------
@@ -419,10 +419,11 @@ SFENCE.VMA is marked performed in step 2 like the others, so ``m_cmt_performed``
 is high for it between its flush and its commit.
 
 A rollback after step 2 that reaches back past the operation does not stop it.
-The operation is silent from then on. Its final result still comes on the
-load-result port, at least two cycles before ``lq_commit`` passes it, and the
-replay port sends the same value again for the silent copy once it is in the
-LQ. ``lq_commit`` may pass the operation before the replay port has sent it.
+The operation is silent from then on. Its result is written into the LQ, and the
+replay port sends the value once it is there. The load-result port gives the
+final result only if no such rollback came before the result's cycle. When a
+rollback comes after that cycle but before the commit, the core receives the
+same value twice, first on the load-result port and then on the replay port.
 
 A silent SFENCE.VMA raises no REFETCH request, because every younger operation
 has been dispatched again after the flush. A FAULT request for a silent
@@ -881,9 +882,7 @@ Snoop against a load's L1 read                   The load's ``nvul`` decides at 
 Rollback against a re-execution in flight        The re-execution is squashed if its load is
                                                  squashed. Otherwise it continues.
 Rollback against a load result of the same       A squashed load produces no result. The
-cycle                                            result of a load before the mark, and the
-                                                 final result of a performed operation, are
-                                                 given.
+cycle                                            result of a load before the mark is given.
 Mode write against traffic                       Dispatch and issue go on. Verification holds
                                                  until the change is in force.
 Dispatch of a silent load and its value not      The replay port waits for the value.
@@ -1031,10 +1030,12 @@ Signal                     Dir    Width      Meaning
 ``s_pr_fault``             in     1          FAULT, else DATA
 ``s_pr_cause``             in     4          cause for FAULT
 ``s_pr_data``              in     64         final value, or tval for FAULT
+``s_pr_report``            in     1          give the result on the load-result port
 ========================== ====== ========== =============================================
 
-A result taken in cycle ``t`` writes the LQ and appears on the load-result port
-in ``t + 4``, whatever rollbacks come in between.
+A result taken in cycle ``t`` writes the LQ in ``t + 4`` whatever rollbacks come
+in between, and appears on the load-result port in ``t + 4`` only while
+``s_pr_report`` is high and no rollback in between has squashed its LQ index.
 
 The atomics unit sends AMO, SC and uncached loads to the L1 on the L1 atomic
 port, one at a time, and drives ``s_resv_set``, ``s_resv_line`` and

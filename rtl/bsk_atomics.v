@@ -74,6 +74,7 @@ module bsk_atomics (
     output wire                     m_pr_fault,
     output wire [ `BSK_CAUSE_W-1:0] m_pr_cause,
     output wire [    `BSK_XLEN-1:0] m_pr_data,
+    output wire                     m_pr_report,
 
     // LQ execute writes
     input wire [                1:0] exe_valid,
@@ -367,6 +368,7 @@ module bsk_atomics (
   assign m_pr_fault = error_reg;
   assign m_pr_cause = (is_amo || is_sc) ? `BSK_CAUSE_ST_ACCESS : `BSK_CAUSE_LD_ACCESS;
   assign m_pr_data = result_reg;
+  assign m_pr_report = !silent_reg;
 
   // Commit, complete and stamp
   // Completion moves ssn_complete in the commit cycle. The store buffer holds

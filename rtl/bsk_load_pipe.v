@@ -56,6 +56,7 @@ module bsk_load_pipe #(
     input  wire                     s_pr_fault,
     input  wire [ `BSK_CAUSE_W-1:0] s_pr_cause,
     input  wire [    `BSK_XLEN-1:0] s_pr_data,
+    input  wire                     s_pr_report,
 
     // SQ data read for the atomics unit
     input wire                  s_sqf_valid,
@@ -170,12 +171,15 @@ module bsk_load_pipe #(
   wire s2_l1_read_reg;
   wire s2_misaligned_reg;
   wire s2_result_reg;
+  wire s2_report_reg;
   wire s2_result_fault_reg;
   wire [`BSK_CAUSE_W-1:0] s2_result_cause_reg;
   wire s3_result_reg;
+  wire s3_report_reg;
   wire s3_result_fault_reg;
   wire [`BSK_CAUSE_W-1:0] s3_result_cause_reg;
   wire s4_result_reg;
+  wire s4_report_reg;
   wire s3_valid_reg;
   wire s3_rx_reg;
   wire s3_part2_reg;
@@ -263,6 +267,7 @@ module bsk_load_pipe #(
       .s_pr_fault(s_pr_fault),
       .s_pr_cause(s_pr_cause),
       .s_pr_data(s_pr_data),
+      .s_pr_report(s_pr_report),
       .s_sqf_valid(s_sqf_valid),
       .s_sqf_ssn(s_sqf_ssn),
       .m_tlb_valid(m_tlb_valid),
@@ -295,6 +300,7 @@ module bsk_load_pipe #(
       .s2_l1_read_reg(s2_l1_read_reg),
       .s2_misaligned_reg(s2_misaligned_reg),
       .s2_result_reg(s2_result_reg),
+      .s2_report_reg(s2_report_reg),
       .s2_result_fault_reg(s2_result_fault_reg),
       .s2_result_cause_reg(s2_result_cause_reg)
   );
@@ -348,6 +354,7 @@ module bsk_load_pipe #(
       .s2_l1_read_reg(s2_l1_read_reg),
       .s2_misaligned_reg(s2_misaligned_reg),
       .s2_result_reg(s2_result_reg),
+      .s2_report_reg(s2_report_reg),
       .s2_result_fault_reg(s2_result_fault_reg),
       .s2_result_cause_reg(s2_result_cause_reg),
       .s3_valid_reg(s3_valid_reg),
@@ -386,6 +393,7 @@ module bsk_load_pipe #(
       .s3_fill_seen_reg(s3_fill_seen_reg),
       .s3_tlb_seen_reg(s3_tlb_seen_reg),
       .s3_result_reg(s3_result_reg),
+      .s3_report_reg(s3_report_reg),
       .s3_result_fault_reg(s3_result_fault_reg),
       .s3_result_cause_reg(s3_result_cause_reg)
   );
@@ -455,6 +463,7 @@ module bsk_load_pipe #(
       .s3_fill_seen_reg(s3_fill_seen_reg),
       .s3_tlb_seen_reg(s3_tlb_seen_reg),
       .s3_result_reg(s3_result_reg),
+      .s3_report_reg(s3_report_reg),
       .s3_result_fault_reg(s3_result_fault_reg),
       .s3_result_cause_reg(s3_result_cause_reg),
       .s4_valid_reg(s4_valid_reg),
@@ -477,7 +486,8 @@ module bsk_load_pipe #(
       .s4_nvul_evt_reg(s4_nvul_evt_reg),
       .s4_uncached_reg(s4_uncached_reg),
       .s4_tlb_replay_reg(s4_tlb_replay_reg),
-      .s4_result_reg(s4_result_reg)
+      .s4_result_reg(s4_result_reg),
+      .s4_report_reg(s4_report_reg)
   );
 
   // S4, align, merge and result
@@ -537,7 +547,8 @@ module bsk_load_pipe #(
       .s4_nvul_evt_reg(s4_nvul_evt_reg),
       .s4_uncached_reg(s4_uncached_reg),
       .s4_tlb_replay_reg(s4_tlb_replay_reg),
-      .s4_result_reg(s4_result_reg)
+      .s4_result_reg(s4_result_reg),
+      .s4_report_reg(s4_report_reg)
   );
 
 endmodule

@@ -38,6 +38,7 @@ module bsk_load_pipe_agu (
     input  wire                     s_pr_fault,
     input  wire [ `BSK_CAUSE_W-1:0] s_pr_cause,
     input  wire [    `BSK_XLEN-1:0] s_pr_data,
+    input  wire                     s_pr_report,
 
     // SQ data read for the atomics unit
     input wire                  s_sqf_valid,
@@ -81,6 +82,7 @@ module bsk_load_pipe_agu (
     output reg s2_l1_read_reg,
     output reg s2_misaligned_reg,
     output reg s2_result_reg,
+    output reg s2_report_reg,
     output reg s2_result_fault_reg,
     output reg [`BSK_CAUSE_W-1:0] s2_result_cause_reg
 );
@@ -225,7 +227,7 @@ module bsk_load_pipe_agu (
   end
 
   // Squash by LQ index in the rollback cycle
-  // A final result is never dropped by a rollback
+  // A final result is never dropped, a rollback only keeps it from the core.
   wire s1_squash = rb_valid & lq_in_range(s1_lq_idx, rb_lq_idx, rb_span);
   wire s1_drop = s1_squash & ~s1_result;
 
@@ -300,6 +302,7 @@ module bsk_load_pipe_agu (
     s2_l1_read_reg      <= s1_l1_read;
     s2_misaligned_reg   <= s1_misaligned;
     s2_result_reg       <= s1_result;
+    s2_report_reg       <= s_pr_report & ~s1_squash;
     s2_result_fault_reg <= s_pr_fault;
     s2_result_cause_reg <= s_pr_cause;
   end

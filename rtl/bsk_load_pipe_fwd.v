@@ -79,6 +79,7 @@ module bsk_load_pipe_fwd (
     input wire s3_fill_seen_reg,
     input wire s3_tlb_seen_reg,
     input wire s3_result_reg,
+    input wire s3_report_reg,
     input wire s3_result_fault_reg,
     input wire [`BSK_CAUSE_W-1:0] s3_result_cause_reg,
 
@@ -103,7 +104,8 @@ module bsk_load_pipe_fwd (
     output reg [`BSK_EVT_W-1:0] s4_nvul_evt_reg,
     output reg s4_uncached_reg,
     output reg s4_tlb_replay_reg,
-    output reg s4_result_reg
+    output reg s4_result_reg,
+    output reg s4_report_reg
 );
 
   localparam integer SSN = `BSK_SSN_W;
@@ -367,6 +369,7 @@ module bsk_load_pipe_fwd (
     s4_uncached_reg   <= s3_uncached;
     s4_tlb_replay_reg <= (s3_path == PATH_TLB);
     s4_result_reg     <= s3_result_reg;
+    s4_report_reg     <= s3_report_reg & ~s3_squash;
   end
 
 endmodule

@@ -73,7 +73,8 @@ module bsk_load_pipe_out (
     input wire [`BSK_EVT_W-1:0] s4_nvul_evt_reg,
     input wire s4_uncached_reg,
     input wire s4_tlb_replay_reg,
-    input wire s4_result_reg
+    input wire s4_result_reg,
+    input wire s4_report_reg
 );
 
   localparam integer SSN = `BSK_SSN_W;
@@ -272,8 +273,9 @@ module bsk_load_pipe_out (
   wire final_uncached = s4_uncached_reg | (s4_merge & hold_uncached_reg);
 
   // Register the result
-  // A final result is never squashed, it writes the LQ and reaches the core whatever rollbacks come
+  // A final result always writes the LQ and reaches the core only if no rollback has passed it
   wire s4_done = s4_valid_reg & ~s4_first_part & (~s4_squash | s4_result_reg);
+  wire s4_report = ~s4_result_reg | (s4_report_reg & ~s4_squash);
   wire rx_differs = final_value != s4_word_reg;
   wire final_data = final_status == `BSK_RES_DATA;
 
@@ -285,7 +287,7 @@ module bsk_load_pipe_out (
       out_result_reg    <= 1'b0;
     end else begin
       out_result_reg <= s4_result_reg;
-      out_ldr_valid_reg <= s4_done & ~s4_rx_reg;
+      out_ldr_valid_reg <= s4_done & ~s4_rx_reg & s4_report;
       out_rxr_valid_reg <= s4_done & s4_rx_reg;
       out_exe_valid_reg <= s4_done & (s4_rx_reg ? (final_data & rx_differs) :
           (final_status != `BSK_RES_REPLAY));
@@ -323,7 +325,7 @@ module bsk_load_pipe_out (
   // Withhold a result whose load is squashed in this cycle
   wire out_squash = rb_valid & lq_in_range(out_lq_idx_reg, rb_lq_idx, rb_span);
 
-  assign m_ldr_valid    = out_ldr_valid_reg & (~out_squash | out_result_reg);
+  assign m_ldr_valid    = out_ldr_valid_reg & ~out_squash;
   assign m_ldr_lq_idx   = out_lq_idx_reg;
   assign m_ldr_status   = out_status_reg;
   assign m_ldr_data     = out_data_reg;

@@ -62,6 +62,7 @@ module bsk_load_pipe_tag (
     input wire s2_l1_read_reg,
     input wire s2_misaligned_reg,
     input wire s2_result_reg,
+    input wire s2_report_reg,
     input wire s2_result_fault_reg,
     input wire [`BSK_CAUSE_W-1:0] s2_result_cause_reg,
 
@@ -102,6 +103,7 @@ module bsk_load_pipe_tag (
     output reg s3_fill_seen_reg,
     output reg s3_tlb_seen_reg,
     output reg s3_result_reg,
+    output reg s3_report_reg,
     output reg s3_result_fault_reg,
     output reg [`BSK_CAUSE_W-1:0] s3_result_cause_reg
 );
@@ -200,6 +202,7 @@ module bsk_load_pipe_tag (
     s3_fill_seen_reg     <= s2_fill_seen;
     s3_tlb_seen_reg      <= wake_tlb;
     s3_result_reg        <= s2_result_reg;
+    s3_report_reg        <= s2_report_reg & ~s2_squash;
     s3_result_fault_reg  <= s2_result_fault_reg;
     s3_result_cause_reg  <= s2_result_cause_reg;
   end

@@ -478,6 +478,7 @@ module bsk_lsu (
   wire                         pr_fault;
   wire [     `BSK_CAUSE_W-1:0] pr_cause;
   wire [             XLEN-1:0] pr_data;
+  wire                         pr_report;
   wire                         sf_valid;
   wire                         sf_use_va;
   wire                         sf_use_asid;
@@ -757,6 +758,7 @@ module bsk_lsu (
           .s_pr_fault         (pr_fault),
           .s_pr_cause         (pr_cause),
           .s_pr_data          (pr_data),
+          .s_pr_report        (pr_report),
           .s_sqf_valid        (sqf_valid[pipe]),
           .s_sqf_ssn          (sqf_ssn),
           .m_tlb_valid        (lk_valid[pipe]),
@@ -1083,6 +1085,7 @@ module bsk_lsu (
       .m_pr_fault      (pr_fault),
       .m_pr_cause      (pr_cause),
       .m_pr_data       (pr_data),
+      .m_pr_report     (pr_report),
       .exe_valid       (exe_valid),
       .exe_lq_idx      (exe_lq_idx),
       .m_at_valid      (at_valid),

@@ -11,6 +11,7 @@ module bsk_load_pipe_sva (
     input logic                     s_rx_ready,
     input logic                     s_pr_valid,
     input logic                     s_pr_ready,
+    input logic                     s_pr_report,
     input logic                     s_sqf_valid,
     input logic                     m_ldr_valid,
     input logic [`BSK_LQ_IDX_W-1:0] m_ldr_lq_idx,
@@ -76,7 +77,7 @@ module bsk_load_pipe_sva (
 
   a_result_after_four :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s1_valid && !second_valid_reg && !s1_split_first && !s1_squash
+      s1_valid && !second_valid_reg && !s1_split_first && !s1_squash && !(s1_result && !s_pr_report)
       ##1 !s2_squash ##1 !s3_squash ##1 !s4_squash ##1 !out_squash
       |-> result_valid && result_idx == idx_delay[4]);
   a_split_result_after_five :

@@ -122,6 +122,7 @@ module tb_bsk_atomics;
   logic pr_fault;
   logic [3:0] pr_cause;
   logic [63:0] pr_data;
+  logic pr_report;
   logic [1:0] exe_valid;
   logic [2*LQI-1:0] exe_lq_idx;
   logic at_valid;
@@ -197,6 +198,7 @@ module tb_bsk_atomics;
       .m_pr_fault      (pr_fault),
       .m_pr_cause      (pr_cause),
       .m_pr_data       (pr_data),
+      .m_pr_report     (pr_report),
       .exe_valid       (exe_valid),
       .exe_lq_idx      (exe_lq_idx),
       .m_at_valid      (at_valid),
@@ -345,9 +347,13 @@ module tb_bsk_atomics;
   logic [LQI-1:0] pipe_idx[2][4];
   int results;
   bit result_fault;
+  bit result_report;
   logic [3:0] result_cause;
   logic [63:0] result_data;
   int result_pipe;
+  int result_cycle;
+  int half_cycle;
+  always @(negedge clk) half_cycle <= cycle;
   always @(posedge clk) begin
     if (!rst_n) begin
       pipe_write[0] <= '0;
@@ -364,9 +370,11 @@ module tb_bsk_atomics;
         if (pr_valid[p] && pr_ready[p]) begin
           results <= results + 1;
           result_fault <= pr_fault;
+          result_report <= pr_report;
           result_cause <= pr_cause;
           result_data <= pr_data;
           result_pipe <= p;
+          result_cycle <= half_cycle;
         end
       end
     end
@@ -504,8 +512,11 @@ module tb_bsk_atomics;
     disp_valid = '0;
   endtask
 
+  int rollback_cycle;
+
   task automatic rollback_over(input logic [LQP-1:0] from, input logic [LQP-1:0] to);
     @(negedge clk);
+    rollback_cycle = cycle;
     rb_valid = 1'b1;
     rb_lq_ptr = from;
     rb_old_lq_ptr = to;
@@ -598,6 +609,9 @@ module tb_bsk_atomics;
     if (result_data != expect_value)
       fail($sformatf("op %0d func %0d size %0d: result %h, expected %h", op.op, op.func, op.size,
                      result_data, expect_value));
+    // A result taken before the rollback is kept from the core by the pipe itself
+    if (result_report != (mode != 2 || result_cycle <= rollback_cycle))
+      fail("result reported to the core after the rollback");
 
     if (expect_error) begin
       if (!rbq_valid || rbq_kind != `BSK_RBQ_FAULT || commit)

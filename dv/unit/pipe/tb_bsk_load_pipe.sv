@@ -245,6 +245,7 @@ module tb_bsk_load_pipe;
       .s_pr_fault         (1'b0),
       .s_pr_cause         ('0),
       .s_pr_data          ('0),
+      .s_pr_report        (1'b0),
       .s_sqf_valid        (1'b0),
       .s_sqf_ssn          ('0),
       .m_rxr_valid        (m_rxr_valid),

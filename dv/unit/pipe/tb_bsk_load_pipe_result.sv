@@ -33,6 +33,7 @@ module tb_bsk_load_pipe_result;
   logic s_pr_fault;
   logic [3:0] s_pr_cause;
   logic [63:0] s_pr_data;
+  logic s_pr_report;
   logic s_sqf_valid = 1'b0;
   logic [SSN-1:0] s_sqf_ssn;
   logic rb_valid = 1'b0;
@@ -104,6 +105,7 @@ module tb_bsk_load_pipe_result;
       .s_pr_fault         (s_pr_fault),
       .s_pr_cause         (s_pr_cause),
       .s_pr_data          (s_pr_data),
+      .s_pr_report        (s_pr_report),
       .s_sqf_valid        (s_sqf_valid),
       .s_sqf_ssn          (s_sqf_ssn),
       .m_tlb_valid        (m_tlb_valid),
@@ -183,11 +185,18 @@ module tb_bsk_load_pipe_result;
     bit fault;
     logic [3:0] cause;
     logic [63:0] data;
+    bit report;
   } result_t;
 
   result_t pending[$];
   int written;
   int reported;
+
+  function automatic bit squashes(input logic [LQI-1:0] idx);
+    logic [LQI-1:0] distance = idx - rb_lq_ptr[LQI-1:0];
+    logic [LQP-1:0] span = rb_old_lq_ptr - rb_lq_ptr;
+    return rb_valid && {1'b0, distance} < span;
+  endfunction
 
   // Check the pipe outputs at every falling edge
   always @(negedge clk) begin
@@ -196,12 +205,14 @@ module tb_bsk_load_pipe_result;
       result_t r;
 
       // Take, squash and retire expectations
+      foreach (pending[i]) if (squashes(pending[i].idx)) pending[i].report = 0;
       if (s_pr_valid && s_pr_ready) begin
         r.due = cycle + 4;
         r.idx = s_pr_lq_idx;
         r.fault = s_pr_fault;
         r.cause = s_pr_cause;
         r.data = s_pr_data;
+        r.report = s_pr_report && !squashes(s_pr_lq_idx);
         pending.push_back(r);
       end
 
@@ -218,7 +229,8 @@ module tb_bsk_load_pipe_result;
           fail($sformatf("LQ write of %0d: valid %0b idx %0d status %0d value %h", r.idx,
                          m_exe_valid, m_exe_lq_idx, m_exe_status, m_exe_value));
         if (r.fault && m_exe_cause != r.cause) fail("LQ write cause");
-        if (!m_ldr_valid) fail("final result not given to the core");
+        if (m_ldr_valid != r.report) fail($sformatf("result reported %0b, expected %0b",
+                                                    m_ldr_valid, r.report));
         if (m_ldr_valid && (m_ldr_lq_idx != r.idx || m_ldr_data != r.data ||
                             m_ldr_status != (r.fault ? `BSK_RES_FAULT : `BSK_RES_DATA) ||
                             (r.fault && m_ldr_cause != r.cause)))
@@ -239,6 +251,7 @@ module tb_bsk_load_pipe_result;
       s_pr_fault  <= $urandom_range(4) == 0;
       s_pr_cause  <= 4'($urandom);
       s_pr_data   <= {$urandom, $urandom};
+      s_pr_report <= $urandom_range(4) != 0;
       s_sqf_valid <= $urandom_range(5) == 0;
       s_sqf_ssn   <= SSN'($urandom);
       s_ld_valid  <= 1'b0;
@@ -256,7 +269,8 @@ module tb_bsk_load_pipe_result;
       $display("cycle %0d: %0d final results written, %0d reported", cycle, written, reported);
     end
     $display("%0d final results written, %0d reported", written, reported);
-    if (written < 5000 || reported != written) fail("too few results, or one kept from the core");
+    if (written < 5000 || reported < 2000 || written == reported)
+      fail("too few results, or none kept from the core");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
