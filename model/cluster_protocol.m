@@ -110,6 +110,12 @@ var
   snp_chan: snp_queue_t;
   wb_chan: wb_queue_t;
 
+  -- Reservation of an LR; stale is true once another agent has written the line
+  resv_valid: boolean;
+  resv_line: line_t;
+  resv_hold: boolean;
+  resv_stale: boolean;
+
 -- Channel helpers
 
 procedure push_req(op: req_op_t; line: line_t);
@@ -334,8 +340,29 @@ begin
   end;
 end;
 
+procedure clear_reservation();
+begin
+  resv_valid := false;
+  undefine resv_line;
+  resv_hold := false;
+  resv_stale := false;
+end;
+
+function reserved_and_held(line: line_t): boolean;
+begin
+  return resv_valid & resv_hold & resv_line = line;
+end;
+
+procedure clear_reservation_of(line: line_t);
+begin
+  if resv_valid & resv_line = line then
+    clear_reservation();
+  end;
+end;
+
 startstate "reset"
 begin
+  clear_reservation();
   for x: line_t do
     l1[x].state := L1_I;
     undefine l1[x].data;
@@ -413,6 +440,7 @@ ruleset x: line_t do
     & wb_chan.count < WB_DEPTH
   ==>
   begin
+    clear_reservation_of(x);
     if l1[x].state = L1_M then
       l1[x].wb_pending := true;
       push_wb_data(WB_WRITEBACK, x, l1[x].data);
@@ -421,6 +449,45 @@ ruleset x: line_t do
     undefine l1[x].data;
   end;
 
+  -- An LR commits with its line present and sets the reservation
+  rule "LR sets the reservation"
+    l1[x].state != L1_I & !resv_valid
+  ==>
+  begin
+    resv_valid := true;
+    resv_line := x;
+    resv_hold := true;
+    resv_stale := false;
+  end;
+
+  -- The SC is one step here, which stands for the line lock from grant to
+  -- release that the drain lanes model.
+  rule "SC succeeds"
+    resv_valid & resv_line = x & !l1[x].locked
+    & (l1[x].state = L1_E | l1[x].state = L1_M)
+  ==>
+  begin
+    assert !resv_stale "SC succeeds after another agent wrote the line";
+    make_stale(x);
+    l1[x].data := true;
+    l1[x].state := L1_M;
+    clear_reservation();
+  end;
+
+end;
+
+rule "SC fails or the core clears the reservation"
+  resv_valid
+==>
+begin
+  clear_reservation();
+end;
+
+rule "reservation hold ends"
+  resv_hold
+==>
+begin
+  resv_hold := false;
 end;
 
 -- Store drain lanes
@@ -531,6 +598,7 @@ end;
 
 rule "L1 answers a snoop"
   snp_chan.count > 0 & !l1[snp_chan.entry[0].line].locked
+  & !reserved_and_held(snp_chan.entry[0].line)
   & wb_chan.count < WB_DEPTH
 ==>
 var
@@ -540,6 +608,7 @@ begin
   m := snp_chan.entry[0];
   x := m.line;
   pop_snp();
+  clear_reservation_of(x);
 
   if l1[x].wb_pending then
     assert l1[x].state = L1_I "line both cached and in the writeback buffer";
@@ -716,6 +785,9 @@ ruleset x: line_t do
     l2[x].other = OTHER_M
   ==>
   begin
+    if resv_valid & resv_line = x then
+      resv_stale := true;
+    end;
     make_stale(x);
     l2[x].other_data := true;
   end;
@@ -762,6 +834,9 @@ invariant "drain lock only on an owned line"
   forall x: line_t do
     l1[x].locked -> l1[x].state = L1_M
   endforall;
+
+invariant "a valid reservation has seen no other write"
+  resv_valid -> !resv_stale;
 
 -- Progress
 
