@@ -44,6 +44,8 @@ Store buffer                ``bsk_sb``             8 line entries, adjacent coal
 L1 data cache               ``bsk_l1d``            32 KiB, 8 ways, two data copies, four tag
                                                    copies, 32 MSHRs, writeback buffer
 Coherence and snoop unit    ``bsk_snoop``          snoops, SSBF events, snoop answers
+L1 atomic engine            ``bsk_l1_atomic``      AMO and SC on a locked line, AMO ALU, LR
+                                                   reservation and snoop hold, uncached loads
 DTLB and access checks      ``bsk_dtlb``,          48 entries, Sv39 and Sv48, PMP, PMA, walker
                             ``bsk_pmp``,           port
                             ``bsk_pma``
