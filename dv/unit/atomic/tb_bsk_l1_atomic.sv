@@ -100,6 +100,11 @@ module tb_bsk_l1_atomic;
   logic [IW-1:0] wake_fill_mshr;
   logic wake_mshr_free;
   logic [1:0] l1_miss_count;
+  logic fl_valid;
+  logic fl_ready;
+  logic [5:0] fl_set;
+  logic [2:0] fl_way;
+  logic fl_done_valid;
 
   bsk_l1d dut (
       .clk                (clk),
@@ -174,6 +179,11 @@ module tb_bsk_l1_atomic;
       .m_wake_mshr_free   (wake_mshr_free),
       .mode_way_en        (8'hFF),
       .mode_mshr_cap      (6'd0),
+      .s_fl_valid         (fl_valid),
+      .s_fl_ready         (fl_ready),
+      .s_fl_set           (fl_set),
+      .s_fl_way           (fl_way),
+      .m_fl_done_valid    (fl_done_valid),
       .m_creq_valid       (creq_valid),
       .m_creq_ready       (creq_ready),
       .m_creq_op          (creq_op),
@@ -877,6 +887,40 @@ module tb_bsk_l1_atomic;
   endtask
 
   // Random mix against snoops
+  // Way flush of the reserved line
+  task automatic flush_set(logic [5:0] set);
+    for (int way = 0; way < 8; way++) begin
+      int start;
+      fl_valid <= 1'b1;
+      fl_set   <= set;
+      fl_way   <= 3'(way);
+      @(posedge clk);
+      while (!fl_ready) @(posedge clk);
+      fl_valid <= 1'b0;
+      start = cycle;
+      while (!fl_done_valid) begin
+        if (cycle - start > DONE_TIMEOUT)
+          $fatal(1, "flush of set %0d way %0d never done", set, way);
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  task automatic test_flush();
+    logic [47:0] addr;
+    $display("[%0d] way flush of the reserved line", cycle);
+    for (int k = 0; k < 3; k++) begin
+      addr = mem_addr(90 + k, 8 * k);
+      amo_check(`BSK_AMO_ADD, addr, 1'b0, 64'd9);
+      set_reservation(addr);
+      evicted.delete(addr[47:6]);
+      flush_set(addr[11:6]);
+      if (!evicted.exists(addr[47:6])) $fatal(1, "flush did not evict line %h", addr[47:6]);
+      amo_check(`BSK_AMO_OR, addr, 1'b0, 64'd0);
+      sc_check(addr, 1'b0, 64'h99, 1'b1, 0);
+    end
+  endtask
+
   task automatic test_random(int count);
     logic [47:0] addr;
     $display("[%0d] random atomics against snoops", cycle);
@@ -918,6 +962,9 @@ module tb_bsk_l1_atomic;
     resv_clear = 1'b0;
     resv_line = '0;
     load_pressure = 1'b0;
+    fl_valid = 1'b0;
+    fl_set = '0;
+    fl_way = '0;
     at_kind = '0;
     at_func = '0;
     at_addr = '0;
@@ -941,6 +988,7 @@ module tb_bsk_l1_atomic;
     test_errors();
     test_uncached();
     test_eviction();
+    test_flush();
     test_random(600);
     check_memory();
 
