@@ -622,16 +622,27 @@
       end
     endfunction
 
-    // Replay value for a performed operation that has not committed yet
+    // Replay value for a performed operation kept across a rollback
     function bit replay_value(bsk_tb_op op, logic [63:0] data);
       foreach (pending[i]) begin
-        if (pending[i].prog == op.prog && pending[i].lq_ptr == op.lq_ptr &&
-            !pending[i].committed) begin
+        if (pending[i].prog == op.prog && pending[i].lq_ptr == op.lq_ptr) begin
           take_value(pending[i], data, "replay");
           return 1;
         end
       end
       return 0;
+    endfunction
+
+    // Take the replay values of this cycle before its commits, because lq_commit
+    // can pass a performed operation in the cycle its value reaches the replay port
+    function void peek_replays();
+      for (int slot = 0; slot < 2; slot++) begin
+        if (!core.vif.m_rpl_valid[slot]) continue;
+        foreach (pending[i]) begin
+          if (pending[i].lq_ptr[7:0] == core.vif.m_rpl_lq_idx[8*slot+:8] && !pending[i].have_value)
+            take_value(pending[i], core.vif.m_rpl_data[64*slot+:64], "replay");
+        end
+      end
     endfunction
 
     // Rollback to a checkpoint: keep what is performed or half committed

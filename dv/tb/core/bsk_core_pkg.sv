@@ -1495,6 +1495,7 @@ package bsk_core_pkg;
       if (new_commit != lq_commit || new_verify != ssn_verify) last_progress = cycle;
 
       // Loads passed by lq_commit, in program order
+      if (atomics != null) atomics.peek_replays();
       if (new_commit != lq_commit && atomics != null) atomics.commit_pending(new_commit);
       if (new_commit != lq_commit) begin
         foreach (window[i]) begin
