@@ -208,7 +208,7 @@ The generator draws AMOs of every function in W and D form, LR/SC pairs, device
 loads of every size from the page at ``0x0100_0000``, and SFENCE.VMA with random
 flags. Atomics use aligned addresses in the hot lines, so that other agents
 write the reserved lines. The acquire and release flags are drawn at random and
-sent in ``s_disp_aux`` bits 7 and 6. Half of the LR/SC pairs are loops. A loop SC
+sent in ``s_disp_aux`` bits 5 and 4. Half of the LR/SC pairs are loops. A loop SC
 holds the horizon until its result arrives, and a failed SC sends the core back
 to the checkpoint that it opens right after the SC. The program then runs the
 LR and SC again before the rest of the program. The core also opens a
@@ -362,14 +362,15 @@ reading below.
   context switch.
 - PMP follows the privileged architecture: the lowest-numbered entry that
   matches any byte of a part decides, and it must match every byte of the part.
-- The acquire and release flags of atomics are sent in ``s_disp_aux`` bits 7 and
-  6, and the unit must give the same results whatever their value.
+- The acquire and release flags of atomics change no result.
 - ``m_cmt_performed`` is high for at least one cycle before ``lq_commit`` passes
   an AMO, SC or uncached load. It may or may not rise for SFENCE.VMA.
 - ``cnt_load`` may count LR, SC, AMO and SFENCE.VMA or not. ``cnt_stor`` counts SC
   and AMO, because each takes an SSN.
 - A reservation is cleared by every SC and by another agent's write to its line.
-  A store of the unit's own does not clear it.
+  A store of the unit's own does not clear it. An eviction of the line or a
+  rollback may clear it too, which the ports do not show, so only successes are
+  checked against the rule.
 - A snoop of a reserved line that no drain entry locks waits at most 72 cycles
   for ``s_csnp_ready``, which is the specification's 64 cycles plus 8 for the
   snoop pipe.

@@ -1,8 +1,8 @@
 // Atomics, uncached loads and SFENCE.VMA in the core model
 
   // Dispatch aux bits of the acquire and release flags
-  localparam int AuxAq = 7;
-  localparam int AuxRl = 6;
+  localparam int AuxAq = 5;
+  localparam int AuxRl = 4;
 
   // Attempts a constrained LR/SC loop may take against one contending agent
   localparam int LoopAttemptBound = 8;
