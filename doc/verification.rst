@@ -238,10 +238,13 @@ AMO                                     returns the old value (sign-extended for
 LR                                      checked like a load. Its commit sets the reservation on its
                                         64-byte line.
 SC                                      returns 0 or 1. A success needs a reservation on the same
-                                        line and no other-agent write to that line between the LR's
-                                        commit and the cycle the SC's bytes became memory. Every
-                                        SC clears the reservation. A failed SC completes its SSN and
-                                        writes no byte.
+                                        line, no rollback, rollback request or bus error after the
+                                        LR's commit and before the SC is performed, and no
+                                        other-agent write to that line between the LR's commit and
+                                        the cycle the SC's bytes became memory. Every SC clears the
+                                        reservation. A failed SC completes its SSN and writes no
+                                        byte. Evictions also clear the reservation unseen, so only
+                                        successes are checked.
 uncached load                           checked like a load against device memory. Exactly one
                                         ReadNoSnoop, sent while ``lq_commit`` sits at the load, with
                                         its address and size.
@@ -313,7 +316,15 @@ exactly one ReadNoSnoop per uncached load, only  core model and ``tb_top``
 at the commit point
 no store younger than a performed operation      core model
 commits before it
-REFETCH names the checkpoint after SFENCE.VMA    core model
+REFETCH names the checkpoint and position right  core model
+after SFENCE.VMA
+LR with rl commits only once ``ssn_complete``    core model
+has reached its ``ssn_older``
+``ssn_complete`` reaches an AMO or SC when       core model
+``ssn_verify`` does
+``cnt_load`` counts every LQ operation that      ``tb_top``
+``lq_commit`` passes (atomics tests)
+a snoop of a reserved line is answered in time   ``tb_top`` (``top_sc_stolen``)
 LR/SC loop succeeds within 8 attempts            core model
 ================================================ ==================================================
 
@@ -363,17 +374,12 @@ reading below.
 - PMP follows the privileged architecture: the lowest-numbered entry that
   matches any byte of a part decides, and it must match every byte of the part.
 - The acquire and release flags of atomics change no result.
-- ``m_cmt_performed`` is high for at least one cycle before ``lq_commit`` passes
-  an AMO, SC or uncached load. It may or may not rise for SFENCE.VMA.
-- ``cnt_load`` may count LR, SC, AMO and SFENCE.VMA or not. ``cnt_stor`` counts SC
-  and AMO, because each takes an SSN.
-- A reservation is cleared by every SC and by another agent's write to its line.
-  A store of the unit's own does not clear it. An eviction of the line or a
-  rollback may clear it too, which the ports do not show, so only successes are
-  checked against the rule.
-- A snoop of a reserved line that no drain entry locks waits at most 72 cycles
-  for ``s_csnp_ready``, which is the specification's 64 cycles plus 8 for the
-  snoop pipe.
+- A snoop of a reserved line is answered at most 80 cycles after it is
+  accepted, which is the specification's 64 cycles plus 16 for the lookup and
+  the writeback channel.
+- A rollback or rollback request is taken to clear the reservation only when it
+  comes at least one cycle after the LR's commit is seen and two cycles before
+  ``m_cmt_performed`` is seen for the SC.
 - A ReadNoSnoop carries the physical address of the first byte and the size of
   the load.
 

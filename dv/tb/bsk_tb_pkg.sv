@@ -391,6 +391,7 @@ package bsk_tb_pkg;
     bit sq_committed;
     logic [63:0] rmw_data;
     int unc_requests;
+    longint perform_cycle;
 
     function bit is_load();
       return op == `BSK_OP_LOAD;

@@ -267,12 +267,12 @@ module tb_top;
   always @(posedge clk) cycle_count <= cycle_count + 1;
 
   // Atomics monitors
-  // A snoop to a reserved line may wait the specification's 64 cycles, plus the
-  // cycles the snoop pipe takes to reach the reservation check.
-  localparam longint SnoopHoldLimit = 64 + 8;
+  // A snoop of a reserved line may be held the specification's 64 cycles. Allow
+  // 16 more from acceptance to answer for the lookup and the writeback channel.
+  localparam longint SnoopHoldLimit = 64 + 16;
   int walks_open;
   longint walks_at_sfence;
-  longint snoop_wait;
+  longint snoop_taken[$];
   longint snoop_wait_max;
 
   always @(posedge clk) begin
@@ -295,9 +295,15 @@ module tb_top;
       core.atomics.snoops_while_performed++;
     if (core_if.m_rbq_valid && core_if.m_rbq_kind == `BSK_RBQ_REFETCH && walks_open != 0)
       walks_at_sfence++;
-    if (s_csnp_valid && !s_csnp_ready) snoop_wait++;
-    else snoop_wait = 0;
-    if (snoop_wait > snoop_wait_max) snoop_wait_max = snoop_wait;
+
+    // Time from a snoop's acceptance to its answer
+    if (s_csnp_valid && s_csnp_ready) snoop_taken.push_back(cycle_count);
+    if (m_cwb_valid && m_cwb_ready && !m_cwb_beat &&
+        (m_cwb_op == `BSK_CWB_SNP_ACK || m_cwb_op == `BSK_CWB_SNP_DATA) &&
+        snoop_taken.size() != 0) begin
+      longint wait_cycles = cycle_count - snoop_taken.pop_front();
+      if (wait_cycles > snoop_wait_max) snoop_wait_max = wait_cycles;
+    end
   endfunction
 
   // Run one cycle of the core model
@@ -867,12 +873,16 @@ module tb_top;
 
     read_counters();
     if (!knobs.reset_mid) begin
-      // A committed FENCE, LR, SC, AMO or SFENCE.VMA may count as a load or not
+      // A committed FENCE may count as a load or not. The atomics tests count every
+      // LQ operation that lq_commit passes.
       automatic longint others = core.fences_committed;
-      if (core.atomics != null)
+      automatic longint least = core.loads_committed;
+      if (core.atomics != null) begin
         others += core.atomics.lr_committed + core.atomics.sc_committed +
             core.atomics.amo_committed + core.atomics.sfence_committed;
-      if (counter(0) < core.loads_committed || counter(0) > core.loads_committed + others)
+        least = core.loads_committed + others;
+      end
+      if (counter(0) < least || counter(0) > core.loads_committed + others)
         tb_fail($sformatf(
                 "cnt_load %0d, %0d loads and %0d fences and atomics committed",
                 counter(

@@ -486,6 +486,7 @@
                     core.vif.m_cmt_ssn_complete
                     ));
           op.performed = 1;
+          op.perform_cycle = core.cycle;
           core.note({"performed ", op.describe()});
           if (op.is_load()) irq_after_op = op;
           if (op.is_amo() || op.is_sc()) begin
@@ -513,6 +514,7 @@
           bsk_tb_op op = squashed[i];
           squashed.delete(i);
           op.performed = 1;
+          op.perform_cycle = core.cycle;
           pending.push_back(op);
           return op;
         end
@@ -736,7 +738,7 @@
 
     // Commit of the LQ part. Returns 1 when the operation is not a plain load.
     function bit commit_lq(bsk_tb_op op);
-      if (op.deferred() && !op.is_sfence() && !op.performed)
+      if (op.deferred() && !op.performed)
         tb_fail({"committed without m_cmt_performed first: ", op.describe()});
       if (op.is_load() && op.uncached) begin
         bsk_tb_op source_op = core.source.ops[op.prog];
@@ -755,6 +757,12 @@
         return 1;
       end
       if (op.is_lr()) begin
+        if (op.rl && ssn_before(core.vif.m_cmt_ssn_complete, op.ssn_older))
+          tb_fail($sformatf(
+                  "LR with rl committed with ssn_complete %h before its ssn_older: %s",
+                  core.vif.m_cmt_ssn_complete,
+                  op.describe()
+                  ));
         lr_committed++;
         core.final_wait.push_back(op);
         return 1;
@@ -773,6 +781,12 @@
     function void commit_sq(bsk_tb_op op);
       if (!op.have_value)
         tb_fail({"ssn_verify passed an operation whose result has not arrived: ", op.describe()});
+      if (ssn_before(core.vif.m_cmt_ssn_complete, op.ssn))
+        tb_fail($sformatf(
+                "ssn_verify passed %s with ssn_complete %h behind it",
+                op.describe(),
+                core.vif.m_cmt_ssn_complete
+                ));
       if (op.is_amo()) op.rmw_data = amo_compute(op.aux[3:0], op.size, op.value, op.data);
       op.sq_committed = 1;
       model.store_commit(op);
@@ -876,6 +890,14 @@
                 "REFETCH request to checkpoint %0d, whose mark follows %s",
                 ckpt_id,
                 fence_op.describe()
+                ));
+      if (core.vif.m_rbq_lq_ptr != target.mark_lq || core.vif.m_rbq_ssn != target.mark_ssn)
+        tb_fail($sformatf(
+                "REFETCH request at lq %h ssn %h, the position after the SFENCE.VMA is lq %h ssn %h",
+                core.vif.m_rbq_lq_ptr,
+                core.vif.m_rbq_ssn,
+                target.mark_lq,
+                target.mark_ssn
                 ));
       refetches++;
     endfunction

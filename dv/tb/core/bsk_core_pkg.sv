@@ -1336,6 +1336,7 @@ package bsk_core_pkg;
           end
         end
         `BSK_RES_FAULT: begin
+          if (atomics != null && op.state == OP_DEFERRED) atomics.reservation.note_clear(cycle);
           op.state = OP_DONE;
           fault_results++;
           note($sformatf("fault cause %0d on %s", vif.m_ldr_cause[4*pipe+:4], op.describe()));
@@ -1589,6 +1590,7 @@ package bsk_core_pkg;
         return;
       end
       if (rbq_done_at == cycle) return;
+      if (atomics != null && !rbq_open) atomics.reservation.note_clear(cycle);
       rbq_open = 1;
       rbq_open_ckpt = vif.m_rbq_ckpt;
       note($sformatf(
@@ -1706,6 +1708,7 @@ package bsk_core_pkg;
         end
       end
       rollbacks++;
+      if (atomics != null) atomics.reservation.note_clear(cycle);
       if (ssn_before(target.mark_ssn, ssn_complete)) rollbacks_behind_complete++;
 
       // Trap at the faulting operation: drop it and continue on a new path

@@ -40,6 +40,22 @@
     longint sc_success;
     longint sc_fail;
 
+    // Cycles of rollbacks, rollback requests and bus errors, which clear it
+    longint clear_cycles[$];
+
+    function void note_clear(longint cycle);
+      if (clear_cycles.size() == 0 || clear_cycles[$] != cycle) clear_cycles.push_back(cycle);
+      while (clear_cycles.size() > 4096) void'(clear_cycles.pop_front());
+    endfunction
+
+    // First clearing event strictly between two cycles, or -1
+    function longint cleared_between(longint from_cycle, longint to_cycle);
+      foreach (clear_cycles[i]) begin
+        if (clear_cycles[i] > from_cycle && clear_cycles[i] < to_cycle) return clear_cycles[i];
+      end
+      return -1;
+    endfunction
+
     function void lr_final(bsk_tb_op lr);
       valid = 1;
       line = {lr.byte_pa[0][47:6], 6'd0};
@@ -65,6 +81,14 @@
                   sc_line,
                   line,
                   lr_prog,
+                  sc.describe()
+                  ));
+        stolen = cleared_between(set_cycle, sc.perform_cycle - 1);
+        if (stolen >= 0)
+          tb_fail($sformatf(
+                  "SC succeeded although a rollback or rollback request at cycle %0d cleared the reservation of the LR committed at %0d: %s",
+                  stolen,
+                  set_cycle,
                   sc.describe()
                   ));
         visible = model.visible_instant(sc);
