@@ -252,6 +252,14 @@ SFENCE.VMA                              result 0, then a REFETCH request to the 
                                         follows it. Younger accesses must use the new translation.
 ======================================= ==========================================================
 
+The L1 can show the bytes of an AMO or SC in a SnoopData or Writeback before its
+result reaches the core. The reference model holds such a write until the result
+is known, and the write must then carry the new bytes. It becomes a memory
+version at the cycle it was seen, ahead of any later other-agent write. When a
+rollback has passed a performed AMO or SC, its value can reach the replay port
+after its SSN has committed and completed. The model then enters its bytes at
+the completion cycle.
+
 Interrupts are modelled as rollbacks. They are never sent while
 ``m_cmt_performed`` is high (core rule 5). In ``top_uc_irq`` one interrupt comes
 when a device load sits at ``lq_commit`` with its DEFER result but is not yet

@@ -392,6 +392,8 @@ package bsk_tb_pkg;
     logic [63:0] rmw_data;
     int unc_requests;
     longint perform_cycle;
+    longint complete_cycle = -1;
+    bit registered;
 
     function bit is_load();
       return op == `BSK_OP_LOAD;

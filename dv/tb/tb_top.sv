@@ -689,6 +689,11 @@ module tb_top;
     bsk_atomic_core atomics = core.atomics;
     bsk_reservation reservation = atomics.reservation;
     atomics.report();
+    if (model.tentative.size() != 0)
+      tb_fail($sformatf(
+              "%0d unit writes to bytes of a performed AMO or SC were never resolved",
+              model.tentative.size()
+              ));
     $display(
         "[tb] covers: snoops while performed %0d, walks open at SFENCE.VMA %0d, contending writes %0d, longest snoop hold %0d",
         atomics.snoops_while_performed, walks_at_sfence, contend_writes, snoop_wait_max);

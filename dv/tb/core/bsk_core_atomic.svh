@@ -487,6 +487,7 @@
                     ));
           op.performed = 1;
           op.perform_cycle = core.cycle;
+          if (op.is_amo() || op.is_sc()) model.rmw_expect(op);
           core.note({"performed ", op.describe()});
           if (op.is_load()) irq_after_op = op;
           if (op.is_amo() || op.is_sc()) begin
@@ -515,6 +516,7 @@
           squashed.delete(i);
           op.performed = 1;
           op.perform_cycle = core.cycle;
+          if (op.is_amo() || op.is_sc()) model.rmw_expect(op);
           pending.push_back(op);
           return op;
         end
@@ -556,6 +558,7 @@
       op.value = data;
       op.have_value = 1;
       if (first && op.is_sc() && op.sc_loop && !op.wrong_path) loop_result(op);
+      if (first && op.sq_committed) register(op);
     endfunction
 
     // A loop SC that failed sends the program round the loop again
@@ -572,6 +575,7 @@
       retries++;
       core.note({"loop SC failed, running the loop again: ", sc.describe()});
       gen.retry(sc);
+      forget_after(sc.prog);
       retry_sc = sc;
       retry_pending = 1;
     endfunction
@@ -606,10 +610,20 @@
     endfunction
 
     // A silent dispatch of a performed operation names the original
+    function bit same_op(bsk_tb_op a, bsk_tb_op b);
+      return a.prog == b.prog && a.lq_ptr == b.lq_ptr && a.op == b.op && a.va == b.va &&
+          a.size == b.size && a.data == b.data;
+    endfunction
+
+    // A loop retry or a trap replaced the program after this index
+    function void forget_after(int prog);
+      for (int i = squashed.size() - 1; i >= 0; i--) if (squashed[i].prog > prog) squashed.delete(i);
+    endfunction
+
     function void silent_dispatch(bsk_tb_op op);
-      if (!op.deferred()) return;
+      if (!op.deferred() || lqp_before(op.lq_ptr, core.vif.m_cmt_lq_ptr)) return;
       foreach (squashed[i]) begin
-        if (squashed[i].prog == op.prog && squashed[i].lq_ptr == op.lq_ptr) begin
+        if (same_op(squashed[i], op)) begin
           squashed[i].performed = 1;
           pending.push_back(squashed[i]);
           squashed.delete(i);
@@ -617,7 +631,7 @@
         end
       end
       foreach (pending[i]) begin
-        if (pending[i].prog == op.prog && !pending[i].committed) begin
+        if (same_op(pending[i], op) && !pending[i].committed) begin
           silent_performed++;
           break;
         end
@@ -627,7 +641,7 @@
     // Replay value for a performed operation kept across a rollback
     function bit replay_value(bsk_tb_op op, logic [63:0] data);
       foreach (pending[i]) begin
-        if (pending[i].prog == op.prog && pending[i].lq_ptr == op.lq_ptr) begin
+        if (same_op(pending[i], op)) begin
           take_value(pending[i], data, "replay");
           return 1;
         end
@@ -652,8 +666,9 @@
       foreach (core.window[i]) begin
         bsk_tb_op op = core.window[i];
         if (op.dseq < target.mark_dseq || op.silent) continue;
-        if ((op.performed && !op.committed) ||
-            (op.committed && op.takes_sq() && !op.is_store() && !op.sq_committed))
+        // A FAULT result ends the operation, which never commits
+        if ((op.performed && !op.committed && !(op.state == OP_DONE && !op.have_value)) ||
+            (op.committed && op.takes_sq() && !op.is_store() && !op.registered))
           pending.push_back(op);
         else if (op.state == OP_DEFERRED && !op.committed && !op.wrong_path) squashed.push_back(op);
       end
@@ -721,7 +736,9 @@
       // Rollbacks while an operation is performed and its result outstanding
       if (knobs.perf_rollback_pct != 0 && core.vif.m_cmt_performed &&
           $urandom_range(99) < knobs.perf_rollback_pct) begin
+        // Only the first attempt of a loop, because every rollback clears the reservation
         op = op_at(core.vif.m_cmt_lq_ptr);
+        if (op != null && op.sc_loop && gen.loop_attempts[op.loop_id] > 1) op = null;
         if (op != null && op.prog >= 0 && !perf_rolled.exists(op.prog)) begin
           perf_rolled[op.prog] = 1;
           target = youngest_ckpt_before(op.dseq);
@@ -736,10 +753,13 @@
       return 0;
     endfunction
 
-    // Commit of the LQ part. Returns 1 when the operation is not a plain load.
-    function bit commit_lq(bsk_tb_op op);
+    // Commit of the LQ part. Returns 1 when the operation is not a plain load. The
+    // value of an operation that a rollback passed may still be owed to the replay
+    // port.
+    function bit commit_lq(bsk_tb_op op, bit kept = 0);
       if (op.deferred() && !op.performed)
         tb_fail({"committed without m_cmt_performed first: ", op.describe()});
+      for (int i = squashed.size() - 1; i >= 0; i--) if (squashed[i].prog == op.prog) squashed.delete(i);
       if (op.is_load() && op.uncached) begin
         bsk_tb_op source_op = core.source.ops[op.prog];
         unc_loads_committed++;
@@ -753,7 +773,8 @@
       end
       if (op.is_sfence()) begin
         sfence_committed++;
-        if (!op.have_value) tb_fail({"SFENCE.VMA committed without a result: ", op.describe()});
+        if (!op.have_value && !kept)
+          tb_fail({"SFENCE.VMA committed without a result: ", op.describe()});
         return 1;
       end
       if (op.is_lr()) begin
@@ -768,7 +789,8 @@
         return 1;
       end
       if (op.is_sc() || op.is_amo()) begin
-        if (!op.have_value) tb_fail({"committed before its result arrived: ", op.describe()});
+        if (!op.have_value && !kept)
+          tb_fail({"committed before its result arrived: ", op.describe()});
         if (op.is_sc()) sc_committed++;
         else amo_committed++;
         core.final_wait.push_back(op);
@@ -777,9 +799,12 @@
       return 0;
     endfunction
 
-    // Commit of the SQ part of an SC or AMO
+    // Commit of the SQ part of an SC or AMO. Its bytes go to the model once its
+    // value is known as well.
     function void commit_sq(bsk_tb_op op);
-      if (!op.have_value)
+      bit kept = 0;
+      foreach (pending[i]) kept |= pending[i] == op;
+      if (!op.have_value && !kept)
         tb_fail({"ssn_verify passed an operation whose result has not arrived: ", op.describe()});
       if (ssn_before(core.vif.m_cmt_ssn_complete, op.ssn))
         tb_fail($sformatf(
@@ -787,14 +812,44 @@
                 op.describe(),
                 core.vif.m_cmt_ssn_complete
                 ));
-      if (op.is_amo()) op.rmw_data = amo_compute(op.aux[3:0], op.size, op.value, op.data);
       op.sq_committed = 1;
-      model.store_commit(op);
+      if (op.have_value) register(op);
+      else late.push_back(op);
+      foreach (pending[i]) begin
+        if (pending[i] == op && op.committed && op.registered) begin
+          pending.delete(i);
+          break;
+        end
+      end
+    endfunction
+
+    // SC and AMO whose SSN has committed before their value arrived
+    bsk_tb_op late[$];
+
+    function void register(bsk_tb_op op);
+      if (op.registered) return;
+      if (op.is_amo()) op.rmw_data = amo_compute(op.aux[3:0], op.size, op.value, op.data);
+      op.registered = 1;
+      model.rmw_commit(op, op.complete_cycle);
+      foreach (late[i]) begin
+        if (late[i] == op) begin
+          late.delete(i);
+          break;
+        end
+      end
       foreach (pending[i]) begin
         if (pending[i] == op && op.committed) begin
           pending.delete(i);
           break;
         end
+      end
+    endfunction
+
+    // ssn_complete passing an SC or AMO that is not registered yet
+    function void track_complete(ssn_t ssn_complete);
+      foreach (late[i]) begin
+        if (late[i].complete_cycle < 0 && ssn_not_after(late[i].ssn, ssn_complete))
+          late[i].complete_cycle = core.cycle;
       end
     endfunction
 
@@ -821,13 +876,13 @@
         op.committed = 1;
         op.commit_cycle = core.cycle;
         core.committed_lq[op.prog] = op.lq_ptr;
-        if (!commit_lq(op)) begin
+        if (!commit_lq(op, 1)) begin
           core.loads_committed++;
           core.final_wait.push_back(op);
         end
       end
       for (int i = pending.size() - 1; i >= 0; i--) begin
-        if (pending[i].committed && (!pending[i].takes_sq() || pending[i].sq_committed))
+        if (pending[i].committed && (!pending[i].takes_sq() || pending[i].registered))
           pending.delete(i);
       end
     endfunction
@@ -903,7 +958,7 @@
     endfunction
 
     function bit idle();
-      return pending.size() == 0 && !retry_pending;
+      return pending.size() == 0 && late.size() == 0 && !retry_pending;
     endfunction
 
     function void report();

@@ -1336,7 +1336,10 @@ package bsk_core_pkg;
           end
         end
         `BSK_RES_FAULT: begin
-          if (atomics != null && op.state == OP_DEFERRED) atomics.reservation.note_clear(cycle);
+          if (atomics != null && op.state == OP_DEFERRED) begin
+            atomics.reservation.note_clear(cycle);
+            if (op.performed && (op.is_amo() || op.is_sc())) model.rmw_drop(op);
+          end
           op.state = OP_DONE;
           fault_results++;
           note($sformatf("fault cause %0d on %s", vif.m_ldr_cause[4*pipe+:4], op.describe()));
@@ -1578,6 +1581,7 @@ package bsk_core_pkg;
       complete_history[cycle] = ssn_complete;
       if (complete_history.exists(cycle - 64)) complete_history.delete(cycle - 64);
       model.complete_upto(ssn_complete, cycle);
+      if (atomics != null) atomics.track_complete(ssn_complete);
       flush_final(0);
     endfunction
 
@@ -1717,6 +1721,7 @@ package bsk_core_pkg;
         $display("[core] cycle %0d: trap cause %0d at %s", cycle, trap_op.cause,
                  trap_op.describe());
         source.truncate(trap_op.prog, trap_op.ctx);
+        if (atomics != null) atomics.forget_after(trap_op.prog - 1);
         if (knobs.ops < trap_op.prog + 1) knobs.ops = trap_op.prog + 1;
       end
       trap_pending = 0;

@@ -57,6 +57,32 @@ package bsk_ref_pkg;
       return 0;
     endfunction
 
+    // Own entry of an AMO or SC registered after younger stores, in program order
+    function int insert_own(int prog, logic [7:0] value);
+      int slot = own_prog.size();
+      while (slot > 0 && own_prog[slot-1] > prog) slot--;
+      own_prog.insert(slot, prog);
+      own_value.insert(slot, value);
+      own_done.insert(slot, -1);
+      return slot;
+    endfunction
+
+    // Memory version at a position of the history, for a write seen earlier
+    function void insert_version(int index, longint instant, logic [7:0] value);
+      ver_time.insert(index, instant);
+      ver_value.insert(index, value);
+    endfunction
+
+    function int version_index(longint instant);
+      int index = ver_time.size();
+      while (index > 0 && ver_time[index-1] > instant) index--;
+      return index;
+    endfunction
+
+    function logic [7:0] value_before(int index);
+      return index == 0 ? base : ver_value[index-1];
+    endfunction
+
     function bit own_pending(logic [7:0] value);
       for (int i = own_prog.size() - 1; i >= 0 && own_done[i] < 0; i--)
       if (own_value[i] == value) return 1;
@@ -86,6 +112,16 @@ package bsk_ref_pkg;
       if (own >= 0 && own_done[own] > low && own_done[own] <= high)
         instants.push_back(own_done[own]);
     endfunction
+  endclass
+
+  // A unit write of bytes that a performed AMO or SC may have written before the
+  // testbench knows its value
+  class bsk_ref_tentative;
+    logic [47:0] addr;
+    logic [7:0] value;
+    longint instant;
+    int index;
+    string what;
   endclass
 
   // A committed store waiting for ssn_complete
@@ -121,6 +157,10 @@ package bsk_ref_pkg;
     longint unc_seen;
     longint unc_committed;
 
+    // Bytes of performed AMOs and SCs not yet registered, and unit writes to them
+    int rmw_open[longint];
+    bsk_ref_tentative tentative[$];
+
     // Other-agent writes per line, for the reservation check
     longint line_remote[longint][$];
     longint sc_failed_stores;
@@ -135,28 +175,19 @@ package bsk_ref_pkg;
     // Store committed by ssn_verify, in program order
     function void store_commit(bsk_tb_op op);
       bsk_ref_store store = new();
-      bit writes = !(op.is_sc() && op.value != 0);
-      logic [63:0] data = op.is_amo() ? op.rmw_data : op.data;
       if (op.prog <= last_store_prog)
         tb_fail($sformatf("store prog %0d committed after prog %0d", op.prog, last_store_prog));
       last_store_prog = op.prog;
       store.prog = op.prog;
       store.ssn = op.ssn;
       store.dropped = op.bus_error;
-      store.rmw = op.is_amo();
-      store.what = op.describe();
-      sc_failed_stores += longint'(!writes);
-      amo_stores += longint'(op.is_amo());
-
-      // A failed SC completes its SSN with no bytes
-      for (int i = 0; i < op.bytes() && writes; i++) begin
+      for (int i = 0; i < op.bytes(); i++) begin
         bsk_ref_byte target = byte_of(op.byte_pa[i]);
         target.own_prog.push_back(op.prog);
-        target.own_value.push_back(data[8*i+:8]);
+        target.own_value.push_back(op.data[8*i+:8]);
         target.own_done.push_back(-1);
         store.cells.push_back(target);
         store.slots.push_back(target.own_prog.size() - 1);
-        if (store.rmw) store.prior.push_back(op.value[8*i+:8]);
       end
       if (op.uncached) begin
         logic [47:0] dword = {op.byte_pa[0][47:3], 3'd0};
@@ -234,10 +265,152 @@ package bsk_ref_pkg;
       bsk_ref_byte target = byte_of(addr);
       logic [7:0] expected = target.mem_now();
       unit_writes_checked++;
+
+      // The new bytes of an AMO may equal the old ones, so every write is held
+      if (rmw_open.exists(longint'(addr)) && !target.own_pending(value)) begin
+        bsk_ref_tentative write = new();
+        write.addr = addr;
+        write.value = value;
+        write.instant = instant;
+        write.index = target.ver_time.size();
+        write.what = what;
+        tentative.push_back(write);
+        return;
+      end
       if (value == expected) return;
       if (!target.own_pending(value))
         tb_fail($sformatf("%s byte %h: unit wrote %h, model has %h", what, addr, value, expected));
       if (target.show_own(value, instant)) early_visible++;
+    endfunction
+
+    // A performed AMO or SC may show its bytes before it is registered
+    function void rmw_expect(bsk_tb_op op);
+      for (int i = 0; i < op.bytes(); i++) rmw_open[longint'(op.byte_pa[i])]++;
+    endfunction
+
+    // An AMO or SC that faulted wrote nothing
+    function void rmw_drop(bsk_tb_op op);
+      for (int i = 0; i < op.bytes(); i++) begin
+        longint key = longint'(op.byte_pa[i]);
+        bsk_ref_byte target = byte_of(op.byte_pa[i]);
+        if (rmw_open.exists(key)) begin
+          rmw_open[key]--;
+          if (rmw_open[key] == 0) rmw_open.delete(key);
+        end
+        for (int t = tentative.size() - 1; t >= 0; t--) begin
+          if (tentative[t].addr != op.byte_pa[i]) continue;
+          if (tentative[t].value != target.value_before(tentative[t].index))
+            tb_fail($sformatf(
+                    "%s byte %h: unit wrote %h, model has %h and %s faulted",
+                    tentative[t].what,
+                    tentative[t].addr,
+                    tentative[t].value,
+                    target.value_before(tentative[t].index),
+                    op.describe()
+                    ));
+          tentative.delete(t);
+        end
+      end
+    endfunction
+
+    // Register an AMO or SC once both its SSN has committed and its value is known.
+    // complete_instant is the cycle ssn_complete passed it, or -1.
+    function void rmw_commit(bsk_tb_op op, longint complete_instant);
+      bit writes = !(op.is_sc() && op.value != 0);
+      logic [63:0] data = op.is_amo() ? op.rmw_data : op.data;
+      bsk_ref_store store = new();
+      int at;
+      store.prog = op.prog;
+      store.ssn = op.ssn;
+      store.rmw = op.is_amo();
+      store.what = op.describe();
+      sc_failed_stores += longint'(!writes);
+      amo_stores += longint'(op.is_amo());
+      stores_committed++;
+      if (op.prog > last_store_prog) last_store_prog = op.prog;
+
+      for (int i = 0; i < op.bytes(); i++) begin
+        longint key = longint'(op.byte_pa[i]);
+        bsk_ref_byte target = byte_of(op.byte_pa[i]);
+        int slot = -1;
+        longint shown = -1;
+        if (rmw_open.exists(key)) begin
+          rmw_open[key]--;
+          if (rmw_open[key] == 0) rmw_open.delete(key);
+        end
+        if (writes) begin
+          slot = target.insert_own(op.prog, data[8*i+:8]);
+          foreach (pending[p]) begin
+            foreach (pending[p].cells[c]) begin
+              if (pending[p].cells[c] == target && pending[p].slots[c] >= slot) pending[p].slots[c]++;
+            end
+          end
+        end
+
+        // Unit writes seen before carry memory as it was or the new byte
+        for (int t = tentative.size() - 1; t >= 0; t--) begin
+          bsk_ref_tentative write = tentative[t];
+          if (write.addr != op.byte_pa[i]) continue;
+          tentative.delete(t);
+          if (!(writes && write.value == data[8*i+:8]) &&
+              write.value == target.value_before(write.index))
+            continue;
+          if (!writes || write.value != data[8*i+:8])
+            tb_fail($sformatf(
+                    "%s byte %h: unit wrote %h, model has %h after %s",
+                    write.what,
+                    write.addr,
+                    write.value,
+                    target.value_before(write.index),
+                    op.describe()
+                    ));
+          if (op.is_amo() && target.value_before(write.index) != op.value[8*i+:8])
+            tb_fail($sformatf(
+                    "AMO is not atomic: byte %h read as %h, memory held %h when its write was shown: %s",
+                    write.addr,
+                    op.value[8*i+:8],
+                    target.value_before(write.index),
+                    op.describe()
+                    ));
+          target.insert_version(write.index, write.instant, write.value);
+          if (shown < 0 || write.instant < shown) shown = write.instant;
+          early_visible++;
+        end
+        if (!writes) continue;
+        if (shown >= 0) begin
+          target.own_done[slot] = shown;
+          continue;
+        end
+
+        // Already complete: the version goes in at the completion cycle
+        if (complete_instant >= 0) begin
+          at = target.version_index(complete_instant);
+          if (op.is_amo() && target.value_before(at) != op.value[8*i+:8])
+            tb_fail($sformatf(
+                    "AMO is not atomic: byte %h read as %h, memory holds %h when it completes at cycle %0d: %s",
+                    op.byte_pa[i],
+                    op.value[8*i+:8],
+                    target.value_before(at),
+                    complete_instant,
+                    op.describe()
+                    ));
+          target.own_done[slot] = complete_instant;
+          target.insert_version(at, complete_instant, data[8*i+:8]);
+          continue;
+        end
+        store.cells.push_back(target);
+        store.slots.push_back(slot);
+        if (store.rmw) store.prior.push_back(op.value[8*i+:8]);
+      end
+
+      // Not complete yet: wait in SSN order for ssn_complete
+      if (complete_instant < 0) begin
+        at = pending.size();
+        while (at > 0 && ssn_before(op.ssn, pending[at-1].ssn)) at--;
+        pending.insert(at, store);
+      end else begin
+        stores_completed++;
+      end
     endfunction
 
     // Device writes arrive in program order
