@@ -211,7 +211,7 @@ The generator draws AMOs of every function in W and D form, LR/SC pairs, device
 loads of every size from the page at ``0x0100_0000``, and SFENCE.VMA with random
 flags. Atomics use aligned addresses in the hot lines, so that other agents
 write the reserved lines. The acquire and release flags are drawn at random and
-sent in ``s_disp_aux`` bits 7 and 6. Half of the LR/SC pairs are loops. A loop SC
+sent in ``s_disp_aux`` bits 5 and 4. Half of the LR/SC pairs are loops. A loop SC
 holds the horizon until its result arrives, and a failed SC sends the core back
 to the checkpoint that it opens right after the SC. The program then runs the
 LR and SC again before the rest of the program. The core also opens a
@@ -241,16 +241,27 @@ AMO                                     returns the old value (sign-extended for
 LR                                      checked like a load. Its commit sets the reservation on its
                                         64-byte line.
 SC                                      returns 0 or 1. A success needs a reservation on the same
-                                        line and no other-agent write to that line between the LR's
-                                        commit and the cycle the SC's bytes became memory. Every
-                                        SC clears the reservation. A failed SC completes its SSN and
-                                        writes no byte.
+                                        line, no rollback, rollback request or bus error after the
+                                        LR's commit and before the SC is performed, and no
+                                        other-agent write to that line between the LR's commit and
+                                        the cycle the SC's bytes became memory. Every SC clears the
+                                        reservation. A failed SC completes its SSN and writes no
+                                        byte. Evictions also clear the reservation unseen, so only
+                                        successes are checked.
 uncached load                           checked like a load against device memory. Exactly one
                                         ReadNoSnoop, sent while ``lq_commit`` sits at the load, with
                                         its address and size.
 SFENCE.VMA                              result 0, then a REFETCH request to the checkpoint whose mark
                                         follows it. Younger accesses must use the new translation.
 ======================================= ==========================================================
+
+The L1 can show the bytes of an AMO or SC in a SnoopData or Writeback before its
+result reaches the core. The reference model holds such a write until the result
+is known, and the write must then carry the new bytes. It becomes a memory
+version at the cycle it was seen, ahead of any later other-agent write. When a
+rollback has passed a performed AMO or SC, its value can reach the replay port
+after its SSN has committed and completed. The model then enters its bytes at
+the completion cycle.
 
 Interrupts are modelled as rollbacks. They are never sent while
 ``m_cmt_performed`` is high (core rule 5). In ``top_uc_irq`` one interrupt comes
@@ -316,7 +327,15 @@ exactly one ReadNoSnoop per uncached load, only  core model and ``tb_top``
 at the commit point
 no store younger than a performed operation      core model
 commits before it
-REFETCH names the checkpoint after SFENCE.VMA    core model
+REFETCH names the checkpoint and position right  core model
+after SFENCE.VMA
+LR with rl commits only once ``ssn_complete``    core model
+has reached its ``ssn_older``
+``ssn_complete`` reaches an AMO or SC when       core model
+``ssn_verify`` does
+``cnt_load`` counts every LQ operation that      ``tb_top``
+``lq_commit`` passes (atomics tests)
+a snoop of a reserved line is answered in time   ``tb_top`` (``top_sc_stolen``)
 LR/SC loop succeeds within 8 attempts            core model
 ================================================ ==================================================
 
@@ -365,17 +384,13 @@ reading below.
   context switch.
 - PMP follows the privileged architecture: the lowest-numbered entry that
   matches any byte of a part decides, and it must match every byte of the part.
-- The acquire and release flags of atomics are sent in ``s_disp_aux`` bits 7 and
-  6, and the unit must give the same results whatever their value.
-- ``m_cmt_performed`` is high for at least one cycle before ``lq_commit`` passes
-  an AMO, SC or uncached load. It may or may not rise for SFENCE.VMA.
-- ``cnt_load`` may count LR, SC, AMO and SFENCE.VMA or not. ``cnt_stor`` counts SC
-  and AMO, because each takes an SSN.
-- A reservation is cleared by every SC and by another agent's write to its line.
-  A store of the unit's own does not clear it.
-- A snoop of a reserved line that no drain entry locks waits at most 72 cycles
-  for ``s_csnp_ready``, which is the specification's 64 cycles plus 8 for the
-  snoop pipe.
+- The acquire and release flags of atomics change no result.
+- A snoop of a reserved line is answered at most 80 cycles after it is
+  accepted, which is the specification's 64 cycles plus 16 for the lookup and
+  the writeback channel.
+- A rollback or rollback request is taken to clear the reservation only when it
+  comes at least one cycle after the LR's commit is seen and two cycles before
+  ``m_cmt_performed`` is seen for the SC.
 - A ReadNoSnoop carries the physical address of the first byte and the size of
   the load.
 

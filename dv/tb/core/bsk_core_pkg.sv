@@ -1343,6 +1343,10 @@ package bsk_core_pkg;
           end
         end
         `BSK_RES_FAULT: begin
+          if (atomics != null && op.state == OP_DEFERRED) begin
+            atomics.reservation.note_clear(cycle);
+            if (op.performed && (op.is_amo() || op.is_sc())) model.rmw_drop(op);
+          end
           op.state = OP_DONE;
           fault_results++;
           note($sformatf("fault cause %0d on %s", vif.m_ldr_cause[4*pipe+:4], op.describe()));
@@ -1503,6 +1507,7 @@ package bsk_core_pkg;
       if (new_commit != lq_commit || new_verify != ssn_verify) last_progress = cycle;
 
       // Loads passed by lq_commit, in program order
+      if (atomics != null) atomics.peek_replays();
       if (new_commit != lq_commit && atomics != null) atomics.commit_pending(new_commit);
       if (new_commit != lq_commit) begin
         foreach (window[i]) begin
@@ -1585,6 +1590,7 @@ package bsk_core_pkg;
       if (source.spike != null) source.spike.note_complete(cycle, ssn_complete);
       if (complete_history.exists(cycle - 64)) complete_history.delete(cycle - 64);
       model.complete_upto(ssn_complete, cycle);
+      if (atomics != null) atomics.track_complete(ssn_complete);
       flush_final(0);
     endfunction
 
@@ -1597,6 +1603,7 @@ package bsk_core_pkg;
         return;
       end
       if (rbq_done_at == cycle) return;
+      if (atomics != null && !rbq_open) atomics.reservation.note_clear(cycle);
       rbq_open = 1;
       rbq_open_ckpt = vif.m_rbq_ckpt;
       note($sformatf(
@@ -1714,6 +1721,7 @@ package bsk_core_pkg;
         end
       end
       rollbacks++;
+      if (atomics != null) atomics.reservation.note_clear(cycle);
       if (ssn_before(target.mark_ssn, ssn_complete)) rollbacks_behind_complete++;
 
       // Trap at the faulting operation: drop it and continue on a new path
@@ -1722,6 +1730,7 @@ package bsk_core_pkg;
         $display("[core] cycle %0d: trap cause %0d at %s", cycle, trap_op.cause,
                  trap_op.describe());
         source.truncate(trap_op.prog, trap_op.ctx);
+        if (atomics != null) atomics.forget_after(trap_op.prog - 1);
         if (knobs.ops < trap_op.prog + 1) knobs.ops = trap_op.prog + 1;
       end
       trap_pending = 0;
