@@ -574,7 +574,9 @@ Address        Name      Reset                   Contents
 ``0x7D5``      cnt_pmis  0                       prediction misses
 ``0x7D6``      cnt_splt  0                       SPLIT rollback requests
 ``0x7D7``      cnt_srst  0                       SSBF conservative resets
-``0x7D8``      cnt_miss  0                       L1 misses that allocated an MSHR
+``0x7D8``      cnt_miss  0                       line requests (ReadShared, ReadUnique,
+                                                 CleanUnique) that allocated an MSHR,
+                                                 store ownership requests included
 ``0x7D9``      cnt_mode  0                       completed mode changes
 ``0x7DA``      cnt_stor  0                       committed SQ operations
 ``0x7DB``      cnt_rmis  0                       MISMATCH rollback requests
