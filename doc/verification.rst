@@ -22,6 +22,9 @@ File                               Contents
 ``dv/tb/ref/bsk_vm_pkg.sv``        translation contexts, test page tables and PMP regions,
                                    expected translation and fault of an access
 ``dv/tb/ref/bsk_ref_pkg.sv``       reference model, memory observer, scoreboard
+``dv/tb/core/bsk_mode_pkg.sv``     mode writes of the core model, status polling, change
+                                   latency
+``dv/tb/ref/bsk_mode_ref_pkg.sv``  checks of the modes in force, event counts, counter reads
 ``dv/assert/bsk_lsu_ports_sva.sv`` bound assertions and cover points on the core-side ports
 ``dv/top/test.mk``                 the registered top-level tests
 ================================== ===========================================================
@@ -293,6 +296,117 @@ reading below.
 - PMP follows the privileged architecture: the lowest-numbered entry that
   matches any byte of a part decides, and it must match every byte of the part.
 
+Modes and counters
+------------------
+
+The mode tests add a mode agent to the core model and a mode checker beside
+the scoreboard. The agent places each mode write at a point of the program and
+follows core rules 1 to 3. It opens a checkpoint at slot 0 right before the
+point and keeps the horizon behind the point until the write is accepted.
+Dispatch and issue of younger operations go on. The write is sent when
+``lq_commit`` and ``ssn_verify`` equal that checkpoint's mark and no rollback
+request is visible. A write that has been accepted is never sent again, also
+after a rollback behind it.
+
+Some writes are placed in special ways:
+
+- A polled write holds dispatch at its point until ``status`` shows the change
+  done, so the core runs a polling loop with no memory operation.
+- A replay write first makes the core roll back to the oldest live checkpoint
+  behind it. The write is then sent while the core dispatches the silent
+  operations before it again.
+- A quiet write holds dispatch until ``FLUSH_BUSY`` has fallen and 300 more
+  cycles have passed, so that the Writebacks of the flush can be counted alone.
+
+From the cycle after the write arrives, the agent reads ``status`` every cycle.
+The change counts as done in the cycle in which a read is accepted that shows
+the written mode with ``CHANGE_BUSY`` clear (``PRED_FLUSH`` reads 0 and an
+``MSHR_CAP`` of 0 reads as 32). The latency is that cycle minus the arrival
+cycle, so it is never below the true latency. The store-buffer drain time at
+arrival is the number of cycles from the arrival until ``ssn_complete`` reaches
+the ``ssn_verify`` of the arrival cycle. Each change must complete within that
+drain time plus 64 cycles.
+
+The checker applies the rules of a mode to the operations dispatched after the
+change was seen done, until the next write that clears the mode arrives.
+
+================================================ ==================================================
+Check                                            Rule
+================================================ ==================================================
+commit outputs during a change                   ``lq_commit`` and ``ssn_verify`` do not move while
+                                                 a status read still shows the change busy
+status after a change                            the written mode, and ``FLUSH_BUSY`` only after a
+                                                 write that clears a bit of ``WAY_EN``, until it
+                                                 falls
+SSBD                                             a DATA result comes with ``ssn_complete`` at or
+                                                 past the load's ``ssn_older``, and its value is one
+                                                 that an in-order read gives between 2 cycles
+                                                 before the issue and the result
+prediction off                                   no prediction hit
+DSC off                                          a store verified under DSC off completes only
+                                                 after its checkpoint has retired
+SPLIT request                                    raised only while DSC off is written or in force,
+                                                 at an uncommitted operation whose checkpoint holds
+                                                 an older store, naming that checkpoint
+MSHR cap                                         once the open line requests have fallen to the
+                                                 cap after the change, they never exceed it
+way disable (``top_way_dirty``)                  at least ``8 - e`` of the 8 dirty lines of each
+                                                 watched set are written back by the end of the
+                                                 quiet period, where ``e`` is the number of enabled
+                                                 ways, and at most ``e`` lines of each set answer
+                                                 the final read-back with SnoopData
+every change                                     completes, within its bound
+================================================ ==================================================
+
+The core model answers a SPLIT request as it answers the others. It rolls back
+to ``m_rbq_ckpt`` and opens a checkpoint right before the named operation when
+it dispatches it again. With DSC off at the end of the program, the core opens
+one more checkpoint so that the last one can retire and its stores complete.
+
+Every counter is read through the CSR port each 900 cycles (250 in
+``top_counters``) and at the end of the test, and compared with the test's own
+count.
+
+============== ===================================================================
+Counter        Count kept by the test
+============== ===================================================================
+``cnt_load``   loads passed by ``lq_commit``
+``cnt_rply``   load results with REPLAY status
+``cnt_rexe``   at least the MISMATCH requests
+``cnt_mism``   MISMATCH requests
+``cnt_slnt``   values on the replay port
+``cnt_pmis``   at most the load issues
+``cnt_splt``   SPLIT requests
+``cnt_srst``   writes that change ``SSBF_SIZE`` or ``SSBF_HASH``, and crossings of
+               ``ssn_verify`` over a multiple of 2^(SSN-2)
+``cnt_miss``   ReadShared, ReadUnique and CleanUnique requests
+``cnt_mode``   mode writes seen done
+``cnt_stor``   SQ operations passed by ``ssn_verify``
+============== ===================================================================
+
+A request counts once, in the first cycle it is visible. A read in the middle
+of traffic that is accepted in cycle ``t`` must lie between the count of cycle
+``t - 6`` and that of cycle ``t + 6``. At the end, with no traffic, it must equal
+the count. A counter that differs is reported at once, and the test fails after
+its other checks have run.
+
+The specification leaves these points open, and the mode tests take the
+readings below.
+
+- The drain time at arrival is measured as above.
+- Every write of ``mode`` counts once in ``cnt_mode``, also one that changes no
+  field.
+- A write that changes ``SSBF_SIZE``, ``SSBF_HASH`` or both makes one
+  conservative reset. A write that changes neither makes none.
+- ``cnt_miss`` counts every cacheable line request, store ownership requests
+  included.
+- ``WAY_EN`` is never written as 0 and ``MSHR_CAP`` never above 32.
+- ``CHANGE_BUSY`` can fall before ``FLUSH_BUSY``. The flush has no bound of its
+  own, so the tests only wait for it to end.
+- A write sent while the core dispatches silent operations before it again
+  follows rules 1 and 2, because every older memory operation has committed and
+  the checkpoint is opened when dispatch reaches the write.
+
 Tests
 -----
 
@@ -337,6 +451,20 @@ Test                        Program and conditions
 ``top_reset_busy``          reset while most MSHRs wait for a 300-cycle L2, traffic in the first
                             cycle after it
 ``top_s1_cross``            second review case S1 in six rounds, described below
+``top_mode_random``         3,000 operations with a mode write of a random kind every 120 to 370
+                            operations, wrong paths, rollbacks, other agents writing
+``top_dsc_off_random``      the random program with DSC off from the first operation
+``top_split``               stores issued 40 cycles late under DSC off, so that loads of a
+                            checkpoint wait on its own stores, then SSBD on as well
+``top_ssbf_resize_replay``  SSBF size or hash changes that land while the core dispatches
+                            silent operations again, behind 12 committed stores to missing lines
+``top_way_disable_replay``  the same with way-enable changes
+``top_way_dirty``           every way of four sets dirty, ways disabled under pending drains, the
+                            sets written again under the smaller mask
+``top_mshr_cap``            MSHR cap lowered with 48 younger misses in flight, then raised
+``top_mode_latency``        each kind of change with a full store buffer, with an outstanding
+                            miss, and in a polling loop with no memory operation
+``top_counters``            the mode program with every counter read each 250 cycles
 =========================== ========================================================================
 
 ``top_s1_cross`` first owns six lines and reads a flag line. Each round then
@@ -360,7 +488,13 @@ Line                   Test                    Target
 ``throughput_random``  ``top_stream_random``   reported beside the stream figure
 ``load_to_use_cycles`` ``top_load_to_use``     4 cycles
 ``reexec_rate``        ``top_alias``           under 3% of committed loads
+``mode change``        every mode test         store-buffer drain time at arrival
+                                               plus 64 cycles
 ====================== ======================= ======================================
+
+The mode change line is printed for each kind of change, with the longest
+latency and the bound of that change. Unlike the other figures, a change over
+its bound fails the test.
 
 Throughput is counted from commits between 40% and 90% of the committed loads,
 after the warm-up misses. The re-execution rate is ``cnt_rexe`` over ``cnt_load``,
@@ -410,6 +544,21 @@ error on a read and on an ownership     ``top_bus_error``                       
 request
 reset with MSHRs busy                   ``top_reset_busy``                          ``a_reset_outputs``
 second review S1                        ``top_s1_cross``                            own bytes shown early
+mode writes under core rules 1 to 3     every mode test                             ``[modes] covers:`` lines
+SSBD, prediction off and flush          ``top_mode_random``, ``top_split``,         SSBD loads checked and replayed,
+                                        ``top_mode_latency``                        predictions checked off
+DSC off and SPLIT rollbacks             ``top_dsc_off_random``, ``top_split``       SPLIT requests
+SSBF resize or hash during replay with  ``top_ssbf_resize_replay``                  changes during replay, with 8 or
+a full store buffer                                                                 more stores to drain
+way disable during replay with a full   ``top_way_disable_replay``                  as above, way flushes
+store buffer
+way disable of dirty ways               ``top_way_dirty``                           lines written back per set
+MSHR cap                                ``top_mshr_cap``                            cycles under a cap, most open
+design review R7: change latency with   ``top_mode_latency``                        changes with a full store
+a full store buffer, an outstanding                                                 buffer, with a miss, polled
+miss, and a polling loop
+every event counter, two events in one  ``top_counters``                            two events of one kind in a
+cycle                                                                               cycle, mid-test reads
 ======================================= =========================================== =================================
 
 ``tb_top`` prints the cover counts of the directed tests in ``[tb] covers:``
@@ -424,8 +573,8 @@ Not covered yet
 ---------------
 
 LR, SC, AMO, SFENCE.VMA and uncached loads are not driven, because the atomics
-and ordering unit is not built. Mode changes under traffic, with their SPLIT
-rollbacks under DSC off, are not driven either. Spike traces are not replayed
+and ordering unit is not built. For the same reason ``top_way_dirty`` holds no
+reserved LR line while its ways are disabled. Spike traces are not replayed
 yet.
 
 These cases wait for the atomics and ordering unit, and each becomes a directed
@@ -446,6 +595,4 @@ design review R5: SFENCE.VMA refetch        remap, SFENCE.VMA, early load and st
 design review R6: performed operations      uncached load with an error response followed
                                             by a store; rollback while an uncached load,
                                             AMO and SC are outstanding
-design review R7: mode change latency       each mode with a full store buffer and with
-                                            an outstanding miss, and a polling loop
 =========================================== ==============================================

@@ -7,6 +7,8 @@ module tb_top;
   import bsk_tb_pkg::*;
   import bsk_ref_pkg::*;
   import bsk_core_pkg::*;
+  import bsk_mode_pkg::*;
+  import bsk_mode_ref_pkg::*;
 
   logic clk;
   logic rst_n;
@@ -256,6 +258,27 @@ module tb_top;
   bsk_scoreboard sb;
   bsk_ref_observer observer;
   bsk_core_model core;
+  bsk_mode_agent modes;
+  bsk_mode_checker mode_check;
+
+  // Cluster channels for the mode checks
+  always @(posedge clk) begin
+    if (rst_n && mode_check != null)
+      mode_check.cluster_tick(
+          m_creq_valid && m_creq_ready,
+          m_creq_op,
+          m_creq_id,
+          s_cresp_valid,
+          s_cresp_op,
+          s_cresp_id,
+          s_cresp_beat,
+          m_cwb_valid && m_cwb_ready,
+          m_cwb_op,
+          m_cwb_addr,
+          m_cwb_beat,
+          cycle_count
+      );
+  end
 
   // Clock and cycle count
   initial begin
@@ -270,8 +293,11 @@ module tb_top;
   task automatic step();
     @(negedge clk);
     core.cycle = cycle_count;
+    if (modes != null) modes.before_drive();
     core.drive();
     #1;
+    if (mode_check != null) mode_check.sample();
+    if (modes != null) modes.sample();
     core.sample();
     in_replay = core.rpl_expect.size() != 0;
     if (cycle_count > longint'(knobs.max_cycles))
@@ -507,6 +533,7 @@ module tb_top;
       end
       default: ;
     endcase
+    if (modes != null) modes.configure_models();
   endfunction
 
   function automatic bit prog_committed(int prog);
@@ -603,12 +630,21 @@ module tb_top;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     knobs = new();
-    knobs.setup(test_name);
+    if (base_test(test_name) != "") begin
+      knobs.setup(base_test(test_name));
+      tune_knobs(knobs, test_name);
+    end else knobs.setup(test_name);
     model = new();
     sb = new(model);
     observer = new(model);
     bsk_mem_pkg::shared_mem().add_observer(observer);
     core = new(core_if, knobs, model, sb);
+    if (base_test(test_name) != "") begin
+      modes = new(core_if, core, knobs, test_name);
+      core.hooks = modes;
+      modes.build();
+      mode_check = new(core_if, core, modes, model, knobs, test_name);
+    end
 
     rst_n = 1'b0;
     core.in_reset = 1;
@@ -624,7 +660,7 @@ module tb_top;
     for (int i = 0; i < knobs.ops; i++) total_loads += longint'(core.source.get(i).is_load());
 
     // Main traffic
-    while (!core.idle()) begin
+    while (!core.idle() || (modes != null && !modes.idle())) begin
       step();
       if (cycle_count % 1000 == 0)
         $display(
@@ -661,6 +697,7 @@ module tb_top;
              cycle_count, core.loads_committed, core.stores_verified, core.rollbacks);
 
     // Drain and compare memory
+    if (mode_check != null) mode_check.mark_readback();
     flush_l1();
     if (!model.drained()) tb_fail("committed stores never completed");
     check_image();
@@ -685,6 +722,9 @@ module tb_top;
         tb_fail($sformatf("cnt_stor %0d, %0d stores committed", counter(10), core.stores_verified));
     end
     final_checks();
+    if (modes != null) modes.report();
+    if (mode_check != null) mode_check.final_checks();
+    if (modes != null) modes.verdict();
     sb.report();
     $display("[tb] issues %0d, replays %0d, silent loads %0d, rollback requests %0d", core.issues,
              core.replays, core.silent_loads, core.rbq_seen);

@@ -4,6 +4,7 @@
 TOP_TB_FILES := -f rtl/bsk_lsu.f $(wildcard dv/assert/*_sva.sv) \
   dv/tb/bsk_mem_pkg.sv dv/tb/bsk_tb_pkg.sv dv/tb/ref/bsk_vm_pkg.sv dv/tb/ref/bsk_ref_pkg.sv \
   dv/tb/core/bsk_core_pkg.sv dv/tb/core/bsk_core_if.sv \
+  dv/tb/core/bsk_mode_pkg.sv dv/tb/ref/bsk_mode_ref_pkg.sv \
   dv/tb/l2/bsk_l2_model.sv dv/tb/walker/bsk_walker_model.sv dv/tb/tb_top.sv
 
 # The L2 model's uncached range follows the PMA table
@@ -185,3 +186,67 @@ top_s1_cross_FILES := $(TOP_TB_FILES)
 top_s1_cross_DEFINES :=
 top_s1_cross_BUILD := top_tb
 top_s1_cross_PLUSARGS := +test=s1_cross $(TOP_L2_ARGS)
+
+# Modes, reconfiguration and counters
+TOP_TESTS += top_mode_random
+top_mode_random_TOP := tb_top
+top_mode_random_FILES := $(TOP_TB_FILES)
+top_mode_random_DEFINES :=
+top_mode_random_BUILD := top_tb
+top_mode_random_PLUSARGS := +test=mode_random +seed=60 $(TOP_AGENT_ARGS)
+
+TOP_TESTS += top_dsc_off_random
+top_dsc_off_random_TOP := tb_top
+top_dsc_off_random_FILES := $(TOP_TB_FILES)
+top_dsc_off_random_DEFINES :=
+top_dsc_off_random_BUILD := top_tb
+top_dsc_off_random_PLUSARGS := +test=dsc_off_random +seed=61 $(TOP_AGENT_ARGS)
+
+TOP_TESTS += top_split
+top_split_TOP := tb_top
+top_split_FILES := $(TOP_TB_FILES)
+top_split_DEFINES :=
+top_split_BUILD := top_tb
+top_split_PLUSARGS := +test=split +seed=62 $(TOP_L2_ARGS)
+
+TOP_TESTS += top_ssbf_resize_replay
+top_ssbf_resize_replay_TOP := tb_top
+top_ssbf_resize_replay_FILES := $(TOP_TB_FILES)
+top_ssbf_resize_replay_DEFINES :=
+top_ssbf_resize_replay_BUILD := top_tb
+top_ssbf_resize_replay_PLUSARGS := +test=ssbf_resize_replay +seed=63 $(TOP_AGENT_ARGS)
+
+TOP_TESTS += top_way_disable_replay
+top_way_disable_replay_TOP := tb_top
+top_way_disable_replay_FILES := $(TOP_TB_FILES)
+top_way_disable_replay_DEFINES :=
+top_way_disable_replay_BUILD := top_tb
+top_way_disable_replay_PLUSARGS := +test=way_disable_replay +seed=64 $(TOP_AGENT_ARGS)
+
+TOP_TESTS += top_way_dirty
+top_way_dirty_TOP := tb_top
+top_way_dirty_FILES := $(TOP_TB_FILES)
+top_way_dirty_DEFINES :=
+top_way_dirty_BUILD := top_tb
+top_way_dirty_PLUSARGS := +test=way_dirty +seed=65 $(TOP_L2_ARGS)
+
+TOP_TESTS += top_mshr_cap
+top_mshr_cap_TOP := tb_top
+top_mshr_cap_FILES := $(TOP_TB_FILES)
+top_mshr_cap_DEFINES :=
+top_mshr_cap_BUILD := top_tb
+top_mshr_cap_PLUSARGS := +test=mshr_cap +seed=66 $(TOP_L2_ARGS) +l2_creq_ready_pct=100
+
+TOP_TESTS += top_mode_latency
+top_mode_latency_TOP := tb_top
+top_mode_latency_FILES := $(TOP_TB_FILES)
+top_mode_latency_DEFINES :=
+top_mode_latency_BUILD := top_tb
+top_mode_latency_PLUSARGS := +test=mode_latency +seed=67 $(TOP_L2_ARGS)
+
+TOP_TESTS += top_counters
+top_counters_TOP := tb_top
+top_counters_FILES := $(TOP_TB_FILES)
+top_counters_DEFINES :=
+top_counters_BUILD := top_tb
+top_counters_PLUSARGS := +test=counters +seed=68 $(TOP_AGENT_ARGS)

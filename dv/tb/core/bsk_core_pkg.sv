@@ -348,6 +348,13 @@ package bsk_core_pkg;
     endfunction
   endclass
 
+  // Program points that the testbench holds, such as LSU CSR writes
+  virtual class bsk_core_hooks;
+    pure virtual function bit marker_before(int prog);
+    pure virtual function bit dispatch_hold(int prog);
+    pure virtual function bit horizon_hold(int prog);
+  endclass
+
   // Cycles a committed load waits for a MISMATCH request before its value is taken
   localparam longint MismatchGrace = 16;
 
@@ -357,6 +364,7 @@ package bsk_core_pkg;
     bsk_program source;
     bsk_ref_model model;
     bsk_scoreboard sb;
+    bsk_core_hooks hooks;
 
     longint cycle;
     bit in_reset;
@@ -690,10 +698,23 @@ package bsk_core_pkg;
       return !(open.ctx_switch && open.mark_prog == next_prog);
     endfunction
 
+    // A held program point gets a checkpoint right before it
+    function bit hook_marker_needed();
+      bsk_ckpt open = ckpts[ckpts.size()-1];
+      if (on_wrong_path || hooks == null || !hooks.marker_before(next_prog)) return 0;
+      return open.mark_prog != next_prog || open.wrong_path;
+    endfunction
+
+    function bit hook_stops_at(int prog);
+      if (hooks == null) return 0;
+      return hooks.marker_before(prog) || hooks.dispatch_hold(prog);
+    endfunction
+
     function bit need_marker_now();
       if (ckpt_full_expected()) return 1;
       if (!on_wrong_path && force_marker_prog == next_prog) return 1;
       if (ctx_marker_needed()) return 1;
+      if (hook_marker_needed()) return 1;
       return 0;
     endfunction
 
@@ -711,6 +732,12 @@ package bsk_core_pkg;
       // A checkpoint alone, as the core opens after an LSU CSR write
       if (marker_request && !on_wrong_path && ckpts.size() < CkptN) begin
         group_marker = 1;
+        return;
+      end
+
+      // Nothing past a held program point, apart from its own checkpoint
+      if (!on_wrong_path && hooks != null && hooks.dispatch_hold(next_prog)) begin
+        group_marker = marker_forced;
         return;
       end
       if (program_done()) return;
@@ -742,6 +769,7 @@ package bsk_core_pkg;
           if (next_prog + slot >= knobs.ops) break;
           if (slot > 0 && force_marker_prog == next_prog + slot) break;
           if (slot > 0 && ctx_pending_at(next_prog + slot)) break;
+          if (slot > 0 && hook_stops_at(next_prog + slot)) break;
           op = source.get(next_prog + slot).copy();
         end
         if (op.takes_lq() && lq_slots == 2) break;
@@ -881,6 +909,7 @@ package bsk_core_pkg;
       foreach (window[i]) begin
         bsk_tb_op op = window[i];
         if (op.wrong_path) break;
+        if (hooks != null && hooks.horizon_hold(op.prog)) break;
         if (op.ctx_switch && op.prog > ctx_applied_prog) break;
         if (op.gate > gate_open) break;
         if (op.dseq <= hzn_dseq || op.silent || op.committed) continue;

@@ -1,0 +1,757 @@
+// Mode writes of the core model
+
+`include "bsk_defines.vh"
+
+// Lint follows neither class members nor virtual-interface signals across
+// packages, so it reports them as unused or undriven.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+// Several classes share one package file
+/* verilator lint_off DECLFILENAME */
+
+package bsk_mode_pkg;
+
+  import bsk_tb_pkg::*;
+  import bsk_core_pkg::*;
+
+  localparam logic [63:0] ModeReset = 64'(`BSK_MODE_RESET);
+  localparam int ChangeSlack = 64;
+  localparam int FlushQuiet = 300;
+  localparam int StatusChangeBusy = 32;
+  localparam int StatusFlushBusy = 33;
+
+  // Tests that this package drives, and the knob set each one starts from
+  function automatic string base_test(string name);
+    case (name)
+      "mode_random", "dsc_off_random", "counters": return "random";
+      "split": return "fwd_hole";
+      "ssbf_resize_replay", "way_disable_replay", "way_dirty", "mshr_cap", "mode_latency":
+      return "random";
+      default: return "";
+    endcase
+  endfunction
+
+  // Knobs of each test on top of its base set
+  function automatic void tune_knobs(bsk_tb_knobs knobs, string test);
+    knobs.name = test;
+    case (test)
+      "mode_random", "counters": begin
+        knobs.ops = 3000;
+        knobs.replay_rollback_pct = 20;
+      end
+      "dsc_off_random": knobs.ops = 3000;
+      "split": begin
+        knobs.ops = 600;
+        knobs.ckpt_pct = 3;
+      end
+      "ssbf_resize_replay", "way_disable_replay": begin
+        knobs.ops = 0;
+        knobs.retire_pct = 15;
+        knobs.ckpt_pct = 8;
+        knobs.rollback_permille = 2;
+        knobs.wrong_path_permille = 3;
+        knobs.csr_poll = 0;
+      end
+      "way_dirty", "mshr_cap", "mode_latency": begin
+        knobs.ops = 0;
+        knobs.rollback_permille = 0;
+        knobs.wrong_path_permille = 0;
+        knobs.misalign_pct = 0;
+        knobs.cross_page_pct = 0;
+        knobs.csr_poll = 0;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic int ways_of(logic [7:0] mask);
+    int count = 0;
+    for (int i = 0; i < 8; i++) count += int'(mask[i]);
+    return count;
+  endfunction
+
+  // Status image that a mode value gives once it is in force
+  function automatic logic [21:0] active_of(logic [63:0] value);
+    logic [21:0] active = value[21:0];
+    active[`BSK_MODE_PRED_FLUSH] = 1'b0;
+    if (active[`BSK_MODE_MSHR_CAP] == 6'd0) active[`BSK_MODE_MSHR_CAP] = 6'd32;
+    return active;
+  endfunction
+
+  function automatic int cap_of(logic [21:0] active);
+    return int'(active[`BSK_MODE_MSHR_CAP]);
+  endfunction
+
+  // Name of a change by the fields it touches
+  function automatic string change_name(logic [21:0] old_active, logic [63:0] value);
+    logic [21:0] new_active = active_of(value);
+    string names[$];
+    if (old_active[`BSK_MODE_SSBD] != new_active[`BSK_MODE_SSBD]) names.push_back("ssbd");
+    if (old_active[`BSK_MODE_PRED_OFF] != new_active[`BSK_MODE_PRED_OFF]) names.push_back("pred_off");
+    if (value[`BSK_MODE_PRED_FLUSH]) names.push_back("pred_flush");
+    if (old_active[`BSK_MODE_DSC_OFF] != new_active[`BSK_MODE_DSC_OFF]) names.push_back("dsc_off");
+    if (old_active[`BSK_MODE_SSBF_SIZE] != new_active[`BSK_MODE_SSBF_SIZE]) names.push_back("ssbf_size");
+    if (old_active[`BSK_MODE_SSBF_HASH] != new_active[`BSK_MODE_SSBF_HASH]) names.push_back("ssbf_hash");
+    if ((old_active[`BSK_MODE_WAY_EN] & ~new_active[`BSK_MODE_WAY_EN]) != 0) names.push_back("way_disable");
+    else if (old_active[`BSK_MODE_WAY_EN] != new_active[`BSK_MODE_WAY_EN]) names.push_back("way_enable");
+    if (old_active[`BSK_MODE_MSHR_CAP] != new_active[`BSK_MODE_MSHR_CAP]) names.push_back("mshr_cap");
+    if (names.size() == 0) return "unchanged";
+    if (names.size() > 1) return "mixed";
+    return names[0];
+  endfunction
+
+  // One planned write of the mode register
+  class bsk_mode_write;
+    int prog;
+    logic [63:0] value;
+    string name;
+    bit replay;
+    bit poll;
+    bit quiet;
+    string condition = "traffic";
+    int wait_complete_prog = -1;
+    int gate;
+    longint gate_armed = -1;
+    logic [47:0] check_sets[$];
+
+    // Filled in as the write goes
+    logic [21:0] old_active;
+    logic [21:0] new_active;
+    bit marked;
+    lqp_t mark_lq;
+    ssn_t mark_ssn;
+    bit replay_asked;
+    longint replay_rollback_at = -1;
+    bsk_csr_access access;
+    bit sent;
+    longint arrival = -1;
+    lqp_t commit_lq_at_arrival;
+    ssn_t verify_at_arrival;
+    ssn_t drain_ssn;
+    longint drain_done = -1;
+    longint complete_at = -1;
+    bit flush_expected;
+    longint flush_done = -1;
+    longint quiet_until = -1;
+    bit in_replay;
+    int stores_pending;
+    bit judged;
+
+    function bit ssbf_changed();
+      return old_active[`BSK_MODE_SSBF_SIZE] != new_active[`BSK_MODE_SSBF_SIZE] ||
+          old_active[`BSK_MODE_SSBF_HASH] != new_active[`BSK_MODE_SSBF_HASH];
+    endfunction
+
+    function bit done();
+      return complete_at >= 0 && (!flush_expected || flush_done >= 0);
+    endfunction
+  endclass
+
+  // Worst change of one kind
+  class bsk_mode_stat;
+    int count;
+    longint worst = -1;
+    longint worst_bound;
+    longint worst_margin = -1000000;
+    int misses;
+  endclass
+
+  // Sends the planned writes under core rules 1 to 3 and polls status
+  class bsk_mode_agent extends bsk_core_hooks;
+    virtual bsk_core_if vif;
+    bsk_core_model core;
+    bsk_tb_knobs knobs;
+    string test;
+
+    bsk_mode_write plan[int];
+    bsk_mode_write order[$];
+    int next_write;
+    bsk_mode_write busy;
+    bsk_mode_write arrived[$];
+    logic [21:0] active;
+    logic [21:0] requested;
+    longint active_since;
+    bsk_csr_access poll_read;
+    longint poll_accept;
+    lqp_t poll_commit_lq;
+    ssn_t poll_verify;
+    bit replay_rollback_now;
+    logic [3:0] replay_rollback_id;
+    int fresh_count;
+    logic [47:0] checked_sets[$];
+
+    // Results
+    bsk_mode_stat stats[string];
+    longint arrivals_in_replay;
+    longint arrivals_sb_full;
+    longint arrivals_miss;
+    longint arrivals_poll;
+    longint changes_done;
+    longint ssbf_changes_done;
+    longint ssbf_changes_arrived;
+    longint flushes;
+    longint flush_worst = -1;
+    int most_open_at_cap;
+
+    // Outstanding line requests, kept by the checker
+    int lines_open;
+
+    function new(virtual bsk_core_if vif_in, bsk_core_model core_in, bsk_tb_knobs knobs_in,
+                 string test_in);
+      vif = vif_in;
+      core = core_in;
+      knobs = knobs_in;
+      test = test_in;
+      active = active_of(ModeReset);
+      requested = active;
+      active_since = 0;
+    endfunction
+
+    // Hooks of the core model
+
+    virtual function bit marker_before(int prog);
+      return plan.exists(prog);
+    endfunction
+
+    virtual function bit dispatch_hold(int prog);
+      bsk_mode_write write;
+      if (!plan.exists(prog)) return 0;
+      write = plan[prog];
+      if (!write.poll && !write.quiet) return 0;
+      if (!write.done()) return 1;
+      return write.quiet && core.cycle < write.quiet_until;
+    endfunction
+
+    virtual function bit horizon_hold(int prog);
+      if (next_write >= order.size()) return 0;
+      return prog >= order[next_write].prog;
+    endfunction
+
+    // Test setup
+
+    function void configure_models();
+      bsk_mem_pkg::bsk_l2_config l2 = bsk_mem_pkg::l2_config();
+      case (test)
+        "ssbf_resize_replay", "way_disable_replay": begin
+          l2.lat_min   = 200;
+          l2.lat_short = 300;
+          l2.lat_max   = 400;
+        end
+        "mshr_cap": begin
+          l2.lat_min   = 150;
+          l2.lat_short = 200;
+          l2.lat_max   = 250;
+        end
+        "mode_latency": begin
+          l2.lat_min   = 150;
+          l2.lat_short = 300;
+          l2.lat_max   = 400;
+        end
+        "way_dirty": begin
+          l2.lat_min   = 40;
+          l2.lat_short = 120;
+          l2.lat_max   = 300;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Fresh line in no set that a directed check watches
+    function logic [63:0] fresh_line();
+      logic [47:0] line;
+      bit clash;
+      do begin
+        line = 48'h8040_0000 + 48'(64 * fresh_count);
+        fresh_count++;
+        clash = 0;
+        foreach (checked_sets[i]) if (checked_sets[i][11:6] == line[11:6]) clash = 1;
+      end while (clash);
+      return {16'd0, line};
+    endfunction
+
+    function void add_random(int count);
+      bsk_program source = core.source;
+      repeat (count) source.ops.push_back(source.make(source.ops.size(), 0));
+    endfunction
+
+    function bsk_mode_write add_write(int prog, logic [63:0] value);
+      bsk_mode_write write = new();
+      write.prog = prog;
+      write.value = value;
+      if (plan.exists(prog)) tb_fail($sformatf("two mode writes planned at prog %0d", prog));
+      plan[prog] = write;
+      order.push_back(write);
+      return write;
+    endfunction
+
+    // Mode value that changes one kind of field of the value before it
+    function logic [63:0] toggle(logic [63:0] value, string kind);
+      logic [63:0] next = value;
+      next[`BSK_MODE_PRED_FLUSH] = 1'b0;
+      case (kind)
+        "ssbd": next[`BSK_MODE_SSBD] = !value[`BSK_MODE_SSBD];
+        "pred_off": next[`BSK_MODE_PRED_OFF] = !value[`BSK_MODE_PRED_OFF];
+        "pred_flush": next[`BSK_MODE_PRED_FLUSH] = 1'b1;
+        "dsc_off": next[`BSK_MODE_DSC_OFF] = !value[`BSK_MODE_DSC_OFF];
+        "ssbf_size": next[`BSK_MODE_SSBF_SIZE] = value[`BSK_MODE_SSBF_SIZE] + 2'd1 + 2'($urandom_range(2));
+        "ssbf_hash": next[`BSK_MODE_SSBF_HASH] = !value[`BSK_MODE_SSBF_HASH];
+        "way_disable": begin
+          if (value[`BSK_MODE_WAY_EN] != 8'hFF) next[`BSK_MODE_WAY_EN] = 8'hFF;
+          else next[`BSK_MODE_WAY_EN] = random_ways(1, 6);
+        end
+        "mshr_cap": begin
+          if (value[`BSK_MODE_MSHR_CAP] != 6'd32 && value[`BSK_MODE_MSHR_CAP] != 6'd0)
+            next[`BSK_MODE_MSHR_CAP] = ($urandom_range(1) == 0) ? 6'd0 : 6'd32;
+          else next[`BSK_MODE_MSHR_CAP] = 6'($urandom_range(16, 1));
+        end
+        default: tb_fail({"unknown mode kind ", kind});
+      endcase
+      return next;
+    endfunction
+
+    function logic [7:0] random_ways(int low, int high);
+      int count = $urandom_range(high, low);
+      logic [7:0] mask = 0;
+      while (ways_of(mask) < count) mask[$urandom_range(7)] = 1'b1;
+      return mask;
+    endfunction
+
+    // Every field at random, never an empty way mask or a cap above 32
+    function logic [63:0] random_mode();
+      logic [63:0] value = 0;
+      value[`BSK_MODE_SSBD] = $urandom_range(3) == 0;
+      value[`BSK_MODE_PRED_OFF] = $urandom_range(3) == 0;
+      value[`BSK_MODE_PRED_FLUSH] = $urandom_range(3) == 0;
+      value[`BSK_MODE_DSC_OFF] = $urandom_range(3) == 0;
+      value[`BSK_MODE_SSBF_SIZE] = 2'($urandom_range(3));
+      value[`BSK_MODE_SSBF_HASH] = 1'($urandom_range(1));
+      value[`BSK_MODE_WAY_EN] = $urandom_range(1) == 0 ? 8'hFF : random_ways(1, 8);
+      value[`BSK_MODE_MSHR_CAP] = $urandom_range(1) == 0 ? 6'd32 : 6'($urandom_range(32, 0));
+      return value;
+    endfunction
+
+    // Plan the program points and the directed parts of the program
+    function void build();
+      bsk_program source = core.source;
+      logic [63:0] value = ModeReset;
+      case (test)
+        "mode_random", "counters": begin
+          int prog = 100 + $urandom_range(100);
+          string kinds[8] = '{"ssbd", "pred_off", "pred_flush", "dsc_off", "ssbf_size",
+                              "ssbf_hash", "way_disable", "mshr_cap"};
+          while (prog < knobs.ops - 50) begin
+            bsk_mode_write write;
+            if ($urandom_range(2) == 0) value = random_mode();
+            else value = toggle(value, kinds[$urandom_range(7)]);
+            write = add_write(prog, value);
+            write.poll = $urandom_range(4) == 0;
+            write.replay = $urandom_range(4) == 0;
+            prog += 120 + $urandom_range(250);
+          end
+        end
+        "dsc_off_random": begin
+          value[`BSK_MODE_DSC_OFF] = 1'b1;
+          void'(add_write(0, value));
+        end
+        "split": begin
+          value[`BSK_MODE_DSC_OFF] = 1'b1;
+          void'(add_write(0, value));
+          value[`BSK_MODE_SSBD] = 1'b1;
+          void'(add_write(knobs.ops / 2, value));
+        end
+        "ssbf_resize_replay", "way_disable_replay": build_replay_landing();
+        "way_dirty": build_way_dirty();
+        "mshr_cap": build_mshr_cap();
+        "mode_latency": build_latency();
+        default: tb_fail({"no mode plan for test ", test});
+      endcase
+      if (knobs.directed || knobs.ops == 0) begin
+        knobs.directed = 1;
+        knobs.ops = source.ops.size();
+      end
+      $display("[modes] %0d mode writes planned over %0d operations", order.size(), knobs.ops);
+    endfunction
+
+    // Committed stores that fill the store buffer, then a rollback behind them
+    function void build_replay_landing();
+      bsk_program source = core.source;
+      logic [63:0] value = ModeReset;
+      add_random(40);
+      for (int round = 0; round < 10; round++) begin
+        bsk_mode_write write;
+        for (int i = 0; i < 12; i++) source.add_op(1, 3, fresh_line() + 64'(8 * $urandom_range(7)));
+        add_random(10 + $urandom_range(10));
+        if (test == "ssbf_resize_replay")
+          value = toggle(value, ($urandom_range(1) == 0) ? "ssbf_size" : "ssbf_hash");
+        else value = toggle(value, "way_disable");
+        write = add_write(source.ops.size(), value);
+        write.replay = 1;
+        write.condition = "replay, full SB";
+        add_random(30 + $urandom_range(30));
+      end
+    endfunction
+
+    // Dirty every way of a few sets, then disable ways under pending drains
+    function void build_way_dirty();
+      bsk_program source = core.source;
+      logic [63:0] value = ModeReset;
+      logic [47:0] sets[4] = '{48'h8050_00C0, 48'h8050_0440, 48'h8050_0A00, 48'h8050_0E80};
+      foreach (sets[i]) checked_sets.push_back(sets[i]);
+      for (int round = 0; round < 3; round++) begin
+        bsk_mode_write write;
+        int last_set_store;
+        for (int way = 0; way < 8; way++) begin
+          foreach (sets[i]) source.add_op(1, 3, {16'd0, sets[i]} + 64'(4096 * way + 8 * round));
+        end
+        last_set_store = source.ops.size() - 1;
+        for (int i = 0; i < 10; i++) source.add_op(1, 3, fresh_line());
+        for (int i = 0; i < 4; i++) source.add_op(0, 3, {16'd0, sets[i]} + 64'(4096 * i));
+        value[`BSK_MODE_WAY_EN] = random_ways(1, 4);
+        write = add_write(source.ops.size(), value);
+        write.quiet = 1;
+        write.wait_complete_prog = last_set_store;
+        write.condition = "dirty ways, pending drains";
+        foreach (sets[i]) write.check_sets.push_back(sets[i]);
+
+        // Dirty the sets again under the smaller mask
+        for (int way = 0; way < 8; way++) begin
+          foreach (sets[i]) source.add_op(1, 2, {16'd0, sets[i]} + 64'(4096 * way + 32));
+        end
+        for (int i = 0; i < 6; i++) source.add_op(0, 3, fresh_line());
+        if (round < 2) begin
+          value[`BSK_MODE_WAY_EN] = 8'hFF;
+          write = add_write(source.ops.size(), value);
+          write.poll = 1;
+          for (int i = 0; i < 6; i++) source.add_op(0, 3, fresh_line());
+        end
+      end
+    endfunction
+
+    // Cap lowered while every MSHR is busy with younger misses. A gated store
+    // keeps the commit point in front of the write until the misses are out.
+    function void build_mshr_cap();
+      bsk_program source = core.source;
+      logic [63:0] value = ModeReset;
+      int caps[4] = '{$urandom_range(8, 2), 1, $urandom_range(16, 4), $urandom_range(31, 17)};
+      foreach (caps[round]) begin
+        bsk_mode_write write;
+        source.add_op(1, 3, fresh_line());
+        source.ops[source.ops.size()-1].gate = round + 1;
+        value[`BSK_MODE_MSHR_CAP] = 6'(caps[round]);
+        write = add_write(source.ops.size(), value);
+        write.condition = "every MSHR busy";
+        write.gate = round + 1;
+        for (int i = 0; i < 48; i++) source.add_op(0, 3, fresh_line() + 64'(8 * i[2:0]));
+        for (int i = 0; i < 8; i++) source.add_op(1, 3, fresh_line());
+        value[`BSK_MODE_MSHR_CAP] = round[0] ? 6'd32 : 6'd0;
+        write = add_write(source.ops.size(), value);
+        write.poll = 1;
+        add_random(10);
+      end
+    endfunction
+
+    // Every kind with a full store buffer, with an outstanding miss, and polled
+    function void build_latency();
+      bsk_program source = core.source;
+      logic [63:0] value = ModeReset;
+      string kinds[8] = '{"ssbd", "pred_off", "pred_flush", "dsc_off", "ssbf_size",
+                          "ssbf_hash", "way_disable", "mshr_cap"};
+      add_random(30);
+      foreach (kinds[k]) begin
+        for (int condition = 0; condition < 3; condition++) begin
+          bsk_mode_write write;
+          case (condition)
+            0: for (int i = 0; i < 12; i++) source.add_op(1, 3, fresh_line());
+            1: source.add_op(0, 3, fresh_line());
+            default: add_random(6);
+          endcase
+          value = toggle(value, kinds[k]);
+          write = add_write(source.ops.size(), value);
+          case (condition)
+            0: write.condition = "full SB";
+            1: begin
+              write.condition = "outstanding miss";
+              for (int i = 0; i < 4; i++) source.add_op(0, 3, fresh_line());
+            end
+            default: begin
+              write.condition = "polling loop";
+              write.poll = 1;
+            end
+          endcase
+          add_random(20);
+        end
+      end
+    endfunction
+
+    // Sample phase, before the core model takes the same cycle
+
+    // Silent values still owed, or the core dispatching again behind the write
+    function bit in_replay(bsk_mode_write write);
+      return core.rpl_expect.size() != 0 || core.next_prog < write.prog;
+    endfunction
+
+    // Ask for the rollback that makes a write land during replay
+    function void before_drive();
+      if (replay_rollback_now && !core.rollback_next) begin
+        core.rollback_next = 1;
+        core.rollback_next_id = replay_rollback_id;
+        replay_rollback_now = 0;
+      end
+    endfunction
+
+    function bsk_ckpt ckpt_at(int prog);
+      foreach (core.ckpts[i]) begin
+        if (core.ckpts[i].mark_prog == prog && !core.ckpts[i].wrong_path) return core.ckpts[i];
+      end
+      return null;
+    endfunction
+
+    // The oldest live checkpoint before a program point, for a rollback behind it
+    function bit replay_target(int prog, output logic [3:0] id);
+      id = 0;
+      foreach (core.ckpts[i]) begin
+        if (core.ckpts[i].wrong_path || core.ckpts[i].mark_prog < 0) continue;
+        if (core.ckpts[i].mark_prog < prog - 4) begin
+          id = core.ckpts[i].id;
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function void try_send();
+      bsk_mode_write write;
+      bsk_ckpt ckpt;
+      if (next_write >= order.size() || busy != null) return;
+      write = order[next_write];
+
+      // Open the gate in front of the write once every MSHR is busy
+      if (write.gate > core.gate_open) begin
+        if (write.gate_armed < 0) write.gate_armed = core.cycle;
+        if (lines_open >= `BSK_MSHR_N || core.cycle - write.gate_armed > 1500)
+          core.gate_open = write.gate;
+        return;
+      end
+      if (write.access != null) return;
+      if (core.rbq_open || vif.m_rbq_valid || core.rollback_now) return;
+
+      // Rule 1: every older memory operation has committed
+      if (!write.marked) begin
+        ckpt = ckpt_at(write.prog);
+        if (ckpt == null) return;
+        if (core.lq_commit != ckpt.mark_lq || core.ssn_verify != ckpt.mark_ssn) return;
+        write.marked = 1;
+        write.mark_lq = ckpt.mark_lq;
+        write.mark_ssn = ckpt.mark_ssn;
+      end
+      if (core.lq_commit != write.mark_lq || core.ssn_verify != write.mark_ssn) return;
+      if (write.wait_complete_prog >= 0) begin
+        if (!core.committed_ssn.exists(write.wait_complete_prog)) return;
+        if (ssn_before(core.ssn_complete, core.committed_ssn[write.wait_complete_prog])) return;
+      end
+
+      // Roll back behind the write first when it must land during replay
+      if (write.replay && !write.replay_asked) begin
+        logic [3:0] id;
+        write.replay_asked = 1;
+        if (replay_target(write.prog, id)) begin
+          replay_rollback_now = 1;
+          replay_rollback_id = id;
+          write.replay_rollback_at = core.cycle;
+          return;
+        end
+      end
+      if (write.replay_rollback_at >= 0 && core.last_rollback < write.replay_rollback_at) return;
+
+      core.csr_write(`BSK_CSR_MODE, write.value);
+      write.access = core.csr_queue[$];
+    endfunction
+
+    function void poll();
+      if (poll_read != null || busy == null) return;
+      core.csr_read(`BSK_CSR_STATUS);
+      poll_read = core.csr_queue[$];
+      poll_accept = -1;
+    endfunction
+
+    function void take_arrival(bsk_mode_write write);
+      write.sent = 1;
+      write.arrival = core.cycle;
+      write.commit_lq_at_arrival = vif.m_cmt_lq_ptr;
+      write.verify_at_arrival = vif.m_cmt_ssn_verify;
+      write.drain_ssn = vif.m_cmt_ssn_verify;
+      write.old_active = requested;
+      write.new_active = active_of(write.value);
+      write.name = change_name(requested, write.value);
+      write.flush_expected = (write.old_active[`BSK_MODE_WAY_EN] & ~write.new_active[`BSK_MODE_WAY_EN]) != 0;
+      write.in_replay = in_replay(write);
+      write.stores_pending = int'(ssn_t'(vif.m_cmt_ssn_verify - vif.m_cmt_ssn_complete));
+      requested = write.new_active;
+      if (write.ssbf_changed()) ssbf_changes_arrived++;
+      arrivals_in_replay += longint'(write.in_replay);
+      arrivals_sb_full += longint'(write.stores_pending >= `BSK_SB_N);
+      arrivals_miss += longint'(lines_open > 0);
+      arrivals_poll += longint'(write.poll);
+      if (write.name == "mshr_cap" && lines_open > most_open_at_cap) most_open_at_cap = lines_open;
+      busy = write;
+      arrived.push_back(write);
+      next_write++;
+      $display(
+          "[modes] cycle %0d: mode write %h (%s, %s) at prog %0d, %0d stores to drain, %0d line requests open%s",
+          core.cycle, write.value, write.name, write.condition, write.prog, write.stores_pending,
+          lines_open, write.in_replay ? ", during replay" : "");
+    endfunction
+
+    // A status read shows the change done or still busy
+    function void take_status(logic [63:0] status, longint accepted, lqp_t commit_lq,
+                              ssn_t verify);
+      bsk_mode_write write = busy;
+      if (write.complete_at < 0) begin
+        bit done = status[21:0] == write.new_active && !status[StatusChangeBusy];
+        if (!done) begin
+          // Verification holds until the change is in force
+          if (commit_lq != write.commit_lq_at_arrival || verify != write.verify_at_arrival)
+            tb_fail($sformatf(
+                    "commit moved to lq %h ssn %h while the mode change of cycle %0d was busy",
+                    commit_lq,
+                    verify,
+                    write.arrival
+                    ));
+          if (accepted - write.arrival > 100000)
+            tb_fail($sformatf("mode change of cycle %0d never completed", write.arrival));
+          return;
+        end
+        write.complete_at = accepted;
+        active = write.new_active;
+        active_since = accepted;
+        changes_done++;
+        if (write.ssbf_changed()) ssbf_changes_done++;
+        $display("[modes] cycle %0d: mode change %s done after %0d cycles, status %h", core.cycle,
+                 write.name, accepted - write.arrival, status);
+      end
+      if (write.flush_expected && write.flush_done < 0) begin
+        if (status[StatusFlushBusy]) return;
+        write.flush_done = accepted;
+        write.quiet_until = accepted + longint'(FlushQuiet);
+        flushes++;
+        if (accepted - write.arrival > flush_worst) flush_worst = accepted - write.arrival;
+        $display("[modes] cycle %0d: way flush done %0d cycles after the write", core.cycle,
+                 accepted - write.arrival);
+      end else if (!write.flush_expected && status[StatusFlushBusy]) begin
+        tb_fail($sformatf(
+                "FLUSH_BUSY set after a mode write that disabled no way, status %h", status));
+      end
+      busy = null;
+    endfunction
+
+    // Latency of each change against the drain time at its arrival plus 64
+    function void judge();
+      foreach (arrived[i]) begin
+        bsk_mode_write write = arrived[i];
+        longint latency;
+        longint bound;
+        if (write.judged || write.complete_at < 0 || write.drain_done < 0) continue;
+        write.judged = 1;
+        latency = write.complete_at - write.arrival;
+        bound = (write.drain_done - write.arrival) + longint'(ChangeSlack);
+        if (!stats.exists(write.name)) stats[write.name] = new();
+        stats[write.name].count++;
+        if (latency > stats[write.name].worst) begin
+          stats[write.name].worst = latency;
+          stats[write.name].worst_bound = bound;
+        end
+        if (bound - latency < stats[write.name].worst_margin || stats[write.name].count == 1)
+          stats[write.name].worst_margin = bound - latency;
+        if (latency > bound) begin
+          stats[write.name].misses++;
+          $display("[modes] mode change %s of cycle %0d took %0d cycles, bound %0d", write.name,
+                   write.arrival, latency, bound);
+        end
+      end
+    endfunction
+
+    function void sample();
+      if (core.in_reset) return;
+
+      // Transfers on the CSR port
+      if (core.csr_busy && vif.s_csr_ready) begin
+        if (next_write < order.size() && core.csr_now == order[next_write].access)
+          take_arrival(order[next_write]);
+        if (poll_read != null && core.csr_now == poll_read) begin
+          poll_accept = core.cycle;
+          poll_commit_lq = vif.m_cmt_lq_ptr;
+          poll_verify = vif.m_cmt_ssn_verify;
+        end
+      end
+      if (core.csr_wait_resp && vif.s_csr_rvalid && poll_read != null &&
+          core.csr_resp == poll_read) begin
+        bsk_csr_access read = poll_read;
+        poll_read = null;
+        if (busy != null) take_status(vif.s_csr_rdata, poll_accept, poll_commit_lq, poll_verify);
+      end
+
+      // Drain time of every arrived write
+      foreach (arrived[i]) begin
+        if (arrived[i].drain_done < 0 && ssn_not_after(arrived[i].drain_ssn, vif.m_cmt_ssn_complete))
+          arrived[i].drain_done = core.cycle;
+      end
+      judge();
+
+      try_send();
+      poll();
+
+      // With DSC off the last checkpoint needs a successor before its stores complete
+      if (active[`BSK_MODE_DSC_OFF] && core.program_done() && core.ckpts.size() == 1 &&
+          core.ssn_complete != core.ssn_verify && !core.marker_request)
+        core.marker_request = 1;
+    endfunction
+
+    function bit idle();
+      if (busy != null || poll_read != null) return 0;
+      if (next_write < order.size()) return 0;
+      foreach (arrived[i]) if (!arrived[i].judged) return 0;
+      return 1;
+    endfunction
+
+    function void report();
+      string names[$];
+      foreach (stats[name]) names.push_back(name);
+      foreach (names[i]) begin
+        bsk_mode_stat stat = stats[names[i]];
+        $display("MEASURE: mode change %s: %0d cycles, bound %0d (%0d changes, %0d over bound)",
+                 names[i], stat.worst, stat.worst_bound, stat.count, stat.misses);
+      end
+      $display(
+          "[modes] covers: %0d changes, %0d during replay, %0d with 8 or more stores to drain, %0d with a line request open, %0d polled, %0d way flushes (longest %0d cycles)",
+          changes_done, arrivals_in_replay, arrivals_sb_full, arrivals_miss, arrivals_poll,
+          flushes, flush_worst);
+    endfunction
+
+    // Fail on a missed bound or a case the test never reached
+    function void verdict();
+      bit failed = 0;
+      foreach (stats[name]) if (stats[name].misses != 0) failed = 1;
+      if (order.size() != int'(changes_done))
+        tb_fail($sformatf("%0d mode writes planned, %0d completed", order.size(), changes_done));
+
+      // Each directed test must reach its own case
+      case (test)
+        "ssbf_resize_replay", "way_disable_replay":
+        if (arrivals_in_replay == 0 || arrivals_sb_full == 0)
+          tb_fail("no mode write arrived during replay with a full store buffer");
+        "mshr_cap":
+        if (most_open_at_cap < `BSK_MSHR_N)
+          tb_fail($sformatf(
+                  "at most %0d line requests open when a cap arrived, not every MSHR",
+                  most_open_at_cap));
+        "mode_latency":
+        if (arrivals_sb_full == 0 || arrivals_miss == 0 || arrivals_poll == 0)
+          tb_fail("mode latency test missed a full store buffer, a miss or a polling loop");
+        "way_dirty": if (flushes == 0) tb_fail("no way flush ran");
+        default: ;
+      endcase
+      if (failed) tb_fail("a mode change took longer than the drain time at its arrival plus 64");
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,576 @@
+// Mode and counter checks
+
+`include "bsk_defines.vh"
+
+// Lint follows neither class members nor virtual-interface signals across
+// packages, so it reports them as unused or undriven.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNDRIVEN */
+// Several classes share one package file
+/* verilator lint_off DECLFILENAME */
+
+package bsk_mode_ref_pkg;
+
+  import bsk_tb_pkg::*;
+  import bsk_ref_pkg::*;
+  import bsk_core_pkg::*;
+  import bsk_mode_pkg::*;
+
+  localparam int CntLoad = 0;
+  localparam int CntRply = 1;
+  localparam int CntRexe = 2;
+  localparam int CntMism = 3;
+  localparam int CntSlnt = 4;
+  localparam int CntPmis = 5;
+  localparam int CntSplt = 6;
+  localparam int CntSrst = 7;
+  localparam int CntMiss = 8;
+  localparam int CntMode = 9;
+  localparam int CntStor = 10;
+  localparam int CntN = `BSK_CNT_N;
+  localparam int HistoryDepth = 64;
+  localparam int ReadSlack = 6;
+
+  // Test counts of one cycle, low and high ends
+  class bsk_count_snap;
+    longint cycle;
+    longint low[CntN];
+    longint high[CntN];
+  endclass
+
+  // Counter read in the middle of traffic
+  class bsk_counter_read;
+    int index;
+    bsk_csr_access access;
+    longint accepted = -1;
+    bit answered;
+    logic [63:0] value;
+  endclass
+
+  // Counts every event at the ports and checks the rules of the modes in force
+  class bsk_mode_checker;
+    virtual bsk_core_if vif;
+    bsk_core_model core;
+    bsk_mode_agent agent;
+    bsk_ref_model model;
+    bsk_tb_knobs knobs;
+    string test;
+
+    // Event counts at the ports
+    longint replays;
+    longint silent_values;
+    longint splits;
+    longint mismatches;
+    longint line_requests;
+    longint requests_by_op[int];
+    longint wraps;
+    longint faults;
+    longint refetches;
+    longint pred_hit_issues;
+
+    // Two events in one cycle
+    longint replay_pairs;
+    longint silent_pairs;
+    longint commit_pairs;
+
+    // Rollback requests
+    bit rbq_prev;
+    longint rbq_answered_at = -10;
+
+    // Modes in force, as the dispatch cycle from which every new operation sees them
+    longint ssbd_since = -1;
+    longint pred_off_since = -1;
+    longint dsc_off_since = -1;
+    longint ssbd_loads;
+    longint ssbd_replays;
+    longint pred_off_checked;
+    longint dsc_off_stores;
+
+    // Line requests on the cluster
+    bit line_open[int];
+    int lines_open;
+    int lines_open_max_capped;
+    bit cap_armed;
+    int cap_now;
+    longint cap_cycles;
+
+    // Writebacks and snoop data by line
+    longint wb_cycles[longint][$];
+    longint snoop_data_at[longint];
+    longint readback_from = -1;
+    bit set_checked[int];
+
+    // Counter reads
+    bsk_count_snap history[$];
+    bsk_counter_read reads[$];
+    longint mid_reads_checked;
+    int mid_period;
+    longint next_mid = -1;
+    bit started;
+    ssn_t verify_prev;
+    ssn_t complete_prev;
+    lqp_t commit_prev;
+    string counter_errors[$];
+
+    function new(virtual bsk_core_if vif_in, bsk_core_model core_in, bsk_mode_agent agent_in,
+                 bsk_ref_model model_in, bsk_tb_knobs knobs_in, string test_in);
+      vif = vif_in;
+      core = core_in;
+      agent = agent_in;
+      model = model_in;
+      knobs = knobs_in;
+      test = test_in;
+      mid_period = test == "counters" ? 250 : 900;
+      next_mid = longint'(mid_period);
+    endfunction
+
+    // Cluster channels, sampled at the rising edge
+    function void cluster_tick(bit creq_fire, logic [`BSK_CREQ_W-1:0] creq_op,
+                               logic [`BSK_CL_ID_W-1:0] creq_id, bit cresp_valid,
+                               logic [`BSK_CRSP_W-1:0] cresp_op,
+                               logic [`BSK_CL_ID_W-1:0] cresp_id, bit cresp_beat,
+                               bit cwb_fire, logic [`BSK_CWB_W-1:0] cwb_op,
+                               logic [`BSK_PA_W-1:0] cwb_addr, bit cwb_beat, longint cycle);
+      if (creq_fire && (creq_op == `BSK_CREQ_READ_SHARED || creq_op == `BSK_CREQ_READ_UNIQUE ||
+                        creq_op == `BSK_CREQ_CLEAN_UNIQUE)) begin
+        if (line_open.exists(int'(creq_id)))
+          tb_fail($sformatf("line request with id %0d, which is still open", creq_id));
+        line_open[int'(creq_id)] = 1;
+        line_requests++;
+        requests_by_op[int'(creq_op)]++;
+      end
+
+      // Close a line request on its last beat, an upgrade ack or an error
+      if (cresp_valid && line_open.exists(int'(cresp_id))) begin
+        if ((cresp_op == `BSK_CRSP_DATA && cresp_beat) || cresp_op == `BSK_CRSP_UPG_ACK ||
+            cresp_op == `BSK_CRSP_ERROR)
+          line_open.delete(int'(cresp_id));
+      end
+      lines_open = line_open.num();
+      agent.lines_open = lines_open;
+
+      if (cwb_fire && !cwb_beat) begin
+        longint line = longint'({cwb_addr[47:6], 6'd0});
+        if (cwb_op == `BSK_CWB_WRITEBACK) wb_cycles[line].push_back(cycle);
+        if (cwb_op == `BSK_CWB_SNP_DATA && readback_from >= 0 && !snoop_data_at.exists(line))
+          snoop_data_at[line] = cycle;
+      end
+    endfunction
+
+    // Test counts as they stand now
+    function void snap();
+      bsk_count_snap now = new();
+      now.cycle = core.cycle;
+      foreach (now.low[i]) begin
+        now.low[i]  = 0;
+        now.high[i] = 0;
+      end
+      now.low[CntLoad] = core.loads_committed;
+      now.low[CntRply] = replays;
+      now.low[CntMism] = mismatches;
+      now.low[CntSlnt] = silent_values;
+      now.low[CntSplt] = splits;
+      now.low[CntSrst] = agent.ssbf_changes_done + wraps;
+      now.low[CntMiss] = line_requests;
+      now.low[CntMode] = agent.changes_done;
+      now.low[CntStor] = core.stores_verified;
+      now.high = now.low;
+      now.high[CntSrst] = agent.ssbf_changes_arrived + wraps;
+      now.high[CntMode] = longint'(agent.arrived.size());
+      history.push_back(now);
+      if (history.size() > HistoryDepth) void'(history.pop_front());
+    endfunction
+
+    function bsk_count_snap snap_at(longint cycle);
+      foreach (history[i]) if (history[i].cycle >= cycle) return history[i];
+      return history[history.size()-1];
+    endfunction
+
+    function string request_mix();
+      return $sformatf(
+          "ReadShared %0d, ReadUnique %0d, CleanUnique %0d",
+          requests_by_op.exists(0) ? requests_by_op[0] : 0,
+          requests_by_op.exists(1) ? requests_by_op[1] : 0,
+          requests_by_op.exists(2) ? requests_by_op[2] : 0
+      );
+    endfunction
+
+    function bit exact(int index);
+      return index != CntRexe && index != CntPmis;
+    endfunction
+
+    // Mode windows follow the active and requested copies of the agent
+    function void follow_modes();
+      bit ssbd = agent.active[`BSK_MODE_SSBD] && agent.requested[`BSK_MODE_SSBD];
+      bit pred_off = agent.active[`BSK_MODE_PRED_OFF] && agent.requested[`BSK_MODE_PRED_OFF];
+      bit dsc_off = agent.active[`BSK_MODE_DSC_OFF] && agent.requested[`BSK_MODE_DSC_OFF];
+      if (!ssbd) ssbd_since = -1;
+      else if (ssbd_since < 0) ssbd_since = agent.active_since;
+      if (!pred_off) pred_off_since = -1;
+      else if (pred_off_since < 0) pred_off_since = agent.active_since;
+      if (!dsc_off) dsc_off_since = -1;
+      else if (dsc_off_since < 0) dsc_off_since = agent.active_since;
+
+      // The cap holds once the misses from before it have fallen under it
+      if (agent.busy != null || agent.active != agent.requested) begin
+        cap_armed = 0;
+      end else if (!cap_armed && lines_open <= cap_of(agent.active)) begin
+        cap_armed = 1;
+        cap_now = cap_of(agent.active);
+      end
+      if (cap_armed && cap_now < `BSK_MSHR_N) begin
+        cap_cycles++;
+        if (lines_open > lines_open_max_capped) lines_open_max_capped = lines_open;
+        if (lines_open > cap_now)
+          tb_fail($sformatf(
+                  "%0d line requests open under an MSHR cap of %0d", lines_open, cap_now));
+      end
+    endfunction
+
+    // SSBD: a load result is final once every older store has completed
+    function void check_result(int pipe);
+      int idx = int'(vif.m_ldr_lq_idx[8*pipe+:8]);
+      logic [1:0] status = vif.m_ldr_status[2*pipe+:2];
+      logic [63:0] data = vif.m_ldr_data[64*pipe+:64];
+      bsk_tb_op op = core.find_issued(idx);
+      if (status == `BSK_RES_REPLAY) replays++;
+      if (op == null || ssbd_since < 0 || op.disp_cycle <= ssbd_since) return;
+      if (status == `BSK_RES_REPLAY) begin
+        ssbd_replays++;
+        return;
+      end
+      if (status != `BSK_RES_DATA) return;
+      ssbd_loads++;
+      if (ssn_before(vif.m_cmt_ssn_complete, op.ssn_older))
+        tb_fail($sformatf(
+                "SSBD: DATA for %s with ssn_complete %h, older stores not all complete",
+                op.describe(),
+                vif.m_cmt_ssn_complete
+                ));
+      if (op.prog >= 0 && !op.wrong_path &&
+          model.check_load(op, data, op.issue_at - 2, core.cycle) < 0)
+        tb_fail($sformatf(
+                "SSBD: DATA %h for %s is no in-order value between cycles %0d and %0d",
+                data,
+                op.describe(),
+                op.issue_at - 2,
+                core.cycle
+                ));
+    endfunction
+
+    function void check_predictions();
+      for (int slot = 0; slot < 3; slot++) begin
+        if (!vif.m_pred_valid[slot]) continue;
+        if (pred_off_since < 0 || core.cycle - 2 <= pred_off_since) continue;
+        pred_off_checked++;
+        if (vif.m_pred_hit[slot])
+          tb_fail($sformatf(
+                  "PRED_OFF in force since cycle %0d, slot %0d predicted SSN %h",
+                  pred_off_since,
+                  slot,
+                  vif.m_pred_ssn[SsnW*slot+:SsnW]
+                  ));
+      end
+    endfunction
+
+    // DSC off: a store verified under it completes only after its checkpoint retires
+    function void check_completions();
+      ssn_t now = vif.m_cmt_ssn_complete;
+      ssn_t ssn = complete_prev;
+      if (dsc_off_since < 0) begin
+        complete_prev = now;
+        return;
+      end
+      while (ssn != now) begin
+        ssn = ssn + 1;
+        foreach (core.window[i]) begin
+          bsk_tb_op op = core.window[i];
+          if (!op.is_store() || op.silent || !op.committed || op.ssn != ssn) continue;
+          if (op.commit_cycle > dsc_off_since) begin
+            dsc_off_stores++;
+            tb_fail($sformatf(
+                    "DSC off since cycle %0d: %s completed before its checkpoint retired",
+                    dsc_off_since,
+                    op.describe()
+                    ));
+          end
+        end
+      end
+      complete_prev = now;
+    endfunction
+
+    // SPLIT requests come only with DSC off, at an operation behind a store of its own checkpoint
+    function void check_split();
+      bsk_tb_op op = null;
+      bsk_ckpt home = null;
+      if (!agent.requested[`BSK_MODE_DSC_OFF] && !agent.active[`BSK_MODE_DSC_OFF])
+        tb_fail("SPLIT rollback request with DSC on");
+      foreach (core.window[i]) begin
+        bsk_tb_op candidate = core.window[i];
+        if (candidate.committed || candidate.silent || candidate.wrong_path) continue;
+        if (candidate.lq_ptr == vif.m_rbq_lq_ptr && candidate.ssn_older == vif.m_rbq_ssn) begin
+          op = candidate;
+          break;
+        end
+      end
+      if (op == null)
+        tb_fail($sformatf(
+                "SPLIT request at lq %h ssn %h names no uncommitted operation",
+                vif.m_rbq_lq_ptr,
+                vif.m_rbq_ssn
+                ));
+      foreach (core.ckpts[i]) if (core.ckpts[i].mark_dseq <= op.dseq) home = core.ckpts[i];
+      if (home == null || home.id != vif.m_rbq_ckpt)
+        tb_fail($sformatf(
+                "SPLIT request names checkpoint %0d, %s lies in checkpoint %0d",
+                vif.m_rbq_ckpt,
+                op.describe(),
+                home == null ? -1 : int'(home.id)
+                ));
+      if (home.mark_ssn == op.ssn_older)
+        tb_fail($sformatf(
+                "SPLIT request at %s, which has no older store in checkpoint %0d",
+                op.describe(),
+                home.id
+                ));
+    endfunction
+
+    function void take_request();
+      bit fresh;
+      if (!vif.m_rbq_valid) begin
+        rbq_prev = 0;
+        return;
+      end
+      fresh = !rbq_prev || core.rbq_done_at == core.cycle - 1;
+      rbq_prev = 1;
+      if (!fresh) return;
+      case (vif.m_rbq_kind)
+        `BSK_RBQ_MISMATCH: mismatches++;
+        `BSK_RBQ_SPLIT: begin
+          splits++;
+          check_split();
+        end
+        `BSK_RBQ_FAULT: faults++;
+        default: refetches++;
+      endcase
+    endfunction
+
+    // Read every counter in the middle of traffic
+    function void schedule_reads();
+      if (core.cycle < next_mid || core.program_done()) return;
+      next_mid = core.cycle + longint'(mid_period);
+      for (int i = 0; i < CntN; i++) begin
+        bsk_counter_read read = new();
+        read.index = i;
+        core.csr_read(`BSK_CSR_CNT_BASE + 12'(i));
+        read.access = core.csr_queue[$];
+        reads.push_back(read);
+      end
+    endfunction
+
+    function void take_reads();
+      bsk_counter_read still[$];
+      foreach (reads[i]) begin
+        bsk_counter_read read = reads[i];
+        if (core.csr_busy && vif.s_csr_ready && core.csr_now == read.access)
+          read.accepted = core.cycle;
+        if (core.csr_wait_resp && vif.s_csr_rvalid && core.csr_resp == read.access) begin
+          read.answered = 1;
+          read.value = vif.s_csr_rdata;
+        end
+        if (read.answered && core.cycle >= read.accepted + longint'(ReadSlack)) begin
+          bsk_count_snap low = snap_at(read.accepted - longint'(ReadSlack));
+          bsk_count_snap high = snap_at(read.accepted + longint'(ReadSlack));
+          longint value = longint'(read.value);
+          if (exact(read.index) &&
+              (value < low.low[read.index] || value > high.high[read.index]))
+            counter_error($sformatf(
+                    "counter %h read %0d in cycle %0d, the test counts %0d to %0d around it%s",
+                    `BSK_CSR_CNT_BASE + 12'(read.index),
+                    value,
+                    read.accepted,
+                    low.low[read.index],
+                    high.high[read.index],
+                    read.index == CntMiss ? {" (", request_mix(), ")"} : ""
+                    ));
+          mid_reads_checked++;
+        end else still.push_back(read);
+      end
+      reads = still;
+    endfunction
+
+    function void sample();
+      lqp_t commit_now = vif.m_cmt_lq_ptr;
+      if (core.in_reset) return;
+      if (!started) begin
+        started = 1;
+        verify_prev = vif.m_cmt_ssn_verify;
+        complete_prev = vif.m_cmt_ssn_complete;
+        commit_prev = commit_now;
+      end
+      follow_modes();
+
+      for (int pipe = 0; pipe < 2; pipe++) if (vif.m_ldr_valid[pipe]) check_result(pipe);
+      if (vif.m_ldr_valid == 2'b11 && vif.m_ldr_status[1:0] == `BSK_RES_REPLAY &&
+          vif.m_ldr_status[3:2] == `BSK_RES_REPLAY)
+        replay_pairs++;
+      silent_values += longint'(vif.m_rpl_valid[0]) + longint'(vif.m_rpl_valid[1]);
+      if (vif.m_rpl_valid == 2'b11) silent_pairs++;
+      if (lqp_t'(commit_now - commit_prev) == lqp_t'(2)) commit_pairs++;
+      commit_prev = commit_now;
+      for (int port = 0; port < 2; port++) begin
+        if (core.ld_hold[port] != null && vif.s_ld_ready[port] && core.ld_hold[port].pred_hit)
+          pred_hit_issues++;
+      end
+
+      check_predictions();
+      check_completions();
+      take_request();
+
+      // Conservative resets at each crossing of a quarter of the SSN space
+      if (vif.m_cmt_ssn_verify[SsnW-1-:2] != verify_prev[SsnW-1-:2]) wraps++;
+      verify_prev = vif.m_cmt_ssn_verify;
+
+      snap();
+      take_reads();
+      schedule_reads();
+      check_flush_writebacks();
+    endfunction
+
+    // Dirty lines of the watched sets go out as Writebacks while their ways flush
+    function void check_flush_writebacks();
+      foreach (agent.arrived[w]) begin
+        bsk_mode_write write = agent.arrived[w];
+        int wanted = 8 - ways_of(write.new_active[`BSK_MODE_WAY_EN]);
+        if (write.check_sets.size() == 0 || write.flush_done < 0) continue;
+        if (set_checked.exists(w) || core.cycle < write.quiet_until) continue;
+        set_checked[w] = 1;
+        foreach (write.check_sets[s]) begin
+          int seen = 0;
+          for (int way = 0; way < 8; way++) begin
+            longint line = longint'(write.check_sets[s]) + longint'(4096 * way);
+            if (!wb_cycles.exists(line)) continue;
+            foreach (wb_cycles[line][k]) begin
+              if (wb_cycles[line][k] >= write.arrival && wb_cycles[line][k] <= core.cycle) begin
+                seen++;
+                break;
+              end
+            end
+          end
+          $display("[modes] set %h: %0d of 8 dirty lines written back, %0d ways left", {
+                   write.check_sets[s][11:6], 6'd0}, seen, 8 - wanted);
+          if (seen < wanted)
+            tb_fail($sformatf(
+                    "way disable to %h: %0d dirty lines of set %h written back, %0d expected",
+                    write.new_active[`BSK_MODE_WAY_EN],
+                    seen,
+                    write.check_sets[s],
+                    wanted
+                    ));
+        end
+      end
+    endfunction
+
+    // Counter differences are listed and fail the test at the end, so that the
+    // checks of the modes still run
+    function void counter_error(string msg);
+      $display("[modes] counter error: %s", msg);
+      if (counter_errors.size() < 40) counter_errors.push_back(msg);
+    endfunction
+
+    function void mark_readback();
+      readback_from = core.cycle;
+    endfunction
+
+    function longint counter(int index);
+      int addr = int'(`BSK_CSR_CNT_BASE) + index;
+      if (!core.csr_value.exists(addr)) return -1;
+      return longint'(core.csr_value[addr]);
+    endfunction
+
+    function void expect_counter(int index, longint expected, string what);
+      longint value = counter(index);
+      $display("[modes] counter %h: %0d, test counts %0d %s", `BSK_CSR_CNT_BASE + 12'(index),
+               value, expected, what);
+      if (value != expected)
+        counter_error($sformatf(
+                "counter %h reads %0d, the test counts %0d %s",
+                `BSK_CSR_CNT_BASE + 12'(index),
+                value,
+                expected,
+                what
+                ));
+    endfunction
+
+    // After the final counter reads and the read-back of every line
+    function void final_checks();
+      bsk_count_snap now;
+      snap();
+      now = history[history.size()-1];
+
+      // Counters with an exact count of their own
+      expect_counter(CntRply, now.low[CntRply], "REPLAY results");
+      expect_counter(CntMism, now.low[CntMism], "MISMATCH requests");
+      expect_counter(CntSlnt, now.low[CntSlnt], "replay-port values");
+      expect_counter(CntSplt, now.low[CntSplt], "SPLIT requests");
+      expect_counter(CntSrst, now.low[CntSrst], "SSBF size or hash changes and wraps");
+      expect_counter(CntMiss, now.low[CntMiss], {"line requests, ", request_mix()});
+      expect_counter(CntMode, now.low[CntMode], "completed mode changes");
+      expect_counter(CntStor, now.low[CntStor], "committed SQ operations");
+
+      // Counters that the ports show only in part
+      $display("[modes] counter %h: %0d re-executions, %0d mismatches", `BSK_CSR_CNT_BASE + 12'(
+               CntRexe), counter(CntRexe), mismatches);
+      if (counter(CntRexe) < mismatches)
+        tb_fail($sformatf(
+                "cnt_rexe %0d below the %0d MISMATCH requests", counter(CntRexe), mismatches));
+      $display("[modes] counter %h: %0d prediction misses, %0d issues with a prediction hit",
+               `BSK_CSR_CNT_BASE + 12'(CntPmis), counter(CntPmis), pred_hit_issues);
+      if (counter(CntPmis) > core.issues)
+        tb_fail($sformatf("cnt_pmis %0d above the %0d issues", counter(CntPmis), core.issues));
+
+      // At most the enabled ways of a watched set still hold dirty lines
+      foreach (agent.checked_sets[s]) begin
+        int held = 0;
+        int ways = ways_of(agent.active[`BSK_MODE_WAY_EN]);
+        for (int way = 0; way < 8; way++) begin
+          longint line = longint'(agent.checked_sets[s]) + longint'(4096 * way);
+          held += int'(snoop_data_at.exists(line));
+        end
+        $display("[modes] set %h: %0d dirty lines read back, %0d ways enabled", {
+                 agent.checked_sets[s][11:6], 6'd0}, held, ways);
+        if (held > ways)
+          tb_fail($sformatf(
+                  "set %h held %0d dirty lines with %0d ways enabled",
+                  agent.checked_sets[s],
+                  held,
+                  ways
+                  ));
+      end
+      foreach (agent.arrived[w]) begin
+        if (agent.arrived[w].check_sets.size() != 0 && !set_checked.exists(w))
+          tb_fail($sformatf("way flush of cycle %0d never checked", agent.arrived[w].arrival));
+      end
+
+      $display(
+          "[modes] covers: %0d mid-test counter reads, %0d SPLIT requests, %0d SSBD loads checked and %0d replayed, %0d predictions checked off, %0d cycles under a cap (most open %0d)",
+          mid_reads_checked, splits, ssbd_loads, ssbd_replays, pred_off_checked, cap_cycles,
+          lines_open_max_capped);
+      $display(
+          "[modes] covers: two REPLAY results in a cycle %0d, two replay values %0d, two loads committed %0d",
+          replay_pairs, silent_pairs, commit_pairs);
+
+      if (counter_errors.size() != 0)
+        tb_fail($sformatf("%0d counter reads differ from the test's count, first: %s",
+                          counter_errors.size(), counter_errors[0]));
+      if (test == "counters" && (replay_pairs == 0 || silent_pairs == 0 || commit_pairs == 0 ||
+                                 mid_reads_checked == 0))
+        tb_fail("counter test saw no cycle with two events of one kind, or no mid-test read");
+      if ((test == "split" || test == "dsc_off_random") && splits == 0)
+        tb_fail("DSC off test raised no SPLIT request");
+      if (test == "split" && ssbd_replays == 0) tb_fail("no load replayed under SSBD");
+      if (test == "mshr_cap" && cap_cycles == 0) tb_fail("no cycle ran under an MSHR cap");
+    endfunction
+  endclass
+
+endpackage
