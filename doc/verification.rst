@@ -319,35 +319,52 @@ Some writes are placed in special ways:
   cycles have passed, so that the Writebacks of the flush can be counted alone.
 
 From the cycle after the write arrives, the agent reads ``status`` every cycle.
-The change counts as done in the cycle in which a read is accepted that shows
-the written mode with ``CHANGE_BUSY`` clear (``PRED_FLUSH`` reads 0 and an
-``MSHR_CAP`` of 0 reads as 32). The latency is that cycle minus the arrival
-cycle, so it is never below the true latency. The store-buffer drain time at
-arrival is the number of cycles from the arrival until ``ssn_complete`` reaches
-the ``ssn_verify`` of the arrival cycle. Each change must complete within that
-drain time plus 64 cycles.
+A read accepted before the third cycle after the arrival must show
+``CHANGE_BUSY`` set, and a read accepted from then on must show the new mode with
+``CHANGE_BUSY`` clear. The latency of a change is the cycle of the first read
+that shows it done minus the arrival cycle, so it is never below the true
+latency. The store-buffer drain time at arrival is the number of cycles from the
+arrival until ``ssn_complete`` reaches the ``ssn_verify`` of the arrival cycle.
+Each change must complete within that drain time plus 64 cycles, and the test
+prints the raw latency beside the bound. After each change the agent reads
+``mode`` back.
 
-The checker applies the rules of a mode to the operations dispatched after the
-change was seen done, until the next write that clears the mode arrives.
+Random mode values also carry the values that the specification stores
+differently (an empty ``WAY_EN``, an ``MSHR_CAP`` of 0 or above 32) and ones in
+the bits that read 0. The expected ``status`` and ``mode`` follow the stored
+values.
+
+The checker takes a mode as in force for the work of every cycle after the
+cycle in which its write was accepted. SSBD applies to a load whose S3 cycles
+(two and, for a split access, three cycles after the issue) both lie under it.
+Prediction off applies to every group accepted in the cycle of the write or
+later.
 
 ================================================ ==================================================
 Check                                            Rule
 ================================================ ==================================================
 commit outputs during a change                   ``lq_commit`` and ``ssn_verify`` do not move while
                                                  a status read still shows the change busy
-status after a change                            the written mode, and ``FLUSH_BUSY`` only after a
-                                                 write that clears a bit of ``WAY_EN``, until it
-                                                 falls
+status during and after a change                 busy until exactly 3 cycles after the arrival,
+                                                 then the new mode. ``FLUSH_BUSY`` set in the two
+                                                 cycles after a write that clears a bit of
+                                                 ``WAY_EN``, never after any other write, and it
+                                                 falls. Bits 31:22 and 63:35 read 0
+``mode`` after a change                          the value written, as stored
 SSBD                                             a DATA result comes with ``ssn_complete`` at or
                                                  past the load's ``ssn_older``, and its value is one
                                                  that an in-order read gives between 2 cycles
-                                                 before the issue and the result
+                                                 before the issue and the result. A REPLAY result
+                                                 while ``ssn_complete`` is older carries wake
+                                                 COMPLETE and ``ssn_older``
 prediction off                                   no prediction hit
-DSC off                                          a store verified under DSC off completes only
-                                                 after its checkpoint has retired
-SPLIT request                                    raised only while DSC off is written or in force,
-                                                 at an uncommitted operation whose checkpoint holds
-                                                 an older store, naming that checkpoint
+DSC off                                          a store that commits after the write completes
+                                                 only after its checkpoint has retired
+SPLIT request                                    raised only with DSC off, at the oldest
+                                                 uncommitted operation, whose ``ssn_older`` is
+                                                 younger than its checkpoint's mark and than the
+                                                 last store committed when DSC went off, and it
+                                                 names that checkpoint
 MSHR cap                                         once the open line requests have fallen to the
                                                  cap after the change, they never exceed it
 way disable (``top_way_dirty``)                  at least ``8 - e`` of the 8 dirty lines of each
@@ -358,6 +375,10 @@ way disable (``top_way_dirty``)                  at least ``8 - e`` of the 8 dir
 every change                                     completes, within its bound
 ================================================ ==================================================
 
+A rule of the specification that is broken in a way that leaves the rest of the
+test meaningful (a counter value, ``FLUSH_BUSY`` late by a cycle) is reported
+at once, and the test fails after its other checks have run.
+
 The core model answers a SPLIT request as it answers the others. It rolls back
 to ``m_rbq_ckpt`` and opens a checkpoint right before the named operation when
 it dispatches it again. With DSC off at the end of the program, the core opens
@@ -365,44 +386,44 @@ one more checkpoint so that the last one can retire and its stores complete.
 
 Every counter is read through the CSR port each 900 cycles (250 in
 ``top_counters``) and at the end of the test, and compared with the test's own
-count.
+count. A read accepted in cycle ``t`` must return the events of the ports up to
+cycle ``t - 1``, where a commit counts in the cycle before the commit output
+moves.
 
 ============== ===================================================================
 Counter        Count kept by the test
 ============== ===================================================================
-``cnt_load``   loads passed by ``lq_commit``
+``cnt_load``   LQ operations passed by ``lq_commit`` (only loads in the mode tests)
 ``cnt_rply``   load results with REPLAY status
-``cnt_rexe``   at least the MISMATCH requests
-``cnt_mism``   MISMATCH requests
+``cnt_rexe``   at least ``cnt_mism``, checked at the end
+``cnt_mism``   at least the MISMATCH requests, checked at the end
 ``cnt_slnt``   values on the replay port
-``cnt_pmis``   at most the load issues
+``cnt_pmis``   at most the load issues, checked at the end
 ``cnt_splt``   SPLIT requests
-``cnt_srst``   writes that change ``SSBF_SIZE`` or ``SSBF_HASH``, and crossings of
-               ``ssn_verify`` over a multiple of 2^(SSN-2)
-``cnt_miss``   ReadShared, ReadUnique and CleanUnique requests
-``cnt_mode``   mode writes seen done
+``cnt_srst``   writes that change ``SSBF_SIZE`` or ``SSBF_HASH``, from two cycles
+               after the arrival, and crossings of ``ssn_verify`` over a multiple of
+               2^(SSN-2)
+``cnt_miss``   ReadShared, ReadUnique and CleanUnique requests, within 6 cycles of
+               the read in the middle of traffic
+``cnt_mode``   mode writes, from three cycles after the arrival
 ``cnt_stor``   SQ operations passed by ``ssn_verify``
+``cnt_rmis``   rises of ``m_rbq_valid`` with kind MISMATCH
+``cnt_rflt``   rises with kind FAULT
+``cnt_rref``   rises with kind REFETCH
+``cnt_roll``   cycles with ``s_ckpt_rb_valid`` high
+``cnt_flsh``   64 for every way that a write disables, at most that in the middle
 ============== ===================================================================
-
-A request counts once, in the first cycle it is visible. A read in the middle
-of traffic that is accepted in cycle ``t`` must lie between the count of cycle
-``t - 6`` and that of cycle ``t + 6``. At the end, with no traffic, it must equal
-the count. A counter that differs is reported at once, and the test fails after
-its other checks have run.
 
 The specification leaves these points open, and the mode tests take the
 readings below.
 
-- The drain time at arrival is measured as above.
-- Every write of ``mode`` counts once in ``cnt_mode``, also one that changes no
-  field.
+- The store-buffer drain time at arrival is measured as above.
 - A write that changes ``SSBF_SIZE``, ``SSBF_HASH`` or both makes one
-  conservative reset. A write that changes neither makes none.
+  conservative reset.
 - ``cnt_miss`` counts every cacheable line request, store ownership requests
   included.
-- ``WAY_EN`` is never written as 0 and ``MSHR_CAP`` never above 32.
-- ``CHANGE_BUSY`` can fall before ``FLUSH_BUSY``. The flush has no bound of its
-  own, so the tests only wait for it to end.
+- The flush has no bound of its own, so the tests only wait for it to end. The
+  agent sends no further write until ``FLUSH_BUSY`` has fallen.
 - A write sent while the core dispatches silent operations before it again
   follows rules 1 and 2, because every older memory operation has committed and
   the checkpoint is opened when dispatch reaches the write.

@@ -19,6 +19,8 @@ package bsk_mode_pkg;
   localparam int FlushQuiet = 300;
   localparam int StatusChangeBusy = 32;
   localparam int StatusFlushBusy = 33;
+  localparam int CompleteCycles = 3;
+  localparam int FlushSets = 64;
 
   // Tests that this package drives, and the knob set each one starts from
   function automatic string base_test(string name);
@@ -70,11 +72,15 @@ package bsk_mode_pkg;
     return count;
   endfunction
 
-  // Status image that a mode value gives once it is in force
+  // Status image that a mode value gives once it is in force. An empty way mask
+  // is stored as all ways, and a cap of 0 or above 32 as 32.
   function automatic logic [21:0] active_of(logic [63:0] value);
     logic [21:0] active = value[21:0];
     active[`BSK_MODE_PRED_FLUSH] = 1'b0;
-    if (active[`BSK_MODE_MSHR_CAP] == 6'd0) active[`BSK_MODE_MSHR_CAP] = 6'd32;
+    active[7] = 1'b0;
+    if (active[`BSK_MODE_WAY_EN] == 8'd0) active[`BSK_MODE_WAY_EN] = 8'hFF;
+    if (active[`BSK_MODE_MSHR_CAP] == 6'd0 || active[`BSK_MODE_MSHR_CAP] > 6'd32)
+      active[`BSK_MODE_MSHR_CAP] = 6'd32;
     return active;
   endfunction
 
@@ -172,6 +178,8 @@ package bsk_mode_pkg;
     logic [21:0] requested;
     longint active_since;
     bsk_csr_access poll_read;
+    bsk_csr_access mode_read;
+    bit mode_check;
     longint poll_accept;
     lqp_t poll_commit_lq;
     ssn_t poll_verify;
@@ -191,6 +199,8 @@ package bsk_mode_pkg;
     longint ssbf_changes_arrived;
     longint flushes;
     longint flush_worst = -1;
+    longint flush_requests;
+    string late_errors[$];
     int most_open_at_cap;
 
     // Outstanding line requests, kept by the checker
@@ -316,17 +326,18 @@ package bsk_mode_pkg;
       return mask;
     endfunction
 
-    // Every field at random, never an empty way mask or a cap above 32
+    // Every field at random, with the stored-as values and the bits that read 0
     function logic [63:0] random_mode();
       logic [63:0] value = 0;
+      if ($urandom_range(3) == 0) value = {$urandom(), $urandom()};
       value[`BSK_MODE_SSBD] = $urandom_range(3) == 0;
       value[`BSK_MODE_PRED_OFF] = $urandom_range(3) == 0;
       value[`BSK_MODE_PRED_FLUSH] = $urandom_range(3) == 0;
       value[`BSK_MODE_DSC_OFF] = $urandom_range(3) == 0;
       value[`BSK_MODE_SSBF_SIZE] = 2'($urandom_range(3));
       value[`BSK_MODE_SSBF_HASH] = 1'($urandom_range(1));
-      value[`BSK_MODE_WAY_EN] = $urandom_range(1) == 0 ? 8'hFF : random_ways(1, 8);
-      value[`BSK_MODE_MSHR_CAP] = $urandom_range(1) == 0 ? 6'd32 : 6'($urandom_range(32, 0));
+      value[`BSK_MODE_WAY_EN] = $urandom_range(1) == 0 ? 8'hFF : random_ways(0, 8);
+      value[`BSK_MODE_MSHR_CAP] = $urandom_range(1) == 0 ? 6'd32 : 6'($urandom_range(63, 0));
       return value;
     endfunction
 
@@ -446,8 +457,8 @@ package bsk_mode_pkg;
         value[`BSK_MODE_MSHR_CAP] = round[0] ? 6'd32 : 6'd0;
         write = add_write(source.ops.size(), value);
         write.poll = 1;
-        add_random(10);
       end
+      add_random(20);
     endfunction
 
     // Every kind with a full store buffer, with an outstanding miss, and polled
@@ -568,6 +579,11 @@ package bsk_mode_pkg;
     endfunction
 
     function void poll();
+      if (mode_check && mode_read == null) begin
+        core.csr_read(`BSK_CSR_MODE);
+        mode_read = core.csr_queue[$];
+        mode_check = 0;
+      end
       if (poll_read != null || busy == null) return;
       core.csr_read(`BSK_CSR_STATUS);
       poll_read = core.csr_queue[$];
@@ -587,6 +603,8 @@ package bsk_mode_pkg;
       write.in_replay = in_replay(write);
       write.stores_pending = int'(ssn_t'(vif.m_cmt_ssn_verify - vif.m_cmt_ssn_complete));
       requested = write.new_active;
+      flush_requests += longint'(FlushSets * ways_of(
+          write.old_active[`BSK_MODE_WAY_EN] & ~write.new_active[`BSK_MODE_WAY_EN]));
       if (write.ssbf_changed()) ssbf_changes_arrived++;
       arrivals_in_replay += longint'(write.in_replay);
       arrivals_sb_full += longint'(write.stores_pending >= `BSK_SB_N);
@@ -606,8 +624,37 @@ package bsk_mode_pkg;
     function void take_status(logic [63:0] status, longint accepted, lqp_t commit_lq,
                               ssn_t verify);
       bsk_mode_write write = busy;
+      if (status[31:22] != 0 || status[63:35] != 0)
+        tb_fail($sformatf("status %h has bits set that read 0", status));
+      if (write.flush_expected && write.flush_done < 0 && accepted <= write.arrival + 2 &&
+          !status[StatusFlushBusy])
+        late_error($sformatf(
+                "FLUSH_BUSY clear in cycle %0d after a way disable accepted in cycle %0d",
+                accepted,
+                write.arrival
+                ));
       if (write.complete_at < 0) begin
         bit done = status[21:0] == write.new_active && !status[StatusChangeBusy];
+
+        // The change completes exactly three cycles after the write is accepted
+        if (done && accepted < write.arrival + CompleteCycles)
+          tb_fail($sformatf(
+                  "mode change accepted in cycle %0d shows done in cycle %0d, status %h",
+                  write.arrival,
+                  accepted,
+                  status
+                  ));
+        if (!done && accepted >= write.arrival + CompleteCycles)
+          tb_fail($sformatf(
+                  "mode change accepted in cycle %0d not done in cycle %0d, status %h, expected %h",
+                  write.arrival,
+                  accepted,
+                  status,
+                  write.new_active
+                  ));
+        if (!done && !status[StatusChangeBusy])
+          tb_fail($sformatf("CHANGE_BUSY clear in cycle %0d during the change of cycle %0d",
+                            accepted, write.arrival));
         if (!done) begin
           // Verification holds until the change is in force
           if (commit_lq != write.commit_lq_at_arrival || verify != write.verify_at_arrival)
@@ -622,6 +669,7 @@ package bsk_mode_pkg;
           return;
         end
         write.complete_at = accepted;
+        mode_check = 1;
         active = write.new_active;
         active_since = accepted;
         changes_done++;
@@ -689,6 +737,12 @@ package bsk_mode_pkg;
         poll_read = null;
         if (busy != null) take_status(vif.s_csr_rdata, poll_accept, poll_commit_lq, poll_verify);
       end
+      if (core.csr_wait_resp && vif.s_csr_rvalid && mode_read != null &&
+          core.csr_resp == mode_read) begin
+        mode_read = null;
+        if (vif.s_csr_rdata != 64'(requested))
+          tb_fail($sformatf("mode reads %h, expected %h", vif.s_csr_rdata, 64'(requested)));
+      end
 
       // Drain time of every arrived write
       foreach (arrived[i]) begin
@@ -707,7 +761,7 @@ package bsk_mode_pkg;
     endfunction
 
     function bit idle();
-      if (busy != null || poll_read != null) return 0;
+      if (busy != null || poll_read != null || mode_read != null || mode_check) return 0;
       if (next_write < order.size()) return 0;
       foreach (arrived[i]) if (!arrived[i].judged) return 0;
       return 1;
@@ -727,9 +781,18 @@ package bsk_mode_pkg;
           flushes, flush_worst);
     endfunction
 
+    // A rule broken in a way that leaves the rest of the test meaningful is
+    // reported at once and fails the test at the end
+    function void late_error(string msg);
+      $display("[modes] error: %s", msg);
+      if (late_errors.size() < 20) late_errors.push_back(msg);
+    endfunction
+
     // Fail on a missed bound or a case the test never reached
     function void verdict();
       bit failed = 0;
+      if (late_errors.size() != 0)
+        tb_fail($sformatf("%0d mode errors, first: %s", late_errors.size(), late_errors[0]));
       foreach (stats[name]) if (stats[name].misses != 0) failed = 1;
       if (order.size() != int'(changes_done))
         tb_fail($sformatf("%0d mode writes planned, %0d completed", order.size(), changes_done));

@@ -27,15 +27,20 @@ package bsk_mode_ref_pkg;
   localparam int CntMiss = 8;
   localparam int CntMode = 9;
   localparam int CntStor = 10;
+  localparam int CntRmis = 11;
+  localparam int CntRflt = 12;
+  localparam int CntRref = 13;
+  localparam int CntRoll = 14;
+  localparam int CntFlsh = 15;
   localparam int CntN = `BSK_CNT_N;
+  localparam int CntAll = 16;
   localparam int HistoryDepth = 64;
   localparam int ReadSlack = 6;
 
   // Test counts of one cycle, low and high ends
   class bsk_count_snap;
     longint cycle;
-    longint low[CntN];
-    longint high[CntN];
+    longint count[CntAll];
   endclass
 
   // Counter read in the middle of traffic
@@ -66,6 +71,9 @@ package bsk_mode_ref_pkg;
     longint wraps;
     longint faults;
     longint refetches;
+    longint rollbacks_taken;
+    longint loads_port;
+    longint stores_port;
     longint pred_hit_issues;
 
     // Two events in one cycle
@@ -75,12 +83,8 @@ package bsk_mode_ref_pkg;
 
     // Rollback requests
     bit rbq_prev;
-    longint rbq_answered_at = -10;
 
-    // Modes in force, as the dispatch cycle from which every new operation sees them
-    longint ssbd_since = -1;
-    longint pred_off_since = -1;
-    longint dsc_off_since = -1;
+    // Modes in force
     longint ssbd_loads;
     longint ssbd_replays;
     longint pred_off_checked;
@@ -157,33 +161,29 @@ package bsk_mode_ref_pkg;
       end
     endfunction
 
-    // Test counts as they stand now
+    // Test counts of the port events up to this cycle
     function void snap();
       bsk_count_snap now = new();
       now.cycle = core.cycle;
-      foreach (now.low[i]) begin
-        now.low[i]  = 0;
-        now.high[i] = 0;
-      end
-      now.low[CntLoad] = core.loads_committed;
-      now.low[CntRply] = replays;
-      now.low[CntMism] = mismatches;
-      now.low[CntSlnt] = silent_values;
-      now.low[CntSplt] = splits;
-      now.low[CntSrst] = agent.ssbf_changes_done + wraps;
-      now.low[CntMiss] = line_requests;
-      now.low[CntMode] = agent.changes_done;
-      now.low[CntStor] = core.stores_verified;
-      now.high = now.low;
-      now.high[CntSrst] = agent.ssbf_changes_arrived + wraps;
-      now.high[CntMode] = longint'(agent.arrived.size());
+      foreach (now.count[i]) now.count[i] = 0;
+      now.count[CntLoad] = loads_port;
+      now.count[CntRply] = replays;
+      now.count[CntMism] = mismatches;
+      now.count[CntSlnt] = silent_values;
+      now.count[CntSplt] = splits;
+      now.count[CntMiss] = line_requests;
+      now.count[CntStor] = stores_port;
+      now.count[CntRmis] = mismatches;
+      now.count[CntRflt] = faults;
+      now.count[CntRref] = refetches;
+      now.count[CntRoll] = rollbacks_taken;
       history.push_back(now);
       if (history.size() > HistoryDepth) void'(history.pop_front());
     endfunction
 
-    function bsk_count_snap snap_at(longint cycle);
-      foreach (history[i]) if (history[i].cycle >= cycle) return history[i];
-      return history[history.size()-1];
+    function longint count_at(int index, longint cycle);
+      foreach (history[i]) if (history[i].cycle >= cycle) return history[i].count[index];
+      return history[history.size()-1].count[index];
     endfunction
 
     function string request_mix();
@@ -195,23 +195,74 @@ package bsk_mode_ref_pkg;
       );
     endfunction
 
-    function bit exact(int index);
-      return index != CntRexe && index != CntPmis;
+    // Mode changes and resets are counted from their fixed cycles after acceptance
+    function longint changes_by(longint cycle, bit ssbf_only, int delay);
+      longint count = 0;
+      foreach (agent.arrived[i]) begin
+        bsk_mode_write write = agent.arrived[i];
+        if (write.arrival + longint'(delay) > cycle) continue;
+        if (!ssbf_only || write.ssbf_changed()) count++;
+      end
+      return count;
     endfunction
 
-    // Mode windows follow the active and requested copies of the agent
-    function void follow_modes();
-      bit ssbd = agent.active[`BSK_MODE_SSBD] && agent.requested[`BSK_MODE_SSBD];
-      bit pred_off = agent.active[`BSK_MODE_PRED_OFF] && agent.requested[`BSK_MODE_PRED_OFF];
-      bit dsc_off = agent.active[`BSK_MODE_DSC_OFF] && agent.requested[`BSK_MODE_DSC_OFF];
-      if (!ssbd) ssbd_since = -1;
-      else if (ssbd_since < 0) ssbd_since = agent.active_since;
-      if (!pred_off) pred_off_since = -1;
-      else if (pred_off_since < 0) pred_off_since = agent.active_since;
-      if (!dsc_off) dsc_off_since = -1;
-      else if (dsc_off_since < 0) dsc_off_since = agent.active_since;
+    // Count a read accepted in cycle t should return
+    function void expected_range(int index, longint t, output longint low, output longint high);
+      case (index)
+        CntLoad, CntStor: begin
+          low  = count_at(index, t);
+          high = low;
+        end
+        CntMode: begin
+          low  = changes_by(t, 0, 3);
+          high = low;
+        end
+        CntSrst: begin
+          low  = changes_by(t, 1, 2) + wraps;
+          high = low;
+        end
+        CntMiss: begin
+          low  = count_at(index, t - longint'(ReadSlack));
+          high = count_at(index, t + longint'(ReadSlack));
+        end
+        CntRexe, CntPmis, CntMism: begin
+          low  = 0;
+          high = -1;
+        end
+        CntFlsh: begin
+          low  = 0;
+          high = agent.flush_requests;
+        end
+        default: begin
+          low  = count_at(index, t - 1);
+          high = low;
+        end
+      endcase
+    endfunction
 
-      // The cap holds once the misses from before it have fallen under it
+    // Mode in force for the work of one cycle: the newest write accepted before it
+    function logic [21:0] mode_at(longint cycle);
+      logic [21:0] mode = active_of(ModeReset);
+      foreach (agent.arrived[i]) begin
+        if (agent.arrived[i].arrival + 1 <= cycle) mode = agent.arrived[i].new_active;
+      end
+      return mode;
+    endfunction
+
+    // The write that last turned DSC off, if DSC is off in the given cycle
+    function bsk_mode_write dsc_off_write(longint cycle);
+      bsk_mode_write found = null;
+      foreach (agent.arrived[i]) begin
+        bsk_mode_write write = agent.arrived[i];
+        if (write.arrival + 1 > cycle) break;
+        if (!write.new_active[`BSK_MODE_DSC_OFF]) found = null;
+        else if (!write.old_active[`BSK_MODE_DSC_OFF]) found = write;
+      end
+      return found;
+    endfunction
+
+    // The cap holds once the misses from before it have fallen under it
+    function void follow_cap();
       if (agent.busy != null || agent.active != agent.requested) begin
         cap_armed = 0;
       end else if (!cap_armed && lines_open <= cap_of(agent.active)) begin
@@ -227,21 +278,36 @@ package bsk_mode_ref_pkg;
       end
     endfunction
 
-    // SSBD: a load result is final once every older store has completed
+    // SSBD: a load executes only once every older store has completed
     function void check_result(int pipe);
       int idx = int'(vif.m_ldr_lq_idx[8*pipe+:8]);
       logic [1:0] status = vif.m_ldr_status[2*pipe+:2];
       logic [63:0] data = vif.m_ldr_data[64*pipe+:64];
       bsk_tb_op op = core.find_issued(idx);
+      bit late;
       if (status == `BSK_RES_REPLAY) replays++;
-      if (op == null || ssbd_since < 0 || op.disp_cycle <= ssbd_since) return;
+      if (op == null || op.state != OP_ISSUED) return;
+
+      // Both S3 cycles of a split access must lie under SSBD
+      if (!mode_at(op.issue_at + 2)[`BSK_MODE_SSBD] || !mode_at(op.issue_at + 3)[`BSK_MODE_SSBD])
+        return;
+      late = ssn_before(vif.m_cmt_ssn_complete, op.ssn_older);
       if (status == `BSK_RES_REPLAY) begin
-        ssbd_replays++;
+        if (late) ssbd_replays++;
+        if (late && (vif.m_ldr_wake[3*pipe+:3] != `BSK_WAKE_COMPLETE ||
+                     vif.m_ldr_wake_arg[SsnW*pipe+:SsnW] != op.ssn_older))
+          tb_fail($sformatf(
+                  "SSBD: %s replayed with wake %0d arg %h, expected COMPLETE %h",
+                  op.describe(),
+                  vif.m_ldr_wake[3*pipe+:3],
+                  vif.m_ldr_wake_arg[SsnW*pipe+:SsnW],
+                  op.ssn_older
+                  ));
         return;
       end
       if (status != `BSK_RES_DATA) return;
       ssbd_loads++;
-      if (ssn_before(vif.m_cmt_ssn_complete, op.ssn_older))
+      if (late)
         tb_fail($sformatf(
                 "SSBD: DATA for %s with ssn_complete %h, older stores not all complete",
                 op.describe(),
@@ -258,66 +324,65 @@ package bsk_mode_ref_pkg;
                 ));
     endfunction
 
+    // PRED_OFF: no hit for a group accepted in the cycle of the write or later
     function void check_predictions();
+      if (!mode_at(core.cycle - 1)[`BSK_MODE_PRED_OFF]) return;
       for (int slot = 0; slot < 3; slot++) begin
         if (!vif.m_pred_valid[slot]) continue;
-        if (pred_off_since < 0 || core.cycle - 2 <= pred_off_since) continue;
         pred_off_checked++;
         if (vif.m_pred_hit[slot])
           tb_fail($sformatf(
-                  "PRED_OFF in force since cycle %0d, slot %0d predicted SSN %h",
-                  pred_off_since,
+                  "PRED_OFF: slot %0d of the group of cycle %0d predicted SSN %h",
                   slot,
+                  core.cycle - 2,
                   vif.m_pred_ssn[SsnW*slot+:SsnW]
                   ));
       end
     endfunction
 
-    // DSC off: a store verified under it completes only after its checkpoint retires
+    // DSC off: a store committed after the write completes only once its checkpoint retires
     function void check_completions();
       ssn_t now = vif.m_cmt_ssn_complete;
       ssn_t ssn = complete_prev;
-      if (dsc_off_since < 0) begin
-        complete_prev = now;
-        return;
-      end
+      bsk_mode_write write = dsc_off_write(core.cycle - 1);
+      complete_prev = now;
+      if (write == null) return;
       while (ssn != now) begin
         ssn = ssn + 1;
         foreach (core.window[i]) begin
           bsk_tb_op op = core.window[i];
           if (!op.is_store() || op.silent || !op.committed || op.ssn != ssn) continue;
-          if (op.commit_cycle > dsc_off_since) begin
-            dsc_off_stores++;
-            tb_fail($sformatf(
-                    "DSC off since cycle %0d: %s completed before its checkpoint retired",
-                    dsc_off_since,
-                    op.describe()
-                    ));
-          end
+          if (op.commit_cycle <= write.arrival) continue;
+          tb_fail($sformatf(
+                  "DSC off since cycle %0d: %s completed before its checkpoint retired",
+                  write.arrival,
+                  op.describe()
+                  ));
         end
+        dsc_off_stores++;
       end
-      complete_prev = now;
     endfunction
 
-    // SPLIT requests come only with DSC off, at an operation behind a store of its own checkpoint
+    // SPLIT: only with DSC off, at the oldest uncommitted operation, behind a store
+    // of its own checkpoint that committed after DSC went off. The same operation
+    // can be named again after a rollback behind its new checkpoint.
     function void check_split();
       bsk_tb_op op = null;
       bsk_ckpt home = null;
-      if (!agent.requested[`BSK_MODE_DSC_OFF] && !agent.active[`BSK_MODE_DSC_OFF])
-        tb_fail("SPLIT rollback request with DSC on");
+      bsk_mode_write write = dsc_off_write(core.cycle);
+      if (write == null) tb_fail("SPLIT rollback request with DSC on");
       foreach (core.window[i]) begin
-        bsk_tb_op candidate = core.window[i];
-        if (candidate.committed || candidate.silent || candidate.wrong_path) continue;
-        if (candidate.lq_ptr == vif.m_rbq_lq_ptr && candidate.ssn_older == vif.m_rbq_ssn) begin
-          op = candidate;
-          break;
-        end
+        if (core.window[i].committed || core.window[i].silent || core.window[i].wrong_path)
+          continue;
+        op = core.window[i];
+        break;
       end
-      if (op == null)
+      if (op == null || op.lq_ptr != vif.m_rbq_lq_ptr || op.ssn_older != vif.m_rbq_ssn)
         tb_fail($sformatf(
-                "SPLIT request at lq %h ssn %h names no uncommitted operation",
+                "SPLIT request at lq %h ssn %h, the oldest uncommitted operation is %s",
                 vif.m_rbq_lq_ptr,
-                vif.m_rbq_ssn
+                vif.m_rbq_ssn,
+                op == null ? "none" : op.describe()
                 ));
       foreach (core.ckpts[i]) if (core.ckpts[i].mark_dseq <= op.dseq) home = core.ckpts[i];
       if (home == null || home.id != vif.m_rbq_ckpt)
@@ -327,23 +392,23 @@ package bsk_mode_ref_pkg;
                 op.describe(),
                 home == null ? -1 : int'(home.id)
                 ));
-      if (home.mark_ssn == op.ssn_older)
+      if (!ssn_before(home.mark_ssn, op.ssn_older) || !ssn_before(
+              write.verify_at_arrival, op.ssn_older
+          ))
         tb_fail($sformatf(
-                "SPLIT request at %s, which has no older store in checkpoint %0d",
+                "SPLIT request at %s, checkpoint %0d mark SSN %h, %h committed when DSC went off",
                 op.describe(),
-                home.id
+                home.id,
+                home.mark_ssn,
+                write.verify_at_arrival
                 ));
     endfunction
 
+    // Requests count in the cycle m_rbq_valid rises
     function void take_request();
-      bit fresh;
-      if (!vif.m_rbq_valid) begin
-        rbq_prev = 0;
-        return;
-      end
-      fresh = !rbq_prev || core.rbq_done_at == core.cycle - 1;
-      rbq_prev = 1;
-      if (!fresh) return;
+      bit rise = vif.m_rbq_valid && !rbq_prev;
+      rbq_prev = vif.m_rbq_valid;
+      if (!rise) return;
       case (vif.m_rbq_kind)
         `BSK_RBQ_MISMATCH: mismatches++;
         `BSK_RBQ_SPLIT: begin
@@ -379,20 +444,20 @@ package bsk_mode_ref_pkg;
           read.value = vif.s_csr_rdata;
         end
         if (read.answered && core.cycle >= read.accepted + longint'(ReadSlack)) begin
-          bsk_count_snap low = snap_at(read.accepted - longint'(ReadSlack));
-          bsk_count_snap high = snap_at(read.accepted + longint'(ReadSlack));
+          longint low;
+          longint high;
           longint value = longint'(read.value);
-          if (exact(read.index) &&
-              (value < low.low[read.index] || value > high.high[read.index]))
+          expected_range(read.index, read.accepted, low, high);
+          if (high >= 0 && (value < low || value > high))
             counter_error($sformatf(
-                    "counter %h read %0d in cycle %0d, the test counts %0d to %0d around it%s",
-                    `BSK_CSR_CNT_BASE + 12'(read.index),
-                    value,
-                    read.accepted,
-                    low.low[read.index],
-                    high.high[read.index],
-                    read.index == CntMiss ? {" (", request_mix(), ")"} : ""
-                    ));
+                          "counter %h read %0d in cycle %0d, the test counts %0d to %0d%s",
+                          `BSK_CSR_CNT_BASE + 12'(read.index),
+                          value,
+                          read.accepted,
+                          low,
+                          high,
+                          read.index == CntMiss ? {" (", request_mix(), ")"} : ""
+                          ));
           mid_reads_checked++;
         end else still.push_back(read);
       end
@@ -401,15 +466,17 @@ package bsk_mode_ref_pkg;
 
     function void sample();
       lqp_t commit_now = vif.m_cmt_lq_ptr;
+      ssn_t verify_now = vif.m_cmt_ssn_verify;
       if (core.in_reset) return;
       if (!started) begin
         started = 1;
-        verify_prev = vif.m_cmt_ssn_verify;
+        verify_prev = verify_now;
         complete_prev = vif.m_cmt_ssn_complete;
         commit_prev = commit_now;
       end
-      follow_modes();
+      follow_cap();
 
+      // Port events of this cycle
       for (int pipe = 0; pipe < 2; pipe++) if (vif.m_ldr_valid[pipe]) check_result(pipe);
       if (vif.m_ldr_valid == 2'b11 && vif.m_ldr_status[1:0] == `BSK_RES_REPLAY &&
           vif.m_ldr_status[3:2] == `BSK_RES_REPLAY)
@@ -417,7 +484,10 @@ package bsk_mode_ref_pkg;
       silent_values += longint'(vif.m_rpl_valid[0]) + longint'(vif.m_rpl_valid[1]);
       if (vif.m_rpl_valid == 2'b11) silent_pairs++;
       if (lqp_t'(commit_now - commit_prev) == lqp_t'(2)) commit_pairs++;
+      loads_port += longint'(lqp_t'(commit_now - commit_prev));
+      stores_port += longint'(ssn_t'(verify_now - verify_prev));
       commit_prev = commit_now;
+      rollbacks_taken += longint'(vif.s_ckpt_rb_valid);
       for (int port = 0; port < 2; port++) begin
         if (core.ld_hold[port] != null && vif.s_ld_ready[port] && core.ld_hold[port].pred_hit)
           pred_hit_issues++;
@@ -428,8 +498,8 @@ package bsk_mode_ref_pkg;
       take_request();
 
       // Conservative resets at each crossing of a quarter of the SSN space
-      if (vif.m_cmt_ssn_verify[SsnW-1-:2] != verify_prev[SsnW-1-:2]) wraps++;
-      verify_prev = vif.m_cmt_ssn_verify;
+      if (verify_now[SsnW-1-:2] != verify_prev[SsnW-1-:2]) wraps++;
+      verify_prev = verify_now;
 
       snap();
       take_reads();
@@ -504,26 +574,35 @@ package bsk_mode_ref_pkg;
 
     // After the final counter reads and the read-back of every line
     function void final_checks();
-      bsk_count_snap now;
       snap();
-      now = history[history.size()-1];
 
       // Counters with an exact count of their own
-      expect_counter(CntRply, now.low[CntRply], "REPLAY results");
-      expect_counter(CntMism, now.low[CntMism], "MISMATCH requests");
-      expect_counter(CntSlnt, now.low[CntSlnt], "replay-port values");
-      expect_counter(CntSplt, now.low[CntSplt], "SPLIT requests");
-      expect_counter(CntSrst, now.low[CntSrst], "SSBF size or hash changes and wraps");
-      expect_counter(CntMiss, now.low[CntMiss], {"line requests, ", request_mix()});
-      expect_counter(CntMode, now.low[CntMode], "completed mode changes");
-      expect_counter(CntStor, now.low[CntStor], "committed SQ operations");
+      expect_counter(CntLoad, loads_port, "LQ operations passed by lq_commit");
+      expect_counter(CntRply, replays, "REPLAY results");
+      expect_counter(CntSlnt, silent_values, "replay-port values");
+      expect_counter(CntSplt, splits, "SPLIT requests");
+      expect_counter(CntSrst, agent.ssbf_changes_done + wraps, "SSBF size or hash changes and wraps");
+      expect_counter(CntMiss, line_requests, {"line requests, ", request_mix()});
+      expect_counter(CntMode, agent.changes_done, "completed mode changes");
+      expect_counter(CntStor, stores_port, "SQ operations passed by ssn_verify");
+      if (CntN > CntFlsh) begin
+        expect_counter(CntRmis, mismatches, "MISMATCH requests");
+        expect_counter(CntRflt, faults, "FAULT requests");
+        expect_counter(CntRref, refetches, "REFETCH requests");
+        expect_counter(CntRoll, rollbacks_taken, "rollbacks taken");
+        expect_counter(CntFlsh, agent.flush_requests, "flush requests of the disabled ways");
+      end
+      if (counter(CntMism) < mismatches || counter(CntMism) > counter(CntRexe))
+        counter_error($sformatf(
+                      "cnt_mism %0d outside the %0d MISMATCH requests to cnt_rexe %0d",
+                      counter(CntMism),
+                      mismatches,
+                      counter(CntRexe)
+                      ));
 
       // Counters that the ports show only in part
       $display("[modes] counter %h: %0d re-executions, %0d mismatches", `BSK_CSR_CNT_BASE + 12'(
                CntRexe), counter(CntRexe), mismatches);
-      if (counter(CntRexe) < mismatches)
-        tb_fail($sformatf(
-                "cnt_rexe %0d below the %0d MISMATCH requests", counter(CntRexe), mismatches));
       $display("[modes] counter %h: %0d prediction misses, %0d issues with a prediction hit",
                `BSK_CSR_CNT_BASE + 12'(CntPmis), counter(CntPmis), pred_hit_issues);
       if (counter(CntPmis) > core.issues)
