@@ -315,8 +315,10 @@ Some writes are placed in special ways:
 - A replay write first makes the core roll back to the oldest live checkpoint
   behind it. The write is then sent while the core dispatches the silent
   operations before it again.
-- A quiet write holds dispatch until ``FLUSH_BUSY`` has fallen and 300 more
-  cycles have passed, so that the Writebacks of the flush can be counted alone.
+- A quiet write holds dispatch until ``FLUSH_BUSY`` has fallen and the stores
+  before it have completed, and 300 more cycles after each. The Writebacks of
+  the flush, and of the evictions that the pending drains cause, can then be
+  counted alone.
 
 From the cycle after the write arrives, the agent reads ``status`` every cycle.
 A read accepted before the third cycle after the arrival must show

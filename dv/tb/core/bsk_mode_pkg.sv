@@ -93,14 +93,20 @@ package bsk_mode_pkg;
     logic [21:0] new_active = active_of(value);
     string names[$];
     if (old_active[`BSK_MODE_SSBD] != new_active[`BSK_MODE_SSBD]) names.push_back("ssbd");
-    if (old_active[`BSK_MODE_PRED_OFF] != new_active[`BSK_MODE_PRED_OFF]) names.push_back("pred_off");
+    if (old_active[`BSK_MODE_PRED_OFF] != new_active[`BSK_MODE_PRED_OFF])
+      names.push_back("pred_off");
     if (value[`BSK_MODE_PRED_FLUSH]) names.push_back("pred_flush");
     if (old_active[`BSK_MODE_DSC_OFF] != new_active[`BSK_MODE_DSC_OFF]) names.push_back("dsc_off");
-    if (old_active[`BSK_MODE_SSBF_SIZE] != new_active[`BSK_MODE_SSBF_SIZE]) names.push_back("ssbf_size");
-    if (old_active[`BSK_MODE_SSBF_HASH] != new_active[`BSK_MODE_SSBF_HASH]) names.push_back("ssbf_hash");
-    if ((old_active[`BSK_MODE_WAY_EN] & ~new_active[`BSK_MODE_WAY_EN]) != 0) names.push_back("way_disable");
-    else if (old_active[`BSK_MODE_WAY_EN] != new_active[`BSK_MODE_WAY_EN]) names.push_back("way_enable");
-    if (old_active[`BSK_MODE_MSHR_CAP] != new_active[`BSK_MODE_MSHR_CAP]) names.push_back("mshr_cap");
+    if (old_active[`BSK_MODE_SSBF_SIZE] != new_active[`BSK_MODE_SSBF_SIZE])
+      names.push_back("ssbf_size");
+    if (old_active[`BSK_MODE_SSBF_HASH] != new_active[`BSK_MODE_SSBF_HASH])
+      names.push_back("ssbf_hash");
+    if ((old_active[`BSK_MODE_WAY_EN] & ~new_active[`BSK_MODE_WAY_EN]) != 0)
+      names.push_back("way_disable");
+    else if (old_active[`BSK_MODE_WAY_EN] != new_active[`BSK_MODE_WAY_EN])
+      names.push_back("way_enable");
+    if (old_active[`BSK_MODE_MSHR_CAP] != new_active[`BSK_MODE_MSHR_CAP])
+      names.push_back("mshr_cap");
     if (names.size() == 0) return "unchanged";
     if (names.size() > 1) return "mixed";
     return names[0];
@@ -115,7 +121,6 @@ package bsk_mode_pkg;
     bit poll;
     bit quiet;
     string condition = "traffic";
-    int wait_complete_prog = -1;
     int gate;
     longint gate_armed = -1;
     logic [47:0] check_sets[$];
@@ -150,6 +155,13 @@ package bsk_mode_pkg;
 
     function bit done();
       return complete_at >= 0 && (!flush_expected || flush_done >= 0);
+    endfunction
+
+    // A quiet write holds dispatch until its flush and the stores before it are
+    // done, and the Writebacks they cause are out
+    function bit quiet_over(longint cycle);
+      return done() && drain_done >= 0 && cycle >= quiet_until &&
+          cycle >= drain_done + longint'(FlushQuiet);
     endfunction
   endclass
 
@@ -229,7 +241,7 @@ package bsk_mode_pkg;
       write = plan[prog];
       if (!write.poll && !write.quiet) return 0;
       if (!write.done()) return 1;
-      return write.quiet && core.cycle < write.quiet_until;
+      return write.quiet && !write.quiet_over(core.cycle);
     endfunction
 
     virtual function bit horizon_hold(int prog);
@@ -286,7 +298,7 @@ package bsk_mode_pkg;
 
     function bsk_mode_write add_write(int prog, logic [63:0] value);
       bsk_mode_write write = new();
-      write.prog = prog;
+      write.prog  = prog;
       write.value = value;
       if (plan.exists(prog)) tb_fail($sformatf("two mode writes planned at prog %0d", prog));
       plan[prog] = write;
@@ -303,7 +315,8 @@ package bsk_mode_pkg;
         "pred_off": next[`BSK_MODE_PRED_OFF] = !value[`BSK_MODE_PRED_OFF];
         "pred_flush": next[`BSK_MODE_PRED_FLUSH] = 1'b1;
         "dsc_off": next[`BSK_MODE_DSC_OFF] = !value[`BSK_MODE_DSC_OFF];
-        "ssbf_size": next[`BSK_MODE_SSBF_SIZE] = value[`BSK_MODE_SSBF_SIZE] + 2'd1 + 2'($urandom_range(2));
+        "ssbf_size":
+        next[`BSK_MODE_SSBF_SIZE] = value[`BSK_MODE_SSBF_SIZE] + 2'd1 + 2'($urandom_range(2));
         "ssbf_hash": next[`BSK_MODE_SSBF_HASH] = !value[`BSK_MODE_SSBF_HASH];
         "way_disable": begin
           if (value[`BSK_MODE_WAY_EN] != 8'hFF) next[`BSK_MODE_WAY_EN] = 8'hFF;
@@ -348,8 +361,16 @@ package bsk_mode_pkg;
       case (test)
         "mode_random", "counters": begin
           int prog = 100 + $urandom_range(100);
-          string kinds[8] = '{"ssbd", "pred_off", "pred_flush", "dsc_off", "ssbf_size",
-                              "ssbf_hash", "way_disable", "mshr_cap"};
+          string kinds[8] = '{
+              "ssbd",
+              "pred_off",
+              "pred_flush",
+              "dsc_off",
+              "ssbf_size",
+              "ssbf_hash",
+              "way_disable",
+              "mshr_cap"
+          };
           while (prog < knobs.ops - 50) begin
             bsk_mode_write write;
             if ($urandom_range(2) == 0) value = random_mode();
@@ -410,17 +431,14 @@ package bsk_mode_pkg;
       foreach (sets[i]) checked_sets.push_back(sets[i]);
       for (int round = 0; round < 3; round++) begin
         bsk_mode_write write;
-        int last_set_store;
         for (int way = 0; way < 8; way++) begin
           foreach (sets[i]) source.add_op(1, 3, {16'd0, sets[i]} + 64'(4096 * way + 8 * round));
         end
-        last_set_store = source.ops.size() - 1;
         for (int i = 0; i < 10; i++) source.add_op(1, 3, fresh_line());
         for (int i = 0; i < 4; i++) source.add_op(0, 3, {16'd0, sets[i]} + 64'(4096 * i));
         value[`BSK_MODE_WAY_EN] = random_ways(1, 4);
         write = add_write(source.ops.size(), value);
         write.quiet = 1;
-        write.wait_complete_prog = last_set_store;
         write.condition = "dirty ways, pending drains";
         foreach (sets[i]) write.check_sets.push_back(sets[i]);
 
@@ -465,8 +483,16 @@ package bsk_mode_pkg;
     function void build_latency();
       bsk_program source = core.source;
       logic [63:0] value = ModeReset;
-      string kinds[8] = '{"ssbd", "pred_off", "pred_flush", "dsc_off", "ssbf_size",
-                          "ssbf_hash", "way_disable", "mshr_cap"};
+      string kinds[8] = '{
+          "ssbd",
+          "pred_off",
+          "pred_flush",
+          "dsc_off",
+          "ssbf_size",
+          "ssbf_hash",
+          "way_disable",
+          "mshr_cap"
+      };
       add_random(30);
       foreach (kinds[k]) begin
         for (int condition = 0; condition < 3; condition++) begin
@@ -551,15 +577,11 @@ package bsk_mode_pkg;
         ckpt = ckpt_at(write.prog);
         if (ckpt == null) return;
         if (core.lq_commit != ckpt.mark_lq || core.ssn_verify != ckpt.mark_ssn) return;
-        write.marked = 1;
-        write.mark_lq = ckpt.mark_lq;
+        write.marked   = 1;
+        write.mark_lq  = ckpt.mark_lq;
         write.mark_ssn = ckpt.mark_ssn;
       end
       if (core.lq_commit != write.mark_lq || core.ssn_verify != write.mark_ssn) return;
-      if (write.wait_complete_prog >= 0) begin
-        if (!core.committed_ssn.exists(write.wait_complete_prog)) return;
-        if (ssn_before(core.ssn_complete, core.committed_ssn[write.wait_complete_prog])) return;
-      end
 
       // Roll back behind the write first when it must land during replay
       if (write.replay && !write.replay_asked) begin
@@ -581,12 +603,12 @@ package bsk_mode_pkg;
     function void poll();
       if (mode_check && mode_read == null) begin
         core.csr_read(`BSK_CSR_MODE);
-        mode_read = core.csr_queue[$];
+        mode_read  = core.csr_queue[$];
         mode_check = 0;
       end
       if (poll_read != null || busy == null) return;
       core.csr_read(`BSK_CSR_STATUS);
-      poll_read = core.csr_queue[$];
+      poll_read   = core.csr_queue[$];
       poll_accept = -1;
     endfunction
 
@@ -604,7 +626,8 @@ package bsk_mode_pkg;
       write.stores_pending = int'(ssn_t'(vif.m_cmt_ssn_verify - vif.m_cmt_ssn_complete));
       requested = write.new_active;
       flush_requests += longint'(FlushSets * ways_of(
-          write.old_active[`BSK_MODE_WAY_EN] & ~write.new_active[`BSK_MODE_WAY_EN]));
+          write.old_active[`BSK_MODE_WAY_EN] & ~write.new_active[`BSK_MODE_WAY_EN]
+      ));
       if (write.ssbf_changed()) ssbf_changes_arrived++;
       arrivals_in_replay += longint'(write.in_replay);
       arrivals_sb_full += longint'(write.stores_pending >= `BSK_SB_N);
@@ -621,18 +644,17 @@ package bsk_mode_pkg;
     endfunction
 
     // A status read shows the change done or still busy
-    function void take_status(logic [63:0] status, longint accepted, lqp_t commit_lq,
-                              ssn_t verify);
+    function void take_status(logic [63:0] status, longint accepted, lqp_t commit_lq, ssn_t verify);
       bsk_mode_write write = busy;
       if (status[31:22] != 0 || status[63:35] != 0)
         tb_fail($sformatf("status %h has bits set that read 0", status));
       if (write.flush_expected && write.flush_done < 0 && accepted <= write.arrival + 2 &&
           !status[StatusFlushBusy])
         late_error($sformatf(
-                "FLUSH_BUSY clear in cycle %0d after a way disable accepted in cycle %0d",
-                accepted,
-                write.arrival
-                ));
+                   "FLUSH_BUSY clear in cycle %0d after a way disable accepted in cycle %0d",
+                   accepted,
+                   write.arrival
+                   ));
       if (write.complete_at < 0) begin
         bit done = status[21:0] == write.new_active && !status[StatusChangeBusy];
 
@@ -653,8 +675,11 @@ package bsk_mode_pkg;
                   write.new_active
                   ));
         if (!done && !status[StatusChangeBusy])
-          tb_fail($sformatf("CHANGE_BUSY clear in cycle %0d during the change of cycle %0d",
-                            accepted, write.arrival));
+          tb_fail($sformatf(
+                  "CHANGE_BUSY clear in cycle %0d during the change of cycle %0d",
+                  accepted,
+                  write.arrival
+                  ));
         if (!done) begin
           // Verification holds until the change is in force
           if (commit_lq != write.commit_lq_at_arrival || verify != write.verify_at_arrival)
@@ -679,7 +704,7 @@ package bsk_mode_pkg;
       end
       if (write.flush_expected && write.flush_done < 0) begin
         if (status[StatusFlushBusy]) return;
-        write.flush_done = accepted;
+        write.flush_done  = accepted;
         write.quiet_until = accepted + longint'(FlushQuiet);
         flushes++;
         if (accepted - write.arrival > flush_worst) flush_worst = accepted - write.arrival;
@@ -718,7 +743,7 @@ package bsk_mode_pkg;
       end
     endfunction
 
-    function void sample();
+    function void sample ();
       if (core.in_reset) return;
 
       // Transfers on the CSR port
@@ -746,7 +771,9 @@ package bsk_mode_pkg;
 
       // Drain time of every arrived write
       foreach (arrived[i]) begin
-        if (arrived[i].drain_done < 0 && ssn_not_after(arrived[i].drain_ssn, vif.m_cmt_ssn_complete))
+        if (arrived[i].drain_done < 0 && ssn_not_after(
+                arrived[i].drain_ssn, vif.m_cmt_ssn_complete
+            ))
           arrived[i].drain_done = core.cycle;
       end
       judge();
@@ -804,9 +831,10 @@ package bsk_mode_pkg;
           tb_fail("no mode write arrived during replay with a full store buffer");
         "mshr_cap":
         if (most_open_at_cap < `BSK_MSHR_N)
-          tb_fail($sformatf(
-                  "at most %0d line requests open when a cap arrived, not every MSHR",
-                  most_open_at_cap));
+          tb_fail(
+              $sformatf(
+              "at most %0d line requests open when a cap arrived, not every MSHR", most_open_at_cap
+              ));
         "mode_latency":
         if (arrivals_sb_full == 0 || arrivals_miss == 0 || arrivals_poll == 0)
           tb_fail("mode latency test missed a full store buffer, a miss or a polling loop");

@@ -40,7 +40,7 @@ package bsk_mode_ref_pkg;
   // Test counts of one cycle, low and high ends
   class bsk_count_snap;
     longint cycle;
-    longint count[CntAll];
+    longint count [CntAll];
   endclass
 
   // Counter read in the middle of traffic
@@ -131,9 +131,8 @@ package bsk_mode_ref_pkg;
     // Cluster channels, sampled at the rising edge
     function void cluster_tick(bit creq_fire, logic [`BSK_CREQ_W-1:0] creq_op,
                                logic [`BSK_CL_ID_W-1:0] creq_id, bit cresp_valid,
-                               logic [`BSK_CRSP_W-1:0] cresp_op,
-                               logic [`BSK_CL_ID_W-1:0] cresp_id, bit cresp_beat,
-                               bit cwb_fire, logic [`BSK_CWB_W-1:0] cwb_op,
+                               logic [`BSK_CRSP_W-1:0] cresp_op, logic [`BSK_CL_ID_W-1:0] cresp_id,
+                               bit cresp_beat, bit cwb_fire, logic [`BSK_CWB_W-1:0] cwb_op,
                                logic [`BSK_PA_W-1:0] cwb_addr, bit cwb_beat, longint cycle);
       if (creq_fire && (creq_op == `BSK_CREQ_READ_SHARED || creq_op == `BSK_CREQ_READ_UNIQUE ||
                         creq_op == `BSK_CREQ_CLEAN_UNIQUE)) begin
@@ -189,9 +188,15 @@ package bsk_mode_ref_pkg;
     function string request_mix();
       return $sformatf(
           "ReadShared %0d, ReadUnique %0d, CleanUnique %0d",
-          requests_by_op.exists(0) ? requests_by_op[0] : 0,
-          requests_by_op.exists(1) ? requests_by_op[1] : 0,
-          requests_by_op.exists(2) ? requests_by_op[2] : 0
+          requests_by_op.exists(
+              0
+          ) ? requests_by_op[0] : 0,
+          requests_by_op.exists(
+              1
+          ) ? requests_by_op[1] : 0,
+          requests_by_op.exists(
+              2
+          ) ? requests_by_op[2] : 0
       );
     endfunction
 
@@ -267,14 +272,14 @@ package bsk_mode_ref_pkg;
         cap_armed = 0;
       end else if (!cap_armed && lines_open <= cap_of(agent.active)) begin
         cap_armed = 1;
-        cap_now = cap_of(agent.active);
+        cap_now   = cap_of(agent.active);
       end
       if (cap_armed && cap_now < `BSK_MSHR_N) begin
         cap_cycles++;
         if (lines_open > lines_open_max_capped) lines_open_max_capped = lines_open;
         if (lines_open > cap_now)
-          tb_fail($sformatf(
-                  "%0d line requests open under an MSHR cap of %0d", lines_open, cap_now));
+          tb_fail($sformatf("%0d line requests open under an MSHR cap of %0d", lines_open, cap_now
+                  ));
       end
     endfunction
 
@@ -289,7 +294,7 @@ package bsk_mode_ref_pkg;
       if (op == null || op.state != OP_ISSUED) return;
 
       // Both S3 cycles of a split access must lie under SSBD
-      if (!mode_at(op.issue_at + 2)[`BSK_MODE_SSBD] || !mode_at(op.issue_at + 3)[`BSK_MODE_SSBD])
+      if (!mode_at(op.issue_at + 2) [`BSK_MODE_SSBD] || !mode_at(op.issue_at + 3) [`BSK_MODE_SSBD])
         return;
       late = ssn_before(vif.m_cmt_ssn_complete, op.ssn_older);
       if (status == `BSK_RES_REPLAY) begin
@@ -313,8 +318,9 @@ package bsk_mode_ref_pkg;
                 op.describe(),
                 vif.m_cmt_ssn_complete
                 ));
-      if (op.prog >= 0 && !op.wrong_path &&
-          model.check_load(op, data, op.issue_at - 2, core.cycle) < 0)
+      if (op.prog >= 0 && !op.wrong_path && model.check_load(
+              op, data, op.issue_at - 2, core.cycle
+          ) < 0)
         tb_fail($sformatf(
                 "SSBD: DATA %h for %s is no in-order value between cycles %0d and %0d",
                 data,
@@ -326,7 +332,7 @@ package bsk_mode_ref_pkg;
 
     // PRED_OFF: no hit for a group accepted in the cycle of the write or later
     function void check_predictions();
-      if (!mode_at(core.cycle - 1)[`BSK_MODE_PRED_OFF]) return;
+      if (!mode_at(core.cycle - 1) [`BSK_MODE_PRED_OFF]) return;
       for (int slot = 0; slot < 3; slot++) begin
         if (!vif.m_pred_valid[slot]) continue;
         pred_off_checked++;
@@ -392,7 +398,9 @@ package bsk_mode_ref_pkg;
                 op.describe(),
                 home == null ? -1 : int'(home.id)
                 ));
-      if (!ssn_before(home.mark_ssn, op.ssn_older) || !ssn_before(
+      if (!ssn_before(
+              home.mark_ssn, op.ssn_older
+          ) || !ssn_before(
               write.verify_at_arrival, op.ssn_older
           ))
         tb_fail($sformatf(
@@ -464,7 +472,7 @@ package bsk_mode_ref_pkg;
       reads = still;
     endfunction
 
-    function void sample();
+    function void sample ();
       lqp_t commit_now = vif.m_cmt_lq_ptr;
       ssn_t verify_now = vif.m_cmt_ssn_verify;
       if (core.in_reset) return;
@@ -513,7 +521,7 @@ package bsk_mode_ref_pkg;
         bsk_mode_write write = agent.arrived[w];
         int wanted = 8 - ways_of(write.new_active[`BSK_MODE_WAY_EN]);
         if (write.check_sets.size() == 0 || write.flush_done < 0) continue;
-        if (set_checked.exists(w) || core.cycle < write.quiet_until) continue;
+        if (set_checked.exists(w) || !write.quiet_over(core.cycle)) continue;
         set_checked[w] = 1;
         foreach (write.check_sets[s]) begin
           int seen = 0;
@@ -564,12 +572,12 @@ package bsk_mode_ref_pkg;
                value, expected, what);
       if (value != expected)
         counter_error($sformatf(
-                "counter %h reads %0d, the test counts %0d %s",
-                `BSK_CSR_CNT_BASE + 12'(index),
-                value,
-                expected,
-                what
-                ));
+                      "counter %h reads %0d, the test counts %0d %s",
+                      `BSK_CSR_CNT_BASE + 12'(index),
+                      value,
+                      expected,
+                      what
+                      ));
     endfunction
 
     // After the final counter reads and the read-back of every line
@@ -581,7 +589,8 @@ package bsk_mode_ref_pkg;
       expect_counter(CntRply, replays, "REPLAY results");
       expect_counter(CntSlnt, silent_values, "replay-port values");
       expect_counter(CntSplt, splits, "SPLIT requests");
-      expect_counter(CntSrst, agent.ssbf_changes_done + wraps, "SSBF size or hash changes and wraps");
+      expect_counter(CntSrst, agent.ssbf_changes_done + wraps,
+                     "SSBF size or hash changes and wraps");
       expect_counter(CntMiss, line_requests, {"line requests, ", request_mix()});
       expect_counter(CntMode, agent.changes_done, "completed mode changes");
       expect_counter(CntStor, stores_port, "SQ operations passed by ssn_verify");
@@ -595,14 +604,18 @@ package bsk_mode_ref_pkg;
       if (counter(CntMism) < mismatches || counter(CntMism) > counter(CntRexe))
         counter_error($sformatf(
                       "cnt_mism %0d outside the %0d MISMATCH requests to cnt_rexe %0d",
-                      counter(CntMism),
+                      counter(
+                          CntMism
+                      ),
                       mismatches,
-                      counter(CntRexe)
+                      counter(
+                          CntRexe
+                      )
                       ));
 
       // Counters that the ports show only in part
-      $display("[modes] counter %h: %0d re-executions, %0d mismatches", `BSK_CSR_CNT_BASE + 12'(
-               CntRexe), counter(CntRexe), mismatches);
+      $display("[modes] counter %h: %0d re-executions, %0d mismatches",
+               `BSK_CSR_CNT_BASE + 12'(CntRexe), counter(CntRexe), mismatches);
       $display("[modes] counter %h: %0d prediction misses, %0d issues with a prediction hit",
                `BSK_CSR_CNT_BASE + 12'(CntPmis), counter(CntPmis), pred_hit_issues);
       if (counter(CntPmis) > core.issues)
@@ -619,12 +632,10 @@ package bsk_mode_ref_pkg;
         $display("[modes] set %h: %0d dirty lines read back, %0d ways enabled", {
                  agent.checked_sets[s][11:6], 6'd0}, held, ways);
         if (held > ways)
-          tb_fail($sformatf(
-                  "set %h held %0d dirty lines with %0d ways enabled",
-                  agent.checked_sets[s],
-                  held,
-                  ways
-                  ));
+          tb_fail(
+              $sformatf(
+              "set %h held %0d dirty lines with %0d ways enabled", agent.checked_sets[s], held, ways
+              ));
       end
       foreach (agent.arrived[w]) begin
         if (agent.arrived[w].check_sets.size() != 0 && !set_checked.exists(w))
@@ -640,8 +651,11 @@ package bsk_mode_ref_pkg;
           replay_pairs, silent_pairs, commit_pairs);
 
       if (counter_errors.size() != 0)
-        tb_fail($sformatf("%0d counter reads differ from the test's count, first: %s",
-                          counter_errors.size(), counter_errors[0]));
+        tb_fail($sformatf(
+                "%0d counter reads differ from the test's count, first: %s",
+                counter_errors.size(),
+                counter_errors[0]
+                ));
       if (test == "counters" && (replay_pairs == 0 || silent_pairs == 0 || commit_pairs == 0 ||
                                  mid_reads_checked == 0))
         tb_fail("counter test saw no cycle with two events of one kind, or no mid-test read");
