@@ -398,6 +398,10 @@ Some writes are placed in special ways:
 - A replay write first makes the core roll back to the oldest live checkpoint
   behind it. The write is then sent while the core dispatches the silent
   operations before it again.
+- A write right behind another is queued on the CSR port as soon as the first is
+  accepted, at the same program point. It must be accepted exactly when the
+  first change completes, at most two cycles after it is presented, and its
+  acceptance counts as the completion of the first.
 - A quiet write holds dispatch until ``FLUSH_BUSY`` has fallen and the stores
   before it have completed, and 300 more cycles after each. The Writebacks of
   the flush, and of the evictions that the pending drains cause, can then be

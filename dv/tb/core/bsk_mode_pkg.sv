@@ -123,6 +123,8 @@ package bsk_mode_pkg;
     string condition = "traffic";
     int gate;
     longint gate_armed = -1;
+    bsk_mode_write parent;
+    longint present_at = -1;
     logic [47:0] check_sets[$];
 
     // Filled in as the write goes
@@ -212,6 +214,7 @@ package bsk_mode_pkg;
     longint flushes;
     longint flush_worst = -1;
     longint flush_requests;
+    longint twins;
     string late_errors[$];
     int most_open_at_cap;
 
@@ -361,6 +364,7 @@ package bsk_mode_pkg;
       case (test)
         "mode_random", "counters": begin
           int prog = 100 + $urandom_range(100);
+          logic [63:0] previous = ModeReset;
           string kinds[8] = '{
               "ssbd",
               "pred_off",
@@ -378,6 +382,22 @@ package bsk_mode_pkg;
             write = add_write(prog, value);
             write.poll = $urandom_range(4) == 0;
             write.replay = $urandom_range(4) == 0;
+            if (!write.poll && $urandom_range(
+                    2
+                ) == 0 && (active_of(
+                    previous
+                ) [`BSK_MODE_WAY_EN] & ~active_of(
+                    value
+                ) [`BSK_MODE_WAY_EN]) == 0) begin
+              bsk_mode_write twin = new();
+              value = toggle(value, kinds[$urandom_range(5)]);
+              twin.prog = prog;
+              twin.value = value;
+              twin.parent = write;
+              twin.condition = "right behind another";
+              order.push_back(twin);
+            end
+            previous = value;
             prog += 120 + $urandom_range(250);
           end
         end
@@ -559,8 +579,16 @@ package bsk_mode_pkg;
     function void try_send();
       bsk_mode_write write;
       bsk_ckpt ckpt;
-      if (next_write >= order.size() || busy != null) return;
+      if (next_write >= order.size()) return;
       write = order[next_write];
+      if (write.parent != null) begin
+        if (write.access == null && busy == write.parent) begin
+          core.csr_write(`BSK_CSR_MODE, write.value);
+          write.access = core.csr_queue[$];
+        end
+        return;
+      end
+      if (busy != null) return;
 
       // Open the gate in front of the write once every MSHR is busy
       if (write.gate > core.gate_open) begin
@@ -613,6 +641,7 @@ package bsk_mode_pkg;
     endfunction
 
     function void take_arrival(bsk_mode_write write);
+      if (write.parent != null) take_twin(write);
       write.sent = 1;
       write.arrival = core.cycle;
       write.commit_lq_at_arrival = vif.m_cmt_lq_ptr;
@@ -641,6 +670,38 @@ package bsk_mode_pkg;
           "[modes] cycle %0d: mode write %h (%s, %s) at prog %0d, %0d stores to drain, %0d line requests open%s",
           core.cycle, write.value, write.name, write.condition, write.prog, write.stores_pending,
           lines_open, write.in_replay ? ", during replay" : "");
+    endfunction
+
+    function void complete(bsk_mode_write write, longint cycle);
+      write.complete_at = cycle;
+      mode_check = 1;
+      active = write.new_active;
+      active_since = cycle;
+      changes_done++;
+      if (write.ssbf_changed()) ssbf_changes_done++;
+      $display("[modes] cycle %0d: mode change %s done after %0d cycles", core.cycle, write.name,
+               cycle - write.arrival);
+    endfunction
+
+    // A second write sent right behind the first is held off while the first is busy,
+    // for at most two cycles, and its acceptance shows the first complete
+    function void take_twin(bsk_mode_write write);
+      bsk_mode_write first = write.parent;
+      twins++;
+      if (core.cycle < first.arrival + CompleteCycles)
+        tb_fail($sformatf(
+                "mode write accepted in cycle %0d during the change of cycle %0d",
+                core.cycle,
+                first.arrival
+                ));
+      if (core.cycle - write.present_at > 2)
+        tb_fail($sformatf(
+                "mode write presented in cycle %0d accepted only in cycle %0d",
+                write.present_at,
+                core.cycle
+                ));
+      if (first.complete_at < 0) complete(first, core.cycle);
+      busy = null;
     endfunction
 
     // A status read shows the change done or still busy
@@ -693,14 +754,7 @@ package bsk_mode_pkg;
             tb_fail($sformatf("mode change of cycle %0d never completed", write.arrival));
           return;
         end
-        write.complete_at = accepted;
-        mode_check = 1;
-        active = write.new_active;
-        active_since = accepted;
-        changes_done++;
-        if (write.ssbf_changed()) ssbf_changes_done++;
-        $display("[modes] cycle %0d: mode change %s done after %0d cycles, status %h", core.cycle,
-                 write.name, accepted - write.arrival, status);
+        complete(write, accepted);
       end
       if (write.flush_expected && write.flush_done < 0) begin
         if (status[StatusFlushBusy]) return;
@@ -747,6 +801,9 @@ package bsk_mode_pkg;
       if (core.in_reset) return;
 
       // Transfers on the CSR port
+      if (core.csr_busy && next_write < order.size() && core.csr_now == order[next_write].access &&
+          order[next_write].present_at < 0)
+        order[next_write].present_at = core.cycle;
       if (core.csr_busy && vif.s_csr_ready) begin
         if (next_write < order.size() && core.csr_now == order[next_write].access)
           take_arrival(order[next_write]);
@@ -803,8 +860,8 @@ package bsk_mode_pkg;
                  names[i], stat.worst, stat.worst_bound, stat.count, stat.misses);
       end
       $display(
-          "[modes] covers: %0d changes, %0d during replay, %0d with 8 or more stores to drain, %0d with a line request open, %0d polled, %0d way flushes (longest %0d cycles)",
-          changes_done, arrivals_in_replay, arrivals_sb_full, arrivals_miss, arrivals_poll,
+          "[modes] covers: %0d changes, %0d during replay, %0d with 8 or more stores to drain, %0d with a line request open, %0d polled, %0d right behind another, %0d way flushes (longest %0d cycles)",
+          changes_done, arrivals_in_replay, arrivals_sb_full, arrivals_miss, arrivals_poll, twins,
           flushes, flush_worst);
     endfunction
 
