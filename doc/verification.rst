@@ -93,7 +93,7 @@ live checkpoint on the correct path, sometimes twice in two cycles. A rollback
 request from the unit is answered in the next cycle with a rollback to the
 checkpoint it names. The horizon follows the dispatched correct path with a
 random lag, and the oldest checkpoint is retired once ``lq_commit`` and
-``ssn_verify`` reach the next mark. After a rollback the core dispatches again
+``ssn_verify`` reach the next mark, unless a rollback request is visible. After a rollback the core dispatches again
 from the mark and expects the unit to flag as silent exactly the operations
 behind the commit point.
 

@@ -1021,6 +1021,9 @@ package bsk_core_pkg;
 
       // Retire and horizon
       retire_now = !rollback_now && may_retire() && $urandom_range(99) < knobs.retire_pct;
+
+      // A visible rollback request may name the oldest checkpoint, so nothing retires under it
+      if (rbq_open || vif.m_rbq_valid) retire_now = 0;
       vif.s_ckpt_retire <= retire_now;
       hzn_now = 0;
       hzn_target = null;
