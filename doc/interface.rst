@@ -954,7 +954,7 @@ SFENCE.VMA at the commit point                   is dropped if the rollback squa
                                                  After, it completes and is silent.
 Rollback in the cycle an atomic operation would  The commit or fault request waits for the
 commit or fault                                  next cycle.
-LR commit and a FAULT request in the same       The reservation is cleared.
+LR commit and a FAULT request in the same        The reservation is cleared.
 cycle
 ``s_satp`` change against a walk in flight       The reply is discarded and the accesses
                                                  walk again under the new ``satp``.
@@ -1179,7 +1179,37 @@ grant and lock), then reads the word, computes, writes both data copies and
 releases the line. An uncached load goes through an uncached MSHR as exactly one
 ReadNoSnoop.
 
-========================== ====== ============== ==============================
+========================== ====== ============== =====================================
+Signal                     Dir    Width          Meaning
+========================== ====== ============== =====================================
+``s_at_valid``             in     1              request valid
+``s_at_ready``             out    1              request accepted
+``s_at_kind``              in     2              0 AMO, 1 SC, 2 uncached load
+                                                 (``BSK_AT_*``)
+``s_at_func``              in     4              AMO function (``BSK_AMO_*``)
+``s_at_addr``              in     48             physical address, aligned to the size
+``s_at_size``              in     2              log2 of bytes (2 or 3 for AMO and SC)
+``s_at_data``              in     64             AMO operand or SC data, low bytes
+``m_at_done_valid``        out    1              one pulse per accepted request
+``m_at_done_data``         out    64             result, low bytes, zero-extended
+``m_at_done_error``        out    1              the request ended in a bus error
+``s_resv_set``             in     1              an LR has committed
+``s_resv_line``            in     42             the LR's line address (PA[47:6])
+``s_resv_clear``           in     1              clear the reservation
+========================== ====== ============== =====================================
+
+``s_at_ready`` is high only while no request is in flight, and at the earliest
+in the cycle of the previous request's done pulse. The done pulse comes at least
+one cycle after acceptance. ``m_at_done_data`` holds the old value for an AMO
+(the addressed word for a W AMO), 0 for a successful SC and 1 for a failed one,
+and the loaded bytes for an uncached load. An error result carries data zero and
+writes nothing. The core sign-extends W results and uncached loads as it needs.
+
+``l1_miss_count`` gives the number of MSHRs allocated for a line request in the
+cycle (0 to 2). Load misses, store ownership hints, drain lanes and atomics all
+count, so ``cnt_miss`` equals the number of ReadShared, ReadUnique and
+CleanUnique requests that the L1 sends once they are out.
+
 SSBF
 ````
 
