@@ -527,8 +527,6 @@ readings below.
 - The store-buffer drain time at arrival is measured as above.
 - A write that changes ``SSBF_SIZE``, ``SSBF_HASH`` or both makes one
   conservative reset.
-- ``cnt_miss`` counts every cacheable line request, store ownership requests
-  included.
 - The flush has no bound of its own, so the tests only wait for it to end. The
   agent sends no further write until ``FLUSH_BUSY`` has fallen.
 - A write sent while the core dispatches silent operations before it again
