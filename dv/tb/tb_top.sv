@@ -264,9 +264,10 @@ module tb_top;
   // Cluster channels for the mode checks
   always @(posedge clk) begin
     if (rst_n && mode_check != null)
-      mode_check.cluster_tick(m_creq_valid && m_creq_ready, m_creq_op, m_creq_id, s_cresp_valid,
-                              s_cresp_op, s_cresp_id, s_cresp_beat, m_cwb_valid && m_cwb_ready,
-                              m_cwb_op, m_cwb_addr, m_cwb_beat, cycle_count);
+      mode_check.cluster_tick(m_creq_valid && m_creq_ready, m_creq_op, m_creq_id, m_creq_addr,
+                              s_cresp_valid, s_cresp_op, s_cresp_id, s_cresp_beat,
+                              m_cwb_valid && m_cwb_ready, m_cwb_op, m_cwb_addr, m_cwb_beat,
+                              cycle_count);
   end
 
   // Clock and cycle count

@@ -251,6 +251,27 @@ top_counters_DEFINES :=
 top_counters_BUILD := top_tb
 top_counters_PLUSARGS := +test=counters +seed=68 $(TOP_AGENT_ARGS)
 
+TOP_TESTS += top_way_resv
+top_way_resv_TOP := tb_top
+top_way_resv_FILES := $(TOP_TB_FILES)
+top_way_resv_DEFINES :=
+top_way_resv_BUILD := top_tb
+top_way_resv_PLUSARGS := +test=way_resv +seed=69 $(TOP_L2_ARGS)
+
+TOP_TESTS += top_way_overlap
+top_way_overlap_TOP := tb_top
+top_way_overlap_FILES := $(TOP_TB_FILES)
+top_way_overlap_DEFINES :=
+top_way_overlap_BUILD := top_tb
+top_way_overlap_PLUSARGS := +test=way_overlap +seed=70 $(TOP_L2_ARGS)
+
+TOP_TESTS += top_ssbd_miss
+top_ssbd_miss_TOP := tb_top
+top_ssbd_miss_FILES := $(TOP_TB_FILES)
+top_ssbd_miss_DEFINES :=
+top_ssbd_miss_BUILD := top_tb
+top_ssbd_miss_PLUSARGS := +test=ssbd_miss +seed=71 $(TOP_L2_ARGS)
+
 # Atomics, ordering and uncached loads
 # The SFENCE.VMA test serves every walk late, so that a walk is in flight when
 # the flush lands.

@@ -27,7 +27,8 @@ package bsk_mode_pkg;
     case (name)
       "mode_random", "dsc_off_random", "counters": return "random";
       "split": return "fwd_hole";
-      "ssbf_resize_replay", "way_disable_replay", "way_dirty", "mshr_cap", "mode_latency":
+      "ssbf_resize_replay", "way_disable_replay", "way_dirty", "mshr_cap", "mode_latency",
+          "way_resv", "way_overlap", "ssbd_miss":
       return "random";
       default: return "";
     endcase
@@ -54,13 +55,16 @@ package bsk_mode_pkg;
         knobs.wrong_path_permille = 3;
         knobs.csr_poll = 0;
       end
-      "way_dirty", "mshr_cap", "mode_latency": begin
+      "way_dirty", "mshr_cap", "mode_latency", "way_resv", "way_overlap", "ssbd_miss": begin
         knobs.ops = 0;
         knobs.rollback_permille = 0;
         knobs.wrong_path_permille = 0;
         knobs.misalign_pct = 0;
         knobs.cross_page_pct = 0;
         knobs.csr_poll = 0;
+
+        // Bring up the core model's atomics for the directed LR and SC
+        if (test == "way_resv") knobs.lrsc_pct = 1;
       end
       default: ;
     endcase
@@ -124,8 +128,11 @@ package bsk_mode_pkg;
     int gate;
     longint gate_armed = -1;
     bsk_mode_write parent;
+    bsk_mode_write follower;
+    bit under_flush;
     longint present_at = -1;
     logic [47:0] check_sets[$];
+    logic [47:0] keep_sets[$];
 
     // Filled in as the write goes
     logic [21:0] old_active;
@@ -148,6 +155,9 @@ package bsk_mode_pkg;
     longint quiet_until = -1;
     bit in_replay;
     int stores_pending;
+    int line_runs;
+    bit wait_flush;
+    bit under_walk;
     bit judged;
 
     function bit ssbf_changed();
@@ -156,7 +166,12 @@ package bsk_mode_pkg;
     endfunction
 
     function bit done();
-      return complete_at >= 0 && (!flush_expected || flush_done >= 0);
+      return complete_at >= 0 && (!(flush_expected || wait_flush) || flush_done >= 0);
+    endfunction
+
+    // Writebacks of a flush are counted from the write that started the walk
+    function longint window_start();
+      return parent != null ? parent.arrival : arrival;
     endfunction
 
     // A quiet write holds dispatch until its flush and the stores before it are
@@ -206,6 +221,7 @@ package bsk_mode_pkg;
     bsk_mode_stat stats[string];
     longint arrivals_in_replay;
     longint arrivals_sb_full;
+    longint arrivals_replay_full;
     longint arrivals_miss;
     longint arrivals_poll;
     longint changes_done;
@@ -215,8 +231,33 @@ package bsk_mode_pkg;
     longint flush_worst = -1;
     longint flush_requests;
     longint twins;
+    longint arrivals_under_flush;
+    longint arrivals_under_walk;
     string late_errors[$];
     int most_open_at_cap;
+
+    // Way flushes still running after their change completed
+    bsk_mode_write flushing[$];
+    bit flush_busy_seen;
+    logic [7:0] walk_ways;
+    longint flush_requests_low;
+
+    // Committed stores not yet complete, in SSN order
+    bit pending_started;
+    ssn_t pending_verify;
+    ssn_t pending_ssn[$];
+    logic [47:0] pending_first[$];
+    logic [47:0] pending_last[$];
+
+    // SC outcomes expected in program order, 1 for a failure
+    bit sc_fail_expected[$];
+    longint sc_fail_seen;
+    longint sc_success_seen;
+    longint sc_failed_as_expected;
+    longint sc_succeeded_as_expected;
+
+    // Lines that no operation but one SSBD load touches
+    bit probe_lines[longint];
 
     // Outstanding line requests, kept by the checker
     int lines_open;
@@ -230,6 +271,7 @@ package bsk_mode_pkg;
       active = active_of(ModeReset);
       requested = active;
       active_since = 0;
+      walk_ways = 0;
     endfunction
 
     // Hooks of the core model
@@ -241,10 +283,14 @@ package bsk_mode_pkg;
     virtual function bit dispatch_hold(int prog);
       bsk_mode_write write;
       if (!plan.exists(prog)) return 0;
-      write = plan[prog];
-      if (!write.poll && !write.quiet) return 0;
-      if (!write.done()) return 1;
-      return write.quiet && !write.quiet_over(core.cycle);
+
+      // Check the write at the point and the one that follows it there
+      for (write = plan[prog]; write != null; write = write.follower) begin
+        if (!write.poll && !write.quiet) continue;
+        if (!write.done()) return 1;
+        if (write.quiet && !write.quiet_over(core.cycle)) return 1;
+      end
+      return 0;
     endfunction
 
     virtual function bit horizon_hold(int prog);
@@ -267,12 +313,12 @@ package bsk_mode_pkg;
           l2.lat_short = 200;
           l2.lat_max   = 250;
         end
-        "mode_latency": begin
+        "mode_latency", "ssbd_miss": begin
           l2.lat_min   = 150;
           l2.lat_short = 300;
           l2.lat_max   = 400;
         end
-        "way_dirty": begin
+        "way_dirty", "way_overlap", "way_resv": begin
           l2.lat_min   = 40;
           l2.lat_short = 120;
           l2.lat_max   = 300;
@@ -413,6 +459,9 @@ package bsk_mode_pkg;
         end
         "ssbf_resize_replay", "way_disable_replay": build_replay_landing();
         "way_dirty": build_way_dirty();
+        "way_resv": build_way_resv();
+        "way_overlap": build_way_overlap();
+        "ssbd_miss": build_ssbd_miss();
         "mshr_cap": build_mshr_cap();
         "mode_latency": build_latency();
         default: tb_fail({"no mode plan for test ", test});
@@ -474,6 +523,137 @@ package bsk_mode_pkg;
           for (int i = 0; i < 6; i++) source.add_op(0, 3, fresh_line());
         end
       end
+    endfunction
+
+    // An LR fills the only enabled way of its set, then that way is flushed
+    // before the SC. Every fourth round opens a second way instead, so that its
+    // SC must succeed.
+    function void build_way_resv();
+      bsk_program source = core.source;
+      bsk_atomic_gen atomics = source.atomics;
+      logic [63:0] value = ModeReset;
+      bsk_mode_write write;
+      if (atomics == null) begin
+        tb_fail("the way reservation test runs without the atomics model");
+        return;
+      end
+      for (int i = 0; i < 4; i++) source.add_op(0, 3, fresh_line());
+      for (int round = 0; round < 8; round++) begin
+        int way = (3 * round + 1) % 8;
+        bit control = round % 4 == 3;
+        logic [63:0] line = fresh_line();
+        int offset = 8 * (round % 8);
+        logic [63:0] va = line + 64'(offset);
+
+        // Keep every other fill out of the LR's set
+        checked_sets.push_back(line[47:0]);
+
+        // Leave one way for the LR's fill
+        value[`BSK_MODE_WAY_EN] = 8'd1 << way;
+        write = add_write(source.ops.size(), value);
+        write.poll = 1;
+        write.condition = "one way left for an LR";
+        atomics.add(atomics.atomic_op(`BSK_OP_LR, 3, va));
+        atomics.commit_queue();
+
+        // Flush the reserved line, or keep it in a control round
+        if (control) value[`BSK_MODE_WAY_EN] = (8'd1 << way) | (8'd1 << ((way + 1) % 8));
+        else value[`BSK_MODE_WAY_EN] = ~(8'd1 << way);
+        write = add_write(source.ops.size(), value);
+        write.quiet = 1;
+        write.condition = control ? "reserved line kept" : "reserved line flushed";
+        atomics.add(atomics.atomic_op(`BSK_OP_SC, 3, va));
+        atomics.add_plain(0, 3, va);
+        atomics.commit_queue();
+        sc_fail_expected.push_back(!control);
+      end
+      value[`BSK_MODE_WAY_EN] = 8'hFF;
+      write = add_write(source.ops.size(), value);
+      write.poll = 1;
+      for (int i = 0; i < 4; i++) source.add_op(0, 3, fresh_line());
+    endfunction
+
+    // A second write follows a way disable while its walk runs. In even rounds it
+    // enables the way again, in odd rounds it disables one more way.
+    function void build_way_overlap();
+      bsk_program source = core.source;
+      logic [63:0] value = ModeReset;
+      for (int round = 0; round < 4; round++) begin
+        bsk_mode_write write;
+        bsk_mode_write second;
+        int way = (5 * round + 2) % 8;
+        bit reenable = round % 2 == 0;
+        logic [47:0] sets[4];
+
+        // Use the last sets of the walk, so that a re-enable lands before it gets there
+        for (int i = 0; i < 4; i++) begin
+          int set = 63 - 4 * round - i;
+          sets[i] = 48'h8060_0000 + 48'(64 * set);
+        end
+        foreach (sets[i]) checked_sets.push_back(sets[i]);
+        for (int line = 0; line < 8; line++) begin
+          foreach (sets[i]) source.add_op(1, 3, {16'd0, sets[i]} + 64'(4096 * line + 8 * round));
+        end
+
+        // Let the stores drain so that every way of the sets holds a dirty line
+        value[`BSK_MODE_PRED_FLUSH] = 1'b1;
+        write = add_write(source.ops.size(), value);
+        write.quiet = 1;
+        write.condition = "dirty sets settle";
+        value[`BSK_MODE_PRED_FLUSH] = 1'b0;
+        source.add_op(0, 3, fresh_line());
+
+        value[`BSK_MODE_WAY_EN] = ~(8'd1 << way);
+        write = add_write(source.ops.size(), value);
+        write.condition = "walk starts";
+        second = new();
+        second.prog = write.prog;
+        second.parent = write;
+        second.under_flush = 1;
+        second.quiet = 1;
+        if (reenable) begin
+          value[`BSK_MODE_WAY_EN] = 8'hFF;
+          second.condition = "way enabled again under the walk";
+          foreach (sets[i]) second.keep_sets.push_back(sets[i]);
+        end else begin
+          value[`BSK_MODE_WAY_EN] = ~((8'd1 << way) | (8'd1 << ((way + 3) % 8)));
+          second.condition = "another way disabled during the walk";
+          foreach (sets[i]) second.check_sets.push_back(sets[i]);
+        end
+        second.value   = value;
+        write.follower = second;
+        order.push_back(second);
+        for (int i = 0; i < 4; i++) source.add_op(0, 3, fresh_line());
+        if (!reenable) begin
+          value[`BSK_MODE_WAY_EN] = 8'hFF;
+          write = add_write(source.ops.size(), value);
+          write.poll = 1;
+          for (int i = 0; i < 2; i++) source.add_op(0, 3, fresh_line());
+        end
+      end
+    endfunction
+
+    // Loads of untouched lines under SSBD behind stores that wait for their lines
+    function void build_ssbd_miss();
+      bsk_program source = core.source;
+      logic [63:0] value = ModeReset;
+      bsk_mode_write write;
+      value[`BSK_MODE_SSBD] = 1'b1;
+      void'(add_write(0, value));
+      add_random(10);
+      for (int round = 0; round < 10; round++) begin
+        for (int i = 0; i < 8; i++) source.add_op(1, 3, fresh_line() + 64'(8 * i));
+        for (int i = 0; i < 4; i++) begin
+          logic [63:0] line = fresh_line();
+          probe_lines[longint'(line)] = 1;
+          source.add_op(0, 3, line + 64'(8 * i));
+        end
+        add_random(8);
+      end
+      value[`BSK_MODE_SSBD] = 1'b0;
+      write = add_write(source.ops.size(), value);
+      write.condition = "SSBD off";
+      add_random(20);
     endfunction
 
     // Cap lowered while every MSHR is busy with younger misses. A gated store
@@ -547,6 +727,94 @@ package bsk_mode_pkg;
       return core.rpl_expect.size() != 0 || core.next_prog < write.prog;
     endfunction
 
+    // Store-buffer lines that the committed, incomplete stores need at least. Only
+    // stores next to each other in SSN order coalesce, and a store across a line
+    // boundary takes two entries.
+    function int line_runs();
+      int runs = 0;
+      bit have = 0;
+      logic [47:0] last_line = 0;
+      foreach (pending_ssn[i]) begin
+        if (pending_first[i] == '1) continue;
+        if (!have || pending_first[i] != last_line) runs++;
+        if (pending_last[i] != pending_first[i]) runs++;
+        last_line = pending_last[i];
+        have = 1;
+      end
+      return runs;
+    endfunction
+
+    function void note_pending(ssn_t ssn);
+      logic [47:0] first = '1;
+      logic [47:0] last = '1;
+      foreach (core.window[i]) begin
+        bsk_tb_op op = core.window[i];
+        if (!op.is_store() || op.wrong_path || op.silent || op.ssn != ssn) continue;
+        first = {op.byte_pa[0][47:6], 6'd0};
+        last  = {op.byte_pa[(1<<op.size)-1][47:6], 6'd0};
+        break;
+      end
+      pending_ssn.push_back(ssn);
+      pending_first.push_back(first);
+      pending_last.push_back(last);
+    endfunction
+
+    // Follow ssn_verify and ssn_complete. A jump larger than any commit group
+    // resynchronizes the list instead of walking the SSN space.
+    function void follow_pending();
+      ssn_t verify = vif.m_cmt_ssn_verify;
+      if (!pending_started || ssn_t'(verify - pending_verify) > ssn_t'(64)) begin
+        pending_started = 1;
+        pending_verify  = verify;
+        pending_ssn.delete();
+        pending_first.delete();
+        pending_last.delete();
+      end
+      while (pending_verify != verify) begin
+        pending_verify = pending_verify + 1;
+        note_pending(pending_verify);
+      end
+      while (pending_ssn.size() != 0 && ssn_not_after(
+          pending_ssn[0], vif.m_cmt_ssn_complete
+      )) begin
+        void'(pending_ssn.pop_front());
+        void'(pending_first.pop_front());
+        void'(pending_last.pop_front());
+      end
+    endfunction
+
+    // SCs commit in program order, so each new outcome belongs to the oldest
+    // expectation
+    function void judge_sc(bit failed);
+      bit expect_fail;
+      if (sc_fail_expected.size() == 0) return;
+      expect_fail = sc_fail_expected.pop_front();
+      if (failed == expect_fail) begin
+        sc_failed_as_expected += longint'(failed);
+        sc_succeeded_as_expected += longint'(!failed);
+        return;
+      end
+      late_error($sformatf(
+                 "SC %s in cycle %0d, expected it to %s",
+                 failed ? "failed" : "succeeded",
+                 core.cycle,
+                 expect_fail ? "fail after its line's way was flushed" :
+                           "succeed with its reservation kept"
+                 ));
+    endfunction
+
+    function void follow_sc();
+      if (core.atomics == null) return;
+      while (sc_fail_seen < core.atomics.reservation.sc_fail) begin
+        sc_fail_seen++;
+        judge_sc(1);
+      end
+      while (sc_success_seen < core.atomics.reservation.sc_success) begin
+        sc_success_seen++;
+        judge_sc(0);
+      end
+    endfunction
+
     // Ask for the rollback that makes a write land during replay
     function void before_drive();
       if (replay_rollback_now && !core.rollback_next) begin
@@ -581,14 +849,17 @@ package bsk_mode_pkg;
       bsk_ckpt ckpt;
       if (next_write >= order.size()) return;
       write = order[next_write];
+
+      // A follower goes right behind its first write, or once that change is done
       if (write.parent != null) begin
-        if (write.access == null && busy == write.parent) begin
+        if (write.access == null && (write.under_flush ? busy == null && write.parent.complete_at >= 0
+                                         : busy == write.parent)) begin
           core.csr_write(`BSK_CSR_MODE, write.value);
           write.access = core.csr_queue[$];
         end
         return;
       end
-      if (busy != null) return;
+      if (busy != null || flushing.size() != 0) return;
 
       // Open the gate in front of the write once every MSHR is busy
       if (write.gate > core.gate_open) begin
@@ -634,14 +905,32 @@ package bsk_mode_pkg;
         mode_read  = core.csr_queue[$];
         mode_check = 0;
       end
-      if (poll_read != null || busy == null) return;
+      if (poll_read != null || (busy == null && flushing.size() == 0)) return;
       core.csr_read(`BSK_CSR_STATUS);
       poll_read   = core.csr_queue[$];
       poll_accept = -1;
     endfunction
 
     function void take_arrival(bsk_mode_write write);
-      if (write.parent != null) take_twin(write);
+      logic [7:0] disabled;
+      logic [7:0] reenabled;
+      int full_walks;
+      string notes = "";
+      if (write.parent != null && !write.under_flush) take_twin(write);
+      if (write.under_flush) begin
+        write.wait_flush = flushing.size() != 0;
+        write.under_walk = flush_busy_seen;
+        arrivals_under_flush += longint'(write.wait_flush);
+        arrivals_under_walk += longint'(write.under_walk);
+
+        // CHANGE_BUSY is clear, so the write must be taken in the cycle it is shown
+        if (core.cycle != write.present_at)
+          late_error($sformatf(
+                     "mode write shown in cycle %0d under FLUSH_BUSY accepted only in cycle %0d",
+                     write.present_at,
+                     core.cycle
+                     ));
+      end
       write.sent = 1;
       write.arrival = core.cycle;
       write.commit_lq_at_arrival = vif.m_cmt_lq_ptr;
@@ -653,23 +942,36 @@ package bsk_mode_pkg;
       write.flush_expected = (write.old_active[`BSK_MODE_WAY_EN] & ~write.new_active[`BSK_MODE_WAY_EN]) != 0;
       write.in_replay = in_replay(write);
       write.stores_pending = int'(ssn_t'(vif.m_cmt_ssn_verify - vif.m_cmt_ssn_complete));
+      write.line_runs = line_runs();
       requested = write.new_active;
-      flush_requests += longint'(FlushSets * ways_of(
-          write.old_active[`BSK_MODE_WAY_EN] & ~write.new_active[`BSK_MODE_WAY_EN]
-      ));
+
+      // A way enabled again under its walk may stop short of its 64 requests
+      disabled = write.old_active[`BSK_MODE_WAY_EN] & ~write.new_active[`BSK_MODE_WAY_EN];
+      reenabled = walk_ways & write.new_active[`BSK_MODE_WAY_EN];
+      flush_requests += longint'(FlushSets * ways_of(disabled));
+      full_walks = ways_of(disabled) - ways_of(reenabled);
+      flush_requests_low += longint'(FlushSets * full_walks);
+      walk_ways = (walk_ways & ~reenabled) | disabled;
       if (write.ssbf_changed()) ssbf_changes_arrived++;
       arrivals_in_replay += longint'(write.in_replay);
-      arrivals_sb_full += longint'(write.stores_pending >= `BSK_SB_N);
+      arrivals_sb_full += longint'(write.line_runs >= `BSK_SB_N);
+      arrivals_replay_full += longint'(write.in_replay && write.line_runs >= `BSK_SB_N);
       arrivals_miss += longint'(lines_open > 0);
       arrivals_poll += longint'(write.poll);
       if (write.name == "mshr_cap" && lines_open > most_open_at_cap) most_open_at_cap = lines_open;
       busy = write;
       arrived.push_back(write);
       next_write++;
+      if (write.in_replay) notes = {notes, ", during replay"};
+      if (write.under_walk) notes = {notes, ", under FLUSH_BUSY"};
+      if (disabled != 0 || reenabled != 0)
+        notes = {
+          notes, $sformatf(", %0d to %0d flush requests", flush_requests_low, flush_requests)
+        };
       $display(
-          "[modes] cycle %0d: mode write %h (%s, %s) at prog %0d, %0d stores to drain, %0d line requests open%s",
+          "[modes] cycle %0d: mode write %h (%s, %s) at prog %0d, %0d stores in %0d line runs to drain, %0d line requests open%s",
           core.cycle, write.value, write.name, write.condition, write.prog, write.stores_pending,
-          lines_open, write.in_replay ? ", during replay" : "");
+          write.line_runs, lines_open, notes);
     endfunction
 
     function void complete(bsk_mode_write write, longint cycle);
@@ -688,7 +990,7 @@ package bsk_mode_pkg;
     function void take_twin(bsk_mode_write write);
       bsk_mode_write first = write.parent;
       twins++;
-      if (core.cycle < first.arrival + CompleteCycles)
+      if (core.cycle < first.arrival + longint'(CompleteCycles))
         tb_fail($sformatf(
                 "mode write accepted in cycle %0d during the change of cycle %0d",
                 core.cycle,
@@ -704,11 +1006,30 @@ package bsk_mode_pkg;
       busy = null;
     endfunction
 
+    // Every walk that is still running ends when FLUSH_BUSY falls
+    function void end_flushes(longint accepted);
+      foreach (flushing[i]) begin
+        bsk_mode_write write = flushing[i];
+        write.flush_done  = accepted;
+        write.quiet_until = accepted + longint'(FlushQuiet);
+        if (!write.flush_expected) continue;
+        flushes++;
+        if (accepted - write.arrival > flush_worst) flush_worst = accepted - write.arrival;
+        $display("[modes] cycle %0d: way flush done %0d cycles after the write", core.cycle,
+                 accepted - write.arrival);
+      end
+      flushing.delete();
+      walk_ways = 0;
+    endfunction
+
     // A status read shows the change done or still busy
     function void take_status(logic [63:0] status, longint accepted, lqp_t commit_lq, ssn_t verify);
       bsk_mode_write write = busy;
       if (status[31:22] != 0 || status[63:35] != 0)
         tb_fail($sformatf("status %h has bits set that read 0", status));
+      flush_busy_seen = status[StatusFlushBusy];
+      if (!status[StatusFlushBusy]) end_flushes(accepted);
+      if (write == null) return;
       if (write.flush_expected && write.flush_done < 0 && accepted <= write.arrival + 2 &&
           !status[StatusFlushBusy])
         late_error($sformatf(
@@ -720,14 +1041,14 @@ package bsk_mode_pkg;
         bit done = status[21:0] == write.new_active && !status[StatusChangeBusy];
 
         // The change completes exactly three cycles after the write is accepted
-        if (done && accepted < write.arrival + CompleteCycles)
+        if (done && accepted < write.arrival + longint'(CompleteCycles))
           tb_fail($sformatf(
                   "mode change accepted in cycle %0d shows done in cycle %0d, status %h",
                   write.arrival,
                   accepted,
                   status
                   ));
-        if (!done && accepted >= write.arrival + CompleteCycles)
+        if (!done && accepted >= write.arrival + longint'(CompleteCycles))
           tb_fail($sformatf(
                   "mode change accepted in cycle %0d not done in cycle %0d, status %h, expected %h",
                   write.arrival,
@@ -756,15 +1077,14 @@ package bsk_mode_pkg;
         end
         complete(write, accepted);
       end
-      if (write.flush_expected && write.flush_done < 0) begin
-        if (status[StatusFlushBusy]) return;
-        write.flush_done  = accepted;
-        write.quiet_until = accepted + longint'(FlushQuiet);
-        flushes++;
-        if (accepted - write.arrival > flush_worst) flush_worst = accepted - write.arrival;
-        $display("[modes] cycle %0d: way flush done %0d cycles after the write", core.cycle,
-                 accepted - write.arrival);
-      end else if (!write.flush_expected && status[StatusFlushBusy]) begin
+
+      // Hand a running walk over to the flush list, so that the next write can go
+      if (write.flush_expected || write.wait_flush) begin
+        if (write.flush_done < 0) begin
+          flushing.push_back(write);
+          if (!status[StatusFlushBusy]) end_flushes(accepted);
+        end
+      end else if (status[StatusFlushBusy] && flushing.size() == 0) begin
         tb_fail($sformatf(
                 "FLUSH_BUSY set after a mode write that disabled no way, status %h", status));
       end
@@ -817,7 +1137,8 @@ package bsk_mode_pkg;
           core.csr_resp == poll_read) begin
         bsk_csr_access read = poll_read;
         poll_read = null;
-        if (busy != null) take_status(vif.s_csr_rdata, poll_accept, poll_commit_lq, poll_verify);
+        if (busy != null || flushing.size() != 0)
+          take_status(vif.s_csr_rdata, poll_accept, poll_commit_lq, poll_verify);
       end
       if (core.csr_wait_resp && vif.s_csr_rvalid && mode_read != null &&
           core.csr_resp == mode_read) begin
@@ -825,6 +1146,9 @@ package bsk_mode_pkg;
         if (vif.s_csr_rdata != 64'(requested))
           tb_fail($sformatf("mode reads %h, expected %h", vif.s_csr_rdata, 64'(requested)));
       end
+
+      follow_pending();
+      follow_sc();
 
       // Drain time of every arrived write
       foreach (arrived[i]) begin
@@ -846,6 +1170,7 @@ package bsk_mode_pkg;
 
     function bit idle();
       if (busy != null || poll_read != null || mode_read != null || mode_check) return 0;
+      if (flushing.size() != 0) return 0;
       if (next_write < order.size()) return 0;
       foreach (arrived[i]) if (!arrived[i].judged) return 0;
       return 1;
@@ -860,9 +1185,13 @@ package bsk_mode_pkg;
                  names[i], stat.worst, stat.worst_bound, stat.count, stat.misses);
       end
       $display(
-          "[modes] covers: %0d changes, %0d during replay, %0d with 8 or more stores to drain, %0d with a line request open, %0d polled, %0d right behind another, %0d way flushes (longest %0d cycles)",
+          "[modes] covers: %0d changes, %0d during replay, %0d with 8 or more store lines to drain, %0d with a line request open, %0d polled, %0d right behind another, %0d way flushes (longest %0d cycles)",
           changes_done, arrivals_in_replay, arrivals_sb_full, arrivals_miss, arrivals_poll, twins,
           flushes, flush_worst);
+      $display(
+          "[modes] covers: %0d during replay with 8 or more store lines to drain, %0d writes after a change with a walk pending, %0d of them under FLUSH_BUSY, %0d SCs failed after a way flush, %0d kept their reservation",
+          arrivals_replay_full, arrivals_under_flush, arrivals_under_walk, sc_failed_as_expected,
+          sc_succeeded_as_expected);
     endfunction
 
     // A rule broken in a way that leaves the rest of the test meaningful is
@@ -884,7 +1213,7 @@ package bsk_mode_pkg;
       // Each directed test must reach its own case
       case (test)
         "ssbf_resize_replay", "way_disable_replay":
-        if (arrivals_in_replay == 0 || arrivals_sb_full == 0)
+        if (arrivals_replay_full == 0)
           tb_fail("no mode write arrived during replay with a full store buffer");
         "mshr_cap":
         if (most_open_at_cap < `BSK_MSHR_N)
@@ -896,6 +1225,12 @@ package bsk_mode_pkg;
         if (arrivals_sb_full == 0 || arrivals_miss == 0 || arrivals_poll == 0)
           tb_fail("mode latency test missed a full store buffer, a miss or a polling loop");
         "way_dirty": if (flushes == 0) tb_fail("no way flush ran");
+        "way_overlap":
+        if (arrivals_under_walk < 4)
+          tb_fail($sformatf("only %0d of 4 writes arrived under FLUSH_BUSY", arrivals_under_walk));
+        "way_resv":
+        if (sc_fail_expected.size() != 0 || sc_failed_as_expected + sc_succeeded_as_expected == 0)
+          tb_fail($sformatf("%0d planned SCs never committed", sc_fail_expected.size()));
         default: ;
       endcase
       if (failed) tb_fail("a mode change took longer than the drain time at its arrival plus 64");

@@ -104,6 +104,21 @@ package bsk_mode_ref_pkg;
     longint readback_from = -1;
     bit set_checked[int];
 
+    // Line requests for lines that only an SSBD load touches
+    logic [47:0] probe_requests[$];
+    longint probes_checked;
+
+    // SPLIT requests against the first cycle their conditions show at the ports
+    bsk_tb_op split_op;
+    longint split_since = -1;
+    bit split_reported;
+    longint splits_timed;
+    longint split_delay_max = -1;
+    lqp_t commit_seen;
+    ssn_t verify_seen;
+    longint commit_since;
+    longint split_blocked = -1;
+
     // Counter reads
     bsk_count_snap history[$];
     bsk_counter_read reads[$];
@@ -129,11 +144,11 @@ package bsk_mode_ref_pkg;
     endfunction
 
     // Cluster channels, sampled at the rising edge
-    function void cluster_tick(bit creq_fire, logic [`BSK_CREQ_W-1:0] creq_op,
-                               logic [`BSK_CL_ID_W-1:0] creq_id, bit cresp_valid,
-                               logic [`BSK_CRSP_W-1:0] cresp_op, logic [`BSK_CL_ID_W-1:0] cresp_id,
-                               bit cresp_beat, bit cwb_fire, logic [`BSK_CWB_W-1:0] cwb_op,
-                               logic [`BSK_PA_W-1:0] cwb_addr, bit cwb_beat, longint cycle);
+    function void cluster_tick(
+        bit creq_fire, logic [`BSK_CREQ_W-1:0] creq_op, logic [`BSK_CL_ID_W-1:0] creq_id,
+        logic [`BSK_PA_W-1:0] creq_addr, bit cresp_valid, logic [`BSK_CRSP_W-1:0] cresp_op,
+        logic [`BSK_CL_ID_W-1:0] cresp_id, bit cresp_beat, bit cwb_fire,
+        logic [`BSK_CWB_W-1:0] cwb_op, logic [`BSK_PA_W-1:0] cwb_addr, bit cwb_beat, longint cycle);
       if (creq_fire && (creq_op == `BSK_CREQ_READ_SHARED || creq_op == `BSK_CREQ_READ_UNIQUE ||
                         creq_op == `BSK_CREQ_CLEAN_UNIQUE)) begin
         if (line_open.exists(int'(creq_id)))
@@ -141,6 +156,8 @@ package bsk_mode_ref_pkg;
         line_open[int'(creq_id)] = 1;
         line_requests++;
         requests_by_op[int'(creq_op)]++;
+        if (agent.probe_lines.exists(longint'({creq_addr[47:6], 6'd0})))
+          probe_requests.push_back({creq_addr[47:6], 6'd0});
       end
 
       // Close a line request on its last beat, an upgrade ack or an error
@@ -413,10 +430,137 @@ package bsk_mode_ref_pkg;
                 ));
     endfunction
 
+    // A line that only one SSBD load touches is requested only once every store
+    // older than that load has completed. The check reads ssn_complete after the
+    // clock edge of the request, so it can only have moved on since the allocation.
+    function void check_probes();
+      foreach (probe_requests[i]) begin
+        bsk_tb_op load = null;
+        foreach (core.window[k]) begin
+          bsk_tb_op op = core.window[k];
+          if (op.is_load() && !op.wrong_path && {op.byte_pa[0][47:6], 6'd0} == probe_requests[i]) begin
+            load = op;
+            break;
+          end
+        end
+        probes_checked++;
+        if (load != null && ssn_before(vif.m_cmt_ssn_complete, load.ssn_older))
+          late_error($sformatf(
+                     "SSBD: line %h requested with ssn_complete %h before the ssn_older of %s",
+                     probe_requests[i],
+                     vif.m_cmt_ssn_complete,
+                     load.describe()
+                     ));
+      end
+      probe_requests.delete();
+    endfunction
+
+    // Load whose SPLIT conditions the ports show in this cycle, with the first
+    // cycle of that state: DSC off, the load at the commit point waiting on a
+    // store of its own checkpoint, and either a last result of REPLAY with wake
+    // COMPLETE or, with SSBD set, no DATA or FAULT result yet
+    function bsk_tb_op split_candidate(bit rise, output longint since);
+      bsk_mode_write write = dsc_off_write(core.cycle);
+      bsk_tb_op op = null;
+      bsk_ckpt home = null;
+      bit waiting;
+      since = -1;
+
+      // Leave out cycles in which another request, a rollback or a change is open,
+      // and start the conditions after them
+      if (write == null) return null;
+      if ((vif.m_rbq_valid && !rise) || core.rbq_open || core.rollback_now || agent.busy != null ||
+          core.cycle - core.last_rollback < 4) begin
+        split_blocked = core.cycle;
+        return null;
+      end
+      foreach (core.window[i]) begin
+        if (core.window[i].committed || core.window[i].silent || core.window[i].wrong_path)
+          continue;
+        op = core.window[i];
+        break;
+      end
+      if (op == null || !op.is_load() || op.lq_ptr != vif.m_cmt_lq_ptr ||
+          op.ssn_older != vif.m_cmt_ssn_verify)
+        return null;
+      foreach (core.ckpts[i]) if (core.ckpts[i].mark_dseq <= op.dseq) home = core.ckpts[i];
+      waiting = (op.state == OP_WAIT_WAKE && op.wake == `BSK_WAKE_COMPLETE) ||
+          (mode_at(core.cycle - 1) [`BSK_MODE_SSBD] && mode_at(core.cycle) [`BSK_MODE_SSBD] &&
+           op.state != OP_DONE);
+      if (!waiting || home == null || !ssn_before(
+              vif.m_cmt_ssn_complete, op.ssn_older
+          ) || !ssn_before(
+              home.mark_ssn, op.ssn_older
+          ) || !ssn_before(
+              write.verify_at_arrival, op.ssn_older
+          ))
+        return null;
+
+      // Take the latest of DSC off in force, the commit point at the load, its
+      // REPLAY result, the end of the last change and the last cycle left out
+      since = write.arrival + 1;
+      if (commit_since > since) since = commit_since;
+      if (split_blocked + 1 > since) since = split_blocked + 1;
+      if (op.state == OP_WAIT_WAKE && op.result_at > since) since = op.result_at;
+      if (agent.active_since > since) since = agent.active_since;
+      return op;
+    endfunction
+
+    // Time each SPLIT request from the first cycle its conditions show
+    function void time_split(bit rise);
+      longint   since;
+      bsk_tb_op op;
+      if (vif.m_cmt_lq_ptr != commit_seen || vif.m_cmt_ssn_verify != verify_seen) begin
+        commit_seen  = vif.m_cmt_lq_ptr;
+        verify_seen  = vif.m_cmt_ssn_verify;
+        commit_since = core.cycle;
+      end
+      op = split_candidate(rise, since);
+      if (op != null && split_op != op) begin
+        split_op = op;
+        split_since = since;
+        split_reported = 0;
+      end
+      if (rise) begin
+        if (op != null && vif.m_rbq_lq_ptr == op.lq_ptr) begin
+          splits_timed++;
+          if (core.cycle - split_since > split_delay_max)
+            split_delay_max = core.cycle - split_since;
+          if (!split_reported && core.cycle > split_since + 2)
+            late_error($sformatf(
+                       "SPLIT request in cycle %0d, its conditions hold at the ports from cycle %0d for %s",
+                       core.cycle,
+                       split_since,
+                       op.describe()
+                       ));
+        end
+        split_op = null;
+        return;
+      end
+      if (op == null) begin
+        split_op = null;
+        return;
+      end
+      if (!split_reported && core.cycle > split_since + 2) begin
+        split_reported = 1;
+        late_error($sformatf(
+                   "no SPLIT request by cycle %0d, its conditions hold at the ports from cycle %0d for %s",
+                   core.cycle,
+                   split_since,
+                   op.describe()
+                   ));
+      end
+    endfunction
+
+    function void late_error(string msg);
+      agent.late_error(msg);
+    endfunction
+
     // Requests count in the cycle m_rbq_valid rises
     function void take_request();
       bit rise = vif.m_rbq_valid && !rbq_prev;
       rbq_prev = vif.m_rbq_valid;
+      time_split(rise && vif.m_rbq_kind == `BSK_RBQ_SPLIT);
       if (!rise) return;
       case (vif.m_rbq_kind)
         `BSK_RBQ_MISMATCH: mismatches++;
@@ -513,29 +657,34 @@ package bsk_mode_ref_pkg;
       snap();
       take_reads();
       schedule_reads();
+      check_probes();
       check_flush_writebacks();
     endfunction
 
-    // Dirty lines of the watched sets go out as Writebacks while their ways flush
+    // Writebacks of one line from a cycle on
+    function bit written_back(longint line, longint from_cycle);
+      if (!wb_cycles.exists(line)) return 0;
+      foreach (wb_cycles[line][k]) begin
+        if (wb_cycles[line][k] >= from_cycle && wb_cycles[line][k] <= core.cycle) return 1;
+      end
+      return 0;
+    endfunction
+
+    // Dirty lines of the watched sets go out as Writebacks while their ways flush.
+    // A way enabled again under its walk keeps the lines the walk has not reached.
     function void check_flush_writebacks();
       foreach (agent.arrived[w]) begin
         bsk_mode_write write = agent.arrived[w];
         int wanted = 8 - ways_of(write.new_active[`BSK_MODE_WAY_EN]);
-        if (write.check_sets.size() == 0 || write.flush_done < 0) continue;
+        if (write.check_sets.size() == 0 && write.keep_sets.size() == 0) continue;
         if (set_checked.exists(w) || !write.quiet_over(core.cycle)) continue;
         set_checked[w] = 1;
         foreach (write.check_sets[s]) begin
           int seen = 0;
-          for (int way = 0; way < 8; way++) begin
-            longint line = longint'(write.check_sets[s]) + longint'(4096 * way);
-            if (!wb_cycles.exists(line)) continue;
-            foreach (wb_cycles[line][k]) begin
-              if (wb_cycles[line][k] >= write.arrival && wb_cycles[line][k] <= core.cycle) begin
-                seen++;
-                break;
-              end
-            end
-          end
+          for (int way = 0; way < 8; way++)
+          seen += int'(written_back(
+              longint'(write.check_sets[s]) + longint'(4096 * way), write.window_start()
+          ));
           $display("[modes] set %h: %0d of 8 dirty lines written back, %0d ways left", {
                    write.check_sets[s][11:6], 6'd0}, seen, 8 - wanted);
           if (seen < wanted)
@@ -546,6 +695,22 @@ package bsk_mode_ref_pkg;
                     write.check_sets[s],
                     wanted
                     ));
+        end
+        foreach (write.keep_sets[s]) begin
+          int seen = 0;
+          for (int way = 0; way < 8; way++)
+          seen += int'(written_back(
+              longint'(write.keep_sets[s]) + longint'(4096 * way), write.window_start()
+          ));
+          $display("[modes] set %h: %0d of 8 dirty lines written back after the walk was stopped",
+                   {write.keep_sets[s][11:6], 6'd0}, seen);
+          if (seen != 0)
+            late_error($sformatf(
+                       "way enabled again under its walk in cycle %0d: %0d dirty lines of set %h, which the walk had not reached, written back",
+                       write.arrival,
+                       seen,
+                       write.keep_sets[s]
+                       ));
         end
       end
     endfunction
@@ -600,7 +765,26 @@ package bsk_mode_ref_pkg;
         expect_counter(CntRflt, faults, "FAULT requests");
         expect_counter(CntRref, refetches, "REFETCH requests");
         expect_counter(CntRoll, rollbacks_taken, "rollbacks taken");
-        expect_counter(CntFlsh, agent.flush_requests, "flush requests of the disabled ways");
+        if (agent.flush_requests_low == agent.flush_requests)
+          expect_counter(CntFlsh, agent.flush_requests, "flush requests of the disabled ways");
+        else begin
+          $display("[modes] counter %h: %0d, test counts %0d to %0d flush requests",
+                   `BSK_CSR_CNT_BASE + 12'(CntFlsh), counter(CntFlsh), agent.flush_requests_low,
+                   agent.flush_requests);
+          if (counter(
+                  CntFlsh
+              ) < agent.flush_requests_low || counter(
+                  CntFlsh
+              ) > agent.flush_requests)
+            counter_error($sformatf(
+                          "cnt_flsh reads %0d, the test counts %0d to %0d",
+                          counter(
+                              CntFlsh
+                          ),
+                          agent.flush_requests_low,
+                          agent.flush_requests
+                          ));
+        end
       end
       if (counter(CntMism) < mismatches || counter(CntMism) > counter(CntRexe))
         counter_error($sformatf(
@@ -639,7 +823,10 @@ package bsk_mode_ref_pkg;
               ));
       end
       foreach (agent.arrived[w]) begin
-        if (agent.arrived[w].check_sets.size() != 0 && !set_checked.exists(w))
+        if ((agent.arrived[w].check_sets.size() != 0 || agent.arrived[w].keep_sets.size() != 0) &&
+            !set_checked.exists(
+                w
+            ))
           tb_fail($sformatf("way flush of cycle %0d never checked", agent.arrived[w].arrival));
       end
 
@@ -650,6 +837,9 @@ package bsk_mode_ref_pkg;
       $display(
           "[modes] covers: two REPLAY results in a cycle %0d, two replay values %0d, two loads committed %0d",
           replay_pairs, silent_pairs, commit_pairs);
+      $display(
+          "[modes] covers: %0d SPLIT requests timed from their port conditions (longest %0d cycles), %0d requests of SSBD probe lines checked",
+          splits_timed, split_delay_max, probes_checked);
 
       if (counter_errors.size() != 0)
         tb_fail($sformatf(
@@ -664,6 +854,8 @@ package bsk_mode_ref_pkg;
         tb_fail("DSC off test raised no SPLIT request");
       if (test == "split" && ssbd_replays == 0) tb_fail("no load replayed under SSBD");
       if (test == "mshr_cap" && cap_cycles == 0) tb_fail("no cycle ran under an MSHR cap");
+      if (test == "ssbd_miss" && (probes_checked == 0 || ssbd_replays == 0))
+        tb_fail("no SSBD load replayed, or no probe line was requested");
     endfunction
   endclass
 
