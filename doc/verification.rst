@@ -424,6 +424,11 @@ Some writes are placed in special ways:
   before it have completed, and 300 more cycles after each. The Writebacks of
   the flush, and of the evictions that the pending drains cause, can then be
   counted alone.
+- A write under the walk is queued at the same program point as a way disable,
+  once that change is complete and while ``FLUSH_BUSY`` is still set. The
+  horizon stays behind the point until it is accepted, so it also arrives under
+  core rules 1 and 2. Because ``CHANGE_BUSY`` is clear, it must be accepted in
+  the cycle it is presented.
 
 From the cycle after the write arrives, the agent reads ``status`` every cycle.
 A read accepted before the third cycle after the arrival must show
@@ -458,6 +463,8 @@ status during and after a change                 busy until exactly 3 cycles aft
                                                  ``WAY_EN``, never after any other write, and it
                                                  falls. Bits 31:22 and 63:35 read 0
 ``mode`` after a change                          the value written, as stored
+write under the walk                             accepted in the cycle it is presented, with
+                                                 ``FLUSH_BUSY`` seen set just before
 SSBD                                             a DATA result comes with ``ssn_complete`` at or
                                                  past the load's ``ssn_older``, and its value is one
                                                  that an in-order read gives between 2 cycles
@@ -479,6 +486,23 @@ way disable (``top_way_dirty``)                  at least ``8 - e`` of the 8 dir
                                                  quiet period, where ``e`` is the number of enabled
                                                  ways, and at most ``e`` lines of each set answer
                                                  the final read-back with SnoopData
+way enabled again under its walk                 no Writeback of the 32 dirty lines of the
+(``top_way_overlap``)                            watched sets, which lie at the end of the walk,
+                                                 from the disabling write to the end of the quiet
+                                                 period
+more ways disabled during a walk                 at least ``8 - e`` lines of each watched set
+(``top_way_overlap``)                            written back, counted from the first write
+SC after a way flush of its reserved line        the SC fails, and the load after it reads the
+(``top_way_resv``)                               value that the reference model gives, so the SC
+                                                 stored nothing. In a control round the way stays
+                                                 enabled and the SC must succeed
+SSBD line request (``top_ssbd_miss``)            a line that only one load touches is not
+                                                 requested while ``ssn_complete``, sampled one
+                                                 cycle after the request, is older than that
+                                                 load's ``ssn_older``
+SPLIT timing                                     ``m_rbq_valid`` rises at most two cycles after
+                                                 the first cycle in which the ports show every
+                                                 condition (see below)
 every change                                     completes, within its bound
 ================================================ ==================================================
 
@@ -490,6 +514,30 @@ The core model answers a SPLIT request as it answers the others. It rolls back
 to ``m_rbq_ckpt`` and opens a checkpoint right before the named operation when
 it dispatches it again. With DSC off at the end of the program, the core opens
 one more checkpoint so that the last one can retire and its stores complete.
+
+The ports show the SPLIT conditions only in part. A re-execution and an
+operation performed at the commit point give no sign at the ports, so the
+request is timed only for a load at the commit point whose last result was
+REPLAY with wake COMPLETE, or which has no DATA or FAULT result while SSBD is
+set. The checker skips every cycle in which a rollback request is open, a
+rollback was taken in the last four cycles, or a change is busy. The conditions
+are taken to hold from the latest of these cycles: DSC off in force,
+``m_cmt_lq_ptr`` and ``m_cmt_ssn_verify`` at the load, the REPLAY result, the
+completion of the last mode change, and the cycle after the last skipped one. The
+specification raises the request in the next cycle. The test allows one more
+cycle, because the ports do not show which cycle the unit takes as the first
+one of a waiting load.
+
+The store buffer itself is not visible. A mode write counts as arriving with a
+full store buffer when the stores that have committed but not completed need at
+least 8 line entries. The checker keeps those stores in SSN order with their
+lines and counts one entry for each run of stores to one line, and a second
+entry for a store that crosses a line boundary, because only neighbouring
+stores to one line coalesce. This is a lower bound on the entries in use only
+if each of those stores has left the store queue. The directed tests make that
+likely by sending 12 stores to missing lines, whose drain waits for the L2.
+``top_ssbf_resize_replay`` and ``top_way_disable_replay`` fail unless at least
+one write arrives during replay with 8 or more such entries.
 
 Every counter is read through the CSR port each 900 cycles (250 in
 ``top_counters``) and at the end of the test, and compared with the test's own
@@ -518,7 +566,8 @@ Counter        Count kept by the test
 ``cnt_rflt``   rises with kind FAULT
 ``cnt_rref``   rises with kind REFETCH
 ``cnt_roll``   cycles with ``s_ckpt_rb_valid`` high
-``cnt_flsh``   64 for every way that a write disables, at most that in the middle
+``cnt_flsh``   64 for every way that a write disables, at most that in the middle.
+               A way enabled again under its walk lowers the low end by 64
 ============== ===================================================================
 
 The specification leaves these points open, and the mode tests take the
@@ -527,8 +576,11 @@ readings below.
 - The store-buffer drain time at arrival is measured as above.
 - A write that changes ``SSBF_SIZE``, ``SSBF_HASH`` or both makes one
   conservative reset.
-- The flush has no bound of its own, so the tests only wait for it to end. The
-  agent sends no further write until ``FLUSH_BUSY`` has fallen.
+- The flush has no bound of its own, so the tests only wait for it to end. Apart
+  from a write under the walk, the agent sends no further write until
+  ``FLUSH_BUSY`` has fallen.
+- A walk that a later write stops may have sent any number of its requests, so
+  ``cnt_flsh`` is checked against a range in that case.
 - A write sent while the core dispatches silent operations before it again
   follows rules 1 and 2, because every older memory operation has committed and
   the checkpoint is opened when dispatch reaches the write.
@@ -591,6 +643,14 @@ Test                        Program and conditions
 ``top_mode_latency``        each kind of change with a full store buffer, with an outstanding
                             miss, and in a polling loop with no memory operation
 ``top_counters``            the mode program with every counter read each 250 cycles
+``top_way_resv``            eight rounds of an LR whose line fills the only enabled way of its
+                            set, then a way disable of that way before the SC, and a load of the
+                            SC's address. Every fourth round enables a second way instead
+``top_way_overlap``         dirty lines in every way of four sets at the end of the walk, a
+                            way disabled and then, under its walk, enabled again or joined by
+                            a second disabled way
+``top_ssbd_miss``           SSBD on, then ten rounds of eight stores to missing lines followed
+                            by four loads of lines that nothing else touches
 ``top_atomic_random``       3,000 operations with AMOs, LR/SC pairs and loops, device loads and
                             stores, fences, SFENCE.VMA and acquire and release flags, with wrong
                             paths, random rollbacks, rollbacks while an operation is performed,
@@ -856,11 +916,15 @@ mode writes under core rules 1 to 3     every mode test                         
 SSBD, prediction off and flush          ``top_mode_random``, ``top_split``,         SSBD loads checked and replayed,
                                         ``top_mode_latency``                        predictions checked off
 DSC off and SPLIT rollbacks             ``top_dsc_off_random``, ``top_split``       SPLIT requests
-SSBF resize or hash during replay with  ``top_ssbf_resize_replay``                  changes during replay, with 8 or
-a full store buffer                                                                 more stores to drain
+SSBF resize or hash during replay with  ``top_ssbf_resize_replay``                  changes during replay with 8
+a full store buffer                                                                 or more store lines to drain
 way disable during replay with a full   ``top_way_disable_replay``                  as above, way flushes
 store buffer
 way disable of dirty ways               ``top_way_dirty``                           lines written back per set
+way disable of a reserved line          ``top_way_resv``                            SCs failed after a way flush,
+                                                                                    SCs that kept their reservation
+mode writes under ``FLUSH_BUSY``        ``top_way_overlap``                         writes under ``FLUSH_BUSY``
+SSBD without an MSHR                    ``top_ssbd_miss``                           probe line requests checked
 MSHR cap                                ``top_mshr_cap``                            cycles under a cap, most open
 design review R7: change latency with   ``top_mode_latency``                        changes with a full store
 a full store buffer, an outstanding                                                 buffer, with a miss, polled
@@ -893,8 +957,7 @@ tests themselves.
 Not covered yet
 ---------------
 
-``top_way_dirty`` holds no reserved LR line while its ways are disabled. No
-faulting or misaligned atomic, and no AMO or SC answered with Error, is
+No faulting or misaligned atomic, and no AMO or SC answered with Error, is
 generated yet. The Spike programs contain no AMO, LR or SC, and the trace reader
 rejects them.
 
