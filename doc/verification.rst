@@ -516,8 +516,9 @@ it dispatches it again. With DSC off at the end of the program, the core opens
 one more checkpoint so that the last one can retire and its stores complete.
 
 The ports show the SPLIT conditions only in part. A re-execution and an
-operation performed at the commit point give no sign at the ports, so the
-request is timed only for a load at the commit point whose last result was
+operation performed at the commit point give no sign at the ports, and a FENCE
+is not timed either, so the request is timed only for a load at the commit
+point whose last result was
 REPLAY with wake COMPLETE, or which has no DATA or FAULT result while SSBD is
 set. The checker skips every cycle in which a rollback request is open, a
 rollback was taken in the last four cycles, or a change is busy. The conditions
