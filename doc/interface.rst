@@ -424,6 +424,8 @@ replay port sends the value once it is there. The load-result port gives the
 final result only if no such rollback came before the result's cycle. When a
 rollback comes after that cycle but before the commit, the core receives the
 same value twice, first on the load-result port and then on the replay port.
+``lq_commit`` passes a silent operation only in a cycle after the replay port
+has sent its value, so the core holds the value before the commit.
 
 A silent SFENCE.VMA raises no REFETCH request, because every younger operation
 has been dispatched again after the flush. A FAULT request for a silent
@@ -440,7 +442,8 @@ Event                                           Cycle
 AMO or SC request to the L1 (``s_at_valid``)    4
 SFENCE.VMA flush of the DTLB                    2
 Final result on the load-result port            L1 answer or flush + 5 (+1)
-``lq_commit`` past the operation                final result + 2
+``lq_commit`` past the operation                final result + 2, or replay
+                                                value + 2 when silent
 REFETCH request (``m_rbq_valid``)               SFENCE.VMA final result + 2
 =============================================== ===========================
 

@@ -76,9 +76,11 @@ module bsk_atomics (
     output wire [    `BSK_XLEN-1:0] m_pr_data,
     output wire                     m_pr_report,
 
-    // LQ execute writes
+    // LQ execute writes and replay results
     input wire [                1:0] exe_valid,
     input wire [2*`BSK_LQ_IDX_W-1:0] exe_lq_idx,
+    input wire [                1:0] rpl_valid,
+    input wire [2*`BSK_LQ_IDX_W-1:0] rpl_lq_idx,
 
     // L1 atomic port
     output wire                      m_at_valid,
@@ -169,6 +171,7 @@ module bsk_atomics (
   reg performed_reg;
   reg silent_reg;
   reg redispatched_reg;
+  reg replayed_reg;
   reg [XLEN-1:0] result_reg;
   reg error_reg;
 
@@ -205,9 +208,16 @@ module bsk_atomics (
   wire written = (state_reg == AT_WRITE) && exe_valid[parity] &&
       (exe_lq_idx[parity*LQI+:LQI] == idx);
 
-  // Finish outside rollback cycles, and fault a silent operation only once it is back in a checkpoint
-  wire finish_ok = (state_reg == AT_FINISH) && !rb_valid &&
-      (!error_reg || !silent_reg || redispatched_reg);
+  // Notice the replay result of the silent copy
+  wire replay_seen = (rpl_valid[0] && rpl_lq_idx[0+:LQI] == idx) ||
+      (rpl_valid[1] && rpl_lq_idx[LQI+:LQI] == idx);
+
+  // Finish outside rollback cycles, and end a silent operation only once the core has it again
+  // A silent operation commits after the replay port has sent its value, so the
+  // core holds the value before lq_commit passes it. It faults once it is back
+  // in a checkpoint.
+  wire silent_ready = error_reg ? redispatched_reg : replayed_reg;
+  wire finish_ok = (state_reg == AT_FINISH) && !rb_valid && (!silent_reg || silent_ready);
   wire finish_error = finish_ok && error_reg;
   wire finish_commit = finish_ok && !error_reg;
 
@@ -280,18 +290,22 @@ module bsk_atomics (
       performed_reg    <= 1'b0;
       silent_reg       <= 1'b0;
       redispatched_reg <= 1'b0;
+      replayed_reg     <= 1'b0;
     end else if (state_reg == AT_IDLE) begin
       performed_reg    <= 1'b0;
       silent_reg       <= 1'b0;
       redispatched_reg <= 1'b0;
+      replayed_reg     <= 1'b0;
     end else begin
       if (state_reg == AT_ORDER && order_done && !squashed) performed_reg <= 1'b1;
       if (finish_ok) performed_reg <= 1'b0;
       if (covered && performed_reg) begin
         silent_reg       <= 1'b1;
         redispatched_reg <= 1'b0;
-      end else if (redispatch_seen && silent_reg) begin
-        redispatched_reg <= 1'b1;
+        replayed_reg     <= 1'b0;
+      end else begin
+        if (redispatch_seen && silent_reg) redispatched_reg <= 1'b1;
+        if (replay_seen && silent_reg) replayed_reg <= 1'b1;
       end
     end
   end

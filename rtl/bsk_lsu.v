@@ -1088,6 +1088,8 @@ module bsk_lsu (
       .m_pr_report     (pr_report),
       .exe_valid       (exe_valid),
       .exe_lq_idx      (exe_lq_idx),
+      .rpl_valid       (m_rpl_valid),
+      .rpl_lq_idx      (m_rpl_lq_idx),
       .m_at_valid      (at_valid),
       .m_at_ready      (at_ready),
       .m_at_kind       (at_kind),

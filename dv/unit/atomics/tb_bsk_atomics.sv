@@ -124,6 +124,8 @@ module tb_bsk_atomics;
   logic [63:0] pr_data;
   logic pr_report;
   logic [1:0] exe_valid;
+  logic [1:0] rpl_valid;
+  logic [2*LQI-1:0] rpl_lq_idx;
   logic [2*LQI-1:0] exe_lq_idx;
   logic at_valid;
   logic at_ready;
@@ -201,6 +203,8 @@ module tb_bsk_atomics;
       .m_pr_report     (pr_report),
       .exe_valid       (exe_valid),
       .exe_lq_idx      (exe_lq_idx),
+      .rpl_valid       (rpl_valid),
+      .rpl_lq_idx      (rpl_lq_idx),
       .m_at_valid      (at_valid),
       .m_at_ready      (at_ready),
       .m_at_kind       (at_kind),
@@ -346,6 +350,7 @@ module tb_bsk_atomics;
   logic [3:0] pipe_write[2];
   logic [LQI-1:0] pipe_idx[2][4];
   int results;
+  int writes;
   bit result_fault;
   bit result_report;
   logic [3:0] result_cause;
@@ -365,6 +370,7 @@ module tb_bsk_atomics;
         pipe_idx[p][0] <= pr_lq_idx;
         for (int s = 1; s < 4; s++) pipe_idx[p][s] <= pipe_idx[p][s-1];
         exe_valid[p] <= pipe_write[p][2];
+        if (pipe_write[p][2]) writes <= writes + 1;
         exe_lq_idx[LQI*p+:LQI] <= pipe_idx[p][2];
         pr_ready[p] <= fast || $urandom_range(3) != 0;
         if (pr_valid[p] && pr_ready[p]) begin
@@ -536,6 +542,9 @@ module tb_bsk_atomics;
     logic [CKW-1:0] new_ckpt = op.ckpt + 4'd3;
     int requests_before = l1_requests;
     int results_before;
+    int writes_before = writes;
+    int lane;
+    bit replay_sent = 0;
     int waited;
 
     // Older stores still to complete, operand not yet in the SQ
@@ -588,6 +597,18 @@ module tb_bsk_atomics;
         begin
           repeat ($urandom_range(6)) @(negedge clk);
           redispatch(op, new_ckpt, cur_ptr);
+          // Send the value on the replay port once the LQ holds it
+          if (!expect_error) begin
+            while (writes == writes_before) @(negedge clk);
+            repeat ($urandom_range(3) + 1) @(negedge clk);
+            if (commit) fail("silent operation committed before the replay port could send it");
+            lane = $urandom_range(1);
+            rpl_valid[lane] = 1'b1;
+            rpl_lq_idx[lane*LQI+:LQI] = cur_ptr[LQI-1:0];
+            replay_sent = 1;
+            @(negedge clk);
+            rpl_valid = 2'b00;
+          end
         end
       join_none
     end
@@ -613,6 +634,9 @@ module tb_bsk_atomics;
     if (result_report != (mode != 2 || result_cycle <= rollback_cycle))
       fail("result reported to the core after the rollback");
 
+    if (mode == 2 && !expect_error && !replay_sent)
+      fail($sformatf("silent operation committed before its replay value, silent %0b replayed %0b",
+                     u_dut.silent_reg, u_dut.replayed_reg));
     if (expect_error) begin
       if (!rbq_valid || rbq_kind != `BSK_RBQ_FAULT || commit)
         fail("error did not raise a fault request");
@@ -688,6 +712,7 @@ module tb_bsk_atomics;
     logic [47:0] base = 48'h0000_8000_1000;
 
     start = 0;
+    rpl_valid = 2'b00;
     rb_valid = 0;
     rbq_held = 0;
     disp_fire = 0;
