@@ -780,7 +780,10 @@ The unit gives a stronger model than RVWMO: loads appear to execute in program
 order and stores become visible in program order. An own store enters the
 coherence order when its bytes are written into the L1 (or, uncached, when the
 WriteAck arrives). That happens after ``ssn_verify`` passes the store and no later
-than ``ssn_complete`` passing it. The value of every committed load is the value
+than ``ssn_complete`` passing it. An AMO or a successful SC is the exception. It
+enters the coherence order when the L1 performs it, after every older store has
+completed and before ``ssn_verify`` passes it, and no other own store enters in
+between. The value of every committed load is the value
 that an in-order re-execution would read at one instant between the instant of
 the previous committed load and the cycle in which ``lq_commit`` passes it. That
 value is, byte by byte, the youngest older own store whose bytes are not yet in
