@@ -616,6 +616,13 @@ the cycle from which every new operation sees the new mode and ``status`` shows
 it. It completes within the store-buffer drain time at its arrival plus 64
 cycles.
 
+A new MSHR is allocated only while fewer than ``MSHR_CAP`` are in use, counting
+uncached accesses and entries whose fill wake has not yet been sent. A cap below
+the number in use lets those misses finish and blocks every new allocation
+until the count falls below it. A load refused by the cap replays with wake
+MSHR, a refused drain or atomic lookup retries, and a refused ownership hint is
+dropped.
+
 Cluster port
 ------------
 
@@ -708,9 +715,11 @@ Ordering and flow control:
   back to back, beat 0 first.
 - The L1 accepts every response outside reset. The L2 sinks the writeback
   channel without waiting on the request channel.
-- The L1 may hold off a snoop (``s_csnp_ready`` low) for a bounded time while the
-  line is locked by the store drain or an atomic. It answers snoops in the order
-  they were accepted.
+- The L1 may hold off a snoop for a bounded time while the line is locked by the
+  store drain or an atomic, or while the line is reserved (see Fences and
+  atomics). A held snoop is accepted, and ``s_csnp_ready`` stays low for later
+  snoops until it is answered. The L1 answers snoops in the order they were
+  accepted.
 - The L2 never sends a snoop for a line to the L1 while a response of that line
   to the L1 is still to be sent. A snoop sent after the last beat of such a
   response reaches the L1 after that beat.
@@ -768,6 +777,33 @@ CleanUnique answered with Data while the line   The line is invalidated with an 
 is still present                                refilled in the same way.
 Drain lane waiting on a ReadShared that ends    The lane sends its own ReadUnique. Only an Error
 in Error                                        on an ownership request is a bus error.
+Snoop to a line locked by an AMO or SC          Held until the atomic's write and release, then
+                                                answered with the new data. The lookup goes
+                                                through no later than 14 cycles after the
+                                                grant.
+Snoop to the reserved line within 64 cycles     Held until the SC to the line completes, the
+of the reservation being set                    reservation is cleared, or 64 cycles have
+                                                passed since the set, whichever comes first.
+                                                The lookup then clears the reservation.
+Snoop to the reserved line after the hold       Looked up at once. Invalidate and Downgrade
+                                                both clear the reservation, hit or miss.
+SC and a snoop of its line in one cycle         Cannot meet. The SC decides at its grant, when
+                                                the line is already locked, so a snoop looked up
+                                                before the grant fails the SC and a later one
+                                                waits for the SC's write.
+Eviction or way-disable flush of the reserved   The reservation is cleared by the line's SSBF
+line                                            event. A line event in the cycle of
+                                                ``s_resv_set`` drops the set.
+SC whose reservation is valid but whose line    The SC fails, even if the line comes back before
+is found absent by its lookup                   the grant, because another agent may have
+                                                written the line unseen.
+SC to a Shared line with a valid reservation    CleanUnique. The SC succeeds if the reservation
+                                                is still valid at the grant. An Invalidate
+                                                before the UpgradeAck clears it, so the
+                                                Data that follows ends in a failed SC.
+Error on the ReadUnique or CleanUnique of an    ``m_at_done_error`` with nothing written. An SC
+AMO or SC                                       also clears the reservation.
+Error on a ReadNoSnoop                          ``m_at_done_error`` with data zero.
 =============================================== ==============================================
 
 The outcomes in this table are checked by the cluster protocol model (``make
@@ -779,11 +815,11 @@ Memory ordering
 The unit gives a stronger model than RVWMO: loads appear to execute in program
 order and stores become visible in program order. An own store enters the
 coherence order when its bytes are written into the L1 (or, uncached, when the
-WriteAck arrives). That happens after ``ssn_verify`` passes the store and no later
-than ``ssn_complete`` passing it. An AMO or a successful SC is the exception. It
-enters the coherence order when the L1 performs it, after every older store has
-completed and before ``ssn_verify`` passes it, and no other own store enters in
-between. The value of every committed load is the value
+WriteAck arrives). For a store that happens after ``ssn_verify`` passes it and no
+later than ``ssn_complete`` passing it. An AMO or a successful SC is written into
+the L1 while it is performed, before ``ssn_verify`` passes it, and a snoop can
+carry its bytes to another agent before it commits. An operation that has
+written always commits, so the write is never undone. The value of every committed load is the value
 that an in-order re-execution would read at one instant between the instant of
 the previous committed load and the cycle in which ``lq_commit`` passes it. That
 value is, byte by byte, the youngest older own store whose bytes are not yet in
@@ -824,13 +860,36 @@ drain in program order.
 
 AMO and SC are performed at the commit point after every older store has
 completed, with the line held in M and locked against snoops. An AMO returns the
-old value. An SC succeeds when the reservation is valid and the line is still in
-M or E. A failed SC completes its SSN without writing. LR is verified like a
+old value. A failed SC completes its SSN without writing. LR is verified like a
 load, obtains its line with ownership and sets the reservation on its 64-byte
-line when it commits. A snoop to a reserved line is held off for at most 64
-cycles. A misaligned LR, SC or AMO raises an address-misaligned fault. A load
-predicted to forward from an AMO or SC never forwards and replays with wake
-COMPLETE.
+line when it commits. A misaligned LR, SC or AMO raises an address-misaligned
+fault. A load predicted to forward from an AMO or SC never forwards and replays
+with wake COMPLETE.
+
+The reservation is held in the L1 as a valid bit and a line address. It is set
+by an LR's commit and cleared by any of these:
+
+- an SC, whatever its outcome;
+- an Invalidate or Downgrade snoop of the line, whether the line is present or
+  not;
+- an eviction or way-disable flush of the line;
+- a clear from the core (``s_resv_clear``).
+
+An SC succeeds when the reservation is valid for its line when the SC starts,
+the SC's ownership lookup never finds the line absent, and the reservation is
+still valid when the line is granted in M. A line held in M or E is granted at
+once. A line held in S is upgraded with CleanUnique first. Every other SC fails
+at once, without a request.
+
+For 64 cycles after the reservation is set, the L1 holds off a snoop of the
+reserved line, so that a constrained LR/SC loop succeeds against a contending
+agent. The hold ends early when the reservation is cleared. The snoop is then
+looked up within three cycles.
+
+The L1 holds the line lock of an AMO or a successful SC for at most 12 cycles,
+from the grant to the release. The word is read in the cycle after the grant or
+up to two cycles later behind a fill, the ALU result is registered one cycle
+later, and the write takes priority over loads in the bank.
 
 The core side sets the reservation (``s_resv_set``) in the cycle after an LR
 commits. It clears it (``s_resv_clear``) in the cycle after each of these events,
@@ -1113,6 +1172,17 @@ Flush of a line while a load reads it            The load is cancelled and repla
                                                  NOW, as on any set change.
 ================================================ ============================================
 
+L1 atomic port
+``````````````
+
+The atomics unit hands one AMO, SC or uncached load at a time to the L1, at the
+commit point, when every older store has completed. The store buffer is then
+empty, and the L1 performs the AMO or SC on drain lane 0 (ownership request,
+grant and lock), then reads the word, computes, writes both data copies and
+releases the line. An uncached load goes through an uncached MSHR as exactly one
+ReadNoSnoop.
+
+========================== ====== ============== ==============================
 SSBF
 ````
 

@@ -19,11 +19,17 @@ File                               Contents
 ``dv/tb/bsk_tb_pkg.sv``            knobs of each test, the operation record, modulo compares
 ``dv/tb/core/bsk_core_if.sv``      core-side port bundle used by the core model
 ``dv/tb/core/bsk_core_pkg.sv``     program generator and core model
+``dv/tb/core/bsk_core_atomic.svh`` atomics, uncached loads and SFENCE.VMA in the generator and
+                                   the core model, directed atomics programs
 ``dv/tb/ref/bsk_vm_pkg.sv``        translation contexts, test page tables and PMP regions,
                                    expected translation and fault of an access
 ``dv/tb/ref/bsk_ref_pkg.sv``       reference model, memory observer, scoreboard
+``dv/tb/ref/bsk_atomic_ref.svh``   AMO results and the LR/SC reservation rule
 ``dv/assert/bsk_lsu_ports_sva.sv`` bound assertions and cover points on the core-side ports
+``dv/tb/core/bsk_spike_trace.svh`` Spike image and trace reader, replay program, Spike checks
 ``dv/top/test.mk``                 the registered top-level tests
+``dv/tests/cases/spike/``          RV64 programs for Spike, start-up code and linker script
+``scripts/spike_trace.sh``         builds one program and records its Spike trace
 ================================== ===========================================================
 
 The cluster and walker ports are checked by ``bsk_cluster_sva`` and by the L2
@@ -68,8 +74,8 @@ share of accesses is misaligned, and some cross a line or a page. PCs repeat
 every 64 operations so that the forwarding predictor can train. Some tests add
 FENCE operations with random predecessor and successor sets, aligned stores to
 the device page at ``0x0100_0000`` in the I/O range, or accesses to lines that
-the L2 answers with Error. Uncached loads, LR, SC, AMO and SFENCE.VMA are not
-generated, because the unit that performs them is not built yet.
+the L2 answers with Error. The atomics tests add AMOs, LR/SC pairs and loops,
+uncached loads and SFENCE.VMA, which are described in their own section below.
 
 The core model dispatches up to three slots per cycle (two LQ, one SQ) in
 program order and respects ``s_disp_ready``. It places checkpoint markers at
@@ -198,6 +204,71 @@ rollback request takes the value that the replay port delivers for it after the
 rollback instead. A committed load waits 16 cycles for such a request before its
 value is checked.
 
+Atomics, uncached loads and SFENCE.VMA
+--------------------------------------
+
+The generator draws AMOs of every function in W and D form, LR/SC pairs, device
+loads of every size from the page at ``0x0100_0000``, and SFENCE.VMA with random
+flags. Atomics use aligned addresses in the hot lines, so that other agents
+write the reserved lines. The acquire and release flags are drawn at random and
+sent in ``s_disp_aux`` bits 5 and 4. Half of the LR/SC pairs are loops. A loop SC
+holds the horizon until its result arrives, and a failed SC sends the core back
+to the checkpoint that it opens right after the SC. The program then runs the
+LR and SC again before the rest of the program. The core also opens a
+checkpoint right after every SFENCE.VMA (core rule 2) and answers a REFETCH
+request with a rollback to the checkpoint it names.
+
+An AMO, SC or LR is issued on the load port of its LQ parity with its address in
+``s_ld_base`` and a zero immediate. The AMO or SC operand goes to the store-data
+port. SFENCE.VMA carries rs1 in ``s_ld_base`` and rs2 in ``s_ld_asid``. These
+operations take no prediction. The core expects a DEFER result for an AMO, SC,
+SFENCE.VMA and uncached load, and a later DATA or FAULT on the same port.
+
+The core follows ``m_cmt_performed``. An operation that a rollback squashes after
+it was performed is kept aside. Its value may then arrive on the load-result
+port or on the replay port of its silent copy, and both must agree. The core
+treats its commit as if no rollback had happened.
+
+The reference model adds these rules:
+
+======================================= ==========================================================
+Operation                               Expected behaviour
+======================================= ==========================================================
+AMO                                     returns the old value (sign-extended for W) and writes the
+                                        function of the old value and the operand (low 32 bits for
+                                        W). The old value is checked like a load. When the write
+                                        becomes memory, memory must still hold the old value.
+LR                                      checked like a load. Its commit sets the reservation on its
+                                        64-byte line.
+SC                                      returns 0 or 1. A success needs a reservation on the same
+                                        line, no rollback, rollback request or bus error after the
+                                        LR's commit and before the SC is performed, and no
+                                        other-agent write to that line between the LR's commit and
+                                        the cycle the SC's bytes became memory. Every SC clears the
+                                        reservation. A failed SC completes its SSN and writes no
+                                        byte. Evictions also clear the reservation unseen, so only
+                                        successes are checked.
+uncached load                           checked like a load against device memory. Exactly one
+                                        ReadNoSnoop, sent while ``lq_commit`` sits at the load, with
+                                        its address and size.
+SFENCE.VMA                              result 0, then a REFETCH request to the checkpoint whose mark
+                                        follows it. Younger accesses must use the new translation.
+======================================= ==========================================================
+
+The L1 can show the bytes of an AMO or SC in a SnoopData or Writeback before its
+result reaches the core. The reference model holds such a write until the result
+is known, and the write must then carry the new bytes. It becomes a memory
+version at the cycle it was seen, ahead of any later other-agent write. When a
+rollback has passed a performed AMO or SC, its value can reach the replay port
+after its SSN has committed and completed. The model then enters its bytes at
+the completion cycle.
+
+Interrupts are modelled as rollbacks. They are never sent while
+``m_cmt_performed`` is high (core rule 5). In ``top_uc_irq`` one interrupt comes
+when a device load sits at ``lq_commit`` with its DEFER result but is not yet
+performed, and another in the cycle after ``lq_commit`` has passed a performed
+device load. Each goes to the youngest checkpoint at or before the load.
+
 Checks
 ------
 
@@ -245,6 +316,27 @@ CSR reset values, writes, error on unknown       ``tb_top`` (``top_csr_regs``)
 addresses
 payload stable while ``valid`` is high and       ``bsk_lsu_ports_sva``
 ``ready`` low, no transfer in reset
+AMO old value, AMO written value and atomicity   reference model and scoreboard
+SC success only when the reservation allows it,  reservation model
+and a failed SC writes nothing
+DEFER only for operations performed at commit,   core model
+and a final result for each
+performed only at ``lq_commit`` with every older core model
+store complete, and seen performed before commit
+exactly one ReadNoSnoop per uncached load, only  core model and ``tb_top``
+at the commit point
+no store younger than a performed operation      core model
+commits before it
+REFETCH names the checkpoint and position right  core model
+after SFENCE.VMA
+LR with rl commits only once ``ssn_complete``    core model
+has reached its ``ssn_older``
+``ssn_complete`` reaches an AMO or SC when       core model
+``ssn_verify`` does
+``cnt_load`` counts every LQ operation that      ``tb_top``
+``lq_commit`` passes (atomics tests)
+a snoop of a reserved line is answered in time   ``tb_top`` (``top_sc_stolen``)
+LR/SC loop succeeds within 8 attempts            core model
 ================================================ ==================================================
 
 At the end of a test the core model waits until every operation has committed
@@ -292,6 +384,15 @@ reading below.
   context switch.
 - PMP follows the privileged architecture: the lowest-numbered entry that
   matches any byte of a part decides, and it must match every byte of the part.
+- The acquire and release flags of atomics change no result.
+- A snoop of a reserved line is answered at most 80 cycles after it is
+  accepted, which is the specification's 64 cycles plus 16 for the lookup and
+  the writeback channel.
+- A rollback or rollback request is taken to clear the reservation only when it
+  comes at least one cycle after the LR's commit is seen and two cycles before
+  ``m_cmt_performed`` is seen for the SC.
+- A ReadNoSnoop carries the physical address of the first byte and the size of
+  the load.
 
 Tests
 -----
@@ -337,6 +438,30 @@ Test                        Program and conditions
 ``top_reset_busy``          reset while most MSHRs wait for a 300-cycle L2, traffic in the first
                             cycle after it
 ``top_s1_cross``            second review case S1 in six rounds, described below
+``top_atomic_random``       3,000 operations with AMOs, LR/SC pairs and loops, device loads and
+                            stores, fences, SFENCE.VMA and acquire and release flags, with wrong
+                            paths, random rollbacks, rollbacks while an operation is performed,
+                            and other agents writing the hot lines
+``top_sc_stolen``           six LR/SC loops whose SC is held until another agent has written the
+                            reserved line, then a younger load of the SC's address
+``top_lrsc_contend``        24 LR/SC loops on one line while another agent writes it every 40 to
+                            80 cycles
+``top_amo_snoop``           24 AMOs of every function, each met by an other-agent write to its
+                            doubleword 0 to 7 cycles after it reaches the commit point, or 0 to 3
+                            cycles after it is performed in every other round
+``top_uc_irq``              eight device loads behind a 300-cycle L2, each with an interrupt
+                            just before it is performed and another just after it commits
+``top_uc_error``            device loads answered with Error, each followed by a store and a load
+``top_sfence_walk``         Sv39 page remapped twice, a missing store ahead of SFENCE.VMA (all,
+                            then by address), younger loads and stores to the remapped page and a
+                            load whose walk is still in flight at the flush
+``top_amo_miss_sbfull``     an AMO to a missing line behind twelve committed stores to missing
+                            lines, in three rounds
+``top_amo_fwd``             a trained loop of store, amoadd and load of one address, then eight SCs
+                            that fail after a steal with a younger load of the same address
+``top_uc_rollback``         rollbacks while a device load, an AMO or an SC is performed and its
+                            result outstanding
+``top_spike_*``             RV64 programs replayed from their Spike traces, described below
 =========================== ========================================================================
 
 ``top_s1_cross`` first owns six lines and reads a flag line. Each round then
@@ -346,6 +471,163 @@ line. Once the store has committed, the other agent writes those bytes and then
 the flag, and only then may the core issue a second load of the flag, which
 lies between the store and the first load. The first load must return the other
 agent's bytes.
+
+Spike reference programs
+------------------------
+
+For single-hart behavior Spike is the independent reference. The programs in
+``dv/tests/cases/spike/`` are compiled and run on Spike when their test runs, and
+the core model replays the commit trace through the unit. Nothing that the flow
+generates is committed.
+
+Tools
+~~~~~
+
+================================= ================================================ ======================
+Tool                              Package                                          Installed by
+================================= ================================================ ======================
+``riscv64-unknown-elf-gcc``,      Debian ``gcc-riscv64-unknown-elf`` (no C         ``.ci/run``
+``riscv64-unknown-elf-objcopy``   library, so the programs are freestanding)
+``dtc``                           Debian ``device-tree-compiler``, which Spike     ``.ci/run``
+                                  calls to build its device tree
+``spike``                         PyPI ``spike`` 0.0.5.dev20 ("Python Bindings of  ``make spike-install``
+                                  Spike RISC-V ISA Simulator"), whose wheel ships
+                                  the simulator binary
+================================= ================================================ ======================
+
+``make spike-install`` creates a virtual environment in ``build/venv`` and
+installs the pinned package there. ``.ci/run`` calls it after the Debian
+packages.
+
+Running a Spike test
+~~~~~~~~~~~~~~~~~~~~
+
+You run a program with ``make run-top_spike_<name>``. The rule first calls
+``scripts/spike_trace.sh``, which writes ``program.elf``, ``image.hex`` and
+``trace.log`` into ``build/spike/top_spike_<name>/``. The program is built from
+``crt.S`` and its source with
+``-march=rv64gc -mabi=lp64d -mcmodel=medany -O2 -ffreestanding -nostdlib`` and
+linked by ``link.ld`` at ``0x8000_0000``, the start of cacheable memory in the
+PMA table. ``image.hex`` is the objcopy Verilog dump of the program with
+``.bss`` turned into zeroed data, because Spike starts from zeroed memory. Spike
+is then run as::
+
+    spike --isa=rv64gc_zicclsm -m0x80000000:0x100000 --log-commits program.elf
+
+``-m`` gives the program 1 MiB at ``0x8000_0000``, and ``--log-commits`` writes
+the trace to standard error. A missing tool, a compile error, a non-zero exit
+of Spike or an empty trace sets the test's status to ``SPIKE-FAIL``, which
+``make test`` counts as a failure.
+
+Note that this Spike traps on every misaligned load and store unless the ISA
+string contains Zicclsm, and it has no ``--misaligned`` option. With
+``_zicclsm`` it performs misaligned and page-crossing accesses itself and logs
+each one once, at its own address. No trap handler emulates them, so every
+misaligned instruction of a program reaches the unit as one misaligned
+operation.
+
+``crt.S`` sets ``mtvec`` and the stack, calls ``main`` and writes
+``(return value << 1) | 1`` to ``tohost``. Spike's host interface then stops
+and exits with the return value, so a program must return 0. A trap writes
+``mcause + 0x100`` instead, which makes Spike exit non-zero. The trace begins
+with five commits of Spike's boot ROM at ``0x1000`` and ends with up to 5,000
+commits of the spin loop after the ``tohost`` store, because the host interface
+polls only that often. The reader skips the boot ROM up to the first commit at
+``0x8000_0000``. The spin loop holds no memory access.
+
+Trace reader and replay
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The test is ``+test=random`` with its own seed, plus ``+spike=<directory>``.
+``bsk_spike_trace.svh`` reads the image and the trace. Every trace line must
+read ``core 0: <privilege> <pc> (<instruction>)`` followed by register writes
+(``x``, ``f``, ``c`` and ``v`` names) and ``mem`` items. The reader decodes the
+instruction, compressed forms included, for its size, sign and destination
+register. The test fails on any of these:
+
+- a line that does not have that form, or an item that does not parse;
+- a load without exactly one read and its register write, or a store without
+  exactly one write whose printed width matches its size;
+- a memory item on any other instruction;
+- a floating-point load or store, an AMO, LR or SC;
+- a commit or an access outside the program's 1 MiB;
+- a PC that commits two different instructions;
+- a trace that never reaches ``0x8000_0000`` or has no memory instruction.
+
+Each load, store and FENCE of the trace becomes one operation of the program, in
+trace order, with Spike's PC, address, size, sign and store data. A FENCE takes
+its predecessor and successor sets from the instruction. Immediates and base
+values are drawn as in the random programs. The image is written into memory
+as setup data before traffic starts.
+
+Everything else runs as in ``top_random``. Loads issue out of order, wrong paths
+dispatch random operations to the lines that the program stores to and are
+squashed, the core rolls back to random checkpoints, and committed loads come
+back through silent replay. Other agents only read (``+l2_agent_write_pct=0``),
+so that memory holds what Spike saw while their snoops still reach the L1. The
+cycle limit is 400,000.
+
+Spike checks
+~~~~~~~~~~~~
+
+These run beside every check of the top-level testbench.
+
+================================================ ==================================================
+Check                                            When
+================================================ ==================================================
+committed value equals Spike's write to ``rd``   as the scoreboard takes the load (a load to
+                                                 ``x0`` has only the scoreboard check)
+every load of the trace commits                  at the final counter read
+memory equals the image with every store of the  at the final counter read, after every line has
+trace applied in order                           been read back from the L1
+================================================ ==================================================
+
+Programs
+~~~~~~~~
+
+=========================== ================= ===================================================== ============
+Test                        Source            Contents                                              Memory
+                                                                                                    instructions
+=========================== ================= ===================================================== ============
+``top_spike_widths``        ``widths.S``      every load width, signed and unsigned, at aligned     1,319
+                                              offsets and at each of 17 offsets across a page
+                                              boundary, stores of every width across line and page
+                                              boundaries read back at once, compressed loads and
+                                              stores, loads to ``x0``, ``fence w,r`` and
+                                              ``fence rw,rw``
+``top_spike_copy``          ``copy.c``        fill and copy loops at every relative alignment,      10,966
+                                              overlapping forward copies, signed sums of the copy
+``top_spike_list``          ``list.c``        96-node shuffled linked list walked six times, with   5,080
+                                              field updates and every third node unlinked
+``top_spike_recursion``     ``recursion.c``   recursion 24 deep with a byte array and three words   7,911
+                                              in every frame, and a Fibonacci call tree
+``top_spike_alias16``       ``alias.c``       aliasing loop over 16 doublewords, seed ``0x16``      9,819
+``top_spike_alias32``       ``alias.c``       the same over 32 doublewords, seed ``0x3203``         9,835
+``top_spike_alias64``       ``alias.c``       the same over 64 doublewords, seed ``0x64c7``         9,867
+=========================== ================= ===================================================== ============
+
+The aliasing loop runs 700 rounds. Each round steps a 64-bit LCG and uses its
+bits for the offsets of six stores (``sd``, ``sh``, ``sb``, two ``sw`` and a
+second ``sd``) and eight loads (``lb``, ``lbu``, ``lh``, ``lhu``, ``lw``,
+``lwu`` and two ``ld``) in a pool of ``GRANULES`` doublewords. Half of the
+accesses take any alignment. Six loads read from 6 bytes below to 9 bytes above
+the address of a store of the same round or of the round before, and the other
+two read anywhere in the pool, so loads read bytes of recent stores at short and
+varying distances. Inline assembly fixes the width and sign of every access.
+
+Measurements of the aliasing programs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The aliasing tests add ``+spike_measure`` and print two ``MEASURE:`` lines,
+neither of which fails the test:
+
+- ``loads behind a store not complete at issue: <k> of <m> (<p>%)`` counts the
+  committed loads that read at least one byte whose youngest older store had an
+  SSN above ``m_cmt_ssn_complete`` in the cycle the load last issued;
+- ``re-execution: <n> of <m> committed loads (<p>%), target < 3%`` divides
+  ``cnt_rexe`` by ``cnt_load``, both read through the CSR port at the end.
+
+The re-execution target of the specification is defined on these programs.
 
 Measurements
 ------------
@@ -360,6 +642,7 @@ Line                   Test                    Target
 ``throughput_random``  ``top_stream_random``   reported beside the stream figure
 ``load_to_use_cycles`` ``top_load_to_use``     4 cycles
 ``reexec_rate``        ``top_alias``           under 3% of committed loads
+``re-execution``       ``top_spike_alias*``    under 3% of committed loads
 ====================== ======================= ======================================
 
 Throughput is counted from commits between 40% and 90% of the committed loads,
@@ -410,6 +693,19 @@ error on a read and on an ownership     ``top_bus_error``                       
 request
 reset with MSHRs busy                   ``top_reset_busy``                          ``a_reset_outputs``
 second review S1                        ``top_s1_cross``                            own bytes shown early
+AMO functions, W and D, atomicity       ``top_atomic_random``, ``top_amo_snoop``    snoops while performed
+LR/SC reservation, stolen reservation,  ``top_sc_stolen``, ``top_lrsc_contend``,    failed and successful SCs,
+forward progress                        ``top_atomic_random``                       loop retries
+AMO or SC never forwards (R2)           ``top_amo_fwd``                             failed SCs with a younger load
+SFENCE.VMA refetch (R5), walk across    ``top_sfence_walk``                         refetches, walks open at a flush
+a flush (S5)
+performed and committed apart, error    ``top_uc_error``, ``top_uc_rollback``,      rollbacks while performed,
+result, rollback while performed (R6)   ``top_atomic_random``                       silent performed operations
+interrupts around a performed device    ``top_uc_irq``                              interrupts before and after
+load (S3)
+AMO that misses behind a full store     ``top_amo_miss_sbfull``                     most committed stores ahead of
+buffer                                                                              an AMO
+single-hart programs against Spike      ``top_spike_*``                             (Spike checks)
 ======================================= =========================================== =================================
 
 ``tb_top`` prints the cover counts of the directed tests in ``[tb] covers:``
@@ -423,29 +719,22 @@ tests themselves.
 Not covered yet
 ---------------
 
-LR, SC, AMO, SFENCE.VMA and uncached loads are not driven, because the atomics
-and ordering unit is not built. Mode changes under traffic, with their SPLIT
-rollbacks under DSC off, are not driven either. Spike traces are not replayed
-yet.
+Mode changes under traffic, with their SPLIT rollbacks under DSC off, are not
+driven. No faulting or misaligned atomic, and no AMO or SC answered with Error, is
+generated yet. The Spike programs contain no AMO, LR or SC, and the trace reader
+rejects them.
 
-These cases wait for the atomics and ordering unit, and each becomes a directed
-test when it lands:
+The walker model reads the page tables when it replies, so a walk that started
+before an SFENCE.VMA always returns the new PTE. ``top_sfence_walk`` therefore
+shows that a walk in flight at a flush ends correctly, but it cannot show that
+a stale reply is dropped (second review S5). A PTE store of the core is made
+by the testbench as a direct page-table write, because the page-table pool lies
+outside every PMA region that the core may access.
 
 =========================================== ==============================================
 Case                                        Test to add
 =========================================== ==============================================
-second review S3: an interrupt between a    uncached device load taking 300 cycles, the
-performed operation and its commit, and an  core rolling back before it and again after
-error result on a performed operation       it; an error result followed by a rollback
-second review S5: a walk outstanding across page remapped by a store, SFENCE.VMA while a
-SFENCE.VMA                                  younger load's walk is in flight, refetched
-                                            load must use the new page
-design review R2: forwarding from an AMO    trained amoadd then load loop; SC failing
-or SC                                       after a stolen reservation with a younger load
-design review R5: SFENCE.VMA refetch        remap, SFENCE.VMA, early load and store
-design review R6: performed operations      uncached load with an error response followed
-                                            by a store; rollback while an uncached load,
-                                            AMO and SC are outstanding
 design review R7: mode change latency       each mode with a full store buffer and with
                                             an outstanding miss, and a polling loop
+second review S5 with a stale walk reply    a walker that reads the PTE at the request
 =========================================== ==============================================

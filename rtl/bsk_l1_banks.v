@@ -37,7 +37,14 @@ module bsk_l1_banks (
     input  wire [                     1:0] rmw_busy,
     output reg  [                     1:0] bank_wr_grant,
     output reg  [                     1:0] bank_rd_grant,
-    output wire [         2*`BSK_XLEN-1:0] bank_rd_data
+    output wire [         2*`BSK_XLEN-1:0] bank_rd_data,
+
+    // Atomic word read
+    input  wire                          at_rd_req,
+    input  wire [    `BSK_L1_BANK_W-1:0] at_rd_bank,
+    input  wire [`BSK_L1_WORD_IDX_W-1:0] at_rd_addr,
+    output reg                           at_rd_grant,
+    output wire [         `BSK_XLEN-1:0] at_rd_data
 );
 
   localparam BANKS = `BSK_L1_BANKS;
@@ -62,6 +69,7 @@ module bsk_l1_banks (
   reg [1:0] lane_blocked;
   reg [1:0] rd_copy;
   reg [2:0] lane_free;
+  reg at_rd_copy;
   always @* begin : p_banks
     integer c;
     integer b;
@@ -96,6 +104,15 @@ module bsk_l1_banks (
       end
     end
 
+    // Read the atomic word from a free copy ahead of the loads
+    sel = {29'd0, at_rd_bank};
+    at_rd_copy = maint_use[sel] || drain_use[sel];
+    at_rd_grant = at_rd_req && rst_n && !(at_rd_copy && (maint_use[BANKS+sel] ||
+        drain_use[BANKS+sel]));
+    if (at_rd_grant) begin
+      drain_use[{at_rd_copy, at_rd_bank}] = 1'b1;
+    end
+
     // Give the loads what is left
     for (c = 0; c < 2; c = c + 1) begin
       sel = {29'd0, s_lp_s3_bank[c*BKW+:BKW]};
@@ -120,6 +137,11 @@ module bsk_l1_banks (
               ram_wdata[(c*BANKS+b)*XW+:XW] = bank_wdata[l*XW+:XW];
             end
           end
+        end
+        if (at_rd_grant && (at_rd_copy == c[0]) && (at_rd_bank == b[BKW-1:0])) begin
+          bank_en[c*BANKS+b] = 1'b1;
+          bank_we[c*BANKS+b] = 1'b0;
+          ram_addr[(c*BANKS+b)*AW+:AW] = at_rd_addr;
         end
         if (maint_use[c*BANKS+b]) begin
           bank_en[c*BANKS+b] = 1'b1;
@@ -150,11 +172,16 @@ module bsk_l1_banks (
   reg [1:0] rd_copy_reg;
   reg [2*BKW-1:0] rd_bank_reg;
   reg [2*BKW-1:0] s4_bank_reg;
+  reg at_rd_copy_reg;
+  reg [BKW-1:0] at_rd_bank_reg;
   always @(posedge clk) begin
     rd_copy_reg <= rd_copy;
     rd_bank_reg <= bank_sel;
     s4_bank_reg <= s_lp_s3_bank;
+    at_rd_copy_reg <= at_rd_copy;
+    at_rd_bank_reg <= at_rd_bank;
   end
+  assign at_rd_data = copy_rdata[{at_rd_copy_reg, at_rd_bank_reg}*XW+:XW];
 
   genvar pipe;
   generate

@@ -438,7 +438,7 @@ module bsk_lsu (
   wire [                  1:0] rpl_count;
   wire                         rx_started;
   wire                         vf_mismatch;
-  wire                         l1_miss;
+  wire [                  1:0] l1_miss_count;
 
   // Verify to the atomics unit
   wire                         at_start;
@@ -1152,17 +1152,6 @@ module bsk_lsu (
       .bus_error       (sb_bus_error)
   );
 
-  // Hold the atomic port until the L1 side is in the build
-  // No L1 answers yet, so AMO, SC and uncached loads wait at the commit point.
-  assign at_ready = 1'b0;
-  assign at_done_valid = 1'b0;
-  assign at_done_data = {`BSK_XLEN{1'b0}};
-  assign at_done_error = 1'b0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire at_port_unused = &{1'b0, at_valid, at_kind, at_func, at_addr, at_size, at_data, resv_set,
-                          resv_line, resv_clear};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // L1 data cache with snoop unit
   bsk_l1d u_l1d (
       .clk                (clk),
@@ -1217,6 +1206,19 @@ module bsk_lsu (
       .s_uc_mask          (uc_mask),
       .s_uc_done_valid    (uc_done_valid),
       .s_uc_done_error    (uc_done_error),
+      .s_at_valid         (at_valid),
+      .s_at_ready         (at_ready),
+      .s_at_kind          (at_kind),
+      .s_at_func          (at_func),
+      .s_at_addr          (at_addr),
+      .s_at_size          (at_size),
+      .s_at_data          (at_data),
+      .m_at_done_valid    (at_done_valid),
+      .m_at_done_data     (at_done_data),
+      .m_at_done_error    (at_done_error),
+      .s_resv_set         (resv_set),
+      .s_resv_line        (resv_line),
+      .s_resv_clear       (resv_clear),
       .m_ev_valid         (l1_ev_valid),
       .m_ev_line          (l1_ev_line),
       .m_wake_fill_valid  (m_wake_fill_valid),
@@ -1255,7 +1257,7 @@ module bsk_lsu (
       .m_cwb_addr         (m_cwb_addr),
       .m_cwb_beat         (m_cwb_beat),
       .m_cwb_data         (m_cwb_data),
-      .l1_miss            (l1_miss)
+      .l1_miss_count      (l1_miss_count)
   );
 
   // DTLB, PMP and PMA
@@ -1329,7 +1331,7 @@ module bsk_lsu (
       .ev_silent(rpl_count),
       .ev_pred_miss(pred_miss),
       .ev_ssbf_reset(ssbf_reset_pulse),
-      .ev_l1_miss(l1_miss),
+      .ev_l1_miss(|l1_miss_count),
       .bus_error(sb_bus_error),
       .m_err_irq(m_err_irq)
   );

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # RTL mutants
 # Usage: mutants.sh draw [count] [seed]   add rows to dv/mutants/table.csv
+#        MUTANT_FILES='a.v b.v' limits a draw to a unit's own files
 #        mutants.sh run [id...]           run rows on copies of the tree
 #        mutants.sh record                write the last results into the table
 set -euo pipefail
@@ -208,7 +209,7 @@ draw() {
   local count=${1:-30}
   local seed=${2:-1}
   local files=() candidates next_id control_count file
-  for file in $(grep -E '^rtl/.*\.v$' "$file_list"); do
+  for file in ${MUTANT_FILES:-$(grep -E '^rtl/.*\.v$' "$file_list")}; do
     if [ -n "$(test_of "$file")" ]; then
       files+=("$file")
     fi
