@@ -819,9 +819,10 @@ WriteAck arrives). For a store that happens after ``ssn_verify`` passes it and n
 later than ``ssn_complete`` passing it. An AMO or a successful SC is written into
 the L1 while it is performed, before ``ssn_verify`` passes it, and a snoop can
 carry its bytes to another agent before it commits. An operation that has
-written always commits, so the write is never undone. The value of every committed load is the value
-that an in-order re-execution would read at one instant between the instant of
-the previous committed load and the cycle in which ``lq_commit`` passes it. That
+written always commits, so the write is never undone. The value of every
+committed load is the value that an in-order re-execution would read at one
+instant between the instant of the previous committed load and the cycle in
+which ``lq_commit`` passes it. That
 value is, byte by byte, the youngest older own store whose bytes are not yet in
 the L1, or else memory. Memory is the coherence order of the L2 with the own
 stores that have entered it.
