@@ -893,7 +893,10 @@ up to two cycles later behind a fill, the ALU result is registered one cycle
 later, and the write takes priority over loads in the bank.
 
 The core side sets the reservation (``s_resv_set``) in the cycle after an LR
-commits. It clears it (``s_resv_clear``) in the cycle after each of these events,
+commits, unless the L1 raised a line event (``m_ev_valid``) for the LR's line in
+the commit cycle or in one of the three cycles before it. The LR's value is
+checked up to three cycles before its commit, and the L1 watches the line only
+from the set on. It clears it (``s_resv_clear``) in the cycle after each of these events,
 and a clear wins over an LR that commits in the same cycle:
 
 - a FAULT rollback request, because the core traps;

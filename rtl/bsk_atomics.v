@@ -37,9 +37,11 @@ module bsk_atomics (
     input wire [`BSK_DISP_SLOTS*`BSK_LQ_PTR_W-1:0] disp_lq_ptr,
     input wire [  `BSK_DISP_SLOTS*`BSK_CKPT_W-1:0] disp_slot_ckpt,
 
-    // LR commits from verify
+    // LR commits from verify and L1 line events
     input wire                   lr_commit,
     input wire [`BSK_LINE_W-1:0] lr_line,
+    input wire                   ev_valid,
+    input wire [`BSK_LINE_W-1:0] ev_line,
 
     // Commit, completion and SSBF stamp
     output wire                   commit,
@@ -180,8 +182,10 @@ module bsk_atomics (
   reg [2:0] fetch_wait_reg;
   reg [XLEN-1:0] operand_reg;
 
-  // Held reservation events
+  // Held reservation events and recent line events
   reg rbq_held_last_reg;
+  reg [2:0] ev_recent_valid_reg;
+  reg [`BSK_LINE_W-1:0] ev_recent_line_reg[0:2];
 
   // Decode the operation
   wire is_amo = (op_reg == `BSK_OP_AMO);
@@ -417,6 +421,29 @@ module bsk_atomics (
   wire fault_rise = rbq_held && !rbq_held_last_reg && (rbq_held_kind == `BSK_RBQ_FAULT);
   wire resv_kill = fault_rise || finish_error;
 
+  // Drop the set after a recent event on the LR's line
+  // The LR's value is checked against the SSBF up to three cycles before it
+  // commits, and the L1 only watches the line from the set on, so an event in
+  // between would let an SC succeed over another agent's write.
+  wire lr_line_hit = (ev_valid && ev_line == lr_line) ||
+      (ev_recent_valid_reg[0] && ev_recent_line_reg[0] == lr_line) ||
+      (ev_recent_valid_reg[1] && ev_recent_line_reg[1] == lr_line) ||
+      (ev_recent_valid_reg[2] && ev_recent_line_reg[2] == lr_line);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_recent_valid_reg <= 3'b000;
+    end else begin
+      ev_recent_valid_reg <= {ev_recent_valid_reg[1:0], ev_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    ev_recent_line_reg[0] <= ev_line;
+    ev_recent_line_reg[1] <= ev_recent_line_reg[0];
+    ev_recent_line_reg[2] <= ev_recent_line_reg[1];
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       rbq_held_last_reg <= 1'b0;
@@ -424,7 +451,7 @@ module bsk_atomics (
       m_resv_clear      <= 1'b0;
     end else begin
       rbq_held_last_reg <= rbq_held;
-      m_resv_set        <= lr_commit && !resv_kill;
+      m_resv_set        <= lr_commit && !resv_kill && !lr_line_hit;
       m_resv_clear      <= resv_kill;
     end
   end

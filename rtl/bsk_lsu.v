@@ -1059,6 +1059,8 @@ module bsk_lsu (
       .disp_slot_ckpt  (disp_slot_ckpt),
       .lr_commit       (lr_commit),
       .lr_line         (lr_line),
+      .ev_valid        (l1_ev_valid),
+      .ev_line         (l1_ev_line),
       .commit          (at_commit),
       .commit_store    (at_commit_store),
       .performed       (at_performed),

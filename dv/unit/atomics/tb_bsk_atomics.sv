@@ -95,6 +95,8 @@ module tb_bsk_atomics;
   logic [3*LQP-1:0] disp_lq_ptr;
   logic [3*CKW-1:0] disp_slot_ckpt;
   logic lr_commit;
+  logic ev_valid;
+  logic [41:0] ev_line;
   logic [41:0] lr_line;
   logic commit;
   logic commit_store;
@@ -174,6 +176,8 @@ module tb_bsk_atomics;
       .disp_slot_ckpt  (disp_slot_ckpt),
       .lr_commit       (lr_commit),
       .lr_line         (lr_line),
+      .ev_valid        (ev_valid),
+      .ev_line         (ev_line),
       .commit          (commit),
       .commit_store    (commit_store),
       .performed       (performed),
@@ -718,6 +722,7 @@ module tb_bsk_atomics;
     disp_fire = 0;
     disp_valid = '0;
     lr_commit = 0;
+    ev_valid = 0;
     next_ptr = 9'h1f0;
     next_ssn = SSN'(5);
     ssn_complete = SSN'(4);
@@ -770,6 +775,25 @@ module tb_bsk_atomics;
     ref_resv_valid = 0;
     if (!resv_clear) fail("a FAULT request did not clear the reservation");
     run_op(make_op(`BSK_OP_SC, 4'd0, 2'd3, base + 48'h20), 0, 0);
+    check_memory();
+
+    // A line event up to three cycles before the LR commits drops the set
+    for (int ago = 0; ago < 5; ago++) begin
+      @(negedge clk);
+      ev_valid = 1'b1;
+      ev_line = (base + 48'h40) >> 6;
+      @(negedge clk);
+      ev_valid = 1'b0;
+      repeat (ago) @(negedge clk);
+      lr_commit = 1'b1;
+      lr_line = (base + 48'h40) >> 6;
+      @(negedge clk);
+      lr_commit = 1'b0;
+      if (resv_set != (ago >= 3)) fail($sformatf("LR set %0b with an event %0d cycles before", resv_set, ago));
+    end
+    ref_resv_valid = 1;
+    ref_resv_line = (base + 48'h40) >> 6;
+    run_op(make_op(`BSK_OP_SC, 4'd0, 2'd3, base + 48'h40), 0, 0);
     check_memory();
 
     $display("directed: uncached loads");
