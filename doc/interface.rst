@@ -425,6 +425,8 @@ replay port sends the value once it is there. The load-result port gives the
 final result only if no such rollback came before the result's cycle. When a
 rollback comes after that cycle but before the commit, the core receives the
 same value twice, first on the load-result port and then on the replay port.
+``lq_commit`` passes a silent operation only in a cycle after the replay port
+has sent its value, so the core holds the value before the commit.
 
 A silent SFENCE.VMA raises no REFETCH request, because every younger operation
 has been dispatched again after the flush. A FAULT request for a silent
@@ -441,7 +443,8 @@ Event                                           Cycle
 AMO or SC request to the L1 (``s_at_valid``)    4
 SFENCE.VMA flush of the DTLB                    2
 Final result on the load-result port            L1 answer or flush + 5 (+1)
-``lq_commit`` past the operation                final result + 2
+``lq_commit`` past the operation                final result + 2, or replay
+                                                value + 2 when silent
 REFETCH request (``m_rbq_valid``)               SFENCE.VMA final result + 2
 =============================================== ===========================
 
@@ -987,10 +990,11 @@ coherence order when its bytes are written into the L1 (or, uncached, when the
 WriteAck arrives). For a store that happens after ``ssn_verify`` passes it and no
 later than ``ssn_complete`` passing it. An AMO or a successful SC is written into
 the L1 while it is performed, before ``ssn_verify`` passes it, and a snoop can
-carry its bytes to another agent before it commits. A performed operation always
-commits, so the write is never undone. The value of every committed load is the value
-that an in-order re-execution would read at one instant between the instant of
-the previous committed load and the cycle in which ``lq_commit`` passes it. That
+carry its bytes to another agent before it commits. An operation that has
+written always commits, so the write is never undone. The value of every
+committed load is the value that an in-order re-execution would read at one
+instant between the instant of the previous committed load and the cycle in
+which ``lq_commit`` passes it. That
 value is, byte by byte, the youngest older own store whose bytes are not yet in
 the L1, or else memory. Memory is the coherence order of the L2 with the own
 stores that have entered it.
@@ -1061,7 +1065,10 @@ up to two cycles later behind a fill, the ALU result is registered one cycle
 later, and the write takes priority over loads in the bank.
 
 The core side sets the reservation (``s_resv_set``) in the cycle after an LR
-commits. It clears it (``s_resv_clear``) in the cycle after each of these events,
+commits, unless the L1 raised a line event (``m_ev_valid``) for the LR's line in
+the commit cycle or in one of the three cycles before it. The LR's value is
+checked up to three cycles before its commit, and the L1 watches the line only
+from the set on. It clears it (``s_resv_clear``) in the cycle after each of these events,
 and a clear wins over an LR that commits in the same cycle:
 
 - a FAULT rollback request, because the core traps;
