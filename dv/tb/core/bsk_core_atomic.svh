@@ -510,7 +510,7 @@
 
     // A squashed operation turns out to have been performed in the rollback cycle
     function bsk_tb_op claim_squashed(lqp_t lq_ptr);
-      foreach (squashed[i]) begin
+      for (int i = squashed.size() - 1; i >= 0; i--) begin
         if (squashed[i].lq_ptr == lq_ptr && squashed[i].state == OP_DEFERRED) begin
           bsk_tb_op op = squashed[i];
           squashed.delete(i);
@@ -622,18 +622,25 @@
 
     function void silent_dispatch(bsk_tb_op op);
       if (!op.deferred() || lqp_before(op.lq_ptr, core.vif.m_cmt_lq_ptr)) return;
-      foreach (squashed[i]) begin
-        if (same_op(squashed[i], op)) begin
-          squashed[i].performed = 1;
-          pending.push_back(squashed[i]);
-          squashed.delete(i);
-          break;
+      foreach (pending[i]) begin
+        if (same_op(pending[i], op)) begin
+          silent_performed++;
+          return;
         end
       end
-      foreach (pending[i]) begin
-        if (same_op(pending[i], op) && !pending[i].committed) begin
+
+      // Performed in the cycle of the rollback, so it was put aside as squashed
+      for (int i = squashed.size() - 1; i >= 0; i--) begin
+        if (same_op(squashed[i], op)) begin
+          bsk_tb_op kept = squashed[i];
+          squashed.delete(i);
+          kept.performed = 1;
+          kept.perform_cycle = core.cycle;
+          if (kept.is_amo() || kept.is_sc()) model.rmw_expect(kept);
+          pending.push_back(kept);
           silent_performed++;
-          break;
+          forget_after(kept.prog - 1);
+          return;
         end
       end
     endfunction
@@ -885,6 +892,13 @@
         if (pending[i].committed && (!pending[i].takes_sq() || pending[i].registered))
           pending.delete(i);
       end
+    endfunction
+
+    // No branch is mispredicted ahead of a performed operation, because the
+    // horizon has passed it
+    function bit performed_from(int prog);
+      foreach (pending[i]) if (!pending[i].committed && pending[i].prog >= prog) return 1;
+      return 0;
     endfunction
 
     // A performed operation kept across a rollback is older than the whole window

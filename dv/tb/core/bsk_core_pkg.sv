@@ -776,6 +776,7 @@ package bsk_core_pkg;
 
       // Start a mispredicted branch, its checkpoint at slot 0
       if (!on_wrong_path && !program_done() && ckpts.size() < CkptN - 1 && next_prog > last_committed_prog &&
+          (atomics == null || !atomics.performed_from(next_prog)) &&
           !ctx_pending_at(
               next_prog
           ) && knobs.wrong_path_permille != 0 && $urandom_range(
