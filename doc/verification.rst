@@ -234,7 +234,8 @@ Operation                               Expected behaviour
 AMO                                     returns the old value (sign-extended for W) and writes the
                                         function of the old value and the operand (low 32 bits for
                                         W). The old value is checked like a load. When the write
-                                        becomes memory, memory must still hold the old value.
+                                        becomes memory, memory must still hold the old value. An
+                                        Error on its line gives a FAULT with cause 7 and no write.
 LR                                      checked like a load. Its commit sets the reservation on its
                                         64-byte line.
 SC                                      returns 0 or 1. A success needs a reservation on the same
@@ -458,6 +459,8 @@ Test                        Program and conditions
                             that fail after a steal with a younger load of the same address
 ``top_uc_rollback``         rollbacks while a device load, an AMO or an SC is performed and its
                             result outstanding
+``top_amo_error``           AMOs to lines that the L2 answers with Error, each followed by a store
+                            and a load, with good AMOs between them
 =========================== ========================================================================
 
 ``top_s1_cross`` first owns six lines and reads a flag line. Each round then
@@ -537,8 +540,9 @@ forward progress                        ``top_atomic_random``                   
 AMO or SC never forwards (R2)           ``top_amo_fwd``                             failed SCs with a younger load
 SFENCE.VMA refetch (R5), walk across    ``top_sfence_walk``                         refetches, walks open at a flush
 a flush (S5)
-performed and committed apart, error    ``top_uc_error``, ``top_uc_rollback``,      rollbacks while performed,
-result, rollback while performed (R6)   ``top_atomic_random``                       silent performed operations
+performed and committed apart, error    ``top_uc_error``, ``top_amo_error``,        rollbacks while performed,
+result, rollback while performed (R6)   ``top_uc_rollback``, ``top_atomic_random``  silent performed operations,
+                                                                                    traps
 interrupts around a performed device    ``top_uc_irq``                              interrupts before and after
 load (S3)
 AMO that misses behind a full store     ``top_amo_miss_sbfull``                     most committed stores ahead of
@@ -559,8 +563,8 @@ Not covered yet
 Mode changes under traffic, with their SPLIT rollbacks under DSC off, are not
 driven. Spike traces are not replayed yet. The atomics tests are in the suite
 and stay in the known-issues list until the atomics and ordering unit is merged.
-No faulting or misaligned atomic, and no AMO or SC answered with Error, is
-generated yet.
+No misaligned atomic, no atomic outside cacheable memory and no SC answered
+with Error is generated yet.
 
 The walker model reads the page tables when it replies, so a walk that started
 before an SFENCE.VMA always returns the new PTE. ``top_sfence_walk`` therefore

@@ -292,7 +292,7 @@ package bsk_tb_pkg;
           perf_rollback_pct = 10;
         end
         "sc_stolen", "lrsc_contend", "amo_snoop", "uc_irq", "uc_error", "sfence_walk",
-            "amo_miss_sbfull", "amo_fwd", "uc_rollback": begin
+            "amo_miss_sbfull", "amo_fwd", "uc_rollback", "amo_error": begin
           directed = 1;
           csr_poll = 0;
           rollback_permille = 0;
@@ -304,6 +304,11 @@ package bsk_tb_pkg;
           contend_gap = name == "lrsc_contend" ? 40 : 0;
           if (name == "uc_error") begin
             err_base = 48'h0000_0100_2000;
+            err_load_pct = 1;
+            quiet_on_request = 1;
+          end
+          if (name == "amo_error") begin
+            err_base = 48'h0000_8090_0000;
             err_load_pct = 1;
             quiet_on_request = 1;
           end

@@ -190,7 +190,7 @@ top_s1_cross_PLUSARGS := +test=s1_cross $(TOP_L2_ARGS)
 # The SFENCE.VMA test serves every walk late, so that a walk is in flight when
 # the flush lands.
 TOP_ATOMIC_TESTS := top_atomic_random top_sc_stolen top_lrsc_contend top_amo_snoop top_uc_irq \
-  top_uc_error top_sfence_walk top_amo_miss_sbfull top_amo_fwd top_uc_rollback
+  top_uc_error top_sfence_walk top_amo_miss_sbfull top_amo_fwd top_uc_rollback top_amo_error
 TOP_TESTS += $(TOP_ATOMIC_TESTS)
 $(foreach test,$(TOP_ATOMIC_TESTS),$(eval $(test)_TOP := tb_top))
 $(foreach test,$(TOP_ATOMIC_TESTS),$(eval $(test)_FILES := $(TOP_TB_FILES)))
@@ -206,3 +206,4 @@ top_sfence_walk_PLUSARGS := +test=sfence_walk +seed=66 $(TOP_L2_ARGS)
 top_amo_miss_sbfull_PLUSARGS := +test=amo_miss_sbfull +seed=67 $(TOP_L2_ARGS)
 top_amo_fwd_PLUSARGS := +test=amo_fwd +seed=68 $(TOP_L2_ARGS)
 top_uc_rollback_PLUSARGS := +test=uc_rollback +seed=69 $(TOP_L2_ARGS)
+top_amo_error_PLUSARGS := +test=amo_error +seed=70 $(TOP_L2_ARGS)

@@ -56,6 +56,13 @@
       if (kind == `BSK_OP_AMO) op.aux = 8'($urandom_range(8));
       op.aux[AuxAq] = op.aq;
       op.aux[AuxRl] = op.rl;
+
+      // An Error on the line of an AMO or SC is a store/AMO access fault
+      if (op.bus_error) begin
+        op.bus_error = 0;
+        op.fault = 1;
+        op.cause = `BSK_CAUSE_ST_ACCESS;
+      end
       return op;
     endfunction
 
@@ -367,6 +374,19 @@
         phase_end.push_back(prog.ops.size());
       end
       remap(0);
+    endfunction
+
+    // AMOs whose ReadUnique is answered with Error, each followed by a store and a load
+    function void build_amo_error();
+      for (int round = 0; round < 4; round++) begin
+        logic [63:0] good = 64'h8059_0000 + 64'(64 * round);
+        add_plain(1, 3, good);
+        add(amo(64'h8090_0000 + 64'(64 * round + 8 * round), 2 + round % 2, round));
+        add_plain(1, 3, good + 8);
+        add_plain(0, 3, good);
+        add(amo(good + 16, 3, `BSK_AMO_ADD));
+      end
+      commit_queue();
     endfunction
 
     // Rollbacks while device loads, AMOs and SCs are performed

@@ -86,7 +86,7 @@ package bsk_core_pkg;
         atomics = new(this);
       case (knobs.name)
         "sc_stolen", "lrsc_contend", "amo_snoop", "uc_error", "amo_miss_sbfull", "amo_fwd",
-            "sfence_walk":
+            "sfence_walk", "amo_error":
         atomics = new(this);
         default: ;
       endcase
@@ -101,6 +101,7 @@ package bsk_core_pkg;
           "amo_fwd": atomics.build_amo_fwd();
           "uc_rollback": atomics.build_uc_rollback();
           "sfence_walk": atomics.build_sfence_walk();
+          "amo_error": atomics.build_amo_error();
           default: ;
         endcase
       end
