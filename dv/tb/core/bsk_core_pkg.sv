@@ -18,6 +18,7 @@ package bsk_core_pkg;
   typedef class bsk_atomic_gen;
   typedef class bsk_atomic_core;
   typedef class bsk_core_model;
+  `include "dv/tb/core/bsk_spike_trace.svh"
 
   // Live checkpoint as the core sees it
   class bsk_ckpt;
@@ -56,9 +57,11 @@ package bsk_core_pkg;
     int no_switch_prog = -1;
     int unc_count;
     bsk_atomic_gen atomics;
+    bsk_spike_program spike;
 
     function new(bsk_tb_knobs knobs_in);
       bsk_ctx machine = new();
+      string  spike_dir;
       knobs = knobs_in;
       contexts.push_back(machine);
       gen_ctx = 0;
@@ -104,6 +107,10 @@ package bsk_core_pkg;
           "amo_error": atomics.build_amo_error();
           default: ;
         endcase
+      end
+      if ($value$plusargs("spike=%s", spike_dir)) begin
+        spike = new(spike_dir);
+        spike.fill_program(this);
       end
       if (knobs.directed && knobs.name != "cross_store") knobs.ops = ops.size();
     endfunction
@@ -387,6 +394,13 @@ package bsk_core_pkg;
     endfunction
   endclass
 
+  // Program points that the testbench holds, such as LSU CSR writes
+  virtual class bsk_core_hooks;
+    pure virtual function bit marker_before(int prog);
+    pure virtual function bit dispatch_hold(int prog);
+    pure virtual function bit horizon_hold(int prog);
+  endclass
+
   // Cycles a committed load waits for a MISMATCH request before its value is taken
   localparam longint MismatchGrace = 16;
 
@@ -396,6 +410,7 @@ package bsk_core_pkg;
     bsk_program source;
     bsk_ref_model model;
     bsk_scoreboard sb;
+    bsk_core_hooks hooks;
     bsk_atomic_core atomics;
 
     longint cycle;
@@ -738,6 +753,18 @@ package bsk_core_pkg;
       return !(open.ctx_switch && open.mark_prog == next_prog);
     endfunction
 
+    // A held program point gets a checkpoint right before it
+    function bit hook_marker_needed();
+      bsk_ckpt open = ckpts[ckpts.size()-1];
+      if (on_wrong_path || hooks == null || !hooks.marker_before(next_prog)) return 0;
+      return open.mark_prog != next_prog || open.wrong_path;
+    endfunction
+
+    function bit hook_stops_at(int prog);
+      if (hooks == null) return 0;
+      return hooks.marker_before(prog) || hooks.dispatch_hold(prog);
+    endfunction
+
     // A checkpoint right after an SFENCE.VMA or a loop SC, or before a chosen operation
     function bit atomic_marker_at(int prog);
       if (on_wrong_path || source.atomics == null || !source.atomics.marker_at.exists(prog)) return 0;
@@ -749,6 +776,7 @@ package bsk_core_pkg;
       if (!on_wrong_path && force_marker_prog == next_prog) return 1;
       if (atomic_marker_at(next_prog)) return 1;
       if (ctx_marker_needed()) return 1;
+      if (hook_marker_needed()) return 1;
       return 0;
     endfunction
 
@@ -766,6 +794,12 @@ package bsk_core_pkg;
       // A checkpoint alone, as the core opens after an LSU CSR write
       if (marker_request && !on_wrong_path && ckpts.size() < CkptN) begin
         group_marker = 1;
+        return;
+      end
+
+      // Nothing past a held program point, apart from its own checkpoint
+      if (!on_wrong_path && hooks != null && hooks.dispatch_hold(next_prog)) begin
+        group_marker = marker_forced;
         return;
       end
       if (program_done()) return;
@@ -798,6 +832,7 @@ package bsk_core_pkg;
           if (next_prog + slot >= knobs.ops) break;
           if (slot > 0 && force_marker_prog == next_prog + slot) break;
           if (slot > 0 && ctx_pending_at(next_prog + slot)) break;
+          if (slot > 0 && hook_stops_at(next_prog + slot)) break;
           if (slot > 0 && source.atomics != null && source.atomics.marker_at.exists(next_prog + slot))
             break;
           op = source.get(next_prog + slot).copy();
@@ -942,6 +977,7 @@ package bsk_core_pkg;
       foreach (window[i]) begin
         bsk_tb_op op = window[i];
         if (op.wrong_path) break;
+        if (hooks != null && hooks.horizon_hold(op.prog)) break;
         if (op.ctx_switch && op.prog > ctx_applied_prog) break;
         if (op.gate > gate_open) break;
         if (atomics != null && atomics.blocks_horizon(op)) break;
@@ -994,6 +1030,9 @@ package bsk_core_pkg;
 
       // Retire and horizon
       retire_now = !rollback_now && may_retire() && $urandom_range(99) < knobs.retire_pct;
+
+      // A visible rollback request may name the oldest checkpoint, so nothing retires under it
+      if (rbq_open || vif.m_rbq_valid) retire_now = 0;
       vif.s_ckpt_retire <= retire_now;
       hzn_now = 0;
       hzn_target = null;
@@ -1482,6 +1521,7 @@ package bsk_core_pkg;
           if (atomics != null) atomics.after_final(op);
         end
         committed_value[op.prog] = op.value;
+        if (source.spike != null) source.spike.check_load(op, this);
       end
     endfunction
 
@@ -1581,6 +1621,7 @@ package bsk_core_pkg;
       lq_commit = new_commit;
       ssn_complete = new_complete;
       complete_history[cycle] = ssn_complete;
+      if (source.spike != null) source.spike.note_complete(cycle, ssn_complete);
       if (complete_history.exists(cycle - 64)) complete_history.delete(cycle - 64);
       model.complete_upto(ssn_complete, cycle);
       if (atomics != null) atomics.track_complete(ssn_complete);
@@ -1829,6 +1870,7 @@ package bsk_core_pkg;
                     ));
           csr_last[key]  = vif.s_csr_rdata;
           csr_value[key] = vif.s_csr_rdata;
+          if (source.spike != null) source.spike.counter_seen(key, this);
         end
         csr_wait_resp = 0;
       end else if (vif.s_csr_rvalid) tb_fail("CSR response with no access outstanding");
