@@ -22,7 +22,7 @@ include $(wildcard dv/unit/*/test.mk)
 -include dv/top/test.mk
 TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
-.PHONY: ci lint lint-sim lint-asap7 lint-assert test elab model formal clean
+.PHONY: ci lint lint-sim lint-asap7 lint-assert test elab model formal synth clean
 
 # Run the CI checks in order, even under make -j
 ci:
@@ -100,6 +100,10 @@ formal:
 	  fi; \
 	done; \
 	exit $$failed
+
+# Synthesize and time the full design on ASAP7, outside CI
+synth:
+	@syn/synth.sh
 
 # Check the rumur models, outside CI
 model:
