@@ -15,6 +15,8 @@ module bsk_reexec_monitor (
     input logic [`BSK_DISP_SLOTS-1:0] pred_trained,
     input logic [`BSK_DISP_SLOTS-1:0] pred_store_known,
     input logic [`BSK_DISP_SLOTS-1:0] pred_in_window,
+    input logic [`BSK_DISP_SLOTS*`BSK_SSN_W-1:0] pred_candidate,
+    input logic [`BSK_SSN_W-1:0] ssn_complete,
 
     // Load issue
     input logic [1:0] ld_fire,
@@ -75,7 +77,8 @@ module bsk_reexec_monitor (
   typedef enum int {
     MISS_UNTRAINED,
     MISS_NO_STORE,
-    MISS_OUT_OF_WINDOW,
+    MISS_COMPLETE,
+    MISS_YOUNGER,
     MISS_HIT,
     MISS_COUNT
   } miss_t;
@@ -128,7 +131,8 @@ module bsk_reexec_monitor (
     case (miss)
       MISS_UNTRAINED: return "load_untrained";
       MISS_NO_STORE: return "store_pc_unseen";
-      MISS_OUT_OF_WINDOW: return "store_out_of_window";
+      MISS_COMPLETE: return "store_complete";
+      MISS_YOUNGER: return "store_not_older";
       MISS_HIT: return "hit_dropped";
       default: return "unknown";
     endcase
@@ -142,7 +146,8 @@ module bsk_reexec_monitor (
         pred_reason[stage_a_lq_ptr[slot*LQP+:LQI]] <=
             !pred_trained[slot] ? MISS_UNTRAINED :
             !pred_store_known[slot] ? MISS_NO_STORE :
-            !pred_in_window[slot] ? MISS_OUT_OF_WINDOW : MISS_HIT;
+            pred_in_window[slot] ? MISS_HIT :
+            !ssn_older(ssn_complete, pred_candidate[slot*SSN+:SSN]) ? MISS_COMPLETE : MISS_YOUNGER;
       end
     end
   end
@@ -276,6 +281,10 @@ bind bsk_lsu bsk_reexec_monitor u_bsk_reexec_monitor (
     .pred_in_window({
       u_pred.g_slot[2].in_window, u_pred.g_slot[1].in_window, u_pred.g_slot[0].in_window
     }),
+    .pred_candidate({
+      u_pred.g_slot[2].candidate, u_pred.g_slot[1].candidate, u_pred.g_slot[0].candidate
+    }),
+    .ssn_complete(u_pred.ssn_complete),
     .ld_fire(s_ld_valid & s_ld_ready),
     .ld_lq_idx(s_ld_lq_idx),
     .ld_pred_hit(s_ld_pred_hit),
