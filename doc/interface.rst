@@ -76,11 +76,17 @@ Class            Code LQ    SQ    Issued on
 ``SFENCE``       6    yes   no    load-issue port (rs1 value as ``base``)
 ================ ==== ===== ===== =========================================
 
-``size`` is log2 of the access size in bytes. ``aux`` carries the AMO function
-(bits 3:0, ``BSK_AMO_*``) for AMO, the predecessor set (bits 7:4, I O R W from bit
-7 down) and successor set (bits 3:0) for FENCE, and for SFENCE.VMA bit 0 set when
-rs1 is not ``x0`` and bit 1 set when rs2 is not ``x0``. The aq and rl bits of
-atomics are not sent, because loads verify and stores drain in program order.
+``size`` is log2 of the access size in bytes. ``aux`` carries the fields below.
+Bits that are not listed must be zero.
+
+================ ============ ==========================================================
+Class            Bits         Contents
+================ ============ ==========================================================
+``LR``, ``SC``   5, 4         aq, rl
+``AMO``          5, 4, 3:0    aq, rl, function (``BSK_AMO_*``)
+``FENCE``        7:4, 3:0     predecessor and successor sets, I O R W from the high bit
+``SFENCE``       1, 0         rs2 is not ``x0``, rs1 is not ``x0``
+================ ============ ==========================================================
 
 Dispatch
 --------
@@ -96,7 +102,7 @@ Signal                      Dir    Width        Meaning
 ``s_disp_op``               in     3 x 3        operation class
 ``s_disp_size``             in     3 x 2        log2 of access bytes
 ``s_disp_signed``           in     3            sign-extend load data
-``s_disp_aux``              in     3 x 8        AMO function, fence sets, SFENCE.VMA flags
+``s_disp_aux``              in     3 x 8        aq, rl, AMO function, fence sets, SFENCE.VMA flags
 ``s_disp_pc``               in     3 x 64       PC of the instruction
 ``s_disp_ckpt_valid``       in     1            checkpoint-create marker present
 ``s_disp_ckpt_slot``        in     2            marker sits ahead of this slot (0 to 3)
@@ -174,7 +180,8 @@ The core issues a load again only after a REPLAY result for its previous issue.
 Each issue produces exactly one result on the load-result port of the same pipe,
 unless the load is squashed by a rollback first. After a DATA, FAULT or DEFER
 result the load is not issued again until it is dispatched again. ``s_ld_ready`` drops while the pipe takes a
-re-execution, the second part of a split access, or a deferred result.
+re-execution, the second part of a split access, the final result of a performed
+operation, or an operand read of the atomics unit.
 
 Load result
 -----------
@@ -221,8 +228,22 @@ core must not trap at the result.
 
 A DEFER result says that the operation is performed at the commit point: AMO,
 SC, an uncached load, and SFENCE.VMA. The final DATA or FAULT result for it comes
-later on the same port, when it has been performed. SC returns 0 on success and 1
-on failure. SFENCE.VMA returns 0.
+later on the same port, when it has been performed (see performed operations).
+
+===================== ===================================================================
+Operation             Final DATA result
+===================== ===================================================================
+AMO                   old memory value, sign-extended from 32 bits for the W forms
+SC                    0 on success, 1 on failure
+Uncached load         loaded value, sign- or zero-extended like any load
+SFENCE.VMA            0
+===================== ===================================================================
+
+A bus error gives a FAULT result with tval the virtual address and cause 7
+(store/AMO access fault) for AMO and SC, or 5 (load access fault) for an uncached
+load. No final result is given for an operation that a rollback has passed after
+it was performed. The core dispatches it again as silent and receives its value
+on the replay port.
 
 Store issue
 -----------
@@ -308,7 +329,7 @@ The oldest checkpoint may be retired once every operation before the next
 checkpoint's mark has committed, that is when ``lq_commit`` and ``ssn_verify`` have
 reached that mark. At least one checkpoint stays live. Retiring frees the LQ
 entries of the oldest checkpoint and, with DSC off, makes its stores eligible to
-complete.
+complete (see DSC off and SPLIT).
 
 Horizon
 -------
@@ -357,24 +378,78 @@ Kind           Code Raised when
 ``MISMATCH``   0    A re-executed load read a value other than the one in the LQ. The load
                     has committed with the new value. ``m_rbq_ckpt`` is its checkpoint.
 ``SPLIT``      1    With DSC off, verification waits at an operation for a store of its own
-                    checkpoint. The core rolls back to ``m_rbq_ckpt`` and opens a new
-                    checkpoint just before the operation at ``m_rbq_lq_ptr``/``m_rbq_ssn``.
+                    checkpoint (see DSC off and SPLIT). The core rolls back to ``m_rbq_ckpt``
+                    and opens a new checkpoint just before the operation at
+                    ``m_rbq_lq_ptr``/``m_rbq_ssn``.
 ``FAULT``      2    Verification reached a faulting operation, or a performed operation
                     returned an error. Nothing at or after it has committed. The core rolls
                     back and traps at the operation.
-``REFETCH``    3    An SFENCE.VMA has flushed the DTLB. ``m_rbq_ckpt`` is the checkpoint
-                    opened right after it.
+``REFETCH``    3    An SFENCE.VMA has flushed the DTLB and committed. ``m_rbq_ckpt`` is
+                    the checkpoint opened right after it, the id after the SFENCE.VMA's
+                    own, and the position is the one right after it.
 ============== ==== ========================================================================
 
 Performed operations
 --------------------
 
-AMO, SC and uncached loads are performed when verification reaches them and every
-older store has completed. The operation is marked performed, ``m_cmt_performed``
-rises, and verification holds until the result arrives. The result goes to the
-load-result port and into the LQ, and then ``lq_commit`` passes the operation. A
-performed operation is never sent to the cluster again. An error result clears
-the mark and raises a FAULT rollback request at the operation.
+AMO, SC, uncached loads and SFENCE.VMA are performed at the commit point. When
+verification reaches one of them, it stops and hands the operation to the
+atomics unit, which proceeds as follows:
+
+1. It waits until ``ssn_complete`` equals the operation's ``ssn_older``, so every
+   older store has completed. For AMO and SC it also reads the operand from the
+   operation's SQ slot, and reads it again every 9 cycles until the store-data
+   port has delivered it.
+2. It marks the operation performed. ``m_cmt_performed`` is high from the next
+   cycle for as long as the operation stays at ``lq_commit``.
+3. It sends AMO, SC and the uncached load to the L1 (an uncached load as
+   ReadNoSnoop), or flushes the DTLB for SFENCE.VMA.
+4. It writes the result into the LQ with its value valid and gives the final
+   result on the load-result port of the operation's LQ parity.
+5. It commits the operation. ``lq_commit`` passes it and, for AMO and SC,
+   ``ssn_verify`` and ``ssn_complete`` both move to its SSN in the same cycle. A
+   failed SC completes its SSN without a write. The granule of an AMO or SC is
+   stamped in the SSBF with its SSN, as for a store.
+6. After an SFENCE.VMA it raises a REFETCH request.
+
+A performed operation is never sent again. An error result clears the mark and
+raises a FAULT request at the operation instead of step 5, and no byte of memory
+has changed. A rollback before step 2 that squashes the operation drops it.
+
+SFENCE.VMA is marked performed in step 2 like the others, so ``m_cmt_performed``
+is high for it between its flush and its commit.
+
+A rollback after step 2 that reaches back past the operation does not stop it.
+The operation is silent from then on. Its result is written into the LQ, and the
+replay port sends the value once it is there. The load-result port gives the
+final result only if no such rollback came before the result's cycle. When a
+rollback comes after that cycle but before the commit, the core receives the
+same value twice, first on the load-result port and then on the replay port.
+
+A silent SFENCE.VMA raises no REFETCH request, because every younger operation
+has been dispatched again after the flush. A FAULT request for a silent
+operation waits until the core has dispatched it again, and it names the
+checkpoint of that dispatch.
+
+The unit adds these cycles to the L1's own latency. Cycle 0 is the cycle in which
+verification hands the operation over, with every older store complete and the
+operand in the SQ.
+
+=============================================== ===========================
+Event                                           Cycle
+=============================================== ===========================
+AMO or SC request to the L1 (``s_at_valid``)    4
+SFENCE.VMA flush of the DTLB                    2
+Final result on the load-result port            L1 answer or flush + 5 (+1)
+``lq_commit`` past the operation                final result + 2
+REFETCH request (``m_rbq_valid``)               SFENCE.VMA final result + 2
+=============================================== ===========================
+
+The term in parentheses applies when the second part of a split load holds the
+first pipe stage in that cycle. An uncached load is requested in cycle 2.
+
+``cnt_load`` counts every LQ operation that ``lq_commit`` passes, LR, SC, AMO,
+FENCE and SFENCE.VMA included, and ``cnt_stor`` counts AMO and SC with the stores.
 
 Silent replay
 -------------
@@ -452,9 +527,11 @@ Signal                     Dir    Width      Meaning
 
 The unit sends one walk at a time and accepts every reply. The walker follows
 ``satp`` as it stands at the request. The unit checks the leaf's permissions, A
-and D bits and alignment itself. A reply that arrives after an SFENCE.VMA flush
-that followed its request is discarded without filling the DTLB or raising a
-fault, and the waiting accesses walk again.
+and D bits and alignment itself. A reply is discarded without filling the DTLB or
+raising a fault when an SFENCE.VMA flush, or a change of ``s_satp`` or of the
+translation regime (privilege, MPRV and MPP deciding between Bare and paged),
+came in any cycle from the request to the reply, the request cycle included. The
+waiting accesses then walk again.
 
 CSR port
 --------
@@ -497,13 +574,31 @@ Address        Name      Reset                   Contents
 ``0x7D5``      cnt_pmis  0                       prediction misses
 ``0x7D6``      cnt_splt  0                       SPLIT rollback requests
 ``0x7D7``      cnt_srst  0                       SSBF conservative resets
-``0x7D8``      cnt_miss  0                       L1 misses that allocated an MSHR
+``0x7D8``      cnt_miss  0                       line requests (ReadShared, ReadUnique,
+                                                 CleanUnique) that allocated an MSHR,
+                                                 store ownership requests included
 ``0x7D9``      cnt_mode  0                       completed mode changes
 ``0x7DA``      cnt_stor  0                       committed SQ operations
+``0x7DB``      cnt_rmis  0                       MISMATCH rollback requests
+``0x7DC``      cnt_rflt  0                       FAULT rollback requests
+``0x7DD``      cnt_rref  0                       REFETCH rollback requests
+``0x7DE``      cnt_roll  0                       rollbacks taken (``s_ckpt_rb_valid``)
+``0x7DF``      cnt_flsh  0                       eviction requests of the way-disable
+                                                 flush that have finished
 ============== ========= ======================= =====================================
 
-Counters count up by the number of events per cycle and wrap. A write sets the
-counter.
+Counters count up by the number of events per cycle and wrap. Every event is
+counted, also when two arrive in one cycle (two loads committed, two REPLAY
+results, two prediction misses, two silent loads answered, two L1 misses). A
+write sets the counter, and the events of the write's cycle are not added. A
+rollback request is counted in the cycle ``m_rbq_valid`` rises. A read accepted
+in cycle ``t`` returns the count of the events up to cycle ``t-1``, each event
+taken in the cycle it shows on the ports (for commits, the cycle before
+``m_cmt_lq_ptr`` or ``m_cmt_ssn_verify`` moves). An L1 miss is the exception: it
+is counted when its MSHR is allocated, and its request can wait on the request
+channel for any number of cycles after that, so ``cnt_miss`` can lead the
+requests seen on the channel by up to 32. It equals their number once every
+allocated request has been sent.
 
 Mode register fields (the active copy in ``status`` has the same layout):
 
@@ -516,8 +611,9 @@ Bits      Field            Meaning
 3         ``DSC_OFF``      stores complete only when their checkpoint retires
 5:4       ``SSBF_SIZE``    active entries: 0 1,024, 1 512, 2 256, 3 128
 6         ``SSBF_HASH``    0 low line-address bits, 1 XOR-folded line address
-15:8      ``WAY_EN``       L1 ways that may allocate
-21:16     ``MSHR_CAP``     MSHRs that may be allocated, 1 to 32 (0 reads as 32)
+15:8      ``WAY_EN``       L1 ways that may allocate (0 is stored as ``0xFF``)
+21:16     ``MSHR_CAP``     MSHRs that may be allocated, 1 to 32 (0 or more than 32 is stored
+                           as 32)
 ========= ================ =================================================================
 
 Status register bits above the mode copy:
@@ -525,17 +621,176 @@ Status register bits above the mode copy:
 ========= ================ =================================================================
 Bits      Field            Meaning
 ========= ================ =================================================================
-32        ``CHANGE_BUSY``  a mode change is in progress
-33        ``FLUSH_BUSY``   the way-disable flush is running
+32        ``CHANGE_BUSY``  a mode change is in progress (see Mode changes)
+33        ``FLUSH_BUSY``   the way-disable flush is running (see L1 way disable)
 34        ``BUS_ERROR``    sticky, a committed store got an error; write 1 to clear
 ========= ================ =================================================================
 
-A write to ``mode`` arrives with the commit point at the boundary of the
-checkpoint that the core opens after it (rules 1 and 2). Verification holds until
-the change is in force, while dispatch and issue go on. The change is complete in
-the cycle from which every new operation sees the new mode and ``status`` shows
-it. It completes within the store-buffer drain time at its arrival plus 64
-cycles.
+Bits 7 and 63:22 of ``mode`` and bits 31:22 and 63:35 of ``status`` read 0. A
+write to ``status`` changes only ``BUS_ERROR``.
+
+Mode changes
+------------
+
+Every write to ``mode`` is a mode change, also one that writes the value already
+held. You send it under core rules 1 and 2, so it arrives with every older
+memory operation committed and a checkpoint opened right after it. The change
+takes effect at that checkpoint boundary. Dispatch, issue, the store buffer and
+the cluster port go on during a change, and verification does not pass the
+boundary until the change has completed.
+
+A change accepted in cycle ``t`` runs as follows:
+
+======== ==========================================================================
+Cycle    Action
+======== ==========================================================================
+``t``    The write is accepted and verification stops at the boundary.
+``t+1``  Every mode output switches to the new value and ``CHANGE_BUSY`` is set.
+         The SSBF conservative reset, the predictor flush and the start of the
+         way-disable flush take place in this cycle. ``mode`` reads the new value.
+``t+3``  The change is complete. ``status`` shows the new mode, ``CHANGE_BUSY``
+         is clear, ``cnt_mode`` includes the change and verification resumes.
+======== ==========================================================================
+
+A change is complete in the cycle from which every load result and every
+prediction follows the new mode. It completes exactly three cycles after it is
+accepted, well inside the required bound of the store-buffer drain time at its
+arrival plus 64 cycles. You can time it by reading ``status`` until
+``CHANGE_BUSY`` is clear.
+
+While ``CHANGE_BUSY`` is set, a write to ``mode`` is not accepted:
+``s_csr_ready`` is low while ``s_csr_write`` is high and ``s_csr_addr`` is
+``0x7C0``, for at most two cycles. It never depends on ``s_csr_valid``. Reads,
+and writes to every other CSR, are accepted during a change. Changes therefore
+never overlap.
+
+What each field does at the switch in ``t+1``:
+
+================ ==========================================================================
+Field            Effect
+================ ==========================================================================
+``SSBD``         Loads in S3 from ``t+1`` on follow the new setting.
+``PRED_OFF``     No hit is reported for a group accepted in ``t`` or later. A load that
+                 carries an earlier prediction is still handled as predicted.
+``PRED_FLUSH``   Both predictor tables are cleared in ``t+1``, in one cycle, so no busy bit
+                 is needed. Groups accepted from ``t+1`` on find empty tables, and training
+                 in ``t+1`` is dropped. Dispatch and prediction go on.
+``DSC_OFF``      The completion limit changes (see DSC off and SPLIT).
+``SSBF_SIZE``,   When either differs from the active value, the SSBF takes a conservative
+``SSBF_HASH``    reset in ``t+1`` and indexes with the new size and hash from then on. The
+                 reset is counted in ``cnt_srst``. Verification holds, so no lookup spans the
+                 switch. Stores already stamped lie under the reset floor.
+``WAY_EN``       Fills from ``t+1`` on choose their victim among the new ways only. Newly
+                 disabled ways are flushed in the background (see L1 way disable).
+``MSHR_CAP``     From ``t+1`` on a miss allocates an MSHR only while fewer than ``MSHR_CAP``
+                 are busy, and otherwise replays with wake MSHR. ``m_wake_mshr_free`` is high
+                 only while one can be allocated under the cap. MSHRs already busy above a
+                 lowered cap finish normally.
+================ ==========================================================================
+
+Speculative store bypass disable
+--------------------------------
+
+With ``SSBD`` set, a LOAD or LR executes only once ``ssn_complete`` is not older
+than its ``ssn_older``, that is, once every older store has been written into the
+L1 or performed on the cluster. Until then each issue ends in a REPLAY result
+with wake COMPLETE and argument ``ssn_older``. The translation and access checks
+still run and can give a FAULT result, but the load neither forwards, nor reads
+the L1, nor allocates an MSHR. A load therefore never executes ahead of an older
+store, whether that store's address is known or not, and verification never
+overturns a load value because of an own older store. A value can still be
+overturned by another agent's write, which gives a MISMATCH rollback as usual.
+Re-executions are not affected, because they start only once ``ssn_complete`` has
+reached the load's ``ssn_older``.
+
+DSC off and SPLIT
+-----------------
+
+With ``DSC_OFF`` clear, a store may complete as soon as it has committed. With
+``DSC_OFF`` set, a store may complete once it has committed and its checkpoint has
+retired, with one exception: the stores that had committed when ``DSC_OFF`` was
+set complete as before, so switching DSC off never holds back a committed store.
+Stores complete in SSN order in both modes. Clearing ``DSC_OFF`` makes every
+committed store eligible from ``t+1``. You can switch in either direction with
+stores in the store buffer and loads waiting in verification.
+
+With DSC off, verification can wait for a store that cannot complete. An
+operation X needs ``ssn_complete`` to reach X's ``ssn_older`` before it verifies,
+and the store at that SSN belongs to X's own checkpoint, which cannot retire
+before X commits (the reference slides, Decoupled Store Completion,
+"Store-Load Serialization: CPR"). Verification waits for ``ssn_complete`` at:
+
+- a load that is re-executed,
+- a load whose last issue ended in a REPLAY result with wake COMPLETE (a
+  predicted store that overlaps it in part, an atomic or a split store),
+- a FENCE that orders older stores before younger loads,
+- an operation performed at the commit point,
+- with ``SSBD`` set, an operation that has not received its DATA or FAULT
+  result.
+
+The unit raises a SPLIT rollback request when, in one cycle, ``DSC_OFF`` is set,
+X is the oldest operation that has not committed and verification waits at X for
+one of these reasons, ``ssn_complete`` is older than X's ``ssn_older``, and X's
+``ssn_older`` is younger than both the mark of X's checkpoint and the last store
+committed when ``DSC_OFF`` was set. ``m_rbq_valid`` rises in the cycle after
+these conditions first hold. The request carries X's checkpoint in ``m_rbq_ckpt`` and X's
+position in ``m_rbq_lq_ptr`` and ``m_rbq_ssn``.
+
+The core rolls back to ``m_rbq_ckpt`` and dispatches again with a marker just
+before X. The operations of the checkpoint ahead of X have committed, so they come
+back silent, the checkpoint can retire, and its stores complete. X then lies in a
+checkpoint that holds no store older than X, so the same X never raises SPLIT
+again. Every SPLIT request is counted in ``cnt_splt``.
+
+L1 way disable
+--------------
+
+``WAY_EN`` names the L1 ways in which a fill may place a line. A set never runs
+out of ways, because an all-zero write is stored as ``0xFF``. Hits are not
+affected by ``WAY_EN``: a line in a disabled way can be read and written until it
+is flushed. A re-enabled way allocates from ``t+1``.
+
+When a change clears bits of ``WAY_EN``, the flush walker evicts every line of
+those ways. It walks the disabled ways one at a time, lowest first, and sends one
+eviction request for every set, set 0 first, on the lowest priority of the L1
+control pipe, so loads, snoops, fills and drains are never held up by it. An
+eviction is made exactly as a victim's: the SSBF row event is written before the
+line leaves, a dirty line goes to the writeback buffer and out as a Writeback,
+and the line is invalidated. A request to an invalid line finishes at once.
+``FLUSH_BUSY`` is set from ``t+1`` until every request of every disabled way has
+finished. A mode change does not wait for the flush, and a write to ``mode`` is
+accepted while ``FLUSH_BUSY`` is set.
+
+================================================ ============================================
+Case                                             Outcome
+================================================ ============================================
+Eviction request to a line locked by the store   Waits until the drain releases the line,
+drain or by an atomic                            then evicts it.
+Eviction request to a line with a CleanUnique    Waits for the answer, then evicts the line.
+outstanding
+Snoop to a line that is being evicted            The control pipe takes one at a time. A
+                                                 snoop that comes second finds the line in
+                                                 the writeback buffer or absent and is
+                                                 answered as such.
+Fill into a set that is being walked             The fill places its line in an enabled way
+                                                 only.
+Load in flight to a set that an eviction         The load replays, as for any change to its
+changes                                          set.
+Later store or load to an evicted line           Misses and fetches the line into an enabled
+                                                 way.
+Write that re-enables a way under the walk       The walk of that way stops after the
+                                                 requests already sent. Its remaining lines
+                                                 stay valid.
+Write that disables more ways during a walk      The new ways are walked after the current
+                                                 one.
+================================================ ============================================
+
+A new MSHR is allocated only while fewer than ``MSHR_CAP`` are in use, counting
+uncached accesses and entries whose fill wake has not yet been sent. A cap below
+the number in use lets those misses finish and blocks every new allocation
+until the count falls below it. A load refused by the cap replays with wake
+MSHR, a refused drain or atomic lookup retries, and a refused ownership hint is
+dropped.
 
 Cluster port
 ------------
@@ -629,9 +884,11 @@ Ordering and flow control:
   back to back, beat 0 first.
 - The L1 accepts every response outside reset. The L2 sinks the writeback
   channel without waiting on the request channel.
-- The L1 may hold off a snoop (``s_csnp_ready`` low) for a bounded time while the
-  line is locked by the store drain or an atomic. It answers snoops in the order
-  they were accepted.
+- The L1 may hold off a snoop for a bounded time while the line is locked by the
+  store drain or an atomic, or while the line is reserved (see Fences and
+  atomics). A held snoop is accepted, and ``s_csnp_ready`` stays low for later
+  snoops until it is answered. The L1 answers snoops in the order they were
+  accepted.
 - The L2 never sends a snoop for a line to the L1 while a response of that line
   to the L1 is still to be sent. A snoop sent after the last beat of such a
   response reaches the L1 after that beat.
@@ -689,6 +946,33 @@ CleanUnique answered with Data while the line   The line is invalidated with an 
 is still present                                refilled in the same way.
 Drain lane waiting on a ReadShared that ends    The lane sends its own ReadUnique. Only an Error
 in Error                                        on an ownership request is a bus error.
+Snoop to a line locked by an AMO or SC          Held until the atomic's write and release, then
+                                                answered with the new data. The lookup goes
+                                                through no later than 14 cycles after the
+                                                grant.
+Snoop to the reserved line within 64 cycles     Held until the SC to the line completes, the
+of the reservation being set                    reservation is cleared, or 64 cycles have
+                                                passed since the set, whichever comes first.
+                                                The lookup then clears the reservation.
+Snoop to the reserved line after the hold       Looked up at once. Invalidate and Downgrade
+                                                both clear the reservation, hit or miss.
+SC and a snoop of its line in one cycle         Cannot meet. The SC decides at its grant, when
+                                                the line is already locked, so a snoop looked up
+                                                before the grant fails the SC and a later one
+                                                waits for the SC's write.
+Eviction or way-disable flush of the reserved   The reservation is cleared by the line's SSBF
+line                                            event. A line event in the cycle of
+                                                ``s_resv_set`` drops the set.
+SC whose reservation is valid but whose line    The SC fails, even if the line comes back before
+is found absent by its lookup                   the grant, because another agent may have
+                                                written the line unseen.
+SC to a Shared line with a valid reservation    CleanUnique. The SC succeeds if the reservation
+                                                is still valid at the grant. An Invalidate
+                                                before the UpgradeAck clears it, so the
+                                                Data that follows ends in a failed SC.
+Error on the ReadUnique or CleanUnique of an    ``m_at_done_error`` with nothing written. An SC
+AMO or SC                                       also clears the reservation.
+Error on a ReadNoSnoop                          ``m_at_done_error`` with data zero.
 =============================================== ==============================================
 
 The outcomes in this table are checked by the cluster protocol model (``make
@@ -700,8 +984,11 @@ Memory ordering
 The unit gives a stronger model than RVWMO: loads appear to execute in program
 order and stores become visible in program order. An own store enters the
 coherence order when its bytes are written into the L1 (or, uncached, when the
-WriteAck arrives). That happens after ``ssn_verify`` passes the store and no later
-than ``ssn_complete`` passing it. The value of every committed load is the value
+WriteAck arrives). For a store that happens after ``ssn_verify`` passes it and no
+later than ``ssn_complete`` passing it. An AMO or a successful SC is written into
+the L1 while it is performed, before ``ssn_verify`` passes it, and a snoop can
+carry its bytes to another agent before it commits. A performed operation always
+commits, so the write is never undone. The value of every committed load is the value
 that an in-order re-execution would read at one instant between the instant of
 the previous committed load and the cycle in which ``lq_commit`` passes it. That
 value is, byte by byte, the youngest older own store whose bytes are not yet in
@@ -742,17 +1029,70 @@ drain in program order.
 
 AMO and SC are performed at the commit point after every older store has
 completed, with the line held in M and locked against snoops. An AMO returns the
-old value. An SC succeeds when the reservation is valid and the line is still in
-M or E. A failed SC completes its SSN without writing. LR is verified like a
+old value. A failed SC completes its SSN without writing. LR is verified like a
 load, obtains its line with ownership and sets the reservation on its 64-byte
-line when it commits. A snoop to a reserved line is held off for at most 64
-cycles. A misaligned LR, SC or AMO raises an address-misaligned fault. A load
-predicted to forward from an AMO or SC never forwards and replays with wake
-COMPLETE.
+line when it commits. A misaligned LR, SC or AMO raises an address-misaligned
+fault. A load predicted to forward from an AMO or SC never forwards and replays
+with wake COMPLETE.
+
+The reservation is held in the L1 as a valid bit and a line address. It is set
+by an LR's commit and cleared by any of these:
+
+- an SC, whatever its outcome;
+- an Invalidate or Downgrade snoop of the line, whether the line is present or
+  not;
+- an eviction or way-disable flush of the line;
+- a clear from the core (``s_resv_clear``).
+
+An SC succeeds when the reservation is valid for its line when the SC starts,
+the SC's ownership lookup never finds the line absent, and the reservation is
+still valid when the line is granted in M. A line held in M or E is granted at
+once. A line held in S is upgraded with CleanUnique first. Every other SC fails
+at once, without a request.
+
+For 64 cycles after the reservation is set, the L1 holds off a snoop of the
+reserved line, so that a constrained LR/SC loop succeeds against a contending
+agent. The hold ends early when the reservation is cleared. The snoop is then
+looked up within three cycles.
+
+The L1 holds the line lock of an AMO or a successful SC for at most 12 cycles,
+from the grant to the release. The word is read in the cycle after the grant or
+up to two cycles later behind a fill, the ALU result is registered one cycle
+later, and the write takes priority over loads in the bank.
+
+The core side sets the reservation (``s_resv_set``) in the cycle after an LR
+commits. It clears it (``s_resv_clear``) in the cycle after each of these events,
+and a clear wins over an LR that commits in the same cycle:
+
+- a FAULT rollback request, because the core traps;
+- a bus error on an AMO, SC or uncached load.
+
+Other rollbacks and rollback requests keep the reservation. A committed LR stays
+committed and replays silently, and the L1 sees every write of another agent to
+the line. The L1 clears the reservation as well, on every SC among other events.
+
+The aq and rl bits act as follows:
+
+========= ================ ===================================================================
+Bit       Operation        Effect
+========= ================ ===================================================================
+rl        LR               The LR is verified only once ``ssn_complete`` has reached its
+                           ``ssn_older``, like a FENCE W,R.
+aq        LR               No younger load is verified before the LR has committed.
+rl, aq    AMO, SC          No effect beyond the above, because both are performed at the
+                           commit point after every older store has completed, and
+                           verification holds every younger operation until they commit.
+========= ================ ===================================================================
+
+For an LR the two bits add an order to the L1 and the store buffer. Without them
+an LR may be verified, and its line read, while older stores still wait in the
+store buffer, and the load after it may be verified in the same cycle.
 
 SFENCE.VMA waits at its commit point until every older store has completed,
 flushes the DTLB (all entries, one ASID keeping global entries, one address, or
-both, after its ``aux`` flags) and raises a REFETCH rollback request.
+both, after its ``aux`` flags), discards any walk in flight, commits and raises a
+REFETCH rollback request. The address is the ``base`` value sent at issue and
+the ASID is the ``s_ld_asid`` value.
 
 Requests that meet
 ------------------
@@ -778,9 +1118,21 @@ Rollback against a re-execution in flight        The re-execution is squashed if
 Rollback against a load result of the same       A squashed load produces no result. The
 cycle                                            result of a load before the mark is given.
 Mode write against traffic                       Dispatch and issue go on. Verification holds
-                                                 until the change is in force.
+                                                 until the change is complete (see Mode
+                                                 changes).
 Dispatch of a silent load and its value not      The replay port waits for the value.
 yet present
+Rollback against an AMO, SC, uncached load or    Before it is marked performed, the operation
+SFENCE.VMA at the commit point                   is dropped if the rollback squashes it.
+                                                 After, it completes and is silent.
+Rollback in the cycle an atomic operation would  The commit or fault request waits for the
+commit or fault                                  next cycle.
+LR commit and a FAULT request in the same        The reservation is cleared.
+cycle
+``s_satp`` change against a walk in flight       The reply is discarded and the accesses
+                                                 walk again under the new ``satp``.
+Operand of an AMO or SC not yet on the           The atomics unit reads the SQ slot again
+store-data port at the commit point              every 9 cycles.
 ================================================ ============================================
 
 Reset
@@ -827,6 +1179,11 @@ Verify advances the commit point with ``ld_commit_n`` (0 to 2 LQ operations) and
 youngest SSN whose bytes are already in the L1 while ``ssn_complete`` is older. The
 DSC controller gives the store buffer ``elig_ssn``, the youngest SSN that may
 complete.
+
+The atomics unit is a second completion source (``at_cmp_valid`` and
+``at_cmp_ssn``). It completes the SSN of an AMO or SC in the cycle that commits
+it. The two sources never complete in the same cycle, because the store buffer
+holds nothing older than the operation and nothing younger has verified.
 
 Queues
 ``````
@@ -882,6 +1239,43 @@ it injects the load again. A rollback squashes a re-execution only when its load
 is squashed, and releases a held rollback request only when the rollback
 position is not after the request's position.
 
+Atomics unit
+````````````
+
+Verify hands an operation over with ``at_start`` in the cycle it decides the
+operation's group, together with its LQ pointer, class, size, sign, ``aux[3:0]``,
+checkpoint, ``ssn_older``, the address field and the value field of its LQ entry.
+For SFENCE.VMA these hold the ASID and the VA. Verification holds while
+``at_busy`` is high, and restarts from the commit point after ``at_commit``.
+``lr_commit`` and ``lr_line`` name the line of the youngest LR that commits in a
+cycle.
+
+The atomics unit reads the operand of an AMO or SC through the SQ forwarding
+port of the load pipe of the operation's parity (``s_sqf_valid``, ``s_sqf_ssn``).
+The pipe drops ``s_ld_ready`` in that cycle and the SQ answers in the next. The
+final result enters the same pipe on its result channel:
+
+========================== ====== ========== =============================================
+Signal                     Dir    Width      Meaning
+========================== ====== ========== =============================================
+``s_pr_valid``             in     1          final result of a performed operation
+``s_pr_ready``             out    1          taken, unless a re-execution or the second
+                                             part of a split holds the first stage
+``s_pr_lq_idx``            in     LQI        LQ index
+``s_pr_fault``             in     1          FAULT, else DATA
+``s_pr_cause``             in     4          cause for FAULT
+``s_pr_data``              in     64         final value, or tval for FAULT
+``s_pr_report``            in     1          give the result on the load-result port
+========================== ====== ========== =============================================
+
+A result taken in cycle ``t`` writes the LQ in ``t + 4`` whatever rollbacks come
+in between, and appears on the load-result port in ``t + 4`` only while
+``s_pr_report`` is high and no rollback in between has squashed its LQ index.
+
+The atomics unit sends AMO, SC and uncached loads to the L1 on the L1 atomic
+port, one at a time, and drives ``s_resv_set``, ``s_resv_line`` and
+``s_resv_clear`` of that port.
+
 Store pipe and L1
 `````````````````
 
@@ -899,6 +1293,96 @@ releases the line after the last one. Loads whose bank read comes later see the
 new bytes. Uncached stores go one at a time through the uncached port and finish
 with a done pulse that carries the error flag.
 
+Way flush and L1
+````````````````
+
+The flush walker evicts one line at a time through the L1 control pipe.
+
+========================== ====== ========== =========================================
+Signal                     Dir    Width      Meaning
+========================== ====== ========== =========================================
+``s_fl_valid``             in     1          flush request valid
+``s_fl_ready``             out    1          request accepted
+``s_fl_set``               in     6          set of the way
+``s_fl_way``               in     3          way to empty
+``m_fl_done_valid``        out    1          one pulse for each accepted request
+========================== ====== ========== =========================================
+
+``s_fl_ready`` is high only while no request is in progress, so one request is
+handled at a time. The L1 evicts the line in the given set and way exactly as it
+evicts a victim for a fill: it writes the SSBF row event in the eviction cycle,
+invalidates the way, and moves a dirty line into the writeback buffer, from which
+it leaves as a Writeback. ``m_fl_done_valid`` rises once the way is invalid and a
+dirty line's data is in the writeback buffer. The Writeback may still be on its
+channel at that time. An empty way is done after one tag lookup. Note that the
+way can take a new line from a later fill unless it has been disabled in
+``WAY_EN`` first.
+
+A flush has the lowest priority in the control pipe. It shares the fill engine
+with fills and takes it after each fill at most, so a fill waits for at most one
+flush. The flush waits, and tries again, while the line is locked by a drain lane
+or an atomic, while a CleanUnique for it is outstanding, and while a dirty line
+finds the writeback buffer full. A locked line makes the drain take its bank
+slots ahead of loads until the flush has evicted it. A reset drops a request in
+progress without a done pulse.
+
+================================================ ============================================
+Case                                             Outcome
+================================================ ============================================
+Flush of a line locked by a drain lane           Evicted after the lane's last bank write of
+                                                 the entry, with the entry's bytes.
+Flush and snoop of one line                      Served in control-pipe order. A snoop first
+                                                 leaves the line invalid (done at once) or
+                                                 Shared (evicted clean). A flush first leaves
+                                                 the snoop a line that is absent or in the
+                                                 writeback buffer.
+Flush of a line with a CleanUnique outstanding   Waits for the answer, then evicts the line.
+Flush and fill to one set                        One after the other on the fill engine.
+Flush of a line while a load reads it            The load is cancelled and replays with wake
+                                                 NOW, as on any set change.
+================================================ ============================================
+
+L1 atomic port
+``````````````
+
+The atomics unit hands one AMO, SC or uncached load at a time to the L1, at the
+commit point, when every older store has completed. The store buffer is then
+empty, and the L1 performs the AMO or SC on drain lane 0 (ownership request,
+grant and lock), then reads the word, computes, writes both data copies and
+releases the line. An uncached load goes through an uncached MSHR as exactly one
+ReadNoSnoop.
+
+========================== ====== ============== =====================================
+Signal                     Dir    Width          Meaning
+========================== ====== ============== =====================================
+``s_at_valid``             in     1              request valid
+``s_at_ready``             out    1              request accepted
+``s_at_kind``              in     2              0 AMO, 1 SC, 2 uncached load
+                                                 (``BSK_AT_*``)
+``s_at_func``              in     4              AMO function (``BSK_AMO_*``)
+``s_at_addr``              in     48             physical address, aligned to the size
+``s_at_size``              in     2              log2 of bytes (2 or 3 for AMO and SC)
+``s_at_data``              in     64             AMO operand or SC data, low bytes
+``m_at_done_valid``        out    1              one pulse per accepted request
+``m_at_done_data``         out    64             result, low bytes, zero-extended
+``m_at_done_error``        out    1              the request ended in a bus error
+``s_resv_set``             in     1              an LR has committed
+``s_resv_line``            in     42             the LR's line address (PA[47:6])
+``s_resv_clear``           in     1              clear the reservation
+========================== ====== ============== =====================================
+
+``s_at_ready`` is high only while no request is in flight, and at the earliest
+in the cycle of the previous request's done pulse. The done pulse comes at least
+one cycle after acceptance. ``m_at_done_data`` holds the old value for an AMO
+(the addressed word for a W AMO), 0 for a successful SC and 1 for a failed one,
+and the loaded bytes for an uncached load. An error result carries data zero and
+writes nothing. The core sign-extends W results and uncached loads as it needs.
+
+``l1_miss_count`` gives the number of MSHRs allocated for a line request in the
+cycle (0 to 2). Load misses, store ownership hints, drain lanes and atomics all
+count, so ``cnt_miss`` equals the number of ReadShared, ReadUnique and
+CleanUnique requests that the L1 sends once they are out.
+
 SSBF
 ````
 
@@ -913,7 +1397,23 @@ wrap reset and the CSR block's size or hash change trigger a conservative reset.
 CSR block
 `````````
 
-The mode outputs follow the mode register from the cycle after a write.
-``mode_pred_flush`` and ``mode_ssbf_reset`` are one-cycle pulses. The event inputs
-count committed loads and stores, replays, re-executions, mismatches, silent
-loads, prediction misses, SSBF resets, L1 misses and bus errors.
+``bsk_csr`` decodes the CSR port and holds ``mode``, the sticky bus error and
+the read data. ``bsk_reconfig`` runs each change and drives the active mode.
+The mode outputs follow the new value from the cycle after the write.
+``mode_pred_flush`` and ``mode_ssbf_reset`` are one-cycle pulses in that cycle,
+and ``mode_change`` is high from the write until the change completes.
+``bsk_counters`` holds the event counters, and its event inputs count committed
+loads and stores, replays, re-executions, mismatches, silent loads, prediction
+misses, SSBF resets, L1 misses (a 0 to 2 count), rollback requests by kind,
+rollbacks taken and finished flush requests.
+
+The verify pipe stops at the boundary while ``mode_change`` is high. It reports
+with ``wait_valid`` that verification waits at the oldest operation that has not
+committed, with that operation's position and checkpoint and whether it waits for
+``ssn_complete``. ``bsk_dsc`` answers with ``split_req``, and the verify pipe then
+raises the SPLIT request at that position.
+
+``bsk_l1_flush`` walks the disabled ways. It sends ``m_fl_valid`` with
+``m_fl_set`` and ``m_fl_way`` to the L1 control pipe, which takes a request with
+``s_fl_ready`` and answers each taken request with one ``m_fl_done_valid`` pulse,
+in any later cycle.

@@ -4,6 +4,7 @@
 TOP_TB_FILES := -f rtl/bsk_lsu.f $(wildcard dv/assert/*_sva.sv) \
   dv/tb/bsk_mem_pkg.sv dv/tb/bsk_tb_pkg.sv dv/tb/ref/bsk_vm_pkg.sv dv/tb/ref/bsk_ref_pkg.sv \
   dv/tb/core/bsk_core_pkg.sv dv/tb/core/bsk_core_if.sv \
+  dv/tb/core/bsk_mode_pkg.sv dv/tb/ref/bsk_mode_ref_pkg.sv \
   dv/tb/l2/bsk_l2_model.sv dv/tb/walker/bsk_walker_model.sv dv/tb/tb_top.sv
 
 # The L2 model's uncached range follows the PMA table
@@ -185,3 +186,129 @@ top_s1_cross_FILES := $(TOP_TB_FILES)
 top_s1_cross_DEFINES :=
 top_s1_cross_BUILD := top_tb
 top_s1_cross_PLUSARGS := +test=s1_cross $(TOP_L2_ARGS)
+
+# Modes, reconfiguration and counters
+TOP_TESTS += top_mode_random
+top_mode_random_TOP := tb_top
+top_mode_random_FILES := $(TOP_TB_FILES)
+top_mode_random_DEFINES :=
+top_mode_random_BUILD := top_tb
+top_mode_random_PLUSARGS := +test=mode_random +seed=60 $(TOP_AGENT_ARGS)
+
+TOP_TESTS += top_dsc_off_random
+top_dsc_off_random_TOP := tb_top
+top_dsc_off_random_FILES := $(TOP_TB_FILES)
+top_dsc_off_random_DEFINES :=
+top_dsc_off_random_BUILD := top_tb
+top_dsc_off_random_PLUSARGS := +test=dsc_off_random +seed=61 $(TOP_AGENT_ARGS)
+
+TOP_TESTS += top_split
+top_split_TOP := tb_top
+top_split_FILES := $(TOP_TB_FILES)
+top_split_DEFINES :=
+top_split_BUILD := top_tb
+top_split_PLUSARGS := +test=split +seed=62 $(TOP_L2_ARGS)
+
+TOP_TESTS += top_ssbf_resize_replay
+top_ssbf_resize_replay_TOP := tb_top
+top_ssbf_resize_replay_FILES := $(TOP_TB_FILES)
+top_ssbf_resize_replay_DEFINES :=
+top_ssbf_resize_replay_BUILD := top_tb
+top_ssbf_resize_replay_PLUSARGS := +test=ssbf_resize_replay +seed=63 $(TOP_AGENT_ARGS)
+
+TOP_TESTS += top_way_disable_replay
+top_way_disable_replay_TOP := tb_top
+top_way_disable_replay_FILES := $(TOP_TB_FILES)
+top_way_disable_replay_DEFINES :=
+top_way_disable_replay_BUILD := top_tb
+top_way_disable_replay_PLUSARGS := +test=way_disable_replay +seed=64 $(TOP_AGENT_ARGS)
+
+TOP_TESTS += top_way_dirty
+top_way_dirty_TOP := tb_top
+top_way_dirty_FILES := $(TOP_TB_FILES)
+top_way_dirty_DEFINES :=
+top_way_dirty_BUILD := top_tb
+top_way_dirty_PLUSARGS := +test=way_dirty +seed=65 $(TOP_L2_ARGS)
+
+TOP_TESTS += top_mshr_cap
+top_mshr_cap_TOP := tb_top
+top_mshr_cap_FILES := $(TOP_TB_FILES)
+top_mshr_cap_DEFINES :=
+top_mshr_cap_BUILD := top_tb
+top_mshr_cap_PLUSARGS := +test=mshr_cap +seed=66 $(TOP_L2_ARGS) +l2_creq_ready_pct=100
+
+TOP_TESTS += top_mode_latency
+top_mode_latency_TOP := tb_top
+top_mode_latency_FILES := $(TOP_TB_FILES)
+top_mode_latency_DEFINES :=
+top_mode_latency_BUILD := top_tb
+top_mode_latency_PLUSARGS := +test=mode_latency +seed=67 $(TOP_L2_ARGS)
+
+TOP_TESTS += top_counters
+top_counters_TOP := tb_top
+top_counters_FILES := $(TOP_TB_FILES)
+top_counters_DEFINES :=
+top_counters_BUILD := top_tb
+top_counters_PLUSARGS := +test=counters +seed=68 $(TOP_AGENT_ARGS)
+
+# Atomics, ordering and uncached loads
+# The SFENCE.VMA test serves every walk late, so that a walk is in flight when
+# the flush lands.
+TOP_ATOMIC_TESTS := top_atomic_random top_sc_stolen top_lrsc_contend top_amo_snoop top_uc_irq \
+  top_uc_error top_sfence_walk top_amo_miss_sbfull top_amo_fwd top_uc_rollback
+TOP_TESTS += $(TOP_ATOMIC_TESTS)
+$(foreach test,$(TOP_ATOMIC_TESTS),$(eval $(test)_TOP := tb_top))
+$(foreach test,$(TOP_ATOMIC_TESTS),$(eval $(test)_FILES := $(TOP_TB_FILES)))
+$(foreach test,$(TOP_ATOMIC_TESTS),$(eval $(test)_DEFINES :=))
+$(foreach test,$(TOP_ATOMIC_TESTS),$(eval $(test)_BUILD := top_tb))
+top_atomic_random_PLUSARGS := +test=atomic_random +seed=60 $(TOP_AGENT_ARGS)
+top_sc_stolen_PLUSARGS := +test=sc_stolen +seed=61 $(TOP_L2_ARGS)
+top_lrsc_contend_PLUSARGS := +test=lrsc_contend +seed=62 $(TOP_L2_ARGS)
+top_amo_snoop_PLUSARGS := +test=amo_snoop +seed=63 $(TOP_L2_ARGS)
+top_uc_irq_PLUSARGS := +test=uc_irq +seed=64 $(TOP_L2_ARGS)
+top_uc_error_PLUSARGS := +test=uc_error +seed=65 $(TOP_L2_ARGS)
+top_sfence_walk_PLUSARGS := +test=sfence_walk +seed=66 $(TOP_L2_ARGS)
+top_amo_miss_sbfull_PLUSARGS := +test=amo_miss_sbfull +seed=67 $(TOP_L2_ARGS)
+top_amo_fwd_PLUSARGS := +test=amo_fwd +seed=68 $(TOP_L2_ARGS)
+top_uc_rollback_PLUSARGS := +test=uc_rollback +seed=69 $(TOP_L2_ARGS)
+# Spike reference programs
+# Each program is built and run on Spike before its test, and the core model
+# replays the commit trace. Other agents only read, so that memory holds what
+# Spike saw.
+TOP_SPIKE_ARGS := $(TOP_L2_ARGS) +l2_agent_permille=5 +l2_agent_write_pct=0 +max_cycles=400000
+
+top_spike_widths_SOURCE := widths.S
+top_spike_widths_SEED := 60
+top_spike_copy_SOURCE := copy.c
+top_spike_copy_SEED := 61
+top_spike_list_SOURCE := list.c
+top_spike_list_SEED := 62
+top_spike_recursion_SOURCE := recursion.c
+top_spike_recursion_SEED := 63
+top_spike_alias16_SOURCE := alias.c -DGRANULES=16 -DSEED=0x16
+top_spike_alias16_SEED := 64
+top_spike_alias32_SOURCE := alias.c -DGRANULES=32 -DSEED=0x3203
+top_spike_alias32_SEED := 65
+top_spike_alias64_SOURCE := alias.c -DGRANULES=64 -DSEED=0x64c7
+top_spike_alias64_SEED := 66
+
+define spike_test
+TOP_TESTS += top_spike_$(1)
+top_spike_$(1)_TOP := tb_top
+top_spike_$(1)_FILES := $$(TOP_TB_FILES)
+top_spike_$(1)_DEFINES :=
+top_spike_$(1)_BUILD := top_tb
+top_spike_$(1)_PLUSARGS := +test=random +seed=$$(top_spike_$(1)_SEED) \
+  +spike=build/spike/top_spike_$(1) $(2) $$(TOP_SPIKE_ARGS)
+.PHONY: spike-$(1)
+run-top_spike_$(1): spike-$(1)
+spike-$(1):
+	@scripts/spike_trace.sh top_spike_$(1) $$(top_spike_$(1)_SOURCE)
+endef
+$(eval $(call spike_test,widths,))
+$(eval $(call spike_test,copy,))
+$(eval $(call spike_test,list,))
+$(eval $(call spike_test,recursion,))
+$(eval $(call spike_test,alias16,+spike_measure))
+$(eval $(call spike_test,alias32,+spike_measure))
+$(eval $(call spike_test,alias64,+spike_measure))
