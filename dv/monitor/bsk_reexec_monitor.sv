@@ -30,11 +30,11 @@ module bsk_reexec_monitor (
     input logic decide_rx_second,
     input logic d0_use_port1,
     input logic restart,
-    input logic [`BSK_LQ_PTR_W-1:0] rx_ptr,
+    input logic [`BSK_LQ_IDX_W-1:0] rx_idx,
     input logic [`BSK_SSN_W-1:0] rx_ssn_older,
     input logic [`BSK_PCH_W-1:0] rx_pc,
-    input logic [`BSK_PA_W-1:0] rx_paddr,
-    input logic [`BSK_PA_W-1:0] rx_paddr2,
+    input logic [`BSK_GRAN_W-1:0] rx_gran,
+    input logic [`BSK_GRAN_W-1:0] rx_gran2,
     input logic [`BSK_SSN_W-1:0] rx_stamp_ssn,
     input logic [`BSK_EVT_W-1:0] rx_stamp_evt,
     input logic rx_taken,
@@ -62,7 +62,7 @@ module bsk_reexec_monitor (
   localparam int GRAN_W = `BSK_GRAN_W;
   localparam int LINE_W = `BSK_LINE_W;
 
-  typedef enum int {
+  typedef enum logic [2:0] {
     CAUSE_NOT_PREDICTED,
     CAUSE_PRED_WRONG,
     CAUSE_PRED_SAME,
@@ -74,7 +74,7 @@ module bsk_reexec_monitor (
   } cause_t;
 
   // Why dispatch gave no prediction
-  typedef enum int {
+  typedef enum logic [2:0] {
     MISS_UNTRAINED,
     MISS_NO_STORE,
     MISS_COMPLETE,
@@ -114,8 +114,8 @@ module bsk_reexec_monitor (
     return diff != '0 && !diff[SSN-1];
   endfunction
 
-  function automatic string cause_name(cause_t cause);
-    case (cause)
+  function automatic string cause_name(cause_t value);
+    case (value)
       CAUSE_NOT_PREDICTED: return "store_not_predicted";
       CAUSE_PRED_WRONG: return "predictor_wrong";
       CAUSE_PRED_SAME: return "predicted_not_forwarded";
@@ -127,8 +127,8 @@ module bsk_reexec_monitor (
     endcase
   endfunction
 
-  function automatic string miss_name(miss_t miss);
-    case (miss)
+  function automatic string miss_name(miss_t value);
+    case (value)
       MISS_UNTRAINED: return "load_untrained";
       MISS_NO_STORE: return "store_pc_unseen";
       MISS_COMPLETE: return "store_complete";
@@ -138,69 +138,16 @@ module bsk_reexec_monitor (
     endcase
   endfunction
 
-  // Record the store PCs and the prediction outcome of every load
-  always @(posedge clk) begin
-    stage_a_lq_ptr <= disp_lq_ptr;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (pred_load[slot]) begin
-        pred_reason[stage_a_lq_ptr[slot*LQP+:LQI]] <=
-            !pred_trained[slot] ? MISS_UNTRAINED :
-            !pred_store_known[slot] ? MISS_NO_STORE :
-            pred_in_window[slot] ? MISS_HIT :
-            !ssn_older(ssn_complete, pred_candidate[slot*SSN+:SSN]) ? MISS_COMPLETE : MISS_YOUNGER;
-      end
-    end
-  end
-
-  // Record the prediction each load issued with
-  always @(posedge clk) begin
-    for (int pipe = 0; pipe < 2; pipe++) begin
-      if (ld_fire[pipe]) begin
-        pred_hit[ld_lq_idx[pipe*LQI+:LQI]] <= ld_pred_hit[pipe];
-        pred_ssn[ld_lq_idx[pipe*LQI+:LQI]] <= ld_pred_ssn[pipe*SSN+:SSN];
-      end
-    end
-  end
-
-  // Record store PCs and stamp writes
-  // Associative arrays take blocking writes only. Every read of them is of
-  // an earlier cycle, so the order against the other blocks does not matter.
-  /* verilator lint_off BLKSEQ */
-  always @(posedge clk) begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (disp_sq_alloc[slot]) store_pc[disp_ssn[slot*SSN+:SSN]] = disp_pc[slot*PCW+1+:PCH];
-    end
-    if (rst_n && gw_valid) begin
-      store_writes[{gw_gran, gw_ssn}] = store_writes[{gw_gran, gw_ssn}] |
-          (restart ? WRITE_RESTART : WRITE_NORMAL);
-    end
-    if (rst_n && rw_valid) event_writes[{rw_line, event_ssn, event_evt}] = 1'b1;
-    if (!rst_n) begin
-      true_aliases = 0;
-      repeat_pairs = 0;
-    end else if (decide_rx && (cause == CAUSE_NOT_PREDICTED || cause == CAUSE_PRED_WRONG ||
-                               cause == CAUSE_PRED_SAME)) begin
-      true_aliases++;
-      if (pairs_seen.exists(pair)) repeat_pairs++;
-      pairs_seen[pair] = 1'b1;
-    end
-  end
-  /* verilator lint_on BLKSEQ */
-
-  // Keep the lookup source beside the returned stamp
-  always @(posedge clk) begin
-    for (int port = 0; port < 2; port++) begin
-      if (lookup_valid[port]) floor_taken[port] <= !lookup_take_entry[port];
-    end
-  end
-
   // Classify a stamp from its source
-  function automatic cause_t classify(logic [GRAN_W-1:0] gran, logic from_floor);
+  function automatic cause_t classify(logic [GRAN_W-1:0] stamp_gran, logic from_floor);
     byte writes;
     logic [LQI-1:0] idx;
     if (from_floor) return CAUSE_FLOOR;
-    idx = rx_ptr[LQI-1:0];
-    writes = store_writes.exists({gran, rx_stamp_ssn}) ? store_writes[{gran, rx_stamp_ssn}] : 8'h00;
+    idx = rx_idx;
+    writes = 8'h00;
+    if (store_writes.exists({stamp_gran, rx_stamp_ssn})) begin
+      writes = store_writes[{stamp_gran, rx_stamp_ssn}];
+    end
     if (rx_stamp_evt == '0 && writes != 8'h00) begin
       if (ssn_older(rx_ssn_older, rx_stamp_ssn) || (writes & WRITE_NORMAL) == 8'h00)
         return CAUSE_RESTART;
@@ -208,44 +155,92 @@ module bsk_reexec_monitor (
       if (pred_ssn[idx] != rx_stamp_ssn) return CAUSE_PRED_WRONG;
       return CAUSE_PRED_SAME;
     end
-    if (event_writes.exists({gran[GRAN_W-1:3], rx_stamp_ssn, rx_stamp_evt})) return CAUSE_EVENT;
+    if (event_writes.exists({stamp_gran[GRAN_W-1:3], rx_stamp_ssn, rx_stamp_evt}))
+      return CAUSE_EVENT;
     return CAUSE_ROW_ALIAS;
   endfunction
 
-  // Classify every re-execution the verify pipe starts
-  logic port;
-  logic [GRAN_W-1:0] gran;
-  cause_t cause;
-  logic [2*PCH-1:0] pair;
-  assign port = decide_rx_second || d0_use_port1;
-  assign gran = (!decide_rx_second && d0_use_port1) ? rx_paddr2[3+:GRAN_W] : rx_paddr[3+:GRAN_W];
-  assign cause = classify(gran, floor_taken[port]);
-  assign pair = {rx_pc, store_pc.exists(rx_stamp_ssn) ? store_pc[rx_stamp_ssn] : {PCH{1'b1}}};
-
+  // Classify, then record this cycle's writes
+  // The block reads every table before it writes, which gives the same
+  // answers as nonblocking writes. Associative arrays only take blocking ones.
+  /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
+    logic stamp_port;
+    logic [GRAN_W-1:0] stamp_gran;
+    logic [PCH-1:0] stamp_pc;
+    logic [2*PCH-1:0] pair;
+    cause_t cause;
+    miss_t reason;
+
+    // Classify a started re-execution
     if (!rst_n) begin
-      decisions <= 0;
-      sends <= 0;
-      loads <= 0;
-      last_cause <= CAUSE_NOT_PREDICTED;
+      decisions = 0;
+      sends = 0;
+      loads = 0;
+      true_aliases = 0;
+      repeat_pairs = 0;
+      last_cause = CAUSE_NOT_PREDICTED;
       for (int index = 0; index < CAUSE_COUNT; index++) begin
-        cause_count[index]  <= 0;
-        differ_count[index] <= 0;
+        cause_count[index]  = 0;
+        differ_count[index] = 0;
       end
-      for (int index = 0; index < MISS_COUNT; index++) miss_count[index] <= 0;
+      for (int index = 0; index < MISS_COUNT; index++) miss_count[index] = 0;
     end else begin
-      loads <= loads + longint'(ld_commit_n);
-      if (rx_taken) sends <= sends + 1;
-      if (rx_differ) differ_count[last_cause] <= differ_count[last_cause] + 1;
+      loads = loads + longint'(ld_commit_n);
+      if (rx_taken) sends++;
+      if (rx_differ) differ_count[last_cause]++;
       if (decide_rx) begin
-        last_cause <= cause;
-        decisions <= decisions + 1;
-        cause_count[cause] <= cause_count[cause] + 1;
-        if (cause == CAUSE_NOT_PREDICTED)
-          miss_count[pred_reason[rx_ptr[LQI-1:0]]] <= miss_count[pred_reason[rx_ptr[LQI-1:0]]] + 1;
+        stamp_port = decide_rx_second || d0_use_port1;
+        stamp_gran = (!decide_rx_second && d0_use_port1) ? rx_gran2 : rx_gran;
+        cause = classify(stamp_gran, floor_taken[stamp_port]);
+        last_cause = cause;
+        decisions++;
+        cause_count[cause]++;
+        if (cause == CAUSE_NOT_PREDICTED) miss_count[pred_reason[rx_idx]]++;
+        if (cause == CAUSE_NOT_PREDICTED || cause == CAUSE_PRED_WRONG ||
+            cause == CAUSE_PRED_SAME) begin
+          stamp_pc = store_pc.exists(rx_stamp_ssn) ? store_pc[rx_stamp_ssn] : {PCH{1'b1}};
+          pair = {rx_pc, stamp_pc};
+          true_aliases++;
+          if (pairs_seen.exists(pair)) repeat_pairs++;
+          pairs_seen[pair] = 1'b1;
+        end
       end
     end
+
+    // Record store PCs and why dispatch gave no prediction
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (disp_sq_alloc[slot]) store_pc[disp_ssn[slot*SSN+:SSN]] = disp_pc[slot*PCW+1+:PCH];
+      if (pred_load[slot]) begin
+        if (!pred_trained[slot]) reason = MISS_UNTRAINED;
+        else if (!pred_store_known[slot]) reason = MISS_NO_STORE;
+        else if (pred_in_window[slot]) reason = MISS_HIT;
+        else if (!ssn_older(ssn_complete, pred_candidate[slot*SSN+:SSN])) reason = MISS_COMPLETE;
+        else reason = MISS_YOUNGER;
+        pred_reason[stage_a_lq_ptr[slot*LQP+:LQI]] = reason;
+      end
+    end
+    stage_a_lq_ptr = disp_lq_ptr;
+
+    // Record the prediction each load issued with
+    for (int pipe = 0; pipe < 2; pipe++) begin
+      if (ld_fire[pipe]) begin
+        pred_hit[ld_lq_idx[pipe*LQI+:LQI]] = ld_pred_hit[pipe];
+        pred_ssn[ld_lq_idx[pipe*LQI+:LQI]] = ld_pred_ssn[pipe*SSN+:SSN];
+      end
+    end
+
+    // Record stamp writes and the lookup source
+    if (rst_n && gw_valid) begin
+      store_writes[{gw_gran, gw_ssn}] = store_writes[{gw_gran, gw_ssn}] |
+          (restart ? WRITE_RESTART : WRITE_NORMAL);
+    end
+    if (rst_n && rw_valid) event_writes[{rw_line, event_ssn, event_evt}] = 1'b1;
+    for (int port = 0; port < 2; port++) begin
+      if (lookup_valid[port]) floor_taken[port] = !lookup_take_entry[port];
+    end
   end
+  /* verilator lint_on BLKSEQ */
 
   // Print the breakdown
   final begin
@@ -292,13 +287,13 @@ bind bsk_lsu bsk_reexec_monitor u_bsk_reexec_monitor (
     .ld_commit_n(u_verify.ld_commit_n),
     .decide_rx(u_verify.decide_rx),
     .decide_rx_second(u_verify.decide_rx_second),
-    .d0_use_port1(u_verify.d0_use_port1),
+    .d0_use_port1(u_verify.u_decide.d0_use_port1),
     .restart(u_verify.restart),
-    .rx_ptr(u_verify.u_rx.start_ptr),
+    .rx_idx(u_verify.u_rx.start_ptr[`BSK_LQ_IDX_W-1:0]),
     .rx_ssn_older(u_verify.u_rx.start_ssn_older),
     .rx_pc(u_verify.u_rx.start_pc),
-    .rx_paddr(u_verify.u_rx.start_paddr),
-    .rx_paddr2(u_verify.u_rx.start_paddr2),
+    .rx_gran(u_verify.u_rx.start_paddr[`BSK_PA_W-1:3]),
+    .rx_gran2(u_verify.u_rx.start_paddr2[`BSK_PA_W-1:3]),
     .rx_stamp_ssn(u_verify.u_rx.start_stamp_ssn),
     .rx_stamp_evt(u_verify.u_rx.start_stamp_evt),
     .rx_taken(u_verify.u_rx.taken),
