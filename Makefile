@@ -24,7 +24,7 @@ include $(wildcard dv/unit/*/test.mk)
 -include dv/top/test.mk
 TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
-.PHONY: ci lint lint-sim lint-asap7 lint-assert test elab model formal clean spike-install
+.PHONY: ci lint lint-sim lint-asap7 lint-assert test elab model formal synth clean spike-install
 
 # Install Spike, the reference of the Spike tests, in a virtual environment
 # The spike wheels exist for CPython 3.10 to 3.12 only, so the newest of those
@@ -115,6 +115,10 @@ formal:
 	  fi; \
 	done; \
 	exit $$failed
+
+# Synthesize and time the full design on ASAP7, outside CI
+synth:
+	@syn/synth.sh
 
 # Check the rumur models, outside CI
 model:
