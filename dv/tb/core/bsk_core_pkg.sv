@@ -393,6 +393,13 @@ package bsk_core_pkg;
     endfunction
   endclass
 
+  // Program points that the testbench holds, such as LSU CSR writes
+  virtual class bsk_core_hooks;
+    pure virtual function bit marker_before(int prog);
+    pure virtual function bit dispatch_hold(int prog);
+    pure virtual function bit horizon_hold(int prog);
+  endclass
+
   // Cycles a committed load waits for a MISMATCH request before its value is taken
   localparam longint MismatchGrace = 16;
 
@@ -402,6 +409,7 @@ package bsk_core_pkg;
     bsk_program source;
     bsk_ref_model model;
     bsk_scoreboard sb;
+    bsk_core_hooks hooks;
     bsk_atomic_core atomics;
 
     longint cycle;
@@ -744,6 +752,18 @@ package bsk_core_pkg;
       return !(open.ctx_switch && open.mark_prog == next_prog);
     endfunction
 
+    // A held program point gets a checkpoint right before it
+    function bit hook_marker_needed();
+      bsk_ckpt open = ckpts[ckpts.size()-1];
+      if (on_wrong_path || hooks == null || !hooks.marker_before(next_prog)) return 0;
+      return open.mark_prog != next_prog || open.wrong_path;
+    endfunction
+
+    function bit hook_stops_at(int prog);
+      if (hooks == null) return 0;
+      return hooks.marker_before(prog) || hooks.dispatch_hold(prog);
+    endfunction
+
     // A checkpoint right after an SFENCE.VMA or a loop SC, or before a chosen operation
     function bit atomic_marker_at(int prog);
       if (on_wrong_path || source.atomics == null || !source.atomics.marker_at.exists(prog)) return 0;
@@ -755,6 +775,7 @@ package bsk_core_pkg;
       if (!on_wrong_path && force_marker_prog == next_prog) return 1;
       if (atomic_marker_at(next_prog)) return 1;
       if (ctx_marker_needed()) return 1;
+      if (hook_marker_needed()) return 1;
       return 0;
     endfunction
 
@@ -772,6 +793,12 @@ package bsk_core_pkg;
       // A checkpoint alone, as the core opens after an LSU CSR write
       if (marker_request && !on_wrong_path && ckpts.size() < CkptN) begin
         group_marker = 1;
+        return;
+      end
+
+      // Nothing past a held program point, apart from its own checkpoint
+      if (!on_wrong_path && hooks != null && hooks.dispatch_hold(next_prog)) begin
+        group_marker = marker_forced;
         return;
       end
       if (program_done()) return;
@@ -803,6 +830,7 @@ package bsk_core_pkg;
           if (next_prog + slot >= knobs.ops) break;
           if (slot > 0 && force_marker_prog == next_prog + slot) break;
           if (slot > 0 && ctx_pending_at(next_prog + slot)) break;
+          if (slot > 0 && hook_stops_at(next_prog + slot)) break;
           if (slot > 0 && source.atomics != null && source.atomics.marker_at.exists(next_prog + slot))
             break;
           op = source.get(next_prog + slot).copy();
@@ -947,6 +975,7 @@ package bsk_core_pkg;
       foreach (window[i]) begin
         bsk_tb_op op = window[i];
         if (op.wrong_path) break;
+        if (hooks != null && hooks.horizon_hold(op.prog)) break;
         if (op.ctx_switch && op.prog > ctx_applied_prog) break;
         if (op.gate > gate_open) break;
         if (atomics != null && atomics.blocks_horizon(op)) break;
@@ -999,6 +1028,9 @@ package bsk_core_pkg;
 
       // Retire and horizon
       retire_now = !rollback_now && may_retire() && $urandom_range(99) < knobs.retire_pct;
+
+      // A visible rollback request may name the oldest checkpoint, so nothing retires under it
+      if (rbq_open || vif.m_rbq_valid) retire_now = 0;
       vif.s_ckpt_retire <= retire_now;
       hzn_now = 0;
       hzn_target = null;
