@@ -850,15 +850,6 @@ module tb_top;
     release_reset();
     configure_models();
     if (knobs.name == "csr_regs") csr_register_test();
-    begin
-      int start_mode;
-      if ($value$plusargs("start_mode=%h", start_mode)) begin
-        core.csr_write(`BSK_CSR_MODE, 64'(start_mode));
-        core.marker_request = 1;
-        wait_csr();
-        $display("[tb] start mode %h", start_mode);
-      end
-    end
     $display("[tb] cycle %0d: traffic starts", cycle_count);
     if (knobs.name == "s1_cross") run_s1_rounds();
     if (knobs.name == "sc_stolen" || knobs.name == "amo_fwd") run_steal_rounds();
