@@ -729,8 +729,8 @@ X is the oldest operation that has not committed and verification waits at X for
 one of these reasons, ``ssn_complete`` is older than X's ``ssn_older``, and X's
 ``ssn_older`` is younger than both the mark of X's checkpoint and the last store
 committed when ``DSC_OFF`` was set. ``m_rbq_valid`` rises in the cycle after
-these conditions first hold. The request carries X's checkpoint in ``m_rbq_ckpt`` and X's
-position in ``m_rbq_lq_ptr`` and ``m_rbq_ssn``.
+these conditions first hold. The request carries X's checkpoint in
+``m_rbq_ckpt`` and X's position in ``m_rbq_lq_ptr`` and ``m_rbq_ssn``.
 
 The core rolls back to ``m_rbq_ckpt`` and dispatches again with a marker just
 before X. The operations of the checkpoint ahead of X have committed, so they come
@@ -748,8 +748,8 @@ is flushed. A re-enabled way allocates from ``t+1``.
 
 When a change clears bits of ``WAY_EN``, the flush walker evicts every line of
 those ways. It walks the disabled ways one at a time, lowest first, and sends one
-eviction request for every set, set 0 first, on the lowest priority of the L1
-control pipe, so loads, snoops, fills and drains are never held up by it. An
+eviction request for every set, set 0 first, at the lowest priority of the L1
+control pipe (see Way flush and L1 for what a fill or a drain waits). An
 eviction is made exactly as a victim's: the SSBF row event is written before the
 line leaves, a dirty line goes to the writeback buffer and out as a Writeback,
 and the line is invalidated. A request to an invalid line finishes at once.
