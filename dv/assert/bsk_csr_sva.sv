@@ -34,8 +34,11 @@ module bsk_csr_sva (
   assert property (!s_csr_ready |-> s_csr_write && s_csr_addr == `BSK_CSR_MODE && mode_change);
 
   // A change holds verification for three cycles
-  a_change_bounded :
-  assert property (mode_change [* 3] |=> !mode_change || $past(s_csr_valid && s_csr_ready));
+  wire mode_write = s_csr_valid && s_csr_ready && s_csr_write && s_csr_addr == `BSK_CSR_MODE;
+  a_change_holds :
+  assert property (mode_write |-> mode_change ##1 mode_change ##1 mode_change);
+  a_change_ends :
+  assert property (mode_write |=> ##2 !mode_change || mode_write);
 
   // Active mode ranges
   a_mshr_cap :
