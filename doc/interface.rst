@@ -575,8 +575,9 @@ Address        Name      Reset                   Contents
 ``0x7D6``      cnt_splt  0                       SPLIT rollback requests
 ``0x7D7``      cnt_srst  0                       SSBF conservative resets
 ``0x7D8``      cnt_miss  0                       line requests (ReadShared, ReadUnique,
-                                                 CleanUnique) that allocated an MSHR,
-                                                 store ownership requests included
+                                                 CleanUnique) taken on the cluster
+                                                 request channel, store ownership
+                                                 requests included
 ``0x7D9``      cnt_mode  0                       completed mode changes
 ``0x7DA``      cnt_stor  0                       committed SQ operations
 ``0x7DB``      cnt_rmis  0                       MISMATCH rollback requests
@@ -1370,8 +1371,10 @@ The mode outputs follow the new value from the cycle after the write.
 and ``mode_change`` is high from the write until the change completes.
 ``bsk_counters`` holds the event counters, and its event inputs count committed
 loads and stores, replays, re-executions, mismatches, silent loads, prediction
-misses, SSBF resets, L1 misses (a 0 to 2 count), rollback requests by kind,
-rollbacks taken and finished flush requests.
+misses, SSBF resets, line requests, rollback requests by kind,
+rollbacks taken and finished flush requests. ``cnt_miss`` counts the line
+requests taken on ``m_creq``, not the L1's MSHR allocations, which run ahead of
+them.
 
 The verify pipe stops at the boundary while ``mode_change`` is high. It reports
 with ``wait_valid`` that verification waits at the oldest operation that has not

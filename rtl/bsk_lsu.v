@@ -447,7 +447,11 @@ module bsk_lsu (
   wire [                  1:0] rpl_count;
   wire                         rx_started;
   wire                         vf_mismatch;
+  // cnt_miss takes line requests from the cluster port, so the L1's own
+  // allocation count, which runs ahead of the requests, is not read here
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [                  1:0] l1_miss_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Verify to the atomics unit
   wire                         at_start;
@@ -1351,6 +1355,9 @@ module bsk_lsu (
     m_ldr_status[0+:`BSK_RES_W] == `BSK_RES_REPLAY
   };
 
+  wire creq_line = m_creq_valid && m_creq_ready && (m_creq_op == `BSK_CREQ_READ_SHARED ||
+      m_creq_op == `BSK_CREQ_READ_UNIQUE || m_creq_op == `BSK_CREQ_CLEAN_UNIQUE);
+
   bsk_csr u_csr (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -1381,7 +1388,7 @@ module bsk_lsu (
       .ev_silent      (rpl_count),
       .ev_pred_miss   (pred_miss),
       .ev_ssbf_reset  (ssbf_reset_pulse),
-      .ev_l1_miss     (l1_miss_count),
+      .ev_l1_miss     ({1'b0, creq_line}),
       .ev_rbq_valid   (m_rbq_valid),
       .ev_rbq_kind    (m_rbq_kind),
       .ev_rollback    (rb_valid),
