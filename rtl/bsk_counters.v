@@ -7,11 +7,11 @@ module bsk_counters (
     input wire rst_n,
 
     // Counter write and read
-    input  wire                     wr_valid,
-    input  wire [              3:0] wr_sel,
-    input  wire [    `BSK_XLEN-1:0] wr_data,
-    input  wire [              3:0] rd_sel,
-    output wire [    `BSK_XLEN-1:0] rd_data,
+    input  wire                 wr_valid,
+    input  wire [          3:0] wr_sel,
+    input  wire [`BSK_XLEN-1:0] wr_data,
+    input  wire [          3:0] rd_sel,
+    output wire [`BSK_XLEN-1:0] rd_data,
 
     // Events
     input wire [           1:0] ev_commit_ld,

@@ -23,12 +23,12 @@ module bsk_dsc (
     output wire                   split_req,
 
     // Load results and the commit point
-    input wire [                 1:0] ldr_valid,
-    input wire [ 2*`BSK_LQ_IDX_W-1:0] ldr_lq_idx,
-    input wire [    2*`BSK_RES_W-1:0] ldr_status,
-    input wire [   2*`BSK_WAKE_W-1:0] ldr_wake,
-    input wire [   `BSK_LQ_IDX_W-1:0] commit_lq_idx,
-    input wire [ `BSK_DISP_SLOTS-1:0] disp_lq_alloc,
+    input wire [                1:0] ldr_valid,
+    input wire [2*`BSK_LQ_IDX_W-1:0] ldr_lq_idx,
+    input wire [   2*`BSK_RES_W-1:0] ldr_status,
+    input wire [  2*`BSK_WAKE_W-1:0] ldr_wake,
+    input wire [  `BSK_LQ_IDX_W-1:0] commit_lq_idx,
+    input wire [`BSK_DISP_SLOTS-1:0] disp_lq_alloc,
 
     // Dispatch
     input wire                                     disp_fire,

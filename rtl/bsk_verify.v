@@ -541,8 +541,9 @@ module bsk_verify (
   wire [CKW-1:0] rx_wait_ckpt;
   wire l0_at_commit = running && l0_present && !take_l0 && !p1_valid_reg && !p2_valid_reg &&
       (cons_lq_reg == lq_commit) && (l0_rec[R_OLDER+:SSN] == ssn_verify);
-  wire l0_fence_wait = (l0_class == `BSK_VLD_FENCE_WAIT) &&
-      ssn_older(ssn_complete, l0_rec[R_OLDER+:SSN]);
+  wire l0_fence_wait = (l0_class == `BSK_VLD_FENCE_WAIT) && ssn_older(
+      ssn_complete, l0_rec[R_OLDER+:SSN]
+  );
   wire l0_undone = (l0_class == `BSK_VLD_WAIT);
 
   // Keep the position of the operation handed to the atomics unit
