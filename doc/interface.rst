@@ -578,8 +578,9 @@ Address        Name      Reset                   Contents
 ``0x7D6``      cnt_splt  0                       SPLIT rollback requests
 ``0x7D7``      cnt_srst  0                       SSBF conservative resets
 ``0x7D8``      cnt_miss  0                       line requests (ReadShared, ReadUnique,
-                                                 CleanUnique) that allocated an MSHR,
-                                                 store ownership requests included
+                                                 CleanUnique) taken on the cluster
+                                                 request channel, store ownership
+                                                 requests included
 ``0x7D9``      cnt_mode  0                       completed mode changes
 ``0x7DA``      cnt_stor  0                       committed SQ operations
 ``0x7DB``      cnt_rmis  0                       MISMATCH rollback requests
@@ -736,8 +737,8 @@ X is the oldest operation that has not committed and verification waits at X for
 one of these reasons, ``ssn_complete`` is older than X's ``ssn_older``, and X's
 ``ssn_older`` is younger than both the mark of X's checkpoint and the last store
 committed when ``DSC_OFF`` was set. ``m_rbq_valid`` rises in the cycle after
-these conditions first hold. The request carries X's checkpoint in ``m_rbq_ckpt`` and X's
-position in ``m_rbq_lq_ptr`` and ``m_rbq_ssn``.
+these conditions first hold. The request carries X's checkpoint in
+``m_rbq_ckpt`` and X's position in ``m_rbq_lq_ptr`` and ``m_rbq_ssn``.
 
 The core rolls back to ``m_rbq_ckpt`` and dispatches again with a marker just
 before X. The operations of the checkpoint ahead of X have committed, so they come
@@ -755,8 +756,8 @@ is flushed. A re-enabled way allocates from ``t+1``.
 
 When a change clears bits of ``WAY_EN``, the flush walker evicts every line of
 those ways. It walks the disabled ways one at a time, lowest first, and sends one
-eviction request for every set, set 0 first, on the lowest priority of the L1
-control pipe, so loads, snoops, fills and drains are never held up by it. An
+eviction request for every set, set 0 first, at the lowest priority of the L1
+control pipe (see Way flush and L1 for what a fill or a drain waits). An
 eviction is made exactly as a victim's: the SSBF row event is written before the
 line leaves, a dirty line goes to the writeback buffer and out as a Writeback,
 and the line is invalidated. A request to an invalid line finishes at once.
@@ -1411,8 +1412,10 @@ The mode outputs follow the new value from the cycle after the write.
 and ``mode_change`` is high from the write until the change completes.
 ``bsk_counters`` holds the event counters, and its event inputs count committed
 loads and stores, replays, re-executions, mismatches, silent loads, prediction
-misses, SSBF resets, L1 misses (a 0 to 2 count), rollback requests by kind,
-rollbacks taken and finished flush requests.
+misses, SSBF resets, line requests, rollback requests by kind,
+rollbacks taken and finished flush requests. ``cnt_miss`` counts the line
+requests taken on ``m_creq``, not the L1's MSHR allocations, which run ahead of
+them.
 
 The verify pipe stops at the boundary while ``mode_change`` is high. It reports
 with ``wait_valid`` that verification waits at the oldest operation that has not
