@@ -598,11 +598,8 @@ write sets the counter, and the events of the write's cycle are not added. A
 rollback request is counted in the cycle ``m_rbq_valid`` rises. A read accepted
 in cycle ``t`` returns the count of the events up to cycle ``t-1``, each event
 taken in the cycle it shows on the ports (for commits, the cycle before
-``m_cmt_lq_ptr`` or ``m_cmt_ssn_verify`` moves). An L1 miss is the exception: it
-is counted when its MSHR is allocated, and its request can wait on the request
-channel for any number of cycles after that, so ``cnt_miss`` can lead the
-requests seen on the channel by up to 32. It equals their number once every
-allocated request has been sent.
+``m_cmt_lq_ptr`` or ``m_cmt_ssn_verify`` moves). An L1 miss is counted in the cycle its
+line request is taken on the request channel.
 
 Mode register fields (the active copy in ``status`` has the same layout):
 

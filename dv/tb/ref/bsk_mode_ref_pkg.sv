@@ -226,10 +226,9 @@ package bsk_mode_ref_pkg;
           low  = changes_by(t, 1, 2) + wraps;
           high = low;
         end
-        // A miss counts at its allocation, and its request may wait on the channel
         CntMiss: begin
           low  = count_at(index, t - longint'(ReadSlack));
-          high = count_at(index, t + longint'(ReadSlack)) + longint'(`BSK_MSHR_N);
+          high = count_at(index, t + longint'(ReadSlack));
         end
         CntRexe, CntPmis, CntMism: begin
           low  = 0;
