@@ -230,7 +230,14 @@ module tb_bsk_verify_atomic;
       .m_rbq_cause       (),
       .m_rbq_tval        (),
       .rx_started        (),
-      .mismatch          ()
+      .mismatch          (),
+      .mode_hold         (1'b0),
+      .wait_valid        (),
+      .wait_complete     (),
+      .wait_load         (),
+      .wait_ssn_older    (),
+      .wait_ckpt         (),
+      .split_req         (1'b0)
   );
 
   // Answer LQ and SQ reads in the next cycle
