@@ -38,7 +38,9 @@ First review
      - Data corruption
      - AMO and SC never forward. A prediction that lands on one replays the
        load until the atomic completes. Training never points at one.
-     - Not in the suite yet: the atomics unit is not built.
+     - ``top_amo_fwd`` (trained store, amoadd and load loop, then SCs that
+       fail after a steal with a younger load); ``top_sc_stolen``, which is
+       in the known-issues list.
    * - R3
      - A line-crossing store moved ``ssn_complete`` past itself after its first
        half was written, while the second half still waited for ownership. A
@@ -64,7 +66,8 @@ First review
      - Data corruption
      - SFENCE.VMA waits for older stores, flushes, and raises a REFETCH
        rollback to the checkpoint opened right after it.
-     - Not in the suite yet: SFENCE.VMA comes with the atomics unit.
+     - ``top_sfence_walk`` (remap, SFENCE.VMA, younger accesses to the
+       remapped page).
    * - R6
      - An uncached load was committed when sent. An error response could then
        no longer be precise, and a rollback before the response made replay
@@ -73,8 +76,9 @@ First review
      - Performed and committed are separate states. Verification holds until
        the result, an error raises a precise FAULT, and replay waits on the
        value-valid bit.
-     - Not in the suite yet: operations performed at the commit point come
-       with the atomics unit.
+     - ``top_uc_error`` and ``top_amo_error`` (error results, then a store
+       and a load); ``top_uc_rollback`` (rollbacks while a device load, AMO
+       or SC is performed), which is in the known-issues list.
    * - R7
      - A mode change waited for the commit point to reach the next
        checkpoint's first memory operation. A polling loop without memory
@@ -83,7 +87,9 @@ First review
      - The core sends an LSU CSR write only after older memory operations
        commit and opens a checkpoint right after it. The change applies on
        arrival and is timed from arrival.
-     - Not in the suite yet: the reconfiguration sequencer is not built.
+     - ``top_mode_latency`` (every mode under traffic, with a full store
+       buffer, with an outstanding miss, and after a polling loop without
+       memory operations).
    * - R8
      - Both load pipes read one set of single-port banks, so two loads collide
        one time in eight, and aligned array loops collide every cycle.
@@ -194,8 +200,8 @@ Second review
      - ``m_cmt_performed`` shows the mark. Core rule 5 takes interrupts only
        after ``lq_commit`` passes a performed operation. An error clears the
        mark before the FAULT request.
-     - Not in the suite yet: operations performed at the commit point come
-       with the atomics unit.
+     - ``top_uc_irq`` (interrupt rollbacks just before a device load is
+       performed and just after it commits).
    * - S4
      - Replay after a rollback re-executes a ``rdcycle`` whose first value was
        already stored by a completed store, takes the other branch direction,
@@ -212,8 +218,10 @@ Second review
      - Data corruption
      - A walk outstanding at a flush is marked stale, and its reply is
        discarded without an entry or a fault.
-     - ``dtlb_unit`` (flush during a walk). The flush inputs are tied off at
-       the top until SFENCE.VMA is built.
+     - ``dtlb_unit`` (flush during a walk); ``top_sfence_walk`` (a walk in
+       flight at the flush ends correctly). The walker model reads the page
+       tables when it replies, so the top-level test cannot show that a stale
+       reply is dropped.
    * - S6
      - An uncached store followed by ``fence o,r`` and a cacheable load: the
        load commits before the device has seen the write, because only W to R
