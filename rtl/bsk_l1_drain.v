@@ -104,14 +104,22 @@ module bsk_l1_drain (
       wire full_word = s_dr_wr_mask[lane*8+:8] == 8'hFF;
       wire write_idle = write_state_reg[lane] == WRITE_IDLE;
 
+      // Merge the word as it comes out of the bank and offer it for writing at once
+      wire [XW-1:0] merged_word = merge_bytes(
+          bank_rd_data[lane*XW+:XW], s_dr_wr_data[lane*XW+:XW], s_dr_wr_mask[lane*8+:8]
+      );
+
       // Request bank slots
       always @* begin
         bank_wr_req[lane] = own && ((write_idle && s_dr_wr_valid[lane] && full_word) ||
-                                    (write_state_reg[lane] == WRITE_STORE));
+                                    !write_idle);
         bank_rd_req[lane] = own && write_idle && s_dr_wr_valid[lane] && !full_word;
-        bank_wdata[lane*XW+:XW] = (write_state_reg[lane] == WRITE_STORE) ? merged_reg[lane] :
-            s_dr_wr_data[lane*XW+:XW];
-        rmw_busy[lane] = !write_idle;
+        case (write_state_reg[lane])
+          WRITE_MERGE: bank_wdata[lane*XW+:XW] = merged_word;
+          WRITE_STORE: bank_wdata[lane*XW+:XW] = merged_reg[lane];
+          default: bank_wdata[lane*XW+:XW] = s_dr_wr_data[lane*XW+:XW];
+        endcase
+        rmw_busy[lane]   = !write_idle;
         lock_valid[lane] = own;
       end
 
@@ -121,10 +129,13 @@ module bsk_l1_drain (
         line_reg[lane][SW-1:0], way_reg[lane]
       };
       assign s_dr_wr_ready[lane] = bank_wr_grant[lane];
-      assign lane_req[lane] = lane_state_reg[lane] == LANE_LOOKUP;
+      // Start the lookup in the request cycle, before the line is registered
+      wire take_request = (lane_state_reg[lane] == LANE_IDLE) && s_dr_req_valid[lane] &&
+          !grant_valid_reg[lane];
+      assign lane_req[lane] = take_request || (lane_state_reg[lane] == LANE_LOOKUP);
       assign lane_waiting[lane] = lane_state_reg[lane] == LANE_WAIT;
       assign lane_wait_id[lane*`BSK_MSHR_W+:`BSK_MSHR_W] = wait_id_reg[lane];
-      assign lane_line[lane*LW+:LW] = line_reg[lane];
+      assign lane_line[lane*LW+:LW] = take_request ? s_dr_req_line[lane*LW+:LW] : line_reg[lane];
       assign lock_set[lane*SW+:SW] = line_reg[lane][SW-1:0];
       assign lock_way[lane*WW+:WW] = way_reg[lane];
 
@@ -184,7 +195,7 @@ module bsk_l1_drain (
               end
             end
             WRITE_MERGE: begin
-              write_state_reg[lane] <= WRITE_STORE;
+              write_state_reg[lane] <= bank_wr_grant[lane] ? WRITE_IDLE : WRITE_STORE;
             end
             default: begin
               if (bank_wr_grant[lane]) begin
@@ -209,8 +220,7 @@ module bsk_l1_drain (
           s_dr_grant_way[lane*WW+:WW] <= install_way;
         end
         if (write_state_reg[lane] == WRITE_MERGE) begin
-          merged_reg[lane] <= merge_bytes(bank_rd_data[lane*XW+:XW], s_dr_wr_data[lane*XW+:XW],
-                                          s_dr_wr_mask[lane*8+:8]);
+          merged_reg[lane] <= merged_word;
         end
       end
     end

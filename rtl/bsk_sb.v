@@ -239,17 +239,40 @@ module bsk_sb (
     end
   end
 
+  // Lane handshakes
+  wire [1:0] lane_requesting = {lane_state_reg[1] == LANE_REQ, lane_state_reg[0] == LANE_REQ};
+  wire [1:0] grant_ok = m_dr_grant_valid & ~m_dr_grant_error & lane_requesting;
+  wire [1:0] grant_bad = m_dr_grant_valid & m_dr_grant_error & lane_requesting;
+  reg [1:0] wr_taken;
+  reg [1:0] last_write;
+  reg [7:0] taken_bit[0:1];
+  reg [1:0] release_now;
+  reg [1:0] finishing;
+
+  // Words of an entry that hold bytes
+  reg [7:0] entry_words[0:1];
+  always @(*) begin : word_list
+    integer lane;
+    integer word;
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      for (word = 0; word < 8; word = word + 1) begin
+        entry_words[lane][word] = |mask_reg[lane_entry_reg[lane]][word*8+:8];
+      end
+    end
+  end
+
   // Pick the next entry to drain
   wire start_uncached = uncached_reg[start_reg];
   wire [LINE-1:0] start_line = line_reg[start_reg];
 
   // A younger entry asks for its line only once the older lane holds its
   // grant, so that a locked line never waits on an ownership request.
+  // A lane that releases its line in this cycle can take the next entry at once.
   reg [1:0] lane_can_take;
   always @(*) begin : lane_choice
     integer lane;
     for (lane = 0; lane < 2; lane = lane + 1) begin
-      lane_can_take[lane] = lane_state_reg[lane] == LANE_IDLE &&
+      lane_can_take[lane] = (lane_state_reg[lane] == LANE_IDLE || release_now[lane]) &&
           (lane_state_reg[1-lane] == LANE_IDLE ||
           ((lane_state_reg[1-lane] == LANE_WRITE || lane_state_reg[1-lane] == LANE_HOLD) &&
           line_reg[lane_entry_reg[1-lane]] != start_line));
@@ -269,32 +292,50 @@ module bsk_sb (
   reg [2*BW-1:0] wr_bank;
   reg [127:0] wr_data;
   reg [15:0] wr_mask;
-  reg [1:0] release_now;
   reg [BW-1:0] low_bank;
   reg [IW-1:0] lane_age[0:1];
+  reg [7:0] words_left[0:1];
   always @(*) begin : lane_drive
     integer lane;
     integer word;
     for (lane = 0; lane < 2; lane = lane + 1) begin
       lane_age[lane] = lane_entry_reg[lane] - head_reg;
     end
+
+    // Write the first word in the grant cycle
     for (lane = 0; lane < 2; lane = lane + 1) begin
+      words_left[lane] = (lane_state_reg[lane] == LANE_REQ) ? entry_words[lane] :
+          lane_pending_reg[lane];
       low_bank = {BW{1'b0}};
       for (word = 7; word >= 0; word = word - 1) begin
-        if (lane_pending_reg[lane][word]) low_bank = word[BW-1:0];
+        if (words_left[lane][word]) low_bank = word[BW-1:0];
       end
       req_valid[lane] = lane_state_reg[lane] == LANE_REQ;
       req_line[lane*LINE+:LINE] = line_reg[lane_entry_reg[lane]];
-      wr_valid[lane] = lane_state_reg[lane] == LANE_WRITE;
+      wr_valid[lane] = lane_state_reg[lane] == LANE_WRITE ||
+          (lane_state_reg[lane] == LANE_REQ && grant_ok[lane]);
       wr_bank[lane*BW+:BW] = low_bank;
       wr_data[lane*64+:64] = data_reg[lane_entry_reg[lane]][low_bank*64+:64];
       wr_mask[lane*8+:8] = mask_reg[lane_entry_reg[lane]][low_bank*8+:8];
+      taken_bit[lane] = 8'd1 << low_bank;
+    end
+  end
 
-      // Unlock lines in entry order so that other agents see the stores in
-      // order. The older lane in HOLD always releases at once, so the two may
-      // release together.
-      release_now[lane] = lane_state_reg[lane] == LANE_HOLD &&
-          !(lane_state_reg[1-lane] != LANE_IDLE && lane_state_reg[1-lane] != LANE_HOLD &&
+  // Find lanes that finish their entry in this cycle
+  always @(*) begin : lane_finish
+    integer lane;
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      wr_taken[lane]   = wr_valid[lane] && m_dr_wr_ready[lane];
+      last_write[lane] = wr_taken[lane] && (words_left[lane] == taken_bit[lane]);
+      finishing[lane]  = lane_state_reg[lane] == LANE_HOLD || last_write[lane];
+    end
+
+    // Unlock lines in entry order so that other agents see the stores in
+    // order. A lane releases with its last write unless an older lane is still
+    // writing, and two finishing lanes may release together.
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      release_now[lane] = finishing[lane] &&
+          !(lane_state_reg[1-lane] != LANE_IDLE && !finishing[1-lane] &&
           lane_age[1-lane] < lane_age[lane]);
     end
   end
@@ -307,31 +348,7 @@ module bsk_sb (
   assign m_dr_wr_mask   = wr_mask;
   assign m_dr_release   = release_now;
 
-  // Words of an entry that hold bytes
-  reg [7:0] entry_words[0:1];
-  always @(*) begin : word_list
-    integer lane;
-    integer word;
-    for (lane = 0; lane < 2; lane = lane + 1) begin
-      for (word = 0; word < 8; word = word + 1) begin
-        entry_words[lane][word] = |mask_reg[lane_entry_reg[lane]][word*8+:8];
-      end
-    end
-  end
-
   // Step the lanes
-  wire [1:0] lane_requesting = {lane_state_reg[1] == LANE_REQ, lane_state_reg[0] == LANE_REQ};
-  wire [1:0] grant_ok = m_dr_grant_valid & ~m_dr_grant_error;
-  wire [1:0] grant_bad = m_dr_grant_valid & m_dr_grant_error & lane_requesting;
-  reg [1:0] wr_taken;
-  reg [7:0] taken_bit[0:1];
-  always @(*) begin : write_taken
-    integer lane;
-    for (lane = 0; lane < 2; lane = lane + 1) begin
-      wr_taken[lane]  = wr_valid[lane] && m_dr_wr_ready[lane];
-      taken_bit[lane] = 8'd1 << wr_bank[lane*BW+:BW];
-    end
-  end
 
   always @(posedge clk) begin : lane_step
     integer lane;
@@ -341,19 +358,15 @@ module bsk_sb (
       end
     end else begin
       for (lane = 0; lane < 2; lane = lane + 1) begin
-        case (lane_state_reg[lane])
-          LANE_IDLE: if (lane_start[lane]) lane_state_reg[lane] <= LANE_REQ;
-          LANE_REQ: begin
-            if (grant_ok[lane]) lane_state_reg[lane] <= LANE_WRITE;
-            else if (grant_bad[lane]) lane_state_reg[lane] <= LANE_IDLE;
-          end
-          LANE_WRITE: begin
-            if (wr_taken[lane] && lane_pending_reg[lane] == taken_bit[lane]) begin
-              lane_state_reg[lane] <= LANE_HOLD;
-            end
-          end
-          default:   if (release_now[lane]) lane_state_reg[lane] <= LANE_IDLE;
-        endcase
+        if (lane_start[lane]) begin
+          lane_state_reg[lane] <= LANE_REQ;
+        end else if (release_now[lane] || grant_bad[lane]) begin
+          lane_state_reg[lane] <= LANE_IDLE;
+        end else if (last_write[lane]) begin
+          lane_state_reg[lane] <= LANE_HOLD;
+        end else if (grant_ok[lane]) begin
+          lane_state_reg[lane] <= LANE_WRITE;
+        end
       end
     end
   end
@@ -364,7 +377,7 @@ module bsk_sb (
     for (lane = 0; lane < 2; lane = lane + 1) begin
       if (lane_start[lane]) lane_entry_reg[lane] <= start_reg;
       if (lane_state_reg[lane] == LANE_REQ) lane_pending_reg[lane] <= entry_words[lane];
-      else if (wr_taken[lane]) lane_pending_reg[lane] <= lane_pending_reg[lane] & ~taken_bit[lane];
+      if (wr_taken[lane]) lane_pending_reg[lane] <= words_left[lane] & ~taken_bit[lane];
     end
   end
 

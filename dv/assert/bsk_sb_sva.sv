@@ -13,6 +13,7 @@ module bsk_sb_sva (
     input logic [2*`BSK_LINE_W-1:0] m_dr_req_line,
     input logic [              1:0] m_dr_grant_valid,
     input logic [              1:0] m_dr_wr_valid,
+    input logic [              1:0] m_dr_wr_ready,
     input logic [              1:0] m_dr_release,
     input logic                     m_uc_valid,
     input logic                     m_uc_ready,
@@ -69,9 +70,10 @@ module bsk_sb_sva (
         m_dr_req_valid[lane] && $stable(
         m_dr_req_line[lane*LINE+:LINE]
     ));
-    a_release_alone :
+    a_release_last :
     assert property (@(posedge clk) disable iff (!rst_n)
-        m_dr_release[lane] |-> !m_dr_wr_valid[lane] && !m_dr_req_valid[lane]);
+        m_dr_release[lane] |-> (!m_dr_wr_valid[lane] || m_dr_wr_ready[lane]) &&
+        (!m_dr_req_valid[lane] || m_dr_grant_valid[lane]));
   end
 
   a_lines_differ :

@@ -753,6 +753,7 @@ module tb_bsk_l1d;
   logic [63:0] lane_data[2];
   logic [7:0] lane_mask[2];
   int lane_start[2];
+  bit lane_fast[2];
   bit stores_enabled;
   int store_percent;
   int count_entries;
@@ -777,6 +778,34 @@ module tb_bsk_l1d;
     end
   endtask
 
+  // Write in the grant cycle and release with the last word on some entries
+  task automatic drive_early_writes();
+    for (int l = 0; l < 2; l++) begin
+      if (lane_fast[l] && lane_phase[l] == LANE_REQ && dr_grant_valid[l] && !dr_grant_error[l])
+        dr_wr_valid[l] = 1;
+    end
+  endtask
+
+  task automatic drive_early_release();
+    for (int l = 0; l < 2; l++) begin
+      if (lane_fast[l] && dr_wr_valid[l] && dr_wr_ready[l] && lane_words_left[l] == 1)
+        dr_release[l] = 1;
+    end
+  endtask
+
+  // Merge a taken word into the model
+  task automatic take_word(int l);
+    logic [511:0] value;
+    value = ref_line(lane_line[l]);
+    for (int b = 0; b < 8; b++) begin
+      if (lane_mask[l][b]) value[lane_bank[l]*64+b*8+:8] = lane_data[l][b*8+:8];
+    end
+    ref_mem[lane_line[l]] = value;
+    count_words++;
+    lane_words_left[l]--;
+    if (lane_words_left[l] != 0) new_word(l);
+  endtask
+
   task automatic sample_lanes();
     for (int l = 0; l < 2; l++) begin
       case (lane_phase[l])
@@ -785,6 +814,7 @@ module tb_bsk_l1d;
             lane_line[l] = pick_line(3);
             lane_words_left[l] = $urandom_range(1, 4);
             lane_start[l] = cycle;
+            lane_fast[l] = $urandom_range(99) < 50;
             new_word(l);
             lane_phase[l] = LANE_REQ;
           end
@@ -804,21 +834,27 @@ module tb_bsk_l1d;
             end else begin
               if (is_error_line(lane_line[l])) $fatal(1, "grant on error line %h", lane_line[l]);
               lane_phase[l] = LANE_WRITE;
+              if (dr_wr_valid[l] && dr_wr_ready[l]) begin
+                take_word(l);
+                if (dr_release[l]) begin
+                  count_entries++;
+                  lane_phase[l] = LANE_IDLE;
+                end else if (lane_words_left[l] == 0) begin
+                  lane_phase[l] = LANE_RELEASE;
+                end
+              end
             end
           end
         end
         LANE_WRITE: begin
           if (dr_wr_ready[l]) begin
-            logic [511:0] value;
-            value = ref_line(lane_line[l]);
-            for (int b = 0; b < 8; b++) begin
-              if (lane_mask[l][b]) value[lane_bank[l]*64+b*8+:8] = lane_data[l][b*8+:8];
+            take_word(l);
+            if (dr_release[l]) begin
+              count_entries++;
+              lane_phase[l] = LANE_IDLE;
+            end else if (lane_words_left[l] == 0) begin
+              lane_phase[l] = LANE_RELEASE;
             end
-            ref_mem[lane_line[l]] = value;
-            count_words++;
-            lane_words_left[l]--;
-            if (lane_words_left[l] == 0) lane_phase[l] = LANE_RELEASE;
-            else new_word(l);
           end
         end
         default: begin
@@ -1042,6 +1078,10 @@ module tb_bsk_l1d;
     csnp_op = snoop_downgrade;
     csnp_id = snoop_id;
     csnp_addr = {snoop_line, 6'h15};
+    #1;
+    drive_early_writes();
+    #1;
+    drive_early_release();
     #1;
 
     // Print channel events

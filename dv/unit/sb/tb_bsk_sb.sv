@@ -291,8 +291,11 @@ module tb_bsk_sb;
       dr_grant_error[l] = dr_grant_valid[l] && error_next;
     end
     dr_grant_way = '0;
-    dr_wr_ready[0] = lane_state[0] == L1_LOCK && ready_roll[0];
-    dr_wr_ready[1] = lane_state[1] == L1_LOCK && ready_roll[1] &&
+    // A word can be taken from the grant cycle on
+    dr_wr_ready[0] = (lane_state[0] == L1_LOCK || (dr_grant_valid[0] && !dr_grant_error[0])) &&
+        ready_roll[0];
+    dr_wr_ready[1] = (lane_state[1] == L1_LOCK || (dr_grant_valid[1] && !dr_grant_error[1])) &&
+        ready_roll[1] &&
         !(dr_wr_valid[0] && dr_wr_ready[0] && dr_wr_bank[2:0] == dr_wr_bank[5:3]);
   end
 
@@ -305,10 +308,16 @@ module tb_bsk_sb;
     end else begin
       for (int l = 0; l < 2; l++) begin
         logic [LINE-1:0] line;
+        bit locked;
+        bit granted;
+        int writes;
         line = dr_req_line[l*LINE+:LINE];
-        if (dr_wr_valid[l] && lane_state[l] != L1_LOCK) $fatal(1, "lane %0d writes unlocked", l);
-        if (dr_release[l] && lane_state[l] != L1_LOCK) $fatal(1, "lane %0d releases unlocked", l);
-        if (dr_release[l] && dr_wr_valid[l]) $fatal(1, "lane %0d releases while writing", l);
+        granted = lane_state[l] == L1_WAIT && dr_grant_valid[l] && !dr_grant_error[l];
+        locked = lane_state[l] == L1_LOCK || granted;
+        if (dr_wr_valid[l] && !locked) $fatal(1, "lane %0d writes unlocked", l);
+        if (dr_release[l] && !locked) $fatal(1, "lane %0d releases unlocked", l);
+        if (dr_release[l] && dr_wr_valid[l] && !dr_wr_ready[l])
+          $fatal(1, "lane %0d releases with a word not taken", l);
         case (lane_state[l])
           L1_IDLE: begin
             if (dr_req_valid[l]) begin
@@ -334,28 +343,33 @@ module tb_bsk_sb;
               if (error_next) error_next = 1'b0;
             end
           end
-          default: begin
-            if (dr_wr_valid[l] && dr_wr_ready[l]) begin
-              for (int j = 0; j < 8; j++) begin
-                if (dr_wr_mask[l*8+j]) begin
-                  mem[pool_index({lane_line[l], dr_wr_bank[l*3+:3], 3'(j)})] =
-                      dr_wr_data[l*64+j*8+:8];
-                end
-              end
-              lane_writes[l] <= lane_writes[l] + 1;
-            end
-            if (dr_release[l]) begin
-              if (lane_writes[l] == 0) $fatal(1, "lane %0d released without a write", l);
-
-              // Lines must unlock in entry order, which is request order
-              if (lane_state[1-l] != L1_IDLE && lane_order[1-l] < lane_order[l] &&
-                  !dr_release[1-l]) begin
-                $fatal(1, "lane %0d released before the older lane %0d", l, 1 - l);
-              end
-              lane_state[l] <= L1_IDLE;
-            end
-          end
+          default: ;
         endcase
+
+        // Take words and the release from the grant cycle on
+        if (locked) begin
+          writes = granted ? 0 : lane_writes[l];
+          if (dr_wr_valid[l] && dr_wr_ready[l]) begin
+            for (int j = 0; j < 8; j++) begin
+              if (dr_wr_mask[l*8+j]) begin
+                mem[pool_index({lane_line[l], dr_wr_bank[l*3+:3], 3'(j)})] =
+                    dr_wr_data[l*64+j*8+:8];
+              end
+            end
+            writes++;
+            lane_writes[l] <= writes;
+          end
+          if (dr_release[l]) begin
+            if (writes == 0) $fatal(1, "lane %0d released without a write", l);
+
+            // Lines must unlock in entry order, which is request order
+            if (lane_state[1-l] != L1_IDLE && lane_order[1-l] < lane_order[l] &&
+                !dr_release[1-l]) begin
+              $fatal(1, "lane %0d released before the older lane %0d", l, 1 - l);
+            end
+            lane_state[l] <= L1_IDLE;
+          end
+        end
       end
     end
   end
