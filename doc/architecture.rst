@@ -191,10 +191,9 @@ immediate predecessor. A store that spans two lines takes two entries, and the
 first completes to the SSN before the store, so ``ssn_complete`` passes the store
 only once both halves are written.
 
-Entries drain strictly in order through two lanes. A lane looks the line's way
-up once, locks the line from its state check to its last bank write, writes the
-entry's words into both data copies and releases the line. ``ssn_complete`` moves
-to an entry's SSN once it and every older entry have been written.
+Entries drain in order through two lanes, described under Store drain below.
+``ssn_complete`` moves to an entry's SSN once it and every older entry have been
+written.
 
 A rollback to checkpoint ``k`` restores ``lq_tail`` and ``ssn_dispatch`` from mark
 ``k``, squashes the uncommitted operations after it with their pipe and verify
@@ -225,11 +224,79 @@ MSHRs               32 entries in flops: read, ownership and uncached kinds
 Writeback buffer    4 lines
 =================== ========================================================
 
+The cache is built from these modules.
+
+======================= =============================================================
+Module                  Contents
+======================= =============================================================
+``bsk_l1d``             instances and wiring
+``bsk_l1_lookup``       load pipe tag copies, S2 compare, cancel tracking
+``bsk_l1_probe``        store probe tag copy and ownership hint filter
+``bsk_l1_banks``        bank arbiter and the two data copies
+``bsk_l1_ctrl``         control tag copy, line state, pseudo-LRU, control pipe, fill
+                        engine, way flush
+``bsk_l1_drain``        the two drain lanes, partial-word merge
+``bsk_mshr``            MSHRs, request channel, response buffer
+``bsk_wbb``             writeback buffer and writeback channel
+``bsk_snoop``           snoop channel and answers
+======================= =============================================================
+
 Loads take priority in the banks. The drain writes in slots that loads leave
-free and takes priority when the store buffer is full. A tag or state change to a
-set cancels loads in flight to that set, and they replay. The victim is chosen
-at fill time among enabled, unlocked ways, and a dirty victim goes to the
-writeback buffer.
+free and takes priority when the store buffer is full or when a snoop, victim or
+way flush waits for a locked line. A tag or state change to a set cancels loads
+in flight to that set, and they replay.
+
+The control pipe has two stages. Stage 1 picks one requester and reads the
+control tag copy, and stage 2 compares the tags and acts. The order is fill
+engine, snoop, older drain lane, younger drain lane, way flush, and no requester
+is picked in two cycles in a row. The fill engine takes one fill at a time: a
+victim lookup, a read of a dirty victim into the writeback buffer, two bank
+writes and an install lookup, about six cycles for a line. The victim is chosen
+among enabled, unlocked ways without an upgrade outstanding. A way flush uses
+the fill engine after each fill at most. It reads the way's tag in one pass and
+evicts the line in a second pass, so that the MSHR lookup of the second pass
+sees an upgrade outstanding for it.
+
+Store drain
+```````````
+
+A lane takes one store-buffer entry at a time. The store buffer raises the
+lane's request in the cycle the entry starts, and the L1 sends the lookup into
+the control pipe in that cycle. Stage 2 finds the line in E or M, sets it to M
+and locks it, and the grant reaches the store buffer in the next cycle. The lane
+writes its first word in the grant cycle and releases the line with its last
+word. The release can carry the lane's next request, so an entry of one word
+holds a lane for two cycles, and the two lanes together drain one entry per
+cycle.
+
+======= ================================== ==================================
+Cycle   Lane 0                             Lane 1
+======= ================================== ==================================
+t       request entry 0, stage 1
+t+1     stage 2                            request entry 1, stage 1
+t+2     grant, write, release, request     stage 2
+        entry 2, stage 1
+t+3     stage 2                            grant, write, release, request
+                                           entry 3, stage 1
+======= ================================== ==================================
+
+The L1 keeps track of which lane holds the older request. A lane whose lookup
+hits before the older lane holds its grant looks again, and it stops asking
+while the older lane waits for a fill, so a locked line never waits on the
+cluster. A miss allocates an MSHR (ReadUnique, or CleanUnique for a Shared line)
+and the lane waits for its fill or upgrade, which grants it the line at once
+when it is the older lane.
+
+A full word needs its bank free in both data copies and is written in one
+cycle. A partial word is read from whichever copy the loads leave free, merged
+with the store bytes as it leaves the bank and written into both copies in the
+next cycle, or later from a register when the bank is taken. The other lane
+stays off that bank until the merge is written. Two lanes write in one cycle
+when their banks differ.
+
+Note that the release and the next request form one path from the bank grant
+through the store buffer's lane choice to the stage 1 arbiter. It is the
+longest path of the drain and the first to check in the timing report.
 
 The snoop unit takes one snoop at a time, writes the SSBF event, and answers
 with SnoopData for a dirty line or SnoopAck otherwise. A snoop to a line locked

@@ -893,10 +893,20 @@ Store buffer and L1
 ```````````````````
 
 The store buffer drains through two lanes. A lane requests its line, and the L1
-answers with a grant (way, line locked and in M) or a grant error. The lane then
-writes the entry's words with byte masks, each taken with ``s_dr_wr_ready``, and
-releases the line after the last one. Loads whose bank read comes later see the
-new bytes. Uncached stores go one at a time through the uncached port and finish
+answers no earlier than two cycles later with a grant (way, line locked and in M)
+or a grant error. The request is held until the grant and drops in the grant
+cycle. From the grant cycle on, the lane writes the entry's words with byte
+masks, each taken with ``s_dr_wr_ready``, and it releases the line with its last
+word or later. A request that comes with a release is the lane's next entry, so
+one lane can finish an entry of one word every two cycles. Loads whose bank read
+comes later see the new bytes.
+
+The store buffer starts entries in order, at most one per cycle, and never lets
+both lanes hold one line. The L1 gives a lane its grant only once the lane with
+the older request holds its own, and lets the older lane into the control pipe
+first. Lanes release their lines in entry order. A full word takes one bank
+cycle on both data copies. A partial word is read from one copy, merged as it
+leaves the bank and written into both copies in the next cycle. Uncached stores go one at a time through the uncached port and finish
 with a done pulse that carries the error flag.
 
 Way flush and L1

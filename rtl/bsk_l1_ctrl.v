@@ -48,6 +48,7 @@ module bsk_l1_ctrl (
     output wire [                1:0] lane_res_code,
     output wire [  `BSK_L1_WAY_W-1:0] lane_res_way,
     output wire [    `BSK_MSHR_W-1:0] lane_res_id,
+    input  wire                       lane1_older,
     input  wire [                1:0] lane_waiting,
     input  wire [  2*`BSK_MSHR_W-1:0] lane_wait_id,
     output reg  [                1:0] install_grant,
@@ -200,6 +201,12 @@ module bsk_l1_ctrl (
     eligible = requests;
     if (c2_valid_reg) begin
       eligible[c2_src_reg] = 1'b0;
+    end
+
+    // Let the older drain lane go first, because the younger cannot take a
+    // grant before it
+    if (lane1_older && eligible[SRC_LANE1]) begin
+      eligible[SRC_LANE0] = 1'b0;
     end
     if (c2_install || !rst_n) begin
       eligible = 5'd0;

@@ -26,6 +26,7 @@ module bsk_l1_drain (
     input  wire [              1:0] lane_res_code,
     input  wire [`BSK_L1_WAY_W-1:0] lane_res_way,
     input  wire [  `BSK_MSHR_W-1:0] lane_res_id,
+    output wire                     lane1_older,
     output wire [              1:0] lane_waiting,
     output wire [2*`BSK_MSHR_W-1:0] lane_wait_id,
     input  wire [              1:0] install_grant,
@@ -81,6 +82,10 @@ module bsk_l1_drain (
   reg [WW-1:0] way_reg[0:1];
   reg [`BSK_MSHR_W-1:0] wait_id_reg[0:1];
   reg [XW-1:0] merged_reg[0:1];
+  reg lane1_older_reg;
+  wire [1:0] take_request;
+  wire [1:0] lane_ends;
+  wire [1:0] lane_busy;
 
   // Merge store bytes into the old word
   function automatic [XW-1:0] merge_bytes;
@@ -130,12 +135,28 @@ module bsk_l1_drain (
       };
       assign s_dr_wr_ready[lane] = bank_wr_grant[lane];
       // Start the lookup in the request cycle, before the line is registered
-      wire take_request = (lane_state_reg[lane] == LANE_IDLE) && s_dr_req_valid[lane] &&
-          !grant_valid_reg[lane];
-      assign lane_req[lane] = take_request || (lane_state_reg[lane] == LANE_LOOKUP);
+      // A lane can take its next request in the cycle it releases its line. In
+      // the cycle after a grant error the store buffer still shows the old one.
+      assign take_request[lane] = s_dr_req_valid[lane] &&
+          (((lane_state_reg[lane] == LANE_IDLE) && !grant_valid_reg[lane]) ||
+          (own && s_dr_release[lane]));
+      assign lane_ends[lane] = (own && s_dr_release[lane]) ||
+          ((lane_state_reg[lane] == LANE_WAIT) && wake_valid && (wake_id == wait_id_reg[lane]) &&
+          wake_error && wake_own && !install_grant[lane]);
+      assign lane_busy[lane] = lane_state_reg[lane] != LANE_IDLE;
+
+      // Take a grant only once the older lane holds its own, and stop asking
+      // while the older lane waits for the cluster
+      wire other_older = (lane == 0) ? lane1_older_reg : !lane1_older_reg;
+      wire older_pending = lane_busy[1-lane] && other_older && (lane_state_reg[1-lane] != LANE_OWN);
+      wire older_waiting = lane_busy[1-lane] && other_older &&
+          (lane_state_reg[1-lane] == LANE_WAIT);
+      assign lane_req[lane] = take_request[lane] ||
+          ((lane_state_reg[lane] == LANE_LOOKUP) && !older_waiting);
       assign lane_waiting[lane] = lane_state_reg[lane] == LANE_WAIT;
       assign lane_wait_id[lane*`BSK_MSHR_W+:`BSK_MSHR_W] = wait_id_reg[lane];
-      assign lane_line[lane*LW+:LW] = take_request ? s_dr_req_line[lane*LW+:LW] : line_reg[lane];
+      assign lane_line[lane*LW+:LW] = take_request[lane] ? s_dr_req_line[lane*LW+:LW] :
+          line_reg[lane];
       assign lock_set[lane*SW+:SW] = line_reg[lane][SW-1:0];
       assign lock_way[lane*WW+:WW] = way_reg[lane];
 
@@ -152,13 +173,13 @@ module bsk_l1_drain (
           case (lane_state_reg[lane])
             // The store buffer still holds the old request in the grant cycle.
             LANE_IDLE: begin
-              if (s_dr_req_valid[lane] && !grant_valid_reg[lane]) begin
+              if (take_request[lane]) begin
                 lane_state_reg[lane] <= LANE_LOOKUP;
               end
             end
             LANE_LOOKUP: begin
               if (lane_res_valid[lane]) begin
-                if (lane_res_code == RES_GRANT) begin
+                if ((lane_res_code == RES_GRANT) && !older_pending) begin
                   lane_state_reg[lane]  <= LANE_OWN;
                   grant_valid_reg[lane] <= 1'b1;
                 end else if (lane_res_code == RES_WAIT) begin
@@ -167,7 +188,7 @@ module bsk_l1_drain (
               end
             end
             LANE_WAIT: begin
-              if (install_grant[lane]) begin
+              if (install_grant[lane] && !older_pending) begin
                 lane_state_reg[lane]  <= LANE_OWN;
                 grant_valid_reg[lane] <= 1'b1;
               end else if (wake_valid && (wake_id == wait_id_reg[lane])) begin
@@ -181,7 +202,9 @@ module bsk_l1_drain (
               end
             end
             default: begin
-              if (s_dr_release[lane]) begin
+              if (take_request[lane]) begin
+                lane_state_reg[lane] <= LANE_LOOKUP;
+              end else if (s_dr_release[lane]) begin
                 lane_state_reg[lane] <= LANE_IDLE;
               end
             end
@@ -207,7 +230,7 @@ module bsk_l1_drain (
       end
 
       always @(posedge clk) begin
-        if ((lane_state_reg[lane] == LANE_IDLE) && s_dr_req_valid[lane] && !grant_valid_reg[lane]) begin
+        if (take_request[lane]) begin
           line_reg[lane] <= s_dr_req_line[lane*LW+:LW];
         end
         if ((lane_state_reg[lane] == LANE_LOOKUP) && lane_res_valid[lane]) begin
@@ -215,7 +238,7 @@ module bsk_l1_drain (
           wait_id_reg[lane] <= lane_res_id;
           s_dr_grant_way[lane*WW+:WW] <= lane_res_way;
         end
-        if ((lane_state_reg[lane] == LANE_WAIT) && install_grant[lane]) begin
+        if ((lane_state_reg[lane] == LANE_WAIT) && install_grant[lane] && !older_pending) begin
           way_reg[lane] <= install_way;
           s_dr_grant_way[lane*WW+:WW] <= install_way;
         end
@@ -225,5 +248,21 @@ module bsk_l1_drain (
       end
     end
   endgenerate
+
+  assign lane1_older = lane1_older_reg;
+
+  // Track which lane holds the older request
+  // The store buffer starts entries in order and one per cycle, so a lane
+  // that takes a request while the other stays busy is the younger.
+  wire [1:0] stays_busy = lane_busy & ~lane_ends;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lane1_older_reg <= 1'b0;
+    end else if (take_request[0] && stays_busy[1]) begin
+      lane1_older_reg <= 1'b1;
+    end else if (take_request[1] && stays_busy[0]) begin
+      lane1_older_reg <= 1'b0;
+    end
+  end
 
 endmodule

@@ -157,6 +157,7 @@ module bsk_l1d (
   wire [1:0] lane_res_code;
   wire [WW-1:0] lane_res_way;
   wire [IW-1:0] lane_res_id;
+  wire lane1_older;
   wire [1:0] lane_waiting;
   wire [2*IW-1:0] lane_wait_id;
   wire [1:0] install_grant;
@@ -407,6 +408,7 @@ module bsk_l1d (
       .lane_res_code     (lane_res_code),
       .lane_res_way      (lane_res_way),
       .lane_res_id       (lane_res_id),
+      .lane1_older       (lane1_older),
       .lane_waiting      (lane_waiting),
       .lane_wait_id      (lane_wait_id),
       .install_grant     (install_grant),
@@ -539,6 +541,7 @@ module bsk_l1d (
       .wake_id         (m_wake_fill_mshr),
       .wake_error      (wake_error),
       .wake_own        (wake_own),
+      .lane1_older     (lane1_older),
       .lane_waiting    (lane_waiting),
       .lane_wait_id    (lane_wait_id),
       .install_grant   (install_grant),

@@ -265,17 +265,16 @@ module bsk_sb (
   wire start_uncached = uncached_reg[start_reg];
   wire [LINE-1:0] start_line = line_reg[start_reg];
 
-  // A younger entry asks for its line only once the older lane holds its
-  // grant, so that a locked line never waits on an ownership request.
-  // A lane that releases its line in this cycle can take the next entry at once.
+  // A lane that releases its line in this cycle can take the next entry at
+  // once. The two lanes never hold one line. The L1 gives a younger lane its
+  // grant only after the older lane holds its own.
   reg [1:0] lane_can_take;
   always @(*) begin : lane_choice
     integer lane;
     for (lane = 0; lane < 2; lane = lane + 1) begin
       lane_can_take[lane] = (lane_state_reg[lane] == LANE_IDLE || release_now[lane]) &&
           (lane_state_reg[1-lane] == LANE_IDLE ||
-          ((lane_state_reg[1-lane] == LANE_WRITE || lane_state_reg[1-lane] == LANE_HOLD) &&
-          line_reg[lane_entry_reg[1-lane]] != start_line));
+          line_reg[lane_entry_reg[1-lane]] != start_line);
     end
   end
 
@@ -340,13 +339,18 @@ module bsk_sb (
     end
   end
 
-  assign m_dr_req_valid = req_valid;
-  assign m_dr_req_line  = req_line;
-  assign m_dr_wr_valid  = wr_valid;
-  assign m_dr_wr_bank   = wr_bank;
-  assign m_dr_wr_data   = wr_data;
-  assign m_dr_wr_mask   = wr_mask;
-  assign m_dr_release   = release_now;
+  // Ask for the line in the cycle the entry starts, and drop the request in
+  // its grant cycle, so that a request beside a release is always a new one
+  assign m_dr_req_valid = (req_valid & ~m_dr_grant_valid) | lane_start;
+  assign m_dr_req_line = {
+    lane_start[1] ? start_line : req_line[LINE+:LINE],
+    lane_start[0] ? start_line : req_line[0+:LINE]
+  };
+  assign m_dr_wr_valid = wr_valid;
+  assign m_dr_wr_bank = wr_bank;
+  assign m_dr_wr_data = wr_data;
+  assign m_dr_wr_mask = wr_mask;
+  assign m_dr_release = release_now;
 
   // Step the lanes
 

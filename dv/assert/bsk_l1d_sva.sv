@@ -58,7 +58,7 @@ module bsk_l1d_sva (
   assert property (@(posedge clk) disable iff (!rst_n) (s_dr_wr_ready & ~s_dr_wr_valid) == 2'b00);
   a_grant_needs_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (s_dr_grant_valid & ~s_dr_req_valid) == 2'b00);
+                   (s_dr_grant_valid & ~$past(s_dr_req_valid)) == 2'b00);
 
   // Two misses of one cycle to one line share one MSHR
   a_shared_miss :

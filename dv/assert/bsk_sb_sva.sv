@@ -67,13 +67,12 @@ module bsk_sb_sva (
     a_req_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
         m_dr_req_valid[lane] && !m_dr_grant_valid[lane] |=>
-        m_dr_req_valid[lane] && $stable(
+        m_dr_grant_valid[lane] || (m_dr_req_valid[lane] && $stable(
         m_dr_req_line[lane*LINE+:LINE]
-    ));
+    )));
     a_release_last :
     assert property (@(posedge clk) disable iff (!rst_n)
-        m_dr_release[lane] |-> (!m_dr_wr_valid[lane] || m_dr_wr_ready[lane]) &&
-        (!m_dr_req_valid[lane] || m_dr_grant_valid[lane]));
+        m_dr_release[lane] |-> !m_dr_wr_valid[lane] || m_dr_wr_ready[lane]);
   end
 
   a_lines_differ :

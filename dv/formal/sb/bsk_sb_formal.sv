@@ -169,11 +169,13 @@ module bsk_sb_formal (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Grant only a requesting lane, answer only a sent uncached store
+  // Grant only a lane that requested in the cycle before, answer only a sent
+  // uncached store
   logic uc_pending_reg;
+  logic [1:0] req_prev_reg;
   always_comb begin
-    assume (!grant_valid[0] || req_valid[0]);
-    assume (!grant_valid[1] || req_valid[1]);
+    assume (!grant_valid[0] || req_prev_reg[0]);
+    assume (!grant_valid[1] || req_prev_reg[1]);
     assume (!uc_done_valid || uc_pending_reg);
   end
 
@@ -185,8 +187,12 @@ module bsk_sb_formal (
   wire [SSN-1:0] ssn_complete_next = cmp_valid ? cmp_ssn : atomic_turn ? atomic_ssn :
       ssn_complete_reg;
 
-  // Record the granted line of each lane
+  // Record the requested and the granted line of each lane
+  // The request drops in its grant cycle, so the granted line is the one
+  // requested in the cycle before.
+  logic [1:0] req_line_reg[2];
   logic [1:0] lane_line_reg[2];
+  logic [1:0] write_line[2];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -199,8 +205,10 @@ module bsk_sb_formal (
       if (uc_valid && uc_ready) uc_pending_reg <= 1'b1;
       else if (uc_done_valid) uc_pending_reg <= 1'b0;
     end
+    req_prev_reg <= rst_n ? req_valid : 2'b00;
     for (int lane = 0; lane < 2; lane++) begin
-      if (grant_valid[lane]) lane_line_reg[lane] <= req_line[lane*LINE+:2];
+      if (req_valid[lane]) req_line_reg[lane] <= req_line[lane*LINE+:2];
+      if (grant_valid[lane]) lane_line_reg[lane] <= req_line_reg[lane];
     end
   end
 
@@ -209,7 +217,8 @@ module bsk_sb_formal (
   logic [SSN-1:0] lane_value[2];
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      lane_hit[lane] = wr_valid[lane] && wr_ready[lane] && lane_line_reg[lane] == watch_line &&
+      write_line[lane] = grant_valid[lane] ? req_line_reg[lane] : lane_line_reg[lane];
+      lane_hit[lane] = wr_valid[lane] && wr_ready[lane] && write_line[lane] == watch_line &&
           wr_bank[lane*3+:3] == WATCH_BYTE[5:3] && wr_mask[lane*8+int'(WATCH_BYTE[2:0])];
       lane_value[lane] = wr_data[lane*64+WATCH_BYTE[2:0]*8+:SSN];
     end

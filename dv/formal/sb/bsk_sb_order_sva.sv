@@ -14,6 +14,7 @@ module bsk_sb_order_sva (
     input logic [       `BSK_PA_W-1:0] m_sbf_paddr,
     input logic                        m_sbf_uncached,
     input logic [       `BSK_XLEN-1:0] m_sbf_data,
+    input logic [                 1:0] m_dr_req_valid,
     input logic [   2*`BSK_LINE_W-1:0] m_dr_req_line,
     input logic [                 1:0] m_dr_grant_valid,
     input logic [                 1:0] m_dr_grant_error,
@@ -58,13 +59,18 @@ module bsk_sb_order_sva (
   // Track the line each lane holds and the last value of the watched byte
   logic written_reg;
   logic [7:0] written_value_reg;
+  // The request drops in its grant cycle, so the granted line is the one
+  // requested in the cycle before.
+  logic [LINE-1:0] req_line_reg[2];
   logic [LINE-1:0] lane_line_reg[2];
+  logic [LINE-1:0] write_line[2];
   logic [1:0] lane_hit;
   logic [7:0] lane_value[2];
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
+      write_line[lane] = m_dr_grant_valid[lane] ? req_line_reg[lane] : lane_line_reg[lane];
       lane_hit[lane] = m_dr_wr_valid[lane] && m_dr_wr_ready[lane] &&
-          lane_line_reg[lane] == watch_addr[PA-1:6] &&
+          write_line[lane] == watch_addr[PA-1:6] &&
           m_dr_wr_bank[lane*3+:3] == watch_addr[5:3] && m_dr_wr_mask[lane*8+int'(watch_addr[2:0])];
       lane_value[lane] = m_dr_wr_data[lane*64+watch_addr[2:0]*8+:8];
     end
@@ -88,7 +94,8 @@ module bsk_sb_order_sva (
         value_by_slot[fill_slot_reg]  <= m_sbf_data[watch_offset[2:0]*8+:8];
       end
       for (int lane = 0; lane < 2; lane++) begin
-        if (m_dr_grant_valid[lane]) lane_line_reg[lane] <= m_dr_req_line[lane*LINE+:LINE];
+        if (m_dr_req_valid[lane]) req_line_reg[lane] <= m_dr_req_line[lane*LINE+:LINE];
+        if (m_dr_grant_valid[lane]) lane_line_reg[lane] <= req_line_reg[lane];
       end
       if (|lane_hit) begin
         written_reg <= 1'b1;

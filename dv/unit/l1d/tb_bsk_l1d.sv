@@ -781,6 +781,7 @@ module tb_bsk_l1d;
   // Write in the grant cycle and release with the last word on some entries
   task automatic drive_early_writes();
     for (int l = 0; l < 2; l++) begin
+      if (dr_grant_valid[l]) dr_req_valid[l] = 0;
       if (lane_fast[l] && lane_phase[l] == LANE_REQ && dr_grant_valid[l] && !dr_grant_error[l])
         dr_wr_valid[l] = 1;
     end

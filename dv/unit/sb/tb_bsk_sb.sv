@@ -330,7 +330,8 @@ module tb_bsk_sb;
             end
           end
           L1_WAIT: begin
-            if (!dr_req_valid[l] || line != lane_line[l]) begin
+            // The request drops in its grant cycle
+            if (!dr_grant_valid[l] && (!dr_req_valid[l] || line != lane_line[l])) begin
               $fatal(1, "lane %0d dropped or changed its request", l);
             end
             if (lane_delay[l] != 0) lane_delay[l] <= lane_delay[l] - 1;
@@ -368,6 +369,16 @@ module tb_bsk_sb;
               $fatal(1, "lane %0d released before the older lane %0d", l, 1 - l);
             end
             lane_state[l] <= L1_IDLE;
+
+            // Take the next request that comes with the release
+            if (dr_req_valid[l]) begin
+              lane_state[l] <= L1_WAIT;
+              lane_line[l]  <= line;
+              lane_delay[l] <= $urandom_range(grant_max_delay);
+              lane_order[l] <= request_count;
+              request_count++;
+              requests++;
+            end
           end
         end
       end
