@@ -183,10 +183,12 @@ module bsk_l1_ctrl (
   // No lookup starts beside an install, because the tag RAM would return the
   // tags from before the install. The install lookup itself starts with the
   // last data write, which lands before the install acts in the next cycle.
+  // A fill starts its victim lookup in the cycle it is taken.
   wire fill_last_write = (fill_state_reg == FILL_WRITE1) && fill_write_go;
+  wire fill_take_victim = fill_take && !fill_upgrade;
   wire fill_op_req = (fill_state_reg == FILL_VICTIM) || (fill_state_reg == FILL_INSTALL) ||
-      (fill_state_reg == FILL_UPGRADE) || fill_last_write;
-  wire [1:0] fill_op = (fill_state_reg == FILL_VICTIM) ? OP_VICTIM :
+      (fill_state_reg == FILL_UPGRADE) || fill_last_write || fill_take_victim;
+  wire [1:0] fill_op = ((fill_state_reg == FILL_VICTIM) || fill_take_victim) ? OP_VICTIM :
       (fill_state_reg == FILL_UPGRADE) ? OP_UPGRADE : OP_INSTALL;
   wire c2_live = c2_valid_reg && rst_n;
   wire c2_install = c2_live && (c2_src_reg == SRC_FILL) && (c2_op_reg == OP_INSTALL);
@@ -219,7 +221,7 @@ module bsk_l1_ctrl (
       end
     end
     case (c1_src)
-      SRC_FILL:  c1_line = fill_line_reg;
+      SRC_FILL:  c1_line = fill_take_victim ? fill_line : fill_line_reg;
       SRC_SNOOP: c1_line = snoop_line;
       SRC_LANE0: c1_line = lane_line[0+:LW];
       SRC_LANE1: c1_line = lane_line[LW+:LW];

@@ -273,8 +273,8 @@ module bsk_sb (
     integer lane;
     for (lane = 0; lane < 2; lane = lane + 1) begin
       lane_can_take[lane] = (lane_state_reg[lane] == LANE_IDLE || release_now[lane]) &&
-          (lane_state_reg[1-lane] == LANE_IDLE ||
-          line_reg[lane_entry_reg[1-lane]] != start_line);
+          (lane_state_reg[1-lane] == LANE_IDLE || (
+          line_reg[lane_entry_reg[1-lane]] != start_line));
     end
   end
 
