@@ -250,8 +250,9 @@ The control pipe has two stages. Stage 1 picks one requester and reads the
 control tag copy, and stage 2 compares the tags and acts. The order is fill
 engine, snoop, older drain lane, younger drain lane, way flush, and no requester
 is picked in two cycles in a row. The fill engine takes one fill at a time: a
-victim lookup, a read of a dirty victim into the writeback buffer, two bank
-writes and an install lookup, about six cycles for a line. The victim is chosen
+victim lookup that starts in the cycle the fill is taken, a read of a dirty
+victim into the writeback buffer, two bank writes and an install lookup, about
+five cycles for a clean line. The victim is chosen
 among enabled, unlocked ways without an upgrade outstanding. A way flush uses
 the fill engine after each fill at most. It reads the way's tag in one pass and
 evicts the line in a second pass, so that the MSHR lookup of the second pass

@@ -307,6 +307,11 @@ Test                        Program and conditions
 ``top_stream``              two unit-stride doubleword load streams and one store stream in the
                             L1, random relative alignment, throughput
 ``top_stream_random``       the same with random doublewords of a 16 KiB region, throughput
+``top_stream_store``        6,000 doubleword stores to random doublewords of the 16 KiB region,
+                            drain throughput
+``top_miss_stream``         480 loads that each open a new line, few enough to fill the L1
+                            without an eviction, every fourth operation a store to one far line,
+                            L2 latency of 20 to 24 cycles, fill throughput
 ``top_load_to_use``         aligned loads of one line, issue to result of the hits
 ``top_reset_mid``           reset after a third of the loads, traffic in the first cycle after it
 ``top_backpressure``        L2 request, writeback, snoop and walker channels mostly stalled,
@@ -357,13 +362,18 @@ miss does not fail the test.
 Line                   Test                    Target
 ====================== ======================= ======================================
 ``throughput_stream``  ``top_stream``          2 loads and 1 store per cycle
-``throughput_random``  ``top_stream_random``   reported beside the stream figure
+``throughput_random``  ``top_stream_random``   2 loads and 1 store per cycle
+``throughput_store``   ``top_stream_store``    1 store per cycle
+``miss_stream``        ``top_miss_stream``     1 line per 2 response beats (0.5 per
+                                               cycle)
 ``load_to_use_cycles`` ``top_load_to_use``     4 cycles
 ``reexec_rate``        ``top_alias``           under 3% of committed loads
 ====================== ======================= ======================================
 
-Throughput is counted from commits between 40% and 90% of the committed loads,
-after the warm-up misses. The re-execution rate is ``cnt_rexe`` over ``cnt_load``,
+Throughput is counted from commits between 40% and 90% of the committed loads
+(of the committed stores in a program without loads), after the warm-up misses.
+The stream tests also print, for that window, the loads that lost their data
+bank to the drain, the L1 misses and the load replays by wake condition. The re-execution rate is ``cnt_rexe`` over ``cnt_load``,
 both read through the CSR port.
 
 Test plan

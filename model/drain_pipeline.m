@@ -812,6 +812,13 @@ begin
   end;
 
   -- Grant lanes in store-buffer order
+  -- A lane's lookup goes through control-pipe stages 1 and 2, and stage 2
+  -- checks the state and takes the lock in one step, which is this grant. The
+  -- first word can then be written in the next cycle (the grant cycle of the
+  -- store buffer) and the last word releases the lock. The environment picks
+  -- the write cycle, so every lane timing of the design is included. A lookup
+  -- that hits before the older entry holds its grant looks again, which is the
+  -- order condition below.
   for e: 0 .. STORES - 1 do
     if e < sb_count then
       x := sb[e].line;

@@ -135,7 +135,7 @@ package bsk_tb_pkg;
           hot_pct = 90;
           store_pct = 40;
         end
-        "stream", "stream_random": begin
+        "stream", "stream_random", "stream_store", "miss_stream": begin
           ops = 3000;
           stream = 1;
           random_lines = name == "stream_random";

@@ -438,6 +438,20 @@ module tb_top;
     return pass ? "PASS" : "MISS";
   endfunction
 
+  // Count loads that lose their data bank, and L1 misses, while the
+  // throughput window is open
+  bit measuring;
+  longint bank_conflicts;
+  longint window_misses;
+  longint window_replays[8];
+  always @(posedge clk) begin
+    if (measuring && rst_n) begin
+      bank_conflicts <= bank_conflicts +
+          longint'($countones(dut.u_l1d.s_lp_s3_rd_valid & ~dut.u_l1d.s_lp_s3_grant));
+      window_misses <= window_misses + longint'(dut.u_l1d.l1_miss);
+    end
+  end
+
   // Figures against the targets of the specification
   task automatic report_measures(longint start_cycle, longint start_loads, longint start_stores,
                                  longint end_cycle, longint end_loads, longint end_stores);
@@ -449,16 +463,28 @@ module tb_top;
     if (knobs.stream && end_cycle > start_cycle) begin
       loads_rate  = real'(end_loads - start_loads) / real'(end_cycle - start_cycle);
       stores_rate = real'(end_stores - start_stores) / real'(end_cycle - start_cycle);
-      $display("MEASURE: %s loads_per_cycle %0.3f stores_per_cycle %0.3f",
-               knobs.random_lines ? "throughput_random" : "throughput_stream", loads_rate,
-               stores_rate);
-      // The random-address figure is reported beside the stream, with no target of its own
-      if (knobs.random_lines) begin
-        $display("MEASURE: reported beside the throughput stream, no target");
-      end else begin
-        $display("MEASURE: target 2 loads and 1 store per cycle: %s", verdict(
-                 loads_rate >= 1.95 && stores_rate >= 0.95));
-      end
+      case (knobs.name)
+        "stream_store": begin
+          $display("MEASURE: throughput_store stores_per_cycle %0.3f", stores_rate);
+          $display("MEASURE: target 1 store per cycle: %s", verdict(stores_rate >= 0.95));
+        end
+        "miss_stream": begin
+          $display("MEASURE: miss_stream lines_per_cycle %0.3f", loads_rate);
+          $display("MEASURE: target 1 line per 2 response beats: %s", verdict(loads_rate >= 0.475));
+        end
+        default: begin
+          $display("MEASURE: %s loads_per_cycle %0.3f stores_per_cycle %0.3f",
+                   knobs.random_lines ? "throughput_random" : "throughput_stream", loads_rate,
+                   stores_rate);
+          $display("MEASURE: target 2 loads and 1 store per cycle: %s", verdict(
+                   loads_rate >= 1.95 && stores_rate >= 0.95));
+        end
+      endcase
+      $display("MEASURE: loads that lost their data bank in the window %0d", bank_conflicts);
+      $display("MEASURE: in the window: L1 misses %0d, replays NOW %0d STORE %0d COMPLETE %0d FILL %0d MSHR %0d",
+               window_misses, window_replays[`BSK_WAKE_NOW], window_replays[`BSK_WAKE_STORE],
+               window_replays[`BSK_WAKE_COMPLETE], window_replays[`BSK_WAKE_FILL],
+               window_replays[`BSK_WAKE_MSHR]);
     end
 
     if (knobs.name == "load_to_use") begin
@@ -600,6 +626,9 @@ module tb_top;
     automatic longint end_stores = 0;
     automatic bit reset_done = 0;
     automatic longint total_loads = 0;
+    automatic longint total_stores = 0;
+    automatic longint progress = 0;
+    automatic longint total_progress = 0;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     knobs = new();
@@ -622,6 +651,8 @@ module tb_top;
 
     total_loads = 0;
     for (int i = 0; i < knobs.ops; i++) total_loads += longint'(core.source.get(i).is_load());
+    for (int i = 0; i < knobs.ops; i++) total_stores += longint'(core.source.get(i).is_store());
+    total_progress = (total_loads > 0) ? total_loads : total_stores;
 
     // Main traffic
     while (!core.idle()) begin
@@ -645,15 +676,21 @@ module tb_top;
         reset_done = 1;
         reset_mid_traffic();
       end
-      if (start_cycle == 0 && core.loads_committed >= total_loads * 4 / 10) begin
+      // Measure by loads, or by stores in a store-only program
+      progress = (total_loads > 0) ? core.loads_committed : core.stores_verified;
+      if (start_cycle == 0 && progress >= total_progress * 4 / 10) begin
         start_cycle  = cycle_count;
         start_loads  = core.loads_committed;
         start_stores = core.stores_verified;
+        measuring    = 1;
+        foreach (window_replays[k]) window_replays[k] = -core.replays_by_wake[k];
       end
-      if (end_cycle == 0 && core.loads_committed >= total_loads * 9 / 10) begin
+      if (end_cycle == 0 && progress >= total_progress * 9 / 10) begin
         end_cycle  = cycle_count;
         end_loads  = core.loads_committed;
         end_stores = core.stores_verified;
+        measuring  = 0;
+        foreach (window_replays[k]) window_replays[k] += core.replays_by_wake[k];
       end
     end
     core.flush_final(1);

@@ -185,3 +185,21 @@ top_s1_cross_FILES := $(TOP_TB_FILES)
 top_s1_cross_DEFINES :=
 top_s1_cross_BUILD := top_tb
 top_s1_cross_PLUSARGS := +test=s1_cross $(TOP_L2_ARGS)
+
+# Drain and fill throughput
+TOP_TESTS += top_stream_store
+top_stream_store_TOP := tb_top
+top_stream_store_FILES := $(TOP_TB_FILES)
+top_stream_store_DEFINES :=
+top_stream_store_BUILD := top_tb
+top_stream_store_PLUSARGS := +test=stream_store +seed=61 +ops=6000 $(TOP_L2_ARGS)
+
+# 480 loads open 480 lines, which fit the L1 without an eviction. A short L2
+# latency keeps the response channel busy.
+TOP_TESTS += top_miss_stream
+top_miss_stream_TOP := tb_top
+top_miss_stream_FILES := $(TOP_TB_FILES)
+top_miss_stream_DEFINES :=
+top_miss_stream_BUILD := top_tb
+top_miss_stream_PLUSARGS := +test=miss_stream +seed=62 +ops=640 $(TOP_L2_ARGS) \
+  +l2_lat_min=20 +l2_lat_short=24 +l2_lat_long_pct=0

@@ -197,6 +197,31 @@ package bsk_core_pkg;
       if (knobs.stream) begin
         int stream = index % 3;
         logic [63:0] va;
+
+        // Store-only stream over the random-address region
+        if (knobs.name == "stream_store") begin
+          va = {16'd0, knobs.region_base} + 64'(8 * $urandom_range(2047));
+          fill(op, 1, 3, va);
+          op.pc = 64'h1008;
+          return op;
+        end
+
+        // Load stream that opens a new line with every load
+        // Every fourth operation stores to one far line in set 63, so that
+        // ssn_complete keeps moving and clears the SSBF event count.
+        if (knobs.name == "miss_stream") begin
+          if (index % 4 == 3) begin
+            va = {16'd0, knobs.region_base} + 64'h20_0FC0 + 64'(8 * (index % 8));
+            fill(op, 1, 3, va);
+            op.pc = 64'h1008;
+          end else begin
+            va = {16'd0, knobs.region_base} + 64'(64 * (index - index / 4) + 8 * (index % 8));
+            fill(op, 0, 3, va);
+            op.pc = 64'h1000 + 64'(4 * (index % 2));
+          end
+          return op;
+        end
+
         if (knobs.random_lines) begin
           va = {16'd0, knobs.region_base} + 64'(8 * $urandom_range(2047));
         end else begin
@@ -470,6 +495,7 @@ package bsk_core_pkg;
     longint stores_verified;
     longint issues;
     longint replays;
+    longint replays_by_wake[8];
     longint silent_loads;
     longint hit_latency[$];
 
@@ -1244,6 +1270,7 @@ package bsk_core_pkg;
           op.wake = vif.m_ldr_wake[3*pipe+:3];
           op.wake_arg = vif.m_ldr_wake_arg[SsnW*pipe+:SsnW];
           replays++;
+          replays_by_wake[op.wake]++;
           if (op.wake == `BSK_WAKE_MSHR) mshr_wakes++;
           check_wake_promise(op);
           op.state = OP_WAIT_WAKE;
