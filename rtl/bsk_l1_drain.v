@@ -135,8 +135,7 @@ module bsk_l1_drain (
       };
       assign s_dr_wr_ready[lane] = bank_wr_grant[lane];
       // Start the lookup in the request cycle, before the line is registered
-      // A lane can take its next request in the cycle it releases its line. In
-      // the cycle after a grant error the store buffer still shows the old one.
+      // A lane can take its next request in the cycle it releases its line.
       assign take_request[lane] = s_dr_req_valid[lane] &&
           (((lane_state_reg[lane] == LANE_IDLE) && !grant_valid_reg[lane]) ||
           (own && s_dr_release[lane]));
@@ -171,7 +170,6 @@ module bsk_l1_drain (
           grant_valid_reg[lane]  <= 1'b0;
           s_dr_grant_error[lane] <= 1'b0;
           case (lane_state_reg[lane])
-            // The store buffer still holds the old request in the grant cycle.
             LANE_IDLE: begin
               if (take_request[lane]) begin
                 lane_state_reg[lane] <= LANE_LOOKUP;
