@@ -6,12 +6,22 @@ rtl/bsk_lq.v
 rtl/bsk_sq.v
 rtl/bsk_dsc.v
 rtl/bsk_fwd_pred.v
+rtl/bsk_load_pipe_agu.v
+rtl/bsk_load_pipe_tag.v
+rtl/bsk_load_pipe_fwd.v
+rtl/bsk_load_pipe_out.v
 rtl/bsk_load_pipe.v
 rtl/bsk_store_pipe.v
 rtl/bsk_ssbf.v
-rtl/bsk_verify.v
+rtl/bsk_verify_order.v
+rtl/bsk_verify_decide.v
 rtl/bsk_verify_rx.v
+rtl/bsk_verify.v
+rtl/bsk_atomics.v
 rtl/bsk_sb.v
+rtl/bsk_l1_atomic_alu.v
+rtl/bsk_l1_atomic_resv.v
+rtl/bsk_l1_atomic.v
 rtl/bsk_l1d.v
 rtl/bsk_l1_lookup.v
 rtl/bsk_l1_probe.v
@@ -26,5 +36,8 @@ rtl/bsk_snoop.v
 rtl/bsk_dtlb.v
 rtl/bsk_pmp.v
 rtl/bsk_pma.v
+rtl/bsk_l1_flush.v
+rtl/bsk_reconfig.v
+rtl/bsk_counters.v
 rtl/bsk_csr.v
 rtl/bsk_lsu.v

@@ -49,7 +49,7 @@ module bsk_verify (
     input  wire [   2*`BSK_EVT_W-1:0] m_lqv_nvul_evt,
     input  wire [    2*`BSK_XLEN-1:0] m_lqv_value,
     input  wire [ 2*`BSK_CAUSE_W-1:0] m_lqv_cause,
-    // Uncached loads arrive with status DEFER, which already holds verification.
+    // Uncached loads arrive with status DEFER, which marks them as performed at commit.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                1:0] m_lqv_uncached,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -114,6 +114,34 @@ module bsk_verify (
     output wire [`BSK_PCH_W-1:0] m_train_pc,
     output wire [`BSK_SSN_W-1:0] m_train_ssn,
 
+    // Atomics unit
+    output wire                     at_start,
+    output wire [`BSK_LQ_PTR_W-1:0] at_start_ptr,
+    output wire [    `BSK_OP_W-1:0] at_start_op,
+    output wire [  `BSK_SIZE_W-1:0] at_start_size,
+    output wire                     at_start_signed,
+    output wire [              3:0] at_start_func,
+    output wire [  `BSK_CKPT_W-1:0] at_start_ckpt,
+    output wire [   `BSK_SSN_W-1:0] at_start_ssn_older,
+    output wire [    `BSK_PA_W-1:0] at_start_paddr,
+    output wire [    `BSK_XLEN-1:0] at_start_va,
+    input  wire                     at_busy,
+    input  wire                     at_commit,
+    input  wire                     at_commit_store,
+    input  wire                     at_performed,
+    input  wire                     at_stamp_valid,
+    input  wire [  `BSK_GRAN_W-1:0] at_stamp_gran,
+    input  wire [   `BSK_SSN_W-1:0] at_stamp_ssn,
+    input  wire                     at_rbq_valid,
+    input  wire [   `BSK_RBQ_W-1:0] at_rbq_kind,
+    input  wire [  `BSK_CKPT_W-1:0] at_rbq_ckpt,
+    input  wire [`BSK_LQ_PTR_W-1:0] at_rbq_lq_ptr,
+    input  wire [   `BSK_SSN_W-1:0] at_rbq_ssn,
+    input  wire [ `BSK_CAUSE_W-1:0] at_rbq_cause,
+    input  wire [    `BSK_XLEN-1:0] at_rbq_tval,
+    output wire                     lr_commit,
+    output wire [  `BSK_LINE_W-1:0] lr_line,
+
     // Commit advance
     output wire [1:0] ld_commit_n,
     output wire       st_commit,
@@ -130,7 +158,16 @@ module bsk_verify (
 
     // Events
     output wire rx_started,
-    output wire mismatch
+    output wire mismatch,
+
+    // Mode change hold and SPLIT
+    input  wire                   mode_hold,
+    output wire                   wait_valid,
+    output wire                   wait_complete,
+    output wire                   wait_load,
+    output wire [ `BSK_SSN_W-1:0] wait_ssn_older,
+    output wire [`BSK_CKPT_W-1:0] wait_ckpt,
+    input  wire                   split_req
 );
 
   localparam integer SSN = `BSK_SSN_W;
@@ -148,18 +185,6 @@ module bsk_verify (
   localparam integer SZW = `BSK_SIZE_W;
   localparam integer GRAN_W = `BSK_GRAN_W;
 
-  // Load classes
-  localparam [2:0] LD_CHECK = 3'd0;
-  localparam [2:0] LD_PASS = 3'd1;
-  localparam [2:0] LD_FENCE_WAIT = 3'd2;
-  localparam [2:0] LD_FAULT = 3'd3;
-  localparam [2:0] LD_WAIT = 3'd4;
-
-  // Store classes
-  localparam [1:0] ST_READY = 2'd0;
-  localparam [1:0] ST_FAULT = 2'd1;
-  localparam [1:0] ST_WAIT = 2'd2;
-
   // Load record layout
   localparam integer R_CLASS = 0;
   localparam integer R_PTR = R_CLASS + 3;
@@ -175,7 +200,9 @@ module bsk_verify (
   localparam integer R_PADDR2 = R_PADDR + PA;
   localparam integer R_VALUE = R_PADDR2 + PA;
   localparam integer R_CAUSE = R_VALUE + XLEN;
-  localparam integer LREC = R_CAUSE + CAW;
+  localparam integer R_OP = R_CAUSE + CAW;
+  localparam integer R_AUX = R_OP + OPW;
+  localparam integer LREC = R_AUX + AUXW;
 
   // Store record layout
   localparam integer S_CLASS = 0;
@@ -223,18 +250,6 @@ module bsk_verify (
     end
   endfunction
 
-  // Stamp a is newer than stamp b
-  function automatic stamp_newer;
-    input [SSN-1:0] a_ssn;
-    input [EVT-1:0] a_evt;
-    input [SSN-1:0] b_ssn;
-    input [EVT-1:0] b_evt;
-    begin
-      if (a_ssn == b_ssn) stamp_newer = a_evt > b_evt;
-      else stamp_newer = ssn_older(b_ssn, a_ssn);
-    end
-  endfunction
-
   // Horizon, held
   reg [LQP-1:0] hzn_lq_reg;
   reg [SSN-1:0] hzn_ssn_reg;
@@ -276,8 +291,13 @@ module bsk_verify (
   reg [DREC-1:0] p2_st_rec_reg;
   reg [LQP-1:0] p2_st_lq_reg;
 
+  // Hold younger loads behind an LR with aq until the LR has been decided
+  reg acquire_reg;
+  reg p1_acquire_reg;
+  reg p2_acquire_reg;
+
   wire rx_active;
-  wire running = !m_rbq_valid && !rx_active && !halt_reg;
+  wire running = !m_rbq_valid && !rx_active && !halt_reg && !at_busy && !acquire_reg && !mode_hold;
 
   // Read the LQ up to two entries ahead
   wire [LQP-1:0] rd_lq_next1 = rd_lq_reg + 1'b1;
@@ -300,21 +320,21 @@ module bsk_verify (
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
       wire [OPW-1:0] op = m_lqv_op[bank*OPW+:OPW];
       wire [RESW-1:0] status = m_lqv_status[bank*RESW+:RESW];
-      // Only the W and O predecessor bits and the R successor bit order anything here.
-      /* verilator lint_off UNUSEDSIGNAL */
       wire [AUXW-1:0] aux = m_lqv_aux[bank*AUXW+:AUXW];
-      /* verilator lint_on UNUSEDSIGNAL */
       wire fence_orders = (aux[4] || aux[6]) && aux[1];
       reg [2:0] load_class;
       always @* begin
-        if (op == `BSK_OP_FENCE) load_class = fence_orders ? LD_FENCE_WAIT : LD_PASS;
-        else if (!m_lqv_done[bank]) load_class = LD_WAIT;
-        else if (status == `BSK_RES_FAULT) load_class = LD_FAULT;
+        if (op == `BSK_OP_FENCE) load_class = fence_orders ? `BSK_VLD_FENCE_WAIT : `BSK_VLD_PASS;
+        else if (!m_lqv_done[bank]) load_class = `BSK_VLD_WAIT;
+        else if (status == `BSK_RES_FAULT) load_class = `BSK_VLD_FAULT;
         else if ((op == `BSK_OP_LOAD || op == `BSK_OP_LR) && status == `BSK_RES_DATA)
-          load_class = LD_CHECK;
-        else load_class = LD_WAIT;
+          load_class = `BSK_VLD_CHECK;
+        else if (status == `BSK_RES_DEFER) load_class = `BSK_VLD_PERFORM;
+        else load_class = `BSK_VLD_WAIT;
       end
       assign bank_rec[bank*LREC+:LREC] = {
+        aux,
+        op,
         m_lqv_cause[bank*CAW+:CAW],
         m_lqv_value[bank*XLEN+:XLEN],
         m_lqv_paddr2[bank*PA+:PA],
@@ -343,10 +363,10 @@ module bsk_verify (
 
   reg [1:0] store_class;
   always @* begin
-    if (m_sqv_fault) store_class = ST_FAULT;
+    if (m_sqv_fault) store_class = `BSK_VST_FAULT;
     else if (m_sqv_addr_valid && m_sqv_data_valid && m_sqv_op == `BSK_OP_STORE)
-      store_class = ST_READY;
-    else store_class = ST_WAIT;
+      store_class = `BSK_VST_READY;
+    else store_class = `BSK_VST_WAIT;
   end
 
   wire [SREC-1:0] sq_rec = {
@@ -361,9 +381,8 @@ module bsk_verify (
   };
 
   // Consume in program order
-  wire [LQP-1:0] cons_lq_next1 = cons_lq_reg + 1'b1;
   wire [2:0] l0_slot = cons_lq_reg[2:0];
-  wire [2:0] l1_slot = cons_lq_next1[2:0];
+  wire [2:0] l1_slot = cons_lq_reg[2:0] + 3'd1;
   wire [1:0] s_slot = cons_ssn_reg[1:0];
   wire l0_present = lbuf_valid_reg[l0_slot];
   wire l1_present = lbuf_valid_reg[l1_slot];
@@ -383,164 +402,68 @@ module bsk_verify (
   wire [GRAN_W-1:0] l1_gran = l1_rec[R_PADDR+3+:GRAN_W];
   wire [GRAN_W-1:0] s_write_gran = half_done_reg ? s_rec[S_GRAN2+:GRAN_W] : s_rec[S_GRAN+:GRAN_W];
 
-  // Place the next store by its SSN alone, so that a store still being read holds back younger loads
-  wire s_exists = !ssn_older(hzn_ssn_reg, cons_ssn_reg) && !ssn_older(ssn_dispatch, cons_ssn_reg);
-  wire l0_beyond = !(lq_older(cons_lq_reg, hzn_lq_reg) && lq_older(cons_lq_reg, lq_tail));
-  wire l1_beyond = !(lq_older(cons_lq_next1, hzn_lq_reg) && lq_older(cons_lq_next1, lq_tail));
-  wire s_before_l0 = l0_present ? !ssn_older(l0_rec[R_OLDER+:SSN], cons_ssn_reg) : l0_beyond;
-  wire s_before_l1 = l1_present ? !ssn_older(l1_rec[R_OLDER+:SSN], cons_ssn_reg) : l1_beyond;
-  wire s_first = s_exists && s_before_l0;
-  wire s_second = s_exists && !s_first && l0_present && s_before_l1;
+  // Find the ordering bits of an LR
+  wire l0_is_lr = l0_rec[R_OP+:OPW] == `BSK_OP_LR;
+  wire l1_is_lr = l1_rec[R_OP+:OPW] == `BSK_OP_LR;
+  wire l0_release = l0_is_lr && l0_rec[R_AUX+`BSK_AUX_RL];
+  wire l1_release = l1_is_lr && l1_rec[R_AUX+`BSK_AUX_RL];
+  wire l0_acquire = l0_is_lr && l0_rec[R_AUX+`BSK_AUX_AQ];
+  wire l1_acquire = l1_is_lr && l1_rec[R_AUX+`BSK_AUX_AQ];
 
-  // Let a load follow the store only when no other older store is pending, since one store goes per cycle
-  wire l0_follows_s = (l0_rec[R_OLDER+:SSN] == cons_ssn_reg);
-  wire l1_follows_s = (l1_rec[R_OLDER+:SSN] == cons_ssn_reg);
-  wire l0_blocked = s_first && !l0_follows_s;
-  wire l1_blocked = (s_first || s_second) && !l1_follows_s;
+  // Pick what goes this cycle
+  wire take_l0;
+  wire take_l1;
+  wire take_s;
+  wire s_half;
+  wire l0_check;
+  wire l1_check;
+  wire refetch_ld;
+  wire refetch_st;
+  wire halt_taken;
+  wire acquire_taken;
+  wire [1:0] loads_before_s;
 
-  // Open a fence once every older store is complete
-  wire l0_fence_open = !ssn_older(ssn_complete, l0_rec[R_OLDER+:SSN]);
-  wire l1_fence_open = !ssn_older(ssn_complete, l1_rec[R_OLDER+:SSN]);
-
-  localparam [1:0] ITEM_L0 = 2'd0;
-  localparam [1:0] ITEM_L1 = 2'd1;
-  localparam [1:0] ITEM_S = 2'd2;
-  localparam [1:0] ITEM_NONE = 2'd3;
-
-  reg [5:0] order;
-  reg go;
-  reg take_l0;
-  reg take_l1;
-  reg take_s;
-  reg s_half;
-  reg l0_check;
-  reg l1_check;
-  reg refetch_ld;
-  reg refetch_st;
-  reg fault_taken;
-  reg [1:0] loads_before_s;
-  reg [1:0] item;
-  reg conflict;
-  integer position;
-
-  always @* begin
-    if (s_first) order = {ITEM_L1, ITEM_L0, ITEM_S};
-    else if (s_second) order = {ITEM_L1, ITEM_S, ITEM_L0};
-    else order = {ITEM_NONE, ITEM_L1, ITEM_L0};
-
-    go = running;
-    take_l0 = 1'b0;
-    take_l1 = 1'b0;
-    take_s = 1'b0;
-    s_half = 1'b0;
-    l0_check = 1'b0;
-    l1_check = 1'b0;
-    refetch_ld = 1'b0;
-    refetch_st = 1'b0;
-    fault_taken = 1'b0;
-    loads_before_s = 2'd0;
-    conflict = 1'b0;
-
-    for (position = 0; position < 3; position = position + 1) begin
-      item = order[2*position+:2];
-      if (go) begin
-        case (item)
-          ITEM_L0: begin
-            if (!l0_present || l0_blocked) begin
-              go = 1'b0;
-            end else begin
-              case (l0_class)
-                LD_CHECK: begin
-                  take_l0  = 1'b1;
-                  l0_check = 1'b1;
-                end
-                LD_PASS: take_l0 = 1'b1;
-                LD_FENCE_WAIT: begin
-                  if (l0_fence_open) take_l0 = 1'b1;
-                  else go = 1'b0;
-                end
-                LD_FAULT: begin
-                  take_l0 = 1'b1;
-                  fault_taken = 1'b1;
-                  go = 1'b0;
-                end
-                default: begin
-                  go = 1'b0;
-                  refetch_ld = 1'b1;
-                end
-              endcase
-            end
-          end
-
-          ITEM_L1: begin
-            if (!l1_present || l1_blocked) begin
-              go = 1'b0;
-            end else begin
-              case (l1_class)
-                // Use port 1 unless the first load is split
-                LD_CHECK: begin
-                  if (l1_split || (l0_check && l0_split)) begin
-                    go = 1'b0;
-                  end else begin
-                    take_l1  = 1'b1;
-                    l1_check = 1'b1;
-                  end
-                end
-                LD_PASS: take_l1 = 1'b1;
-                LD_FENCE_WAIT: begin
-                  if (l1_fence_open) take_l1 = 1'b1;
-                  else go = 1'b0;
-                end
-                LD_FAULT: begin
-                  take_l1 = 1'b1;
-                  fault_taken = 1'b1;
-                  go = 1'b0;
-                end
-                default: begin
-                  go = 1'b0;
-                  refetch_ld = 1'b1;
-                end
-              endcase
-            end
-          end
-
-          ITEM_S: begin
-            loads_before_s = {1'b0, take_l0} + {1'b0, take_l1};
-            if (!s_present) go = 1'b0;
-            else
-              case (s_class)
-                ST_FAULT: begin
-                  take_s = 1'b1;
-                  fault_taken = 1'b1;
-                  go = 1'b0;
-                end
-                ST_READY: begin
-                  // Hold the store when an older load of this cycle reads its granule, because that
-                  // load would see the stamp and re-execute for nothing.
-                  conflict = (l0_check && (l0_gran == s_write_gran ||
-                                         (l0_split && l0_gran2 == s_write_gran))) ||
-                    (l1_check && l1_gran == s_write_gran);
-                  if (conflict) begin
-                    go = 1'b0;
-                  end else if (s_split && !half_done_reg) begin
-                    s_half = 1'b1;
-                    go = 1'b0;
-                  end else begin
-                    take_s = 1'b1;
-                  end
-                end
-                default: begin
-                  go = 1'b0;
-                  refetch_st = 1'b1;
-                end
-              endcase
-          end
-
-          default: go = 1'b0;
-        endcase
-      end
-    end
-  end
+  bsk_verify_order u_order (
+      .running(running),
+      .cons_lq(cons_lq_reg),
+      .cons_ssn(cons_ssn_reg),
+      .hzn_lq(hzn_lq_reg),
+      .hzn_ssn(hzn_ssn_reg),
+      .lq_tail(lq_tail),
+      .ssn_dispatch(ssn_dispatch),
+      .ssn_complete(ssn_complete),
+      .l0_present(l0_present),
+      .l0_class(l0_class),
+      .l0_ssn_older(l0_rec[R_OLDER+:SSN]),
+      .l0_split(l0_split),
+      .l0_gran(l0_gran),
+      .l0_gran2(l0_gran2),
+      .l0_release(l0_release),
+      .l0_acquire(l0_acquire),
+      .l1_present(l1_present),
+      .l1_class(l1_class),
+      .l1_ssn_older(l1_rec[R_OLDER+:SSN]),
+      .l1_split(l1_split),
+      .l1_gran(l1_gran),
+      .l1_release(l1_release),
+      .l1_acquire(l1_acquire),
+      .s_present(s_present),
+      .s_class(s_class),
+      .s_split(s_split),
+      .half_done(half_done_reg),
+      .s_write_gran(s_write_gran),
+      .take_l0(take_l0),
+      .take_l1(take_l1),
+      .take_s(take_s),
+      .s_half(s_half),
+      .l0_check(l0_check),
+      .l1_check(l1_check),
+      .refetch_ld(refetch_ld),
+      .refetch_st(refetch_st),
+      .halt_taken(halt_taken),
+      .acquire_taken(acquire_taken),
+      .loads_before_s(loads_before_s)
+  );
 
   wire [1:0] loads_taken = {1'b0, take_l0} + {1'b0, take_l1};
 
@@ -549,96 +472,131 @@ module bsk_verify (
   assign m_ssbf_rd_valid[1] = (l0_check && l0_split) || l1_check;
   assign m_ssbf_rd_gran[0+:GRAN_W] = l0_gran;
   assign m_ssbf_rd_gran[GRAN_W+:GRAN_W] = (l0_check && l0_split) ? l0_gran2 : l1_gran;
-  assign m_ssbf_gw_valid = (take_s && s_class == ST_READY) || s_half;
-  assign m_ssbf_gw_gran = s_write_gran;
-  assign m_ssbf_gw_ssn = cons_ssn_reg;
+  // Stamp an AMO or SC at its commit, when verification is stopped
+  wire stamp_store = (take_s && s_class == `BSK_VST_READY) || s_half;
+  assign m_ssbf_gw_valid = stamp_store || at_stamp_valid;
+  assign m_ssbf_gw_gran  = at_stamp_valid ? at_stamp_gran : s_write_gran;
+  assign m_ssbf_gw_ssn   = at_stamp_valid ? at_stamp_ssn : cons_ssn_reg;
 
   // Decide commits on the returned stamps
   wire [LREC-1:0] d0_rec = p2_ld_rec_reg[0+:LREC];
   wire [LREC-1:0] d1_rec = p2_ld_rec_reg[LREC+:LREC];
-  wire [SSN-1:0] port0_ssn = m_ssbf_rd_ssn[0+:SSN];
-  wire [EVT-1:0] port0_evt = m_ssbf_rd_evt[0+:EVT];
-  wire [SSN-1:0] port1_ssn = m_ssbf_rd_ssn[SSN+:SSN];
-  wire [EVT-1:0] port1_evt = m_ssbf_rd_evt[EVT+:EVT];
-  wire port1_above = stamp_newer(port1_ssn, port1_evt, port0_ssn, port0_evt);
-  wire d0_use_port1 = d0_rec[R_SPLIT] && port1_above;
-  wire [SSN-1:0] d0_stamp_ssn = d0_use_port1 ? port1_ssn : port0_ssn;
-  wire [EVT-1:0] d0_stamp_evt = d0_use_port1 ? port1_evt : port0_evt;
-  wire d0_clean = !stamp_newer(
-      d0_stamp_ssn, d0_stamp_evt, d0_rec[R_NVUL_SSN+:SSN], d0_rec[R_NVUL_EVT+:EVT]
+  wire [1:0] decide_loads;
+  wire decide_store;
+  wire decide_rx;
+  wire decide_rx_second;
+  wire decide_fault;
+  wire decide_perform;
+  wire decide_perform_second;
+  wire [1:0] fault_item;
+  wire [SSN-1:0] rx_stamp_ssn;
+  wire [EVT-1:0] rx_stamp_evt;
+
+  bsk_verify_decide u_decide (
+      .group_valid(p2_valid_reg),
+      .rb_valid(rb_valid),
+      .ld_valid(p2_ld_valid_reg),
+      .d0_class(d0_rec[R_CLASS+:3]),
+      .d0_split(d0_rec[R_SPLIT]),
+      .d0_nvul_ssn(d0_rec[R_NVUL_SSN+:SSN]),
+      .d0_nvul_evt(d0_rec[R_NVUL_EVT+:EVT]),
+      .d1_class(d1_rec[R_CLASS+:3]),
+      .d1_nvul_ssn(d1_rec[R_NVUL_SSN+:SSN]),
+      .d1_nvul_evt(d1_rec[R_NVUL_EVT+:EVT]),
+      .st_valid(p2_st_valid_reg),
+      .st_pos(p2_st_pos_reg),
+      .st_class(p2_st_rec_reg[D_CLASS+:2]),
+      .ssbf_ssn(m_ssbf_rd_ssn),
+      .ssbf_evt(m_ssbf_rd_evt),
+      .decide_loads(decide_loads),
+      .decide_store(decide_store),
+      .decide_rx(decide_rx),
+      .decide_rx_second(decide_rx_second),
+      .decide_fault(decide_fault),
+      .decide_perform(decide_perform),
+      .decide_perform_second(decide_perform_second),
+      .fault_item(fault_item),
+      .rx_stamp_ssn(rx_stamp_ssn),
+      .rx_stamp_evt(rx_stamp_evt)
   );
-  wire d1_clean = !stamp_newer(
-      port1_ssn, port1_evt, d1_rec[R_NVUL_SSN+:SSN], d1_rec[R_NVUL_EVT+:EVT]
+
+  // Hand a performed operation to the atomics unit
+  wire [LREC-1:0] at_rec = decide_perform_second ? d1_rec : d0_rec;
+  assign at_start = decide_perform;
+  assign at_start_ptr = at_rec[R_PTR+:LQP];
+  assign at_start_op = at_rec[R_OP+:OPW];
+  assign at_start_size = at_rec[R_SIZE+:SZW];
+  assign at_start_signed = at_rec[R_SIGNED];
+  assign at_start_func = at_rec[R_AUX+:4];
+  assign at_start_ckpt = at_rec[R_CKPT+:CKW];
+  assign at_start_ssn_older = at_rec[R_OLDER+:SSN];
+  assign at_start_paddr = at_rec[R_PADDR+:PA];
+  assign at_start_va = at_rec[R_VALUE+:XLEN];
+
+  // Report a wait at the commit point
+  // The oldest load waits here when nothing older is left to commit.
+  wire rx_waiting;
+  wire [LQP-1:0] rx_wait_ptr;
+  wire [SSN-1:0] rx_wait_ssn_older;
+  wire [CKW-1:0] rx_wait_ckpt;
+  wire l0_at_commit = running && l0_present && !take_l0 && !p1_valid_reg && !p2_valid_reg &&
+      (cons_lq_reg == lq_commit) && (l0_rec[R_OLDER+:SSN] == ssn_verify);
+  wire l0_fence_wait = (l0_class == `BSK_VLD_FENCE_WAIT) && ssn_older(
+      ssn_complete, l0_rec[R_OLDER+:SSN]
   );
+  wire l0_undone = (l0_class == `BSK_VLD_WAIT);
 
-  reg decide_go;
-  reg [1:0] decide_loads;
-  reg decide_store;
-  reg decide_rx;
-  reg decide_rx_second;
-  reg decide_fault;
-  reg [1:0] fault_item;
-  reg [1:0] d_item;
-  reg [2:0] d_class;
-  integer d_position;
+  // Keep the position of the operation handed to the atomics unit
+  reg [LQP-1:0] at_wait_ptr_reg;
+  reg [SSN-1:0] at_wait_ssn_older_reg;
+  reg [CKW-1:0] at_wait_ckpt_reg;
 
-  always @* begin
-    decide_go = p2_valid_reg && !rb_valid;
-    decide_loads = 2'd0;
-    decide_store = 1'b0;
-    decide_rx = 1'b0;
-    decide_rx_second = 1'b0;
-    decide_fault = 1'b0;
-    fault_item = ITEM_L0;
-    d_class = LD_PASS;
-
-    for (d_position = 0; d_position < 3; d_position = d_position + 1) begin
-      if (d_position[1:0] == p2_st_pos_reg) d_item = ITEM_S;
-      else if (d_position[1:0] > p2_st_pos_reg) d_item = d_position[1:0] - 2'd1;
-      else d_item = d_position[1:0];
-
-      if (decide_go) begin
-        case (d_item)
-          ITEM_S: begin
-            if (p2_st_valid_reg) begin
-              if (p2_st_rec_reg[D_CLASS+:2] == ST_FAULT) begin
-                decide_fault = 1'b1;
-                fault_item = ITEM_S;
-                decide_go = 1'b0;
-              end else begin
-                decide_store = 1'b1;
-              end
-            end
-          end
-
-          ITEM_L0, ITEM_L1: begin
-            if (p2_ld_valid_reg[d_item[0]]) begin
-              d_class = d_item[0] ? d1_rec[R_CLASS+:3] : d0_rec[R_CLASS+:3];
-              if (d_class == LD_FAULT) begin
-                decide_fault = 1'b1;
-                fault_item = d_item;
-                decide_go = 1'b0;
-              end else if (d_class == LD_CHECK && !(d_item[0] ? d1_clean : d0_clean)) begin
-                decide_rx = 1'b1;
-                decide_rx_second = d_item[0];
-                decide_go = 1'b0;
-              end else begin
-                decide_loads = decide_loads + 2'd1;
-              end
-            end
-          end
-
-          default: ;
-        endcase
-      end
+  always @(posedge clk) begin
+    if (decide_perform) begin
+      at_wait_ptr_reg       <= at_rec[R_PTR+:LQP];
+      at_wait_ssn_older_reg <= at_rec[R_OLDER+:SSN];
+      at_wait_ckpt_reg      <= at_rec[R_CKPT+:CKW];
     end
   end
+
+  wire at_ordering = at_busy && !at_performed && ssn_older(ssn_complete, at_wait_ssn_older_reg);
+  wire l0_waits = l0_at_commit && (l0_fence_wait || l0_undone);
+
+  assign wait_valid = !m_rbq_valid && (rx_waiting || at_ordering || l0_waits);
+  assign wait_complete = rx_waiting || at_ordering || l0_fence_wait;
+  assign wait_load = !rx_waiting && !at_ordering && l0_undone;
+  assign wait_ssn_older = rx_waiting ? rx_wait_ssn_older :
+      at_ordering ? at_wait_ssn_older_reg : l0_rec[R_OLDER+:SSN];
+  assign wait_ckpt = rx_waiting ? rx_wait_ckpt : at_ordering ? at_wait_ckpt_reg :
+      l0_rec[R_CKPT+:CKW];
+  wire [LQP-1:0] wait_ptr = rx_waiting ? rx_wait_ptr : at_ordering ? at_wait_ptr_reg :
+      l0_rec[R_PTR+:LQP];
+  wire split_now = split_req && wait_valid && !rb_valid;
 
   // Re-execute, train and request rollbacks
   wire rx_commit;
   wire fault_second = fault_item[0];
-  wire fault_store = (fault_item == ITEM_S);
+  wire fault_store = (fault_item == `BSK_VITEM_S);
   wire [LREC-1:0] rx_rec = decide_rx_second ? d1_rec : d0_rec;
+
+  // Take a rollback request of the atomics unit as a fault of this pipe
+  wire request = decide_fault || at_rbq_valid;
+  wire [CKW-1:0] request_ckpt = at_rbq_valid ? at_rbq_ckpt :
+      fault_store ? p2_st_rec_reg[D_CKPT+:CKW] :
+      fault_second ? d1_rec[R_CKPT+:CKW] : d0_rec[R_CKPT+:CKW];
+  wire [LQP-1:0] request_ptr = at_rbq_valid ? at_rbq_lq_ptr :
+      fault_store ? p2_st_lq_reg :
+      fault_second ? d1_rec[R_PTR+:LQP] : d0_rec[R_PTR+:LQP];
+  wire [SSN-1:0] request_ssn_older = at_rbq_valid ? at_rbq_ssn :
+      fault_store ? p2_st_rec_reg[D_SSN+:SSN] - 1'b1 :
+      fault_second ? d1_rec[R_OLDER+:SSN] : d0_rec[R_OLDER+:SSN];
+  wire [CAW-1:0] request_cause = at_rbq_valid ? at_rbq_cause :
+      fault_store ? p2_st_rec_reg[D_CAUSE+:CAW] :
+      fault_second ? d1_rec[R_CAUSE+:CAW] : d0_rec[R_CAUSE+:CAW];
+  wire [XLEN-1:0] request_tval = at_rbq_valid ? at_rbq_tval :
+      fault_store ? p2_st_rec_reg[D_TVAL+:XLEN] :
+      fault_second ? d1_rec[R_VALUE+:XLEN] : d0_rec[R_VALUE+:XLEN];
+  wire [`BSK_RBQ_W-1:0] request_kind = at_rbq_valid ? at_rbq_kind : `BSK_RBQ_FAULT;
 
   bsk_verify_rx u_rx (
       .clk(clk),
@@ -659,19 +617,23 @@ module bsk_verify (
       .start_paddr2(rx_rec[R_PADDR2+:PA]),
       .start_split(rx_rec[R_SPLIT]),
       .start_value(rx_rec[R_VALUE+:XLEN]),
-      .start_stamp_ssn(decide_rx_second ? port1_ssn : d0_stamp_ssn),
-      .start_stamp_evt(decide_rx_second ? port1_evt : d0_stamp_evt),
-      .fault(decide_fault),
-      .fault_ckpt     (fault_store ? p2_st_rec_reg[D_CKPT+:CKW] :
-                       fault_second ? d1_rec[R_CKPT+:CKW] : d0_rec[R_CKPT+:CKW]),
-      .fault_ptr      (fault_store ? p2_st_lq_reg :
-                       fault_second ? d1_rec[R_PTR+:LQP] : d0_rec[R_PTR+:LQP]),
-      .fault_ssn_older(fault_store ? p2_st_rec_reg[D_SSN+:SSN] - 1'b1 :
-                       fault_second ? d1_rec[R_OLDER+:SSN] : d0_rec[R_OLDER+:SSN]),
-      .fault_cause    (fault_store ? p2_st_rec_reg[D_CAUSE+:CAW] :
-                       fault_second ? d1_rec[R_CAUSE+:CAW] : d0_rec[R_CAUSE+:CAW]),
-      .fault_tval     (fault_store ? p2_st_rec_reg[D_TVAL+:XLEN] :
-                       fault_second ? d1_rec[R_VALUE+:XLEN] : d0_rec[R_VALUE+:XLEN]),
+      .start_stamp_ssn(rx_stamp_ssn),
+      .start_stamp_evt(rx_stamp_evt),
+      .fault(request),
+      .fault_kind(request_kind),
+      .fault_ckpt(request_ckpt),
+      .fault_ptr(request_ptr),
+      .fault_ssn_older(request_ssn_older),
+      .fault_cause(request_cause),
+      .fault_tval(request_tval),
+      .split(split_now),
+      .split_ckpt(wait_ckpt),
+      .split_ptr(wait_ptr),
+      .split_ssn_older(wait_ssn_older),
+      .waiting(rx_waiting),
+      .wait_ptr(rx_wait_ptr),
+      .wait_ssn_older(rx_wait_ssn_older),
+      .wait_ckpt(rx_wait_ckpt),
       .m_rx_valid(m_rx_valid),
       .m_rx_ready(m_rx_ready),
       .m_rx_lq_idx(m_rx_lq_idx),
@@ -706,12 +668,32 @@ module bsk_verify (
   );
 
   // Drive the commit outputs
-  assign ld_commit_n = rx_commit ? 2'd1 : decide_loads;
-  assign st_commit   = decide_store;
-  assign performed   = 1'b0;
+  assign ld_commit_n = (rx_commit || at_commit) ? 2'd1 : decide_loads;
+  assign st_commit   = decide_store || at_commit_store;
+  assign performed   = at_performed;
+
+  // Set the reservation for the youngest LR that commits
+  wire d0_lr = d0_rec[R_OP+:OPW] == `BSK_OP_LR;
+  wire d1_lr = d1_rec[R_OP+:OPW] == `BSK_OP_LR;
+  wire decide_lr0 = (decide_loads != 2'd0) && d0_lr;
+  wire decide_lr1 = (decide_loads == 2'd2) && d1_lr;
+  reg rx_lr_reg;
+  reg [`BSK_LINE_W-1:0] rx_line_reg;
+
+  always @(posedge clk) begin
+    if (decide_rx) begin
+      rx_lr_reg   <= rx_rec[R_OP+:OPW] == `BSK_OP_LR;
+      rx_line_reg <= rx_rec[R_PADDR+6+:`BSK_LINE_W];
+    end
+  end
+
+  assign lr_commit = decide_lr0 || decide_lr1 || (rx_commit && rx_lr_reg);
+  assign lr_line = rx_commit ? rx_line_reg :
+      decide_lr1 ? d1_rec[R_PADDR+6+:`BSK_LINE_W] : d0_rec[R_PADDR+6+:`BSK_LINE_W];
 
   // Restart from the commit point that follows this cycle's commits
-  wire restart = rb_valid || decide_rx || decide_fault || rx_commit;
+  wire restart = rb_valid || decide_rx || decide_fault || rx_commit || decide_perform ||
+      at_commit || at_rbq_valid;
   wire [LQP-1:0] restart_lq = lq_commit + {{(LQP - 2) {1'b0}}, ld_commit_n};
   wire [SSN-1:0] restart_ssn = ssn_verify + {{(SSN - 1) {1'b0}}, st_commit} + 1'b1;
   wire consume_ok = !restart;
@@ -810,20 +792,30 @@ module bsk_verify (
     if (spend_valid_reg) sbuf_reg[spend_ssn_reg[1:0]] <= sq_rec;
   end
 
-  // Halt behind a fault marker
+  // Halt behind a fault or a performed operation
   always @(posedge clk) begin
     if (!rst_n || restart) halt_reg <= 1'b0;
-    else if (fault_taken) halt_reg <= 1'b1;
+    else if (halt_taken) halt_reg <= 1'b1;
+  end
+
+  // Hold behind an LR with aq until its group is decided
+  always @(posedge clk) begin
+    if (!rst_n || restart || p2_acquire_reg) acquire_reg <= 1'b0;
+    else if (acquire_taken && consume_ok) acquire_reg <= 1'b1;
   end
 
   // Carry each group to the stamp return
   always @(posedge clk) begin
     if (!rst_n || restart) begin
-      p1_valid_reg <= 1'b0;
-      p2_valid_reg <= 1'b0;
+      p1_valid_reg   <= 1'b0;
+      p2_valid_reg   <= 1'b0;
+      p1_acquire_reg <= 1'b0;
+      p2_acquire_reg <= 1'b0;
     end else begin
-      p1_valid_reg <= consume_ok && (take_l0 || take_s);
-      p2_valid_reg <= p1_valid_reg;
+      p1_valid_reg   <= consume_ok && (take_l0 || take_s);
+      p2_valid_reg   <= p1_valid_reg;
+      p1_acquire_reg <= consume_ok && acquire_taken;
+      p2_acquire_reg <= p1_acquire_reg;
     end
   end
 

@@ -57,6 +57,32 @@ package bsk_ref_pkg;
       return 0;
     endfunction
 
+    // Own entry of an AMO or SC registered after younger stores, in program order
+    function int insert_own(int prog, logic [7:0] value);
+      int slot = own_prog.size();
+      while (slot > 0 && own_prog[slot-1] > prog) slot--;
+      own_prog.insert(slot, prog);
+      own_value.insert(slot, value);
+      own_done.insert(slot, -1);
+      return slot;
+    endfunction
+
+    // Memory version at a position of the history, for a write seen earlier
+    function void insert_version(int index, longint instant, logic [7:0] value);
+      ver_time.insert(index, instant);
+      ver_value.insert(index, value);
+    endfunction
+
+    function int version_index(longint instant);
+      int index = ver_time.size();
+      while (index > 0 && ver_time[index-1] > instant) index--;
+      return index;
+    endfunction
+
+    function logic [7:0] value_before(int index);
+      return index == 0 ? base : ver_value[index-1];
+    endfunction
+
     function bit own_pending(logic [7:0] value);
       for (int i = own_prog.size() - 1; i >= 0 && own_done[i] < 0; i--)
       if (own_value[i] == value) return 1;
@@ -88,6 +114,16 @@ package bsk_ref_pkg;
     endfunction
   endclass
 
+  // A unit write of bytes that a performed AMO or SC may have written before the
+  // testbench knows its value
+  class bsk_ref_tentative;
+    logic [47:0] addr;
+    logic [7:0] value;
+    longint instant;
+    int index;
+    string what;
+  endclass
+
   // A committed store waiting for ssn_complete
   class bsk_ref_store;
     int prog;
@@ -95,6 +131,11 @@ package bsk_ref_pkg;
     bit dropped;
     bsk_ref_byte cells[$];
     int slots[$];
+
+    // An AMO must find memory as it read it
+    bit rmw;
+    logic [7:0] prior[$];
+    string what;
   endclass
 
   // Architectural memory of the unit at transaction level
@@ -115,6 +156,15 @@ package bsk_ref_pkg;
     logic [7:0] unc_mask[$];
     longint unc_seen;
     longint unc_committed;
+
+    // Bytes of performed AMOs and SCs not yet registered, and unit writes to them
+    int rmw_open[longint];
+    bsk_ref_tentative tentative[$];
+
+    // Other-agent writes per line, for the reservation check
+    longint line_remote[longint][$];
+    longint sc_failed_stores;
+    longint amo_stores;
 
     function bsk_ref_byte byte_of(logic [47:0] addr);
       longint key = longint'(addr);
@@ -159,6 +209,15 @@ package bsk_ref_pkg;
         foreach (store.cells[i]) begin
           // Bytes already shown by a unit write, and dropped stores, add no version
           if (store.cells[i].own_done[store.slots[i]] >= 0) continue;
+          if (store.rmw && store.cells[i].mem_now() != store.prior[i])
+            tb_fail($sformatf(
+                    "AMO is not atomic: byte %h read as %h, memory holds %h when the AMO becomes visible at cycle %0d: %s",
+                    store.cells[i].addr,
+                    store.prior[i],
+                    store.cells[i].mem_now(),
+                    instant,
+                    store.what
+                    ));
           store.cells[i].own_done[store.slots[i]] = instant;
           if (store.dropped) continue;
           store.cells[i].ver_time.push_back(instant);
@@ -172,9 +231,32 @@ package bsk_ref_pkg;
     // Write by another agent or by a test
     function void remote_write(logic [47:0] addr, logic [7:0] value, longint instant);
       bsk_ref_byte target = byte_of(addr);
+      longint line = longint'({addr[47:6], 6'd0});
       target.ver_time.push_back(instant);
       target.ver_value.push_back(value);
       remote_writes++;
+      if (!line_remote.exists(line) || line_remote[line][$] != instant)
+        line_remote[line].push_back(instant);
+    endfunction
+
+    // First other-agent write of a line in (after, before), or -1
+    function longint remote_line_write(logic [47:0] line, longint from_cycle, longint to_cycle);
+      longint key = longint'(line);
+      if (!line_remote.exists(key)) return -1;
+      foreach (line_remote[key][i]) begin
+        if (line_remote[key][i] > from_cycle && line_remote[key][i] < to_cycle)
+          return line_remote[key][i];
+      end
+      return -1;
+    endfunction
+
+    // Cycle at which the bytes of a committed store became memory, or its commit cycle
+    function longint visible_instant(bsk_tb_op op);
+      bsk_ref_byte target = byte_of(op.byte_pa[0]);
+      for (int i = target.own_prog.size() - 1; i >= 0; i--) begin
+        if (target.own_prog[i] == op.prog && target.own_done[i] >= 0) return target.own_done[i];
+      end
+      return op.commit_cycle;
     endfunction
 
     // Data written by the unit must be memory as the model has it, or the bytes of a
@@ -183,10 +265,152 @@ package bsk_ref_pkg;
       bsk_ref_byte target = byte_of(addr);
       logic [7:0] expected = target.mem_now();
       unit_writes_checked++;
+
+      // The new bytes of an AMO may equal the old ones, so every write is held
+      if (rmw_open.exists(longint'(addr)) && !target.own_pending(value)) begin
+        bsk_ref_tentative write = new();
+        write.addr = addr;
+        write.value = value;
+        write.instant = instant;
+        write.index = target.ver_time.size();
+        write.what = what;
+        tentative.push_back(write);
+        return;
+      end
       if (value == expected) return;
       if (!target.own_pending(value))
         tb_fail($sformatf("%s byte %h: unit wrote %h, model has %h", what, addr, value, expected));
       if (target.show_own(value, instant)) early_visible++;
+    endfunction
+
+    // A performed AMO or SC may show its bytes before it is registered
+    function void rmw_expect(bsk_tb_op op);
+      for (int i = 0; i < op.bytes(); i++) rmw_open[longint'(op.byte_pa[i])]++;
+    endfunction
+
+    // An AMO or SC that faulted wrote nothing
+    function void rmw_drop(bsk_tb_op op);
+      for (int i = 0; i < op.bytes(); i++) begin
+        longint key = longint'(op.byte_pa[i]);
+        bsk_ref_byte target = byte_of(op.byte_pa[i]);
+        if (rmw_open.exists(key)) begin
+          rmw_open[key]--;
+          if (rmw_open[key] == 0) rmw_open.delete(key);
+        end
+        for (int t = tentative.size() - 1; t >= 0; t--) begin
+          if (tentative[t].addr != op.byte_pa[i]) continue;
+          if (tentative[t].value != target.value_before(tentative[t].index))
+            tb_fail($sformatf(
+                    "%s byte %h: unit wrote %h, model has %h and %s faulted",
+                    tentative[t].what,
+                    tentative[t].addr,
+                    tentative[t].value,
+                    target.value_before(tentative[t].index),
+                    op.describe()
+                    ));
+          tentative.delete(t);
+        end
+      end
+    endfunction
+
+    // Register an AMO or SC once both its SSN has committed and its value is known.
+    // complete_instant is the cycle ssn_complete passed it, or -1.
+    function void rmw_commit(bsk_tb_op op, longint complete_instant);
+      bit writes = !(op.is_sc() && op.value != 0);
+      logic [63:0] data = op.is_amo() ? op.rmw_data : op.data;
+      bsk_ref_store store = new();
+      int at;
+      store.prog = op.prog;
+      store.ssn = op.ssn;
+      store.rmw = op.is_amo();
+      store.what = op.describe();
+      sc_failed_stores += longint'(!writes);
+      amo_stores += longint'(op.is_amo());
+      stores_committed++;
+      if (op.prog > last_store_prog) last_store_prog = op.prog;
+
+      for (int i = 0; i < op.bytes(); i++) begin
+        longint key = longint'(op.byte_pa[i]);
+        bsk_ref_byte target = byte_of(op.byte_pa[i]);
+        int slot = -1;
+        longint shown = -1;
+        if (rmw_open.exists(key)) begin
+          rmw_open[key]--;
+          if (rmw_open[key] == 0) rmw_open.delete(key);
+        end
+        if (writes) begin
+          slot = target.insert_own(op.prog, data[8*i+:8]);
+          foreach (pending[p]) begin
+            foreach (pending[p].cells[c]) begin
+              if (pending[p].cells[c] == target && pending[p].slots[c] >= slot) pending[p].slots[c]++;
+            end
+          end
+        end
+
+        // Unit writes seen before carry memory as it was or the new byte
+        for (int t = tentative.size() - 1; t >= 0; t--) begin
+          bsk_ref_tentative write = tentative[t];
+          if (write.addr != op.byte_pa[i]) continue;
+          tentative.delete(t);
+          if (!(writes && write.value == data[8*i+:8]) &&
+              write.value == target.value_before(write.index))
+            continue;
+          if (!writes || write.value != data[8*i+:8])
+            tb_fail($sformatf(
+                    "%s byte %h: unit wrote %h, model has %h after %s",
+                    write.what,
+                    write.addr,
+                    write.value,
+                    target.value_before(write.index),
+                    op.describe()
+                    ));
+          if (op.is_amo() && target.value_before(write.index) != op.value[8*i+:8])
+            tb_fail($sformatf(
+                    "AMO is not atomic: byte %h read as %h, memory held %h when its write was shown: %s",
+                    write.addr,
+                    op.value[8*i+:8],
+                    target.value_before(write.index),
+                    op.describe()
+                    ));
+          target.insert_version(write.index, write.instant, write.value);
+          if (shown < 0 || write.instant < shown) shown = write.instant;
+          early_visible++;
+        end
+        if (!writes) continue;
+        if (shown >= 0) begin
+          target.own_done[slot] = shown;
+          continue;
+        end
+
+        // Already complete: the version goes in at the completion cycle
+        if (complete_instant >= 0) begin
+          at = target.version_index(complete_instant);
+          if (op.is_amo() && target.value_before(at) != op.value[8*i+:8])
+            tb_fail($sformatf(
+                    "AMO is not atomic: byte %h read as %h, memory holds %h when it completes at cycle %0d: %s",
+                    op.byte_pa[i],
+                    op.value[8*i+:8],
+                    target.value_before(at),
+                    complete_instant,
+                    op.describe()
+                    ));
+          target.own_done[slot] = complete_instant;
+          target.insert_version(at, complete_instant, data[8*i+:8]);
+          continue;
+        end
+        store.cells.push_back(target);
+        store.slots.push_back(slot);
+        if (store.rmw) store.prior.push_back(op.value[8*i+:8]);
+      end
+
+      // Not complete yet: wait in SSN order for ssn_complete
+      if (complete_instant < 0) begin
+        at = pending.size();
+        while (at > 0 && ssn_before(op.ssn, pending[at-1].ssn)) at--;
+        pending.insert(at, store);
+      end else begin
+        stores_completed++;
+      end
     endfunction
 
     // Device writes arrive in program order
@@ -303,6 +527,8 @@ package bsk_ref_pkg;
       if (write.src != BSK_SRC_SETUP && write.src != BSK_SRC_AGENT) unit_lines++;
     endfunction
   endclass
+
+`include "dv/tb/ref/bsk_atomic_ref.svh"
 
   // Committed load values against the memory-ordering rule
   class bsk_scoreboard;
