@@ -504,7 +504,7 @@ module tb_top;
     if (measuring && rst_n) begin
       bank_conflicts <= bank_conflicts +
           longint'($countones(dut.u_l1d.s_lp_s3_rd_valid & ~dut.u_l1d.s_lp_s3_grant));
-      window_misses <= window_misses + longint'(dut.u_l1d.l1_miss);
+      window_misses <= window_misses + longint'(dut.u_l1d.l1_miss_count);
     end
   end
 
