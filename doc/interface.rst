@@ -425,6 +425,8 @@ replay port sends the value once it is there. The load-result port gives the
 final result only if no such rollback came before the result's cycle. When a
 rollback comes after that cycle but before the commit, the core receives the
 same value twice, first on the load-result port and then on the replay port.
+``lq_commit`` passes a silent operation only in a cycle after the replay port
+has sent its value, so the core holds the value before the commit.
 
 A silent SFENCE.VMA raises no REFETCH request, because every younger operation
 has been dispatched again after the flush. A FAULT request for a silent
@@ -441,7 +443,8 @@ Event                                           Cycle
 AMO or SC request to the L1 (``s_at_valid``)    4
 SFENCE.VMA flush of the DTLB                    2
 Final result on the load-result port            L1 answer or flush + 5 (+1)
-``lq_commit`` past the operation                final result + 2
+``lq_commit`` past the operation                final result + 2, or replay
+                                                value + 2 when silent
 REFETCH request (``m_rbq_valid``)               SFENCE.VMA final result + 2
 =============================================== ===========================
 
@@ -595,7 +598,8 @@ write sets the counter, and the events of the write's cycle are not added. A
 rollback request is counted in the cycle ``m_rbq_valid`` rises. A read accepted
 in cycle ``t`` returns the count of the events up to cycle ``t-1``, each event
 taken in the cycle it shows on the ports (for commits, the cycle before
-``m_cmt_lq_ptr`` or ``m_cmt_ssn_verify`` moves).
+``m_cmt_lq_ptr`` or ``m_cmt_ssn_verify`` moves). An L1 miss is counted in the cycle its
+line request is taken on the request channel.
 
 Mode register fields (the active copy in ``status`` has the same layout):
 
@@ -984,10 +988,11 @@ coherence order when its bytes are written into the L1 (or, uncached, when the
 WriteAck arrives). For a store that happens after ``ssn_verify`` passes it and no
 later than ``ssn_complete`` passing it. An AMO or a successful SC is written into
 the L1 while it is performed, before ``ssn_verify`` passes it, and a snoop can
-carry its bytes to another agent before it commits. A performed operation always
-commits, so the write is never undone. The value of every committed load is the value
-that an in-order re-execution would read at one instant between the instant of
-the previous committed load and the cycle in which ``lq_commit`` passes it. That
+carry its bytes to another agent before it commits. An operation that has
+written always commits, so the write is never undone. The value of every
+committed load is the value that an in-order re-execution would read at one
+instant between the instant of the previous committed load and the cycle in
+which ``lq_commit`` passes it. That
 value is, byte by byte, the youngest older own store whose bytes are not yet in
 the L1, or else memory. Memory is the coherence order of the L2 with the own
 stores that have entered it.
@@ -1058,7 +1063,10 @@ up to two cycles later behind a fill, the ALU result is registered one cycle
 later, and the write takes priority over loads in the bank.
 
 The core side sets the reservation (``s_resv_set``) in the cycle after an LR
-commits. It clears it (``s_resv_clear``) in the cycle after each of these events,
+commits, unless the L1 raised a line event (``m_ev_valid``) for the LR's line in
+the commit cycle or in one of the three cycles before it. The LR's value is
+checked up to three cycles before its commit, and the L1 watches the line only
+from the set on. It clears it (``s_resv_clear``) in the cycle after each of these events,
 and a clear wins over an LR that commits in the same cycle:
 
 - a FAULT rollback request, because the core traps;
@@ -1124,7 +1132,7 @@ SFENCE.VMA at the commit point                   is dropped if the rollback squa
                                                  After, it completes and is silent.
 Rollback in the cycle an atomic operation would  The commit or fault request waits for the
 commit or fault                                  next cycle.
-LR commit and a FAULT request in the same       The reservation is cleared.
+LR commit and a FAULT request in the same        The reservation is cleared.
 cycle
 ``s_satp`` change against a walk in flight       The reply is discarded and the accesses
                                                  walk again under the new ``satp``.
@@ -1349,7 +1357,37 @@ grant and lock), then reads the word, computes, writes both data copies and
 releases the line. An uncached load goes through an uncached MSHR as exactly one
 ReadNoSnoop.
 
-========================== ====== ============== ==============================
+========================== ====== ============== =====================================
+Signal                     Dir    Width          Meaning
+========================== ====== ============== =====================================
+``s_at_valid``             in     1              request valid
+``s_at_ready``             out    1              request accepted
+``s_at_kind``              in     2              0 AMO, 1 SC, 2 uncached load
+                                                 (``BSK_AT_*``)
+``s_at_func``              in     4              AMO function (``BSK_AMO_*``)
+``s_at_addr``              in     48             physical address, aligned to the size
+``s_at_size``              in     2              log2 of bytes (2 or 3 for AMO and SC)
+``s_at_data``              in     64             AMO operand or SC data, low bytes
+``m_at_done_valid``        out    1              one pulse per accepted request
+``m_at_done_data``         out    64             result, low bytes, zero-extended
+``m_at_done_error``        out    1              the request ended in a bus error
+``s_resv_set``             in     1              an LR has committed
+``s_resv_line``            in     42             the LR's line address (PA[47:6])
+``s_resv_clear``           in     1              clear the reservation
+========================== ====== ============== =====================================
+
+``s_at_ready`` is high only while no request is in flight, and at the earliest
+in the cycle of the previous request's done pulse. The done pulse comes at least
+one cycle after acceptance. ``m_at_done_data`` holds the old value for an AMO
+(the addressed word for a W AMO), 0 for a successful SC and 1 for a failed one,
+and the loaded bytes for an uncached load. An error result carries data zero and
+writes nothing. The core sign-extends W results and uncached loads as it needs.
+
+``l1_miss_count`` gives the number of MSHRs allocated for a line request in the
+cycle (0 to 2). Load misses, store ownership hints, drain lanes and atomics all
+count, so ``cnt_miss`` equals the number of ReadShared, ReadUnique and
+CleanUnique requests that the L1 sends once they are out.
+
 SSBF
 ````
 
