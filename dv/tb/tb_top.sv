@@ -347,7 +347,7 @@ module tb_top;
       );
   endtask
 
-  logic [11:0] bad_csr[5] = '{12'h7C2, 12'h7BF, 12'h7CF, 12'h7DB, 12'h300};
+  logic [11:0] bad_csr[5] = '{12'h7C2, 12'h7BF, 12'h7CF, 12'h7E0, 12'h300};
 
   task automatic hold_reset(int cycles);
     @(negedge clk);
