@@ -523,27 +523,63 @@ polls only that often. The reader skips the boot ROM up to the first commit at
 Trace reader and replay
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The test is ``+test=random`` with its own seed, plus ``+spike=<directory>``.
-``bsk_spike_trace.svh`` reads the image and the trace. Every trace line must
-read ``core 0: <privilege> <pc> (<instruction>)`` followed by register writes
-(``x``, ``f``, ``c`` and ``v`` names) and ``mem`` items. The reader decodes the
-instruction, compressed forms included, for its size, sign and destination
-register. The test fails on any of these:
+The test is ``+test=spike`` with its own seed, plus ``+spike=<directory>``. The
+``spike`` knobs are those of ``top_random``, and the program takes its length
+from the trace. ``bsk_spike_trace.svh`` reads the image and the trace. Every
+trace line must read ``core 0: <privilege> <pc> (<instruction>)`` followed by
+register writes (``x``, ``f``, ``c`` and ``v`` names) and ``mem`` items. The
+reader decodes the instruction, compressed forms included, for its size, sign
+and destination register. The test fails on any of these:
 
 - a line that does not have that form, or an item that does not parse;
 - a load without exactly one read and its register write, or a store without
   exactly one write whose printed width matches its size;
+- an LR or AMO without its read, or an AMO without one read and one write at the
+  same address;
+- an SC with more than one write, or whose result does not match its write;
 - a memory item on any other instruction;
-- a floating-point load or store, an AMO, LR or SC;
+- a floating-point load or store;
 - a commit or an access outside the program's 1 MiB;
 - a PC that commits two different instructions;
 - a trace that never reaches ``0x8000_0000`` or has no memory instruction.
 
-Each load, store and FENCE of the trace becomes one operation of the program, in
-trace order, with Spike's PC, address, size, sign and store data. A FENCE takes
-its predecessor and successor sets from the instruction. Immediates and base
-values are drawn as in the random programs. The image is written into memory
-as setup data before traffic starts.
+Each load, store, FENCE, LR, SC and AMO of the trace becomes one operation of
+the program, in trace order, with Spike's PC, address, size, sign and store
+data. A FENCE takes its predecessor and successor sets from the instruction.
+Immediates and base values are drawn as in the random programs. The image is
+written into memory as setup data before traffic starts.
+
+Spike logs the result of an atomic but not its operands, so the reader tracks
+every integer register from the register writes of the trace, the boot ROM
+included. An LR, SC or AMO takes its address from rs1 (a failed SC logs no
+address) and sends the rs2 value on the store-data port. The operation carries
+the class and ``aux`` fields of the interface specification:
+
+================ ======================= ==========================================
+Instruction      Class                   ``aux``
+================ ======================= ==========================================
+``lr.w/d``       ``LR``                  aq in bit 5, rl in bit 4
+``sc.w/d``       ``SC``                  aq in bit 5, rl in bit 4
+``amo*.w/d``     ``AMO``                 aq, rl, and the ``BSK_AMO_*`` function in
+                                         bits 3 to 0
+``fence``        ``FENCE``               instruction bits 27 to 20
+================ ======================= ==========================================
+
+The reader checks its own tracking against the trace as it goes. The logged
+address of an atomic must equal rs1, the data of an SC must equal rs2, the value
+that an AMO returns must equal the image at that point, and its write must equal
+the AMO function applied to that value and rs2.
+
+Spike runs one hart, so every SC that follows an LR of its address succeeds
+there. The unit may still fail such an SC, because a rollback or a snoop held
+for more than 64 cycles clears the reservation. The core model treats these as
+loop SCs. It opens a checkpoint after each, and when the unit fails one it rolls
+back to that checkpoint and sends the LR and SC again, as the program's branch
+would. A loop that needs more than eight attempts fails the test. Every other SC
+must give exactly Spike's result. Note that Spike reserves the address of the LR
+while the unit reserves its 64-byte line. A program must therefore place an SC
+that is meant to fail right after another SC, or on another line than the last
+LR, where both agree.
 
 Everything else runs as in ``top_random``. Loads issue out of order, wrong paths
 dispatch random operations to the lines that the program stores to and are
@@ -555,16 +591,20 @@ cycle limit is 400,000.
 Spike checks
 ~~~~~~~~~~~~
 
-These run beside every check of the top-level testbench.
+These run beside every check of the top-level testbench. ``tb_top`` calls the
+final checks right after it has read the counters, so a test that does not
+reach them cannot pass.
 
 ================================================ ==================================================
 Check                                            When
 ================================================ ==================================================
-committed value equals Spike's write to ``rd``   as the scoreboard takes the load (a load to
-                                                 ``x0`` has only the scoreboard check)
-every load of the trace commits                  at the final counter read
-memory equals the image with every store of the  at the final counter read, after every line has
-trace applied in order                           been read back from the L1
+committed value equals Spike's write to ``rd``   as the scoreboard takes the load, LR, SC or AMO
+                                                 (one to ``x0`` has only the scoreboard check)
+SC result equals Spike's, except a loop SC that  as the scoreboard takes the SC
+failed and was sent again
+every load, LR, SC and AMO of the trace commits  after the final counter read
+memory equals the image with every store, SC     after the final counter read, once every line
+and AMO of the trace applied in order            has been read back from the L1
 ================================================ ==================================================
 
 Programs
@@ -589,7 +629,23 @@ Test                        Source            Contents                          
 ``top_spike_alias16``       ``alias.c``       aliasing loop over 16 doublewords, seed ``0x16``      9,819
 ``top_spike_alias32``       ``alias.c``       the same over 32 doublewords, seed ``0x3203``         9,835
 ``top_spike_alias64``       ``alias.c``       the same over 64 doublewords, seed ``0x64c7``         9,867
+``top_spike_amo``           ``amo.c``         90 rounds of all nine AMO functions in W and D        2,288
+                                              forms on two lines, with plain, aq, rl and aqrl
+                                              variants, operands of both signs, a store right
+                                              before and loads right after AMOs of one address,
+                                              and an AMO to ``x0``
+``top_spike_lrsc``          ``lrsc.c``        60 rounds of LR/SC add loops in W and D forms with    1,409
+                                              every aq and rl pairing, compare-and-swap loops,
+                                              stores waiting ahead of the loops, an SC with no
+                                              reservation and an SC to another line than its LR
+``top_spike_fence``         ``fence.c``       120 rounds of message passing through a flag line,    3,874
+                                              and stores and loads across twelve kinds of fence
 =========================== ================= ===================================================== ============
+
+The fence program uses ``fence`` with the sets ``w,w``, ``w,r``, ``rw,rw``,
+``w,rw``, ``r,r``, ``r,rw``, ``rw,w``, ``o,i``, ``i,o``, ``iorw,iorw`` and
+``ow,ir``, and ``fence.tso``. Those with W or O before and R after hold the
+younger loads in verification.
 
 The aliasing loop runs 700 rounds. Each round steps a 64-bit LCG and uses its
 bits for the offsets of six stores (``sd``, ``sh``, ``sb``, two ``sw`` and a
@@ -706,8 +762,7 @@ Not covered yet
 
 Mode changes under traffic, with their SPLIT rollbacks under DSC off, are not
 driven. No faulting or misaligned atomic, and no AMO or SC answered with Error, is
-generated yet. The Spike programs contain no AMO, LR or SC, and the trace reader
-rejects them.
+generated yet.
 
 The walker model reads the page tables when it replies, so a walk that started
 before an SFENCE.VMA always returns the new PTE. ``top_sfence_walk`` therefore

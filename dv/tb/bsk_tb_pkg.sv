@@ -121,6 +121,7 @@ package bsk_tb_pkg;
     // Set every knob for the named test
     function void setup(string test_name);
       int value;
+      string spike_dir;
       name = test_name;
       if ($value$plusargs("seed=%d", value)) seed = value;
       void'($urandom(seed));
@@ -138,6 +139,11 @@ package bsk_tb_pkg;
           ckpt_pct = 0;
         end
         "random": ops = 3000;
+        "spike": begin
+          if (!$value$plusargs("spike=%s", spike_dir))
+            tb_fail("test spike needs +spike=<directory>");
+          ops = 0;
+        end
         "alias": begin
           ops = 4000;
           pool_lines = 3;
@@ -317,8 +323,17 @@ package bsk_tb_pkg;
 
       if ($value$plusargs("ops=%d", value)) ops = value;
       if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
-      $display("[tb] test %s seed %0d ops %0d store %0d%% pool %0d lines", name, seed, ops,
-               store_pct, pool_lines);
+      // The Spike program sets its length once the trace has been read
+      if (name == "spike") $display("[tb] test spike seed %0d program %s", seed, spike_dir);
+      else
+        $display(
+            "[tb] test %s seed %0d ops %0d store %0d%% pool %0d lines",
+            name,
+            seed,
+            ops,
+            store_pct,
+            pool_lines
+        );
     endfunction
   endclass
 

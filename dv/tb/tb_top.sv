@@ -866,6 +866,10 @@ module tb_top;
     check_image();
 
     read_counters();
+
+    // Check against Spike's trace and image
+    if (core.source.spike != null) core.source.spike.finish(core);
+
     if (!knobs.reset_mid) begin
       // A committed FENCE, LR, SC, AMO or SFENCE.VMA may count as a load or not
       automatic longint others = core.fences_committed;

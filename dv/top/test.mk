@@ -226,6 +226,12 @@ top_spike_alias32_SOURCE := alias.c -DGRANULES=32 -DSEED=0x3203
 top_spike_alias32_SEED := 65
 top_spike_alias64_SOURCE := alias.c -DGRANULES=64 -DSEED=0x64c7
 top_spike_alias64_SEED := 66
+top_spike_amo_SOURCE := amo.c
+top_spike_amo_SEED := 67
+top_spike_lrsc_SOURCE := lrsc.c
+top_spike_lrsc_SEED := 68
+top_spike_fence_SOURCE := fence.c
+top_spike_fence_SEED := 69
 
 define spike_test
 TOP_TESTS += top_spike_$(1)
@@ -233,7 +239,7 @@ top_spike_$(1)_TOP := tb_top
 top_spike_$(1)_FILES := $$(TOP_TB_FILES)
 top_spike_$(1)_DEFINES :=
 top_spike_$(1)_BUILD := top_tb
-top_spike_$(1)_PLUSARGS := +test=random +seed=$$(top_spike_$(1)_SEED) \
+top_spike_$(1)_PLUSARGS := +test=spike +seed=$$(top_spike_$(1)_SEED) \
   +spike=build/spike/top_spike_$(1) $(2) $$(TOP_SPIKE_ARGS)
 .PHONY: spike-$(1)
 run-top_spike_$(1): spike-$(1)
@@ -247,3 +253,6 @@ $(eval $(call spike_test,recursion,))
 $(eval $(call spike_test,alias16,+spike_measure))
 $(eval $(call spike_test,alias32,+spike_measure))
 $(eval $(call spike_test,alias64,+spike_measure))
+$(eval $(call spike_test,amo,))
+$(eval $(call spike_test,lrsc,))
+$(eval $(call spike_test,fence,))

@@ -1827,7 +1827,6 @@ package bsk_core_pkg;
                     ));
           csr_last[key]  = vif.s_csr_rdata;
           csr_value[key] = vif.s_csr_rdata;
-          if (source.spike != null) source.spike.counter_seen(key, this);
         end
         csr_wait_resp = 0;
       end else if (vif.s_csr_rvalid) tb_fail("CSR response with no access outstanding");

@@ -9,6 +9,9 @@
     SPIKE_LOAD,
     SPIKE_STORE,
     SPIKE_FENCE,
+    SPIKE_LR,
+    SPIKE_SC,
+    SPIKE_AMO,
     SPIKE_UNSUPPORTED
   } spike_kind_e;
 
@@ -27,6 +30,26 @@
     bit has_value;
     logic [63:0] value;
     int writer[8];
+
+    // Store data, and for SC and AMO the rs2 value sent on the store-data port
+    logic [63:0] data_port;
+    bit writes;
+    bit sc_loop;
+
+    function bit returns_value();
+      return kind inside {SPIKE_LOAD, SPIKE_LR, SPIKE_SC, SPIKE_AMO};
+    endfunction
+
+    function logic [2:0] op_class();
+      case (kind)
+        SPIKE_STORE: return `BSK_OP_STORE;
+        SPIKE_FENCE: return `BSK_OP_FENCE;
+        SPIKE_LR: return `BSK_OP_LR;
+        SPIKE_SC: return `BSK_OP_SC;
+        SPIKE_AMO: return `BSK_OP_AMO;
+        default: return `BSK_OP_LOAD;
+      endcase
+    endfunction
 
     function string describe();
       return $sformatf("trace line %0d pc %h insn %h", line, pc, insn);
@@ -47,6 +70,9 @@
     int commits;
     logic [31:0] insn_at[logic [63:0]];
 
+    // Integer registers as the trace has written them
+    logic [63:0] regs[32];
+
     // ssn_complete after each change, in cycle order
     longint complete_cycle[$];
     ssn_t complete_ssn[$];
@@ -54,18 +80,29 @@
     longint loads_checked;
     longint loads_with_value;
     longint loads_behind_store;
-    bit reported;
+    bit value_seen[int];
+    bit finished;
+
+    // Failed attempts of loop SCs, each followed by the LR and SC run again
+    int retry_prog[$];
+    int retry_lr[$];
+    int retry_sc[$];
 
     function new(string dir_in);
       dir = dir_in;
       measure = $test$plusargs("spike_measure");
       complete_cycle.push_back(0);
       complete_ssn.push_back('0);
+      foreach (regs[i]) regs[i] = '0;
       read_image({dir, "/image.hex"});
       read_trace({dir, "/trace.log"});
       find_writers();
       $display("[spike] %s: %0d commits after %0d in the boot ROM, %0d memory instructions", dir,
                commits, boot_commits, accesses.size());
+      $display("[spike] %0d loads, %0d stores, %0d fences", accesses_of(SPIKE_LOAD), accesses_of(
+               SPIKE_STORE), accesses_of(SPIKE_FENCE));
+      $display("[spike] %0d LR, %0d SC, %0d AMO", accesses_of(SPIKE_LR), accesses_of(SPIKE_SC),
+               accesses_of(SPIKE_AMO));
       $display("[spike] image of %0d bytes", image.num());
     endfunction
 
@@ -190,9 +227,40 @@
           aux = insn[27:20];
           return SPIKE_FENCE;
         end
-        7'h07, 7'h27, 7'h2F: return SPIKE_UNSUPPORTED;
+        7'h2F: begin
+          logic [3:0] func;
+          if (funct3 != 3'd2 && funct3 != 3'd3) return SPIKE_UNSUPPORTED;
+          size = int'(funct3[1:0]);
+          sign = funct3 == 3'd2;
+          aux[`BSK_AUX_AQ] = insn[26];
+          aux[`BSK_AUX_RL] = insn[25];
+          if (insn[31:27] == 5'b00010) return insn[24:20] == 5'd0 ? SPIKE_LR : SPIKE_UNSUPPORTED;
+          if (insn[31:27] == 5'b00011) return SPIKE_SC;
+          if (!amo_function(insn[31:27], func)) return SPIKE_UNSUPPORTED;
+          aux[3:0] = func;
+          return SPIKE_AMO;
+        end
+        7'h07, 7'h27: return SPIKE_UNSUPPORTED;
         default: return SPIKE_OTHER;
       endcase
+    endfunction
+
+    // AMO function code of the unit for funct5
+    static function bit amo_function(logic [4:0] funct5, output logic [3:0] func);
+      func = '0;
+      case (funct5)
+        5'b00001: func = `BSK_AMO_SWAP;
+        5'b00000: func = `BSK_AMO_ADD;
+        5'b00100: func = `BSK_AMO_XOR;
+        5'b01100: func = `BSK_AMO_AND;
+        5'b01000: func = `BSK_AMO_OR;
+        5'b10000: func = `BSK_AMO_MIN;
+        5'b10100: func = `BSK_AMO_MAX;
+        5'b11000: func = `BSK_AMO_MINU;
+        5'b11100: func = `BSK_AMO_MAXU;
+        default:  return 0;
+      endcase
+      return 1;
     endfunction
 
     // Read the --log-commits trace, failing on any line it does not parse
@@ -217,9 +285,10 @@
         if (!commit_header(words, pc, insn))
           tb_fail({"cannot parse Spike trace line ", where, ": ", text});
 
-        // Skip the boot ROM up to the program entry
+        // Skip the boot ROM up to the program entry, keeping its register writes
         if (!started && pc != MemBase) begin
           boot_commits++;
+          parse_commit(words, number, pc, insn[31:0], where, 0);
           continue;
         end
         started = 1;
@@ -229,7 +298,7 @@
         if (insn_at.exists(pc) && insn_at[pc] != insn[31:0])
           tb_fail($sformatf("Spike trace line %s shows a second instruction at pc %h", where, pc));
         insn_at[pc] = insn[31:0];
-        parse_commit(words, number, pc, insn[31:0], where);
+        parse_commit(words, number, pc, insn[31:0], where, 1);
       end
       $fclose(fd);
       if (!started) tb_fail({"Spike trace never reaches the program entry: ", path});
@@ -252,14 +321,18 @@
     endfunction
 
     function void parse_commit(ref string words[$], input int number, input logic [63:0] pc,
-                               input logic [31:0] insn, input string where);
+                               input logic [31:0] insn, input string where, input bit keep);
       bsk_spike_access access = new();
-      int mem_items = 0;
-      bit have_data = 0;
+      logic [63:0] mem_addr[$];
+      logic [63:0] mem_data[$];
+      bit mem_has_data[$];
+      int mem_digits[$];
+      int written_reg[$];
+      logic [63:0] written_value[$];
       bit have_rd = 0;
       logic [63:0] rd_value = '0;
-      int data_digits = 0;
       int index = 5;
+      int rs1 = int'(insn[19:15]);
       string rd_name;
 
       access.line = number;
@@ -274,15 +347,17 @@
         if (words[index] == "mem") begin
           if (index + 1 >= words.size() || !parse_hex(words[index+1], 16, value))
             tb_fail({"bad mem item on Spike trace line ", where});
-          access.addr = value;
-          mem_items++;
+          mem_addr.push_back(value);
+          mem_has_data.push_back(0);
+          mem_data.push_back('0);
+          mem_digits.push_back(0);
           index += 2;
           if (index < words.size() && is_hex_word(words[index])) begin
             if (!parse_hex(words[index], 16, value))
               tb_fail({"bad store data on Spike trace line ", where});
-            access.data = value;
-            data_digits = words[index].len() - 2;
-            have_data   = 1;
+            mem_has_data[$] = 1;
+            mem_data[$] = value;
+            mem_digits[$] = words[index].len() - 2;
             index++;
           end
         end else begin
@@ -293,33 +368,27 @@
             have_rd  = 1;
             rd_value = value;
           end
+          if (words[index].getc(0) == "x") begin
+            written_reg.push_back(words[index].substr(1, words[index].len() - 1).atoi());
+            written_value.push_back(value);
+          end
           index += 2;
         end
       end
 
-      // Keep loads, stores and fences, and check that their items agree with the opcode
-      case (access.kind)
-        SPIKE_UNSUPPORTED:
-        tb_fail({"memory instruction the replay does not support on Spike trace line ", where});
-        SPIKE_LOAD: begin
-          if (mem_items != 1 || have_data)
-            tb_fail({"load without exactly one read on Spike trace line ", where});
-          if (access.rd != 0 && !have_rd)
-            tb_fail({"load without its register write on Spike trace line ", where});
-          access.has_value = access.rd != 0;
-          access.value = rd_value;
-        end
-        SPIKE_STORE: begin
-          if (mem_items != 1 || !have_data || data_digits != 2 << access.size)
-            tb_fail({"store without exactly one write of its size on Spike trace line ", where});
-        end
-        default: begin
-          if (mem_items != 0)
-            tb_fail({"memory item on a non-memory instruction on Spike trace line ", where});
-        end
-      endcase
-      if (access.kind == SPIKE_OTHER) return;
+      // Check the items against the opcode, with operands read before this line's writes
+      if (keep)
+        check_items(access, where, mem_addr, mem_data, mem_has_data, mem_digits, have_rd, rd_value,
+                    regs[rs1], regs[int'(insn[24:20])]);
 
+      // Track the integer registers
+      foreach (written_reg[i]) begin
+        if (written_reg[i] < 0 || written_reg[i] > 31)
+          tb_fail({"bad integer register on Spike trace line ", where});
+        if (written_reg[i] != 0) regs[written_reg[i]] = written_value[i];
+      end
+
+      if (!keep || access.kind == SPIKE_OTHER) return;
       if (access.kind != SPIKE_FENCE) begin
         if (access.addr < MemBase || access.addr + 64'(1 << access.size) > MemBase + MemSize)
           tb_fail({"access outside the program memory on Spike trace line ", where});
@@ -327,21 +396,128 @@
       accesses.push_back(access);
     endfunction
 
-    // Youngest older store to every byte, and the image after every store
+    // Memory items and destination of one instruction as its opcode requires
+    function void check_items(bsk_spike_access access, string where, ref logic [63:0] mem_addr[$],
+                              ref logic [63:0] mem_data[$], ref bit mem_has_data[$],
+                              ref int mem_digits[$], input bit have_rd, input logic [63:0] rd_value,
+                              input logic [63:0] rs1_value, input logic [63:0] rs2_value);
+      int digits = 2 << access.size;
+      int items = mem_addr.size();
+      logic [63:0] size_mask = access.size == 3 ? '1 : (64'd1 << (8 << access.size)) - 1;
+      if (items > 0) access.addr = mem_addr[0];
+      case (access.kind)
+        SPIKE_UNSUPPORTED:
+        tb_fail({"memory instruction the replay does not support on Spike trace line ", where});
+        SPIKE_LOAD, SPIKE_LR: begin
+          if (items != 1 || mem_has_data[0])
+            tb_fail({"load without exactly one read on Spike trace line ", where});
+          if (access.rd != 0 && !have_rd)
+            tb_fail({"load without its register write on Spike trace line ", where});
+          access.has_value = access.rd != 0;
+          access.value = rd_value;
+        end
+        SPIKE_STORE: begin
+          if (items != 1 || !mem_has_data[0] || mem_digits[0] != digits)
+            tb_fail({"store without exactly one write of its size on Spike trace line ", where});
+          access.data = mem_data[0];
+          access.data_port = mem_data[0];
+          access.writes = 1;
+        end
+        SPIKE_SC: begin
+          // A failed SC logs no memory item, so its address comes from rs1
+          access.writes = items == 1;
+          if (items > 1 || (items == 1 && (!mem_has_data[0] || mem_digits[0] != digits)))
+            tb_fail({"SC with other than one write of its size or none on Spike trace line ", where
+                    });
+          if (access.rd != 0 && (!have_rd || rd_value != 64'(!access.writes)))
+            tb_fail({"SC whose result does not match its write on Spike trace line ", where});
+          if (access.writes && mem_data[0] != (rs2_value & size_mask))
+            tb_fail($sformatf(
+                    "SC wrote %h, the traced rs2 holds %h, on Spike trace line %s",
+                    mem_data[0],
+                    rs2_value,
+                    where
+                    ));
+          access.has_value = 1;
+          access.value = 64'(!access.writes);
+          access.data = rs2_value;
+          access.data_port = rs2_value;
+        end
+        SPIKE_AMO: begin
+          if (items != 2 || mem_has_data[0] || !mem_has_data[1] || mem_digits[1] != digits ||
+              mem_addr[1] != mem_addr[0])
+            tb_fail({"AMO without one read and one write of its size on Spike trace line ", where});
+          if (access.rd != 0 && !have_rd)
+            tb_fail({"AMO without its register write on Spike trace line ", where});
+          access.has_value = access.rd != 0;
+          access.value = rd_value;
+          access.data = mem_data[1];
+          access.data_port = rs2_value;
+          access.writes = 1;
+        end
+        default: begin
+          if (items != 0)
+            tb_fail({"memory item on a non-memory instruction on Spike trace line ", where});
+        end
+      endcase
+
+      // Atomics take rs1 as their address, which the trace must agree with
+      if (access.kind inside {SPIKE_LR, SPIKE_SC, SPIKE_AMO}) begin
+        if (items > 0 && rs1_value != access.addr)
+          tb_fail($sformatf(
+                  "atomic at %h, the traced rs1 holds %h, on Spike trace line %s",
+                  access.addr,
+                  rs1_value,
+                  where
+                  ));
+        access.addr = rs1_value;
+      end
+    endfunction
+
+    // Youngest older store to every byte, and the image after every write
     function void find_writers();
       int last_store[logic [47:0]];
       foreach (accesses[prog]) begin
         bsk_spike_access access = accesses[prog];
         for (int i = 0; i < 8; i++) access.writer[i] = -1;
         if (access.kind == SPIKE_FENCE) continue;
+        if (access.kind == SPIKE_AMO) check_amo(access);
         for (int i = 0; i < (1 << access.size); i++) begin
           logic [47:0] address = 48'(access.addr) + 48'(i);
-          if (access.kind == SPIKE_STORE) begin
+          if (access.writes) begin
             last_store[address]  = prog;
             final_image[address] = access.data[8*i+:8];
-          end else if (last_store.exists(address)) access.writer[i] = last_store[address];
+          end else if (access.kind == SPIKE_LOAD && last_store.exists(address))
+            access.writer[i] = last_store[address];
         end
       end
+    endfunction
+
+    // Old value and written value of an AMO against the image and the traced rs2
+    // This catches a register or image that the reader tracked wrongly.
+    function void check_amo(bsk_spike_access access);
+      logic [63:0] old = '0;
+      logic [63:0] result;
+      logic [63:0] mask = access.size == 3 ? '1 : 64'hFFFF_FFFF;
+      for (int i = 0; i < (1 << access.size); i++) begin
+        logic [47:0] address = 48'(access.addr) + 48'(i);
+        if (!final_image.exists(address))
+          tb_fail({"AMO outside the program image: ", access.describe()});
+        old[8*i+:8] = final_image[address];
+      end
+      if (access.has_value && access.value != extend_value(old, 2'(access.size), access.sign))
+        tb_fail($sformatf(
+                "AMO read %h, the image holds %h: %s", access.value, old, access.describe()));
+      result = amo_compute(access.aux[3:0], 2'(access.size), old, access.data_port);
+      if ((result & mask) != access.data)
+        tb_fail($sformatf(
+                "AMO wrote %h, old %h and rs2 %h give %h: %s",
+                access.data,
+                old,
+                access.data_port,
+                result & mask,
+                access.describe()
+                ));
     endfunction
 
     // Put the image into memory and the trace into the program
@@ -349,6 +525,7 @@
       bit lines_seen[logic [47:0]];
       logic [511:0] line_data[logic [47:0]];
       logic [63:0] line_mask[logic [47:0]];
+      longint atomic_count;
 
       // Write the initial image one line at a time
       foreach (image[address]) begin
@@ -365,6 +542,10 @@
                                              bsk_mem_pkg::BSK_SRC_SETUP);
       end
 
+      // Atomics run through the atomics part of the core model
+      atomic_count = accesses_of(SPIKE_LR) + accesses_of(SPIKE_SC) + accesses_of(SPIKE_AMO);
+      if (source.atomics == null && atomic_count != 0) source.atomics = new(source);
+
       // One operation per memory instruction, with Spike's address, data and pc
       source.ops.delete();
       foreach (accesses[prog]) begin
@@ -377,14 +558,23 @@
           op.va  = 0;
           source.classify(op);
         end else begin
-          source.fill(op, access.kind == SPIKE_STORE, access.size, access.addr);
+          source.fill(op, !(access.kind inside {SPIKE_LOAD, SPIKE_LR}), access.size, access.addr);
           op.sign = access.sign;
-          op.data = access.data;
+          op.data = access.data_port;
+          if (access.kind inside {SPIKE_LR, SPIKE_SC, SPIKE_AMO}) begin
+            op.op   = access.op_class();
+            op.imm  = 0;
+            op.base = access.addr;
+            op.aux  = access.aux;
+            op.aq   = access.aux[`BSK_AUX_AQ];
+            op.rl   = access.aux[`BSK_AUX_RL];
+          end
           if (op.fault || op.uncached)
             tb_fail({"Spike access expected to fault or to be uncached: ", access.describe()});
         end
         op.pc = access.pc;
         source.ops.push_back(op);
+        if (access.kind == SPIKE_SC) loop_of(source, prog);
       end
       source.knobs.ops = source.ops.size();
 
@@ -392,11 +582,51 @@
       source.hot_lines.delete();
       foreach (accesses[prog]) begin
         logic [47:0] line = {accesses[prog].addr[47:6], 6'd0};
-        if (accesses[prog].kind != SPIKE_STORE || lines_seen.exists(line)) continue;
+        if (!accesses[prog].writes || lines_seen.exists(line)) continue;
         lines_seen[line] = 1;
         source.hot_lines.push_back(line);
       end
       if (source.hot_lines.size() == 0) source.hot_lines.push_back(48'(MemBase));
+    endfunction
+
+    // An SC that Spike let succeed right after an LR of its address closes a loop.
+    // The unit may fail it after a rollback or a snoop, so the core model runs the LR
+    // and SC again as the program's branch would.
+    function void loop_of(bsk_program source, int prog);
+      bsk_spike_access sc = accesses[prog];
+      bsk_spike_access lr;
+      bsk_atomic_gen gen = source.atomics;
+      int id;
+      if (prog == 0 || !sc.writes) return;
+      lr = accesses[prog-1];
+      if (lr.kind != SPIKE_LR || lr.addr != sc.addr || lr.size != sc.size) return;
+      id = gen.next_loop++;
+      sc.sc_loop = 1;
+      source.ops[prog].sc_loop = 1;
+      source.ops[prog].loop_id = id;
+      source.ops[prog-1].loop_id = id;
+      gen.loop_lr[id] = source.ops[prog-1].copy();
+      gen.loop_sc[id] = source.ops[prog].copy();
+      gen.loop_attempts[id] = 1;
+      gen.marker_at[prog+1] = 1;
+    endfunction
+
+    // Trace index of a program index, past the attempts that loops ran again
+    function int access_of(int prog);
+      int index = prog;
+      for (int i = retry_prog.size() - 1; i >= 0; i--) begin
+        if (index == retry_prog[i] + 1) return retry_lr[i];
+        if (index == retry_prog[i] + 2) return retry_sc[i];
+        if (index > retry_prog[i] + 2) index -= 2;
+      end
+      return index;
+    endfunction
+
+    // Program index of the last run of a trace index
+    function int prog_of(int index);
+      int prog = index;
+      foreach (retry_lr[i]) if (retry_lr[i] <= index) prog += 2;
+      return prog;
     endfunction
 
     function void note_complete(longint cycle, ssn_t ssn);
@@ -422,17 +652,41 @@
     function void check_load(bsk_tb_op op, bsk_core_model core);
       bsk_spike_access access;
       bit behind = 0;
-      if (op.prog < 0 || op.prog >= accesses.size())
+      int index = access_of(op.prog);
+      if (op.prog < 0 || index >= accesses.size())
         tb_fail({"committed load outside the Spike program: ", op.describe()});
-      access = accesses[op.prog];
-      if (access.kind != SPIKE_LOAD)
-        tb_fail({"committed load is not a load in the Spike trace: ", op.describe()});
+      access = accesses[index];
+      if (!access.returns_value() || access.op_class() != op.op)
+        tb_fail({
+                "committed operation is another kind in the Spike trace: ",
+                op.describe(),
+                ", ",
+                access.describe()
+                });
+
+      // A loop SC that failed where Spike's succeeded must be followed by the loop again
+      if (access.sc_loop && op.value == 64'd1) begin
+        bsk_tb_op next;
+        if (op.prog + 2 >= core.knobs.ops)
+          tb_fail({"loop SC failed and the loop was not run again: ", op.describe()});
+
+        // Take the next attempt from the generator, which may not have given it out yet
+        next = core.source.get(op.prog + 2);
+        if (!next.is_sc() || next.loop_id != op.loop_id)
+          tb_fail({"loop SC failed and the loop was not run again: ", op.describe()});
+        retry_prog.push_back(op.prog);
+        retry_lr.push_back(index - 1);
+        retry_sc.push_back(index);
+        return;
+      end
+
+      value_seen[index] = 1;
       loads_checked++;
       if (access.has_value) begin
         loads_with_value++;
         if (op.value != access.value)
           tb_fail($sformatf(
-                  "committed load %s got %h, Spike wrote %h to x%0d (%s)",
+                  "committed %s got %h, Spike wrote %h to x%0d (%s)",
                   op.describe(),
                   op.value,
                   access.value,
@@ -442,9 +696,11 @@
       end
 
       // A byte whose store had not completed when the load issued
+      if (access.kind != SPIKE_LOAD) return;
       for (int i = 0; i < (1 << access.size); i++) begin
         int writer = access.writer[i];
         if (writer < 0) continue;
+        writer = prog_of(writer);
         if (!core.committed_ssn.exists(writer))
           tb_fail($sformatf(
                   "load %s committed before its store at program index %0d", op.describe(), writer
@@ -454,24 +710,34 @@
       if (behind) loads_behind_store++;
     endfunction
 
-    // The final counter read ends the test, so check the image and report there
-    function void counter_seen(int address, bsk_core_model core);
+    // Checks at the end of the test, after the final counter read
+    function void finish(bsk_core_model core);
       int load_key = int'(`BSK_CSR_CNT_BASE);
       int rexe_key = int'(`BSK_CSR_CNT_BASE) + 2;
       longint loads;
       longint reexec;
-      if (reported || address != int'(`BSK_CSR_CNT_BASE) + `BSK_CNT_N - 1) return;
-      reported = 1;
+      int expected = 0;
+      if (finished) tb_fail("Spike checks run twice");
+      finished = 1;
       check_final_image();
-      if (loads_checked != accesses_of(SPIKE_LOAD))
-        tb_fail(
-            $sformatf(
-            "%0d loads committed, the Spike trace has %0d", loads_checked, accesses_of(SPIKE_LOAD)
-            ));
-      $display("[spike] %0d committed loads checked, %0d against Spike's register value",
-               loads_checked, loads_with_value);
+
+      // Every load, LR, SC and AMO of the trace committed
+      foreach (accesses[i]) begin
+        if (!accesses[i].returns_value()) continue;
+        expected++;
+        if (!value_seen.exists(i)) tb_fail({"never committed: ", accesses[i].describe()});
+      end
+      if (value_seen.num() != expected)
+        tb_fail($sformatf("%0d values checked, the Spike trace has %0d", value_seen.num(), expected
+                ));
+      $display(
+          "[spike] %0d loads, LRs, SCs and AMOs of the trace committed, %0d checks against Spike's register value",
+          expected, loads_with_value);
+      $display("[spike] %0d loop SCs failed in the unit and ran again", retry_prog.size());
       if (!measure) return;
 
+      if (!core.csr_value.exists(load_key) || !core.csr_value.exists(rexe_key))
+        tb_fail("cnt_load or cnt_rexe was not read before the Spike measurements");
       loads  = longint'(core.csr_value[load_key]);
       reexec = longint'(core.csr_value[rexe_key]);
       $display("MEASURE: loads behind a store not complete at issue: %0d of %0d (%0.2f%%)",
