@@ -158,7 +158,16 @@ module bsk_verify (
 
     // Events
     output wire rx_started,
-    output wire mismatch
+    output wire mismatch,
+
+    // Mode change hold and SPLIT
+    input  wire                   mode_hold,
+    output wire                   wait_valid,
+    output wire                   wait_complete,
+    output wire                   wait_load,
+    output wire [ `BSK_SSN_W-1:0] wait_ssn_older,
+    output wire [`BSK_CKPT_W-1:0] wait_ckpt,
+    input  wire                   split_req
 );
 
   localparam integer SSN = `BSK_SSN_W;
@@ -288,7 +297,7 @@ module bsk_verify (
   reg p2_acquire_reg;
 
   wire rx_active;
-  wire running = !m_rbq_valid && !rx_active && !halt_reg && !at_busy && !acquire_reg;
+  wire running = !m_rbq_valid && !rx_active && !halt_reg && !at_busy && !acquire_reg && !mode_hold;
 
   // Read the LQ up to two entries ahead
   wire [LQP-1:0] rd_lq_next1 = rd_lq_reg + 1'b1;
@@ -524,6 +533,45 @@ module bsk_verify (
   assign at_start_paddr = at_rec[R_PADDR+:PA];
   assign at_start_va = at_rec[R_VALUE+:XLEN];
 
+  // Report a wait at the commit point
+  // The oldest load waits here when nothing older is left to commit.
+  wire rx_waiting;
+  wire [LQP-1:0] rx_wait_ptr;
+  wire [SSN-1:0] rx_wait_ssn_older;
+  wire [CKW-1:0] rx_wait_ckpt;
+  wire l0_at_commit = running && l0_present && !take_l0 && !p1_valid_reg && !p2_valid_reg &&
+      (cons_lq_reg == lq_commit) && (l0_rec[R_OLDER+:SSN] == ssn_verify);
+  wire l0_fence_wait = (l0_class == `BSK_VLD_FENCE_WAIT) &&
+      ssn_older(ssn_complete, l0_rec[R_OLDER+:SSN]);
+  wire l0_undone = (l0_class == `BSK_VLD_WAIT);
+
+  // Keep the position of the operation handed to the atomics unit
+  reg [LQP-1:0] at_wait_ptr_reg;
+  reg [SSN-1:0] at_wait_ssn_older_reg;
+  reg [CKW-1:0] at_wait_ckpt_reg;
+
+  always @(posedge clk) begin
+    if (decide_perform) begin
+      at_wait_ptr_reg       <= at_rec[R_PTR+:LQP];
+      at_wait_ssn_older_reg <= at_rec[R_OLDER+:SSN];
+      at_wait_ckpt_reg      <= at_rec[R_CKPT+:CKW];
+    end
+  end
+
+  wire at_ordering = at_busy && !at_performed && ssn_older(ssn_complete, at_wait_ssn_older_reg);
+  wire l0_waits = l0_at_commit && (l0_fence_wait || l0_undone);
+
+  assign wait_valid = !m_rbq_valid && (rx_waiting || at_ordering || l0_waits);
+  assign wait_complete = rx_waiting || at_ordering || l0_fence_wait;
+  assign wait_load = !rx_waiting && !at_ordering && l0_undone;
+  assign wait_ssn_older = rx_waiting ? rx_wait_ssn_older :
+      at_ordering ? at_wait_ssn_older_reg : l0_rec[R_OLDER+:SSN];
+  assign wait_ckpt = rx_waiting ? rx_wait_ckpt : at_ordering ? at_wait_ckpt_reg :
+      l0_rec[R_CKPT+:CKW];
+  wire [LQP-1:0] wait_ptr = rx_waiting ? rx_wait_ptr : at_ordering ? at_wait_ptr_reg :
+      l0_rec[R_PTR+:LQP];
+  wire split_now = split_req && wait_valid && !rb_valid;
+
   // Re-execute, train and request rollbacks
   wire rx_commit;
   wire fault_second = fault_item[0];
@@ -577,6 +625,14 @@ module bsk_verify (
       .fault_ssn_older(request_ssn_older),
       .fault_cause(request_cause),
       .fault_tval(request_tval),
+      .split(split_now),
+      .split_ckpt(wait_ckpt),
+      .split_ptr(wait_ptr),
+      .split_ssn_older(wait_ssn_older),
+      .waiting(rx_waiting),
+      .wait_ptr(rx_wait_ptr),
+      .wait_ssn_older(rx_wait_ssn_older),
+      .wait_ckpt(rx_wait_ckpt),
       .m_rx_valid(m_rx_valid),
       .m_rx_ready(m_rx_ready),
       .m_rx_lq_idx(m_rx_lq_idx),

@@ -406,6 +406,9 @@ package bsk_tb_pkg;
     bit sq_committed;
     logic [63:0] rmw_data;
     int unc_requests;
+    longint perform_cycle;
+    longint complete_cycle = -1;
+    bit registered;
 
     function bit is_load();
       return op == `BSK_OP_LOAD;

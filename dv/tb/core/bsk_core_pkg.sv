@@ -393,6 +393,13 @@ package bsk_core_pkg;
     endfunction
   endclass
 
+  // Program points that the testbench holds, such as LSU CSR writes
+  virtual class bsk_core_hooks;
+    pure virtual function bit marker_before(int prog);
+    pure virtual function bit dispatch_hold(int prog);
+    pure virtual function bit horizon_hold(int prog);
+  endclass
+
   // Cycles a committed load waits for a MISMATCH request before its value is taken
   localparam longint MismatchGrace = 16;
 
@@ -402,6 +409,7 @@ package bsk_core_pkg;
     bsk_program source;
     bsk_ref_model model;
     bsk_scoreboard sb;
+    bsk_core_hooks hooks;
     bsk_atomic_core atomics;
 
     longint cycle;
@@ -744,6 +752,18 @@ package bsk_core_pkg;
       return !(open.ctx_switch && open.mark_prog == next_prog);
     endfunction
 
+    // A held program point gets a checkpoint right before it
+    function bit hook_marker_needed();
+      bsk_ckpt open = ckpts[ckpts.size()-1];
+      if (on_wrong_path || hooks == null || !hooks.marker_before(next_prog)) return 0;
+      return open.mark_prog != next_prog || open.wrong_path;
+    endfunction
+
+    function bit hook_stops_at(int prog);
+      if (hooks == null) return 0;
+      return hooks.marker_before(prog) || hooks.dispatch_hold(prog);
+    endfunction
+
     // A checkpoint right after an SFENCE.VMA or a loop SC, or before a chosen operation
     function bit atomic_marker_at(int prog);
       if (on_wrong_path || source.atomics == null || !source.atomics.marker_at.exists(prog)) return 0;
@@ -755,6 +775,7 @@ package bsk_core_pkg;
       if (!on_wrong_path && force_marker_prog == next_prog) return 1;
       if (atomic_marker_at(next_prog)) return 1;
       if (ctx_marker_needed()) return 1;
+      if (hook_marker_needed()) return 1;
       return 0;
     endfunction
 
@@ -772,6 +793,12 @@ package bsk_core_pkg;
       // A checkpoint alone, as the core opens after an LSU CSR write
       if (marker_request && !on_wrong_path && ckpts.size() < CkptN) begin
         group_marker = 1;
+        return;
+      end
+
+      // Nothing past a held program point, apart from its own checkpoint
+      if (!on_wrong_path && hooks != null && hooks.dispatch_hold(next_prog)) begin
+        group_marker = marker_forced;
         return;
       end
       if (program_done()) return;
@@ -803,6 +830,7 @@ package bsk_core_pkg;
           if (next_prog + slot >= knobs.ops) break;
           if (slot > 0 && force_marker_prog == next_prog + slot) break;
           if (slot > 0 && ctx_pending_at(next_prog + slot)) break;
+          if (slot > 0 && hook_stops_at(next_prog + slot)) break;
           if (slot > 0 && source.atomics != null && source.atomics.marker_at.exists(next_prog + slot))
             break;
           op = source.get(next_prog + slot).copy();
@@ -947,6 +975,7 @@ package bsk_core_pkg;
       foreach (window[i]) begin
         bsk_tb_op op = window[i];
         if (op.wrong_path) break;
+        if (hooks != null && hooks.horizon_hold(op.prog)) break;
         if (op.ctx_switch && op.prog > ctx_applied_prog) break;
         if (op.gate > gate_open) break;
         if (atomics != null && atomics.blocks_horizon(op)) break;
@@ -999,6 +1028,9 @@ package bsk_core_pkg;
 
       // Retire and horizon
       retire_now = !rollback_now && may_retire() && $urandom_range(99) < knobs.retire_pct;
+
+      // A visible rollback request may name the oldest checkpoint, so nothing retires under it
+      if (rbq_open || vif.m_rbq_valid) retire_now = 0;
       vif.s_ckpt_retire <= retire_now;
       hzn_now = 0;
       hzn_target = null;
@@ -1343,6 +1375,10 @@ package bsk_core_pkg;
           end
         end
         `BSK_RES_FAULT: begin
+          if (atomics != null && op.state == OP_DEFERRED) begin
+            atomics.reservation.note_clear(cycle);
+            if (op.performed && (op.is_amo() || op.is_sc())) model.rmw_drop(op);
+          end
           op.state = OP_DONE;
           fault_results++;
           note($sformatf("fault cause %0d on %s", vif.m_ldr_cause[4*pipe+:4], op.describe()));
@@ -1503,6 +1539,7 @@ package bsk_core_pkg;
       if (new_commit != lq_commit || new_verify != ssn_verify) last_progress = cycle;
 
       // Loads passed by lq_commit, in program order
+      if (atomics != null) atomics.peek_replays();
       if (new_commit != lq_commit && atomics != null) atomics.commit_pending(new_commit);
       if (new_commit != lq_commit) begin
         foreach (window[i]) begin
@@ -1585,6 +1622,7 @@ package bsk_core_pkg;
       if (source.spike != null) source.spike.note_complete(cycle, ssn_complete);
       if (complete_history.exists(cycle - 64)) complete_history.delete(cycle - 64);
       model.complete_upto(ssn_complete, cycle);
+      if (atomics != null) atomics.track_complete(ssn_complete);
       flush_final(0);
     endfunction
 
@@ -1597,6 +1635,7 @@ package bsk_core_pkg;
         return;
       end
       if (rbq_done_at == cycle) return;
+      if (atomics != null && !rbq_open) atomics.reservation.note_clear(cycle);
       rbq_open = 1;
       rbq_open_ckpt = vif.m_rbq_ckpt;
       note($sformatf(
@@ -1714,6 +1753,7 @@ package bsk_core_pkg;
         end
       end
       rollbacks++;
+      if (atomics != null) atomics.reservation.note_clear(cycle);
       if (ssn_before(target.mark_ssn, ssn_complete)) rollbacks_behind_complete++;
 
       // Trap at the faulting operation: drop it and continue on a new path
@@ -1722,6 +1762,7 @@ package bsk_core_pkg;
         $display("[core] cycle %0d: trap cause %0d at %s", cycle, trap_op.cause,
                  trap_op.describe());
         source.truncate(trap_op.prog, trap_op.ctx);
+        if (atomics != null) atomics.forget_after(trap_op.prog - 1);
         if (knobs.ops < trap_op.prog + 1) knobs.ops = trap_op.prog + 1;
       end
       trap_pending = 0;
