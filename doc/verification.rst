@@ -741,15 +741,15 @@ that an AMO returns must equal the image at that point, and its write must equal
 the AMO function applied to that value and rs2.
 
 Spike runs one hart, so every SC that follows an LR of its address succeeds
-there. The unit may still fail such an SC, because a rollback or a snoop held
-for more than 64 cycles clears the reservation. The core model treats these as
-loop SCs. It opens a checkpoint after each, and when the unit fails one it rolls
-back to that checkpoint and sends the LR and SC again, as the program's branch
-would. A loop that needs more than eight attempts fails the test. Every other SC
-must give exactly Spike's result. Note that Spike reserves the address of the LR
-while the unit reserves its 64-byte line. A program must therefore place an SC
-that is meant to fail right after another SC, or on another line than the last
-LR, where both agree.
+there. The unit may still fail such an SC, because a snoop held for more than
+64 cycles, an eviction of the line or a FAULT request clears the reservation.
+The core model treats these as loop SCs. It opens a checkpoint after each, and
+when the unit fails one it rolls back to that checkpoint and sends the LR and SC
+again, as the program's branch would. A loop that needs more than eight attempts
+fails the test. Every other SC must give exactly Spike's result. Note that Spike
+reserves the address of the LR while the unit reserves its 64-byte line. A
+program must therefore place an SC that is meant to fail right after another SC,
+or on another line than the last LR, where both agree.
 
 Everything else runs as in ``top_random``. Loads issue out of order, wrong paths
 dispatch random operations to the lines that the program stores to and are
