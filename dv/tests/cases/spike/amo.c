@@ -40,7 +40,7 @@ DEFINE_AMO(amomax_d, "amomax.d", u64)
 DEFINE_AMO(amominu_d, "amominu.d.aq", u64)
 DEFINE_AMO(amomaxu_d, "amomaxu.d", u64)
 
-/* Discard the old value, as amoadd with rd x0 does */
+/* AMO that writes no register */
 static inline void amoadd_d_x0(volatile void *address, u64 operand)
 {
   __asm__ volatile("amoadd.d x0, %1, (%0)" : : "r"(address), "r"(operand) : "memory");
