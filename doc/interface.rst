@@ -425,6 +425,8 @@ replay port sends the value once it is there. The load-result port gives the
 final result only if no such rollback came before the result's cycle. When a
 rollback comes after that cycle but before the commit, the core receives the
 same value twice, first on the load-result port and then on the replay port.
+``lq_commit`` passes a silent operation only in a cycle after the replay port
+has sent its value, so the core holds the value before the commit.
 
 A silent SFENCE.VMA raises no REFETCH request, because every younger operation
 has been dispatched again after the flush. A FAULT request for a silent
@@ -441,7 +443,8 @@ Event                                           Cycle
 AMO or SC request to the L1 (``s_at_valid``)    4
 SFENCE.VMA flush of the DTLB                    2
 Final result on the load-result port            L1 answer or flush + 5 (+1)
-``lq_commit`` past the operation                final result + 2
+``lq_commit`` past the operation                final result + 2, or replay
+                                                value + 2 when silent
 REFETCH request (``m_rbq_valid``)               SFENCE.VMA final result + 2
 =============================================== ===========================
 
@@ -575,8 +578,9 @@ Address        Name      Reset                   Contents
 ``0x7D6``      cnt_splt  0                       SPLIT rollback requests
 ``0x7D7``      cnt_srst  0                       SSBF conservative resets
 ``0x7D8``      cnt_miss  0                       line requests (ReadShared, ReadUnique,
-                                                 CleanUnique) that allocated an MSHR,
-                                                 store ownership requests included
+                                                 CleanUnique) taken on the cluster
+                                                 request channel, store ownership
+                                                 requests included
 ``0x7D9``      cnt_mode  0                       completed mode changes
 ``0x7DA``      cnt_stor  0                       committed SQ operations
 ``0x7DB``      cnt_rmis  0                       MISMATCH rollback requests
@@ -594,7 +598,8 @@ write sets the counter, and the events of the write's cycle are not added. A
 rollback request is counted in the cycle ``m_rbq_valid`` rises. A read accepted
 in cycle ``t`` returns the count of the events up to cycle ``t-1``, each event
 taken in the cycle it shows on the ports (for commits, the cycle before
-``m_cmt_lq_ptr`` or ``m_cmt_ssn_verify`` moves).
+``m_cmt_lq_ptr`` or ``m_cmt_ssn_verify`` moves). An L1 miss is counted in the cycle its
+line request is taken on the request channel.
 
 Mode register fields (the active copy in ``status`` has the same layout):
 
@@ -729,8 +734,8 @@ X is the oldest operation that has not committed and verification waits at X for
 one of these reasons, ``ssn_complete`` is older than X's ``ssn_older``, and X's
 ``ssn_older`` is younger than both the mark of X's checkpoint and the last store
 committed when ``DSC_OFF`` was set. ``m_rbq_valid`` rises in the cycle after
-these conditions first hold. The request carries X's checkpoint in ``m_rbq_ckpt`` and X's
-position in ``m_rbq_lq_ptr`` and ``m_rbq_ssn``.
+these conditions first hold. The request carries X's checkpoint in
+``m_rbq_ckpt`` and X's position in ``m_rbq_lq_ptr`` and ``m_rbq_ssn``.
 
 The core rolls back to ``m_rbq_ckpt`` and dispatches again with a marker just
 before X. The operations of the checkpoint ahead of X have committed, so they come
@@ -748,8 +753,8 @@ is flushed. A re-enabled way allocates from ``t+1``.
 
 When a change clears bits of ``WAY_EN``, the flush walker evicts every line of
 those ways. It walks the disabled ways one at a time, lowest first, and sends one
-eviction request for every set, set 0 first, on the lowest priority of the L1
-control pipe, so loads, snoops, fills and drains are never held up by it. An
+eviction request for every set, set 0 first, at the lowest priority of the L1
+control pipe (see Way flush and L1 for what a fill or a drain waits). An
 eviction is made exactly as a victim's: the SSBF row event is written before the
 line leaves, a dirty line goes to the writeback buffer and out as a Writeback,
 and the line is invalidated. A request to an invalid line finishes at once.
@@ -983,10 +988,11 @@ coherence order when its bytes are written into the L1 (or, uncached, when the
 WriteAck arrives). For a store that happens after ``ssn_verify`` passes it and no
 later than ``ssn_complete`` passing it. An AMO or a successful SC is written into
 the L1 while it is performed, before ``ssn_verify`` passes it, and a snoop can
-carry its bytes to another agent before it commits. A performed operation always
-commits, so the write is never undone. The value of every committed load is the value
-that an in-order re-execution would read at one instant between the instant of
-the previous committed load and the cycle in which ``lq_commit`` passes it. That
+carry its bytes to another agent before it commits. An operation that has
+written always commits, so the write is never undone. The value of every
+committed load is the value that an in-order re-execution would read at one
+instant between the instant of the previous committed load and the cycle in
+which ``lq_commit`` passes it. That
 value is, byte by byte, the youngest older own store whose bytes are not yet in
 the L1, or else memory. Memory is the coherence order of the L2 with the own
 stores that have entered it.
@@ -1057,7 +1063,10 @@ up to two cycles later behind a fill, the ALU result is registered one cycle
 later, and the write takes priority over loads in the bank.
 
 The core side sets the reservation (``s_resv_set``) in the cycle after an LR
-commits. It clears it (``s_resv_clear``) in the cycle after each of these events,
+commits, unless the L1 raised a line event (``m_ev_valid``) for the LR's line in
+the commit cycle or in one of the three cycles before it. The LR's value is
+checked up to three cycles before its commit, and the L1 watches the line only
+from the set on. It clears it (``s_resv_clear``) in the cycle after each of these events,
 and a clear wins over an LR that commits in the same cycle:
 
 - a FAULT rollback request, because the core traps;
@@ -1400,8 +1409,10 @@ The mode outputs follow the new value from the cycle after the write.
 and ``mode_change`` is high from the write until the change completes.
 ``bsk_counters`` holds the event counters, and its event inputs count committed
 loads and stores, replays, re-executions, mismatches, silent loads, prediction
-misses, SSBF resets, L1 misses (a 0 to 2 count), rollback requests by kind,
-rollbacks taken and finished flush requests.
+misses, SSBF resets, line requests, rollback requests by kind,
+rollbacks taken and finished flush requests. ``cnt_miss`` counts the line
+requests taken on ``m_creq``, not the L1's MSHR allocations, which run ahead of
+them.
 
 The verify pipe stops at the boundary while ``mode_change`` is high. It reports
 with ``wait_valid`` that verification waits at the oldest operation that has not

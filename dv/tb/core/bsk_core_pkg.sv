@@ -89,7 +89,7 @@ package bsk_core_pkg;
         atomics = new(this);
       case (knobs.name)
         "sc_stolen", "lrsc_contend", "amo_snoop", "uc_error", "amo_miss_sbfull", "amo_fwd",
-            "sfence_walk":
+            "sfence_walk", "amo_error":
         atomics = new(this);
         default: ;
       endcase
@@ -104,6 +104,7 @@ package bsk_core_pkg;
           "amo_fwd": atomics.build_amo_fwd();
           "uc_rollback": atomics.build_uc_rollback();
           "sfence_walk": atomics.build_sfence_walk();
+          "amo_error": atomics.build_amo_error();
           default: ;
         endcase
       end
@@ -810,6 +811,7 @@ package bsk_core_pkg;
 
       // Start a mispredicted branch, its checkpoint at slot 0
       if (!on_wrong_path && !program_done() && ckpts.size() < CkptN - 1 && next_prog > last_committed_prog &&
+          (atomics == null || !atomics.performed_from(next_prog)) &&
           !ctx_pending_at(
               next_prog
           ) && knobs.wrong_path_permille != 0 && $urandom_range(
