@@ -940,6 +940,10 @@ module tb_top;
     check_image();
 
     read_counters();
+
+    // Check against Spike's trace and image
+    if (core.source.spike != null) core.source.spike.finish(core);
+
     if (!knobs.reset_mid) begin
       // A committed FENCE may count as a load or not. The atomics tests count every
       // LQ operation that lq_commit passes.
