@@ -240,7 +240,8 @@ Operation                               Expected behaviour
 AMO                                     returns the old value (sign-extended for W) and writes the
                                         function of the old value and the operand (low 32 bits for
                                         W). The old value is checked like a load. When the write
-                                        becomes memory, memory must still hold the old value.
+                                        becomes memory, memory must still hold the old value. An
+                                        Error on its line gives a FAULT with cause 7 and no write.
 LR                                      checked like a load. Its commit sets the reservation on its
                                         64-byte line.
 SC                                      returns 0 or 1. A success needs a reservation on the same
@@ -600,6 +601,11 @@ Test                        Program and conditions
 ``top_stream``              two unit-stride doubleword load streams and one store stream in the
                             L1, random relative alignment, throughput
 ``top_stream_random``       the same with random doublewords of a 16 KiB region, throughput
+``top_stream_store``        6,000 doubleword stores to random doublewords of the 16 KiB region,
+                            drain throughput
+``top_miss_stream``         480 loads that each open a new line, few enough to fill the L1
+                            without an eviction, every fourth operation a store to one far line,
+                            L2 latency of 20 to 24 cycles, fill throughput
 ``top_load_to_use``         aligned loads of one line, issue to result of the hits
 ``top_reset_mid``           reset after a third of the loads, traffic in the first cycle after it
 ``top_backpressure``        L2 request, writeback, snoop and walker channels mostly stalled,
@@ -675,6 +681,8 @@ Test                        Program and conditions
                             that fail after a steal with a younger load of the same address
 ``top_uc_rollback``         rollbacks while a device load, an AMO or an SC is performed and its
                             result outstanding
+``top_amo_error``           AMOs to lines that the L2 answers with Error, each followed by a store
+                            and a load, with good AMOs between them
 ``top_spike_*``             RV64 programs replayed from their Spike traces, described below
 =========================== ========================================================================
 
@@ -752,27 +760,63 @@ polls only that often. The reader skips the boot ROM up to the first commit at
 Trace reader and replay
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The test is ``+test=random`` with its own seed, plus ``+spike=<directory>``.
-``bsk_spike_trace.svh`` reads the image and the trace. Every trace line must
-read ``core 0: <privilege> <pc> (<instruction>)`` followed by register writes
-(``x``, ``f``, ``c`` and ``v`` names) and ``mem`` items. The reader decodes the
-instruction, compressed forms included, for its size, sign and destination
-register. The test fails on any of these:
+The test is ``+test=spike`` with its own seed, plus ``+spike=<directory>``. The
+``spike`` knobs are those of ``top_random``, and the program takes its length
+from the trace. ``bsk_spike_trace.svh`` reads the image and the trace. Every
+trace line must read ``core 0: <privilege> <pc> (<instruction>)`` followed by
+register writes (``x``, ``f``, ``c`` and ``v`` names) and ``mem`` items. The
+reader decodes the instruction, compressed forms included, for its size, sign
+and destination register. The test fails on any of these:
 
 - a line that does not have that form, or an item that does not parse;
 - a load without exactly one read and its register write, or a store without
   exactly one write whose printed width matches its size;
+- an LR or AMO without its read, or an AMO without one read and one write at the
+  same address;
+- an SC with more than one write, or whose result does not match its write;
 - a memory item on any other instruction;
-- a floating-point load or store, an AMO, LR or SC;
+- a floating-point load or store;
 - a commit or an access outside the program's 1 MiB;
 - a PC that commits two different instructions;
 - a trace that never reaches ``0x8000_0000`` or has no memory instruction.
 
-Each load, store and FENCE of the trace becomes one operation of the program, in
-trace order, with Spike's PC, address, size, sign and store data. A FENCE takes
-its predecessor and successor sets from the instruction. Immediates and base
-values are drawn as in the random programs. The image is written into memory
-as setup data before traffic starts.
+Each load, store, FENCE, LR, SC and AMO of the trace becomes one operation of
+the program, in trace order, with Spike's PC, address, size, sign and store
+data. A FENCE takes its predecessor and successor sets from the instruction.
+Immediates and base values are drawn as in the random programs. The image is
+written into memory as setup data before traffic starts.
+
+Spike logs the result of an atomic but not its operands, so the reader tracks
+every integer register from the register writes of the trace, the boot ROM
+included. An LR, SC or AMO takes its address from rs1 (a failed SC logs no
+address) and sends the rs2 value on the store-data port. The operation carries
+the class and ``aux`` fields of the interface specification:
+
+================ ======================= ==========================================
+Instruction      Class                   ``aux``
+================ ======================= ==========================================
+``lr.w/d``       ``LR``                  aq in bit 5, rl in bit 4
+``sc.w/d``       ``SC``                  aq in bit 5, rl in bit 4
+``amo*.w/d``     ``AMO``                 aq, rl, and the ``BSK_AMO_*`` function in
+                                         bits 3 to 0
+``fence``        ``FENCE``               instruction bits 27 to 20
+================ ======================= ==========================================
+
+The reader checks its own tracking against the trace as it goes. The logged
+address of an atomic must equal rs1, the data of an SC must equal rs2, the value
+that an AMO returns must equal the image at that point, and its write must equal
+the AMO function applied to that value and rs2.
+
+Spike runs one hart, so every SC that follows an LR of its address succeeds
+there. The unit may still fail such an SC, because a snoop held for more than
+64 cycles, an eviction of the line or a FAULT request clears the reservation.
+The core model treats these as loop SCs. It opens a checkpoint after each, and
+when the unit fails one it rolls back to that checkpoint and sends the LR and SC
+again, as the program's branch would. A loop that needs more than eight attempts
+fails the test. Every other SC must give exactly Spike's result. Note that Spike
+reserves the address of the LR while the unit reserves its 64-byte line. A
+program must therefore place an SC that is meant to fail right after another SC,
+or on another line than the last LR, where both agree.
 
 Everything else runs as in ``top_random``. Loads issue out of order, wrong paths
 dispatch random operations to the lines that the program stores to and are
@@ -784,16 +828,20 @@ cycle limit is 400,000.
 Spike checks
 ~~~~~~~~~~~~
 
-These run beside every check of the top-level testbench.
+These run beside every check of the top-level testbench. ``tb_top`` calls the
+final checks right after it has read the counters, so a test that does not
+reach them cannot pass.
 
 ================================================ ==================================================
 Check                                            When
 ================================================ ==================================================
-committed value equals Spike's write to ``rd``   as the scoreboard takes the load (a load to
-                                                 ``x0`` has only the scoreboard check)
-every load of the trace commits                  at the final counter read
-memory equals the image with every store of the  at the final counter read, after every line has
-trace applied in order                           been read back from the L1
+committed value equals Spike's write to ``rd``   as the scoreboard takes the load, LR, SC or AMO
+                                                 (one to ``x0`` has only the scoreboard check)
+SC result equals Spike's, except a loop SC that  as the scoreboard takes the SC
+failed and was sent again
+every load, LR, SC and AMO of the trace commits  after the final counter read
+memory equals the image with every store, SC     after the final counter read, once every line
+and AMO of the trace applied in order            has been read back from the L1
 ================================================ ==================================================
 
 Programs
@@ -818,7 +866,23 @@ Test                        Source            Contents                          
 ``top_spike_alias16``       ``alias.c``       aliasing loop over 16 doublewords, seed ``0x16``      9,819
 ``top_spike_alias32``       ``alias.c``       the same over 32 doublewords, seed ``0x3203``         9,835
 ``top_spike_alias64``       ``alias.c``       the same over 64 doublewords, seed ``0x64c7``         9,867
+``top_spike_amo``           ``amo.c``         90 rounds of all nine AMO functions in W and D        2,288
+                                              forms on two lines, with plain, aq, rl and aqrl
+                                              variants, operands of both signs, a store right
+                                              before and loads right after AMOs of one address,
+                                              and an AMO to ``x0``
+``top_spike_lrsc``          ``lrsc.c``        60 rounds of LR/SC add loops in W and D forms with    1,409
+                                              every aq and rl pairing, compare-and-swap loops,
+                                              stores waiting ahead of the loops, an SC with no
+                                              reservation and an SC to another line than its LR
+``top_spike_fence``         ``fence.c``       120 rounds of message passing through a flag line,    3,874
+                                              and stores and loads across twelve kinds of fence
 =========================== ================= ===================================================== ============
+
+The fence program uses ``fence`` with the sets ``w,w``, ``w,r``, ``rw,rw``,
+``w,rw``, ``r,r``, ``r,rw``, ``rw,w``, ``o,i``, ``i,o``, ``iorw,iorw`` and
+``ow,ir``, and ``fence.tso``. Those with W or O before and R after hold the
+younger loads in verification.
 
 The aliasing loop runs 700 rounds. Each round steps a 64-bit LCG and uses its
 bits for the offsets of six stores (``sd``, ``sh``, ``sb``, two ``sw`` and a
@@ -853,7 +917,10 @@ miss does not fail the test.
 Line                   Test                    Target
 ====================== ======================= ======================================
 ``throughput_stream``  ``top_stream``          2 loads and 1 store per cycle
-``throughput_random``  ``top_stream_random``   reported beside the stream figure
+``throughput_random``  ``top_stream_random``   2 loads and 1 store per cycle
+``throughput_store``   ``top_stream_store``    1 store per cycle
+``miss_stream``        ``top_miss_stream``     1 line per 2 response beats (0.5 per
+                                               cycle)
 ``load_to_use_cycles`` ``top_load_to_use``     4 cycles
 ``reexec_rate``        ``top_alias``           under 3% of committed loads
 ``re-execution``       ``top_spike_alias*``    under 3% of committed loads
@@ -865,8 +932,11 @@ The mode change line is printed for each kind of change, with the longest
 latency and the bound of that change. Unlike the other figures, a change over
 its bound fails the test.
 
-Throughput is counted from commits between 40% and 90% of the committed loads,
-after the warm-up misses. The re-execution rate is ``cnt_rexe`` over ``cnt_load``,
+Throughput is counted from commits between 40% and 90% of the committed loads
+(of the committed stores in a program without loads), after the warm-up misses.
+The stream tests also print, for that window, the loads that lost their data
+bank to the drain, the L1 misses and the load replays by wake condition. The
+re-execution rate is ``cnt_rexe`` over ``cnt_load``,
 both read through the CSR port.
 
 Test plan
@@ -938,8 +1008,9 @@ forward progress                        ``top_atomic_random``                   
 AMO or SC never forwards (R2)           ``top_amo_fwd``                             failed SCs with a younger load
 SFENCE.VMA refetch (R5), walk across    ``top_sfence_walk``                         refetches, walks open at a flush
 a flush (S5)
-performed and committed apart, error    ``top_uc_error``, ``top_uc_rollback``,      rollbacks while performed,
-result, rollback while performed (R6)   ``top_atomic_random``                       silent performed operations
+performed and committed apart, error    ``top_uc_error``, ``top_amo_error``,        rollbacks while performed,
+result, rollback while performed (R6)   ``top_uc_rollback``, ``top_atomic_random``  silent performed operations,
+                                                                                    traps
 interrupts around a performed device    ``top_uc_irq``                              interrupts before and after
 load (S3)
 AMO that misses behind a full store     ``top_amo_miss_sbfull``                     most committed stores ahead of
@@ -958,9 +1029,8 @@ tests themselves.
 Not covered yet
 ---------------
 
-No faulting or misaligned atomic, and no AMO or SC answered with Error, is
-generated yet. The Spike programs contain no AMO, LR or SC, and the trace reader
-rejects them.
+No misaligned atomic, no atomic outside cacheable memory and no SC answered with
+Error is generated yet.
 
 The walker model reads the page tables when it replies, so a walk that started
 before an SFENCE.VMA always returns the new PTE. ``top_sfence_walk`` therefore

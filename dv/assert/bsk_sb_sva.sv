@@ -13,6 +13,7 @@ module bsk_sb_sva (
     input logic [2*`BSK_LINE_W-1:0] m_dr_req_line,
     input logic [              1:0] m_dr_grant_valid,
     input logic [              1:0] m_dr_wr_valid,
+    input logic [              1:0] m_dr_wr_ready,
     input logic [              1:0] m_dr_release,
     input logic                     m_uc_valid,
     input logic                     m_uc_ready,
@@ -66,12 +67,12 @@ module bsk_sb_sva (
     a_req_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
         m_dr_req_valid[lane] && !m_dr_grant_valid[lane] |=>
-        m_dr_req_valid[lane] && $stable(
+        m_dr_grant_valid[lane] || (m_dr_req_valid[lane] && $stable(
         m_dr_req_line[lane*LINE+:LINE]
-    ));
-    a_release_alone :
+    )));
+    a_release_last :
     assert property (@(posedge clk) disable iff (!rst_n)
-        m_dr_release[lane] |-> !m_dr_wr_valid[lane] && !m_dr_req_valid[lane]);
+        m_dr_release[lane] |-> !m_dr_wr_valid[lane] || m_dr_wr_ready[lane]);
   end
 
   a_lines_differ :

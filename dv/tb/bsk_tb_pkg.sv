@@ -121,6 +121,7 @@ package bsk_tb_pkg;
     // Set every knob for the named test
     function void setup(string test_name);
       int value;
+      string spike_dir;
       name = test_name;
       if ($value$plusargs("seed=%d", value)) seed = value;
       void'($urandom(seed));
@@ -138,13 +139,18 @@ package bsk_tb_pkg;
           ckpt_pct = 0;
         end
         "random": ops = 3000;
+        "spike": begin
+          if (!$value$plusargs("spike=%s", spike_dir))
+            tb_fail("test spike needs +spike=<directory>");
+          ops = 0;
+        end
         "alias": begin
           ops = 4000;
           pool_lines = 3;
           hot_pct = 90;
           store_pct = 40;
         end
-        "stream", "stream_random": begin
+        "stream", "stream_random", "stream_store", "miss_stream": begin
           ops = 3000;
           stream = 1;
           random_lines = name == "stream_random";
@@ -292,7 +298,7 @@ package bsk_tb_pkg;
           perf_rollback_pct = 10;
         end
         "sc_stolen", "lrsc_contend", "amo_snoop", "uc_irq", "uc_error", "sfence_walk",
-            "amo_miss_sbfull", "amo_fwd", "uc_rollback": begin
+            "amo_miss_sbfull", "amo_fwd", "uc_rollback", "amo_error": begin
           directed = 1;
           csr_poll = 0;
           rollback_permille = 0;
@@ -307,6 +313,11 @@ package bsk_tb_pkg;
             err_load_pct = 1;
             quiet_on_request = 1;
           end
+          if (name == "amo_error") begin
+            err_base = 48'h0000_8090_0000;
+            err_load_pct = 1;
+            quiet_on_request = 1;
+          end
           if (name == "sfence_walk") begin
             vm_mode = 4'd8;
             quiet_on_request = 1;
@@ -317,8 +328,17 @@ package bsk_tb_pkg;
 
       if ($value$plusargs("ops=%d", value)) ops = value;
       if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
-      $display("[tb] test %s seed %0d ops %0d store %0d%% pool %0d lines", name, seed, ops,
-               store_pct, pool_lines);
+      // The Spike program sets its length once the trace has been read
+      if (name == "spike") $display("[tb] test spike seed %0d program %s", seed, spike_dir);
+      else
+        $display(
+            "[tb] test %s seed %0d ops %0d store %0d%% pool %0d lines",
+            name,
+            seed,
+            ops,
+            store_pct,
+            pool_lines
+        );
     endfunction
   endclass
 

@@ -348,7 +348,7 @@ module tb_top;
       );
   endtask
 
-  logic [11:0] bad_csr[5] = '{12'h7C2, 12'h7BF, 12'h7CF, 12'h7DB, 12'h300};
+  logic [11:0] bad_csr[5] = '{12'h7C2, 12'h7BF, 12'h7CF, 12'h7E0, 12'h300};
 
   task automatic hold_reset(int cycles);
     @(negedge clk);
@@ -495,6 +495,20 @@ module tb_top;
     return pass ? "PASS" : "MISS";
   endfunction
 
+  // Count loads that lose their data bank, and L1 misses, while the
+  // throughput window is open
+  bit measuring;
+  longint bank_conflicts;
+  longint window_misses;
+  longint window_replays[8];
+  always @(posedge clk) begin
+    if (measuring && rst_n) begin
+      bank_conflicts <= bank_conflicts +
+          longint'($countones(dut.u_l1d.s_lp_s3_rd_valid & ~dut.u_l1d.s_lp_s3_grant));
+      window_misses <= window_misses + longint'(dut.u_l1d.l1_miss_count);
+    end
+  end
+
   // Figures against the targets of the specification
   task automatic report_measures(longint start_cycle, longint start_loads, longint start_stores,
                                  longint end_cycle, longint end_loads, longint end_stores);
@@ -506,16 +520,28 @@ module tb_top;
     if (knobs.stream && end_cycle > start_cycle) begin
       loads_rate  = real'(end_loads - start_loads) / real'(end_cycle - start_cycle);
       stores_rate = real'(end_stores - start_stores) / real'(end_cycle - start_cycle);
-      $display("MEASURE: %s loads_per_cycle %0.3f stores_per_cycle %0.3f",
-               knobs.random_lines ? "throughput_random" : "throughput_stream", loads_rate,
-               stores_rate);
-      // The random-address figure is reported beside the stream, with no target of its own
-      if (knobs.random_lines) begin
-        $display("MEASURE: reported beside the throughput stream, no target");
-      end else begin
-        $display("MEASURE: target 2 loads and 1 store per cycle: %s", verdict(
-                 loads_rate >= 1.95 && stores_rate >= 0.95));
-      end
+      case (knobs.name)
+        "stream_store": begin
+          $display("MEASURE: throughput_store stores_per_cycle %0.3f", stores_rate);
+          $display("MEASURE: target 1 store per cycle: %s", verdict(stores_rate >= 0.95));
+        end
+        "miss_stream": begin
+          $display("MEASURE: miss_stream lines_per_cycle %0.3f", loads_rate);
+          $display("MEASURE: target 1 line per 2 response beats: %s", verdict(loads_rate >= 0.475));
+        end
+        default: begin
+          $display("MEASURE: %s loads_per_cycle %0.3f stores_per_cycle %0.3f",
+                   knobs.random_lines ? "throughput_random" : "throughput_stream", loads_rate,
+                   stores_rate);
+          $display("MEASURE: target 2 loads and 1 store per cycle: %s", verdict(
+                   loads_rate >= 1.95 && stores_rate >= 0.95));
+        end
+      endcase
+      $display("MEASURE: loads that lost their data bank in the window %0d", bank_conflicts);
+      $display("MEASURE: in the window: L1 misses %0d, replays NOW %0d STORE %0d COMPLETE %0d FILL %0d MSHR %0d",
+               window_misses, window_replays[`BSK_WAKE_NOW], window_replays[`BSK_WAKE_STORE],
+               window_replays[`BSK_WAKE_COMPLETE], window_replays[`BSK_WAKE_FILL],
+               window_replays[`BSK_WAKE_MSHR]);
     end
 
     if (knobs.name == "load_to_use") begin
@@ -825,6 +851,9 @@ module tb_top;
     automatic longint end_stores = 0;
     automatic bit reset_done = 0;
     automatic longint total_loads = 0;
+    automatic longint total_stores = 0;
+    automatic longint progress = 0;
+    automatic longint total_progress = 0;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     knobs = new();
@@ -851,15 +880,6 @@ module tb_top;
     release_reset();
     configure_models();
     if (knobs.name == "csr_regs") csr_register_test();
-    begin
-      int start_mode;
-      if ($value$plusargs("start_mode=%h", start_mode)) begin
-        core.csr_write(`BSK_CSR_MODE, 64'(start_mode));
-        core.marker_request = 1;
-        wait_csr();
-        $display("[tb] start mode %h", start_mode);
-      end
-    end
     $display("[tb] cycle %0d: traffic starts", cycle_count);
     if (knobs.name == "s1_cross") run_s1_rounds();
     if (knobs.name == "sc_stolen" || knobs.name == "amo_fwd") run_steal_rounds();
@@ -867,6 +887,8 @@ module tb_top;
 
     total_loads = 0;
     for (int i = 0; i < knobs.ops; i++) total_loads += longint'(core.source.get(i).is_load());
+    for (int i = 0; i < knobs.ops; i++) total_stores += longint'(core.source.get(i).is_store());
+    total_progress = (total_loads > 0) ? total_loads : total_stores;
 
     // Main traffic
     while (!core.idle() || (modes != null && !modes.idle())) begin
@@ -891,15 +913,21 @@ module tb_top;
         reset_done = 1;
         reset_mid_traffic();
       end
-      if (start_cycle == 0 && core.loads_committed >= total_loads * 4 / 10) begin
+      // Measure by loads, or by stores in a store-only program
+      progress = (total_loads > 0) ? core.loads_committed : core.stores_verified;
+      if (start_cycle == 0 && progress >= total_progress * 4 / 10) begin
         start_cycle  = cycle_count;
         start_loads  = core.loads_committed;
         start_stores = core.stores_verified;
+        measuring    = 1;
+        foreach (window_replays[k]) window_replays[k] = -core.replays_by_wake[k];
       end
-      if (end_cycle == 0 && core.loads_committed >= total_loads * 9 / 10) begin
+      if (end_cycle == 0 && progress >= total_progress * 9 / 10) begin
         end_cycle  = cycle_count;
         end_loads  = core.loads_committed;
         end_stores = core.stores_verified;
+        measuring  = 0;
+        foreach (window_replays[k]) window_replays[k] += core.replays_by_wake[k];
       end
     end
     core.flush_final(1);
@@ -913,6 +941,10 @@ module tb_top;
     check_image();
 
     read_counters();
+
+    // Check against Spike's trace and image
+    if (core.source.spike != null) core.source.spike.finish(core);
+
     if (!knobs.reset_mid) begin
       // A committed FENCE may count as a load or not. The atomics tests count every
       // LQ operation that lq_commit passes.

@@ -276,7 +276,7 @@ top_ssbd_miss_PLUSARGS := +test=ssbd_miss +seed=71 $(TOP_L2_ARGS)
 # The SFENCE.VMA test serves every walk late, so that a walk is in flight when
 # the flush lands.
 TOP_ATOMIC_TESTS := top_atomic_random top_sc_stolen top_lrsc_contend top_amo_snoop top_uc_irq \
-  top_uc_error top_sfence_walk top_amo_miss_sbfull top_amo_fwd top_uc_rollback
+  top_uc_error top_sfence_walk top_amo_miss_sbfull top_amo_fwd top_uc_rollback top_amo_error
 TOP_TESTS += $(TOP_ATOMIC_TESTS)
 $(foreach test,$(TOP_ATOMIC_TESTS),$(eval $(test)_TOP := tb_top))
 $(foreach test,$(TOP_ATOMIC_TESTS),$(eval $(test)_FILES := $(TOP_TB_FILES)))
@@ -292,6 +292,8 @@ top_sfence_walk_PLUSARGS := +test=sfence_walk +seed=66 $(TOP_L2_ARGS)
 top_amo_miss_sbfull_PLUSARGS := +test=amo_miss_sbfull +seed=67 $(TOP_L2_ARGS)
 top_amo_fwd_PLUSARGS := +test=amo_fwd +seed=68 $(TOP_L2_ARGS)
 top_uc_rollback_PLUSARGS := +test=uc_rollback +seed=69 $(TOP_L2_ARGS)
+top_amo_error_PLUSARGS := +test=amo_error +seed=70 $(TOP_L2_ARGS)
+
 # Spike reference programs
 # Each program is built and run on Spike before its test, and the core model
 # replays the commit trace. Other agents only read, so that memory holds what
@@ -312,6 +314,12 @@ top_spike_alias32_SOURCE := alias.c -DGRANULES=32 -DSEED=0x3203
 top_spike_alias32_SEED := 65
 top_spike_alias64_SOURCE := alias.c -DGRANULES=64 -DSEED=0x64c7
 top_spike_alias64_SEED := 66
+top_spike_amo_SOURCE := amo.c
+top_spike_amo_SEED := 67
+top_spike_lrsc_SOURCE := lrsc.c
+top_spike_lrsc_SEED := 68
+top_spike_fence_SOURCE := fence.c
+top_spike_fence_SEED := 69
 
 define spike_test
 TOP_TESTS += top_spike_$(1)
@@ -319,7 +327,7 @@ top_spike_$(1)_TOP := tb_top
 top_spike_$(1)_FILES := $$(TOP_TB_FILES)
 top_spike_$(1)_DEFINES :=
 top_spike_$(1)_BUILD := top_tb
-top_spike_$(1)_PLUSARGS := +test=random +seed=$$(top_spike_$(1)_SEED) \
+top_spike_$(1)_PLUSARGS := +test=spike +seed=$$(top_spike_$(1)_SEED) \
   +spike=build/spike/top_spike_$(1) $(2) $$(TOP_SPIKE_ARGS)
 .PHONY: spike-$(1)
 run-top_spike_$(1): spike-$(1)
@@ -333,3 +341,24 @@ $(eval $(call spike_test,recursion,))
 $(eval $(call spike_test,alias16,+spike_measure))
 $(eval $(call spike_test,alias32,+spike_measure))
 $(eval $(call spike_test,alias64,+spike_measure))
+$(eval $(call spike_test,amo,))
+$(eval $(call spike_test,lrsc,))
+$(eval $(call spike_test,fence,))
+
+# Drain and fill throughput
+TOP_TESTS += top_stream_store
+top_stream_store_TOP := tb_top
+top_stream_store_FILES := $(TOP_TB_FILES)
+top_stream_store_DEFINES :=
+top_stream_store_BUILD := top_tb
+top_stream_store_PLUSARGS := +test=stream_store +seed=61 +ops=6000 $(TOP_L2_ARGS)
+
+# 480 loads open 480 lines, which fit the L1 without an eviction. A short L2
+# latency keeps the response channel busy.
+TOP_TESTS += top_miss_stream
+top_miss_stream_TOP := tb_top
+top_miss_stream_FILES := $(TOP_TB_FILES)
+top_miss_stream_DEFINES :=
+top_miss_stream_BUILD := top_tb
+top_miss_stream_PLUSARGS := +test=miss_stream +seed=62 +ops=640 $(TOP_L2_ARGS) \
+  +l2_lat_min=20 +l2_lat_short=24 +l2_lat_long_pct=0
