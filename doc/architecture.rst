@@ -44,6 +44,8 @@ Store buffer                ``bsk_sb``             8 line entries, adjacent coal
 L1 data cache               ``bsk_l1d``            32 KiB, 8 ways, two data copies, four tag
                                                    copies, 32 MSHRs, writeback buffer
 Coherence and snoop unit    ``bsk_snoop``          snoops, SSBF events, snoop answers
+Atomics and ordering        ``bsk_atomics``        operations performed at the commit point,
+                                                   SFENCE.VMA, reservation set and clear
 L1 atomic engine            ``bsk_l1_atomic``      AMO and SC on a locked line, AMO ALU, LR
                                                    reservation and snoop hold, uncached loads
 DTLB and access checks      ``bsk_dtlb``,          48 entries, Sv39 and Sv48, PMP, PMA, walker
@@ -56,8 +58,6 @@ Way-disable flush walker    ``bsk_l1_flush``       eviction requests for disable
 Top                         ``bsk_lsu``            instances and wiring only
 =========================== ====================== =============================================
 
-The atomics and ordering unit (``bsk_atomics``) is part of the design but is
-not built yet. The README lists what that leaves out.
 
 Sequence numbers and program order
 ----------------------------------
@@ -319,6 +319,39 @@ The snoop unit takes one snoop at a time, writes the SSBF event, and answers
 with SnoopData for a dirty line or SnoopAck otherwise. A snoop to a line locked
 by the drain waits for the release. The cluster protocol and the outcome of every
 race are given in the interface document.
+
+Atomics and ordering
+--------------------
+
+AMO, SC, uncached loads and SFENCE.VMA get a DEFER result in the load pipe and
+are performed when verification reaches them. The verify pipe stops at such an
+operation and hands it to ``bsk_atomics``. The unit waits until ``ssn_complete``
+equals the operation's ``ssn_older``, reads the AMO or SC operand from the SQ
+through a load pipe's forwarding port, marks the operation performed and sends
+it to the L1 atomic port. Its result goes back through the load pipe of the
+operation's parity, which writes the LQ with the value valid and gives the final
+result four cycles later. The operation then commits. For AMO and SC the unit is
+the second source of ``ssn_complete`` in the tracker. The two sources never act
+together, because the store buffer holds nothing older than a performed
+operation and nothing younger has verified.
+
+In the L1, ``bsk_l1_atomic`` takes drain lane 0 while the store buffer is empty.
+It obtains the line in M with ReadUnique, or CleanUnique from S, locks it against
+snoops and victims, reads the word in the cycle after the grant, registers the
+ALU result a cycle later and writes both data copies. The lock lasts at most 12
+cycles. An uncached load goes out as one ReadNoSnoop through an uncached MSHR.
+
+The LR/SC reservation is a valid bit and a line address in the L1. The core side
+sets it one cycle after an LR commits and clears it on FAULT requests and bus
+errors. The L1 clears it on every SC, every snoop of the line and every eviction
+or flush of the line, and holds off snoops of the reserved line for 64 cycles
+after the set, so that a constrained LR/SC loop makes progress against another
+agent.
+
+SFENCE.VMA waits for older stores like the others, flushes the DTLB through its
+flush port, and raises a REFETCH request once it has committed. A walk that was
+requested before the flush, or across a change of ``satp`` or of the translation
+regime, is discarded when it returns.
 
 DTLB and access checks
 ----------------------
