@@ -638,7 +638,9 @@ Test                        Program and conditions
 ``top_s1_cross``            second review case S1 in six rounds, described below
 ``top_mode_random``         3,000 operations with a mode write of a random kind every 120 to 370
                             operations, wrong paths, rollbacks, other agents writing
-``top_dsc_off_random``      the random program with DSC off from the first operation
+``top_dsc_off_random``      the random program with DSC off from the first operation, SPLIT
+                            request timing not checked (``+no_split_timing``)
+``top_dsc_off_timing``      the same program with the SPLIT request timing checked
 ``top_split``               stores issued 40 cycles late under DSC off, so that loads of a
                             checkpoint wait on its own stores, then SSBD on as well
 ``top_ssbf_resize_replay``  SSBF size or hash changes that land while the core dispatches

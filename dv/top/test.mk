@@ -200,7 +200,15 @@ top_dsc_off_random_TOP := tb_top
 top_dsc_off_random_FILES := $(TOP_TB_FILES)
 top_dsc_off_random_DEFINES :=
 top_dsc_off_random_BUILD := top_tb
-top_dsc_off_random_PLUSARGS := +test=dsc_off_random +seed=61 $(TOP_AGENT_ARGS)
+top_dsc_off_random_PLUSARGS := +test=dsc_off_random +seed=61 +no_split_timing $(TOP_AGENT_ARGS)
+
+# The same program with the SPLIT request timing checked
+TOP_TESTS += top_dsc_off_timing
+top_dsc_off_timing_TOP := tb_top
+top_dsc_off_timing_FILES := $(TOP_TB_FILES)
+top_dsc_off_timing_DEFINES :=
+top_dsc_off_timing_BUILD := top_tb
+top_dsc_off_timing_PLUSARGS := +test=dsc_off_random +seed=61 $(TOP_AGENT_ARGS)
 
 TOP_TESTS += top_split
 top_split_TOP := tb_top

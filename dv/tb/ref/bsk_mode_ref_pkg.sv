@@ -114,6 +114,7 @@ package bsk_mode_ref_pkg;
     bit split_reported;
     longint splits_timed;
     longint split_delay_max = -1;
+    bit split_timing = 1;
     lqp_t commit_seen;
     ssn_t verify_seen;
     longint commit_since;
@@ -140,6 +141,7 @@ package bsk_mode_ref_pkg;
       knobs = knobs_in;
       test = test_in;
       mid_period = test == "counters" ? 250 : 900;
+      if ($test$plusargs("no_split_timing")) split_timing = 0;
       next_mid = longint'(mid_period);
     endfunction
 
@@ -525,7 +527,7 @@ package bsk_mode_ref_pkg;
           splits_timed++;
           if (core.cycle - split_since > split_delay_max)
             split_delay_max = core.cycle - split_since;
-          if (!split_reported && core.cycle > split_since + 2)
+          if (split_timing && !split_reported && core.cycle > split_since + 2)
             late_error($sformatf(
                        "SPLIT request in cycle %0d, its conditions hold at the ports from cycle %0d for %s",
                        core.cycle,
@@ -540,7 +542,7 @@ package bsk_mode_ref_pkg;
         split_op = null;
         return;
       end
-      if (!split_reported && core.cycle > split_since + 2) begin
+      if (split_timing && !split_reported && core.cycle > split_since + 2) begin
         split_reported = 1;
         late_error($sformatf(
                    "no SPLIT request by cycle %0d, its conditions hold at the ports from cycle %0d for %s",
