@@ -21,7 +21,7 @@ set_false_path -from [get_ports rst_n]
 
 # Check the constraints
 puts "sta: writing $report"
-report_checks -unconstrained -format summary -group_path_count 1 > $report.unconstrained
+check_setup -verbose -unconstrained_endpoints -no_clock -multiple_clock -loops > $report.check
 set out [open $report w]
 puts $out "== clock"
 close $out
@@ -30,9 +30,11 @@ report_clock_properties >> $report
 # Slack summary
 set out [open $report a]
 puts $out "== worst slack"
-puts $out "wns [format %.1f [sta::worst_slack_cmd max]]"
-puts $out "tns [format %.1f [sta::total_negative_slack_cmd max]]"
-puts $out "hold [format %.1f [sta::worst_slack_cmd min]]"
+close $out
+report_worst_slack -max -digits 1 >> $report
+report_worst_slack -min -digits 1 >> $report
+report_tns -digits 1 >> $report
+set out [open $report a]
 puts $out "== ten worst endpoints"
 close $out
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \

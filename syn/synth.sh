@@ -54,12 +54,12 @@ fi
 for section in clock "worst slack" "ten worst endpoints" "worst paths" "failing endpoints" end; do
   grep -q "^== $section\$" "$out/timing.rpt" || fail "timing report has no '$section' section"
 done
-if grep -q "Startpoint" "$out/timing.rpt.unconstrained"; then
-  fail "unconstrained paths, see $out/timing.rpt.unconstrained"
+if [ -s "$out/timing.rpt.check" ]; then
+  fail "constraint check failed, see $out/timing.rpt.check"
 fi
 
 # Count cells, area and macros
-cells=$(awk '/^ *[0-9]+ +[0-9.e+]+ +cells$/ {print $1; exit}' "$reports/synth_stat.txt")
+cells=$(awk '/^ *[0-9]+( +[0-9.eE+-]+)? +cells$/ {print $1; exit}' "$reports/synth_stat.txt")
 area=$(awk '/Chip area for (top )?module/ {print $NF; exit}' "$reports/synth_stat.txt")
 [ -n "$cells" ] && [ -n "$area" ] || fail "cell count or area missing from synth_stat.txt"
 echo "synth: cells $cells, area $area um^2"
