@@ -240,7 +240,8 @@ Operation                               Expected behaviour
 AMO                                     returns the old value (sign-extended for W) and writes the
                                         function of the old value and the operand (low 32 bits for
                                         W). The old value is checked like a load. When the write
-                                        becomes memory, memory must still hold the old value.
+                                        becomes memory, memory must still hold the old value. An
+                                        Error on its line gives a FAULT with cause 7 and no write.
 LR                                      checked like a load. Its commit sets the reservation on its
                                         64-byte line.
 SC                                      returns 0 or 1. A success needs a reservation on the same
@@ -614,6 +615,8 @@ Test                        Program and conditions
                             that fail after a steal with a younger load of the same address
 ``top_uc_rollback``         rollbacks while a device load, an AMO or an SC is performed and its
                             result outstanding
+``top_amo_error``           AMOs to lines that the L2 answers with Error, each followed by a store
+                            and a load, with good AMOs between them
 ``top_spike_*``             RV64 programs replayed from their Spike traces, described below
 =========================== ========================================================================
 
@@ -873,8 +876,9 @@ forward progress                        ``top_atomic_random``                   
 AMO or SC never forwards (R2)           ``top_amo_fwd``                             failed SCs with a younger load
 SFENCE.VMA refetch (R5), walk across    ``top_sfence_walk``                         refetches, walks open at a flush
 a flush (S5)
-performed and committed apart, error    ``top_uc_error``, ``top_uc_rollback``,      rollbacks while performed,
-result, rollback while performed (R6)   ``top_atomic_random``                       silent performed operations
+performed and committed apart, error    ``top_uc_error``, ``top_amo_error``,        rollbacks while performed,
+result, rollback while performed (R6)   ``top_uc_rollback``, ``top_atomic_random``  silent performed operations,
+                                                                                    traps
 interrupts around a performed device    ``top_uc_irq``                              interrupts before and after
 load (S3)
 AMO that misses behind a full store     ``top_amo_miss_sbfull``                     most committed stores ahead of
@@ -894,9 +898,9 @@ Not covered yet
 ---------------
 
 ``top_way_dirty`` holds no reserved LR line while its ways are disabled. No
-faulting or misaligned atomic, and no AMO or SC answered with Error, is
-generated yet. The Spike programs contain no AMO, LR or SC, and the trace reader
-rejects them.
+misaligned atomic, no atomic outside cacheable memory and no SC answered with
+Error is generated yet. The Spike programs contain no AMO, LR or SC, and the
+trace reader rejects them.
 
 The walker model reads the page tables when it replies, so a walk that started
 before an SFENCE.VMA always returns the new PTE. ``top_sfence_walk`` therefore

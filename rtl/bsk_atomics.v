@@ -37,9 +37,11 @@ module bsk_atomics (
     input wire [`BSK_DISP_SLOTS*`BSK_LQ_PTR_W-1:0] disp_lq_ptr,
     input wire [  `BSK_DISP_SLOTS*`BSK_CKPT_W-1:0] disp_slot_ckpt,
 
-    // LR commits from verify
+    // LR commits from verify and L1 line events
     input wire                   lr_commit,
     input wire [`BSK_LINE_W-1:0] lr_line,
+    input wire                   ev_valid,
+    input wire [`BSK_LINE_W-1:0] ev_line,
 
     // Commit, completion and SSBF stamp
     output wire                   commit,
@@ -76,9 +78,11 @@ module bsk_atomics (
     output wire [    `BSK_XLEN-1:0] m_pr_data,
     output wire                     m_pr_report,
 
-    // LQ execute writes
+    // LQ execute writes and replay results
     input wire [                1:0] exe_valid,
     input wire [2*`BSK_LQ_IDX_W-1:0] exe_lq_idx,
+    input wire [                1:0] rpl_valid,
+    input wire [2*`BSK_LQ_IDX_W-1:0] rpl_lq_idx,
 
     // L1 atomic port
     output wire                      m_at_valid,
@@ -169,6 +173,7 @@ module bsk_atomics (
   reg performed_reg;
   reg silent_reg;
   reg redispatched_reg;
+  reg replayed_reg;
   reg [XLEN-1:0] result_reg;
   reg error_reg;
 
@@ -177,8 +182,10 @@ module bsk_atomics (
   reg [2:0] fetch_wait_reg;
   reg [XLEN-1:0] operand_reg;
 
-  // Held reservation events
+  // Held reservation events and recent line events
   reg rbq_held_last_reg;
+  reg [2:0] ev_recent_valid_reg;
+  reg [`BSK_LINE_W-1:0] ev_recent_line_reg[0:2];
 
   // Decode the operation
   wire is_amo = (op_reg == `BSK_OP_AMO);
@@ -205,9 +212,16 @@ module bsk_atomics (
   wire written = (state_reg == AT_WRITE) && exe_valid[parity] &&
       (exe_lq_idx[parity*LQI+:LQI] == idx);
 
-  // Finish outside rollback cycles, and fault a silent operation only once it is back in a checkpoint
-  wire finish_ok = (state_reg == AT_FINISH) && !rb_valid &&
-      (!error_reg || !silent_reg || redispatched_reg);
+  // Notice the replay result of the silent copy
+  wire replay_seen = (rpl_valid[0] && rpl_lq_idx[0+:LQI] == idx) ||
+      (rpl_valid[1] && rpl_lq_idx[LQI+:LQI] == idx);
+
+  // Finish outside rollback cycles, and end a silent operation only once the core has it again
+  // A silent operation commits after the replay port has sent its value, so the
+  // core holds the value before lq_commit passes it. It faults once it is back
+  // in a checkpoint.
+  wire silent_ready = error_reg ? redispatched_reg : replayed_reg;
+  wire finish_ok = (state_reg == AT_FINISH) && !rb_valid && (!silent_reg || silent_ready);
   wire finish_error = finish_ok && error_reg;
   wire finish_commit = finish_ok && !error_reg;
 
@@ -280,18 +294,22 @@ module bsk_atomics (
       performed_reg    <= 1'b0;
       silent_reg       <= 1'b0;
       redispatched_reg <= 1'b0;
+      replayed_reg     <= 1'b0;
     end else if (state_reg == AT_IDLE) begin
       performed_reg    <= 1'b0;
       silent_reg       <= 1'b0;
       redispatched_reg <= 1'b0;
+      replayed_reg     <= 1'b0;
     end else begin
       if (state_reg == AT_ORDER && order_done && !squashed) performed_reg <= 1'b1;
       if (finish_ok) performed_reg <= 1'b0;
       if (covered && performed_reg) begin
         silent_reg       <= 1'b1;
         redispatched_reg <= 1'b0;
-      end else if (redispatch_seen && silent_reg) begin
-        redispatched_reg <= 1'b1;
+        replayed_reg     <= 1'b0;
+      end else begin
+        if (redispatch_seen && silent_reg) redispatched_reg <= 1'b1;
+        if (replay_seen && silent_reg) replayed_reg <= 1'b1;
       end
     end
   end
@@ -403,6 +421,29 @@ module bsk_atomics (
   wire fault_rise = rbq_held && !rbq_held_last_reg && (rbq_held_kind == `BSK_RBQ_FAULT);
   wire resv_kill = fault_rise || finish_error;
 
+  // Drop the set after a recent event on the LR's line
+  // The LR's value is checked against the SSBF up to three cycles before it
+  // commits, and the L1 only watches the line from the set on, so an event in
+  // between would let an SC succeed over another agent's write.
+  wire lr_line_hit = (ev_valid && ev_line == lr_line) ||
+      (ev_recent_valid_reg[0] && ev_recent_line_reg[0] == lr_line) ||
+      (ev_recent_valid_reg[1] && ev_recent_line_reg[1] == lr_line) ||
+      (ev_recent_valid_reg[2] && ev_recent_line_reg[2] == lr_line);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_recent_valid_reg <= 3'b000;
+    end else begin
+      ev_recent_valid_reg <= {ev_recent_valid_reg[1:0], ev_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    ev_recent_line_reg[0] <= ev_line;
+    ev_recent_line_reg[1] <= ev_recent_line_reg[0];
+    ev_recent_line_reg[2] <= ev_recent_line_reg[1];
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       rbq_held_last_reg <= 1'b0;
@@ -410,7 +451,7 @@ module bsk_atomics (
       m_resv_clear      <= 1'b0;
     end else begin
       rbq_held_last_reg <= rbq_held;
-      m_resv_set        <= lr_commit && !resv_kill;
+      m_resv_set        <= lr_commit && !resv_kill && !lr_line_hit;
       m_resv_clear      <= resv_kill;
     end
   end
