@@ -163,20 +163,10 @@ module bsk_fwd_pred (
 
       wire [ST_W-1:0] st_idx = a_entry_pc_reg[slot*ST_W+:ST_W];
       wire store_known = bypass_hit || store_valid_reg[st_idx];
-      wire [SSN-1:0] trained = bypass_hit ? bypass_ssn : store_ssn_reg[st_idx];
+      wire [SSN-1:0] candidate = bypass_hit ? bypass_ssn : store_ssn_reg[st_idx];
       wire [SSN-1:0] ssn_older = a_ssn_older_reg[slot*SSN+:SSN];
-      wire in_window = store_known && older(ssn_complete, trained) && !older(ssn_older, trained);
-
-      // Fall back to the youngest older store
-      // A trained load whose store is out of the window takes the store just
-      // before it. Forwarding from that store is right whenever it covers the
-      // load, and a load it does not overlap reads the L1 as without a hit.
-      wire [SLOT_IDX_W-1:0] older_slot = ssn_older[SLOT_IDX_W-1:0];
-      wire older_is_store = slot_valid_reg[older_slot] && slot_ssn_reg[older_slot] == ssn_older &&
-          !slot_atomic_reg[older_slot];
-      wire older_in_window = older_is_store && older(ssn_complete, ssn_older);
-      wire [SSN-1:0] candidate = in_window ? trained : ssn_older;
-      wire hit = a_load_reg[slot] && a_entry_valid_reg[slot] && (in_window || older_in_window) &&
+      wire in_window = older(ssn_complete, candidate) && !older(ssn_older, candidate);
+      wire hit = a_load_reg[slot] && a_entry_valid_reg[slot] && store_known && in_window &&
           !mode_pred_off;
 
       // Register the prediction
