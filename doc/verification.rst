@@ -245,8 +245,8 @@ AMO                                     returns the old value (sign-extended for
 LR                                      checked like a load. Its commit sets the reservation on its
                                         64-byte line.
 SC                                      returns 0 or 1. A success needs a reservation on the same
-                                        line, no rollback, rollback request or bus error after the
-                                        LR's commit and before the SC is performed, and no
+                                        line, no FAULT request or bus error after the LR's commit
+                                        and before the SC is performed, and no
                                         other-agent write to that line between the LR's commit and
                                         the cycle the SC's bytes became memory. Every SC clears the
                                         reservation. A failed SC completes its SSN and writes no
@@ -392,7 +392,7 @@ reading below.
 - A snoop of a reserved line is answered at most 80 cycles after it is
   accepted, which is the specification's 64 cycles plus 16 for the lookup and
   the writeback channel.
-- A rollback or rollback request is taken to clear the reservation only when it
+- A FAULT request or a bus error is taken to clear the reservation only when it
   comes at least one cycle after the LR's commit is seen and two cycles before
   ``m_cmt_performed`` is seen for the SC.
 - A ReadNoSnoop carries the physical address of the first byte and the size of

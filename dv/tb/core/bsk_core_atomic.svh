@@ -579,6 +579,12 @@
       op.have_value = 1;
       if (first && op.is_sc() && op.sc_loop && !op.wrong_path) loop_result(op);
       if (first && op.sq_committed) register(op);
+      foreach (pending[i]) begin
+        if (pending[i] == op && op.committed && (!op.takes_sq() || op.registered)) begin
+          pending.delete(i);
+          break;
+        end
+      end
     endfunction
 
     // A loop SC that failed sends the program round the loop again
@@ -596,6 +602,18 @@
       core.note({"loop SC failed, running the loop again: ", sc.describe()});
       gen.retry(sc);
       forget_after(sc.prog);
+
+      // Program indices after the SC now name other operations
+      begin
+        int stale[$];
+        foreach (core.committed_lq[prog]) if (prog > sc.prog) stale.push_back(prog);
+        foreach (core.committed_ssn[prog]) if (prog > sc.prog) stale.push_back(prog);
+        foreach (stale[i]) begin
+          core.committed_lq.delete(stale[i]);
+          core.committed_ssn.delete(stale[i]);
+          core.committed_value.delete(stale[i]);
+        end
+      end
       retry_sc = sc;
       retry_pending = 1;
     endfunction
@@ -909,7 +927,8 @@
         end
       end
       for (int i = pending.size() - 1; i >= 0; i--) begin
-        if (pending[i].committed && (!pending[i].takes_sq() || pending[i].registered))
+        if (pending[i].committed && (!pending[i].takes_sq() || pending[i].registered) &&
+            (pending[i].have_value || !pending[i].reads()))
           pending.delete(i);
       end
     endfunction

@@ -1514,7 +1514,7 @@ package bsk_core_pkg;
         bsk_tb_op op = final_wait[0];
         if (op.mismatch_wait) break;
         if (!all && op.commit_cycle + MismatchGrace > cycle) break;
-        if (!all && !op.have_value && op.deferred()) break;
+        if (!op.have_value && op.deferred() && !(all && idle())) break;
         void'(final_wait.pop_front());
         if (atomics == null || !atomics.final_value(op)) begin
           sb.load_final(op);
@@ -1637,7 +1637,8 @@ package bsk_core_pkg;
         return;
       end
       if (rbq_done_at == cycle) return;
-      if (atomics != null && !rbq_open) atomics.reservation.note_clear(cycle);
+      if (atomics != null && !rbq_open && vif.m_rbq_kind == `BSK_RBQ_FAULT)
+        atomics.reservation.note_clear(cycle);
       rbq_open = 1;
       rbq_open_ckpt = vif.m_rbq_ckpt;
       note($sformatf(
@@ -1755,7 +1756,6 @@ package bsk_core_pkg;
         end
       end
       rollbacks++;
-      if (atomics != null) atomics.reservation.note_clear(cycle);
       if (ssn_before(target.mark_ssn, ssn_complete)) rollbacks_behind_complete++;
 
       // Trap at the faulting operation: drop it and continue on a new path

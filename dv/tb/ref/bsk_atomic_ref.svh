@@ -40,7 +40,7 @@
     longint sc_success;
     longint sc_fail;
 
-    // Cycles of rollbacks, rollback requests and bus errors, which clear it
+    // Cycles of FAULT requests and bus errors, which clear it
     longint clear_cycles[$];
 
     function void note_clear(longint cycle);
@@ -86,7 +86,7 @@
         stolen = cleared_between(set_cycle, sc.perform_cycle - 1);
         if (stolen >= 0)
           tb_fail($sformatf(
-                  "SC succeeded although a rollback or rollback request at cycle %0d cleared the reservation of the LR committed at %0d: %s",
+                  "SC succeeded although a FAULT request or bus error at cycle %0d cleared the reservation of the LR committed at %0d: %s",
                   stolen,
                   set_cycle,
                   sc.describe()
