@@ -1335,7 +1335,13 @@ way can take a new line from a later fill unless it has been disabled in
 
 A flush has the lowest priority in the control pipe. It shares the fill engine
 with fills and takes it after each fill at most, so a fill waits for at most one
-flush. The flush waits, and tries again, while the line is locked by a drain lane
+flush. The priority order gives way to waiting time in one case: a requester
+that has lost three arbitrations in a row goes ahead of every requester that has
+not, and the usual order holds among those that have. A request that is held
+is therefore given a control-pipe slot no later than its twelfth cycle. This
+bound applies to the fill engine, snoops, both drain lanes and flushes alike,
+and it keeps a snoop and a drain lane that retry in turn from shutting out a
+flush that holds the fill they both wait for. The flush waits, and tries again, while the line is locked by a drain lane
 or an atomic, while a CleanUnique for it is outstanding, and while a dirty line
 finds the writeback buffer full. A locked line makes the drain take its bank
 slots ahead of loads until the flush has evicted it. A reset drops a request in

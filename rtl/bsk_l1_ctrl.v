@@ -130,6 +130,10 @@ module bsk_l1_ctrl (
   localparam RES_WAIT = 2'd1;
   localparam RES_RETRY = 2'd2;
 
+  // Lost arbitrations after which a requester goes ahead of those that have not
+  // waited as long
+  localparam [1:0] WAIT_LIMIT = 2'd3;
+
   // Fill engine states
   localparam FILL_IDLE = 4'd0;
   localparam FILL_VICTIM = 4'd1;
@@ -152,6 +156,7 @@ module bsk_l1_ctrl (
   reg [1:0] c2_op_reg;
   reg [LW-1:0] c2_line_reg;
   reg c2_downgrade_reg;
+  reg [9:0] wait_count_reg;
 
   // Fill engine
   reg [3:0] fill_state_reg;
@@ -194,6 +199,7 @@ module bsk_l1_ctrl (
   wire c2_install = c2_live && (c2_src_reg == SRC_FILL) && (c2_op_reg == OP_INSTALL);
   wire flush_req = (fill_state_reg == FILL_FLUSH_TAG) || (fill_state_reg == FILL_FLUSH_EVICT);
   wire [4:0] requests = {flush_req, lane_req[1], lane_req[0], snoop_req, fill_op_req};
+  reg [4:0] waited;
   reg [4:0] eligible;
   reg c1_valid;
   reg [2:0] c1_src;
@@ -209,6 +215,17 @@ module bsk_l1_ctrl (
     // grant before it
     if (lane1_older && eligible[SRC_LANE1]) begin
       eligible[SRC_LANE0] = 1'b0;
+    end
+
+    // Serve requesters that have waited their limit first
+    // Fixed priority alone lets two requesters that retry in turn keep a third
+    // out for good, for example a snoop and a drain lane that both wait on the
+    // fill that a way flush holds back.
+    for (k = 0; k < 5; k = k + 1) begin
+      waited[k] = wait_count_reg[2*k+:2] == WAIT_LIMIT;
+    end
+    if (|(eligible & waited)) begin
+      eligible = eligible & waited;
     end
     if (c2_install || !rst_n) begin
       eligible = 5'd0;
@@ -676,6 +693,18 @@ module bsk_l1_ctrl (
       c2_valid_reg <= c1_valid;
       snoop_read_reg <= snoop_read_next;
       snoop_data_valid <= snoop_read_reg;
+    end
+  end
+
+  // Count lost arbitrations of each requester
+  always @(posedge clk) begin : p_wait_count
+    integer k;
+    for (k = 0; k < 5; k = k + 1) begin
+      if (!rst_n || !requests[k] || (c1_valid && (c1_src == k[2:0]))) begin
+        wait_count_reg[2*k+:2] <= 2'd0;
+      end else if (wait_count_reg[2*k+:2] != WAIT_LIMIT) begin
+        wait_count_reg[2*k+:2] <= wait_count_reg[2*k+:2] + 2'd1;
+      end
     end
   end
 

@@ -24,7 +24,10 @@ module bsk_l1_ctrl_sva (
     input logic                                             m_fl_done_valid,
     input logic                                             flush_pending_reg,
     input logic                                             flush_ok,
-    input logic [                        `BSK_L1_WAY_W-1:0] flush_way_reg
+    input logic [                        `BSK_L1_WAY_W-1:0] flush_way_reg,
+    input logic [                                      4:0] requests,
+    input logic                                             c1_valid,
+    input logic [                                      2:0] c1_src
 );
 
   localparam int MW = `BSK_MESI_W;
@@ -64,6 +67,20 @@ module bsk_l1_ctrl_sva (
   assert property (@(posedge clk) disable iff (!rst_n) flush_ok |-> !way_locked[flush_way_reg]);
   a_flush_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !s_fl_ready && !m_fl_done_valid);
+
+  // Every held request gets a control pipe slot within the bound
+  localparam int SlotBound = 12;
+  int slot_wait[5];
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < 5; k++) begin
+      if (!rst_n || !requests[k] || (c1_valid && c1_src == 3'(k))) slot_wait[k] <= 0;
+      else slot_wait[k] <= slot_wait[k] + 1;
+    end
+  end
+  for (genvar k = 0; k < 5; k++) begin : g_slot
+    a_slot_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_wait[k] < SlotBound);
+  end
 
   // The fill engine stays in its named states
   a_fill_state :

@@ -842,6 +842,7 @@ module tb_top;
 
   initial begin : main
     automatic string test_name;
+    automatic logic [63:0] mode_first;
     automatic longint start_cycle = 0;
     automatic longint start_loads = 0;
     automatic longint start_stores = 0;
@@ -869,6 +870,13 @@ module tb_top;
       modes = new(core_if, core, knobs, test_name);
       core.hooks = modes;
       modes.build();
+
+      // Place an extra mode write ahead of the first operation
+      if ($value$plusargs("mode_first=%h", mode_first)) begin
+        void'(modes.add_write(0, mode_first));
+        modes.order.push_front(modes.order.pop_back());
+        $display("[modes] mode %h written before traffic", mode_first);
+      end
       mode_check = new(core_if, core, modes, model, knobs, test_name);
     end
 

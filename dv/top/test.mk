@@ -332,3 +332,12 @@ top_miss_stream_DEFINES :=
 top_miss_stream_BUILD := top_tb
 top_miss_stream_PLUSARGS := +test=miss_stream +seed=62 +ops=640 $(TOP_L2_ARGS) \
   +l2_lat_min=20 +l2_lat_short=24 +l2_lat_long_pct=0
+
+# Random traffic with only way 0 enabled before the first operation, and way
+# masks that change under traffic
+TOP_TESTS += top_way_random
+top_way_random_TOP := tb_top
+top_way_random_FILES := $(TOP_TB_FILES)
+top_way_random_DEFINES :=
+top_way_random_BUILD := top_tb
+top_way_random_PLUSARGS := +test=mode_random +seed=1 +mode_first=200100 $(TOP_AGENT_ARGS)
