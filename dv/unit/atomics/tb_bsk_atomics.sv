@@ -679,6 +679,71 @@ module tb_bsk_atomics;
     if (has_ssn) next_ssn = next_ssn + 1'b1;
   endtask
 
+  // Run a faulting operation whose silent dispatch comes late
+  // Each rollback but the last is followed at once by a dispatch, so the last
+  // rollback lands on an operation that has already been dispatched again once.
+  task automatic run_late_dispatch(input op_t op, input int rollbacks);
+    logic [CKW-1:0] new_ckpt = op.ckpt;
+    int results_before = results;
+    int writes_before = writes;
+    int waited;
+
+    // Complete the older stores and supply the operand
+    ssn_complete = next_ssn - 1'b1;
+    sq_ssn = next_ssn;
+    sq_data = op.operand;
+    sq_present = 1;
+    pulse_start(op);
+
+    // Roll back behind it once it has performed
+    while (!performed) @(negedge clk);
+    for (int r = 0; r < rollbacks; r++) begin
+      rollback_over(cur_ptr - 1'b1, cur_ptr + 9'd4);
+      silent_ops++;
+      if (r + 1 < rollbacks) begin
+        new_ckpt = new_ckpt + 4'd3;
+        redispatch(op, new_ckpt, cur_ptr);
+      end
+    end
+
+    // Hold the dispatch back until well after the LQ write
+    waited = 0;
+    for (int held = 0; writes == writes_before || waited < 8; held++) begin
+      if (writes != writes_before) waited++;
+      if (commit || rbq_valid) begin
+        fail($sformatf("fault request before the dispatch after %0d rollbacks", rollbacks));
+        break;
+      end
+      if (held > 2000) begin
+        fail("LQ write of the faulting operation never came");
+        break;
+      end
+      @(negedge clk);
+    end
+
+    // Dispatch it and expect the fault in the new checkpoint
+    new_ckpt = new_ckpt + 4'd5;
+    redispatch(op, new_ckpt, cur_ptr);
+    waited = 0;
+    while (!(commit || rbq_valid) && waited++ < 20) @(negedge clk);
+    if (!rbq_valid || rbq_kind != `BSK_RBQ_FAULT || commit)
+      fail("no fault request after the dispatch");
+    else if (rbq_ckpt != new_ckpt || rbq_lq_ptr != cur_ptr || rbq_tval != op.va)
+      fail($sformatf("fault request ckpt %0d ptr %h tval %h, expected ckpt %0d", rbq_ckpt,
+                     rbq_lq_ptr, rbq_tval, new_ckpt));
+    if (results != results_before + 1 || !result_fault || result_data != op.va)
+      fail("final result of the faulting operation");
+    if (result_report) fail("result reported to the core after the rollback");
+    faults++;
+    ref_resv_valid = 0;
+
+    // Check that it has left
+    @(negedge clk);
+    if (performed || busy) fail("operation kept after its fault request");
+    cur_active = 0;
+    next_ptr = next_ptr + 1'b1;
+  endtask
+
   function automatic op_t make_op(input logic [2:0] kind, input logic [3:0] func,
                                   input logic [1:0] size, input logic [47:0] paddr);
     op_t op;
@@ -832,6 +897,14 @@ module tb_bsk_atomics;
     run_op(make_op(`BSK_OP_LOAD, 4'd0, 2'd3, 48'h20), 2, 0);
     run_op(make_op(`BSK_OP_AMO, `BSK_AMO_ADD, 2'd3, base + 48'h18), 2, 1);
     run_op(make_op(`BSK_OP_SFENCE, 4'd0, 2'd3, 48'h0), 2, 0);
+    check_memory();
+
+    $display("directed: a fault after a rollback waits for the dispatch");
+    run_late_dispatch(make_op(`BSK_OP_AMO, `BSK_AMO_ADD, 2'd3, base + 48'h18), 1);
+    run_late_dispatch(make_op(`BSK_OP_LOAD, 4'd0, 2'd2, 48'h18), 1);
+    run_late_dispatch(make_op(`BSK_OP_AMO, `BSK_AMO_XOR, 2'd3, base + 48'h18), 2);
+    run_late_dispatch(make_op(`BSK_OP_SC, 4'd0, 2'd3, base + 48'h18), 3);
+    $display("  %0d faults", faults);
     check_memory();
 
     $display("random: mixed operations");
