@@ -1071,6 +1071,10 @@ module tb_bsk_l1d;
   logic [7:0] next_way_en;
   logic [5:0] next_mshr_cap;
 
+  // Lines named by eviction events while watch_evictions is set
+  bit watch_evictions;
+  logic [LW-1:0] evicted[$];
+
   task automatic run_cycle();
     @(negedge clk);
     cycle++;
@@ -1127,6 +1131,7 @@ module tb_bsk_l1d;
       $fatal(1, "snoop found line %h present after every way was flushed", ev_line);
     if (ev_valid) begin
       ev_seen[ev_line] = 1;
+      if (watch_evictions) evicted.push_back(ev_line);
       if (snoop_issued && ev_line == snoop_line) snoop_ev_seen = 1;
     end
     if (csnp_valid && csnp_ready) csnp_id_sent = snoop_id;
@@ -1184,6 +1189,66 @@ module tb_bsk_l1d;
     $display("[%0d]   fills %0d, upgrades %0d, writebacks %0d, snoops %0d (%0d with data)", cycle,
              count_fills, count_upgrades, count_writebacks, count_snoops, count_snoop_data);
     $display("[%0d]   way flushes %0d", cycle, count_flushes);
+  endtask
+
+  // Load one line on pipe 0 and wait until it has returned its data
+  task automatic load_and_wait(logic [LW-1:0] line, string name);
+    int start;
+    int loads_before;
+    start = cycle;
+    loads_before = count_loads;
+    replay_queue[0].push_back({line, 6'h00});
+    replay_start[0].push_back(cycle);
+    while (count_loads == loads_before || !loads_idle()) begin
+      run_cycle();
+      if (cycle - start > LOAD_TIMEOUT) $fatal(1, "%s: load of %h did not return", name, line);
+    end
+    for (int k = 0; k < 4; k++) run_cycle();
+  endtask
+
+  // Fill one set, then check that a fill never evicts either of the two lines used last
+  task automatic replacement_check(string name, logic [SW-1:0] set, int rounds);
+    logic [LW-1:0] resident[$];
+    logic [LW-1:0] first;
+    logic [LW-1:0] second;
+    logic [LW-1:0] fresh;
+    int k;
+
+    // Fill every way of the set
+    for (k = 0; k < 8; k++) begin
+      resident.push_back({36'h300 + 36'(k), set});
+      load_and_wait(resident[k], name);
+    end
+    foreach (resident[r]) load_and_wait(resident[r], name);
+    evicted.delete();
+    watch_evictions = 1;
+
+    for (int round = 0; round < rounds; round++) begin
+      // Use two resident lines, then miss on a new one
+      k = $urandom_range(7);
+      first = resident[k];
+      second = resident[(k + 1 + $urandom_range(6)) % 8];
+      fresh = {36'h400 + 36'(round), set};
+      load_and_wait(first, name);
+      load_and_wait(second, name);
+      if (evicted.size() != 0) $fatal(1, "%s: line %h evicted by a hit", name, evicted[0]);
+      load_and_wait(fresh, name);
+
+      // Check the victim and replace it in the model
+      if (evicted.size() != 1)
+        $fatal(1, "%s: %0d evictions for the fill of %h", name, evicted.size(), fresh);
+      if (evicted[0] == first || evicted[0] == second)
+        $fatal(1, "%s: fill of %h evicted %h, used %0s", name, fresh, evicted[0],
+               evicted[0] == second ? "last" : "second to last");
+      k = -1;
+      foreach (resident[r]) if (resident[r] == evicted[0]) k = r;
+      if (k < 0) $fatal(1, "%s: evicted line %h was not in the set", name, evicted[0]);
+      resident[k] = fresh;
+      evicted.delete();
+    end
+    watch_evictions = 0;
+    $display("[%0d] %s: %0d fills in set %0d spared the two lines used last", cycle, name, rounds,
+             set);
   endtask
 
   // Stop new traffic and let everything in flight finish
@@ -1322,6 +1387,9 @@ module tb_bsk_l1d;
     hot_lines.delete();
     sb_full_percent = stress ? 80 : 10;
     flush_check("load priority");
+
+    // Replacement order, in a set that the flush check has emptied
+    replacement_check("replacement", 6'd40, 40);
 
     if (count_loads < 1000 || count_words < 500 || count_writebacks < 10 || count_snoop_data < 10 ||
         count_upgrades < 1 || count_grant_errors < 1 || count_load_faults < 1 || count_uncached < 1 ||
