@@ -425,6 +425,11 @@ Some writes are placed in special ways:
   before it have completed, and 300 more cycles after each. The Writebacks of
   the flush, and of the evictions that the pending drains cause, can then be
   counted alone.
+- A write under the walk is queued at the same program point as a way disable,
+  once that change is complete and while ``FLUSH_BUSY`` is still set. The
+  horizon stays behind the point until it is accepted, so it also arrives under
+  core rules 1 and 2. Because ``CHANGE_BUSY`` is clear, it must be accepted in
+  the cycle it is presented.
 
 From the cycle after the write arrives, the agent reads ``status`` every cycle.
 A read accepted before the third cycle after the arrival must show
@@ -459,6 +464,8 @@ status during and after a change                 busy until exactly 3 cycles aft
                                                  ``WAY_EN``, never after any other write, and it
                                                  falls. Bits 31:22 and 63:35 read 0
 ``mode`` after a change                          the value written, as stored
+write under the walk                             accepted in the cycle it is presented, with
+                                                 ``FLUSH_BUSY`` seen set just before
 SSBD                                             a DATA result comes with ``ssn_complete`` at or
                                                  past the load's ``ssn_older``, and its value is one
                                                  that an in-order read gives between 2 cycles
@@ -480,6 +487,23 @@ way disable (``top_way_dirty``)                  at least ``8 - e`` of the 8 dir
                                                  quiet period, where ``e`` is the number of enabled
                                                  ways, and at most ``e`` lines of each set answer
                                                  the final read-back with SnoopData
+way enabled again under its walk                 no Writeback of the 32 dirty lines of the
+(``top_way_overlap``)                            watched sets, which lie at the end of the walk,
+                                                 from the disabling write to the end of the quiet
+                                                 period
+more ways disabled during a walk                 at least ``8 - e`` lines of each watched set
+(``top_way_overlap``)                            written back, counted from the first write
+SC after a way flush of its reserved line        the SC fails, and the load after it reads the
+(``top_way_resv``)                               value that the reference model gives, so the SC
+                                                 stored nothing. In a control round the way stays
+                                                 enabled and the SC must succeed
+SSBD line request (``top_ssbd_miss``)            a line that only one load touches is not
+                                                 requested while ``ssn_complete``, sampled one
+                                                 cycle after the request, is older than that
+                                                 load's ``ssn_older``
+SPLIT timing                                     ``m_rbq_valid`` rises at most two cycles after
+                                                 the first cycle in which the ports show every
+                                                 condition (see below)
 every change                                     completes, within its bound
 ================================================ ==================================================
 
@@ -491,6 +515,31 @@ The core model answers a SPLIT request as it answers the others. It rolls back
 to ``m_rbq_ckpt`` and opens a checkpoint right before the named operation when
 it dispatches it again. With DSC off at the end of the program, the core opens
 one more checkpoint so that the last one can retire and its stores complete.
+
+The ports show the SPLIT conditions only in part. A re-execution and an
+operation performed at the commit point give no sign at the ports, and a FENCE
+is not timed either, so the request is timed only for a load at the commit
+point whose last result was
+REPLAY with wake COMPLETE, or which has no DATA or FAULT result while SSBD is
+set. The checker skips every cycle in which a rollback request is open, a
+rollback was taken in the last four cycles, or a change is busy. The conditions
+are taken to hold from the latest of these cycles: DSC off in force,
+``m_cmt_lq_ptr`` and ``m_cmt_ssn_verify`` at the load, the REPLAY result, the
+completion of the last mode change, and the cycle after the last skipped one. The
+specification raises the request in the next cycle. The test allows one more
+cycle, because the ports do not show which cycle the unit takes as the first
+one of a waiting load.
+
+The store buffer itself is not visible. A mode write counts as arriving with a
+full store buffer when the stores that have committed but not completed need at
+least 8 line entries. The checker keeps those stores in SSN order with their
+lines and counts one entry for each run of stores to one line, and a second
+entry for a store that crosses a line boundary, because only neighbouring
+stores to one line coalesce. This is a lower bound on the entries in use only
+if each of those stores has left the store queue. The directed tests make that
+likely by sending 12 stores to missing lines, whose drain waits for the L2.
+``top_ssbf_resize_replay`` and ``top_way_disable_replay`` fail unless at least
+one write arrives during replay with 8 or more such entries.
 
 Every counter is read through the CSR port each 900 cycles (250 in
 ``top_counters``) and at the end of the test, and compared with the test's own
@@ -519,7 +568,8 @@ Counter        Count kept by the test
 ``cnt_rflt``   rises with kind FAULT
 ``cnt_rref``   rises with kind REFETCH
 ``cnt_roll``   cycles with ``s_ckpt_rb_valid`` high
-``cnt_flsh``   64 for every way that a write disables, at most that in the middle
+``cnt_flsh``   64 for every way that a write disables, at most that in the middle.
+               A way enabled again under its walk lowers the low end by 64
 ============== ===================================================================
 
 The specification leaves these points open, and the mode tests take the
@@ -528,8 +578,11 @@ readings below.
 - The store-buffer drain time at arrival is measured as above.
 - A write that changes ``SSBF_SIZE``, ``SSBF_HASH`` or both makes one
   conservative reset.
-- The flush has no bound of its own, so the tests only wait for it to end. The
-  agent sends no further write until ``FLUSH_BUSY`` has fallen.
+- The flush has no bound of its own, so the tests only wait for it to end. Apart
+  from a write under the walk, the agent sends no further write until
+  ``FLUSH_BUSY`` has fallen.
+- A walk that a later write stops may have sent any number of its requests, so
+  ``cnt_flsh`` is checked against a range in that case.
 - A write sent while the core dispatches silent operations before it again
   follows rules 1 and 2, because every older memory operation has committed and
   the checkpoint is opened when dispatch reaches the write.
@@ -585,7 +638,9 @@ Test                        Program and conditions
 ``top_s1_cross``            second review case S1 in six rounds, described below
 ``top_mode_random``         3,000 operations with a mode write of a random kind every 120 to 370
                             operations, wrong paths, rollbacks, other agents writing
-``top_dsc_off_random``      the random program with DSC off from the first operation
+``top_dsc_off_random``      the random program with DSC off from the first operation, SPLIT
+                            request timing not checked (``+no_split_timing``)
+``top_dsc_off_timing``      the same program with the SPLIT request timing checked
 ``top_split``               stores issued 40 cycles late under DSC off, so that loads of a
                             checkpoint wait on its own stores, then SSBD on as well
 ``top_ssbf_resize_replay``  SSBF size or hash changes that land while the core dispatches
@@ -597,6 +652,14 @@ Test                        Program and conditions
 ``top_mode_latency``        each kind of change with a full store buffer, with an outstanding
                             miss, and in a polling loop with no memory operation
 ``top_counters``            the mode program with every counter read each 250 cycles
+``top_way_resv``            eight rounds of an LR whose line fills the only enabled way of its
+                            set, then a way disable of that way before the SC, and a load of the
+                            SC's address. Every fourth round enables a second way instead
+``top_way_overlap``         dirty lines in every way of four sets at the end of the walk, a
+                            way disabled and then, under its walk, enabled again or joined by
+                            a second disabled way
+``top_ssbd_miss``           SSBD on, then ten rounds of eight stores to missing lines followed
+                            by four loads of lines that nothing else touches
 ``top_atomic_random``       3,000 operations with AMOs, LR/SC pairs and loops, device loads and
                             stores, fences, SFENCE.VMA and acquire and release flags, with wrong
                             paths, random rollbacks, rollbacks while an operation is performed,
@@ -699,27 +762,63 @@ polls only that often. The reader skips the boot ROM up to the first commit at
 Trace reader and replay
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The test is ``+test=random`` with its own seed, plus ``+spike=<directory>``.
-``bsk_spike_trace.svh`` reads the image and the trace. Every trace line must
-read ``core 0: <privilege> <pc> (<instruction>)`` followed by register writes
-(``x``, ``f``, ``c`` and ``v`` names) and ``mem`` items. The reader decodes the
-instruction, compressed forms included, for its size, sign and destination
-register. The test fails on any of these:
+The test is ``+test=spike`` with its own seed, plus ``+spike=<directory>``. The
+``spike`` knobs are those of ``top_random``, and the program takes its length
+from the trace. ``bsk_spike_trace.svh`` reads the image and the trace. Every
+trace line must read ``core 0: <privilege> <pc> (<instruction>)`` followed by
+register writes (``x``, ``f``, ``c`` and ``v`` names) and ``mem`` items. The
+reader decodes the instruction, compressed forms included, for its size, sign
+and destination register. The test fails on any of these:
 
 - a line that does not have that form, or an item that does not parse;
 - a load without exactly one read and its register write, or a store without
   exactly one write whose printed width matches its size;
+- an LR or AMO without its read, or an AMO without one read and one write at the
+  same address;
+- an SC with more than one write, or whose result does not match its write;
 - a memory item on any other instruction;
-- a floating-point load or store, an AMO, LR or SC;
+- a floating-point load or store;
 - a commit or an access outside the program's 1 MiB;
 - a PC that commits two different instructions;
 - a trace that never reaches ``0x8000_0000`` or has no memory instruction.
 
-Each load, store and FENCE of the trace becomes one operation of the program, in
-trace order, with Spike's PC, address, size, sign and store data. A FENCE takes
-its predecessor and successor sets from the instruction. Immediates and base
-values are drawn as in the random programs. The image is written into memory
-as setup data before traffic starts.
+Each load, store, FENCE, LR, SC and AMO of the trace becomes one operation of
+the program, in trace order, with Spike's PC, address, size, sign and store
+data. A FENCE takes its predecessor and successor sets from the instruction.
+Immediates and base values are drawn as in the random programs. The image is
+written into memory as setup data before traffic starts.
+
+Spike logs the result of an atomic but not its operands, so the reader tracks
+every integer register from the register writes of the trace, the boot ROM
+included. An LR, SC or AMO takes its address from rs1 (a failed SC logs no
+address) and sends the rs2 value on the store-data port. The operation carries
+the class and ``aux`` fields of the interface specification:
+
+================ ======================= ==========================================
+Instruction      Class                   ``aux``
+================ ======================= ==========================================
+``lr.w/d``       ``LR``                  aq in bit 5, rl in bit 4
+``sc.w/d``       ``SC``                  aq in bit 5, rl in bit 4
+``amo*.w/d``     ``AMO``                 aq, rl, and the ``BSK_AMO_*`` function in
+                                         bits 3 to 0
+``fence``        ``FENCE``               instruction bits 27 to 20
+================ ======================= ==========================================
+
+The reader checks its own tracking against the trace as it goes. The logged
+address of an atomic must equal rs1, the data of an SC must equal rs2, the value
+that an AMO returns must equal the image at that point, and its write must equal
+the AMO function applied to that value and rs2.
+
+Spike runs one hart, so every SC that follows an LR of its address succeeds
+there. The unit may still fail such an SC, because a snoop held for more than
+64 cycles, an eviction of the line or a FAULT request clears the reservation.
+The core model treats these as loop SCs. It opens a checkpoint after each, and
+when the unit fails one it rolls back to that checkpoint and sends the LR and SC
+again, as the program's branch would. A loop that needs more than eight attempts
+fails the test. Every other SC must give exactly Spike's result. Note that Spike
+reserves the address of the LR while the unit reserves its 64-byte line. A
+program must therefore place an SC that is meant to fail right after another SC,
+or on another line than the last LR, where both agree.
 
 Everything else runs as in ``top_random``. Loads issue out of order, wrong paths
 dispatch random operations to the lines that the program stores to and are
@@ -731,16 +830,20 @@ cycle limit is 400,000.
 Spike checks
 ~~~~~~~~~~~~
 
-These run beside every check of the top-level testbench.
+These run beside every check of the top-level testbench. ``tb_top`` calls the
+final checks right after it has read the counters, so a test that does not
+reach them cannot pass.
 
 ================================================ ==================================================
 Check                                            When
 ================================================ ==================================================
-committed value equals Spike's write to ``rd``   as the scoreboard takes the load (a load to
-                                                 ``x0`` has only the scoreboard check)
-every load of the trace commits                  at the final counter read
-memory equals the image with every store of the  at the final counter read, after every line has
-trace applied in order                           been read back from the L1
+committed value equals Spike's write to ``rd``   as the scoreboard takes the load, LR, SC or AMO
+                                                 (one to ``x0`` has only the scoreboard check)
+SC result equals Spike's, except a loop SC that  as the scoreboard takes the SC
+failed and was sent again
+every load, LR, SC and AMO of the trace commits  after the final counter read
+memory equals the image with every store, SC     after the final counter read, once every line
+and AMO of the trace applied in order            has been read back from the L1
 ================================================ ==================================================
 
 Programs
@@ -765,7 +868,23 @@ Test                        Source            Contents                          
 ``top_spike_alias16``       ``alias.c``       aliasing loop over 16 doublewords, seed ``0x16``      9,819
 ``top_spike_alias32``       ``alias.c``       the same over 32 doublewords, seed ``0x3203``         9,835
 ``top_spike_alias64``       ``alias.c``       the same over 64 doublewords, seed ``0x64c7``         9,867
+``top_spike_amo``           ``amo.c``         90 rounds of all nine AMO functions in W and D        2,288
+                                              forms on two lines, with plain, aq, rl and aqrl
+                                              variants, operands of both signs, a store right
+                                              before and loads right after AMOs of one address,
+                                              and an AMO to ``x0``
+``top_spike_lrsc``          ``lrsc.c``        60 rounds of LR/SC add loops in W and D forms with    1,409
+                                              every aq and rl pairing, compare-and-swap loops,
+                                              stores waiting ahead of the loops, an SC with no
+                                              reservation and an SC to another line than its LR
+``top_spike_fence``         ``fence.c``       120 rounds of message passing through a flag line,    3,874
+                                              and stores and loads across twelve kinds of fence
 =========================== ================= ===================================================== ============
+
+The fence program uses ``fence`` with the sets ``w,w``, ``w,r``, ``rw,rw``,
+``w,rw``, ``r,r``, ``r,rw``, ``rw,w``, ``o,i``, ``i,o``, ``iorw,iorw`` and
+``ow,ir``, and ``fence.tso``. Those with W or O before and R after hold the
+younger loads in verification.
 
 The aliasing loop runs 700 rounds. Each round steps a 64-bit LCG and uses its
 bits for the offsets of six stores (``sd``, ``sh``, ``sb``, two ``sw`` and a
@@ -870,11 +989,15 @@ mode writes under core rules 1 to 3     every mode test                         
 SSBD, prediction off and flush          ``top_mode_random``, ``top_split``,         SSBD loads checked and replayed,
                                         ``top_mode_latency``                        predictions checked off
 DSC off and SPLIT rollbacks             ``top_dsc_off_random``, ``top_split``       SPLIT requests
-SSBF resize or hash during replay with  ``top_ssbf_resize_replay``                  changes during replay, with 8 or
-a full store buffer                                                                 more stores to drain
+SSBF resize or hash during replay with  ``top_ssbf_resize_replay``                  changes during replay with 8
+a full store buffer                                                                 or more store lines to drain
 way disable during replay with a full   ``top_way_disable_replay``                  as above, way flushes
 store buffer
 way disable of dirty ways               ``top_way_dirty``                           lines written back per set
+way disable of a reserved line          ``top_way_resv``                            SCs failed after a way flush,
+                                                                                    SCs that kept their reservation
+mode writes under ``FLUSH_BUSY``        ``top_way_overlap``                         writes under ``FLUSH_BUSY``
+SSBD without an MSHR                    ``top_ssbd_miss``                           probe line requests checked
 MSHR cap                                ``top_mshr_cap``                            cycles under a cap, most open
 design review R7: change latency with   ``top_mode_latency``                        changes with a full store
 a full store buffer, an outstanding                                                 buffer, with a miss, polled
@@ -908,10 +1031,8 @@ tests themselves.
 Not covered yet
 ---------------
 
-``top_way_dirty`` holds no reserved LR line while its ways are disabled. No
-misaligned atomic, no atomic outside cacheable memory and no SC answered with
-Error is generated yet. The Spike programs contain no AMO, LR or SC, and the
-trace reader rejects them.
+No misaligned atomic, no atomic outside cacheable memory and no SC answered with
+Error is generated yet.
 
 The walker model reads the page tables when it replies, so a walk that started
 before an SFENCE.VMA always returns the new PTE. ``top_sfence_walk`` therefore

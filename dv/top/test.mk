@@ -200,7 +200,15 @@ top_dsc_off_random_TOP := tb_top
 top_dsc_off_random_FILES := $(TOP_TB_FILES)
 top_dsc_off_random_DEFINES :=
 top_dsc_off_random_BUILD := top_tb
-top_dsc_off_random_PLUSARGS := +test=dsc_off_random +seed=61 $(TOP_AGENT_ARGS)
+top_dsc_off_random_PLUSARGS := +test=dsc_off_random +seed=61 +no_split_timing $(TOP_AGENT_ARGS)
+
+# The same program with the SPLIT request timing checked
+TOP_TESTS += top_dsc_off_timing
+top_dsc_off_timing_TOP := tb_top
+top_dsc_off_timing_FILES := $(TOP_TB_FILES)
+top_dsc_off_timing_DEFINES :=
+top_dsc_off_timing_BUILD := top_tb
+top_dsc_off_timing_PLUSARGS := +test=dsc_off_random +seed=61 $(TOP_AGENT_ARGS)
 
 TOP_TESTS += top_split
 top_split_TOP := tb_top
@@ -251,6 +259,27 @@ top_counters_DEFINES :=
 top_counters_BUILD := top_tb
 top_counters_PLUSARGS := +test=counters +seed=68 $(TOP_AGENT_ARGS)
 
+TOP_TESTS += top_way_resv
+top_way_resv_TOP := tb_top
+top_way_resv_FILES := $(TOP_TB_FILES)
+top_way_resv_DEFINES :=
+top_way_resv_BUILD := top_tb
+top_way_resv_PLUSARGS := +test=way_resv +seed=69 $(TOP_L2_ARGS)
+
+TOP_TESTS += top_way_overlap
+top_way_overlap_TOP := tb_top
+top_way_overlap_FILES := $(TOP_TB_FILES)
+top_way_overlap_DEFINES :=
+top_way_overlap_BUILD := top_tb
+top_way_overlap_PLUSARGS := +test=way_overlap +seed=70 $(TOP_L2_ARGS)
+
+TOP_TESTS += top_ssbd_miss
+top_ssbd_miss_TOP := tb_top
+top_ssbd_miss_FILES := $(TOP_TB_FILES)
+top_ssbd_miss_DEFINES :=
+top_ssbd_miss_BUILD := top_tb
+top_ssbd_miss_PLUSARGS := +test=ssbd_miss +seed=71 $(TOP_L2_ARGS)
+
 # Atomics, ordering and uncached loads
 # The SFENCE.VMA test serves every walk late, so that a walk is in flight when
 # the flush lands.
@@ -293,6 +322,12 @@ top_spike_alias32_SOURCE := alias.c -DGRANULES=32 -DSEED=0x3203
 top_spike_alias32_SEED := 65
 top_spike_alias64_SOURCE := alias.c -DGRANULES=64 -DSEED=0x64c7
 top_spike_alias64_SEED := 66
+top_spike_amo_SOURCE := amo.c
+top_spike_amo_SEED := 67
+top_spike_lrsc_SOURCE := lrsc.c
+top_spike_lrsc_SEED := 68
+top_spike_fence_SOURCE := fence.c
+top_spike_fence_SEED := 69
 
 define spike_test
 TOP_TESTS += top_spike_$(1)
@@ -300,7 +335,7 @@ top_spike_$(1)_TOP := tb_top
 top_spike_$(1)_FILES := $$(TOP_TB_FILES)
 top_spike_$(1)_DEFINES :=
 top_spike_$(1)_BUILD := top_tb
-top_spike_$(1)_PLUSARGS := +test=random +seed=$$(top_spike_$(1)_SEED) \
+top_spike_$(1)_PLUSARGS := +test=spike +seed=$$(top_spike_$(1)_SEED) \
   +spike=build/spike/top_spike_$(1) $(2) $$(TOP_SPIKE_ARGS)
 .PHONY: spike-$(1)
 run-top_spike_$(1): spike-$(1)
@@ -314,6 +349,9 @@ $(eval $(call spike_test,recursion,))
 $(eval $(call spike_test,alias16,+spike_measure))
 $(eval $(call spike_test,alias32,+spike_measure))
 $(eval $(call spike_test,alias64,+spike_measure))
+$(eval $(call spike_test,amo,))
+$(eval $(call spike_test,lrsc,))
+$(eval $(call spike_test,fence,))
 
 # Drain and fill throughput
 TOP_TESTS += top_stream_store
