@@ -338,6 +338,18 @@ module tb_top;
           knobs.max_cycles,
           core.loads_committed
       );
+    if (!core.in_reset && cycle_count - core.last_progress > 20000) begin
+      // Show the oldest operations that have not committed
+      int shown = 0;
+      foreach (core.window[i]) begin
+        if (shown < 4 && !core.window[i].committed && !core.window[i].wrong_path) begin
+          $display("[tb] waiting: %s", core.window[i].describe());
+          shown++;
+        end
+      end
+      $display("[tb] ssn_verify %h ssn_complete %h performed %0b", core_if.m_cmt_ssn_verify,
+               core_if.m_cmt_ssn_complete, core_if.m_cmt_performed);
+    end
     if (!core.in_reset && cycle_count - core.last_progress > 20000)
       $fatal(
           1,
