@@ -347,6 +347,12 @@ module tb_top;
           shown++;
         end
       end
+      foreach (core.window[i]) begin
+        if (core.window[i].lq_ptr == core.lq_commit)
+          $display("[tb] at lq_commit: %s committed %0b silent %0b wrong path %0b",
+                   core.window[i].describe(), core.window[i].committed, core.window[i].silent,
+                   core.window[i].wrong_path);
+      end
       $display("[tb] ssn_verify %h ssn_complete %h performed %0b", core_if.m_cmt_ssn_verify,
                core_if.m_cmt_ssn_complete, core_if.m_cmt_performed);
     end
