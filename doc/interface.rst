@@ -426,7 +426,8 @@ final result only if no such rollback came before the result's cycle. When a
 rollback comes after that cycle but before the commit, the core receives the
 same value twice, first on the load-result port and then on the replay port.
 ``lq_commit`` passes a silent operation only in a cycle after the replay port
-has sent its value, so the core holds the value before the commit.
+has sent its value, so the core holds the value before the commit. A silent
+SFENCE.VMA has no replay value and commits once its flush is done.
 
 A silent SFENCE.VMA raises no REFETCH request, because every younger operation
 has been dispatched again after the flush. A FAULT request for a silent

@@ -220,7 +220,8 @@ module bsk_atomics (
   // A silent operation commits after the replay port has sent its value, so the
   // core holds the value before lq_commit passes it. It faults once it is back
   // in a checkpoint.
-  wire silent_ready = error_reg ? redispatched_reg : replayed_reg;
+  // A silent SFENCE.VMA has no replay value to wait for
+  wire silent_ready = error_reg ? redispatched_reg : (replayed_reg || is_sfence);
   wire finish_ok = (state_reg == AT_FINISH) && !rb_valid && (!silent_reg || silent_ready);
   wire finish_error = finish_ok && error_reg;
   wire finish_commit = finish_ok && !error_reg;

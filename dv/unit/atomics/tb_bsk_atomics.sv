@@ -602,7 +602,8 @@ module tb_bsk_atomics;
           repeat ($urandom_range(6)) @(negedge clk);
           redispatch(op, new_ckpt, cur_ptr);
           // Send the value on the replay port once the LQ holds it
-          if (!expect_error) begin
+          // SFENCE.VMA has no value, so nothing is replayed for it.
+          if (!expect_error && op.op != `BSK_OP_SFENCE) begin
             while (writes == writes_before) @(negedge clk);
             repeat ($urandom_range(3) + 1) @(negedge clk);
             if (commit) fail("silent operation committed before the replay port could send it");
@@ -638,7 +639,7 @@ module tb_bsk_atomics;
     if (result_report != (mode != 2 || result_cycle <= rollback_cycle))
       fail("result reported to the core after the rollback");
 
-    if (mode == 2 && !expect_error && !replay_sent)
+    if (mode == 2 && !expect_error && op.op != `BSK_OP_SFENCE && !replay_sent)
       fail($sformatf("silent operation committed before its replay value, silent %0b replayed %0b",
                      u_dut.silent_reg, u_dut.replayed_reg));
     if (expect_error) begin
