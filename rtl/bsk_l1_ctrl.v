@@ -1,4 +1,4 @@
-// L1 control pipe and fill engine
+// L1 control pipe
 
 `include "bsk_defines.vh"
 
@@ -12,7 +12,7 @@ module bsk_l1_ctrl (
     output wire                     s_fl_ready,
     input  wire [`BSK_L1_SET_W-1:0] s_fl_set,
     input  wire [`BSK_L1_WAY_W-1:0] s_fl_way,
-    output reg                      m_fl_done_valid,
+    output wire                     m_fl_done_valid,
 
     // Tag write to every copy
     output reg                      tag_wr_en,
@@ -81,9 +81,9 @@ module bsk_l1_ctrl (
     output reg                      fill_done,
     output wire                     fill_defer,
     output wire [  `BSK_MSHR_W-1:0] fill_done_id,
-    output reg                      fill_rd_en,
+    output wire                     fill_rd_en,
     output wire [  `BSK_MSHR_W-1:0] fill_rd_id,
-    output reg                      fill_rd_beat,
+    output wire                     fill_rd_beat,
     input  wire [  `BSK_BEAT_W-1:0] fill_rd_data,
 
     // Writeback buffer
@@ -95,11 +95,11 @@ module bsk_l1_ctrl (
 
     // Whole-line bank access
     output wire                               drain_urgent,
-    output reg                                maint_valid,
-    output reg                                maint_write,
-    output reg  [                        1:0] maint_copy,
-    output reg  [          `BSK_L1_BANKS-1:0] maint_banks,
-    output reg  [     `BSK_L1_WORD_IDX_W-1:0] maint_addr,
+    output wire                               maint_valid,
+    output wire                               maint_write,
+    output wire [                        1:0] maint_copy,
+    output wire [          `BSK_L1_BANKS-1:0] maint_banks,
+    output wire [     `BSK_L1_WORD_IDX_W-1:0] maint_addr,
     output wire [            `BSK_BEAT_W-1:0] maint_wdata,
     input  wire [`BSK_L1_BANKS*`BSK_XLEN-1:0] copy0_rdata,
     input  wire [`BSK_L1_BANKS*`BSK_XLEN-1:0] copy1_rdata
@@ -134,18 +134,6 @@ module bsk_l1_ctrl (
   // waited as long
   localparam [1:0] WAIT_LIMIT = 2'd3;
 
-  // Fill engine states
-  localparam FILL_IDLE = 4'd0;
-  localparam FILL_VICTIM = 4'd1;
-  localparam FILL_VREAD = 4'd2;
-  localparam FILL_VCAPTURE = 4'd3;
-  localparam FILL_WRITE0 = 4'd5;
-  localparam FILL_WRITE1 = 4'd6;
-  localparam FILL_INSTALL = 4'd7;
-  localparam FILL_UPGRADE = 4'd8;
-  localparam FILL_FLUSH_TAG = 4'd9;
-  localparam FILL_FLUSH_EVICT = 4'd10;
-
   // State flops
   reg [`BSK_L1_SETS*WAYS*MW-1:0] state_reg;
   reg [`BSK_L1_SETS*PLRU_W-1:0] plru_reg;
@@ -159,19 +147,20 @@ module bsk_l1_ctrl (
   reg [9:0] wait_count_reg;
 
   // Fill engine
-  reg [3:0] fill_state_reg;
-  reg [`BSK_MSHR_W-1:0] fill_id_reg;
-  reg [LW-1:0] fill_line_reg;
-  reg [`BSK_GRANT_W-1:0] fill_grant_reg;
-  reg [WW-1:0] fill_way_reg;
-  reg flush_mode_reg;
-  reg flush_turn_reg;
-
-  // Way flush request
-  reg flush_pending_reg;
-  reg [SW-1:0] flush_set_reg;
-  reg [WW-1:0] flush_way_reg;
-  reg [TW-1:0] flush_tag_reg;
+  wire fill_op_req;
+  wire [1:0] fill_op;
+  wire fill_take_victim;
+  wire flush_req;
+  wire [`BSK_MSHR_W-1:0] held_id;
+  wire [LW-1:0] held_line;
+  wire [`BSK_GRANT_W-1:0] held_grant;
+  wire [WW-1:0] held_way;
+  wire flush_pending;
+  wire [SW-1:0] flush_set;
+  wire [WW-1:0] flush_way;
+  wire [TW-1:0] flush_tag;
+  wire flush_tag_pass;
+  wire flush_evict_pass;
 
   // Snoop line read
   reg snoop_read_reg;
@@ -179,25 +168,11 @@ module bsk_l1_ctrl (
 
   assign line_state = state_reg;
 
-  // Let the fill use the banks unless a snoop read is due
-  wire fill_vread_go = (fill_state_reg == FILL_VREAD) && !snoop_read_reg;
-  wire fill_write_go = ((fill_state_reg == FILL_WRITE0) || (fill_state_reg == FILL_WRITE1)) &&
-      !snoop_read_reg;
-
   // Arbitrate the control pipe
   // No lookup starts beside an install, because the tag RAM would return the
-  // tags from before the install. The install lookup itself starts with the
-  // last data write, which lands before the install acts in the next cycle.
-  // A fill starts its victim lookup in the cycle it is taken.
-  wire fill_last_write = (fill_state_reg == FILL_WRITE1) && fill_write_go;
-  wire fill_take_victim = fill_take && !fill_upgrade;
-  wire fill_op_req = (fill_state_reg == FILL_VICTIM) || (fill_state_reg == FILL_INSTALL) ||
-      (fill_state_reg == FILL_UPGRADE) || fill_last_write || fill_take_victim;
-  wire [1:0] fill_op = ((fill_state_reg == FILL_VICTIM) || fill_take_victim) ? OP_VICTIM :
-      (fill_state_reg == FILL_UPGRADE) ? OP_UPGRADE : OP_INSTALL;
+  // tags from before the install.
   wire c2_live = c2_valid_reg && rst_n;
   wire c2_install = c2_live && (c2_src_reg == SRC_FILL) && (c2_op_reg == OP_INSTALL);
-  wire flush_req = (fill_state_reg == FILL_FLUSH_TAG) || (fill_state_reg == FILL_FLUSH_EVICT);
   wire [4:0] requests = {flush_req, lane_req[1], lane_req[0], snoop_req, fill_op_req};
   reg [4:0] waited;
   reg [4:0] eligible;
@@ -238,12 +213,12 @@ module bsk_l1_ctrl (
       end
     end
     case (c1_src)
-      SRC_FILL:  c1_line = fill_take_victim ? fill_line : fill_line_reg;
+      SRC_FILL:  c1_line = fill_take_victim ? fill_line : held_line;
       SRC_SNOOP: c1_line = snoop_line;
       SRC_LANE0: c1_line = lane_line[0+:LW];
       SRC_LANE1: c1_line = lane_line[LW+:LW];
-      SRC_FLUSH: c1_line = {flush_tag_reg, flush_set_reg};
-      default:   c1_line = fill_line_reg;
+      SRC_FLUSH: c1_line = {flush_tag, flush_set};
+      default:   c1_line = held_line;
     endcase
   end
 
@@ -289,33 +264,19 @@ module bsk_l1_ctrl (
   wire [MW-1:0] hit_state = state_reg[{c2_set, hit_way}*MW+:MW];
 
   // Choose a victim
-  // An all-zero way enable is taken as all ways, so a fill never waits for good.
-  wire [WAYS-1:0] enabled_ways = (mode_way_en == {WAYS{1'b0}}) ? {WAYS{1'b1}} : mode_way_en;
-  wire [WAYS-1:0] candidates = enabled_ways & ~way_locked & ~pin_ways;
-  wire [WAYS-1:0] invalid_candidates = candidates & ~way_valid;
-  wire [PLRU_W-1:0] set_plru = plru_reg[c2_set*PLRU_W+:PLRU_W];
-
-  // Walk the tree, turning away from halves with no candidate
-  wire [1:0] quarter_any = {|candidates[7:4], |candidates[3:0]};
-  wire plru_level0 = set_plru[0] ? quarter_any[1] : !quarter_any[0];
-  wire [3:0] half = plru_level0 ? candidates[7:4] : candidates[3:0];
-  wire plru_level1 = set_plru[1+plru_level0] ? (|half[3:2]) : !(|half[1:0]);
-  wire [1:0] pair = plru_level1 ? half[3:2] : half[1:0];
-  wire plru_level2 = set_plru[3+{plru_level0, plru_level1}] ? pair[1] : !pair[0];
-  wire [WW-1:0] plru_way = {plru_level0, plru_level1, plru_level2};
-  reg [WW-1:0] victim_way;
-  always @* begin : p_victim
-    integer w;
-    victim_way = plru_way;
-    for (w = WAYS - 1; w >= 0; w = w - 1) begin
-      if (invalid_candidates[w]) begin
-        victim_way = w[WW-1:0];
-      end
-    end
-    if (c2_hit) begin
-      victim_way = hit_way;
-    end
-  end
+  wire no_candidate;
+  wire [WW-1:0] victim_way;
+  bsk_l1_victim u_victim (
+      .mode_way_en (mode_way_en),
+      .way_valid   (way_valid),
+      .way_locked  (way_locked),
+      .pin_ways    (pin_ways),
+      .set_plru    (plru_reg[c2_set*PLRU_W+:PLRU_W]),
+      .c2_hit      (c2_hit),
+      .hit_way     (hit_way),
+      .no_candidate(no_candidate),
+      .victim_way  (victim_way)
+  );
   wire [MW-1:0] victim_state = state_reg[{c2_set, victim_way}*MW+:MW];
   wire victim_valid = victim_state != `BSK_MESI_I;
   wire victim_dirty = victim_state == `BSK_MESI_M;
@@ -326,28 +287,17 @@ module bsk_l1_ctrl (
   wire c2_lane = c2_live && ((c2_src_reg == SRC_LANE0) || (c2_src_reg == SRC_LANE1));
   wire c2_victim = c2_fill && (c2_op_reg == OP_VICTIM);
   wire c2_upgrade = c2_fill && (c2_op_reg == OP_UPGRADE);
-  wire victim_retry = c2_victim && !c2_hit &&
-      ((candidates == {WAYS{1'b0}}) || (victim_dirty && wbb_full));
+  wire victim_retry = c2_victim && !c2_hit && (no_candidate || (victim_dirty && wbb_full));
   wire victim_ok = c2_victim && !victim_retry;
   wire snoop_blocked = (c2_hit && way_locked[hit_way]) || (query_hit && query_pending);
   wire lane_owned = c2_hit && ((hit_state == `BSK_MESI_E) || (hit_state == `BSK_MESI_M));
 
-  // Share the fill engine with way flushes
-  // A waiting flush takes the engine after each fill, so that a steady stream
-  // of fills can delay it by one fill at most.
-  wire flush_start = (fill_state_reg == FILL_IDLE) && flush_pending_reg &&
-      (flush_turn_reg || !fill_valid);
-
   // Decode the way flush passes
-  // The first pass reads the way's tag. The second looks the whole line up, so
-  // that the MSHR query finds an outstanding upgrade, and evicts it.
   wire c2_flush = c2_live && (c2_src_reg == SRC_FLUSH);
-  wire flush_tag_pass = c2_flush && (fill_state_reg == FILL_FLUSH_TAG);
-  wire flush_evict_pass = c2_flush && (fill_state_reg == FILL_FLUSH_EVICT);
-  wire flush_empty = flush_tag_pass && !way_valid[flush_way_reg];
-  wire flush_same = c2_hit && (hit_way == flush_way_reg);
+  wire flush_empty = flush_tag_pass && !way_valid[flush_way];
+  wire flush_same = c2_hit && (hit_way == flush_way);
   wire flush_retry = flush_evict_pass && flush_same &&
-      (way_locked[flush_way_reg] || query_hit || (victim_dirty && wbb_full));
+      (way_locked[flush_way] || query_hit || (victim_dirty && wbb_full));
   wire flush_ok = flush_evict_pass && flush_same && !flush_retry;
 
   assign query_line = c2_line_reg;
@@ -355,14 +305,14 @@ module bsk_l1_ctrl (
   assign lane_alloc_upgrade = c2_hit;
   assign lane_alloc_way = hit_way;
   assign pin_set = c2_set;
-  assign pin_skip_id = fill_id_reg;
+  assign pin_skip_id = held_id;
 
   // Find lanes that wait on the filling MSHR
   wire [1:0] lane_wait_match = {
-    lane_waiting[1] && (lane_wait_id[`BSK_MSHR_W+:`BSK_MSHR_W] == fill_id_reg),
-    lane_waiting[0] && (lane_wait_id[0+:`BSK_MSHR_W] == fill_id_reg)
+    lane_waiting[1] && (lane_wait_id[`BSK_MSHR_W+:`BSK_MSHR_W] == held_id),
+    lane_waiting[0] && (lane_wait_id[0+:`BSK_MSHR_W] == held_id)
   };
-  assign install_way = fill_way_reg;
+  assign install_way = held_way;
 
   // Act on the stage-2 operation
   reg state_we;
@@ -377,7 +327,7 @@ module bsk_l1_ctrl (
     state_way = hit_way;
     state_value = `BSK_MESI_I;
     plru_touch = 1'b0;
-    plru_touch_way = fill_way_reg;
+    plru_touch_way = held_way;
     change_valid = 1'b0;
     m_ev_valid = 1'b0;
     m_ev_line = c2_line_reg;
@@ -433,7 +383,7 @@ module bsk_l1_ctrl (
     // Way flush eviction
     if (flush_ok) begin
       state_we = 1'b1;
-      state_way = flush_way_reg;
+      state_way = flush_way;
       state_value = `BSK_MESI_I;
       change_valid = 1'b1;
       m_ev_valid = 1'b1;
@@ -448,11 +398,11 @@ module bsk_l1_ctrl (
       fill_done = 1'b1;
       tag_wr_en = 1'b1;
       state_we = 1'b1;
-      state_way = fill_way_reg;
-      state_value = (fill_grant_reg == 2'd0) ? `BSK_MESI_S : fill_grant_reg;
+      state_way = held_way;
+      state_value = (held_grant == 2'd0) ? `BSK_MESI_S : held_grant;
       change_valid = 1'b1;
       plru_touch = 1'b1;
-      if ((fill_grant_reg == `BSK_GRANT_E) || (fill_grant_reg == `BSK_GRANT_M)) begin
+      if ((held_grant == `BSK_GRANT_E) || (held_grant == `BSK_GRANT_M)) begin
         install_grant = lane_wait_match;
         if (|lane_wait_match) begin
           state_value = `BSK_MESI_M;
@@ -464,9 +414,8 @@ module bsk_l1_ctrl (
     if (c2_upgrade) begin
       fill_step = 1'b1;
       fill_done = 1'b1;
-      state_way = fill_way_reg;
-      if (way_match[fill_way_reg] &&
-          (state_reg[{c2_set, fill_way_reg}*MW+:MW] == `BSK_MESI_S)) begin
+      state_way = held_way;
+      if (way_match[held_way] && (state_reg[{c2_set, held_way}*MW+:MW] == `BSK_MESI_S)) begin
         state_we = 1'b1;
         state_value = (|lane_wait_match) ? `BSK_MESI_M : `BSK_MESI_E;
         install_grant = lane_wait_match;
@@ -477,7 +426,7 @@ module bsk_l1_ctrl (
   assign change_set = c2_set;
   assign change_way = state_way;
   assign tag_wr_set = c2_set;
-  assign tag_wr_way = fill_way_reg;
+  assign tag_wr_way = held_way;
   assign tag_wr_tag = c2_tag;
   assign wbb_alloc_line = {c2_tags[victim_way*TW+:TW], c2_set};
   assign snoop_hit = c2_hit;
@@ -489,51 +438,66 @@ module bsk_l1_ctrl (
   assign lane_res_way = hit_way;
   assign lane_res_id = query_hit ? query_id : lane_alloc_id;
 
-  // Grant whole-line bank access
-  // A snoop read goes first, in the cycle after its lookup, so that no fill
-  // can overwrite the way before the data is out.
-  wire [`BSK_L1_WORD_IDX_W-1:0] fill_addr = {fill_line_reg[SW-1:0], fill_way_reg};
-  always @* begin
-    maint_valid  = 1'b0;
-    maint_write  = 1'b0;
-    maint_copy   = 2'b00;
-    maint_banks  = {`BSK_L1_BANKS{1'b0}};
-    maint_addr   = fill_addr;
-    fill_rd_en   = 1'b0;
-    fill_rd_beat = 1'b0;
-    if (snoop_read_reg) begin
-      maint_valid = 1'b1;
-      maint_copy  = 2'b10;
-      maint_banks = {`BSK_L1_BANKS{1'b1}};
-      maint_addr  = snoop_addr_reg;
-    end else if (fill_vread_go) begin
-      maint_valid = 1'b1;
-      maint_copy  = 2'b01;
-      maint_banks = {`BSK_L1_BANKS{1'b1}};
-    end else if (fill_write_go) begin
-      maint_valid = 1'b1;
-      maint_write = 1'b1;
-      maint_copy  = 2'b11;
-      maint_banks = (fill_state_reg == FILL_WRITE0) ? 8'h0F : 8'hF0;
-    end
-
-    // Read beat 0 as the fill is taken, it stays on the read port until beat 1
-    if (fill_take) begin
-      fill_rd_en = 1'b1;
-    end
-    if ((fill_state_reg == FILL_WRITE0) && fill_write_go) begin
-      fill_rd_en   = 1'b1;
-      fill_rd_beat = 1'b1;
-    end
-  end
   assign maint_wdata = fill_rd_data;
   assign snoop_data = copy1_rdata;
   assign wbb_data = copy0_rdata;
-  assign wbb_data_valid = fill_state_reg == FILL_VCAPTURE;
-  assign fill_rd_id = fill_take ? fill_id : fill_id_reg;
-  assign fill_done_id = fill_id_reg;
-  assign fill_take = (fill_state_reg == FILL_IDLE) && fill_valid && rst_n && !flush_start;
   assign fill_defer = victim_retry;
+
+  // Fill engine and way flushes
+  bsk_l1_fill u_fill (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_fl_valid       (s_fl_valid),
+      .s_fl_ready       (s_fl_ready),
+      .s_fl_set         (s_fl_set),
+      .s_fl_way         (s_fl_way),
+      .m_fl_done_valid  (m_fl_done_valid),
+      .fill_valid       (fill_valid),
+      .fill_id          (fill_id),
+      .fill_line        (fill_line),
+      .fill_upgrade     (fill_upgrade),
+      .fill_state       (fill_state),
+      .fill_way         (fill_way),
+      .fill_take        (fill_take),
+      .fill_done_id     (fill_done_id),
+      .fill_rd_en       (fill_rd_en),
+      .fill_rd_id       (fill_rd_id),
+      .fill_rd_beat     (fill_rd_beat),
+      .fill_op_req      (fill_op_req),
+      .fill_op          (fill_op),
+      .fill_take_victim (fill_take_victim),
+      .flush_req        (flush_req),
+      .fill_id_reg      (held_id),
+      .fill_line_reg    (held_line),
+      .fill_grant_reg   (held_grant),
+      .fill_way_reg     (held_way),
+      .flush_pending_reg(flush_pending),
+      .flush_set_reg    (flush_set),
+      .flush_way_reg    (flush_way),
+      .flush_tag_reg    (flush_tag),
+      .flush_tag_pass   (flush_tag_pass),
+      .flush_evict_pass (flush_evict_pass),
+      .c2_flush         (c2_flush),
+      .c2_line          (c2_line_reg),
+      .c2_tags          (c2_tags),
+      .c2_hit           (c2_hit),
+      .victim_ok        (victim_ok),
+      .victim_retry     (victim_retry),
+      .victim_dirty     (victim_dirty),
+      .victim_way       (victim_way),
+      .flush_empty      (flush_empty),
+      .flush_ok         (flush_ok),
+      .flush_retry      (flush_retry),
+      .fill_step        (fill_step),
+      .snoop_read       (snoop_read_reg),
+      .snoop_addr       (snoop_addr_reg),
+      .maint_valid      (maint_valid),
+      .maint_write      (maint_write),
+      .maint_copy       (maint_copy),
+      .maint_banks      (maint_banks),
+      .maint_addr       (maint_addr),
+      .wbb_data_valid   (wbb_data_valid)
+  );
 
   // Ask the banks for the drain while a snoop or a fill waits on it
   reg snoop_lock_wait_reg;
@@ -557,131 +521,12 @@ module bsk_l1_ctrl (
       end
       if (flush_retry) begin
         flush_wait_reg <= 1'b1;
-      end else if (flush_ok || !flush_pending_reg) begin
+      end else if (flush_ok || !flush_pending) begin
         flush_wait_reg <= 1'b0;
       end
     end
   end
   assign drain_urgent = snoop_lock_wait_reg || victim_wait_reg || flush_wait_reg;
-
-  // Step the fill engine
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fill_state_reg <= FILL_IDLE;
-    end else begin
-      case (fill_state_reg)
-        FILL_IDLE: begin
-          if (fill_take) begin
-            fill_state_reg <= fill_upgrade ? FILL_UPGRADE : FILL_VICTIM;
-          end else if (flush_start) begin
-            fill_state_reg <= FILL_FLUSH_TAG;
-          end
-        end
-        FILL_VICTIM: begin
-          if (victim_ok) begin
-            fill_state_reg <= (victim_dirty && !c2_hit) ? FILL_VREAD : FILL_WRITE0;
-          end else if (victim_retry) begin
-            fill_state_reg <= FILL_IDLE;
-          end
-        end
-        FILL_VREAD: begin
-          if (fill_vread_go) begin
-            fill_state_reg <= FILL_VCAPTURE;
-          end
-        end
-        FILL_VCAPTURE: begin
-          fill_state_reg <= flush_mode_reg ? FILL_IDLE : FILL_WRITE0;
-        end
-        FILL_WRITE0: begin
-          if (fill_write_go) begin
-            fill_state_reg <= FILL_WRITE1;
-          end
-        end
-        FILL_WRITE1: begin
-          if (fill_write_go) begin
-            fill_state_reg <= FILL_INSTALL;
-          end
-        end
-        FILL_FLUSH_TAG: begin
-          if (flush_empty) begin
-            fill_state_reg <= FILL_IDLE;
-          end else if (flush_tag_pass) begin
-            fill_state_reg <= FILL_FLUSH_EVICT;
-          end
-        end
-        FILL_FLUSH_EVICT: begin
-          if (flush_ok) begin
-            fill_state_reg <= victim_dirty ? FILL_VREAD : FILL_IDLE;
-          end else if (flush_retry) begin
-            fill_state_reg <= FILL_IDLE;
-          end else if (flush_evict_pass) begin
-            fill_state_reg <= FILL_FLUSH_TAG;
-          end
-        end
-        default: begin
-          if (fill_step) begin
-            fill_state_reg <= FILL_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fill_take) begin
-      fill_id_reg <= fill_id;
-      fill_line_reg <= fill_line;
-      fill_grant_reg <= fill_state;
-      fill_way_reg <= fill_way;
-    end
-    if (victim_ok) begin
-      fill_way_reg <= victim_way;
-    end
-    if (flush_ok) begin
-      fill_line_reg <= c2_line_reg;
-      fill_way_reg  <= flush_way_reg;
-    end
-    if (s_fl_valid && s_fl_ready) begin
-      flush_set_reg <= s_fl_set;
-      flush_way_reg <= s_fl_way;
-    end
-    if (flush_tag_pass) begin
-      flush_tag_reg <= c2_tags[flush_way_reg*TW+:TW];
-    end
-  end
-
-  // Finish way flushes
-  // A clean or empty way is done in its lookup cycle, and a dirty one once its
-  // data has been captured for the writeback buffer.
-  always @* begin
-    m_fl_done_valid = flush_empty || (flush_ok && !victim_dirty) ||
-        ((fill_state_reg == FILL_VCAPTURE) && flush_mode_reg);
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      flush_pending_reg <= 1'b0;
-      flush_mode_reg <= 1'b0;
-      flush_turn_reg <= 1'b0;
-    end else begin
-      if (fill_take) begin
-        flush_turn_reg <= 1'b1;
-      end else if (flush_start) begin
-        flush_turn_reg <= 1'b0;
-      end
-      if (s_fl_valid && s_fl_ready) begin
-        flush_pending_reg <= 1'b1;
-      end else if (m_fl_done_valid) begin
-        flush_pending_reg <= 1'b0;
-      end
-      if (fill_take) begin
-        flush_mode_reg <= 1'b0;
-      end else if (flush_ok) begin
-        flush_mode_reg <= 1'b1;
-      end
-    end
-  end
-  assign s_fl_ready = !flush_pending_reg && rst_n;
 
   // Advance the control pipe
   always @(posedge clk) begin

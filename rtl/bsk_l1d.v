@@ -248,15 +248,7 @@ module bsk_l1d (
   wire [2*XW-1:0] bank_rd_data;
 
   // Atomic engine
-  wire at_lane_active;
   wire at_lane_locked;
-  wire at_lane_req_valid;
-  wire [LW-1:0] at_lane_req_line;
-  wire at_lane_wr_valid;
-  wire [BKW-1:0] at_lane_wr_bank;
-  wire [XW-1:0] at_lane_wr_data;
-  wire [7:0] at_lane_wr_mask;
-  wire at_lane_release;
   wire at_rd_req;
   wire [BKW-1:0] at_rd_bank;
   wire [AW-1:0] at_rd_addr;
@@ -271,10 +263,6 @@ module bsk_l1d (
   wire at_ucl_done_error;
   wire resv_hold;
   wire [LW-1:0] resv_line;
-  wire [1:0] lane0_grant_valid;
-  wire [1:0] lane0_grant_error;
-  wire [2*WW-1:0] lane0_grant_way;
-  wire [1:0] lane0_wr_ready;
 
   // Load tag lookup
   bsk_l1_lookup u_lookup (
@@ -569,128 +557,81 @@ module bsk_l1d (
       .resv_line       (resv_line)
   );
 
-  // Atomic engine on drain lane 0
-  // Atomics are performed only once every older store has completed, so the
-  // store buffer has nothing to drain while the engine holds the lane.
-  wire lane0_idle = !s_dr_req_valid[0] && !lane_req[0] && !lane_waiting[0] && !lock_valid[0] &&
-      !lane0_grant_valid[0];
-  bsk_l1_atomic u_atomic (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .s_at_valid         (s_at_valid),
-      .s_at_ready         (s_at_ready),
-      .s_at_kind          (s_at_kind),
-      .s_at_func          (s_at_func),
-      .s_at_addr          (s_at_addr),
-      .s_at_size          (s_at_size),
-      .s_at_data          (s_at_data),
-      .m_at_done_valid    (m_at_done_valid),
-      .m_at_done_data     (m_at_done_data),
-      .m_at_done_error    (m_at_done_error),
-      .s_resv_set         (s_resv_set),
-      .s_resv_line        (s_resv_line),
-      .s_resv_clear       (s_resv_clear),
-      .resv_hold          (resv_hold),
-      .resv_line          (resv_line),
-      .ev_valid           (m_ev_valid),
-      .ev_line            (m_ev_line),
-      .snoop_ack          (snoop_ack),
-      .snoop_line         (snoop_line),
-      .lane_idle          (lane0_idle),
-      .lane_active        (at_lane_active),
-      .lane_req_valid     (at_lane_req_valid),
-      .lane_req_line      (at_lane_req_line),
-      .lane_lookup_valid  (lane_res_valid[0]),
-      .lane_lookup_present(snoop_hit),
-      .lane_grant_valid   (lane0_grant_valid[0]),
-      .lane_grant_way     (lane0_grant_way[0+:WW]),
-      .lane_grant_error   (lane0_grant_error[0]),
-      .lane_wr_valid      (at_lane_wr_valid),
-      .lane_wr_bank       (at_lane_wr_bank),
-      .lane_wr_data       (at_lane_wr_data),
-      .lane_wr_mask       (at_lane_wr_mask),
-      .lane_wr_ready      (lane0_wr_ready[0]),
-      .lane_release       (at_lane_release),
-      .lane_locked        (at_lane_locked),
-      .rd_req             (at_rd_req),
-      .rd_bank            (at_rd_bank),
-      .rd_addr            (at_rd_addr),
-      .rd_grant           (at_rd_grant),
-      .rd_data            (at_rd_data),
-      .ucl_valid          (at_ucl_valid),
-      .ucl_ready          (at_ucl_ready),
-      .ucl_addr           (at_ucl_addr),
-      .ucl_size           (at_ucl_size),
-      .ucl_done_valid     (at_ucl_done_valid),
-      .ucl_done_data      (at_ucl_done_data),
-      .ucl_done_error     (at_ucl_done_error)
-  );
-
-  // Hand lane 0 to the engine while it is active
-  wire [1:0] dr_req_valid = {
-    s_dr_req_valid[1], at_lane_active ? at_lane_req_valid : s_dr_req_valid[0]
-  };
-  wire [2*LW-1:0] dr_req_line = {
-    s_dr_req_line[LW+:LW], at_lane_active ? at_lane_req_line : s_dr_req_line[0+:LW]
-  };
-  wire [1:0] dr_wr_valid = {s_dr_wr_valid[1], at_lane_active ? at_lane_wr_valid : s_dr_wr_valid[0]};
-  wire [2*BKW-1:0] dr_wr_bank = {
-    s_dr_wr_bank[BKW+:BKW], at_lane_active ? at_lane_wr_bank : s_dr_wr_bank[0+:BKW]
-  };
-  wire [2*XW-1:0] dr_wr_data = {
-    s_dr_wr_data[XW+:XW], at_lane_active ? at_lane_wr_data : s_dr_wr_data[0+:XW]
-  };
-  wire [15:0] dr_wr_mask = {
-    s_dr_wr_mask[15:8], at_lane_active ? at_lane_wr_mask : s_dr_wr_mask[7:0]
-  };
-  wire [1:0] dr_release = {s_dr_release[1], at_lane_active ? at_lane_release : s_dr_release[0]};
-  assign s_dr_grant_valid = lane0_grant_valid & {1'b1, !at_lane_active};
-  assign s_dr_grant_error = lane0_grant_error & {1'b1, !at_lane_active};
-  assign s_dr_grant_way = lane0_grant_way;
-  assign s_dr_wr_ready = lane0_wr_ready & {1'b1, !at_lane_active};
-
-  // Drain lanes
-  bsk_l1_drain u_drain (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s_dr_req_valid  (dr_req_valid),
-      .s_dr_req_line   (dr_req_line),
-      .s_dr_grant_valid(lane0_grant_valid),
-      .s_dr_grant_way  (lane0_grant_way),
-      .s_dr_grant_error(lane0_grant_error),
-      .s_dr_wr_valid   (dr_wr_valid),
-      .s_dr_wr_bank    (dr_wr_bank),
-      .s_dr_wr_data    (dr_wr_data),
-      .s_dr_wr_mask    (dr_wr_mask),
-      .s_dr_wr_ready   (lane0_wr_ready),
-      .s_dr_release    (dr_release),
-      .lane_req        (lane_req),
-      .lane_line       (lane_line),
-      .lane_res_valid  (lane_res_valid),
-      .lane_res_code   (lane_res_code),
-      .lane_res_way    (lane_res_way),
-      .lane_res_id     (lane_res_id),
-      .wake_valid      (m_wake_fill_valid),
-      .wake_id         (m_wake_fill_mshr),
-      .wake_error      (wake_error),
-      .wake_own        (wake_own),
-      .lane1_older     (lane1_older),
-      .lane_waiting    (lane_waiting),
-      .lane_wait_id    (lane_wait_id),
-      .install_grant   (install_grant),
-      .install_way     (install_way),
-      .lock_valid      (lock_valid),
-      .lock_set        (lock_set),
-      .lock_way        (lock_way),
-      .bank_wr_req     (bank_wr_req),
-      .bank_rd_req     (bank_rd_req),
-      .bank_sel        (bank_sel),
-      .bank_addr       (bank_addr),
-      .bank_wdata      (bank_wdata),
-      .rmw_busy        (rmw_busy),
-      .bank_wr_grant   (bank_wr_grant),
-      .bank_rd_grant   (bank_rd_grant),
-      .bank_rd_data    (bank_rd_data)
+  // Drain lanes and atomic engine
+  bsk_l1_lanes u_lanes (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_dr_req_valid   (s_dr_req_valid),
+      .s_dr_req_line    (s_dr_req_line),
+      .s_dr_grant_valid (s_dr_grant_valid),
+      .s_dr_grant_way   (s_dr_grant_way),
+      .s_dr_grant_error (s_dr_grant_error),
+      .s_dr_wr_valid    (s_dr_wr_valid),
+      .s_dr_wr_bank     (s_dr_wr_bank),
+      .s_dr_wr_data     (s_dr_wr_data),
+      .s_dr_wr_mask     (s_dr_wr_mask),
+      .s_dr_wr_ready    (s_dr_wr_ready),
+      .s_dr_release     (s_dr_release),
+      .s_at_valid       (s_at_valid),
+      .s_at_ready       (s_at_ready),
+      .s_at_kind        (s_at_kind),
+      .s_at_func        (s_at_func),
+      .s_at_addr        (s_at_addr),
+      .s_at_size        (s_at_size),
+      .s_at_data        (s_at_data),
+      .m_at_done_valid  (m_at_done_valid),
+      .m_at_done_data   (m_at_done_data),
+      .m_at_done_error  (m_at_done_error),
+      .s_resv_set       (s_resv_set),
+      .s_resv_line      (s_resv_line),
+      .s_resv_clear     (s_resv_clear),
+      .resv_hold        (resv_hold),
+      .resv_line        (resv_line),
+      .ev_valid         (m_ev_valid),
+      .ev_line          (m_ev_line),
+      .snoop_ack        (snoop_ack),
+      .snoop_line       (snoop_line),
+      .snoop_hit        (snoop_hit),
+      .wake_valid       (m_wake_fill_valid),
+      .wake_id          (m_wake_fill_mshr),
+      .wake_error       (wake_error),
+      .wake_own         (wake_own),
+      .lane_req         (lane_req),
+      .lane_line        (lane_line),
+      .lane_res_valid   (lane_res_valid),
+      .lane_res_code    (lane_res_code),
+      .lane_res_way     (lane_res_way),
+      .lane_res_id      (lane_res_id),
+      .lane1_older      (lane1_older),
+      .lane_waiting     (lane_waiting),
+      .lane_wait_id     (lane_wait_id),
+      .install_grant    (install_grant),
+      .install_way      (install_way),
+      .lock_valid       (lock_valid),
+      .lock_set         (lock_set),
+      .lock_way         (lock_way),
+      .bank_wr_req      (bank_wr_req),
+      .bank_rd_req      (bank_rd_req),
+      .bank_sel         (bank_sel),
+      .bank_addr        (bank_addr),
+      .bank_wdata       (bank_wdata),
+      .rmw_busy         (rmw_busy),
+      .bank_wr_grant    (bank_wr_grant),
+      .bank_rd_grant    (bank_rd_grant),
+      .bank_rd_data     (bank_rd_data),
+      .at_rd_req        (at_rd_req),
+      .at_rd_bank       (at_rd_bank),
+      .at_rd_addr       (at_rd_addr),
+      .at_rd_grant      (at_rd_grant),
+      .at_rd_data       (at_rd_data),
+      .at_lane_locked   (at_lane_locked),
+      .at_ucl_valid     (at_ucl_valid),
+      .at_ucl_ready     (at_ucl_ready),
+      .at_ucl_addr      (at_ucl_addr),
+      .at_ucl_size      (at_ucl_size),
+      .at_ucl_done_valid(at_ucl_done_valid),
+      .at_ucl_done_data (at_ucl_done_data),
+      .at_ucl_done_error(at_ucl_done_error)
   );
 
   // Bank arbiter and data copies

@@ -23,10 +23,13 @@ rtl/bsk_l1_atomic_alu.v
 rtl/bsk_l1_atomic_resv.v
 rtl/bsk_l1_atomic.v
 rtl/bsk_l1d.v
+rtl/bsk_l1_lanes.v
 rtl/bsk_l1_lookup.v
 rtl/bsk_l1_probe.v
 rtl/bsk_l1_banks.v
 rtl/bsk_l1_ctrl.v
+rtl/bsk_l1_fill.v
+rtl/bsk_l1_victim.v
 rtl/bsk_l1_data.v
 rtl/bsk_l1_drain.v
 rtl/bsk_l1_tags.v

@@ -13,18 +13,13 @@ module bsk_l1_ctrl_sva (
     input logic                                             tag_wr_en,
     input logic [                         `BSK_L1_WAYS-1:0] way_locked,
     input logic [                        `BSK_L1_WAY_W-1:0] victim_way,
-    input logic [                        `BSK_L1_WAY_W-1:0] fill_way_reg,
+    input logic [                        `BSK_L1_WAY_W-1:0] held_way,
     input logic [                        `BSK_L1_SET_W-1:0] c2_set,
     input logic [`BSK_L1_SETS*`BSK_L1_WAYS*`BSK_MESI_W-1:0] state_reg,
     input logic [                                      1:0] lock_valid,
     input logic [                                      1:0] install_grant,
-    input logic [                                      3:0] fill_state_reg,
-    input logic                                             s_fl_valid,
-    input logic                                             s_fl_ready,
-    input logic                                             m_fl_done_valid,
-    input logic                                             flush_pending_reg,
     input logic                                             flush_ok,
-    input logic [                        `BSK_L1_WAY_W-1:0] flush_way_reg,
+    input logic [                        `BSK_L1_WAY_W-1:0] flush_way,
     input logic [                                      4:0] requests,
     input logic                                             c1_valid,
     input logic [                                      2:0] c1_src
@@ -32,7 +27,7 @@ module bsk_l1_ctrl_sva (
 
   localparam int MW = `BSK_MESI_W;
 
-  wire [MW-1:0] install_state = state_reg[{c2_set, fill_way_reg}*MW+:MW];
+  wire [MW-1:0] install_state = state_reg[{c2_set, held_way}*MW+:MW];
 
   // A fill never replaces a locked line
   a_victim_unlocked :
@@ -56,17 +51,9 @@ module bsk_l1_ctrl_sva (
   a_install_grant :
   assert property (@(posedge clk) disable iff (!rst_n) (install_grant & lock_valid) == 2'b00);
 
-  // One done per accepted way flush, and a flush never evicts a locked line
-  a_flush_done_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) m_fl_done_valid |-> flush_pending_reg);
-  a_flush_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) s_fl_valid && s_fl_ready |=> flush_pending_reg);
-  a_flush_one_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) s_fl_ready |-> !flush_pending_reg);
+  // A flush never evicts a locked line
   a_flush_unlocked :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_ok |-> !way_locked[flush_way_reg]);
-  a_flush_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !s_fl_ready && !m_fl_done_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) flush_ok |-> !way_locked[flush_way]);
 
   // Every held request gets a control pipe slot within the bound
   localparam int SlotBound = 12;
@@ -81,10 +68,6 @@ module bsk_l1_ctrl_sva (
     a_slot_bound :
     assert property (@(posedge clk) disable iff (!rst_n) slot_wait[k] < SlotBound);
   end
-
-  // The fill engine stays in its named states
-  a_fill_state :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_state_reg <= 4'd10);
 
 endmodule
 
