@@ -249,9 +249,12 @@ Module                  Contents
 ``bsk_l1_lookup``       load pipe tag copies, S2 compare, cancel tracking
 ``bsk_l1_probe``        store probe tag copy and ownership hint filter
 ``bsk_l1_banks``        bank arbiter and the two data copies
-``bsk_l1_ctrl``         control tag copy, line state, pseudo-LRU, control pipe, fill
-                        engine, way flush
+``bsk_l1_ctrl``         control tag copy, line state, pseudo-LRU, control pipe
+``bsk_l1_fill``         fill engine, way-flush requests, whole-line bank grant
+``bsk_l1_victim``       victim choice among enabled, unlocked ways
+``bsk_l1_lanes``        drain lane hand-over to the atomic engine
 ``bsk_l1_drain``        the two drain lanes, partial-word merge
+``bsk_l1_atomic``       AMO and SC on a locked line, reservation, uncached loads
 ``bsk_mshr``            MSHRs, request channel, response buffer
 ``bsk_wbb``             writeback buffer and writeback channel
 ``bsk_snoop``           snoop channel and answers
@@ -265,7 +268,10 @@ in flight to that set, and they replay.
 The control pipe has two stages. Stage 1 picks one requester and reads the
 control tag copy, and stage 2 compares the tags and acts. The order is fill
 engine, snoop, older drain lane, younger drain lane, way flush, and no requester
-is picked in two cycles in a row. The fill engine takes one fill at a time: a
+is picked in two cycles in a row. A requester that has lost three arbitrations
+in a row goes ahead of every requester that has not, so each one gets a slot
+within 12 cycles and the way flush cannot be starved by a snoop and a drain lane
+that take turns. The fill engine takes one fill at a time: a
 victim lookup that starts in the cycle the fill is taken, a read of a dirty
 victim into the writeback buffer, two bank writes and an install lookup, about
 five cycles for a clean line. The victim is chosen
