@@ -283,6 +283,31 @@ package bsk_ref_pkg;
       if (target.show_own(value, instant)) early_visible++;
     endfunction
 
+    // Show the rest of a store whose bytes a line write of the unit has just shown
+    // A byte equal to memory shows nothing by itself. The drain holds a snoop until
+    // the last bank write of an entry, so a line write that shows one byte of a
+    // store shows every byte of it in that line.
+    function void show_store_rest(logic [47:0] line, logic [511:0] data, logic [63:0] mask,
+                                  longint instant);
+      foreach (pending[k]) begin
+        bsk_ref_store store = pending[k];
+        bit shown_now = 0;
+        foreach (store.cells[i]) begin
+          if (store.cells[i].addr[47:6] == line[47:6] &&
+              store.cells[i].own_done[store.slots[i]] == instant)
+            shown_now = 1;
+        end
+        if (!shown_now) continue;
+        foreach (store.cells[i]) begin
+          bsk_ref_byte target = store.cells[i];
+          int offset = int'(target.addr[5:0]);
+          if (target.addr[47:6] != line[47:6] || target.own_done[store.slots[i]] >= 0) continue;
+          if (!mask[offset] || data[8*offset+:8] != target.own_value[store.slots[i]]) continue;
+          for (int j = 0; j <= store.slots[i]; j++) if (target.own_done[j] < 0) target.own_done[j] = instant;
+        end
+      end
+    endfunction
+
     // A performed AMO or SC may show its bytes before it is registered
     function void rmw_expect(bsk_tb_op op);
       for (int i = 0; i < op.bytes(); i++) rmw_open[longint'(op.byte_pa[i])]++;
@@ -522,6 +547,8 @@ package bsk_ref_pkg;
           endcase
         end
       end
+      if (write.src == BSK_SRC_WRITEBACK || write.src == BSK_SRC_SNOOP_DATA)
+        model.show_store_rest(write.line, write.data, write.mask, write.cycle);
       if (write.src == BSK_SRC_WRITE_NOSNOOP)
         model.device_write(write.line, write.data, write.mask);
       if (write.src != BSK_SRC_SETUP && write.src != BSK_SRC_AGENT) unit_lines++;
