@@ -480,7 +480,7 @@ package bsk_mode_pkg;
       add_random(40);
       for (int round = 0; round < 10; round++) begin
         bsk_mode_write write;
-        for (int i = 0; i < 12; i++) source.add_op(1, 3, fresh_line() + 64'(8 * $urandom_range(7)));
+        for (int i = 0; i < 20; i++) source.add_op(1, 3, fresh_line() + 64'(8 * $urandom_range(7)));
         add_random(10 + $urandom_range(10));
         if (test == "ssbf_resize_replay")
           value = toggle(value, ($urandom_range(1) == 0) ? "ssbf_size" : "ssbf_hash");
