@@ -25,6 +25,11 @@ module bsk_reexec_monitor (
     input logic [1:0] ld_pred_hit,
     input logic [2*`BSK_SSN_W-1:0] ld_pred_ssn,
 
+    // Load results
+    input logic [1:0] ldr_valid,
+    input logic [2*`BSK_RES_W-1:0] ldr_status,
+    input logic [2*`BSK_WAKE_W-1:0] ldr_wake,
+
     // Verify decisions
     input logic [1:0] ld_commit_n,
     input logic decide_rx,
@@ -109,6 +114,7 @@ module bsk_reexec_monitor (
   longint unsigned loads;
   longint unsigned predicted_loads;
   longint unsigned wait_loads;
+  longint unsigned replay_count[8];
   cause_t last_cause;
 
   function automatic bit ssn_older(logic [SSN-1:0] a, logic [SSN-1:0] b);
@@ -190,7 +196,12 @@ module bsk_reexec_monitor (
         differ_count[index] = 0;
       end
       for (int index = 0; index < MISS_COUNT; index++) miss_count[index] = 0;
+      for (int index = 0; index < 8; index++) replay_count[index] = 0;
     end else begin
+      for (int pipe = 0; pipe < 2; pipe++) begin
+        if (ldr_valid[pipe] && ldr_status[pipe*`BSK_RES_W+:`BSK_RES_W] == `BSK_RES_REPLAY)
+          replay_count[ldr_wake[pipe*`BSK_WAKE_W+:`BSK_WAKE_W]]++;
+      end
       loads = loads + longint'(ld_commit_n);
       if (rx_taken) sends++;
       if (rx_differ) differ_count[last_cause]++;
@@ -267,6 +278,10 @@ module bsk_reexec_monitor (
     end
     $display("REEXEC: %0d loads predicted at dispatch, %0d of them told to wait", predicted_loads,
              wait_loads);
+    $display("REEXEC: replays by wake NOW %0d STORE %0d COMPLETE %0d FILL %0d TLB %0d MSHR %0d",
+             replay_count[`BSK_WAKE_NOW], replay_count[`BSK_WAKE_STORE],
+             replay_count[`BSK_WAKE_COMPLETE], replay_count[`BSK_WAKE_FILL],
+             replay_count[`BSK_WAKE_TLB], replay_count[`BSK_WAKE_MSHR]);
     $display("REEXEC: true aliases %0d, from a load and store PC pair seen before %0d",
              true_aliases, repeat_pairs);
   end
@@ -297,6 +312,9 @@ bind bsk_lsu bsk_reexec_monitor u_bsk_reexec_monitor (
     .ld_lq_idx(s_ld_lq_idx),
     .ld_pred_hit(s_ld_pred_hit),
     .ld_pred_ssn(s_ld_pred_ssn),
+    .ldr_valid(m_ldr_valid),
+    .ldr_status(m_ldr_status),
+    .ldr_wake(m_ldr_wake),
     .ld_commit_n(u_verify.ld_commit_n),
     .decide_rx(u_verify.decide_rx),
     .decide_rx_second(u_verify.decide_rx_second),
