@@ -243,11 +243,9 @@ AMO or SC, or the load is split            REPLAY, wake COMPLETE on ``p``
 address or data not yet present            REPLAY, wake STORE on ``p``
 split store                                REPLAY, wake COMPLETE on ``p``
 covers every byte of the load              DATA forwarded from ``p``
-same 8-byte granule, not every byte        REPLAY, wake COMPLETE on ``p``
-covered
-other granule, ``p`` equal to the load's   REPLAY, wake COMPLETE on ``p``
-``ssn_older``
-other granule                              L1 read, a prediction miss is counted
+same 8-byte granule, not covering          REPLAY, wake COMPLETE on ``p``
+other granule, ``p`` = ``ssn_older``       REPLAY, wake COMPLETE on ``p``
+other granule, ``p`` < ``ssn_older``       L1 read, a prediction miss is counted
 ========================================== ===========================================
 
 A store in the load's granule stamps that granule when it verifies, and a load
