@@ -338,6 +338,24 @@ module tb_top;
           knobs.max_cycles,
           core.loads_committed
       );
+    if (!core.in_reset && cycle_count - core.last_progress > 20000) begin
+      // Show the oldest operations that have not committed
+      int shown = 0;
+      foreach (core.window[i]) begin
+        if (shown < 4 && !core.window[i].committed && !core.window[i].wrong_path) begin
+          $display("[tb] waiting: %s", core.window[i].describe());
+          shown++;
+        end
+      end
+      foreach (core.window[i]) begin
+        if (core.window[i].lq_ptr == core.lq_commit)
+          $display("[tb] at lq_commit: %s committed %0b silent %0b wrong path %0b",
+                   core.window[i].describe(), core.window[i].committed, core.window[i].silent,
+                   core.window[i].wrong_path);
+      end
+      $display("[tb] ssn_verify %h ssn_complete %h performed %0b", core_if.m_cmt_ssn_verify,
+               core_if.m_cmt_ssn_complete, core_if.m_cmt_performed);
+    end
     if (!core.in_reset && cycle_count - core.last_progress > 20000)
       $fatal(
           1,
@@ -843,6 +861,7 @@ module tb_top;
 
   initial begin : main
     automatic string test_name;
+    automatic logic [63:0] mode_first;
     automatic longint start_cycle = 0;
     automatic longint start_loads = 0;
     automatic longint start_stores = 0;
@@ -870,6 +889,13 @@ module tb_top;
       modes = new(core_if, core, knobs, test_name);
       core.hooks = modes;
       modes.build();
+
+      // Place an extra mode write ahead of the first operation
+      if ($value$plusargs("mode_first=%h", mode_first)) begin
+        void'(modes.add_write(0, mode_first));
+        modes.order.push_front(modes.order.pop_back());
+        $display("[modes] mode %h written before traffic", mode_first);
+      end
       mode_check = new(core_if, core, modes, model, knobs, test_name);
     end
 
