@@ -97,22 +97,9 @@ S4      data from the pipe's own data copy, merge, align, sign-extend, result an
 
 A predicted SSN ``p`` forwards when ``ssn_complete < p <= ssn_older``, the store
 has its address and data, it is a plain store, and its bytes cover every byte of
-the load. A store that is not ready replays the load with wake STORE. An atomic,
-a split load, or a store in the load's 8-byte granule that does not cover it
-replays the load with wake COMPLETE. Such a store would stamp the granule at
-verify and send an L1 read into re-execution, so the load waits for it instead.
-A store in another granule reads the L1 and counts a prediction miss, unless
-``p`` is the load's own ``ssn_older``, which is a wait prediction and also replays
-with wake COMPLETE.
-
-The predictor keeps a strike bit and a wait bit per load-PC entry. Training an
-entry that is already valid sets the strike bit, and a second such training sets
-the wait bit. A waiting load is predicted on its ``ssn_older`` when that SQ
-operation is a plain store, so it replays until every older store has completed
-and then reads the L1 with an ``nvul`` that no older store stamp exceeds. Loads
-whose addresses depend on data alias a different store each time, and one store
-PC per load PC cannot follow them. Both bits are cleared at a fixed period, so
-a load waits only while its mismatches keep coming.
+the load. A store that is not ready replays the load with wake STORE. A partial
+overlap, an atomic, or a split load replays it with wake COMPLETE. No overlap
+reads the L1 and counts a prediction miss.
 
 Each load records ``nvul``, a pair of an SSN and a 3-bit event count ordered by
 SSN and then count. A forwarded load records (``p``, 0). A load that reads the L1

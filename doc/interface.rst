@@ -153,16 +153,6 @@ same slot positions. A hit is only reported for an SSN ``p`` with
 back with the load on the load-issue port. A prediction for an operation squashed
 by a rollback in cycle ``t + 1`` or ``t + 2`` must be dropped by the core.
 
-The predictor is trained with the store that a mismatching re-execution names.
-A load PC whose entry is trained a second time while it is already valid is told
-to wait. Its loads are then predicted with ``p`` equal to their own ``ssn_older``,
-which makes them wait for every older store (see forwarding below). A wait
-prediction is made only when the SQ operation at ``ssn_older`` is a store, never an
-AMO or SC, and it follows the same hit rule. Otherwise the load is predicted from
-its store PC as usual. The training counts and wait bits are cleared every 16,384
-cycles counted from reset and by ``PRED_FLUSH``, so that a load does not wait for
-good after its stores have moved on.
-
 Load issue
 ----------
 
@@ -231,27 +221,6 @@ after the issue on, because an MSHR that fills earlier can be allocated again by
 the same load. A rollback wakes every waiting load, and an issue of a squashed
 load that is still waiting for ``s_ld_ready`` may be withdrawn in the cycle after
 the rollback.
-
-A load issued with a prediction ``p`` uses it while ``ssn_complete < p`` and the SQ
-slot still holds ``p``. The first matching row decides the outcome. A load whose
-prediction is not used reads the L1.
-
-========================================== ===========================================
-Predicted store ``p``                      Outcome
-========================================== ===========================================
-AMO or SC, or the load is split            REPLAY, wake COMPLETE on ``p``
-address or data not yet present            REPLAY, wake STORE on ``p``
-split store                                REPLAY, wake COMPLETE on ``p``
-covers every byte of the load              DATA forwarded from ``p``
-same 8-byte granule, not covering          REPLAY, wake COMPLETE on ``p``
-other granule, ``p`` = ``ssn_older``       REPLAY, wake COMPLETE on ``p``
-other granule, ``p`` < ``ssn_older``       L1 read, a prediction miss is counted
-========================================== ===========================================
-
-A store in the load's granule stamps that granule when it verifies, and a load
-that read the L1 before the store completed would be re-executed, so the load
-waits instead. Note that a store-PC prediction that happens to name the load's
-``ssn_older`` is handled as a wait prediction.
 
 A FAULT result carries the cause and tval (the faulting virtual address). The
 fault is recorded in the LQ and raised when verification reaches the load. The
@@ -755,8 +724,7 @@ before X commits (the reference slides, Decoupled Store Completion,
 
 - a load that is re-executed,
 - a load whose last issue ended in a REPLAY result with wake COMPLETE (a
-  predicted store in its granule that does not cover it, a wait prediction, an
-  atomic or a split store),
+  predicted store that overlaps it in part, an atomic or a split store),
 - a FENCE that orders older stores before younger loads,
 - an operation performed at the commit point,
 - with ``SSBD`` set, an operation that has not received its DATA or FAULT

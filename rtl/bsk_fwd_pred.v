@@ -45,16 +45,10 @@ module bsk_fwd_pred (
   localparam integer ST_N = 1 << ST_W;
   localparam integer SLOT_IDX_W = `BSK_SQ_IDX_W;
   localparam integer SSN_SLOTS = `BSK_SQ_N;
-  localparam integer DECAY_W = 14;
 
   // Load-PC table: store PC hash of the predicted store
   reg [LD_N-1:0] load_valid_reg;
   reg [ST_W-1:0] load_store_pc_reg[0:LD_N-1];
-
-  // Load-PC wait state: a second retraining sets the wait bit
-  reg [LD_N-1:0] load_strike_reg;
-  reg [LD_N-1:0] load_wait_reg;
-  reg [DECAY_W-1:0] decay_count_reg;
 
   // Store-PC table: SSN of the last store dispatched with that PC hash
   reg [ST_N-1:0] store_valid_reg;
@@ -107,7 +101,6 @@ module bsk_fwd_pred (
   // Stage A registers
   reg [SLOTS-1:0] a_load_reg;
   reg [SLOTS-1:0] a_entry_valid_reg;
-  reg [SLOTS-1:0] a_wait_reg;
   reg [SLOTS*ST_W-1:0] a_entry_pc_reg;
   reg [SLOTS*SSN-1:0] a_ssn_older_reg;
   reg [SLOTS-1:0] a_store_reg;
@@ -146,7 +139,6 @@ module bsk_fwd_pred (
 
       always @(posedge clk) begin
         a_entry_valid_reg[slot]         <= load_valid_reg[ld_idx] && !mode_pred_flush;
-        a_wait_reg[slot]                <= load_wait_reg[ld_idx] && !mode_pred_flush;
         a_entry_pc_reg[slot*ST_W+:ST_W] <= load_store_pc_reg[ld_idx];
         a_ssn_older_reg[slot*SSN+:SSN]  <= disp_ssn_older[slot*SSN+:SSN];
         a_store_pc_reg[slot*ST_W+:ST_W] <= store_index(pch);
@@ -174,17 +166,8 @@ module bsk_fwd_pred (
       wire [SSN-1:0] candidate = bypass_hit ? bypass_ssn : store_ssn_reg[st_idx];
       wire [SSN-1:0] ssn_older = a_ssn_older_reg[slot*SSN+:SSN];
       wire in_window = older(ssn_complete, candidate) && !older(ssn_older, candidate);
-      wire store_hit = a_load_reg[slot] && a_entry_valid_reg[slot] && store_known && in_window &&
+      wire hit = a_load_reg[slot] && a_entry_valid_reg[slot] && store_known && in_window &&
           !mode_pred_off;
-
-      // Predict a waiting load on the youngest older store, unless that is an AMO or SC
-      wire [SLOT_IDX_W-1:0] older_slot = ssn_older[SLOT_IDX_W-1:0];
-      wire older_plain = slot_valid_reg[older_slot] && slot_ssn_reg[older_slot] == ssn_older &&
-          !slot_atomic_reg[older_slot];
-      wire wait_hit = a_load_reg[slot] && a_wait_reg[slot] && older_plain && older(
-          ssn_complete, ssn_older
-      ) && !mode_pred_off;
-      wire hit = wait_hit || store_hit;
 
       // Register the prediction
       always @(posedge clk) begin
@@ -198,7 +181,7 @@ module bsk_fwd_pred (
       end
 
       always @(posedge clk) begin
-        pred_ssn_reg[slot*SSN+:SSN] <= wait_hit ? ssn_older : store_hit ? candidate : {SSN{1'b0}};
+        pred_ssn_reg[slot*SSN+:SSN] <= hit ? candidate : {SSN{1'b0}};
       end
     end
   endgenerate
@@ -236,28 +219,6 @@ module bsk_fwd_pred (
 
   always @(posedge clk) begin
     if (train_hit) load_store_pc_reg[train_idx] <= slot_pc_reg[train_slot];
-  end
-
-  // Count retrainings and clear them every 2^DECAY_W cycles
-  // The clear lets a load whose stores have moved on stop waiting.
-  wire decay_clear = &decay_count_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      decay_count_reg <= {DECAY_W{1'b0}};
-    end else begin
-      decay_count_reg <= decay_count_reg + 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || mode_pred_flush || decay_clear) begin
-      load_strike_reg <= {LD_N{1'b0}};
-      load_wait_reg   <= {LD_N{1'b0}};
-    end else if (train_hit && load_valid_reg[train_idx]) begin
-      load_strike_reg[train_idx] <= 1'b1;
-      if (load_strike_reg[train_idx]) load_wait_reg[train_idx] <= 1'b1;
-    end
   end
 
   // Write the store-PC table one cycle after dispatch, in slot order

@@ -202,17 +202,13 @@ module bsk_load_pipe_fwd (
   wire [7:0] s3_load_bytes = size_mask(s3_size_reg) << s3_paddr_reg[2:0];
   wire [7:0] s3_store_bytes = size_mask(s3_fw_size_reg) << s3_fw_paddr_reg[2:0];
   wire s3_same_word = s3_paddr_reg[PA-1:3] == s3_fw_paddr_reg[PA-1:3];
+  wire s3_overlap = s3_same_word & ((s3_load_bytes & s3_store_bytes) != 8'h00);
   wire s3_covered = s3_same_word & ((s3_load_bytes & ~s3_store_bytes) == 8'h00);
-
-  // Hold a same-granule or wait prediction until the store completes
-  wire s3_pred_wait = s3_pred_ssn_reg == s3_ssn_older_reg;
-  wire s3_pred_hold = (s3_same_word | s3_pred_wait) & ~s3_covered;
 
   // Find the early reasons to stay off the L1
   wire s3_ssbd_hold = ~s3_rx_reg & mode_ssbd & ssn_older(ssn_complete, s3_ssn_older_reg);
   wire s3_pred_stop = s3_pred_live & ((s3_fw_op_reg != `BSK_OP_STORE) | s3_split_reg |
-      ~(s3_fw_addr_valid_reg & s3_fw_data_valid_reg) | s3_fw_split_reg | s3_same_word |
-      s3_pred_wait);
+      ~(s3_fw_addr_valid_reg & s3_fw_data_valid_reg) | s3_fw_split_reg | s3_overlap);
   wire s3_l1_early = ~s3_tlb_miss_reg & ~s3_misaligned_reg & ~s3_tlb_fault_reg &
       (s3_rx_reg | (s3_is_load & ~s3_l1_err_reg)) & ~s3_ssbd_hold & ~s3_pred_stop;
 
@@ -265,9 +261,8 @@ module bsk_load_pipe_fwd (
       s3_path      = PATH_REPLAY;
       s3_path_wake = `BSK_WAKE_STORE;
       s3_path_arg  = s3_pred_ssn_reg;
-    end else if (s3_pred_live & (s3_fw_split_reg | s3_pred_hold)) begin
+    end else if (s3_pred_live & (s3_fw_split_reg | (s3_overlap & ~s3_covered))) begin
       // A split store has bytes in a second word that the forwarding port does not return.
-      // A store in the load's granule stamps it at verify, so an L1 read would re-execute.
       s3_path      = PATH_REPLAY;
       s3_path_wake = `BSK_WAKE_COMPLETE;
       s3_path_arg  = s3_pred_ssn_reg;

@@ -15,7 +15,6 @@ module bsk_reexec_monitor (
     input logic [`BSK_DISP_SLOTS-1:0] pred_trained,
     input logic [`BSK_DISP_SLOTS-1:0] pred_store_known,
     input logic [`BSK_DISP_SLOTS-1:0] pred_in_window,
-    input logic [`BSK_DISP_SLOTS-1:0] pred_wait,
     input logic [`BSK_DISP_SLOTS*`BSK_SSN_W-1:0] pred_candidate,
     input logic [`BSK_SSN_W-1:0] ssn_complete,
 
@@ -24,11 +23,6 @@ module bsk_reexec_monitor (
     input logic [2*`BSK_LQ_IDX_W-1:0] ld_lq_idx,
     input logic [1:0] ld_pred_hit,
     input logic [2*`BSK_SSN_W-1:0] ld_pred_ssn,
-
-    // Load results
-    input logic [1:0] ldr_valid,
-    input logic [2*`BSK_RES_W-1:0] ldr_status,
-    input logic [2*`BSK_WAKE_W-1:0] ldr_wake,
 
     // Verify decisions
     input logic [1:0] ld_commit_n,
@@ -112,9 +106,6 @@ module bsk_reexec_monitor (
   longint unsigned decisions;
   longint unsigned sends;
   longint unsigned loads;
-  longint unsigned predicted_loads;
-  longint unsigned wait_loads;
-  longint unsigned replay_count[8];
   cause_t last_cause;
 
   function automatic bit ssn_older(logic [SSN-1:0] a, logic [SSN-1:0] b);
@@ -186,8 +177,6 @@ module bsk_reexec_monitor (
       decisions = 0;
       sends = 0;
       loads = 0;
-      predicted_loads = 0;
-      wait_loads = 0;
       true_aliases = 0;
       repeat_pairs = 0;
       last_cause = CAUSE_NOT_PREDICTED;
@@ -196,12 +185,7 @@ module bsk_reexec_monitor (
         differ_count[index] = 0;
       end
       for (int index = 0; index < MISS_COUNT; index++) miss_count[index] = 0;
-      for (int index = 0; index < 8; index++) replay_count[index] = 0;
     end else begin
-      for (int pipe = 0; pipe < 2; pipe++) begin
-        if (ldr_valid[pipe] && ldr_status[pipe*`BSK_RES_W+:`BSK_RES_W] == `BSK_RES_REPLAY)
-          replay_count[ldr_wake[pipe*`BSK_WAKE_W+:`BSK_WAKE_W]]++;
-      end
       loads = loads + longint'(ld_commit_n);
       if (rx_taken) sends++;
       if (rx_differ) differ_count[last_cause]++;
@@ -227,10 +211,6 @@ module bsk_reexec_monitor (
     // Record store PCs and why dispatch gave no prediction
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (disp_sq_alloc[slot]) store_pc[disp_ssn[slot*SSN+:SSN]] = disp_pc[slot*PCW+1+:PCH];
-      if (rst_n && pred_load[slot]) begin
-        predicted_loads++;
-        if (pred_wait[slot]) wait_loads++;
-      end
       if (pred_load[slot]) begin
         if (!pred_trained[slot]) reason = MISS_UNTRAINED;
         else if (!pred_store_known[slot]) reason = MISS_NO_STORE;
@@ -252,9 +232,8 @@ module bsk_reexec_monitor (
 
     // Record stamp writes and the lookup source
     if (rst_n && gw_valid) begin
-      store_writes[{
-        gw_gran, gw_ssn
-      }] = store_writes[{gw_gran, gw_ssn}] | (restart ? WRITE_RESTART : WRITE_NORMAL);
+      store_writes[{gw_gran, gw_ssn}] = store_writes[{gw_gran, gw_ssn}] |
+          (restart ? WRITE_RESTART : WRITE_NORMAL);
     end
     if (rst_n && rw_valid) event_writes[{rw_line, event_ssn, event_evt}] = 1'b1;
     for (int port = 0; port < 2; port++) begin
@@ -268,20 +247,14 @@ module bsk_reexec_monitor (
     $display("REEXEC: %0d re-executions started for %0d committed loads (%0.2f%%), %0d sends",
              decisions, loads, loads == 0 ? 0.0 : 100.0 * real'(decisions) / real'(loads), sends);
     for (int index = 0; index < CAUSE_COUNT; index++) begin
-      $display("REEXEC: %-24s %6d (%5.1f%%), %0d with a different value", cause_name(
-               cause_t'(index)), cause_count[index],
+      $display("REEXEC: %-24s %6d (%5.1f%%), %0d with a different value",
+               cause_name(cause_t'(index)), cause_count[index],
                decisions == 0 ? 0.0 : 100.0 * real'(cause_count[index]) / real'(decisions),
                differ_count[index]);
     end
     for (int index = 0; index < MISS_COUNT; index++) begin
       $display("REEXEC: not predicted, %-20s %6d", miss_name(miss_t'(index)), miss_count[index]);
     end
-    $display("REEXEC: %0d loads predicted at dispatch, %0d of them told to wait", predicted_loads,
-             wait_loads);
-    $display("REEXEC: replays by wake NOW %0d STORE %0d COMPLETE %0d FILL %0d TLB %0d MSHR %0d",
-             replay_count[`BSK_WAKE_NOW], replay_count[`BSK_WAKE_STORE],
-             replay_count[`BSK_WAKE_COMPLETE], replay_count[`BSK_WAKE_FILL],
-             replay_count[`BSK_WAKE_TLB], replay_count[`BSK_WAKE_MSHR]);
     $display("REEXEC: true aliases %0d, from a load and store PC pair seen before %0d",
              true_aliases, repeat_pairs);
   end
@@ -303,7 +276,6 @@ bind bsk_lsu bsk_reexec_monitor u_bsk_reexec_monitor (
     .pred_in_window({
       u_pred.g_slot[2].in_window, u_pred.g_slot[1].in_window, u_pred.g_slot[0].in_window
     }),
-    .pred_wait({u_pred.g_slot[2].wait_hit, u_pred.g_slot[1].wait_hit, u_pred.g_slot[0].wait_hit}),
     .pred_candidate({
       u_pred.g_slot[2].candidate, u_pred.g_slot[1].candidate, u_pred.g_slot[0].candidate
     }),
@@ -312,9 +284,6 @@ bind bsk_lsu bsk_reexec_monitor u_bsk_reexec_monitor (
     .ld_lq_idx(s_ld_lq_idx),
     .ld_pred_hit(s_ld_pred_hit),
     .ld_pred_ssn(s_ld_pred_ssn),
-    .ldr_valid(m_ldr_valid),
-    .ldr_status(m_ldr_status),
-    .ldr_wake(m_ldr_wake),
     .ld_commit_n(u_verify.ld_commit_n),
     .decide_rx(u_verify.decide_rx),
     .decide_rx_second(u_verify.decide_rx_second),

@@ -1,7 +1,7 @@
 # Top-level tests of bsk_lsu
 # Every test runs one shared testbench binary and picks its program with +test.
 
-TOP_TB_FILES := -f rtl/bsk_lsu.f $(wildcard dv/assert/*_sva.sv) dv/monitor/bsk_reexec_monitor.sv \
+TOP_TB_FILES := -f rtl/bsk_lsu.f $(wildcard dv/assert/*_sva.sv) \
   dv/tb/bsk_mem_pkg.sv dv/tb/bsk_tb_pkg.sv dv/tb/ref/bsk_vm_pkg.sv dv/tb/ref/bsk_ref_pkg.sv \
   dv/tb/core/bsk_core_pkg.sv dv/tb/core/bsk_core_if.sv \
   dv/tb/core/bsk_mode_pkg.sv dv/tb/ref/bsk_mode_ref_pkg.sv \

@@ -602,6 +602,7 @@ module tb_bsk_load_pipe;
     logic [7:0] load_bytes;
     logic [7:0] store_bytes;
     bit same_word;
+    bit overlap;
     bit covered;
     logic [7:0] size_bytes;
     size_bytes = 8'((1 << (1 << ld.size)) - 1);
@@ -612,6 +613,7 @@ module tb_bsk_load_pipe;
     load_bytes = size_bytes << part.pa[2:0];
     store_bytes = 8'((1 << (1 << ld.fw_size)) - 1) << ld.fw_paddr[2:0];
     same_word = part.pa[47:3] == ld.fw_paddr[47:3];
+    overlap = same_word && (load_bytes & store_bytes) != 0;
     covered = same_word && (load_bytes & ~store_bytes) == 0;
     to_l1 = 0;
     expect_pred_miss = 0;
@@ -656,8 +658,7 @@ module tb_bsk_load_pipe;
       part.status = ST_REPLAY;
       part.wake   = `BSK_WAKE_STORE;
       part.arg    = ld.pred_ssn;
-    end else if (pred_live && (ld.fw_split || ((same_word || ld.pred_ssn == ld.ssn_older) &&
-                                               !covered))) begin
+    end else if (pred_live && (ld.fw_split || (overlap && !covered))) begin
       part.status = ST_REPLAY;
       part.wake   = `BSK_WAKE_COMPLETE;
       part.arg    = ld.pred_ssn;

@@ -15,7 +15,6 @@ module tb_bsk_fwd_pred;
   localparam int SQN = `BSK_SQ_N;
   localparam int CYCLES = 20000;
   localparam int PROGRESS_CYCLES = 5000;
-  localparam int DECAY_CYCLES = 16384;
 
   // PCs 0x100 to 0x1FE give PC[16:1] values below 512, which neither table hash folds together
   localparam int LOAD_PCS = 24;
@@ -73,8 +72,6 @@ module tb_bsk_fwd_pred;
   // Reference tables, keyed by exact PC
   logic load_known[512];
   logic [PCH-1:0] load_store_pc[512];
-  logic load_strike[512];
-  logic load_wait[512];
   logic store_known[512];
   logic [SSN-1:0] store_last[512];
   logic slot_known[SQN];
@@ -85,7 +82,6 @@ module tb_bsk_fwd_pred;
   // Group dispatched in the previous cycle, as its load-PC lookup saw it
   logic [SLOTS-1:0] group_load;
   logic [SLOTS-1:0] group_entry;
-  logic [SLOTS-1:0] group_wait;
   logic [PCH-1:0] group_entry_pc[SLOTS];
   logic [SSN-1:0] group_older[SLOTS];
   logic [SLOTS-1:0] group_store;
@@ -107,7 +103,6 @@ module tb_bsk_fwd_pred;
   int stat_hits;
   int stat_loads;
   int stat_trainings;
-  int stat_waits;
 
   function automatic logic ssn_older(logic [SSN-1:0] a, logic [SSN-1:0] b);
     logic [SSN-1:0] diff;
@@ -141,15 +136,13 @@ module tb_bsk_fwd_pred;
       for (int idx = 0; idx < 512; idx++) begin
         load_known[idx]  = 0;
         store_known[idx] = 0;
-        load_strike[idx] = 0;
-        load_wait[idx]   = 0;
       end
       for (int idx = 0; idx < SQN; idx++) slot_known[idx] = 0;
     end else begin
       cycle++;
       if (cycle % PROGRESS_CYCLES == 0) begin
-        $display("cycle %0d: %0d loads predicted, %0d hits, %0d waits, %0d trainings", cycle,
-                 stat_loads, stat_hits, stat_waits, stat_trainings);
+        $display("cycle %0d: %0d loads predicted, %0d hits, %0d trainings", cycle, stat_loads,
+                 stat_hits, stat_trainings);
       end
 
       // Check the prediction of the group dispatched two cycles ago
@@ -168,12 +161,9 @@ module tb_bsk_fwd_pred;
       end
 
       // Predict the previous group against the store table and its own older stores
-      // A waiting load names its ssn_older instead, unless that is an AMO or SC.
       for (int slot = 0; slot < SLOTS; slot++) begin
         logic known;
         logic [SSN-1:0] candidate;
-        logic older_plain;
-        int older_slot;
         known = store_known[group_entry_pc[slot][8:0]];
         candidate = store_last[group_entry_pc[slot][8:0]];
         for (int earlier = 0; earlier < slot; earlier++) begin
@@ -186,16 +176,6 @@ module tb_bsk_fwd_pred;
         expect_hit[slot] = group_load[slot] && group_entry[slot] && known && ssn_older(
             ssn_complete, candidate) && !ssn_older(group_older[slot], candidate) && !mode_pred_off;
         expect_ssn[slot] = candidate;
-        older_slot = int'(group_older[slot]) % SQN;
-        older_plain = slot_known[older_slot] && slot_ssn[older_slot] == group_older[slot] &&
-            !slot_atomic[older_slot];
-        if (group_load[slot] && group_wait[slot] && older_plain && ssn_older(
-                ssn_complete, group_older[slot]
-            ) && !mode_pred_off) begin
-          expect_hit[slot] = 1;
-          expect_ssn[slot] = group_older[slot];
-          stat_waits++;
-        end
       end
       expect_known = 1;
 
@@ -215,7 +195,6 @@ module tb_bsk_fwd_pred;
         pch = disp_pc[slot*PCW+1+:PCH];
         group_load[slot] = disp_lq_alloc[slot] && (op == `BSK_OP_LOAD || op == `BSK_OP_LR);
         group_entry[slot] = load_known[pch[8:0]] && !mode_pred_flush;
-        group_wait[slot] = load_wait[pch[8:0]] && !mode_pred_flush;
         group_entry_pc[slot] = load_store_pc[pch[8:0]];
         group_older[slot] = disp_ssn_older[slot*SSN+:SSN];
         group_store[slot] = disp_sq_alloc[slot] && op == `BSK_OP_STORE;
@@ -228,10 +207,6 @@ module tb_bsk_fwd_pred;
         int slot;
         slot = int'(train_pending_ssn) % SQN;
         if (slot_known[slot] && slot_ssn[slot] == train_pending_ssn && !slot_atomic[slot]) begin
-          if (load_known[train_pending_pc]) begin
-            if (load_strike[train_pending_pc]) load_wait[train_pending_pc] = 1;
-            load_strike[train_pending_pc] = 1;
-          end
           load_known[train_pending_pc] = 1;
           load_store_pc[train_pending_pc] = slot_pc[slot];
           stat_trainings++;
@@ -260,14 +235,6 @@ module tb_bsk_fwd_pred;
           store_known[idx] = 0;
         end
         for (int idx = 0; idx < SQN; idx++) slot_known[idx] = 0;
-      end
-
-      // Retraining counts decay every DECAY_CYCLES cycles from reset
-      if (mode_pred_flush || cycle % DECAY_CYCLES == 0) begin
-        for (int idx = 0; idx < 512; idx++) begin
-          load_strike[idx] = 0;
-          load_wait[idx]   = 0;
-        end
       end
 
       // Next group: up to two loads and one SQ operation in random order
@@ -329,9 +296,9 @@ module tb_bsk_fwd_pred;
     rst_n <= 1'b1;
     $display("predictor: %0d cycles of random dispatch and training", CYCLES);
     repeat (CYCLES) @(posedge clk);
-    $display("predictor: %0d loads predicted, %0d hits, %0d waits, %0d trainings", stat_loads,
-             stat_hits, stat_waits, stat_trainings);
-    if (stat_hits < 100 || stat_waits < 100 || stat_trainings < 100)
+    $display("predictor: %0d loads predicted, %0d hits, %0d trainings", stat_loads, stat_hits,
+             stat_trainings);
+    if (stat_hits < 100 || stat_trainings < 100)
       $fatal(1, "too few hits or trainings to mean anything");
     $display("TEST PASSED");
     $finish;
