@@ -1,8 +1,7 @@
 # Pre-placement timing at the slow corner
-# Run as sta -exit syn/sta.tcl with BSK_NETLIST, BSK_SDC, BSK_LIBS and
-# BSK_REPORT set.
 
 set report $::env(BSK_REPORT)
+set top $::env(BSK_TOP)
 
 # Read the libraries and the netlist
 puts "sta: reading [llength $::env(BSK_LIBS)] libraries"
@@ -11,13 +10,16 @@ foreach lib $::env(BSK_LIBS) {
 }
 puts "sta: reading $::env(BSK_NETLIST)"
 read_verilog $::env(BSK_NETLIST)
-link_design bsk_lsu
+link_design $top
 read_sdc $::env(BSK_SDC)
 
 # Reset tree
 # The reset net has no buffers before placement, so its paths are left out
 # here. Layout buffers it and times it with the other inputs.
-set_false_path -from [get_ports rst_n]
+set reset [get_ports -quiet rst_n]
+if {[llength $reset] > 0} {
+  set_false_path -from $reset
+}
 
 # Check the constraints
 puts "sta: writing $report"
@@ -57,4 +59,42 @@ report_checks -path_delay max -group_path_count 100000 -endpoint_path_count 1 \
 set out [open $report a]
 puts $out "== end"
 close $out
+
+# Slack and worst paths for the summary
+proc write_paths {file path_ends} {
+  set out [open $file w]
+  foreach path_end $path_ends {
+    set from [get_full_name [get_property $path_end startpoint]]
+    set to [get_full_name [get_property $path_end endpoint]]
+    set slack [format %.1f [get_property $path_end slack]]
+    puts $out "$slack\t$from\t$to"
+  }
+  close $out
+}
+set folder [file dirname $report]
+write_paths [file join $folder paths.tsv] [find_timing_paths -path_delay max \
+  -group_path_count 10 -endpoint_path_count 1 -sort_by_slack]
+
+# Register and macro paths only
+# Port paths carry the 40% budgets, so the paths that stay inside the unit are
+# listed apart. They are the ones a unit owner can fix alone.
+set macros [get_cells -quiet -filter "ref_name =~ fake*" *]
+set launch [all_registers -clock_pins]
+set capture [all_registers -data_pins]
+if {[llength $macros] > 0} {
+  foreach pin [get_pins -of_objects $macros -filter "direction == input"] {
+    if {[get_property $pin is_clock]} {
+      lappend launch $pin
+    } else {
+      lappend capture $pin
+    }
+  }
+}
+write_paths [file join $folder internal.tsv] [find_timing_paths -path_delay max \
+  -from $launch -to $capture -group_path_count 10 -endpoint_path_count 1 -sort_by_slack]
+
+set out [open [file join $folder slack.txt] w]
+puts $out "worst_slack_max [sta::format_time [sta::worst_slack_cmd max] 1]"
+close $out
+
 puts "sta: done"

@@ -1,12 +1,18 @@
 #!/usr/bin/env bash
-# Synthesis and timing of the full design on ASAP7
+# Unit synthesis and timing on ASAP7
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-out=$root/build/synth
+out=${SYNTH_OUT:-$root/build/synth}
 tree=$out/tree
-work=$out/work
-cores=${NUM_CORES:-$(nproc)}
+jobs=${SYNTH_JOBS:-4}
+
+# Unit tops, largest first so the long runs start early
+default_units="bsk_l1_banks bsk_mshr bsk_l1_ctrl bsk_sq bsk_verify bsk_load_pipe bsk_ssbf
+  bsk_lq bsk_sb bsk_dtlb bsk_atomics bsk_store_pipe bsk_dsc bsk_l1_atomic bsk_fwd_pred
+  bsk_ssn_tracker bsk_l1_drain bsk_csr bsk_l1_lookup bsk_l1_probe bsk_wbb bsk_snoop
+  bsk_l1_flush"
+read -r -a units <<<"$(echo ${SYNTH_UNITS:-$default_units})"
 
 fail() {
   echo "synth: FAIL: $*" >&2
@@ -17,6 +23,7 @@ fail() {
 [ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] || fail "FLOW_HOME does not hold the OpenROAD flow"
 command -v yosys >/dev/null || fail "yosys not found"
 command -v sta >/dev/null || fail "sta not found"
+command -v timeout >/dev/null || fail "timeout not found"
 
 # Copy the sources
 echo "synth: copying rtl/ and syn/ to $tree"
@@ -24,55 +31,61 @@ rm -rf "$out"
 mkdir -p "$tree"
 cp -r "$root/rtl" "$root/syn" "$tree/"
 
-flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$tree/syn/config.mk" WORK_HOME="$work"
-  NUM_CORES="$cores")
-
-# Synthesize
-echo "synth: running Yosys through the flow (log in $out/flow.log)"
-start=$(date +%s)
-"${flow[@]}" synth >"$out/flow.log" 2>&1 || fail "flow synthesis failed, see $out/flow.log"
-minutes=$((($(date +%s) - start + 59) / 60))
-echo "synth: synthesis took about $minutes min"
-
-results=$work/results/asap7/bsk_lsu/base
-reports=$work/reports/asap7/bsk_lsu/base
-netlist=$results/1_2_yosys.v
-[ -s "$netlist" ] || fail "no netlist at $netlist"
-[ -s "$reports/synth_stat.txt" ] || fail "no synth_stat.txt"
-
-# Time at the slow corner
-echo "synth: timing with OpenSTA (log in $out/sta.log)"
-libs=$("${flow[@]}" -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
+# Ask the flow for the slow-corner libraries
+libs=$(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$tree/syn/config.mk" WORK_HOME="$out/query" \
+  -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
 [ -n "$libs" ] || fail "the flow gave no library list"
-BSK_NETLIST=$netlist BSK_SDC=$tree/syn/constraint.sdc BSK_LIBS=$libs \
-  BSK_REPORT=$out/timing.rpt \
-  sta -no_init -no_splash -exit "$tree/syn/sta.tcl" >"$out/sta.log" 2>&1 ||
-  fail "OpenSTA failed, see $out/sta.log"
-if grep -E "not found|Error|unconnected|black box" "$out/sta.log"; then
-  fail "OpenSTA reported a problem, see $out/sta.log"
-fi
-for section in clock "worst slack" "ten worst endpoints" "worst paths" "failing endpoints" end; do
-  grep -q "^== $section\$" "$out/timing.rpt" || fail "timing report has no '$section' section"
+
+# Run the units in parallel
+echo "synth: ${#units[@]} units, $jobs at a time"
+export BSK_TREE=$tree BSK_OUT=$out BSK_LIBS=$libs
+printf '%s\n' "${units[@]}" | xargs -P "$jobs" -n 1 "$tree/syn/synth_unit.sh" || true
+
+# Collect the per-unit figures
+table=$out/summary.md
+: >"$out/paths.tsv"
+: >"$out/internal.tsv"
+failed=0
+violated=0
+{
+  echo "| Unit | Cells | Area (um^2) | Macros | Worst slack (ps) | Internal slack (ps) | Synthesis (s) |"
+  echo "|------|------:|------------:|--------|-----------------:|--------------------:|--------------:|"
+} >"$table"
+for unit in "${units[@]}"; do
+  dir=$out/units/$unit
+  status=$(cat "$dir/status" 2>/dev/null || echo "no status")
+  if [ "$status" != ok ]; then
+    echo "| $unit | $status | | | | | |" >>"$table"
+    failed=$((failed + 1))
+    continue
+  fi
+  IFS=$'\t' read -r cells area macros slack seconds <"$dir/figures.tsv"
+  internal=$(head -1 "$dir/internal.tsv" | cut -f1)
+  echo "| $unit | $cells | $area | $macros | $slack | ${internal:-none} | $seconds |" >>"$table"
+  for list in paths internal; do
+    awk -v unit="$unit" 'BEGIN {FS = OFS = "\t"} {print $1, $2, $3, unit}' "$dir/$list.tsv" \
+      >>"$out/$list.tsv"
+  done
+  if awk -v slack="$slack" 'BEGIN {exit !(slack < 0)}'; then
+    violated=$((violated + 1))
+  fi
 done
-if [ -s "$out/timing.rpt.check" ]; then
-  fail "constraint check failed, see $out/timing.rpt.check"
-fi
 
-# Count cells, area and macros
-cells=$(awk '/^ *[0-9]+( +[0-9.eE+-]+)? +cells$/ {print $1; exit}' "$reports/synth_stat.txt")
-area=$(awk '/Chip area for (top )?module/ {print $NF; exit}' "$reports/synth_stat.txt")
-[ -n "$cells" ] && [ -n "$area" ] || fail "cell count or area missing from synth_stat.txt"
-echo "synth: cells $cells, area $area um^2"
+# Rank the worst paths of the whole set
+rank() {
+  echo
+  echo "$1"
+  echo
+  echo "| Slack (ps) | Startpoint | Endpoint | Unit | Kind |"
+  echo "|-----------:|------------|----------|------|------|"
+  sort -t $'\t' -k1,1g "$2" | head -10 | awk 'BEGIN {FS = "\t"}
+    {kind = ($2 ~ /\// ? "reg" : "in") " to " ($3 ~ /\// ? "reg" : "out")
+     printf "| %s | `%s` | `%s` | %s | %s |\n", $1, $2, $3, $4, kind}'
+}
+rank "Ten worst paths" "$out/paths.tsv" >>"$table"
+rank "Ten worst register and macro paths" "$out/internal.tsv" >>"$table"
 
-echo "synth: macros by type and parent"
-macros=$(grep -Eo '^ *fake(ram|regfile)_[0-9a-z_]+ +[^ ]+' "$netlist" | awk '{print $1, $2}')
-[ -n "$macros" ] || fail "no RAM macro in the netlist"
-echo "$macros" | awk '{path = $2; sub(/^\\/, "", path); sub(/\.g_macros\..*/, "", path);
-  count[$1 " " path]++} END {for (key in count) print "  " count[key], key}' | sort -k3
-echo "synth: $(echo "$macros" | wc -l) macros"
-
-# Summarize the timing
-sed -n '/^== worst slack$/,/^== ten worst endpoints$/p' "$out/timing.rpt" | sed '1d;$d'
-echo "synth: ten worst endpoints"
-sed -n '/^== ten worst endpoints$/,/^== worst paths$/p' "$out/timing.rpt" | sed '1d;$d'
+cat "$table"
+[ "$failed" -eq 0 ] || fail "$failed of ${#units[@]} units did not finish, see $table"
+[ "$violated" -eq 0 ] || fail "$violated of ${#units[@]} units miss 3.0 ns, see $table"
 echo "synth: PASS (reports in $out)"
