@@ -14,11 +14,11 @@ link_design $top
 read_sdc $::env(BSK_SDC)
 
 # Reset tree
-# The reset net has no buffers before placement, so its paths are left out
-# here. Layout buffers it and times it with the other inputs.
+# The reset net has no buffers before placement, so its paths into registers
+# are left out here. Layout buffers it and times it with the other inputs.
 set reset [get_ports -quiet rst_n]
 if {[llength $reset] > 0} {
-  set_false_path -from $reset
+  set_false_path -from $reset -to [all_registers -data_pins]
 }
 
 # Check the constraints

@@ -27,7 +27,8 @@ Every input port has an input delay and every output port an output delay of
 40% of the period (1,200 ps). A path from a register to an output therefore has
 1.8 ns, and a path from an input straight to an output has 0.6 ns. Paths that
 cross from one unit into another are covered only by these budgets and are
-never timed whole. The reset input is left out until layout buffers it, and
+never timed whole. Paths from the reset input into registers are left out until
+layout buffers the reset net, and
 only data pins are timed.
 
 ## Results
