@@ -28,8 +28,7 @@ Every input port has an input delay and every output port an output delay of
 1.8 ns, and a path from an input straight to an output has 0.6 ns. Paths that
 cross from one unit into another are covered only by these budgets and are
 never timed whole. Paths from the reset input into registers are left out until
-layout buffers the reset net, and
-only data pins are timed.
+layout buffers the reset net, and only data pins are timed.
 
 ## Results
 
