@@ -48,20 +48,20 @@ table=$out/summary.md
 failed=0
 violated=0
 {
-  echo "| Unit | Cells | Area (um^2) | Macros | Worst slack (ps) | Internal slack (ps) | Synthesis (s) |"
-  echo "|------|------:|------------:|--------|-----------------:|--------------------:|--------------:|"
+  echo "| Unit | Cells | Area (um^2) | Macros | Worst slack (ps) | Failing endpoints | Internal slack (ps) | Synthesis (s) |"
+  echo "|------|------:|------------:|--------|-----------------:|------------------:|--------------------:|--------------:|"
 } >"$table"
 for unit in "${units[@]}"; do
   dir=$out/units/$unit
   status=$(cat "$dir/status" 2>/dev/null || echo "no status")
   if [ "$status" != ok ]; then
-    echo "| $unit | $status | | | | | |" >>"$table"
+    echo "| $unit | $status | | | | | | |" >>"$table"
     failed=$((failed + 1))
     continue
   fi
-  IFS=$'\t' read -r cells area macros slack seconds <"$dir/figures.tsv"
+  IFS=$'\t' read -r cells area macros slack failing seconds <"$dir/figures.tsv"
   internal=$(head -1 "$dir/internal.tsv" | cut -f1)
-  echo "| $unit | $cells | $area | $macros | $slack | ${internal:-none} | $seconds |" >>"$table"
+  echo "| $unit | $cells | $area | $macros | $slack | $failing | ${internal:-none} | $seconds |" >>"$table"
   for list in paths internal; do
     awk -v unit="$unit" 'BEGIN {FS = OFS = "\t"} {print $1, $2, $3, unit}' "$dir/$list.tsv" \
       >>"$out/$list.tsv"

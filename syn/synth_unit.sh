@@ -66,6 +66,8 @@ macros=$(awk '$1 ~ /^fake(ram|regfile)_/ {print $1}' "$netlist" | sort | uniq -c
   awk '{printf "%s%d %s", (NR > 1 ? ", " : ""), $1, $2}')
 slack=$(awk '$1 == "worst_slack_max" {print $2}' "$out/slack.txt")
 [ -n "$slack" ] || finish "no worst slack"
+failing=$(sed -n '/^== failing endpoints$/,/^== end$/p' "$out/timing.rpt" | grep -c '(VIOLATED)$' || true)
 
-printf '%s\t%s\t%s\t%s\t%s\n' "$cells" "$area" "${macros:-none}" "$slack" "$seconds" >"$out/figures.tsv"
+printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$cells" "$area" "${macros:-none}" "$slack" "$failing" "$seconds" \
+  >"$out/figures.tsv"
 finish ok
