@@ -7,9 +7,9 @@ out=${SYNTH_OUT:-$root/build/synth}
 tree=$out/tree
 jobs=${SYNTH_JOBS:-4}
 
-# Unit tops, largest first so the long runs start early
-default_units="bsk_l1_banks bsk_mshr bsk_l1_ctrl bsk_sq bsk_verify bsk_load_pipe bsk_ssbf
-  bsk_lq bsk_sb bsk_dtlb bsk_atomics bsk_store_pipe bsk_dsc bsk_l1_atomic bsk_fwd_pred
+# Unit tops, longest runs first
+default_units="bsk_ssbf bsk_dtlb bsk_l1_ctrl bsk_mshr bsk_verify bsk_sq bsk_load_pipe
+  bsk_l1_banks bsk_lq bsk_sb bsk_atomics bsk_store_pipe bsk_dsc bsk_l1_atomic bsk_fwd_pred
   bsk_ssn_tracker bsk_l1_drain bsk_csr bsk_l1_lookup bsk_l1_probe bsk_wbb bsk_snoop
   bsk_l1_flush"
 read -r -a units <<<"$(echo ${SYNTH_UNITS:-$default_units})"
