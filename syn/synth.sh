@@ -25,21 +25,27 @@ command -v yosys >/dev/null || fail "yosys not found"
 command -v sta >/dev/null || fail "sta not found"
 command -v timeout >/dev/null || fail "timeout not found"
 
-# Copy the sources
-echo "synth: copying rtl/ and syn/ to $tree"
-rm -rf "$out"
-mkdir -p "$tree"
-cp -r "$root/rtl" "$root/syn" "$tree/"
+# Rebuild only the summary from an earlier run when asked
+if [ "${SYNTH_SUMMARY_ONLY:-0}" = 1 ]; then
+  [ -d "$out/units" ] || fail "no earlier run in $out"
+  echo "synth: summarizing the earlier run in $out"
+else
+  # Copy the sources
+  echo "synth: copying rtl/ and syn/ to $tree"
+  rm -rf "$out"
+  mkdir -p "$tree"
+  cp -r "$root/rtl" "$root/syn" "$tree/"
 
-# Ask the flow for the slow-corner libraries
-libs=$(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$tree/syn/config.mk" WORK_HOME="$out/query" \
-  -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
-[ -n "$libs" ] || fail "the flow gave no library list"
+  # Ask the flow for the slow-corner libraries
+  libs=$(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$tree/syn/config.mk" WORK_HOME="$out/query" \
+    -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
+  [ -n "$libs" ] || fail "the flow gave no library list"
 
-# Run the units in parallel
-echo "synth: ${#units[@]} units, $jobs at a time"
-export BSK_TREE=$tree BSK_OUT=$out BSK_LIBS=$libs
-printf '%s\n' "${units[@]}" | xargs -P "$jobs" -n 1 "$tree/syn/synth_unit.sh" || true
+  # Run the units in parallel
+  echo "synth: ${#units[@]} units, $jobs at a time"
+  export BSK_TREE=$tree BSK_OUT=$out BSK_LIBS=$libs
+  printf '%s\n' "${units[@]}" | xargs -P "$jobs" -n 1 "$tree/syn/synth_unit.sh" || true
+fi
 
 # Collect the per-unit figures
 table=$out/summary.md
@@ -78,8 +84,7 @@ rank() {
   echo
   echo "| Slack (ps) | Startpoint | Endpoint | Unit | Kind |"
   echo "|-----------:|------------|----------|------|------|"
-  sort -t $'\t' -k1,1g "$2" | head -10 | awk 'BEGIN {FS = "\t"}
-    {kind = ($2 ~ /\// ? "reg" : "in") " to " ($3 ~ /\// ? "reg" : "out")
+  sort -t $'\t' -k1,1g "$2" | awk 'BEGIN {FS = "\t"} NR <= 10 {kind = ($2 ~ /\// ? "reg" : "in") " to " ($3 ~ /\// ? "reg" : "out")
      printf "| %s | `%s` | `%s` | %s | %s |\n", $1, $2, $3, $4, kind}'
 }
 rank "Ten worst paths" "$out/paths.tsv" >>"$table"

@@ -18,6 +18,8 @@ one folder per unit under `units/` and the combined tables in `summary.md`.
 | `SYNTH_JOBS` | 4 | Units synthesized at the same time |
 | `SYNTH_UNIT_MINUTES` | 15 | Time limit of one unit's synthesis |
 | `SYNTH_OUT` | `build/synth` | Output folder |
+| `SYNTH_SUMMARY_ONLY` | 0 | Set to 1 to rebuild `summary.md` from the units already in the output folder |
+| `ABC_AREA` | 0 | Set to 1 to map with the ABC area script, which can finish where the speed script does not |
 
 A unit runs Yosys with one core, so four jobs take about four cores.
 
