@@ -115,20 +115,49 @@ invariant to depth 11 and MSHR no-loss to depth 15. The store-buffer proof did
 not finish step 11 in 20 minutes with the new drain handshake, and the MSHR
 proof took 562 s on a loaded machine, past the target's 330 s limit.
 
-`make synth` did not produce figures: see the known issues.
+`make synth` synthesizes and times the full-size design unit by unit (23 unit
+tops, Yosys with the slang front end through the OpenROAD flow, OpenSTA at the
+slow corner, 3.0 ns, every port given 40% of the period). The RAM wrappers map
+to 88 macros: 32 fakeram_256x64 (L1 data), 36 fakeregfile_64x64 (L1 tags and
+the MSHR fill buffer) and 20 fakeregfile_128x64 (LQ and SQ).
+
+| Unit | Cells | Area (um²) | Worst slack (ps) | Worst register-to-register path (ps) |
+|---|--:|--:|--:|--:|
+| `bsk_l1_ctrl` | 23,897 | 4,560 | -693.7 | 1,293.5 |
+| `bsk_dsc` | 24,789 | 3,140 | -579.0 | 1,715.8 |
+| `bsk_verify` | 31,540 | 4,094 | -438.8 | 1,752.8 |
+| `bsk_mshr` | 34,590 | 5,437 | -381.7 | 1,544.4 |
+| `bsk_ssn_tracker` | 6,415 | 780 | -369.5 | 1,686.8 |
+| `bsk_store_pipe` | 5,394 | 786 | -304.0 | 2,064.0 |
+| `bsk_dtlb` | 52,387 | 7,474 | -294.3 | 1,891.7 |
+| `bsk_load_pipe` | 7,717 | 1,130 | -289.4 | 1,908.7 |
+| `bsk_l1_probe` | 4,372 | 2,362 | -248.0 | 1,957.6 |
+| `bsk_l1_banks` | 22,678 | 24,617 | -110.8 | 2,563.9 |
+| `bsk_sb` | 46,414 | 5,828 | -94.8 | 1,638.2 |
+| `bsk_sq` | 36,100 | 7,238 | +1,134.4 | 2,386 |
+| `bsk_lq` | 8,038 | 3,831 | +1,328.6 | 2,495 |
+| `bsk_fwd_pred` | 96,869 | 11,983 | +1,068.5 | 1,858.6 |
+| `bsk_l1_lookup` | 5,614 | 4,398 | +162.9 | 2,285.9 |
+| seven smaller units | 274 to 11,626 | | +307 to +565 | 2,083 or more |
+| `bsk_ssbf` | not mapped | | | |
+
+Every path that starts and ends at a register or macro meets 3.0 ns. Every
+failing path runs from an input port to an output port of its unit without a
+register, inside the 600 ps that the budgets leave. The ten worst paths of the
+set all run in `bsk_l1_ctrl` from `mode_way_en[7]` to `m_ev_line` (bit 41 at
+-693.7 ps, bits 15 to 23 at -688.5 ps). Paths between units are not timed whole.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Re-execution rate | Misses its target on the Spike aliasing programs (12.6% to 17.2%). The monitor `dv/monitor/bsk_reexec_monitor.sv` breaks the re-executions down: on `top_spike_alias32` 57% come from a wrong prediction (the program's loads alias different stores on different visits), 29% from a predicted store in the load's granule that does not overlap it, 13% from stores not predicted and 2% from stamps written in verify restart cycles. A predictor that named the youngest older store for trained loads out of the window moved the rate from 14.9% to 14.0% and was reverted. |
+| Re-execution rate | Misses its target on the Spike aliasing programs (12.6% to 17.2%). A second attempt, a store-wait prediction (a load PC whose prediction failed twice is predicted with its own `ssn_older`, so it waits for every older store) and a replay of loads whose predicted store shares the granule without covering them, brought the rate to 1.4% to 1.7% but made these programs take 37% to 61% more cycles and delayed SPLIT requests past their bound, so it was not kept. The monitor `dv/monitor/bsk_reexec_monitor.sv` breaks the re-executions down: on `top_spike_alias32` 57% come from a wrong prediction (the program's loads alias different stores on different visits), 29% from a predicted store in the load's granule that does not overlap it, 13% from stores not predicted and 2% from stamps written in verify restart cycles. A predictor that named the youngest older store for trained loads out of the window moved the rate from 14.9% to 14.0% and was reverted. |
 | Random-address stream | Misses its target at 0.675 loads and 0.337 stores per cycle. The drain alone sustains one store per cycle (`top_stream_store`) and few loads lose their bank to it. The gap comes from MISMATCH rollbacks on store-to-load aliases of the random addresses and the silent replay behind them. |
 | L1 fills | The L1 installs one fill at a time (about 5 cycles for a clean line), so `top_miss_stream` misses its target at 0.245 lines per cycle with 998 replays for a full MSHR file in the window. A stream that evicts is slower still, because every eviction is an SSBF event that sends loads of its row into re-execution. |
-| Synthesis and timing | `make synth` runs Yosys with the slang front end through the OpenROAD flow on ASAP7 with the RAM wrappers mapped to 88 fakeram and fakeregfile macros. Yosys reads and maps the design in about 3 minutes, but ABC did not finish the flattened design in almost two hours on a loaded machine, so no cell count, area or path is reported and design review R12 stays open. |
+| Timing at 333 MHz | `make synth` fails. Eleven units miss 3.0 ns on port-to-port paths with no register (worst -693.7 ps in `bsk_l1_ctrl`, table above), none of them pipelined yet. The fixes are known per unit: a local register of a mode input (`bsk_l1_ctrl`, `bsk_dsc`, `bsk_mshr`), of `satp` (`bsk_dtlb`), of the next LQ read index (`bsk_dsc`), of the atomics hand-over (`bsk_verify`), of the silent flags (`bsk_ssn_tracker`), of the AGU result ahead of the DTLB (both pipes, one cycle), of the bank select (`bsk_l1_banks`), of the state select (`bsk_l1_probe`), and a store-buffer request line that does not depend on the grant error of the same cycle (`bsk_sb`). `bsk_ssbf` did not get through ABC in 15 minutes, because its 1,024 stamps and tags are flops behind wide read multiplexers. The flattened full design did not get through ABC in almost two hours. |
 | `top_sc_stolen` | Fails in one round: an SC succeeds after its reserved line was stolen. The LR of that round was re-executed after the steal and committed the new value, so the success may be legal. Not settled. |
 | `top_way_disable_replay` | No longer reaches its corner case (a way disable landing during replay with eight or more line entries to drain) since the control pipe serves long waiters first. The stimulus needs more committed stores ahead of the write. |
 | `top_dsc_off_timing` | A SPLIT request at a load whose last result was REPLAY with wake COMPLETE was seen three cycles after its conditions, where the specification raises it in the next cycle. `top_dsc_off_random` runs the same program without the timing check. |
-| `top_spike_lrsc` | Listed while the core model's reservation record was aligned with the specification. |
 | SC and a refetch of the reserved line | The core side drops a reservation set when the L1 raised a line event for the LR's line in the three cycles before the commit. A line evicted and fetched again between the LR's check and that window would not be seen. The bound is not stated in the specification. |
 | `cnt_slnt` | In runs of the mode tests with a way mask written before traffic (`+mode_first`), the counter read a few counts below the test's own count. Not in a registered test. Not investigated. |
 | SSBF proof | Bounded (depth 11). The unbounded k-induction held on the filter before it carried line tags, and its helper invariants do not yet cover the row alias stamps. |
@@ -138,4 +167,5 @@ proof took 562 s on a loaded machine, past the target's 330 s limit.
 | File sizes | `bsk_l1d.v` has 676 lines, most of them ports and instance connections. |
 | `tb_bsk_l1d.sv` | slang reports names used before their declaration. Verilator builds it. |
 | `make coverage`, `make pnr` | Not built. |
+| `make formal` | Not run on the final tree (see Measured results). |
 | CI time | See the last line of `.ci/run`'s output. The aim is ten minutes. |
