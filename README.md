@@ -107,7 +107,7 @@ build, with the targets of the specification.
 | Re-executed loads on the aliasing-heavy random programs | under 3% | 17.16%, 14.12% and 12.57% (miss), with 19.3%, 19.2% and 17.9% of the loads behind a store not complete at issue | `make test`, `top_spike_alias16`, `top_spike_alias32`, `top_spike_alias64` |
 | Re-executed loads, stress program with a new operation at every PC visit | reported beside the target | 14.29% (343 of 2,401) | `make test`, `top_alias` |
 | Mode change latency | store-buffer drain time at arrival plus 64 cycles | 3 cycles for every kind of change, 18 cycles once for an SSBF size change behind 12 stores to drain; bounds from 64 to 1,628 cycles, none exceeded | `make test`, `top_mode_latency` and the other mode tests |
-| Mutants | every row killed, at most two waived | 43 of 45 killed, one proved equivalent with eqy, one waived | `make mutants` |
+| Mutants | every row killed, at most two waived | 42 of 44 killed, one proved equivalent with eqy, one waived | `make mutants` |
 | Protocol and pipeline models | no error | both pass (1,789,161 and 3,538,777 states) | `make model` |
 
 `make formal` was not run on the final tree. Earlier runs proved the SSBF
