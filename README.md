@@ -167,4 +167,4 @@ set all run in `bsk_l1_ctrl` from `mode_way_en[7]` to `m_ev_line` (bit 41 at
 | `tb_bsk_l1d.sv` | slang reports names used before their declaration. Verilator builds it. |
 | `make coverage`, `make pnr` | Not built. |
 | `make formal` | Not run on the final tree (see Measured results). |
-| CI time | See the last line of `.ci/run`'s output. The aim is ten minutes. |
+| CI time | `.ci/run` took 852 s on 8 cores against the aim of ten minutes, `make mutants` 287 s of it. |
