@@ -25,8 +25,15 @@ module bsk_l1_fill_sva (
   assert property (@(posedge clk) disable iff (!rst_n) s_fl_valid && s_fl_ready |=> flush_pending_reg);
   a_flush_one_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) s_fl_ready |-> !flush_pending_reg);
+  // Skip the first edge of a reset, which samples power-up values
+  /* verilator lint_off PROCASSINIT */
+  logic in_reset_reg = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) in_reset_reg <= !rst_n;
+
   a_flush_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !s_fl_ready && !m_fl_done_valid);
+  assert property (@(posedge clk) !rst_n && in_reset_reg |-> !s_fl_ready && !m_fl_done_valid);
 
   // The way flush stays in its named states
   a_flush_state :
