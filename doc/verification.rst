@@ -1354,6 +1354,42 @@ bank to the drain, the L1 misses and the load replays by wake condition. The
 re-execution rate is ``cnt_rexe`` over ``cnt_load``,
 both read through the CSR port.
 
+Store drain
+~~~~~~~~~~~
+
+The monitor ``dv/monitor/bsk_drain_monitor.sv`` is bound into ``bsk_lsu`` and
+counts, over the throughput window of ``tb_top``, the cycles in which dispatch
+was held and for which queue, the store-buffer fill and the cycles of each drain
+lane. It prints ``DRAIN:`` lines at the end of the run. It is not part of any
+registered build and runs under ``tb_top`` only, because it takes the window
+from the testbench. You add it to a stream test with a build of its own::
+
+  make run-top_stream_table top_stream_table_BUILD=drainmon \
+    'top_stream_table_FILES=$(TOP_TB_FILES) dv/monitor/bsk_drain_monitor.sv'
+
+On ``top_stream_table`` it gives the following counts.
+
+============================================== ==========================
+Count                                          ``top_stream_table``
+============================================== ==========================
+Window                                         1,777 cycles
+Dispatch held for SQ space                     278 cycles
+Dispatch held for LQ space or a rollback       0 cycles
+Verified stores not yet complete, on average   114.7
+Store-buffer entries, lowest                   5
+Store-buffer entries started by the lanes      1,490
+Lane cycles with the word write refused a bank 173 (lane 0), 168 (lane 1)
+Lane cycles holding a release for the older    32 (lane 0), 25 (lane 1)
+============================================== ==========================
+
+Every store of the stream goes to a random line, so each one takes its own
+store-buffer entry. A lane needs two cycles per entry (request, stage 2, then
+the grant with the write and the release), and the two lanes drain one entry per
+cycle at most. A word write is refused while a load reads that bank in either
+data copy, and each refused cycle adds a cycle to its lane. The lanes therefore
+take 2.27 cycles per entry, the SQ fills with verified stores and dispatch waits
+for SQ space.
+
 Test plan
 ---------
 
@@ -1688,9 +1724,9 @@ in ``build/gls/``.
 Results
 ~~~~~~~
 
-============================ ======== ============================================== ===================
+============================ ======== ============================================== ==========================
 Run                          Size     Result                                         Make target
-============================ ======== ============================================== ===================
+============================ ======== ============================================== ==========================
 Synthesis                    SSN 10   383,054 cells in 1,163 s, from commit          ``make gls-synth``
                                       ``bc6a3b9``
 Icarus, reset from X         SSN 10   fails: ``s_ld_ready`` of both pipes is X in    ``make gls``
@@ -1702,7 +1738,7 @@ Icarus, replay               SSN 10   not reached, because the idle phase fails 
 Verilator, ``top_random``    SSN 10   not run: the Verilator build was stopped after ``make gls``
                                       23 minutes, still in Verilator itself before
                                       the C++ compile (3.9 GB)
-============================ ======== ============================================== ===================
+============================ ======== ============================================== ==========================
 
 The Icarus rows were run by hand with the testbench, models and commands of
 ``make gls``, replaying the trace of a Verilator run of the RTL at the same
