@@ -216,7 +216,7 @@ picoseconds and area in square micrometres.
 |---|---|
 | Re-execution rate | Misses its target on the Spike aliasing programs, with 6.54% to 11.29% on the `alias.c` family and 4.62% over the generated loop family (1.57% to 9.12% per program, two of eight under 3%). On the loop family the re-execution monitor finds restart stamps (27%), loads with no prediction (29%) and, in two programs, loads whose stamp is the predicted store's but which did not forward from it (414 of 1,965), while the predictor is seldom wrong. On the `alias.c` family most of the remaining re-executions are loads that meet a store younger than the predicted one, because the programs draw their aliasing anew at every visit. The rest are loads with no prediction (mostly a store-PC entry younger than the load after a rollback), restart stamps and line events. Two attempts at a delay prediction (a load whose predictions keep failing waits for its predicted store to complete, and then also for the nearest store it collided with before) brought the rate lower but made the programs take more cycles, so the delay is not in the RTL. The byte-masked stamps and the training at every store-stamped re-execution are kept. |
 | Random-address streams | `top_stream_table` misses two loads and one store per cycle with no store-to-load alias in the stream, because the store drain sets its rate. Each store of the stream takes its own store-buffer entry, and the two drain lanes, which need two cycles per entry, drain one entry per cycle at most. A word write waits while a load reads its bank in either data copy, and every such cycle is lost to its lane. The SQ then fills with verified stores, and every cycle in which dispatch is held waits for SQ space (the drain monitor counts of the test plan, `make run-top_stream_table` with the monitor bound). A trial on a copy of the RTL that gave the drain the banks ahead of the loads moved the loss to the loads (1.757 loads and 0.879 stores per cycle, 353 loads replayed for a bank), so it is not in the RTL. Meeting the target needs more than one entry per cycle of drain capacity while the loads keep their banks, for example a third drain lane. That changes the architecture and has been neither designed nor reviewed. `top_stream_random` keeps its aliases as a stress figure, where MISMATCH rollbacks and the replay behind them set the rate. |
-| Fills with dirty victims | `top_miss_stream_dirty` misses 0.5 lines per cycle, and that rate cannot be reached when every fill evicts a dirty line. Each such line takes two Data beats and one WritebackAck on the one response channel, so the channel alone allows at most one line per 3 cycles (0.333 per cycle). A dirty victim also holds one of the 4 writeback-buffer entries from its eviction until its WritebackAck, which the L2 model sends 1 to 20 cycles after the second beat. In the test's window an entry was held 20.4 cycles on average (0.51 entries busy over 2,478 cycles for 62 writebacks, counted with a probe on a private build), so 4 entries carry at most 4 / 20.4 = 0.196 dirty victims per cycle. 0.5 per cycle would need 11 entries at that holding time, or a holding time of 8 cycles with 4. The measured 0.097 lies below both bounds, and the buffer was empty in 2,118 of the 2,478 window cycles, so another limit holds this test, which was not traced. The clean stream meets the target. |
+| Fills with dirty victims | `top_miss_stream_dirty` misses 0.5 lines per cycle, and that rate cannot be reached when every fill evicts a dirty line. Each such line takes two Data beats and one WritebackAck on the one response channel, so the channel alone allows at most one line per 3 cycles (0.333 per cycle). A dirty victim also holds one of the 4 writeback-buffer entries from its eviction until its WritebackAck, which the L2 model sends 1 to 20 cycles after the second beat. In the test's window an entry was held 20.5 cycles on average (0.51 entries busy over 2,478 cycles for 62 writebacks, counted with a probe on a private build), so 4 entries carry at most 4 / 20.5 = 0.195 dirty victims per cycle. 0.5 per cycle would need 11 entries at that holding time, or a holding time of 8 cycles with 4. The measured 0.097 lies below both bounds, and the buffer was empty in 2,118 of the 2,478 window cycles, so another limit holds this test, which was not traced. The clean stream meets the target. |
 | Timing at 333 MHz | `make synth` fails on this tree. Two endpoints per load pipe (bits 0 and 1 of `s4_wake_reg`) miss 3.0 ns by 87.1 to 106.0 ps, on the path from `lane_alloc_line` of `bsk_l1_ctrl` through the MSHR pin check, the way choice, the store probe and the MSHR allocation into the wake register (worst -106.0 ps in pipe 0 and -97.2 ps in pipe 1). The same path met 3.0 ns in a partial stitch with `bsk_sb` as a black box, which put no load on its nets. Proposed fix: compute the pinned ways (`pin_ways` of `bsk_mshr`) from the set of the line a cycle before it enters `c2_line_reg` and register them, with that cycle's MSHR allocations and frees applied to the registered mask, so that the way choice starts from a register. Two attempts at closure were made (the L1 pin and wake change, then the SSBF and tracker changes), and this path remains. A unit takes up to 41 minutes to synthesize here (`bsk_l1_ctrl`), so the default unit limit of 45 minutes is tight on a loaded machine. |
 | Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. The macro asks for 50 ps of hold and an input arrives 40 ps after the edge at the earliest, so layout must add a delay cell on each of these inputs. |
 | Bounded proofs | Store-buffer order and MSHR no-loss are bounded (depths in the table above), because k-induction does not close on them without further helper invariants. The SSBF harness lets store stamps only grow, so the lowering of a squashed store's stamp by a later, lower one is not proved. |
