@@ -387,6 +387,9 @@
 `define BSK_WORD_BYTES 8
 `define BSK_ACCESS_LEN_W 4
 
+// Byte masks of an access over its two granules, the second granule above
+`define BSK_SPAN_W (2 * `BSK_SSBF_MASK_W)
+
 // Verify pipe records
 // A load record holds one LQ entry, a store record one SQ entry, both packed
 // from bit 0 in the order below.
@@ -416,6 +419,6 @@
 `define BSK_VSREC_CAUSE (`BSK_VSREC_CKPT + `BSK_CKPT_W)
 `define BSK_VSREC_TVAL (`BSK_VSREC_CAUSE + `BSK_CAUSE_W)
 `define BSK_VSREC_BYTES (`BSK_VSREC_TVAL + `BSK_XLEN)
-`define BSK_VSREC_W (`BSK_VSREC_BYTES + 16)
+`define BSK_VSREC_W (`BSK_VSREC_BYTES + `BSK_SPAN_W)
 
 `endif

@@ -84,16 +84,16 @@ module bsk_verify (
     input  wire [   `BSK_XLEN-1:0] m_sqv_tval,
 
     // SSBF
-    output wire [              1:0] m_ssbf_rd_valid,
-    output wire [2*`BSK_GRAN_W-1:0] m_ssbf_rd_gran,
-    output wire [             15:0] m_ssbf_rd_mask,
-    input  wire [ 2*`BSK_SSN_W-1:0] m_ssbf_rd_ssn,
-    input  wire [ 2*`BSK_EVT_W-1:0] m_ssbf_rd_evt,
-    input  wire [              1:0] m_ssbf_rd_store,
-    output wire                     m_ssbf_gw_valid,
-    output wire [  `BSK_GRAN_W-1:0] m_ssbf_gw_gran,
-    output wire [              7:0] m_ssbf_gw_mask,
-    output wire [   `BSK_SSN_W-1:0] m_ssbf_gw_ssn,
+    output wire [                   1:0] m_ssbf_rd_valid,
+    output wire [     2*`BSK_GRAN_W-1:0] m_ssbf_rd_gran,
+    output wire [2*`BSK_SSBF_MASK_W-1:0] m_ssbf_rd_mask,
+    input  wire [      2*`BSK_SSN_W-1:0] m_ssbf_rd_ssn,
+    input  wire [      2*`BSK_EVT_W-1:0] m_ssbf_rd_evt,
+    input  wire [                   1:0] m_ssbf_rd_store,
+    output wire                          m_ssbf_gw_valid,
+    output wire [       `BSK_GRAN_W-1:0] m_ssbf_gw_gran,
+    output wire [  `BSK_SSBF_MASK_W-1:0] m_ssbf_gw_mask,
+    output wire [        `BSK_SSN_W-1:0] m_ssbf_gw_ssn,
 
     // Re-execution, one per load pipe
     output wire [                1:0] m_rx_valid,
@@ -192,6 +192,8 @@ module bsk_verify (
   localparam integer CAW = `BSK_CAUSE_W;
   localparam integer SZW = `BSK_SIZE_W;
   localparam integer GRAN_W = `BSK_GRAN_W;
+  localparam integer MASK_W = `BSK_SSBF_MASK_W;
+  localparam integer SPAN_W = `BSK_SPAN_W;
 
   // Record layouts
   localparam integer R_CLASS = `BSK_VREC_CLASS;
@@ -236,17 +238,12 @@ module bsk_verify (
   localparam integer LINE_LSB = `BSK_PA_LINE_LSB;
 
   // Bytes of an access from its offset, the second granule in the upper half
-  function automatic [15:0] byte_span;
+  function automatic [SPAN_W-1:0] byte_span;
     input [SZW-1:0] size;
-    input [2:0] offset;
-    reg [15:0] bytes;
+    input [GRAN_LSB-1:0] offset;
+    reg [SPAN_W-1:0] bytes;
     begin
-      case (size)
-        `BSK_SIZE_B:  bytes = 16'h0001;
-        `BSK_SIZE_H:  bytes = 16'h0003;
-        `BSK_SIZE_W4: bytes = 16'h000f;
-        default:      bytes = 16'h00ff;
-      endcase
+      bytes = ~({SPAN_W{1'b1}} << (1 << size));
       byte_span = bytes << offset;
     end
   endfunction
@@ -436,16 +433,18 @@ module bsk_verify (
 
   // Issue the SSBF lookups and the store stamp
   // Each lookup and stamp carries the bytes it covers in its granule.
-  wire [15:0] l0_bytes = byte_span(l0_rec[R_SIZE+:SZW], l0_rec[R_PADDR+:3]);
+  wire [SPAN_W-1:0] l0_bytes = byte_span(l0_rec[R_SIZE+:SZW], l0_rec[R_PADDR+:GRAN_LSB]);
   // A split second load waits for the next cycle, so only its first granule is read here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [15:0] l1_span = byte_span(l1_rec[R_SIZE+:SZW], l1_rec[R_PADDR+:3]);
+  wire [SPAN_W-1:0] l1_span = byte_span(l1_rec[R_SIZE+:SZW], l1_rec[R_PADDR+:GRAN_LSB]);
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ 7:0] l1_bytes = l1_span[7:0];
-  wire [15:0] s_bytes = s_rec[S_BYTES+:16];
-  assign m_ssbf_rd_mask[7:0] = l0_bytes[7:0];
-  assign m_ssbf_rd_mask[15:8] = (l0_check && l0_split) ? l0_bytes[15:8] : l1_bytes;
-  assign m_ssbf_gw_mask = at_stamp_valid ? 8'hFF : half_done ? s_bytes[15:8] : s_bytes[7:0];
+  wire [MASK_W-1:0] l1_bytes = l1_span[0+:MASK_W];
+  wire [SPAN_W-1:0] s_bytes = s_rec[S_BYTES+:SPAN_W];
+  assign m_ssbf_rd_mask[0+:MASK_W] = l0_bytes[0+:MASK_W];
+  assign m_ssbf_rd_mask[MASK_W+:MASK_W] = (l0_check && l0_split) ?
+      l0_bytes[MASK_W+:MASK_W] : l1_bytes;
+  assign m_ssbf_gw_mask = at_stamp_valid ? {MASK_W{1'b1}} :
+      half_done ? s_bytes[MASK_W+:MASK_W] : s_bytes[0+:MASK_W];
   assign m_ssbf_rd_valid[0] = l0_check;
   assign m_ssbf_rd_valid[1] = (l0_check && l0_split) || l1_check;
   assign m_ssbf_rd_gran[0+:GRAN_W] = l0_gran;

@@ -91,6 +91,7 @@ module bsk_verify_fetch (
   localparam integer VLDW = `BSK_VLD_W;
   localparam integer VSTW = `BSK_VST_W;
   localparam integer GRAN_LSB = `BSK_PA_GRAN_LSB;
+  localparam integer SPAN_W = `BSK_SPAN_W;
   localparam integer LBUF_W = 3;
   localparam integer SBUF_W = 2;
   localparam integer LBUF_N = 1 << LBUF_W;
@@ -121,17 +122,12 @@ module bsk_verify_fetch (
   endfunction
 
   // Bytes of an access from its offset, the second granule in the upper half
-  function automatic [15:0] byte_span;
+  function automatic [SPAN_W-1:0] byte_span;
     input [SZW-1:0] size;
-    input [2:0] offset;
-    reg [15:0] bytes;
+    input [GRAN_LSB-1:0] offset;
+    reg [SPAN_W-1:0] bytes;
     begin
-      case (size)
-        `BSK_SIZE_B:  bytes = 16'h0001;
-        `BSK_SIZE_H:  bytes = 16'h0003;
-        `BSK_SIZE_W4: bytes = 16'h000f;
-        default:      bytes = 16'h00ff;
-      endcase
+      bytes = ~({SPAN_W{1'b1}} << (1 << size));
       byte_span = bytes << offset;
     end
   endfunction
@@ -225,7 +221,7 @@ module bsk_verify_fetch (
   end
 
   wire [SREC-1:0] sq_rec = {
-    byte_span(m_sqv_size, m_sqv_paddr[2:0]),
+    byte_span(m_sqv_size, m_sqv_paddr[GRAN_LSB-1:0]),
     m_sqv_tval,
     m_sqv_cause,
     m_sqv_ckpt,
