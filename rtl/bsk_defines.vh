@@ -390,6 +390,11 @@
 // Byte masks of an access over its two granules, the second granule above
 `define BSK_SPAN_W (2 * `BSK_SSBF_MASK_W)
 
+// Load data bits by access size, for sign extension
+`define BSK_BITS_B 8
+`define BSK_BITS_H 16
+`define BSK_BITS_W4 32
+
 // Verify pipe records
 // A load record holds one LQ entry, a store record one SQ entry, both packed
 // from bit 0 in the order below.

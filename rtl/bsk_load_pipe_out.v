@@ -87,6 +87,9 @@ module bsk_load_pipe_out (
   localparam integer CAUSE = `BSK_CAUSE_W;
   localparam integer BYTE = `BSK_ADDR_WORD_LSB;
   localparam [`BSK_ACCESS_LEN_W-1:0] WORD_BYTES = `BSK_WORD_BYTES;
+  localparam integer BITS_B = `BSK_BITS_B;
+  localparam integer BITS_H = `BSK_BITS_H;
+  localparam integer BITS_W4 = `BSK_BITS_W4;
 
   // Modulo SSN order, first strictly older than second
   function automatic ssn_older;
@@ -147,9 +150,9 @@ module bsk_load_pipe_out (
     input is_signed;
     begin
       case (size)
-        `BSK_SIZE_B:  extend = {{56{is_signed & raw[7]}}, raw[7:0]};
-        `BSK_SIZE_H:  extend = {{48{is_signed & raw[15]}}, raw[15:0]};
-        `BSK_SIZE_W4: extend = {{32{is_signed & raw[31]}}, raw[31:0]};
+        `BSK_SIZE_B:  extend = {{(XLEN - BITS_B) {is_signed & raw[BITS_B-1]}}, raw[BITS_B-1:0]};
+        `BSK_SIZE_H:  extend = {{(XLEN - BITS_H) {is_signed & raw[BITS_H-1]}}, raw[BITS_H-1:0]};
+        `BSK_SIZE_W4: extend = {{(XLEN - BITS_W4) {is_signed & raw[BITS_W4-1]}}, raw[BITS_W4-1:0]};
         default:      extend = raw;
       endcase
     end
