@@ -108,15 +108,23 @@ module bsk_l1_lookup (
   // tags from before a write in the cycle of the read. A hit is cancelled only
   // by a change to its own way, a miss by any change to the set.
   // The fill install is a second change, from its own state write port.
+  // Pass the change fields as arguments, because an event-driven simulator
+  // re-evaluates a continuous assignment only when a function argument changes.
   function automatic [WAYS-1:0] changed_ways;
     input [SW-1:0] set;
+    input change_hit;
+    input [SW-1:0] change_at;
+    input [WW-1:0] change_in;
+    input install_hit;
+    input [SW-1:0] install_at;
+    input [WW-1:0] install_in;
     begin
       changed_ways = {WAYS{1'b0}};
-      if (change_valid && (change_set == set)) begin
-        changed_ways[change_way] = 1'b1;
+      if (change_hit && (change_at == set)) begin
+        changed_ways[change_in] = 1'b1;
       end
-      if (install_valid && (install_set == set)) begin
-        changed_ways[install_way] = 1'b1;
+      if (install_hit && (install_at == set)) begin
+        changed_ways[install_in] = 1'b1;
       end
     end
   endfunction
@@ -131,13 +139,45 @@ module bsk_l1_lookup (
   genvar p_index;
   generate
     for (p_index = 0; p_index < 2; p_index = p_index + 1) begin : g_change
-      assign s1_ways[p_index*WAYS+:WAYS] = changed_ways(s_lp_s1_set[p_index*SW+:SW]);
-      assign s2_ways[p_index*WAYS+:WAYS] = changed_ways(s2_set_reg[p_index*SW+:SW]);
-      assign s3_ways[p_index*WAYS+:WAYS] = changed_ways(s3_set_reg[p_index*SW+:SW]);
+      assign s1_ways[p_index*WAYS+:WAYS] = changed_ways(
+          s_lp_s1_set[p_index*SW+:SW],
+          change_valid,
+          change_set,
+          change_way,
+          install_valid,
+          install_set,
+          install_way
+      );
+      assign s2_ways[p_index*WAYS+:WAYS] = changed_ways(
+          s2_set_reg[p_index*SW+:SW],
+          change_valid,
+          change_set,
+          change_way,
+          install_valid,
+          install_set,
+          install_way
+      );
+      assign s3_ways[p_index*WAYS+:WAYS] = changed_ways(
+          s3_set_reg[p_index*SW+:SW],
+          change_valid,
+          change_set,
+          change_way,
+          install_valid,
+          install_set,
+          install_way
+      );
       assign s1_change[p_index] = |s1_ways[p_index*WAYS+:WAYS];
       assign s2_change[p_index] = |s2_ways[p_index*WAYS+:WAYS];
       assign s3_change[p_index] = |s3_ways[p_index*WAYS+:WAYS];
-      assign miss_change[p_index] = |changed_ways(s_lp_s3_miss_set[p_index*SW+:SW]);
+      assign miss_change[p_index] = |changed_ways(
+          s_lp_s3_miss_set[p_index*SW+:SW],
+          change_valid,
+          change_set,
+          change_way,
+          install_valid,
+          install_set,
+          install_way
+      );
     end
   endgenerate
 
