@@ -798,6 +798,14 @@
           core.committed_value.delete(stale[i]);
         end
       end
+
+      // Drop the context switches of checkpoints opened for the old program. The
+      // rollback keeps the one right after the SC, and its stale switch would
+      // otherwise apply to the LR of the new round.
+      if (core.ctx_applied_prog > sc.prog)
+        tb_fail($sformatf("context switch at prog %0d applied behind a failed loop SC: %s",
+                          core.ctx_applied_prog, sc.describe()));
+      foreach (core.ckpts[i]) if (core.ckpts[i].mark_prog > sc.prog) core.ckpts[i].ctx_switch = 0;
       retry_sc = sc;
       retry_pending = 1;
     endfunction

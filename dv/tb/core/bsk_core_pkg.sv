@@ -452,7 +452,19 @@ package bsk_core_pkg;
     endfunction
 
     function bsk_tb_op get(int index);
-      while (ops.size() <= index) ops.push_back(make(ops.size(), 0));
+      while (ops.size() <= index) begin
+        bsk_tb_op op = make(ops.size(), 0);
+
+        // Start a switch at an operation drawn under another context than the
+        // one before it. A trap or a loop retry can requeue operations of one
+        // context behind those of another without the switch between them.
+        if (ops.size() > 0 && op.ctx != ops[ops.size()-1].ctx && !op.ctx_switch) begin
+          op.ctx_switch = 1;
+          $display("[core] context switch added at prog %0d, where the context changes to %0d",
+                   op.prog, op.ctx);
+        end
+        ops.push_back(op);
+      end
       return ops[index];
     endfunction
   endclass
