@@ -840,10 +840,19 @@ module tb_bsk_l1d;
   endtask
 
   task automatic sample_lanes();
+    bit wanted[2];
+    int chosen;
+
+    // Draw new entries and start at most one of them per cycle
+    for (int l = 0; l < 2; l++)
+      wanted[l] = lane_phase[l] == LANE_IDLE && stores_enabled &&
+          $urandom_range(99) < store_percent;
+    chosen = (wanted[0] && wanted[1]) ? $urandom_range(1) : (wanted[1] ? 1 : 0);
+
     for (int l = 0; l < 2; l++) begin
       case (lane_phase[l])
         LANE_IDLE: begin
-          if (stores_enabled && $urandom_range(99) < store_percent) begin
+          if (wanted[l] && l == chosen) begin
             lane_line[l] = pick_line(3);
             lane_words_left[l] = $urandom_range(1, 4);
             lane_start[l] = cycle;
