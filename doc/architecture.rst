@@ -663,6 +663,23 @@ is discarded. The LSU does not set A or D, so a clear A bit, or a clear D bit on
 store, raises a page fault. PMP checks 16 entries per access part. PMA is the
 constant table of the interface document.
 
+A faulting walk fills no entry. Its page, ASID and fault kind go into one fault
+record instead, and a lookup that misses the entries and matches the record
+faults at once. The record is replaced by the next faulting reply and cleared by
+SFENCE.VMA and by a change of ``satp`` or of the translation regime, but not by
+the start of another walk. An access woken by its own faulting walk therefore
+still finds its fault after another access has started a walk, which RISC-V
+allows because an implementation without Svvptc may keep invalid translations
+until SFENCE.VMA.
+
+A split load takes its result from the first part when that part faults, even if
+the second part misses the DTLB. A load whose two pages both fault would
+otherwise replay forever, because the walk of each part replaces the fault
+record of the other. The store-address pipe does the same for a split store. A
+second part that misses while its first part faulted in S3 is not held for a
+walk but goes on to write the first part's fault into the SQ, and it sends no
+ownership request.
+
 RAMs
 ----
 

@@ -479,3 +479,75 @@ cycle, so it covers every case below except the rollback of S-T4.
        the RAM read, for the store's merge and for the lookups alike. The
        stitched timing of ``make synth`` gives the slack of the second stage.
      - SSBF proof, ``verify_random``
+
+Review of the DTLB fault record change
+--------------------------------------
+
+A seed sweep found a page-crossing load whose two pages both fault replaying
+forever, because the walk of each part cleared the fault record of the other.
+The fix (the fault record kept until the next faulting reply or a context
+change, and the first part's fault deciding a split load or store) was written
+into the DTLB section of the architecture document and reviewed by a reviewer
+who had only the requirements and that section. Each answer below was checked
+against ``bsk_dtlb.v``, ``bsk_load_pipe_out.v`` and ``bsk_store_pipe.v``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - F-1
+     - One record shared by every walk gives no progress bound. A load woken by
+       its faulting walk that loses issue arbitration for longer than another
+       faulting walk finds the other page in the record and walks again, and
+       two or three such loads can keep replacing each other's record.
+     - Fault
+     - Not fixed. The record now survives walk starts, so a load loses its
+       fault only if a whole faulting walk of another page completes between
+       its wake and its next issue. The proposed fix writes a faulting reply
+       straight into the requester's LQ or SQ entry, tagged at the walk
+       request, and grants the walker to the oldest waiting miss. Listed in the
+       README known issues.
+     - none
+   * - F-2
+     - The record could fault an access that the PTE allows (a load after a
+       store's D-clear fault, or after a privilege, SUM or MXR change).
+     - Fault
+     - Already so in the RTL. Only walks that find no valid leaf are recorded
+       (V clear, W without R, no R or X, a misaligned superpage, or an access
+       fault on a PTE read), which fault for every access. A valid leaf is
+       installed, and R, W, X, U, A and D are checked on every hit against the
+       access, the effective privilege, SUM and MXR.
+     - ``dtlb_unit``, ``top_vm_faults``
+   * - F-3
+     - The tval and part order of a split access were not stated.
+     - Risk
+     - Unchanged by the fix. The first part is the lower address, and the tval
+       rules are those of the interface specification, which the top tests
+       compare with the reference model.
+     - ``top_vm_faults``, ``top_vm_cross_holes``
+   * - F-4
+     - Only the miss of a second part behind a faulted first part was covered.
+       A second part that hits could clear the fault or send an ownership
+       request, and a split load can still start a walk for its second part.
+     - Risk
+     - The SQ entry keeps the first part's fault whatever the second part's
+       lookup returns (the fault of a split store is the OR of both parts).
+       An ownership hint of a faulted store's second part and a walk for a
+       faulted load's second part cost only bandwidth and are left. A first
+       part that misses still replays the load whatever its second part
+       returns.
+     - ``pipe_store``, ``top_vm_cross_holes``
+   * - F-5
+     - Late walk replies, discarded walks and same-cycle clears had no defined
+       outcome.
+     - Risk
+     - Already so in the RTL and the interface specification. A reply to a
+       walk that SFENCE.VMA or a ``satp`` or regime change overtook is
+       discarded and its accesses walk again, and a clear in the cycle of a
+       reply wins over the reply.
+     - ``dtlb_unit`` (S5), ``top_sfence_stale``, ``top_vm_sv39_stale``

@@ -520,10 +520,13 @@ module bsk_dtlb (
   end
 
   // Record a faulting walk
+  // The record lives until the next faulting reply or a context change, not
+  // only until the next walk, so that an access woken by its faulting walk
+  // still finds the fault after another access has started a walk.
   always @(posedge clk) begin
     if (!rst_n) begin
       record_valid_reg <= 1'b0;
-    end else if (walk_discard || walk_start) begin
+    end else if (walk_discard) begin
       record_valid_reg <= 1'b0;
     end else if (reply_record) begin
       record_valid_reg <= 1'b1;

@@ -244,13 +244,16 @@ module bsk_load_pipe_out (
   end
 
   // Pick the part that decides a split result
+  // A fault of the first part wins over a TLB miss of the second. Otherwise a
+  // load whose two pages both fault replays forever, because each part's walk
+  // replaces the fault record of the other.
   wire hold_is_fault = hold_status_reg == `BSK_RES_FAULT;
   wire hold_is_defer = hold_status_reg == `BSK_RES_DEFER;
   wire hold_is_replay = hold_status_reg == `BSK_RES_REPLAY;
   wire s4_is_fault = s4_status == `BSK_RES_FAULT;
   wire s4_is_defer = s4_status == `BSK_RES_DEFER;
-  wire take_hold = hold_tlb_replay_reg | (~s4_tlb_replay_reg &
-      (hold_is_fault | (~s4_is_fault & (hold_is_defer | (~s4_is_defer & hold_is_replay)))));
+  wire take_hold = hold_tlb_replay_reg | hold_is_fault | (~s4_tlb_replay_reg &
+      (~s4_is_fault & (hold_is_defer | (~s4_is_defer & hold_is_replay))));
 
   // Merge the two parts
   wire s4_merge = s4_part2_reg & hold_valid_reg;

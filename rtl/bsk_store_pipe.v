@@ -124,6 +124,7 @@ module bsk_store_pipe (
   reg [         VA-1:0] s3_va_reg;
   reg [         PA-1:0] s3_paddr_reg;
   reg                   s3_tlb_fault_reg;
+  reg                   s3_missed_reg;
   reg [      CAUSE-1:0] s3_tlb_cause_reg;
   reg                   s3_pf_hit_reg;
   reg [`BSK_MESI_W-1:0] s3_pf_state_reg;
@@ -223,8 +224,13 @@ module bsk_store_pipe (
   // Stage S2
 
   wire s2_squash = rb_valid & ssn_in_range(s2_ssn_reg, rb_ssn, rb_span);
+  // Pass a second part that misses when its first part faulted in S3
+  // Holding it would walk its page and replace the fault record of the first
+  // part, so a store whose two pages both fault would never finish.
+  wire s2_first_faulted = s2_part2_reg & s3_valid_reg & s3_split_reg & ~s3_part2_reg &
+      (s3_tlb_fault_reg | m_tlb_uncached | m_tlb_chk_fault);
   wire s2_miss = s2_valid_reg & m_tlb_miss;
-  wire s2_to_hold = s2_miss & ~s2_squash;
+  wire s2_to_hold = s2_miss & ~s2_squash & ~s2_first_faulted;
 
   // Drop the second part in S1 when its first part misses
   wire s1_killed = second_valid_reg & s2_miss;
@@ -306,7 +312,7 @@ module bsk_store_pipe (
     if (!rst_n) begin
       s3_valid_reg <= 1'b0;
     end else begin
-      s3_valid_reg <= s2_valid_reg & ~s2_squash & ~m_tlb_miss;
+      s3_valid_reg <= s2_valid_reg & ~s2_squash & (~m_tlb_miss | s2_first_faulted);
     end
   end
 
@@ -317,6 +323,7 @@ module bsk_store_pipe (
     s3_va_reg        <= s2_va_reg;
     s3_paddr_reg     <= m_tlb_pa;
     s3_tlb_fault_reg <= m_tlb_fault;
+    s3_missed_reg    <= m_tlb_miss;
     s3_tlb_cause_reg <= m_tlb_cause;
     s3_pf_hit_reg    <= m_pf_s2_hit;
     s3_pf_state_reg  <= m_pf_s2_state;
@@ -334,7 +341,8 @@ module bsk_store_pipe (
 
   // Ask for ownership of an absent or Shared line
   wire s3_shared = s3_pf_hit_reg & (s3_pf_state_reg == `BSK_MESI_S);
-  assign m_pf_s3_valid = s3_valid_reg & ~s3_fault & ~m_tlb_uncached & (~s3_pf_hit_reg | s3_shared);
+  assign m_pf_s3_valid = s3_valid_reg & ~s3_missed_reg & ~s3_fault & ~m_tlb_uncached &
+      (~s3_pf_hit_reg | s3_shared);
   assign m_pf_s3_line = s3_paddr_reg[PA-1:`BSK_ADDR_LINE_LSB];
   assign m_pf_s3_upgrade = s3_shared;
 
