@@ -78,8 +78,6 @@ module bsk_l1_ctrl (
     output wire [`BSK_L1_WAY_W-1:0] lane_alloc_way,
     input  wire                     lane_alloc_ack,
     input  wire [  `BSK_MSHR_W-1:0] lane_alloc_id,
-    output wire [`BSK_L1_SET_W-1:0] pin_set,
-    output wire [  `BSK_MSHR_W-1:0] pin_skip_id,
     input  wire [ `BSK_L1_WAYS-1:0] pin_ways,
     input  wire                     fill_valid,
     input  wire [  `BSK_MSHR_W-1:0] fill_id,
@@ -353,8 +351,6 @@ module bsk_l1_ctrl (
   assign lane_alloc_line = c2_line_reg;
   assign lane_alloc_upgrade = c2_hit;
   assign lane_alloc_way = hit_way;
-  assign pin_set = c2_set;
-  assign pin_skip_id = held_id;
 
   // Find lanes that wait on the upgrade in stage 2 or on the install
   wire [1:0] upgrade_wait_match = {

@@ -200,8 +200,6 @@ module bsk_l1d (
   wire [WW-1:0] lane_alloc_way;
   wire lane_alloc_ack;
   wire [IW-1:0] lane_alloc_id;
-  wire [SW-1:0] pin_set;
-  wire [IW-1:0] pin_skip_id;
   wire [WAYS-1:0] pin_ways;
   wire fill_valid;
   wire [IW-1:0] fill_id;
@@ -377,8 +375,6 @@ module bsk_l1d (
       .mark_rd_id(mark_rd_id),
       .mark_drop(mark_drop),
       .mark_shared(mark_shared),
-      .pin_set(pin_set),
-      .pin_skip_id(pin_skip_id),
       .pin_ways(pin_ways),
       .fill_valid(fill_valid),
       .fill_id(fill_id),
@@ -498,8 +494,6 @@ module bsk_l1d (
       .lane_alloc_way    (lane_alloc_way),
       .lane_alloc_ack    (lane_alloc_ack),
       .lane_alloc_id     (lane_alloc_id),
-      .pin_set           (pin_set),
-      .pin_skip_id       (pin_skip_id),
       .pin_ways          (pin_ways),
       .fill_valid        (fill_valid),
       .fill_id           (fill_id),

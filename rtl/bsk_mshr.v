@@ -52,10 +52,8 @@ module bsk_mshr (
     output wire                   mark_drop,
     output wire                   mark_shared,
 
-    // Ways held by outstanding upgrades
-    input  wire [`BSK_L1_SET_W-1:0] pin_set,
-    input  wire [  `BSK_MSHR_W-1:0] pin_skip_id,
-    output reg  [ `BSK_L1_WAYS-1:0] pin_ways,
+    // Ways held by outstanding upgrades in the set of the last offered fill
+    output wire [`BSK_L1_WAYS-1:0] pin_ways,
 
     // Fill engine
     output reg                      fill_valid,
@@ -126,6 +124,8 @@ module bsk_mshr (
   localparam N = `BSK_MSHR_N;
   localparam IW = `BSK_MSHR_W;
   localparam LW = `BSK_LINE_W;
+  localparam SW = `BSK_L1_SET_W;
+  localparam WAYS = `BSK_L1_WAYS;
   // Lookup port of the store probe
   localparam LOOK_PROBE = 2;
 
@@ -248,18 +248,6 @@ module bsk_mshr (
   // Give the fill engine the snoop marks of its fill
   assign mark_drop   = mark_drop_reg[mark_rd_id];
   assign mark_shared = mark_shared_reg[mark_rd_id];
-
-  // Collect pinned ways of the fill set
-  always @* begin : p_pins
-    integer i;
-    pin_ways = {`BSK_L1_WAYS{1'b0}};
-    for (i = 0; i < N; i = i + 1) begin
-      if (busy_reg[i] && upgrade_kind[i] && (line_reg[i][`BSK_L1_SET_W-1:0] == pin_set) &&
-          (i[IW-1:0] != pin_skip_id)) begin
-        pin_ways[way_reg[i]] = 1'b1;
-      end
-    end
-  end
 
   // Find free entries
   // An entry is free once its wake is out. Free entries without an error
@@ -516,6 +504,34 @@ module bsk_mshr (
   wire [1:0] alloc_count = {1'b0, alloc_a} + {1'b0, alloc_b};
   wire [1:0] free_count = {1'b0, m_wake_fill_valid} + {1'b0, uc_free};
 
+  // Collect pinned ways for the next stage 2
+  // The mask is formed from the offered fill one cycle early and registered,
+  // so that the victim choice starts from a flop. This cycle's upgrade
+  // allocation and frees are applied here because stage 2 would see them in
+  // the entry flops.
+  wire [SW-1:0] pin_set = fill_line[SW-1:0];
+  wire upgrade_take = (lane_take && lane_alloc_upgrade) || (probe_take && probe_upgrade);
+  wire upgrade_pin = upgrade_take && (other_line[SW-1:0] == pin_set) && (slot_a != fill_id);
+  reg [N-1:0] pin_drop;
+  reg [WAYS-1:0] pin_ways_next;
+  reg [WAYS-1:0] pin_ways_reg;
+  always @* begin : p_pins
+    integer i;
+    pin_ways_next = {WAYS{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      pin_drop[i] = (fill_done && (fill_done_id == i[IW-1:0])) ||
+          (resp_error && (resp_id == i[IW-1:0]));
+      if (busy_reg[i] && upgrade_kind[i] && (line_reg[i][SW-1:0] == pin_set) &&
+          (i[IW-1:0] != fill_id) && !pin_drop[i]) begin
+        pin_ways_next[way_reg[i]] = 1'b1;
+      end
+    end
+    if (upgrade_pin) begin
+      pin_ways_next[other_way] = 1'b1;
+    end
+  end
+  assign pin_ways = pin_ways_reg;
+
   // Write incoming beats into the fill buffer
   bsk_ram_1r1w #(
       .DEPTH(2 * N),
@@ -565,10 +581,12 @@ module bsk_mshr (
       creq_valid_reg <= 1'b0;
       s3_hit_reg <= 3'd0;
       last_valid_reg <= 2'b00;
+      pin_ways_reg <= {WAYS{1'b0}};
     end else begin
       occupied_count_reg <= occupied_count_reg + {{(IW - 1) {1'b0}}, alloc_count} -
           {{(IW - 1) {1'b0}}, free_count};
       s3_hit_reg <= look_hit;
+      pin_ways_reg <= pin_ways_next;
       last_valid_reg <= {
         alloc_b && (alloc_b_kind != KIND_UNCACHED), alloc_a && (alloc_a_kind != KIND_UNCACHED)
       };

@@ -27,7 +27,14 @@ module bsk_l1_ctrl_sva (
     input logic [                        `BSK_L1_WAY_W-1:0] flush_way,
     input logic [                                      4:0] requests,
     input logic                                             c1_valid,
-    input logic [                                      2:0] c1_src
+    input logic [                                      2:0] c1_src,
+    input logic                                             c2_fill,
+    input logic [                          `BSK_MSHR_W-1:0] held_id,
+    input logic                                             fill_take,
+    input logic [                          `BSK_MSHR_W-1:0] fill_id,
+    input logic [                          `BSK_LINE_W-1:0] fill_line,
+    input logic [                          `BSK_LINE_W-1:0] c2_line_reg,
+    input logic [                         `BSK_L1_WAYS-1:0] pin_ways
 );
 
   localparam int MW = `BSK_MESI_W;
@@ -66,6 +73,26 @@ module bsk_l1_ctrl_sva (
   // A flush never evicts a locked line
   a_flush_unlocked :
   assert property (@(posedge clk) disable iff (!rst_n) flush_ok |-> !way_locked[flush_way]);
+
+  // A fill never replaces a way that another upgrade holds
+  a_victim_unpinned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   victim_ok && !c2_hit |-> !pin_ways[victim_way]);
+
+  // Hold the fill taken in stage 1
+  logic                   taken_valid;
+  logic [`BSK_MSHR_W-1:0] taken_id;
+  logic [`BSK_LINE_W-1:0] taken_line;
+  always_ff @(posedge clk) begin
+    taken_valid <= fill_take;
+    taken_id <= fill_id;
+    taken_line <= fill_line;
+  end
+
+  // A fill in stage 2 is the one the MSHR file pinned ways for
+  a_pin_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c2_fill |-> taken_valid && held_id == taken_id && c2_line_reg == taken_line);
 
   // Every held request gets a control pipe slot within the bound
   localparam int SlotBound = 12;

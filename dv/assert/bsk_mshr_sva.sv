@@ -3,21 +3,26 @@
 `include "bsk_defines.vh"
 
 module bsk_mshr_sva (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [`BSK_MSHR_N-1:0] busy_reg,
-    input logic [`BSK_MSHR_N-1:0] wake_reg,
-    input logic [`BSK_MSHR_N-1:0] uncached_kind,
-    input logic [`BSK_LINE_W-1:0] line_reg          [`BSK_MSHR_N],
-    input logic [  `BSK_MSHR_W:0] occupied_count_reg,
-    input logic                   fill_take,
-    input logic                   fill_valid,
-    input logic                   fill_done,
-    input logic [`BSK_MSHR_W-1:0] fill_done_id,
-    input logic                   m_creq_valid,
-    input logic                   m_creq_ready,
-    input logic                   s_uc_valid,
-    input logic                   s_uc_ready
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [  `BSK_MSHR_N-1:0] busy_reg,
+    input logic [  `BSK_MSHR_N-1:0] wake_reg,
+    input logic [  `BSK_MSHR_N-1:0] uncached_kind,
+    input logic [  `BSK_LINE_W-1:0] line_reg          [`BSK_MSHR_N],
+    input logic [    `BSK_MSHR_W:0] occupied_count_reg,
+    input logic                     fill_take,
+    input logic                     fill_valid,
+    input logic                     fill_done,
+    input logic [  `BSK_MSHR_W-1:0] fill_done_id,
+    input logic                     m_creq_valid,
+    input logic                     m_creq_ready,
+    input logic                     s_uc_valid,
+    input logic                     s_uc_ready,
+    input logic [  `BSK_MSHR_N-1:0] upgrade_kind,
+    input logic [`BSK_L1_WAY_W-1:0] way_reg           [`BSK_MSHR_N],
+    input logic [  `BSK_MSHR_W-1:0] fill_id,
+    input logic [`BSK_L1_SET_W-1:0] pin_set,
+    input logic [ `BSK_L1_WAYS-1:0] pin_ways
 );
 
   localparam int N = `BSK_MSHR_N;
@@ -65,6 +70,28 @@ module bsk_mshr_sva (
   a_one_uncached :
   assert property (@(posedge clk) disable iff (!rst_n)
                    s_uc_valid && s_uc_ready |-> !(|(busy_reg & uncached_kind)));
+
+  // Collect pinned ways from the entry flops, as stage 2 once did
+  logic [`BSK_L1_SET_W-1:0] stage2_set;
+  logic [  `BSK_MSHR_W-1:0] stage2_skip_id;
+  always_ff @(posedge clk) begin
+    stage2_set <= pin_set;
+    stage2_skip_id <= fill_id;
+  end
+
+  function automatic logic [`BSK_L1_WAYS-1:0] collect_pins();
+    logic [`BSK_L1_WAYS-1:0] ways = '0;
+    for (int i = 0; i < N; i++) begin
+      if (busy_reg[i] && upgrade_kind[i] && line_reg[i][`BSK_L1_SET_W-1:0] == stage2_set &&
+          i != int'(stage2_skip_id))
+        ways[way_reg[i]] = 1'b1;
+    end
+    return ways;
+  endfunction
+
+  // The registered pinned ways equal the collection in every cycle
+  a_pin_ways :
+  assert property (@(posedge clk) disable iff (!rst_n) pin_ways == collect_pins());
 
 endmodule
 

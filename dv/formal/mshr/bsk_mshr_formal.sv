@@ -181,8 +181,6 @@ module bsk_mshr_formal (
       .query_hit(),
       .query_id(),
       .query_pending(),
-      .pin_set(6'd0),
-      .pin_skip_id({IW{1'b0}}),
       .pin_ways(),
       .fill_valid(fill_valid),
       .fill_id(fill_id),
