@@ -455,6 +455,53 @@ engine for one pass, whose stage 2 sets the Shared line to E or M. A fill or
 UpgradeAck that a snoop has dropped goes through the pipeline without bank or
 tag writes and ends at the install stage like any other.
 
+Pinned ways
+```````````
+
+A line in S whose MSHR is an upgrade (CleanUnique, from a drain lane or from the
+store probe) keeps its way until the UpgradeAck or the Data response has been
+applied, and the MSHR records that way. The victim choice of a fill skips every
+way of the fill's set that an upgrade MSHR other than the fill's own one holds.
+These are the pinned ways.
+
+The mask of pinned ways is a register in the MSHR file. Its next value is formed
+in the cycle in which a fill is offered to the fill engine, from the set of the
+offered line and without the offered MSHR. The offer comes straight from the
+MSHR flops, and the fill engine takes it in the cycle in which stage 1 picks
+it. Neither stage of the control pipe ever holds, so the fill is in stage 2 in
+the next cycle, where it reads the register and the victim choice starts from
+a flop. The register is written in every cycle, and stage 2 reads it only for
+a fill. A fill that finds no candidate, because every enabled and unlocked way
+is pinned, or that finds a dirty victim with the writeback buffer full, is
+deferred and offered again, and the register is formed again at that offer.
+
+An MSHR changes its kind, line and way only when it is allocated. The register
+must equal what stage 2 would collect from the MSHR flops, so the changes made
+in the stage 1 cycle are applied to its next value:
+
+- An upgrade allocated in that cycle (from a drain lane or the store probe)
+  whose line is in the offered set adds its way.
+- An MSHR whose fill ends in that cycle, or that takes an error response on
+  the response channel in that cycle, is left out. An UpgradeAck does not free
+  the MSHR, which stays busy until its pass through the fill pipeline ends.
+
+Load misses never allocate upgrades, and an uncached MSHR never pins a way. An
+allocation or a free made in the stage 2 cycle itself is not in the register,
+and a collection in stage 2 would not have seen it either, because the MSHR
+flops change at the end of the cycle. A store-probe upgrade of the same way in
+that cycle is dropped by the set change of the eviction. A drain lane is never
+in stage 2 together with the fill, and from the next cycle the evicted way is
+in I, so no later lookup can start an upgrade on the old line. The victim choice
+therefore sees exactly the pinned ways it saw when the mask was collected in
+stage 2, and no stage or cycle of latency is added. The MSHR checker asserts in
+every cycle that the register equals that collection, and the control-pipe
+checker asserts that the fill in stage 2 is the one offered a cycle earlier and
+that its victim is never a pinned way.
+
+The mask serves fills only. A way-flush pass reads no mask. Its eviction pass
+looks the line up in the MSHR file and tries again later while an upgrade for
+the line is outstanding.
+
 Snoop progress
 ``````````````
 

@@ -479,3 +479,90 @@ cycle, so it covers every case below except the rollback of S-T4.
        the RAM read, for the store's merge and for the lookups alike. The
        stitched timing of ``make synth`` gives the slack of the second stage.
      - SSBF proof, ``verify_random``
+
+Review of the pinned-way register
+---------------------------------
+
+The register of pinned ways in the MSHR file, formed a cycle before the fill's
+victim choice, was written into the architecture document and reviewed before
+its RTL was committed, by a reviewer who had only the requirements and the
+changed section. The reviewer worked a fill offered and not picked, fills back
+to back in one set and in two sets, a stage 2 hold, frees and allocations in
+the stage 1 cycle, way flushes and a set with every way pinned, and found no
+case in which the register differs from the collection it replaces. The rows
+below are the points the plan left unstated. Each answer was checked against
+``bsk_mshr.v``, ``bsk_l1_ctrl.v`` and ``bsk_l1_fill.v``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - PW1
+     - If stage 2 held a fill for a cycle, or the fill engine registered its
+       offer, the register would be formed again for another fill's set and
+       the held fill would choose its victim with the wrong mask.
+     - Risk
+     - Neither stage of the control pipe holds, and the offer comes straight
+       from the MSHR flops. A fill that cannot choose a victim is deferred and
+       offered again, which forms the register again. The plan now says so,
+       and ``a_pin_source`` checks that every fill in stage 2 was taken in the
+       cycle before with the same MSHR and line.
+     - ``l1d_unit``, ``l1d_unit_stress`` and every top-level test
+       (``a_pin_source``)
+   * - PW2
+     - A free that reached the MSHR flops a cycle late, such as an error
+       response registered before it frees the entry, or an UpgradeAck that
+       frees it, would be left out of the register one cycle early.
+     - Risk
+     - An error response frees the entry at the end of the cycle in which it
+       arrives on the response channel, and an UpgradeAck does not free it.
+       The register takes the same fill-end and error signals that clear the
+       busy bits. ``a_pin_ways`` compares the register with the collection
+       from the MSHR flops in every cycle, so a missed event fails it.
+     - ``l1d_unit``, ``l1d_unit_stress``, ``top_random``, ``top_mshr_full``,
+       ``top_miss_stream`` and the way-disable tests (``a_pin_ways``)
+   * - PW3
+     - A drain lane or the store probe starts an upgrade on the line that a
+       fill evicts in the same cycle or before its tag write, and the
+       UpgradeAck later sets the fill's line to M.
+     - Risk
+     - A drain lane is never in stage 2 with the fill. The store probe's hint
+       is dropped by the set change of the eviction, and from the next cycle
+       the evicted way is in I, so no lookup hits the old line. This is
+       unchanged by the register, and the plan now says so.
+       ``a_victim_unpinned`` asserts that a fill's victim is never a pinned
+       way.
+     - ``l1d_unit`` (upgrades, fills and hints in one run), the way-disable
+       top-level tests
+   * - PW4
+     - A way flush of a way that an upgrade holds evicts the line, and the
+       UpgradeAck then writes M into a disabled way.
+     - Risk
+     - The flush reads no mask. Its eviction pass looks the whole line up in
+       the MSHR file and retries while an upgrade for it is outstanding, as
+       before. Only the fill's victim choice used the old set and skip inputs.
+     - ``top_way_random``, ``top_way_resv``, ``top_way_overlap``,
+       ``top_way_dirty``
+   * - PW5
+     - Eight upgrades, or one with only one way enabled, can pin every
+       candidate way of a set.
+     - Note
+     - The fill finds no candidate, is deferred and is offered again once an
+       upgrade or another fill has changed the set, as before.
+     - No test is known to pin every candidate way of a set.
+   * - PW6
+     - The register should be reset, kept free of X from a stale offer, proved
+       next to MSHR no-loss, covered by cover points, and its paths timed.
+     - Note
+     - The register is reset. Its next value is not gated with the offer,
+       because every term is gated by a busy bit or a granted allocation,
+       which are known after reset. The equality is checked in simulation
+       only, and no cover point was added. The register's own inputs are not
+       among the 200 worst endpoints of ``bsk_mshr`` in the stitched run
+       (slack above +413.3 ps).
+     - ``make synth`` (pre-merge run of ``bsk_mshr`` and ``bsk_l1_ctrl``)
