@@ -395,6 +395,10 @@
 `define BSK_BITS_H 16
 `define BSK_BITS_W4 32
 
+// Store buffer line data
+`define BSK_BYTE_W 8
+`define BSK_LINE_BYTES 64
+
 // Verify pipe records
 // A load record holds one LQ entry, a store record one SQ entry, both packed
 // from bit 0 in the order below.

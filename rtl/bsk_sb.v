@@ -25,30 +25,30 @@ module bsk_sb (
     input  wire [  `BSK_XLEN-1:0] m_sbf_data,
 
     // Drain lanes
-    output wire [                 1:0] m_dr_req_valid,
-    output wire [   2*`BSK_LINE_W-1:0] m_dr_req_line,
-    input  wire [                 1:0] m_dr_grant_valid,
+    output wire [                  1:0] m_dr_req_valid,
+    output wire [    2*`BSK_LINE_W-1:0] m_dr_req_line,
+    input  wire [                  1:0] m_dr_grant_valid,
     // The L1 keeps the granted way itself
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 2*`BSK_L1_WAY_W-1:0] m_dr_grant_way,
+    input  wire [  2*`BSK_L1_WAY_W-1:0] m_dr_grant_way,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [                 1:0] m_dr_grant_error,
-    output wire [                 1:0] m_dr_wr_valid,
-    output wire [2*`BSK_L1_BANK_W-1:0] m_dr_wr_bank,
-    output wire [     2*`BSK_XLEN-1:0] m_dr_wr_data,
-    output wire [                15:0] m_dr_wr_mask,
-    input  wire [                 1:0] m_dr_wr_ready,
-    output wire [                 1:0] m_dr_release,
+    input  wire [                  1:0] m_dr_grant_error,
+    output wire [                  1:0] m_dr_wr_valid,
+    output wire [ 2*`BSK_L1_BANK_W-1:0] m_dr_wr_bank,
+    output wire [      2*`BSK_XLEN-1:0] m_dr_wr_data,
+    output wire [2*`BSK_WORD_BYTES-1:0] m_dr_wr_mask,
+    input  wire [                  1:0] m_dr_wr_ready,
+    output wire [                  1:0] m_dr_release,
 
     // Uncached store
-    output wire                   m_uc_valid,
-    input  wire                   m_uc_ready,
-    output wire [  `BSK_PA_W-1:0] m_uc_addr,
-    output wire [`BSK_SIZE_W-1:0] m_uc_size,
-    output wire [  `BSK_XLEN-1:0] m_uc_data,
-    output wire [            7:0] m_uc_mask,
-    input  wire                   m_uc_done_valid,
-    input  wire                   m_uc_done_error,
+    output wire                       m_uc_valid,
+    input  wire                       m_uc_ready,
+    output wire [      `BSK_PA_W-1:0] m_uc_addr,
+    output wire [    `BSK_SIZE_W-1:0] m_uc_size,
+    output wire [      `BSK_XLEN-1:0] m_uc_data,
+    output wire [`BSK_WORD_BYTES-1:0] m_uc_mask,
+    input  wire                       m_uc_done_valid,
+    input  wire                       m_uc_done_error,
 
     // Completion
     output wire                  cmp_valid,
@@ -66,6 +66,11 @@ module bsk_sb (
   localparam integer IW = `BSK_SB_W;
   localparam integer BW = `BSK_L1_BANK_W;
   localparam integer WORD = `BSK_WORD_BYTES;
+  localparam integer WORDS = `BSK_L1_BANKS;
+  localparam integer XLEN = `BSK_XLEN;
+  localparam integer BYTE_W = `BSK_BYTE_W;
+  localparam integer LINE_BYTES = `BSK_LINE_BYTES;
+  localparam integer LINE_BITS = LINE_BYTES * BYTE_W;
   localparam [IW:0] FULL_COUNT = N[IW:0];
 
   localparam [1:0] LANE_IDLE = 2'd0;
@@ -90,8 +95,8 @@ module bsk_sb (
 
   // Entries
   reg [LINE-1:0] line_reg[0:N-1];
-  reg [511:0] data_reg[0:N-1];
-  reg [63:0] mask_reg[0:N-1];
+  reg [LINE_BITS-1:0] data_reg[0:N-1];
+  reg [LINE_BYTES-1:0] mask_reg[0:N-1];
   reg [SSN-1:0] cmp_ssn_reg[0:N-1];
   reg [SSN-1:0] top_ssn_reg[0:N-1];
   reg [N-1:0] uncached_reg;
@@ -113,7 +118,7 @@ module bsk_sb (
   // Lanes and uncached port
   reg [1:0] lane_state_reg[0:1];
   reg [IW-1:0] lane_entry_reg[0:1];
-  reg [7:0] lane_pending_reg[0:1];
+  reg [WORDS-1:0] lane_pending_reg[0:1];
   reg [1:0] uc_state_reg;
   reg [IW-1:0] uc_entry_reg;
   reg l1_written_reg;
@@ -135,28 +140,24 @@ module bsk_sb (
   wire start_exists = {1'b0, started} < count_reg;
 
   // Expand the size into byte lanes
-  reg [7:0] size_mask;
-  always @(*) begin
-    case (m_sbf_size)
-      `BSK_SIZE_B: size_mask = 8'h01;
-      `BSK_SIZE_H: size_mask = 8'h03;
-      `BSK_SIZE_W4: size_mask = 8'h0F;
-      default: size_mask = 8'hFF;
-    endcase
-  end
+  wire [WORD-1:0] size_mask = ~({WORD{1'b1}} << (1 << m_sbf_size));
 
   // Spread the store over two words, the second holding the split part
-  wire [15:0] lanes_mask = {8'd0, size_mask} << m_sbf_paddr[`BSK_ADDR_BYTE];
-  wire [127:0] lanes_data = {64'd0, m_sbf_data} << {m_sbf_paddr[`BSK_ADDR_BYTE], 3'd0};
-  wire [63:0] first_we = {56'd0, lanes_mask[WORD-1:0]} << {m_sbf_paddr[`BSK_ADDR_BANK], 3'd0};
-  wire [63:0] second_we = m_sbf_split ?
-      {56'd0, lanes_mask[2*WORD-1:WORD]} << {m_sbf_paddr2[`BSK_ADDR_BANK], 3'd0} : 64'd0;
-  reg [511:0] fill_data;
+  wire [2*WORD-1:0] lanes_mask = {{WORD{1'b0}}, size_mask} << m_sbf_paddr[`BSK_ADDR_BYTE];
+  wire [2*XLEN-1:0] lanes_data = {{XLEN{1'b0}}, m_sbf_data} << {m_sbf_paddr[`BSK_ADDR_BYTE], 3'd0};
+  wire [LINE_BYTES-1:0] first_we = {{(LINE_BYTES - WORD) {1'b0}}, lanes_mask[WORD-1:0]} <<
+      {m_sbf_paddr[`BSK_ADDR_BANK], 3'd0};
+  wire [LINE_BYTES-1:0] second_we = m_sbf_split ?
+      {{(LINE_BYTES - WORD) {1'b0}}, lanes_mask[2*WORD-1:WORD]} <<
+      {m_sbf_paddr2[`BSK_ADDR_BANK], 3'd0} : {LINE_BYTES{1'b0}};
+  reg [LINE_BITS-1:0] fill_data;
   always @(*) begin : spread_bytes
     integer byte_index;
-    for (byte_index = 0; byte_index < 64; byte_index = byte_index + 1) begin
-      fill_data[byte_index*8+:8] = first_we[byte_index] ?
-          lanes_data[(byte_index&7)*8+:8] : lanes_data[64+(byte_index&7)*8+:8];
+    integer lane_byte;
+    for (byte_index = 0; byte_index < LINE_BYTES; byte_index = byte_index + 1) begin
+      lane_byte = byte_index & (WORD - 1);
+      fill_data[byte_index*BYTE_W+:BYTE_W] = first_we[byte_index] ?
+          lanes_data[lane_byte*BYTE_W+:BYTE_W] : lanes_data[XLEN+lane_byte*BYTE_W+:BYTE_W];
     end
   end
 
@@ -198,7 +199,7 @@ module bsk_sb (
   assign m_sbf_rd_ssn = next_ssn_reg;
 
   // Write the store into its entries
-  reg [63:0] entry_we[0:N-1];
+  reg [LINE_BYTES-1:0] entry_we[0:N-1];
   reg [N-1:0] entry_new;
   reg [N-1:0] entry_new2;
   always @(*) begin : entry_enables
@@ -206,7 +207,7 @@ module bsk_sb (
     for (entry = 0; entry < N; entry = entry + 1) begin
       entry_new[entry]  = fill_store && !merge && entry[IW-1:0] == tail_reg;
       entry_new2[entry] = fill_store && fill_cross && entry[IW-1:0] == second_entry;
-      entry_we[entry]   = 64'd0;
+      entry_we[entry]   = {LINE_BYTES{1'b0}};
       if (fill_store && entry[IW-1:0] == first_entry) entry_we[entry] = entry_we[entry] | first_we;
       if (fill_store && entry[IW-1:0] == second_entry)
         entry_we[entry] = entry_we[entry] | second_we;
@@ -217,9 +218,9 @@ module bsk_sb (
     integer entry;
     integer byte_index;
     for (entry = 0; entry < N; entry = entry + 1) begin
-      for (byte_index = 0; byte_index < 64; byte_index = byte_index + 1) begin
+      for (byte_index = 0; byte_index < LINE_BYTES; byte_index = byte_index + 1) begin
         if (entry_we[entry][byte_index]) begin
-          data_reg[entry][byte_index*8+:8] <= fill_data[byte_index*8+:8];
+          data_reg[entry][byte_index*BYTE_W+:BYTE_W] <= fill_data[byte_index*BYTE_W+:BYTE_W];
         end
       end
       if (entry_new[entry] || entry_new2[entry]) mask_reg[entry] <= entry_we[entry];
@@ -233,10 +234,10 @@ module bsk_sb (
       end else if (entry_new2[entry]) begin
         line_reg[entry] <= fill_line2;
         cmp_ssn_reg[entry] <= fill_ssn_reg;
-      end else if (entry_we[entry] != 64'd0) begin
+      end else if (entry_we[entry] != {LINE_BYTES{1'b0}}) begin
         cmp_ssn_reg[entry] <= fill_ssn_reg;
       end
-      if (entry_we[entry] != 64'd0) top_ssn_reg[entry] <= fill_ssn_reg;
+      if (entry_we[entry] != {LINE_BYTES{1'b0}}) top_ssn_reg[entry] <= fill_ssn_reg;
     end
   end
 
@@ -246,18 +247,18 @@ module bsk_sb (
   wire [1:0] grant_bad = m_dr_grant_valid & m_dr_grant_error & lane_requesting;
   reg [1:0] wr_taken;
   reg [1:0] last_write;
-  reg [7:0] taken_bit[0:1];
+  reg [WORDS-1:0] taken_bit[0:1];
   reg [1:0] release_now;
   reg [1:0] finishing;
 
   // Words of an entry that hold bytes
-  reg [7:0] entry_words[0:1];
+  reg [WORDS-1:0] entry_words[0:1];
   always @(*) begin : word_list
     integer lane;
     integer word;
     for (lane = 0; lane < 2; lane = lane + 1) begin
-      for (word = 0; word < 8; word = word + 1) begin
-        entry_words[lane][word] = |mask_reg[lane_entry_reg[lane]][word*8+:8];
+      for (word = 0; word < WORDS; word = word + 1) begin
+        entry_words[lane][word] = |mask_reg[lane_entry_reg[lane]][word*WORD+:WORD];
       end
     end
   end
@@ -290,11 +291,11 @@ module bsk_sb (
   reg [2*LINE-1:0] req_line;
   reg [1:0] wr_valid;
   reg [2*BW-1:0] wr_bank;
-  reg [127:0] wr_data;
-  reg [15:0] wr_mask;
+  reg [2*XLEN-1:0] wr_data;
+  reg [2*WORD-1:0] wr_mask;
   reg [BW-1:0] low_bank;
   reg [IW-1:0] lane_age[0:1];
-  reg [7:0] words_left[0:1];
+  reg [WORDS-1:0] words_left[0:1];
   always @(*) begin : lane_drive
     integer lane;
     integer word;
@@ -307,7 +308,7 @@ module bsk_sb (
       words_left[lane] = (lane_state_reg[lane] == LANE_REQ) ? entry_words[lane] :
           lane_pending_reg[lane];
       low_bank = {BW{1'b0}};
-      for (word = 7; word >= 0; word = word - 1) begin
+      for (word = WORDS - 1; word >= 0; word = word - 1) begin
         if (words_left[lane][word]) low_bank = word[BW-1:0];
       end
       req_valid[lane] = lane_state_reg[lane] == LANE_REQ;
@@ -315,9 +316,9 @@ module bsk_sb (
       wr_valid[lane] = lane_state_reg[lane] == LANE_WRITE ||
           (lane_state_reg[lane] == LANE_REQ && grant_ok[lane]);
       wr_bank[lane*BW+:BW] = low_bank;
-      wr_data[lane*64+:64] = data_reg[lane_entry_reg[lane]][low_bank*64+:64];
-      wr_mask[lane*8+:8] = mask_reg[lane_entry_reg[lane]][low_bank*8+:8];
-      taken_bit[lane] = 8'd1 << low_bank;
+      wr_data[lane*XLEN+:XLEN] = data_reg[lane_entry_reg[lane]][low_bank*XLEN+:XLEN];
+      wr_mask[lane*WORD+:WORD] = mask_reg[lane_entry_reg[lane]][low_bank*WORD+:WORD];
+      taken_bit[lane] = {{(WORDS - 1) {1'b0}}, 1'b1} << low_bank;
     end
   end
 
@@ -409,8 +410,8 @@ module bsk_sb (
   assign m_uc_valid = uc_state_reg == UC_SEND;
   assign m_uc_addr  = {line_reg[uc_entry_reg], uc_offset_reg[uc_entry_reg]};
   assign m_uc_size  = uc_size_reg[uc_entry_reg];
-  assign m_uc_data  = data_reg[uc_entry_reg][uc_bank*64+:64];
-  assign m_uc_mask  = mask_reg[uc_entry_reg][uc_bank*8+:8];
+  assign m_uc_data  = data_reg[uc_entry_reg][uc_bank*XLEN+:XLEN];
+  assign m_uc_mask  = mask_reg[uc_entry_reg][uc_bank*WORD+:WORD];
 
   // Mark entries finished
   wire uc_finish = uc_state_reg == UC_WAIT && m_uc_done_valid;
