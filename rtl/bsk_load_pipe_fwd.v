@@ -116,6 +116,7 @@ module bsk_load_pipe_fwd (
   localparam integer WAKE = `BSK_WAKE_W;
   localparam integer CAUSE = `BSK_CAUSE_W;
   localparam integer BYTE = `BSK_ADDR_WORD_LSB;
+  localparam integer WORD = `BSK_WORD_BYTES;
 
   // S3 paths
   localparam [2:0] PATH_TLB = 3'd0;
@@ -179,15 +180,10 @@ module bsk_load_pipe_fwd (
   endfunction
 
   // Byte enables of an access from byte 0
-  function automatic [7:0] size_mask;
+  function automatic [WORD-1:0] size_mask;
     input [`BSK_SIZE_W-1:0] size;
     begin
-      case (size)
-        `BSK_SIZE_B:  size_mask = 8'h01;
-        `BSK_SIZE_H:  size_mask = 8'h03;
-        `BSK_SIZE_W4: size_mask = 8'h0f;
-        default:      size_mask = 8'hff;
-      endcase
+      size_mask = ~({WORD{1'b1}} << (1 << size));
     end
   endfunction
 
@@ -200,11 +196,11 @@ module bsk_load_pipe_fwd (
   // Compare the predicted store with the load
   wire s3_pred_pending = ssn_older(ssn_complete, s3_pred_ssn_reg);
   wire s3_pred_live = s3_pred_reg & s3_pred_pending & s3_fw_match_reg & ~s3_fw_fault_reg;
-  wire [7:0] s3_load_bytes = size_mask(s3_size_reg) << s3_paddr_reg[`BSK_ADDR_BYTE];
-  wire [7:0] s3_store_bytes = size_mask(s3_fw_size_reg) << s3_fw_paddr_reg[`BSK_ADDR_BYTE];
+  wire [WORD-1:0] s3_load_bytes = size_mask(s3_size_reg) << s3_paddr_reg[`BSK_ADDR_BYTE];
+  wire [WORD-1:0] s3_store_bytes = size_mask(s3_fw_size_reg) << s3_fw_paddr_reg[`BSK_ADDR_BYTE];
   wire s3_same_word = s3_paddr_reg[PA-1:BYTE] == s3_fw_paddr_reg[PA-1:BYTE];
-  wire s3_overlap = s3_same_word & ((s3_load_bytes & s3_store_bytes) != 8'h00);
-  wire s3_covered = s3_same_word & ((s3_load_bytes & ~s3_store_bytes) == 8'h00);
+  wire s3_overlap = s3_same_word & ((s3_load_bytes & s3_store_bytes) != {WORD{1'b0}});
+  wire s3_covered = s3_same_word & ((s3_load_bytes & ~s3_store_bytes) == {WORD{1'b0}});
 
   // Find the early reasons to stay off the L1
   wire s3_ssbd_hold = ~s3_rx_reg & mode_ssbd & ssn_older(ssn_complete, s3_ssn_older_reg);
