@@ -7,17 +7,17 @@ module bsk_atomics (
     input wire rst_n,
 
     // Operation handed over by verify at the commit point
-    input  wire                     start,
-    input  wire [`BSK_LQ_PTR_W-1:0] start_ptr,
-    input  wire [    `BSK_OP_W-1:0] start_op,
-    input  wire [  `BSK_SIZE_W-1:0] start_size,
-    input  wire                     start_signed,
-    input  wire [              3:0] start_func,
-    input  wire [  `BSK_CKPT_W-1:0] start_ckpt,
-    input  wire [   `BSK_SSN_W-1:0] start_ssn_older,
-    input  wire [    `BSK_PA_W-1:0] start_paddr,
-    input  wire [    `BSK_XLEN-1:0] start_va,
-    output wire                     busy,
+    input  wire                       start,
+    input  wire [  `BSK_LQ_PTR_W-1:0] start_ptr,
+    input  wire [      `BSK_OP_W-1:0] start_op,
+    input  wire [    `BSK_SIZE_W-1:0] start_size,
+    input  wire                       start_signed,
+    input  wire [`BSK_AMO_FUNC_W-1:0] start_func,
+    input  wire [    `BSK_CKPT_W-1:0] start_ckpt,
+    input  wire [     `BSK_SSN_W-1:0] start_ssn_older,
+    input  wire [      `BSK_PA_W-1:0] start_paddr,
+    input  wire [      `BSK_XLEN-1:0] start_va,
+    output wire                       busy,
 
     // Tracker state
     input wire [`BSK_SSN_W-1:0] ssn_complete,
@@ -94,19 +94,19 @@ module bsk_atomics (
     input wire [2*`BSK_LQ_IDX_W-1:0] rpl_lq_idx,
 
     // L1 atomic port
-    output wire                      m_at_valid,
-    input  wire                      m_at_ready,
-    output wire [`BSK_AT_KIND_W-1:0] m_at_kind,
-    output wire [               3:0] m_at_func,
-    output wire [     `BSK_PA_W-1:0] m_at_addr,
-    output wire [   `BSK_SIZE_W-1:0] m_at_size,
-    output wire [     `BSK_XLEN-1:0] m_at_data,
-    input  wire                      s_atd_valid,
-    input  wire [     `BSK_XLEN-1:0] s_atd_data,
-    input  wire                      s_atd_error,
-    output reg                       m_resv_set,
-    output reg  [   `BSK_LINE_W-1:0] m_resv_line,
-    output reg                       m_resv_clear,
+    output wire                       m_at_valid,
+    input  wire                       m_at_ready,
+    output wire [ `BSK_AT_KIND_W-1:0] m_at_kind,
+    output wire [`BSK_AMO_FUNC_W-1:0] m_at_func,
+    output wire [      `BSK_PA_W-1:0] m_at_addr,
+    output wire [    `BSK_SIZE_W-1:0] m_at_size,
+    output wire [      `BSK_XLEN-1:0] m_at_data,
+    input  wire                       s_atd_valid,
+    input  wire [      `BSK_XLEN-1:0] s_atd_data,
+    input  wire                       s_atd_error,
+    output reg                        m_resv_set,
+    output reg  [    `BSK_LINE_W-1:0] m_resv_line,
+    output reg                        m_resv_clear,
 
     // DTLB flush
     output wire                   m_sf_valid,
@@ -127,6 +127,9 @@ module bsk_atomics (
   localparam integer LINE = `BSK_LINE_W;
   localparam integer GRAN = `BSK_GRAN_W;
   localparam integer LOOKUPS = 2;
+  localparam integer BITS_B = `BSK_BITS_B;
+  localparam integer BITS_H = `BSK_BITS_H;
+  localparam integer BITS_W4 = `BSK_BITS_W4;
 
   localparam [2:0] AT_IDLE = 3'd0;
   localparam [2:0] AT_ORDER = 3'd1;
@@ -163,9 +166,9 @@ module bsk_atomics (
     input is_signed;
     begin
       case (size)
-        `BSK_SIZE_B:  extend = {{56{is_signed & raw[7]}}, raw[7:0]};
-        `BSK_SIZE_H:  extend = {{48{is_signed & raw[15]}}, raw[15:0]};
-        `BSK_SIZE_W4: extend = {{32{is_signed & raw[31]}}, raw[31:0]};
+        `BSK_SIZE_B:  extend = {{(XLEN - BITS_B) {is_signed & raw[BITS_B-1]}}, raw[BITS_B-1:0]};
+        `BSK_SIZE_H:  extend = {{(XLEN - BITS_H) {is_signed & raw[BITS_H-1]}}, raw[BITS_H-1:0]};
+        `BSK_SIZE_W4: extend = {{(XLEN - BITS_W4) {is_signed & raw[BITS_W4-1]}}, raw[BITS_W4-1:0]};
         default:      extend = raw;
       endcase
     end
@@ -177,7 +180,7 @@ module bsk_atomics (
   reg [OPW-1:0] op_reg;
   reg [`BSK_SIZE_W-1:0] size_reg;
   reg signed_reg;
-  reg [3:0] func_reg;
+  reg [`BSK_AMO_FUNC_W-1:0] func_reg;
   reg [CKW-1:0] ckpt_reg;
   reg [SSN-1:0] ssn_older_reg;
   reg [PA-1:0] paddr_reg;
