@@ -399,6 +399,12 @@
 `define BSK_BYTE_W 8
 `define BSK_LINE_BYTES 64
 
+// PMA region bounds as PA bit positions
+// I/O lies below 2^28, cacheable memory from 2^31 up to 2^39.
+`define BSK_PMA_IO_TOP 28
+`define BSK_PMA_MEM_BASE 31
+`define BSK_PMA_MEM_TOP 39
+
 // Verify pipe records
 // A load record holds one LQ entry, a store record one SQ entry, both packed
 // from bit 0 in the order below.
