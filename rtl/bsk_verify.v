@@ -572,7 +572,7 @@ module bsk_verify (
 
   // Re-execute, train and request rollbacks
   wire rx_commit;
-  wire fault_second = fault_item[0];
+  wire fault_second = fault_item == `BSK_VITEM_L1;
   wire fault_store = (fault_item == `BSK_VITEM_S);
   wire [LREC-1:0] rx_rec = decide_rx_second ? d1_rec : d0_rec;
 

@@ -77,6 +77,7 @@ module bsk_verify_decide (
   // Walk the group in program order
   reg decide_go;
   reg [`BSK_VITEM_W-1:0] d_item;
+  reg d_second;
   reg [`BSK_VLD_W-1:0] d_class;
   integer d_position;
 
@@ -95,6 +96,7 @@ module bsk_verify_decide (
       if (d_position[1:0] == st_pos) d_item = `BSK_VITEM_S;
       else if (d_position[1:0] > st_pos) d_item = d_position[1:0] - 2'd1;
       else d_item = d_position[1:0];
+      d_second = d_item == `BSK_VITEM_L1;
 
       if (decide_go) begin
         case (d_item)
@@ -111,8 +113,8 @@ module bsk_verify_decide (
           end
 
           `BSK_VITEM_L0, `BSK_VITEM_L1: begin
-            if (ld_valid[d_item[0]]) begin
-              d_class = d_item[0] ? d1_class : d0_class;
+            if (ld_valid[d_second]) begin
+              d_class = d_second ? d1_class : d0_class;
               if (d_class == `BSK_VLD_FAULT) begin
                 decide_fault = 1'b1;
                 fault_item = d_item;
@@ -120,9 +122,9 @@ module bsk_verify_decide (
               end else if (d_class == `BSK_VLD_PERFORM) begin
                 decide_perform = 1'b1;
                 decide_go = 1'b0;
-              end else if (d_class == `BSK_VLD_CHECK && !(d_item[0] ? d1_clean : d0_clean)) begin
+              end else if (d_class == `BSK_VLD_CHECK && !(d_second ? d1_clean : d0_clean)) begin
                 decide_rx = 1'b1;
-                decide_rx_second = d_item[0];
+                decide_rx_second = d_second;
                 decide_go = 1'b0;
               end else begin
                 decide_loads = decide_loads + 2'd1;
