@@ -63,22 +63,22 @@ module bsk_load_pipe #(
     input wire [`BSK_SSN_W-1:0] s_sqf_ssn,
 
     // DTLB lookup
-    output wire                    m_tlb_valid,
-    output wire [   `BSK_VA_W-1:0] m_tlb_va,
-    output wire                    m_tlb_store,
-    output wire                    m_tlb_atomic,
-    output wire [             3:0] m_tlb_len,
+    output wire                         m_tlb_valid,
+    output wire [        `BSK_VA_W-1:0] m_tlb_va,
+    output wire                         m_tlb_store,
+    output wire                         m_tlb_atomic,
+    output wire [`BSK_ACCESS_LEN_W-1:0] m_tlb_len,
     // A lookup that neither misses nor faults is a hit, so the hit flag is redundant here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                    m_tlb_hit,
+    input  wire                         m_tlb_hit,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                    m_tlb_miss,
-    input  wire [   `BSK_PA_W-1:0] m_tlb_pa,
-    input  wire                    m_tlb_fault,
-    input  wire [`BSK_CAUSE_W-1:0] m_tlb_cause,
-    input  wire                    m_tlb_chk_fault,
-    input  wire [`BSK_CAUSE_W-1:0] m_tlb_chk_cause,
-    input  wire                    m_tlb_uncached,
+    input  wire                         m_tlb_miss,
+    input  wire [        `BSK_PA_W-1:0] m_tlb_pa,
+    input  wire                         m_tlb_fault,
+    input  wire [     `BSK_CAUSE_W-1:0] m_tlb_cause,
+    input  wire                         m_tlb_chk_fault,
+    input  wire [     `BSK_CAUSE_W-1:0] m_tlb_chk_cause,
+    input  wire                         m_tlb_uncached,
 
     // L1 tag, data and miss ports
     output wire                      m_l1_s1_valid,

@@ -130,14 +130,14 @@ module bsk_lsu (
     output wire                       s_csr_error,
 
     // Cluster request
-    output wire                    m_creq_valid,
-    input  wire                    m_creq_ready,
-    output wire [ `BSK_CREQ_W-1:0] m_creq_op,
-    output wire [`BSK_CL_ID_W-1:0] m_creq_id,
-    output wire [   `BSK_PA_W-1:0] m_creq_addr,
-    output wire [ `BSK_SIZE_W-1:0] m_creq_size,
-    output wire [   `BSK_XLEN-1:0] m_creq_data,
-    output wire [             7:0] m_creq_mask,
+    output wire                       m_creq_valid,
+    input  wire                       m_creq_ready,
+    output wire [    `BSK_CREQ_W-1:0] m_creq_op,
+    output wire [   `BSK_CL_ID_W-1:0] m_creq_id,
+    output wire [      `BSK_PA_W-1:0] m_creq_addr,
+    output wire [    `BSK_SIZE_W-1:0] m_creq_size,
+    output wire [      `BSK_XLEN-1:0] m_creq_data,
+    output wire [`BSK_WORD_BYTES-1:0] m_creq_mask,
 
     // Cluster response
     input wire                    s_cresp_valid,
@@ -173,6 +173,10 @@ module bsk_lsu (
   localparam integer SLOTS = `BSK_DISP_SLOTS;
   localparam integer PA = `BSK_PA_W;
   localparam integer XLEN = `BSK_XLEN;
+  localparam integer MASK_W = `BSK_SSBF_MASK_W;
+  localparam integer WORD_BYTES = `BSK_WORD_BYTES;
+  localparam integer LEN_W = `BSK_ACCESS_LEN_W;
+  localparam integer FUNC_W = `BSK_AMO_FUNC_W;
 
   // Tracker state
   wire [              SSN-1:0] ssn_dispatch;
@@ -359,9 +363,9 @@ module bsk_lsu (
   // SSBF ports
   wire [                  1:0] ssbf_rd_valid;
   wire [    2*`BSK_GRAN_W-1:0] ssbf_rd_gran;
-  wire [                 15:0] ssbf_rd_mask;
+  wire [         2*MASK_W-1:0] ssbf_rd_mask;
   wire [                  1:0] ssbf_rd_store;
-  wire [                  7:0] ssbf_gw_mask;
+  wire [           MASK_W-1:0] ssbf_gw_mask;
   wire [            2*SSN-1:0] ssbf_rd_ssn;
   wire [     2*`BSK_EVT_W-1:0] ssbf_rd_evt;
   wire                         ssbf_gw_valid;
@@ -378,7 +382,7 @@ module bsk_lsu (
   wire [      3*`BSK_VA_W-1:0] lk_va;
   wire [                  2:0] lk_store;
   wire [                  2:0] lk_atomic;
-  wire [              3*4-1:0] lk_len;
+  wire [          3*LEN_W-1:0] lk_len;
   wire [                  2:0] lk_hit;
   wire [                  2:0] lk_miss;
   wire [      3*`BSK_PA_W-1:0] lk_pa;
@@ -431,7 +435,7 @@ module bsk_lsu (
   wire [                  1:0] dr_wr_valid;
   wire [ 2*`BSK_L1_BANK_W-1:0] dr_wr_bank;
   wire [           2*XLEN-1:0] dr_wr_data;
-  wire [                 15:0] dr_wr_mask;
+  wire [     2*WORD_BYTES-1:0] dr_wr_mask;
   wire [                  1:0] dr_wr_ready;
   wire [                  1:0] dr_release;
 
@@ -441,7 +445,7 @@ module bsk_lsu (
   wire [               PA-1:0] uc_addr;
   wire [      `BSK_SIZE_W-1:0] uc_size;
   wire [             XLEN-1:0] uc_data;
-  wire [                  7:0] uc_mask;
+  wire [       WORD_BYTES-1:0] uc_mask;
   wire                         uc_done_valid;
   wire                         uc_done_error;
 
@@ -462,7 +466,7 @@ module bsk_lsu (
   wire [        `BSK_OP_W-1:0] at_start_op;
   wire [      `BSK_SIZE_W-1:0] at_start_size;
   wire                         at_start_signed;
-  wire [                  3:0] at_start_func;
+  wire [           FUNC_W-1:0] at_start_func;
   wire [      `BSK_CKPT_W-1:0] at_start_ckpt;
   wire [              SSN-1:0] at_start_ssn_older;
   wire [               PA-1:0] at_start_paddr;
@@ -504,7 +508,7 @@ module bsk_lsu (
   // L1 atomic port
   wire                         at_valid;
   wire [   `BSK_AT_KIND_W-1:0] at_kind;
-  wire [                  3:0] at_func;
+  wire [           FUNC_W-1:0] at_func;
   wire [        `BSK_PA_W-1:0] at_addr;
   wire [      `BSK_SIZE_W-1:0] at_size;
   wire [        `BSK_XLEN-1:0] at_data;
@@ -796,7 +800,7 @@ module bsk_lsu (
           .m_tlb_va           (lk_va[pipe*`BSK_VA_W+:`BSK_VA_W]),
           .m_tlb_store        (lk_store[pipe]),
           .m_tlb_atomic       (lk_atomic[pipe]),
-          .m_tlb_len          (lk_len[pipe*4+:4]),
+          .m_tlb_len          (lk_len[pipe*LEN_W+:LEN_W]),
           .m_tlb_hit          (lk_hit[pipe]),
           .m_tlb_miss         (lk_miss[pipe]),
           .m_tlb_pa           (lk_pa[pipe*PA+:PA]),
@@ -882,7 +886,7 @@ module bsk_lsu (
       .m_tlb_va         (lk_va[2*`BSK_VA_W+:`BSK_VA_W]),
       .m_tlb_store      (lk_store[2]),
       .m_tlb_atomic     (lk_atomic[2]),
-      .m_tlb_len        (lk_len[8+:4]),
+      .m_tlb_len        (lk_len[2*LEN_W+:LEN_W]),
       .m_tlb_hit        (lk_hit[2]),
       .m_tlb_miss       (lk_miss[2]),
       .m_tlb_pa         (lk_pa[2*PA+:PA]),
