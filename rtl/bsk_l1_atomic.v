@@ -7,16 +7,16 @@ module bsk_l1_atomic (
     input wire rst_n,
 
     // Atomic port
-    input  wire                      s_at_valid,
-    output wire                      s_at_ready,
-    input  wire [`BSK_AT_KIND_W-1:0] s_at_kind,
-    input  wire [               3:0] s_at_func,
-    input  wire [     `BSK_PA_W-1:0] s_at_addr,
-    input  wire [   `BSK_SIZE_W-1:0] s_at_size,
-    input  wire [     `BSK_XLEN-1:0] s_at_data,
-    output reg                       m_at_done_valid,
-    output reg  [     `BSK_XLEN-1:0] m_at_done_data,
-    output reg                       m_at_done_error,
+    input  wire                       s_at_valid,
+    output wire                       s_at_ready,
+    input  wire [ `BSK_AT_KIND_W-1:0] s_at_kind,
+    input  wire [`BSK_AMO_FUNC_W-1:0] s_at_func,
+    input  wire [      `BSK_PA_W-1:0] s_at_addr,
+    input  wire [    `BSK_SIZE_W-1:0] s_at_size,
+    input  wire [      `BSK_XLEN-1:0] s_at_data,
+    output reg                        m_at_done_valid,
+    output reg  [      `BSK_XLEN-1:0] m_at_done_data,
+    output reg                        m_at_done_error,
 
     // Reservation
     input  wire                   s_resv_set,
@@ -44,7 +44,7 @@ module bsk_l1_atomic (
     output wire                      lane_wr_valid,
     output wire [`BSK_L1_BANK_W-1:0] lane_wr_bank,
     output wire [     `BSK_XLEN-1:0] lane_wr_data,
-    output wire [               7:0] lane_wr_mask,
+    output wire [`BSK_L1_MASK_W-1:0] lane_wr_mask,
     input  wire                      lane_wr_ready,
     output wire                      lane_release,
     output wire                      lane_locked,
@@ -70,6 +70,9 @@ module bsk_l1_atomic (
   localparam LW = `BSK_LINE_W;
   localparam SW = `BSK_L1_SET_W;
   localparam WW = `BSK_L1_WAY_W;
+  localparam BITS_B = `BSK_BITS_B;
+  localparam BITS_H = `BSK_BITS_H;
+  localparam BITS_W4 = `BSK_BITS_W4;
 
   // Engine states
   localparam AT_IDLE = 4'd0;
@@ -85,7 +88,7 @@ module bsk_l1_atomic (
 
   reg [3:0] state_reg;
   reg [`BSK_AT_KIND_W-1:0] kind_reg;
-  reg [3:0] func_reg;
+  reg [`BSK_AMO_FUNC_W-1:0] func_reg;
   reg [`BSK_PA_W-1:0] addr_reg;
   reg [`BSK_SIZE_W-1:0] size_reg;
   reg [XW-1:0] operand_reg;
@@ -125,7 +128,8 @@ module bsk_l1_atomic (
   wire grant_resv_ok = resv_valid && (resv_line == line) && !lost_reg;
 
   // Compute the new value
-  wire [XW-1:0] old_part = (word && upper) ? {32'd0, old_reg[63:32]} : old_reg;
+  wire [XW-1:0] old_part = (word && upper) ?
+      {{(XW - BITS_W4) {1'b0}}, old_reg[XW-1:BITS_W4]} : old_reg;
   wire [XW-1:0] alu_result;
   bsk_l1_atomic_alu u_alu (
       .func     (is_sc ? `BSK_AMO_SWAP : func_reg),
@@ -135,16 +139,17 @@ module bsk_l1_atomic (
       .result   (alu_result)
   );
   wire [XW-1:0] merged = !word ? alu_result :
-      upper ? {alu_result[31:0], old_reg[31:0]} : {old_reg[63:32], alu_result[31:0]};
+      upper ? {alu_result[BITS_W4-1:0], old_reg[BITS_W4-1:0]} :
+      {old_reg[XW-1:BITS_W4], alu_result[BITS_W4-1:0]};
 
   // Place uncached bytes in the low bytes
   reg [XW-1:0] uc_value;
   always @* begin
     uc_value = ucl_done_data >> {addr_reg[`BSK_AT_GRAN_LSB-1:0], 3'd0};
     case (size_reg)
-      `BSK_SIZE_B: uc_value = {56'd0, uc_value[7:0]};
-      `BSK_SIZE_H: uc_value = {48'd0, uc_value[15:0]};
-      `BSK_SIZE_W4: uc_value = {32'd0, uc_value[31:0]};
+      `BSK_SIZE_B: uc_value = {{(XW - BITS_B) {1'b0}}, uc_value[BITS_B-1:0]};
+      `BSK_SIZE_H: uc_value = {{(XW - BITS_H) {1'b0}}, uc_value[BITS_H-1:0]};
+      `BSK_SIZE_W4: uc_value = {{(XW - BITS_W4) {1'b0}}, uc_value[BITS_W4-1:0]};
       default: ;
     endcase
   end
@@ -266,7 +271,7 @@ module bsk_l1_atomic (
       if (is_sc) begin
         m_at_done_data <= {{(XW - 1) {1'b0}}, sc_fail_reg};
       end else begin
-        m_at_done_data <= word ? {32'd0, old_part[31:0]} : old_reg;
+        m_at_done_data <= word ? {{(XW - BITS_W4) {1'b0}}, old_part[BITS_W4-1:0]} : old_reg;
       end
     end
     if ((state_reg == AT_UC_WAIT) && ucl_done_valid) begin
@@ -284,7 +289,7 @@ module bsk_l1_atomic (
   assign lane_wr_valid = state_reg == AT_WRITE;
   assign lane_wr_bank = addr_reg[`BSK_AT_BANK_LSB+:`BSK_L1_BANK_W];
   assign lane_wr_data = new_reg;
-  assign lane_wr_mask = 8'hFF;
+  assign lane_wr_mask = {`BSK_L1_MASK_W{1'b1}};
   assign lane_release = state_reg == AT_RELEASE;
   assign rd_req = state_reg == AT_READ;
   assign rd_bank = addr_reg[`BSK_AT_BANK_LSB+:`BSK_L1_BANK_W];

@@ -3,21 +3,23 @@
 `include "bsk_defines.vh"
 
 module bsk_l1_atomic_alu (
-    input  wire [          3:0] func,
-    input  wire                 word,
-    input  wire [`BSK_XLEN-1:0] old_value,
-    input  wire [`BSK_XLEN-1:0] operand,
-    output reg  [`BSK_XLEN-1:0] result
+    input  wire [`BSK_AMO_FUNC_W-1:0] func,
+    input  wire                       word,
+    input  wire [      `BSK_XLEN-1:0] old_value,
+    input  wire [      `BSK_XLEN-1:0] operand,
+    output reg  [      `BSK_XLEN-1:0] result
 );
 
   localparam XW = `BSK_XLEN;
+  localparam BITS_W4 = `BSK_BITS_W4;
 
   // Extend word operands for the compare
   wire is_unsigned = (func == `BSK_AMO_MINU) || (func == `BSK_AMO_MAXU);
-  wire old_fill = word ? (!is_unsigned && old_value[31]) : 1'b0;
-  wire operand_fill = word ? (!is_unsigned && operand[31]) : 1'b0;
-  wire [XW-1:0] old_ext = word ? {{32{old_fill}}, old_value[31:0]} : old_value;
-  wire [XW-1:0] operand_ext = word ? {{32{operand_fill}}, operand[31:0]} : operand;
+  wire old_fill = word ? (!is_unsigned && old_value[BITS_W4-1]) : 1'b0;
+  wire operand_fill = word ? (!is_unsigned && operand[BITS_W4-1]) : 1'b0;
+  wire [XW-1:0] old_ext = word ? {{(XW - BITS_W4) {old_fill}}, old_value[BITS_W4-1:0]} : old_value;
+  wire [XW-1:0] operand_ext = word ?
+      {{(XW - BITS_W4) {operand_fill}}, operand[BITS_W4-1:0]} : operand;
 
   // Compare as signed through the top bit
   wire signed_mode = !is_unsigned;
