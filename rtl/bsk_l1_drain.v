@@ -15,7 +15,7 @@ module bsk_l1_drain (
     input  wire [                 1:0] s_dr_wr_valid,
     input  wire [2*`BSK_L1_BANK_W-1:0] s_dr_wr_bank,
     input  wire [     2*`BSK_XLEN-1:0] s_dr_wr_data,
-    input  wire [                15:0] s_dr_wr_mask,
+    input  wire [2*`BSK_L1_MASK_W-1:0] s_dr_wr_mask,
     output wire [                 1:0] s_dr_wr_ready,
     input  wire [                 1:0] s_dr_release,
 
