@@ -395,6 +395,16 @@
 `define BSK_BITS_H 16
 `define BSK_BITS_W4 32
 
+// Store buffer line data
+`define BSK_BYTE_W 8
+`define BSK_LINE_BYTES 64
+
+// PMA region bounds as PA bit positions
+// I/O lies below 2^28, cacheable memory from 2^31 up to 2^39.
+`define BSK_PMA_IO_TOP 28
+`define BSK_PMA_MEM_BASE 31
+`define BSK_PMA_MEM_TOP 39
+
 // Verify pipe records
 // A load record holds one LQ entry, a store record one SQ entry, both packed
 // from bit 0 in the order below.
@@ -424,6 +434,6 @@
 `define BSK_VSREC_CAUSE (`BSK_VSREC_CKPT + `BSK_CKPT_W)
 `define BSK_VSREC_TVAL (`BSK_VSREC_CAUSE + `BSK_CAUSE_W)
 `define BSK_VSREC_BYTES (`BSK_VSREC_TVAL + `BSK_XLEN)
-`define BSK_VSREC_W (`BSK_VSREC_BYTES + `BSK_SPAN_W)
+`define BSK_VSREC_W (`BSK_VSREC_BYTES + 16)
 
 `endif
