@@ -405,19 +405,26 @@ write port of the state flops, which needs no pass. Between the eviction and
 the install the way is in I, so no lookup can hit it, and the victim choice of
 any other fill skips it.
 
-======= ========================================= =================================
-Cycle   Clean victim                              Dirty victim
-======= ========================================= =================================
-t       taken, stage 1, fill-buffer read of beat 0
-t+1     stage 2: victim chosen, SSBF event, victim set to I, pseudo-LRU touched,
-        writeback-buffer entry allocated when dirty, beat 0 registered, read of
-        beat 1
-t+2     new tag written, whole line written into  new tag written, victim read
-        both copies (all 8 banks)                 from copy 0, new line written
-                                                  into copy 1
-t+3     install                                   copy 0 written, victim data into
-                                                  the writeback buffer, install
-======= ========================================= =================================
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Cycle
+     - Clean victim
+     - Dirty victim
+   * - t
+     - taken, stage 1, fill-buffer read of beat 0
+     - as for a clean victim
+   * - t+1
+     - stage 2: victim chosen, SSBF event, victim set to I, pseudo-LRU
+       touched, beat 0 registered, read of beat 1
+     - as for a clean victim, and a writeback-buffer entry allocated
+   * - t+2
+     - new tag written, whole line written into both copies (all 8 banks)
+     - new tag written, victim read from copy 0, new line written into copy 1
+   * - t+3
+     - install
+     - copy 0 written, victim data into the writeback buffer, install
 
 The tag is written one cycle after stage 2, from a registered way, to keep the
 victim choice off the tag RAM write enables. A lookup that reads the tags in

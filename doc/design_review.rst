@@ -491,19 +491,6 @@ into the DTLB section of the architecture document and reviewed by a reviewer
 who had only the requirements and that section. Each answer below was checked
 against ``bsk_dtlb.v``, ``bsk_load_pipe_out.v`` and ``bsk_store_pipe.v``.
 
-Review of the pinned-way register
----------------------------------
-
-The register of pinned ways in the MSHR file, formed a cycle before the fill's
-victim choice, was written into the architecture document and reviewed before
-its RTL was committed, by a reviewer who had only the requirements and the
-changed section. The reviewer worked a fill offered and not picked, fills back
-to back in one set and in two sets, a stage 2 hold, frees and allocations in
-the stage 1 cycle, way flushes and a set with every way pinned, and found no
-case in which the register differs from the collection it replaces. The rows
-below are the points the plan left unstated. Each answer was checked against
-``bsk_mshr.v``, ``bsk_l1_ctrl.v`` and ``bsk_l1_fill.v``.
-
 .. list-table::
    :header-rows: 1
    :widths: 5 35 10 30 20
@@ -564,6 +551,30 @@ below are the points the plan left unstated. Each answer was checked against
        discarded and its accesses walk again, and a clear in the cycle of a
        reply wins over the reply.
      - ``dtlb_unit`` (S5), ``top_sfence_stale``, ``top_vm_sv39_stale``
+
+
+Review of the pinned-way register
+---------------------------------
+
+The register of pinned ways in the MSHR file, formed a cycle before the fill's
+victim choice, was written into the architecture document and reviewed before
+its RTL was committed, by a reviewer who had only the requirements and the
+changed section. The reviewer worked a fill offered and not picked, fills back
+to back in one set and in two sets, a stage 2 hold, frees and allocations in
+the stage 1 cycle, way flushes and a set with every way pinned, and found no
+case in which the register differs from the collection it replaces. The rows
+below are the points the plan left unstated. Each answer was checked against
+``bsk_mshr.v``, ``bsk_l1_ctrl.v`` and ``bsk_l1_fill.v``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
 
    * - PW1
      - If stage 2 held a fill for a cycle, or the fill engine registered its
