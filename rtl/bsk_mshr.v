@@ -77,14 +77,14 @@ module bsk_mshr (
     input wire [            `BSK_WBB_N-1:0] wbb_pending,
 
     // Uncached store
-    input  wire                   s_uc_valid,
-    output wire                   s_uc_ready,
-    input  wire [  `BSK_PA_W-1:0] s_uc_addr,
-    input  wire [`BSK_SIZE_W-1:0] s_uc_size,
-    input  wire [  `BSK_XLEN-1:0] s_uc_data,
-    input  wire [            7:0] s_uc_mask,
-    output wire                   s_uc_done_valid,
-    output reg                    s_uc_done_error,
+    input  wire                      s_uc_valid,
+    output wire                      s_uc_ready,
+    input  wire [     `BSK_PA_W-1:0] s_uc_addr,
+    input  wire [   `BSK_SIZE_W-1:0] s_uc_size,
+    input  wire [     `BSK_XLEN-1:0] s_uc_data,
+    input  wire [`BSK_L1_MASK_W-1:0] s_uc_mask,
+    output wire                      s_uc_done_valid,
+    output reg                       s_uc_done_error,
 
     // Uncached load of the atomic engine
     input  wire                   s_ucl_valid,
@@ -96,14 +96,14 @@ module bsk_mshr (
     output reg                    m_ucl_done_error,
 
     // Request channel
-    output wire                    m_creq_valid,
-    input  wire                    m_creq_ready,
-    output reg  [ `BSK_CREQ_W-1:0] m_creq_op,
-    output reg  [`BSK_CL_ID_W-1:0] m_creq_id,
-    output reg  [   `BSK_PA_W-1:0] m_creq_addr,
-    output reg  [ `BSK_SIZE_W-1:0] m_creq_size,
-    output reg  [   `BSK_XLEN-1:0] m_creq_data,
-    output reg  [             7:0] m_creq_mask,
+    output wire                      m_creq_valid,
+    input  wire                      m_creq_ready,
+    output reg  [   `BSK_CREQ_W-1:0] m_creq_op,
+    output reg  [  `BSK_CL_ID_W-1:0] m_creq_id,
+    output reg  [     `BSK_PA_W-1:0] m_creq_addr,
+    output reg  [   `BSK_SIZE_W-1:0] m_creq_size,
+    output reg  [     `BSK_XLEN-1:0] m_creq_data,
+    output reg  [`BSK_L1_MASK_W-1:0] m_creq_mask,
 
     // Response channel
     input wire                    s_cresp_valid,
@@ -142,49 +142,49 @@ module bsk_mshr (
   localparam PHASE_FILL = 2'd3;
 
   // Entry state
-  reg [            N-1:0] busy_reg;
-  reg [            N-1:0] err_reg;
-  reg [            N-1:0] wake_reg;
-  reg [            N-1:0] wait_wb_reg;
-  reg [              1:0] kind_reg           [0:N-1];
-  reg [              1:0] phase_reg          [0:N-1];
-  reg [           LW-1:0] line_reg           [0:N-1];
-  reg [   `BSK_WBB_W-1:0] wait_idx_reg       [0:N-1];
-  reg [ `BSK_GRANT_W-1:0] grant_reg          [0:N-1];
-  reg [            N-1:0] upgrade_ack_reg;
-  reg [            N-1:0] deferred_reg;
-  reg [            N-1:0] mark_drop_reg;
-  reg [            N-1:0] mark_shared_reg;
-  reg [`BSK_L1_WAY_W-1:0] way_reg            [0:N-1];
-  reg [             IW:0] occupied_count_reg;
+  reg [             N-1:0] busy_reg;
+  reg [             N-1:0] err_reg;
+  reg [             N-1:0] wake_reg;
+  reg [             N-1:0] wait_wb_reg;
+  reg [               1:0] kind_reg           [0:N-1];
+  reg [               1:0] phase_reg          [0:N-1];
+  reg [            LW-1:0] line_reg           [0:N-1];
+  reg [    `BSK_WBB_W-1:0] wait_idx_reg       [0:N-1];
+  reg [  `BSK_GRANT_W-1:0] grant_reg          [0:N-1];
+  reg [             N-1:0] upgrade_ack_reg;
+  reg [             N-1:0] deferred_reg;
+  reg [             N-1:0] mark_drop_reg;
+  reg [             N-1:0] mark_shared_reg;
+  reg [ `BSK_L1_WAY_W-1:0] way_reg            [0:N-1];
+  reg [              IW:0] occupied_count_reg;
 
   // Uncached access in flight
-  reg                     uc_busy_reg;
-  reg                     uc_read_reg;
-  reg                     uc_done_reg;
-  reg                     ucl_done_reg;
-  reg                     creq_valid_reg;
-  reg [    `BSK_PA_W-1:0] uc_addr_reg;
-  reg [  `BSK_SIZE_W-1:0] uc_size_reg;
-  reg [    `BSK_XLEN-1:0] uc_data_reg;
-  reg [              7:0] uc_mask_reg;
+  reg                      uc_busy_reg;
+  reg                      uc_read_reg;
+  reg                      uc_done_reg;
+  reg                      ucl_done_reg;
+  reg                      creq_valid_reg;
+  reg [     `BSK_PA_W-1:0] uc_addr_reg;
+  reg [   `BSK_SIZE_W-1:0] uc_size_reg;
+  reg [     `BSK_XLEN-1:0] uc_data_reg;
+  reg [`BSK_L1_MASK_W-1:0] uc_mask_reg;
 
   // Registered tag-stage matches for S3
-  reg [              2:0] s3_hit_reg;
-  reg [         3*IW-1:0] s3_id_reg;
+  reg [               2:0] s3_hit_reg;
+  reg [          3*IW-1:0] s3_id_reg;
 
   // Allocations of the previous cycle
-  reg [              1:0] last_valid_reg;
-  reg [         2*LW-1:0] last_line_reg;
-  reg [         2*IW-1:0] last_id_reg;
+  reg [               1:0] last_valid_reg;
+  reg [          2*LW-1:0] last_line_reg;
+  reg [          2*IW-1:0] last_id_reg;
 
 
   // Decode per-entry flags
-  reg [            N-1:0] line_kind;
-  reg [            N-1:0] upgrade_kind;
-  reg [            N-1:0] uncached_kind;
-  reg [            N-1:0] sendable;
-  reg [            N-1:0] response_ready;
+  reg [             N-1:0] line_kind;
+  reg [             N-1:0] upgrade_kind;
+  reg [             N-1:0] uncached_kind;
+  reg [             N-1:0] sendable;
+  reg [             N-1:0] response_ready;
   always @* begin : p_decode
     integer i;
     for (i = 0; i < N; i = i + 1) begin
@@ -733,7 +733,7 @@ module bsk_mshr (
       uc_addr_reg <= ucl_take ? s_ucl_addr : s_uc_addr;
       uc_size_reg <= ucl_take ? s_ucl_size : s_uc_size;
       uc_data_reg <= ucl_take ? {`BSK_XLEN{1'b0}} : s_uc_data;
-      uc_mask_reg <= ucl_take ? 8'd0 : s_uc_mask;
+      uc_mask_reg <= ucl_take ? {`BSK_L1_MASK_W{1'b0}} : s_uc_mask;
     end
     if (uc_free) begin
       m_ucl_done_data <= s_cresp_data[`BSK_XLEN-1:0];
