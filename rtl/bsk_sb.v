@@ -386,7 +386,7 @@ module bsk_sb (
       if (lane_start[lane]) lane_entry_reg[lane] <= start_reg;
       if (lane_state_reg[lane] == LANE_REQ) lane_pending_reg[lane] <= entry_words[lane];
       if (wr_taken[lane]) lane_pending_reg[lane] <= words_left[lane] & ~taken_bit[lane];
-      if (!rst_n) lane_pending_reg[lane] <= 8'd0;
+      if (!rst_n) lane_pending_reg[lane] <= {WORDS{1'b0}};
     end
   end
 
