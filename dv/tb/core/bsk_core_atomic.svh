@@ -279,6 +279,10 @@
     // come back in order, so that a directed program goes on.
     function void requeue(bsk_tb_op dropped[$]);
       for (int i = dropped.size() - 1; i >= 1; i--) queue.push_front(dropped[i].copy());
+
+      // Hand a context switch of the trapped operation on to the one that takes
+      // its place, so that the operations drawn after the switch keep it
+      if (dropped.size() > 1 && dropped[0].ctx_switch) queue[0].ctx_switch = 1;
     endfunction
 
     // Directed programs

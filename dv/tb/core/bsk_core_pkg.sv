@@ -454,11 +454,13 @@ package bsk_core_pkg;
     function bsk_tb_op get(int index);
       while (ops.size() <= index) begin
         bsk_tb_op op = make(ops.size(), 0);
+        int previous = ops.size() > 0 ? ops[ops.size()-1].ctx : 0;
 
         // Start a switch at an operation drawn under another context than the
-        // one before it. A trap or a loop retry can requeue operations of one
-        // context behind those of another without the switch between them.
-        if (ops.size() > 0 && op.ctx != ops[ops.size()-1].ctx && !op.ctx_switch) begin
+        // one before it, where machine mode comes before the first. A trap or a
+        // loop retry can requeue operations of one context behind those of
+        // another without the switch between them.
+        if (op.ctx != previous && !op.ctx_switch) begin
           op.ctx_switch = 1;
           $display("[core] context switch added at prog %0d, where the context changes to %0d",
                    op.prog, op.ctx);
@@ -688,6 +690,7 @@ package bsk_core_pkg;
       csr_busy = 0;
       csr_wait_resp = 0;
       csr_last.delete();
+      fence_wait = 0;
       last_progress = cycle;
       if (atomics != null) atomics.clear();
     endfunction
@@ -698,6 +701,11 @@ package bsk_core_pkg;
       knobs.ops = next_prog + knobs.ops / 2;
       clear();
       ckpts[0].mark_prog = next_prog;
+
+      // Take up the context of the last operation drawn, because a switch
+      // still pending at the reset was dropped with the rest of the program
+      if (next_prog > 0) ctx_live = source.ops[next_prog-1].ctx;
+      ctx_applied_prog = next_prog - 1;
     endfunction
 
     // Drive phase
@@ -1908,6 +1916,15 @@ package bsk_core_pkg;
                  trap_op.describe());
         source.truncate(trap_op.prog, trap_op.ctx);
         if (atomics != null) atomics.forget_after(trap_op.prog - 1);
+
+        // Undo a switch applied at the trapping operation, which belongs to the
+        // dropped path. The new operation there starts its own switch if its
+        // context differs from the one before it.
+        if (ctx_applied_prog >= trap_op.prog) begin
+          ctx_live = trap_op.prog > 0 ? source.ops[trap_op.prog-1].ctx : 0;
+          ctx_applied_prog = trap_op.prog - 1;
+          foreach (ckpts[i]) if (ckpts[i].mark_prog >= trap_op.prog) ckpts[i].ctx_switch = 0;
+        end
         if (knobs.ops < trap_op.prog + 1) knobs.ops = trap_op.prog + 1;
       end
       trap_pending = 0;
