@@ -535,6 +535,10 @@ package bsk_mode_ref_pkg;
       if (split_blocked + 1 > since) since = split_blocked + 1;
       if (op.state == OP_WAIT_WAKE && op.result_at > since) since = op.result_at;
       if (agent.active_since > since) since = agent.active_since;
+
+      // Start no earlier than the load's dispatch, because after a rollback the
+      // unit sees it only from its dispatch again
+      if (op.disp_cycle > since) since = op.disp_cycle;
       return op;
     endfunction
 
