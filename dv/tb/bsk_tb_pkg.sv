@@ -338,6 +338,8 @@ package bsk_tb_pkg;
       endcase
 
       if ($value$plusargs("ops=%d", value)) ops = value;
+      if ($test$plusargs("reset_mid")) reset_mid = 1;
+      if ($value$plusargs("fault_pct=%d", value)) fault_pct = value;
       if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
       // The Spike program sets its length once the trace has been read
       if (name == "spike") $display("[tb] test spike seed %0d program %s", seed, spike_dir);

@@ -1238,6 +1238,9 @@ module tb_top;
         $display("[modes] mode %h written before traffic", mode_first);
       end
       mode_check = new(core_if, core, modes, model, knobs, test_name);
+
+      // Refuse a reset in mid-traffic, because the mode model does not follow one
+      if (knobs.reset_mid) tb_fail("+reset_mid is not supported by the mode tests");
     end
 
     rst_n = 1'b0;

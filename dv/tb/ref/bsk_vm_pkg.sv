@@ -269,6 +269,13 @@ package bsk_vm_pkg;
       add("no A", 64'h1000_5000, 48'h8001_5000, 0, 8'h96, 1);
       add("no D", 64'h1000_6000, 48'h8001_6000, 0, 8'h56, 1);
       add_hole("unmapped", 64'h1000_7000);
+
+      // Add two neighbouring holes on request, so that a page-crossing access
+      // faults at the walk in both of its pages
+      if ($test$plusargs("cross_holes")) begin
+        add_hole("unmapped pair low", 64'h1000_D000);
+        add_hole("unmapped pair high", 64'h1000_E000);
+      end
       add("execute only", 64'h1000_8000, 48'h8001_8000, 0, 8'hD8, 1);
       add("pte access fault", 64'h1000_9000, 48'h8001_9000, 0, user_rw, 1);
       add("outside PMP", 64'h1000_C000, 48'h2_0000_0000, 0, user_rw, 1);
