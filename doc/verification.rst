@@ -59,6 +59,13 @@ Plusarg                    Effect
 ``+max_cycles=<n>``        cycle limit of the watchdog
 ``+trace``                 one line per dispatch, issue, result, rollback, request and
                            memory write
+``+reset_mid``             a reset in mid-traffic, as in ``top_reset_mid``, on top of any
+                           test other than the mode tests
+``+fault_pct=<n>``         share of translated accesses drawn to fault, in the tests with
+                           translation
+``+cross_holes``           two neighbouring unmapped pages (``0x1000_D000`` and
+                           ``0x1000_E000``) in the test space, so that a page-crossing
+                           access can fault at the walk in both pages
 ``+mode_first=<hex>``      a mode write of this value ahead of the first operation, in
                            the mode tests. A test with its own write there takes the
                            way mask and MSHR cap of the value into that write instead
@@ -800,6 +807,14 @@ Test                        Program and conditions
 ``top_snoop_hold``          snoops of a line while a burst of its stores drains, and of a reserved
                             line whose SC waits for the answer, under ``+l2_withhold``, each
                             answer timed
+``top_atomic_random_ctx``   ``top_atomic_random`` on a seed whose traps and failed loop SCs sit
+                            next to context switches
+``top_mode_random_split``   ``top_mode_random`` on a seed whose SPLIT requests follow rollbacks
+                            closely, with the request timing checked
+``top_atomic_reset_mid``    ``top_atomic_random`` with a reset in mid-traffic
+``top_vm_cross_holes``      ``top_vm_faults`` with 40% faulting accesses and two neighbouring
+                            unmapped pages, so that page-crossing loads fault at the walk in
+                            both pages
 =========================== ========================================================================
 
 ``top_s1_cross`` first owns six lines and reads a flag line. Each round then

@@ -79,7 +79,7 @@ installs Spike and calls the test command.
 |---|---|
 | `make ci` | the test command: `make lint`, `make coverage` (the tests of `make test`, run once), `make elab`, `make formal` and `make mutants` |
 | `make lint` | Verilator -Wall and slang on the simulation and ASAP7 builds and on every bound checker |
-| `make test` | 26 unit tests and 101 top-level tests, fixed seeds, random initial state, assertions on |
+| `make test` | 26 unit tests and 105 top-level tests, fixed seeds, random initial state, assertions on |
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/table.csv`, each on a copy, against its test. It fails on a row not killed that `dv/mutants/known_survivors.txt` does not list |
 | `make spike-install` | Spike from the PyPI package `spike` (0.0.5.dev20) into `build/venv` |
@@ -227,6 +227,9 @@ picoseconds and area in square micrometres.
 | LR/SC at the top level | `top_resv_refetch` evicts the LR's line by set pressure and by a way disable, has another agent write it and lets it be fetched again between the LR's result and its commit. The ports do not show when the LR is verified, and the test does not reach the span between the LR's start cycle and its commit. Only `atomics_unit` drives events into that span and places two LRs in one verify group. The re-execution watch starts at the issue, a cycle or two before the L1 read, so an event in that gap fails the SC without need. |
 | Atomics without write permission | `top_atomic_random` (Sv39) and `top_atomic_random_sv48` run short translated phases in which AMO and SC go to the test page whose PTE has R without W, or to the page with D clear, and each trap is checked against the reference model. The locked read-only PMP region stays in machine mode. An LR to the read-only page is drawn with an SC behind it, but the test does not count how often that SC faults with the reservation still held. |
 | Event counters | `top_counters` compares every counter with the test's count at each mid-test read and at the end, with FAULT requests from faulting atomics and with cycles that carry two REPLAY results, two replay values, two commits and two prediction misses. Two counters cannot be predicted exactly from the ports. `cnt_rexe` is checked between the MISMATCH requests and the pipe cycles with `s_ld_ready` low outside the second part of a split issue, because a re-execution that matches shows only as such a cycle, which performed operations and operand reads can also take. `cnt_pmis` is exact up to the issues that a rollback squashed before their result, which its rule does not decide, and every mode test checks it. `cnt_miss` is compared with a 6-cycle window in mid-test reads and exactly at the end. |
+| Page-crossing load with two faulting walks (hang) | `top_vm_cross_holes` places two neighbouring unmapped pages in the test space. A load that crosses from one into the other is answered with REPLAY and wake TLB again and again, while the walker port shows both pages walked over and over, each walk answered with a page fault. The load never gets its FAULT result, and nothing commits until the watchdog stops the run. The test is listed in `dv/known_issues.txt`. A release must not ship with this hang. |
+| `top_mode_random_split` | Fails its SPLIT timing check. After a rollback to a checkpoint younger than the waiting load (cycle 18732), the request comes in cycle 18739, while the testbench sees the conditions at the ports from cycle 18736 and allows two cycles. Whether the unit is late or the testbench starts the conditions too early after such a rollback is not decided. No data check fails. |
+| `top_atomic_reset_mid` | Fails after its reset in mid-traffic, when a load behind a FENCE commits while the L2 has seen 16 of the 17 device writes that the program holds before the fence. Whether the reset dropped a committed device write that the testbench still counts, or the unit lost one, is not decided. |
 | `top_way_dirty_first` | Fails on its own premise: with only way 0 enabled before traffic, the watched sets never hold eight dirty lines for the first way disable to write back. |
 | `top_ssbf_resize_replay_first` | Does not reach its own corner (a mode write during replay with a full store buffer) with the way mask written before traffic. Every data and counter check of the run passes. |
 | SPLIT with DSC off | A load that waits on wake COMPLETE for a store of an older checkpoint is split by the rule on `ssn_older`, although it would go on once that checkpoint retires. This costs a rollback and a silent replay, never a hang. Testing the wake target instead changes the specification's rule and has not been reviewed. |
