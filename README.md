@@ -234,6 +234,7 @@ picoseconds and area in square micrometres.
 | `top_ssbf_resize_replay_first` | Does not reach its own corner (a mode write during replay with a full store buffer) with the way mask written before traffic. Every data and counter check of the run passes. |
 | SPLIT with DSC off | A load that waits on wake COMPLETE for a store of an older checkpoint is split by the rule on `ssn_older`, although it would go on once that checkpoint retires. This costs a rollback and a silent replay, never a hang. Testing the wake target instead changes the specification's rule and has not been reviewed. |
 | Snoop answer bound | `top_snoop_hold` times every snoop answer under `+l2_withhold`, on lines whose stores are draining and on reserved lines whose SC waits for the answer, against the 160 cycles of the specification. The ports do not show the drain lock, so the test counts snoops taken while a committed store of their line has not completed, and cannot tell how many of them met the lock itself. `l1d_unit` drives the answer from the fill buffer. |
+| Translation fault progress | A walk that faults fills one fault record in the DTLB, which the next faulting walk replaces. The record is no longer cleared by the start of another walk, and a split access takes its first part's fault, so a page-crossing access whose two pages both fault now finishes (`top_vm_cross_holes`). A load woken by its faulting walk still walks again if, before it issues, a whole faulting walk of another page completes, so two or three loads that fault on different pages could keep replacing each other's record if the core never issued them in time. No test has shown it. The proposed fix writes a faulting reply into the requester's LQ or SQ entry and grants the walker to the oldest waiting miss (design review F-1). |
 | Predictor training | No test checks which re-executions train the predictor. The re-execution monitor (`dv/monitor/`) is in no registered build. |
 | File sizes | `bsk_mshr.v` (745 lines), `bsk_l1_ctrl.v` (709) and `bsk_l1d.v` (708, most of them ports and instance connections) are past the split size. |
 | Port timing | The port timing rules of the interface specification are a contract on the core and the L2. Only the LSU's side is checked, by `make synth`. |
