@@ -449,6 +449,9 @@ package bsk_mem_pkg;
       void'($value$plusargs("l2_check_region=%d", check_region));
       void'($value$plusargs("l2_fatal=%d", fatal));
       void'($value$plusargs("l2_seed=%d", seed));
+      void'($value$plusargs("l2_slow_base=%h", slow_base));
+      void'($value$plusargs("l2_slow_size=%h", slow_size));
+      void'($value$plusargs("l2_slow_lat=%d", slow_lat));
       if ($test$plusargs("l2_withhold")) withhold = 1;
     endfunction
 

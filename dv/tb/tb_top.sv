@@ -1155,6 +1155,21 @@ module tb_top;
     if (knobs.vm_mode != 0 && knobs.name != "sfence_walk" && knobs.name != "sfence_stale" &&
         (core.traps == 0 || core.ctx_switches < 2))
       tb_fail("translation test reached no trap or fewer than two context switches");
+    if ($test$plusargs("vm_many_pages")) begin
+      bsk_mem_pkg::bsk_walker_config walker = bsk_mem_pkg::walker_config();
+      $display("[tb] covers: extra pages drawn %0d, walks %0d", core.source.extra_pages_drawn.size(),
+               walker.walks);
+      if (core.source.extra_pages_drawn.size() <= `BSK_DTLB_N)
+        tb_fail("the capacity test drew no more pages than the DTLB holds");
+    end
+    if ($test$plusargs("vm_device_misalign")) begin
+      $display("[tb] covers: misaligned device stores trapped %0d", core.device_misalign_traps);
+      if (core.device_misalign_traps == 0) tb_fail("no misaligned device store trapped");
+    end
+    if ($test$plusargs("vm_pma_gap")) begin
+      $display("[tb] covers: access faults in the PMA gap %0d", core.pma_gap_traps);
+      if (core.pma_gap_traps == 0) tb_fail("no access to the page outside the PMA table trapped");
+    end
     if (knobs.fence_pct != 0 && (core.fence_held_loads == 0 || model.unc_seen == 0))
       tb_fail("fence test held no load behind a fence or sent no device write");
     if (knobs.check_mshr_wake && core.mshr_wakes == 0)

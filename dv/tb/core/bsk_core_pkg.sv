@@ -66,6 +66,7 @@ package bsk_core_pkg;
     int unc_count;
     bsk_atomic_gen atomics;
     bsk_spike_program spike;
+    bit extra_pages_drawn[bit [63:0]];
 
     function new(bsk_tb_knobs knobs_in);
       bsk_ctx machine = new();
@@ -174,6 +175,7 @@ package bsk_core_pkg;
       logic [63:0] offset;
       page = space.pages[$urandom_range(space.pages.size()-1)];
       if (page.store_only && !store) page = space.pages[0];
+      if (page.name == "extra") extra_pages_drawn[page.va] = 1'b1;
 
       // Page crossing, then hot lines of the page
       if (bytes > 1 && page.level == 0 && !page.store_only && $urandom_range(
@@ -192,7 +194,13 @@ package bsk_core_pkg;
         if (page.level > 0) offset += 64'(4096 * $urandom_range(3) + (1 << (11 + 9 * page.level)));
         offset += 64'(8 * $urandom_range(3));
       end
-      if (page.store_only || $urandom_range(99) >= knobs.misalign_pct)
+
+      // Misalign some device stores only on request, so that the draws of the
+      // other translation tests stay as they were
+      if (page.store_only && $test$plusargs("vm_device_misalign") &&
+          $urandom_range(99) < knobs.misalign_pct)
+        offset += 64'(1 + $urandom_range(6));
+      else if (page.store_only || $urandom_range(99) >= knobs.misalign_pct)
         offset = offset & ~64'(bytes - 1);
       return page.va + offset;
     endfunction
@@ -591,6 +599,8 @@ package bsk_core_pkg;
     longint traps;
     longint atomic_page_traps;
     longint atomic_read_only_traps;
+    longint pma_gap_traps;
+    longint device_misalign_traps;
     longint traps_second_part;
     longint tval_of_part;
     longint fault_results;
@@ -1892,6 +1902,11 @@ package bsk_core_pkg;
           atomic_page_traps++;
           if (trap_op.va[63:12] == ReadOnlyPageVa[63:12]) atomic_read_only_traps++;
         end
+        if (trap_op.va[63:12] == DevicePageVa[63:12] && trap_op.cause == `BSK_CAUSE_ST_MISALIGN)
+          device_misalign_traps++;
+        if (trap_op.va[63:12] == PmaGapVa[63:12] &&
+            (trap_op.cause == `BSK_CAUSE_LD_ACCESS || trap_op.cause == `BSK_CAUSE_ST_ACCESS))
+          pma_gap_traps++;
         $display("[core] cycle %0d: trap cause %0d at %s", cycle, trap_op.cause,
                  trap_op.describe());
         source.truncate(trap_op.prog, trap_op.ctx);

@@ -194,6 +194,13 @@ package bsk_vm_pkg;
     return result;
   endfunction
 
+  // Page whose target lies between the I/O range and cacheable memory
+  localparam bit [63:0] PmaGapVa = 64'h1000_D000;
+
+  // Pages beyond the DTLB size, mapped for the capacity test
+  localparam bit [63:0] ExtraPageVa = 64'h1100_0000;
+  localparam int ExtraPages = 64;
+
   // One page of the test address space
   class bsk_vm_page;
     string name;
@@ -272,6 +279,16 @@ package bsk_vm_pkg;
       add("execute only", 64'h1000_8000, 48'h8001_8000, 0, 8'hD8, 1);
       add("pte access fault", 64'h1000_9000, 48'h8001_9000, 0, user_rw, 1);
       add("outside PMP", 64'h1000_C000, 48'h2_0000_0000, 0, user_rw, 1);
+
+      // Map a page into the PMA gap below cacheable memory only on request, so
+      // that the page draws of the other translation tests stay as they were
+      if ($test$plusargs("vm_pma_gap")) add("outside PMA", PmaGapVa, 48'h4000_0000, 0, user_rw, 1);
+
+      // Map more pages than the DTLB holds, also only on request
+      if ($test$plusargs("vm_many_pages")) begin
+        for (int page = 0; page < ExtraPages; page++)
+        add("extra", ExtraPageVa + 64'(4096 * page), 48'h8078_0000 + 48'(4096 * page), 0, user_rw);
+      end
       add_raw("misaligned 1 GiB", 64'h1_4000_0000, 2, bsk_page_table::make_pte(
               48'h1_4000_1000, user_rw | 8'h01));
       leaf_slot = page_tables().leaf_slot(root[0], mode, 64'h1000_9000, 0, 0);
