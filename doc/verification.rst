@@ -587,7 +587,7 @@ lines and counts one entry for each run of stores to one line, and a second
 entry for a store that crosses a line boundary, because only neighbouring
 stores to one line coalesce. This is a lower bound on the entries in use only
 if each of those stores has left the store queue. The directed tests make that
-likely by sending 12 stores to missing lines, whose drain waits for the L2.
+likely by sending 20 stores to missing lines, whose drain waits for the L2.
 ``top_ssbf_resize_replay`` and ``top_way_disable_replay`` fail unless at least
 one write arrives during replay with 8 or more such entries.
 
@@ -717,6 +717,15 @@ Test                        Program and conditions
                             held walk is released by a ``satp`` change
 ``top_vm_faults``           1,200 operations, one in eight to a faulting page or PMP region, more
                             page crossing and switches, walker often not ready
+``top_vm_pma_gap``          ``top_vm_faults`` on another seed with a page at ``0x1000_D000``
+                            mapped to ``0x4000_0000``, between the I/O range and cacheable
+                            memory, and device stores misaligned by 1 to 7 bytes. It fails
+                            unless an access to that page traps with an access fault and a
+                            device store traps as misaligned
+``top_vm_many_pages``       ``top_vm_sv39`` on another seed with 64 more user pages at
+                            ``0x1100_0000``, so that more pages are in use than the DTLB holds.
+                            It fails unless more than 48 of them are drawn
+``top_vm_many_pages_sv48``  the same under Sv48
 ``top_fence``               FENCE operations with random sets and aligned device stores among
                             the loads and stores
 ``top_csr_regs``            reset values, counter writes, unknown addresses, ``BUS_ERROR`` write
@@ -739,7 +748,10 @@ Test                        Program and conditions
 ``top_split``               stores issued 40 cycles late under DSC off, so that loads of a
                             checkpoint wait on its own stores, then SSBD on as well
 ``top_ssbf_resize_replay``  SSBF size or hash changes that land while the core dispatches
-                            silent operations again, behind 12 committed stores to missing lines
+                            silent operations again, behind 20 committed stores to missing lines.
+                            ``top_ssbf_resize_replay_slow`` runs it with the lines of those
+                            stores answered after 1,500 cycles or more, so that the ownership
+                            hints of the stores are still open when the changes land
 ``top_way_disable_replay``  the same with way-enable changes
 ``top_way_dirty``           every way of four sets dirty, ways disabled under pending drains, the
                             sets written again under the smaller mask
@@ -1388,7 +1400,10 @@ Sv39 and Sv48, every page size, ASIDs,  ``top_vm_sv39``, ``top_vm_sv48``        
 global pages, walker                                                                switches (``tb_top`` covers)
 page, access and misaligned faults,     ``top_vm_faults``, ``top_vm_sv39``          ``c_ldr_status_fault``,
 FAULT request and trap                                                              ``c_rbq_fault``, traps
-PMP at region edges, PMA                ``top_vm_faults``                           traps with cause 5 and 7
+PMP at region edges, PMA                ``top_vm_faults``, ``top_vm_pma_gap``       traps with cause 5 and 7
+misaligned device store                 ``top_vm_pma_gap``                          traps with cause 6
+DTLB with more pages than entries       ``top_vm_many_pages``,                      extra pages drawn
+                                        ``top_vm_many_pages_sv48``
 FENCE and device stores, fence o,r      ``top_fence``                               held loads, device writes
 all MSHRs busy                          ``top_mshr_full``                           ``c_ldr_wake_mshr``
 device store and load with all MSHRs    ``top_mshr_full_device``                    ``c_mshr_full_uncached``
@@ -1408,8 +1423,8 @@ SSBD, prediction off and flush          ``top_mode_random``, ``top_split``,     
 DSC off and SPLIT rollbacks             ``top_dsc_off_random``, ``top_split``       SPLIT requests
 every kind of change during replay      ``top_mode_replay``                         ``c_mode_<kind>_replay``, changes
                                                                                     during replay by kind
-SSBF resize or hash during replay with  ``top_ssbf_resize_replay``                  changes during replay with 8
-a full store buffer                                                                 or more store lines to drain
+SSBF resize or hash during replay with  ``top_ssbf_resize_replay``,                 changes during replay with 8
+a full store buffer                     ``top_ssbf_resize_replay_slow``             or more store lines to drain
 way disable during replay with a full   ``top_way_disable_replay``                  as above, way flushes
 store buffer
 way disable of dirty ways               ``top_way_dirty``                           lines written back per set
@@ -1452,6 +1467,138 @@ than twice, and each directed test fails when its own count stays at zero
 
 Cover points are collected with ``--coverage-user``. They are not read by the
 tests themselves.
+
+Features at the top level
+-------------------------
+
+The table gives every feature of the interface specification and of the
+requirements with the top-level tests that exercise it. It was drawn from the
+test programs, ``dv/top/tests.txt`` and the logs of the tests, not from the RTL.
+Where it says "every test", the core model, the reference model or a bound
+checker checks the feature in every top-level test. The corner cases of the
+requirements are in the test plan above with their cover points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Feature
+     - Top-level tests
+   * - Dispatch of two LQ slots and one SQ slot per cycle, LQ pointers, SSNs,
+       ``ssn_older`` and checkpoint markers
+     - every test
+   * - LQ, SQ and checkpoint backpressure, ``s_disp_ckpt_full`` at 128 LQ or 64
+       SQ operations
+     - ``top_random``, ``top_ssn_wrap``
+   * - Prediction two cycles after dispatch, hit only in (``ssn_complete``,
+       ``ssn_older``]
+     - every test
+   * - Indexed forwarding, a load and its store in one checkpoint with an SSBF
+       hole
+     - ``top_fwd_hole``, ``top_alias``
+   * - No forwarding from an AMO or SC
+     - ``top_amo_fwd``
+   * - Two load pipes by LQ parity, results four cycles after issue, five for a
+       split access
+     - every test, ``top_load_to_use``
+   * - Misaligned loads and stores split at 8 bytes, across lines and pages,
+       with translation
+     - ``top_random``, ``top_cross_store``, ``top_s1_cross``, ``top_vm_sv39``
+   * - Wake conditions NOW, STORE, COMPLETE, FILL, TLB and MSHR
+     - ``top_random``, ``top_alias``, ``top_vm_sv39``, ``top_mshr_full``,
+       ``top_ssbd_miss``
+   * - Store address and data issued apart or in one cycle, store wake
+       broadcast
+     - every test
+   * - Store whose address faults, FAULT request at verification
+     - ``top_vm_faults``
+   * - Horizon, wrong paths and random rollbacks, two rollbacks in two cycles
+     - ``top_random``, ``top_double_rollback``
+   * - SSBF lookup, re-execution and MISMATCH requests
+     - ``top_alias``, ``top_replay_snoop``, ``top_drain_race``
+   * - SSN wrap with stores in flight and the conservative SSBF reset
+     - ``top_ssn_wrap``
+   * - Decoupled completion past the oldest checkpoint, split store completing
+       in two parts
+     - every test, ``top_cross_store``
+   * - Silent replay from the LQ, rollback during replay, rollback behind
+       completed stores with a snoop during replay
+     - ``top_replay_rollback``, ``top_double_rollback``, ``top_replay_snoop``
+   * - Store buffer drain in order, coalescing, drain against fills and snoops
+     - ``top_stream_store``, ``top_drain_race``, ``top_snoop_hold``
+   * - L1 misses with every MSHR busy, writeback buffer full, reset with MSHRs
+       busy
+     - ``top_mshr_full``, ``top_mshr_full_device``, ``top_wbb_full``,
+       ``top_reset_busy``
+   * - Cluster channels under backpressure, snoops from other agents, responses
+       withheld behind a snoop
+     - ``top_backpressure``, ``top_random``, ``top_*_withhold``
+   * - Snoop answer within 160 cycles, on a drain lock and at the end of the
+       reservation hold
+     - ``top_snoop_hold``, every test (``bsk_l1d_sva``)
+   * - Error on a line read (load access fault) and on the ownership request of
+       a committed store (``BUS_ERROR``, ``m_err_irq``)
+     - ``top_bus_error``
+   * - Sv39 and Sv48, pages of 4 KiB, 2 MiB, 1 GiB and 512 GiB, ASIDs, global
+       pages, privilege, MPRV and MPP, SUM and MXR
+     - ``top_vm_sv39``, ``top_vm_sv48``
+   * - DTLB replacement with more pages in use than its 48 entries
+     - ``top_vm_many_pages``, ``top_vm_many_pages_sv48``
+   * - Page faults, walker faults, misaligned superpage, PMP at region edges
+     - ``top_vm_faults``, ``top_vm_sv39``
+   * - PMA access fault between the I/O range and cacheable memory, misaligned
+       device store
+     - ``top_vm_pma_gap``
+   * - Walk reply discarded after a ``satp`` change or an SFENCE.VMA flush
+     - ``top_vm_sv39_stale``, ``top_sfence_stale``
+   * - SFENCE.VMA (all, by address, by ASID) with REFETCH, walk in flight at
+       the flush
+     - ``top_sfence_walk``, ``top_sfence_stale``, ``top_atomic_random``
+   * - Every AMO function in W and D form, performed at the commit point
+     - ``top_atomic_random``, ``top_amo_snoop``
+   * - LR/SC, reservation stolen by a snoop, contention, reservation hold
+     - ``top_sc_stolen``, ``top_lrsc_contend``, ``top_snoop_hold``
+   * - Reservation against an eviction, a way flush and a refetch before the LR
+       commits
+     - ``top_way_resv``, ``top_resv_refetch``
+   * - Faulting atomics: misaligned, read-only PMP region, device page, page
+       without W or with D clear
+     - ``top_atomic_random``, ``top_atomic_random_sv48``
+   * - Error on an AMO's line request, on an uncached load
+     - ``top_amo_error``, ``top_uc_error``
+   * - aq and rl bits, FENCE with W or O before R, device stores in order
+     - ``top_atomic_random``, ``top_fence``
+   * - Uncached loads as ReadNoSnoop at the commit point, rollback while
+       performed, interrupt around a performed load
+     - ``top_atomic_random``, ``top_uc_rollback``, ``top_uc_irq``
+   * - AMO that misses behind a full store buffer
+     - ``top_amo_miss_sbfull``
+   * - Speculative store bypass disable
+     - ``top_mode_random``, ``top_split``, ``top_ssbd_miss``
+   * - DSC off and SPLIT requests
+     - ``top_dsc_off_random``, ``top_dsc_off_timing``, ``top_split``
+   * - Prediction off and predictor flush
+     - ``top_mode_random``, ``top_mode_replay``
+   * - SSBF size and hash change, also during replay with a full store buffer
+     - ``top_mode_random``, ``top_ssbf_resize_replay``,
+       ``top_ssbf_resize_replay_slow``
+   * - Way disable and its flush: dirty ways, locked lines, re-enable and
+       further disable under the walk, during replay with a full store buffer
+     - ``top_way_dirty``, ``top_way_overlap``, ``top_way_disable_replay``,
+       ``top_way_random``
+   * - MSHR cap lowered under 32 open misses
+     - ``top_mshr_cap``
+   * - Every kind of change during replay, change latency, polling loop, writes
+       while ``CHANGE_BUSY``
+     - ``top_mode_replay``, ``top_mode_latency``, ``top_mode_random``
+   * - CSR map, reset values, unknown addresses, ``BUS_ERROR`` write of 1
+     - ``top_csr_regs``
+   * - Sixteen event counters, two events in one cycle, mid-test reads
+     - ``top_counters``
+   * - Reset in mid traffic and an access in the first cycle after it
+     - ``top_reset_mid``, ``top_reset_busy``
+   * - Single-hart programs against Spike
+     - ``top_spike_*``
 
 Coverage
 --------
@@ -1734,37 +1881,25 @@ store-buffer order and MSHR no-loss) are bound into the top-level build, so
 every top-level test checks them. The proofs themselves, their sizes and
 results are described in the Formal proofs document under ``dv/formal``.
 
-Not covered yet
----------------
+Not covered at the top level
+----------------------------
 
-No misaligned atomic, no atomic outside cacheable memory and no SC answered with
-Error is generated yet.
+No top-level test sends an SC whose CleanUnique or ReadUnique is answered with
+Error. ``top_amo_error`` sends AMOs only.
 
-No test checks which re-executions train the predictor.
+No test checks which re-executions train the predictor. The re-execution rate
+of the Spike programs shows the effect of training only as a whole.
 
-The walker model reads the page tables when it replies, so a walk that started
-before an SFENCE.VMA always returns the new PTE. ``top_sfence_walk`` therefore
-shows that a walk in flight at a flush ends correctly, but it cannot show that
-a stale reply is dropped (second review S5). A PTE store of the core is made
-by the testbench as a direct page-table write, because the page-table pool lies
-outside every PMA region that the core may access.
+The races of the cluster protocol table meet in the random traffic of the tests
+above, under the checks of the L2 model and ``bsk_cluster_sva``, but no
+top-level test counts how often each race occurs. The protocol model of ``make
+model`` checks them one by one.
 
-=========================================== ==============================================
-Case                                        Test to add
-=========================================== ==============================================
-second review S3: an interrupt between a    uncached device load taking 300 cycles, the
-performed operation and its commit, and an  core rolling back before it and again after
-error result on a performed operation       it; an error result followed by a rollback
-second review S5: a walk outstanding across page remapped by a store, SFENCE.VMA while a
-SFENCE.VMA                                  younger load's walk is in flight, refetched
-                                            load must use the new page
-design review R2: forwarding from an AMO    trained amoadd then load loop; SC failing
-or SC                                       after a stolen reservation with a younger load
-design review R5: SFENCE.VMA refetch        remap, SFENCE.VMA, early load and store
-design review R6: performed operations      uncached load with an error response followed
-                                            by a store; rollback while an uncached load,
-                                            AMO and SC are outstanding
-design review R7: mode change latency       each mode with a full store buffer and with
-                                            an outstanding miss, and a polling loop
-second review S5 with a stale walk reply    a walker that reads the PTE at the request
-=========================================== ==============================================
+The ports do not show when an LR is verified, so ``top_resv_refetch`` cannot
+place a line event between the LR's start cycle and its commit (see the README
+known issues). A PTE store of the core is made by the testbench as a direct
+page-table write, because the page-table pool lies outside every PMA region
+that the core may access.
+
+How many checkpoints are live at once is not counted, so no test is known to
+reach 16.
