@@ -402,6 +402,10 @@ package bsk_mem_pkg;
     paddr_t slow_size = 0;
     int slow_lat = 600;
 
+    // Share of line responses that an other-agent write of the same line
+    // follows, so that its snoop comes right behind the last beat
+    int fill_snoop_pct = 0;
+
     paddr_t agent_lines[$];
     bsk_agent_op directed_ops[$];
 
@@ -413,6 +417,7 @@ package bsk_mem_pkg;
     int agent_reads;
     int in_flight;
     int agents_active;
+    int fill_snoops;
 
     // Oldest snoop not yet answered (shown is -1 when there is none) and the
     // responses held back behind it
@@ -452,6 +457,7 @@ package bsk_mem_pkg;
       void'($value$plusargs("l2_slow_base=%h", slow_base));
       void'($value$plusargs("l2_slow_size=%h", slow_size));
       void'($value$plusargs("l2_slow_lat=%d", slow_lat));
+      void'($value$plusargs("l2_fill_snoop_pct=%d", fill_snoop_pct));
       if ($test$plusargs("l2_withhold")) withhold = 1;
     endfunction
 

@@ -1155,6 +1155,12 @@ module tb_top;
     if (knobs.vm_mode != 0 && knobs.name != "sfence_walk" && knobs.name != "sfence_stale" &&
         (core.traps == 0 || core.ctx_switches < 2))
       tb_fail("translation test reached no trap or fewer than two context switches");
+    if (bsk_mem_pkg::l2_config().fill_snoop_pct != 0) begin
+      $display("[tb] covers: snoops right behind the last beat of their line %0d",
+               bsk_mem_pkg::l2_config().fill_snoops);
+      if (bsk_mem_pkg::l2_config().fill_snoops == 0)
+        tb_fail("no snoop came right behind the last beat of its line");
+    end
     if ($test$plusargs("vm_many_pages")) begin
       bsk_mem_pkg::bsk_walker_config walker = bsk_mem_pkg::walker_config();
       $display("[tb] covers: extra pages drawn %0d, walks %0d", core.source.extra_pages_drawn.size(),

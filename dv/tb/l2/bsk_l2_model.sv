@@ -53,6 +53,7 @@ module bsk_l2_model (
   bit shared_by_others[paddr_t];
   bit line_requested[paddr_t];
   int response_count[paddr_t];
+  longint last_beat_cycle[paddr_t];
   int writeback_count[paddr_t];
   bit agent_busy[paddr_t];
   paddr_t recent_lines[$];
@@ -201,6 +202,7 @@ module bsk_l2_model (
     dir.delete();
     line_requested.delete();
     response_count.delete();
+    last_beat_cycle.delete();
     writeback_count.delete();
     id_busy = 0;
     wb_id_busy = 0;
@@ -221,6 +223,7 @@ module bsk_l2_model (
     if (!beat.last) return;
     cfg.in_flight--;
     if (beat.tracked) begin
+      last_beat_cycle[beat.line] = mem.cycle;
       response_count[beat.line]--;
       if (response_count[beat.line] == 0) response_count.delete(beat.line);
     end
@@ -327,6 +330,11 @@ module bsk_l2_model (
         push_single(`BSK_CRSP_WR_ACK, request.id, line, 64'd0, 0, 0);
       end
     endcase
+
+    // Write the line as another agent while it is being filled
+    if (cached && cfg.fill_snoop_pct != 0 && !cfg.agent_avoid_sets[line[11:6]] &&
+        rng.chance(cfg.fill_snoop_pct))
+      cfg.agent_write(dword, rng.next(), rng.next() [7:0] | 8'h01);
   endfunction
 
   // Answer requests whose latency has run out
@@ -508,6 +516,9 @@ module bsk_l2_model (
         snoop_queue.delete(i);
         snoop_shown.id = next_snoop_id;
         snoop_shown.shown = mem.cycle;
+        if (last_beat_cycle.exists(snoop_shown.line) &&
+            mem.cycle - last_beat_cycle[snoop_shown.line] <= 1)
+          cfg.fill_snoops++;
         next_snoop_id++;
         snoop_valid_now = 1;
         cfg.snoops++;
