@@ -195,10 +195,9 @@ package bsk_core_pkg;
         offset += 64'(8 * $urandom_range(3));
       end
 
-      // Misalign some device stores only on request, so that the draws of the
+      // Misalign every device store only on request, so that the draws of the
       // other translation tests stay as they were
-      if (page.store_only && $test$plusargs("vm_device_misalign") &&
-          $urandom_range(99) < knobs.misalign_pct)
+      if (page.store_only && $test$plusargs("vm_device_misalign"))
         offset += 64'(1 + $urandom_range(6));
       else if (page.store_only || $urandom_range(99) >= knobs.misalign_pct)
         offset = offset & ~64'(bytes - 1);
