@@ -707,6 +707,10 @@ Test                        Program and conditions
                             followed by loads of the second line
 ``top_replay_rollback``     a rollback during silent replay of earlier rollbacks
 ``top_double_rollback``     every random rollback followed by a second one in the next cycle
+``top_fill_snoop``          ``top_random`` on another seed, where another agent writes three lines
+                            in ten while the L1 fills them, and every queued snoop is shown at
+                            once, so that the snoop follows the last beat of the fill before the
+                            line is installed. It fails unless such a snoop was shown
 ``top_ssn_wrap``            store-heavy program with 10-bit SSNs (``+define+BSK_SSN_W=10``)
 ``top_vm_sv39``             2,000 operations in S and U mode under Sv39 with two ASIDs, context
                             switches, faulting pages, page crossing, PMP regions, other agents
@@ -719,9 +723,9 @@ Test                        Program and conditions
                             page crossing and switches, walker often not ready
 ``top_vm_pma_gap``          ``top_vm_faults`` on another seed with a page at ``0x1000_D000``
                             mapped to ``0x4000_0000``, between the I/O range and cacheable
-                            memory, and device stores misaligned by 1 to 7 bytes. It fails
-                            unless an access to that page traps with an access fault and a
-                            device store traps as misaligned
+                            memory, and every device store placed 1 to 6 bytes past a
+                            doubleword boundary. It fails unless an access to that page traps
+                            with an access fault and a device store traps as misaligned
 ``top_vm_many_pages``       ``top_vm_sv39`` on another seed with 64 more user pages at
                             ``0x1100_0000``, so that more pages are in use than the DTLB holds.
                             It fails unless more than 48 of them are drawn
@@ -1411,6 +1415,8 @@ busy
 writeback buffer full with snoops       ``top_wbb_full``                            most open writebacks,
                                                                                     snoops with the buffer full
 drain entry against fills and snoops    ``top_drain_race``                          own bytes shown early
+snoop right behind the last beat of a   ``top_fill_snoop``                          snoops right behind the last
+fill                                                                                beat
 rollback behind completed stores with   ``top_replay_snoop``                        rollbacks behind completed
 snoops during replay                                                                stores, snoops during replay
 error on a read and on an ownership     ``top_bus_error``                           traps, dropped stores
@@ -1487,8 +1493,7 @@ requirements are in the test plan above with their cover points.
    * - Dispatch of two LQ slots and one SQ slot per cycle, LQ pointers, SSNs,
        ``ssn_older`` and checkpoint markers
      - every test
-   * - LQ, SQ and checkpoint backpressure, ``s_disp_ckpt_full`` at 128 LQ or 64
-       SQ operations
+   * - Checkpoint limit of 128 LQ or 64 SQ operations, ``s_disp_ckpt_full``
      - ``top_random``, ``top_ssn_wrap``
    * - Prediction two cycles after dispatch, hit only in (``ssn_complete``,
        ``ssn_older``]
@@ -1530,6 +1535,8 @@ requirements are in the test plan above with their cover points.
        busy
      - ``top_mshr_full``, ``top_mshr_full_device``, ``top_wbb_full``,
        ``top_reset_busy``
+   * - Snoop that follows the last beat of a fill before the line is installed
+     - ``top_fill_snoop``
    * - Cluster channels under backpressure, snoops from other agents, responses
        withheld behind a snoop
      - ``top_backpressure``, ``top_random``, ``top_*_withhold``
@@ -1697,8 +1704,10 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures come from the ``make coverage`` pass of one ``.ci/run`` on a clean
-clone of this tree, with ``JOBS=8`` on the 8-core machine. Every registered test
-ran once on coverage builds in that pass.
+clone, with ``JOBS=8`` on the 8-core machine. Every test registered then ran
+once on coverage builds in that pass. The pass came before ``top_fill_snoop``,
+``top_ssbf_resize_replay_slow``, ``top_vm_pma_gap``, ``top_vm_many_pages`` and
+``top_vm_many_pages_sv48`` were added.
 
 =========================== ================== ====================================
 Figure                      Target             Measured
@@ -1902,4 +1911,7 @@ page-table write, because the page-table pool lies outside every PMA region
 that the core may access.
 
 How many checkpoints are live at once is not counted, so no test is known to
-reach 16.
+reach 16. Dispatch stalls are counted (``c_disp_stall``) but not by cause, so no
+test is known to fill the LQ or the SQ. Tests that hold the commit point behind
+a slow line, such as ``top_resv_refetch`` and ``top_ssbf_resize_replay_slow``,
+are the likeliest to do so.
