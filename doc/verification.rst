@@ -68,6 +68,14 @@ Plusarg                    Effect
                            until after a flush or a ``satp`` change
 ``+pmis_trace``            one line per issue with a prediction hit, with the reason the
                            ``cnt_pmis`` rule counts it or not
+``+l2_slow_*``             a range of ``base`` and ``size`` (hex) whose line requests
+                           take ``lat`` cycles, plus 100 for each 4 KiB page into it
+``+l2_fill_snoop_pct=<n>`` share of line responses that another agent's write of the same
+                           line follows, so that its snoop comes right behind the last beat
+``+vm_pma_gap``            a page at ``0x1000_D000`` mapped to ``0x4000_0000``, outside
+                           every PMA region
+``+vm_device_misalign``    every device store 1 to 6 bytes past a doubleword boundary
+``+vm_many_pages``         64 more user pages at ``0x1100_0000``
 ``+l2_*``, ``+walk_*``     other knobs of the L2 and walker models
 ========================== ============================================================
 
