@@ -717,8 +717,8 @@ Test                        Program and conditions
 ``top_double_rollback``     every random rollback followed by a second one in the next cycle
 ``top_fill_snoop``          ``top_random`` on another seed, where another agent writes three lines
                             in ten while the L1 fills them, and every queued snoop is shown at
-                            once, so that the snoop follows the last beat of the fill before the
-                            line is installed. It fails unless such a snoop was shown
+                            once, so that the snoop follows the last beat of the fill. It fails
+                            unless such a snoop was shown
 ``top_ssn_wrap``            store-heavy program with 10-bit SSNs (``+define+BSK_SSN_W=10``)
 ``top_vm_sv39``             2,000 operations in S and U mode under Sv39 with two ASIDs, context
                             switches, faulting pages, page crossing, PMP regions, other agents
@@ -1543,7 +1543,7 @@ requirements are in the test plan above with their cover points.
        busy
      - ``top_mshr_full``, ``top_mshr_full_device``, ``top_wbb_full``,
        ``top_reset_busy``
-   * - Snoop that follows the last beat of a fill before the line is installed
+   * - Snoop right behind the last beat of a fill
      - ``top_fill_snoop``
    * - Cluster channels under backpressure, snoops from other agents, responses
        withheld behind a snoop
@@ -1729,18 +1729,14 @@ No RTL is excluded. ``top_ssbf_resize_replay_first`` and ``top_way_dirty_first``
 stopped on their known failures and left no data. ``c_fwd_not_plain`` was hit
 once in that pass.
 
-This cover point has no hit, so the target fails. It is listed in
-``dv/coverage/known_misses.txt``, so ``make coverage`` reports it without
-failing:
-
-=================================== =====================================================
-Cover point                         Reason
-=================================== =====================================================
-``c_corner_ssbf_replay_sb_full``    ``top_ssbf_resize_replay`` lands 8 of its 10
-                                    changes during replay, but only one of them meets
-                                    eight or more store lines to drain, and none of
-                                    them lands with the store buffer full
-=================================== =====================================================
+In that pass ``c_corner_ssbf_replay_sb_full`` had no hit, so the target
+failed, because ``top_ssbf_resize_replay`` lands 8 of its 10 changes during
+replay but none with the store buffer full. ``top_ssbf_resize_replay_slow``,
+added after the pass, hits it 3 times in a coverage build of that test alone
+(``make run-top_ssbf_resize_replay_slow`` with the ``TEST_ROOT`` and
+``TEST_COVERAGE`` settings of ``make coverage``). The point has therefore left
+``dv/coverage/known_misses.txt``, which now lists none. No full ``make
+coverage`` pass has run since.
 
 The store-data port has no stall point. The store pipe's checker asserts
 ``a_data_always_ready`` in every test, so ``s_std_ready`` is high in every cycle
@@ -1906,6 +1902,11 @@ Error. ``top_amo_error`` sends AMOs only.
 
 No test checks which re-executions train the predictor. The re-execution rate
 of the Spike programs shows the effect of training only as a whole.
+
+No test is known to put a snoop's drop mark on a fill in its victim pass. Mutant
+M065, which ignores that mark, survives every test tried on it, ``top_fill_snoop``
+included, although that test shows 132 snoops right behind the last beat of a
+fill.
 
 The races of the cluster protocol table meet in the random traffic of the tests
 above, under the checks of the L2 model and ``bsk_cluster_sva``, but no

@@ -50,13 +50,13 @@ ASAP7.
   4-line writeback buffer and a fill pipeline that installs a line every two
   cycles, on a four-channel cluster protocol. Every snoop is answered within
   160 cycles whatever order the L2 answers in.
-- 48-entry DTLB for Sv39 and Sv48 with 4 KiB, 2 MiB and 1 GiB pages, SFENCE.VMA,
-  16-entry PMP and a fixed PMA table.
+- 48-entry DTLB for Sv39 and Sv48 with 4 KiB, 2 MiB and 1 GiB pages (and 512 GiB
+  pages under Sv48), ASIDs, SFENCE.VMA, 16-entry PMP and a fixed PMA table.
 - Atomics and ordering: every RV64A AMO performed in the L1 at the commit point,
   LR/SC with a line reservation watched from the LR's start cycle and a
   64-cycle snoop hold, aq and rl, FENCE,
-  uncached loads as ReadNoSnoop at the commit point, precise faults on bus
-  errors.
+  uncached loads as ReadNoSnoop at the commit point, uncached stores in program
+  order, precise faults on bus errors.
 - Run-time modes through machine-mode CSRs, applied by a sequencer in three
   cycles while traffic goes on: speculative store bypass disable, prediction off
   and predictor flush, DSC off with SPLIT rollbacks, SSBF size and hash, L1 way
@@ -72,14 +72,15 @@ test plan in `doc/verification.rst`. Software sees the CSRs through
 The checks run on Verilator 5 (with verilator_coverage), slang, Yosys with
 read_slang and SymbiYosys with bitwuzla, which the `rtl-flow` machine image
 provides. `.ci/run` installs the Debian packages it
-needs (make, g++, gcc-riscv64-unknown-elf, device-tree-compiler, python3-venv),
+needs (make, g++, perl, gcc-riscv64-unknown-elf, device-tree-compiler, python3
+and python3-venv),
 installs Spike and calls the test command.
 
 | Command | What it does |
 |---|---|
 | `make ci` | the test command: `make lint`, `make coverage` (the tests of `make test`, run once), `make elab`, `make formal` and `make mutants` |
 | `make lint` | Verilator -Wall and slang on the simulation and ASAP7 builds and on every bound checker |
-| `make test` | 26 unit tests and 101 top-level tests, fixed seeds, random initial state, assertions on |
+| `make test` | 26 unit tests and 106 top-level tests, fixed seeds, random initial state, assertions on |
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/table.csv`, each on a copy, against its test. It fails on a row not killed that `dv/mutants/known_survivors.txt` does not list |
 | `make spike-install` | Spike from the PyPI package `spike` (0.0.5.dev20) into `build/venv` |
@@ -119,16 +120,24 @@ specification.
 | Re-executed loads on the aliasing-heavy random programs, `alias.c` family | under 3% | 11.29%, 8.36% and 6.54% (miss), 8.73% over the family, in 77,315, 64,693 and 57,216 cycles | `make test`, `top_spike_alias16`, `top_spike_alias32`, `top_spike_alias64` |
 | Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% | 4.62% over the family (miss), 1.57% to 9.12% per program in 14,249 to 45,715 cycles, 5.74% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
 | Re-executed loads, stress program with a new operation at every PC visit | reported beside the target | 13.12% (315 of 2,401) | `make test`, `top_alias` |
-| Mode change latency | store-buffer drain time at arrival plus 64 cycles | 3 to 19 cycles against bounds of 64 to 3,962 cycles, none exceeded | `make test`, `top_mode_latency` and the other mode tests |
+| Mode change latency | store-buffer drain time at arrival plus 64 cycles | 3 to 19 cycles against bounds of 64 to 10,284 cycles, none exceeded | `make test`, `top_mode_latency` and the other mode tests |
 | Mutants | every row killed, at most two waived | 67 of the 68 rows run killed, M065 survives (miss, a listed survivor), two rows proved equivalent with eqy and two waived, 72 rows in all | `make mutants` (668 s with `JOBS=8`) |
 | SSBF invariant, per byte | proved | proved without a bound (k-induction, depth 1), 6-bit SSNs, 2 rows of 8 entries | `make formal` |
 | Store-buffer order | proved | bounded, no failure to depth 10, 5-bit SSNs, 4 entries | `make formal` |
 | MSHR no-loss | proved | bounded, no failure to depth 15, 8 MSHRs | `make formal` |
 | Protocol and pipeline models | no error within 5 minutes each | both pass (2,719,513 states in 174 s and 2,196,523 states in 167 s) | `make model` |
-| RTL line coverage | 90% | 92.9% (1,924 of 2,072) | `make coverage` |
-| RTL branch coverage | 90% | 92.8% (3,427 of 3,694) | `make coverage` |
-| Cover points of the test plan | every point hit | 83 of 84 (miss, one listed known miss) | `make coverage` |
+| RTL line coverage | 90% | 92.9% (1,924 of 2,072), from the last CI pass, which ran before the five newest tests (`top_fill_snoop`, `top_ssbf_resize_replay_slow`, `top_vm_pma_gap` and both `top_vm_many_pages` rows) were added | `make coverage` |
+| RTL branch coverage | 90% | 92.8% (3,427 of 3,694), from the same pass | `make coverage` |
+| Cover points of the test plan | every point hit | 83 of 84 (miss) in the same pass. The missed point is hit by `top_ssbf_resize_replay_slow`, added since, in a coverage build of that test alone | `make coverage` |
 | Gate-level netlist | passes one top-level random test, and every control output is known after a reset from X | not run on this tree (miss, see Known issues) | `make gls` |
+| Snoop answer | first beat within 160 cycles of acceptance, writeback-channel stalls not counted | longest 69 cycles (a reserved line), 9 cycles on a draining line, 32 cycles for the others | `make test`, `top_snoop_hold` |
+| Single-hart programs against Spike | every committed load value and the final memory image equal Spike's | all 18 pass (10 programs from `dv/tests/cases/spike/` and 8 generated loop programs) | `make test`, `top_spike_*` |
+| Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 104 of the 106 top-level tests pass, and the two listed fail as listed. `top_vm_pma_gap` passed in its last form on a coverage build. 2 of the 26 unit tests were run on this tree (both pass), the other 24 were not | `make test` | `make test` |
+| Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` |
+| Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
+| Setup timing at 333 MHz | no negative setup slack | -106.0 ps at 3.0 ns (miss), from the stitched run described below | `make synth` |
+| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | not measured on this tree as a whole (miss). Of the 23 units, `bsk_l1_flush` and `bsk_csr` pass, `bsk_snoop` and `bsk_l1_probe` fail, and 19 were not laid out (see below) | `make pnr` |
+| CI time | half an hour for lint, coverage, elab, formal and mutants | not measured on this tree (see Known issues) | `.ci/run` |
 
 The baseline of the re-execution figures, taken before the SSBF kept byte
 masks, is in the test plan. The per-program table of both families is printed from the logs
@@ -220,15 +229,16 @@ picoseconds and area in square micrometres.
 | Timing at 333 MHz | `make synth` fails on this tree. Two endpoints per load pipe (bits 0 and 1 of `s4_wake_reg`) miss 3.0 ns by 87.1 to 106.0 ps, on the path from `lane_alloc_line` of `bsk_l1_ctrl` through the MSHR pin check, the way choice, the store probe and the MSHR allocation into the wake register (worst -106.0 ps in pipe 0 and -97.2 ps in pipe 1). The same path met 3.0 ns in a partial stitch with `bsk_sb` as a black box, which put no load on its nets. Proposed fix: compute the pinned ways (`pin_ways` of `bsk_mshr`) from the set of the line a cycle before it enters `c2_line_reg` and register them, with that cycle's MSHR allocations and frees applied to the registered mask, so that the way choice starts from a register. Two attempts at closure were made (the L1 pin and wake change, then the SSBF and tracker changes), and this path remains. A unit takes up to 41 minutes to synthesize here (`bsk_l1_ctrl`), so the default unit limit of 45 minutes is tight on a loaded machine. |
 | Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. The macro asks for 50 ps of hold and an input arrives 40 ps after the edge at the earliest, so layout must add a delay cell on each of these inputs. |
 | Bounded proofs | Store-buffer order and MSHR no-loss are bounded (depths in the table above), because k-induction does not close on them without further helper invariants. The SSBF harness lets store stamps only grow, so the lowering of a squashed store's stamp by a later, lower one is not proved. |
-| `make coverage` | CI runs it in place of `make test`. One cover point has no hit: `c_corner_ssbf_replay_sb_full`, because `top_ssbf_resize_replay` lands its SSBF changes during replay but never with the store buffer full. It is listed in `dv/coverage/known_misses.txt`, so `make coverage` reports it without failing, and it stays a miss of the every-point-hit target. `c_fwd_not_plain` (a forward refused because the predicted store is an AMO or SC) was hit once in the last pass, and which test reaches it was not looked into. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset. |
+| `make coverage` | CI runs it in place of `make test`. In the last CI pass one cover point had no hit, `c_corner_ssbf_replay_sb_full`, because `top_ssbf_resize_replay` lands its SSBF changes during replay but never with the store buffer full. `top_ssbf_resize_replay_slow`, added since, hits it 3 times in a coverage build of that test alone, so it has left `dv/coverage/known_misses.txt`. A full `make coverage` pass has not run with the five newest tests. `c_fwd_not_plain` (a forward refused because the predicted store is an AMO or SC) was hit once in the last pass, and which test reaches it was not looked into. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset. |
 | `make pnr` | Fails. Only `bsk_l1_flush` and `bsk_csr` of the 23 leaf units pass. `bsk_snoop` stops in clock tree synthesis, because hold repair reaches the buffer limit (RSZ-0060) after 773 buffers with -57 ps left. Its inputs arrive 50 ps after the ideal edge, and the clock tree adds more latency than that inside the unit. The unit budget needs a minimum input delay that counts that latency. `bsk_l1_probe` misses setup by 464 ps after global routing on the path from the input `line_state` to the output `s_pf_s2_state`, which the unit budget gives only 600 ps. `bsk_l1_probe` was stopped in detailed routing, and the other units were not laid out. |
 | Gate-level test | `make gls` has not passed. On an earlier tree with the same load-pipe logic, a netlist at `BSK_SSN_W=10` (every other size full) started from X in Icarus left `s_ld_ready` of both load pipes unknown in every cycle after reset, and `m_ldr_valid` and `m_creq_valid` followed 4 cycles later. The flop of the AGU's second-part valid (`second_valid_reg`) is reset in the RTL, but its next value is formed from the take terms and from `second_valid_reg & ~second_valid_reg`, which synthesis keeps while it drops the reset AND as redundant. The result is 0 in hardware and X from an X start, so this is X-pessimism of the netlist rather than a reset fault in silicon. Proposed fix: form the next value from the take terms only, which is equal logic, and look for other flops of the same form. With that flop forced known in reset (a diagnostic only), the control outputs of the Icarus replay matched, but load data of pipe 1 was X in 19 of the first 141 cycles, which was not traced. The Verilator build of `tb_top` on the netlist was stopped after 23 minutes, before its C++ compile, so `top_random` has not run on a netlist. Cells are simulated without delays, and the bound checkers are left out of the netlist build. In a replay of its own Verilator trace in Icarus, the RTL answered REPLAY on load pipe 1 in 3 cycles where Verilator answered DATA, which was not traced further. |
-| Mutant survivors | M065 (the fill pipeline's `w_drop_reg` tied to zero, so a drop mark taken in the victim pass no longer stops the fill's writes) survives `l1d_unit`, `l1d_unit_stress`, `top_random` and `top_replay_snoop`. Neither a phase that snoops every fill behind a slow writeback channel nor an assertion on the fill's ports killed it, so no test is known to put a snoop's drop mark on a fill before its victim pass. It is listed in `dv/mutants/known_survivors.txt`, so `make mutants` reports it without failing, and it stays a miss of the every-row-killed target. M004 (reset value of the verify load-buffer valid bits, moved unchanged into `bsk_verify_fetch.v`) no longer fails the unit verify tests since the verify split and the byte-masked SSBF, and is killed by `top_reset_mid`, whose reset under traffic leaves a load committed without a value. M062 is waived, which with M039 uses both waivers. |
+| Mutant survivors | M065 (the fill pipeline's `w_drop_reg` tied to zero, so a drop mark taken in the victim pass no longer stops the fill's writes) survives `l1d_unit`, `l1d_unit_stress`, `top_random` and `top_replay_snoop`. Neither a phase that snoops every fill behind a slow writeback channel nor an assertion on the fill's ports killed it, so no test is known to put a snoop's drop mark on a fill before its victim pass. It also survives `top_fill_snoop` (`MUTANT_TEST=top_fill_snoop scripts/mutants.sh run-one M065`), although that test shows 132 snoops right behind the last beat of a fill, so the drop mark needs a snoop that meets the victim pass itself. It is listed in `dv/mutants/known_survivors.txt`, so `make mutants` reports it without failing, and it stays a miss of the every-row-killed target. M004 (reset value of the verify load-buffer valid bits, moved unchanged into `bsk_verify_fetch.v`) no longer fails the unit verify tests since the verify split and the byte-masked SSBF, and is killed by `top_reset_mid`, whose reset under traffic leaves a load committed without a value. M062 is waived, which with M039 uses both waivers. |
 | LR/SC at the top level | `top_resv_refetch` evicts the LR's line by set pressure and by a way disable, has another agent write it and lets it be fetched again between the LR's result and its commit. The ports do not show when the LR is verified, and the test does not reach the span between the LR's start cycle and its commit. Only `atomics_unit` drives events into that span and places two LRs in one verify group. The re-execution watch starts at the issue, a cycle or two before the L1 read, so an event in that gap fails the SC without need. |
+| SC answered with Error | No top-level test sends an SC whose CleanUnique or ReadUnique the L2 answers with Error, because the L2 model's error range also fails the LR that must come first. `l1_atomic_unit` sends one to the L1 alone. `top_amo_error` tests the AMO case at the top level. |
 | Atomics without write permission | `top_atomic_random` (Sv39) and `top_atomic_random_sv48` run short translated phases in which AMO and SC go to the test page whose PTE has R without W, or to the page with D clear, and each trap is checked against the reference model. The locked read-only PMP region stays in machine mode. An LR to the read-only page is drawn with an SC behind it, but the test does not count how often that SC faults with the reservation still held. |
 | Event counters | `top_counters` compares every counter with the test's count at each mid-test read and at the end, with FAULT requests from faulting atomics and with cycles that carry two REPLAY results, two replay values, two commits and two prediction misses. Two counters cannot be predicted exactly from the ports. `cnt_rexe` is checked between the MISMATCH requests and the pipe cycles with `s_ld_ready` low outside the second part of a split issue, because a re-execution that matches shows only as such a cycle, which performed operations and operand reads can also take. `cnt_pmis` is exact up to the issues that a rollback squashed before their result, which its rule does not decide, and every mode test checks it. `cnt_miss` is compared with a 6-cycle window in mid-test reads and exactly at the end. |
-| `top_way_dirty_first` | Fails on its own premise: with only way 0 enabled before traffic, the watched sets never hold eight dirty lines for the first way disable to write back. |
-| `top_ssbf_resize_replay_first` | Does not reach its own corner (a mode write during replay with a full store buffer) with the way mask written before traffic. Every data and counter check of the run passes. |
+| `top_way_dirty_first` | The test's expectation is wrong, not the design. With only way 0 enabled before traffic, a watched set holds at most one line, and the specification flushes only the lines of the disabled ways, so the first way disable may write back one line per set at most. The test still expects eight dirty lines less the enabled ways (5 for set `0x0c0`) and sees none, because a load of each watched set has replaced its dirty line before the write. Every data and counter check of the run passes. |
+| `top_ssbf_resize_replay_first` | The test's premise does not hold, and the design is not at fault. It expects a mode write to land during replay with eight or more store lines to drain, which the specification does not require. With the 200-to-400-cycle L2 of the test, the drain keeps up, and its 7 changes during replay find 2 to 4 store lines to drain. Every data and counter check of the run passes. `top_ssbf_resize_replay_slow` reaches the corner with lines answered after 1,500 cycles or more. |
 | SPLIT with DSC off | A load that waits on wake COMPLETE for a store of an older checkpoint is split by the rule on `ssn_older`, although it would go on once that checkpoint retires. This costs a rollback and a silent replay, never a hang. Testing the wake target instead changes the specification's rule and has not been reviewed. |
 | Snoop answer bound | `top_snoop_hold` times every snoop answer under `+l2_withhold`, on lines whose stores are draining and on reserved lines whose SC waits for the answer, against the 160 cycles of the specification. The ports do not show the drain lock, so the test counts snoops taken while a committed store of their line has not completed, and cannot tell how many of them met the lock itself. `l1d_unit` drives the answer from the fill buffer. |
 | Named fields | The byte offset within a word (`[2:0]` of an address) and the 16-bit byte spans of a split access are still written as numbers in `bsk_verify` and `bsk_verify_fetch`, and so are the sign bits of `extend()` in `bsk_load_pipe_out`, whose line mutant row M029 mutates. The other units use named field defines. |
