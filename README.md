@@ -132,7 +132,7 @@ specification.
 | Gate-level netlist | passes one top-level random test, and every control output is known after a reset from X | not run on this tree (miss, see Known issues) | `make gls` |
 | Snoop answer | first beat within 160 cycles of acceptance, writeback-channel stalls not counted | longest 69 cycles (a reserved line), 9 cycles on a draining line, 32 cycles for the others | `make test`, `top_snoop_hold` |
 | Single-hart programs against Spike | every committed load value and the final memory image equal Spike's | all 18 pass (10 programs from `dv/tests/cases/spike/` and 8 generated loop programs) | `make test`, `top_spike_*` |
-| Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 104 of the 106 top-level tests pass, and the two listed fail as listed. `top_vm_pma_gap` passed in its last form on a coverage build. 2 of the 26 unit tests were run on this tree (both pass), the other 24 were not | `make test` | `make test` |
+| Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 104 of the 106 top-level tests pass, and the two listed fail as listed. `top_vm_pma_gap` passed in its last form on a coverage build. All 26 unit tests pass. The tests were run one by one with `make run-<test>`, not in one `make test` | `make test` | `make test` |
 | Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` |
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
 | Setup timing at 333 MHz | no negative setup slack | -106.0 ps at 3.0 ns (miss), from the stitched run described below | `make synth` |
