@@ -405,19 +405,26 @@ write port of the state flops, which needs no pass. Between the eviction and
 the install the way is in I, so no lookup can hit it, and the victim choice of
 any other fill skips it.
 
-======= ========================================= =================================
-Cycle   Clean victim                              Dirty victim
-======= ========================================= =================================
-t       taken, stage 1, fill-buffer read of beat 0
-t+1     stage 2: victim chosen, SSBF event, victim set to I, pseudo-LRU touched,
-        writeback-buffer entry allocated when dirty, beat 0 registered, read of
-        beat 1
-t+2     new tag written, whole line written into  new tag written, victim read
-        both copies (all 8 banks)                 from copy 0, new line written
-                                                  into copy 1
-t+3     install                                   copy 0 written, victim data into
-                                                  the writeback buffer, install
-======= ========================================= =================================
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Cycle
+     - Clean victim
+     - Dirty victim
+   * - t
+     - taken, stage 1, fill-buffer read of beat 0
+     - as for a clean victim
+   * - t+1
+     - stage 2: victim chosen, SSBF event, victim set to I, pseudo-LRU
+       touched, beat 0 registered, read of beat 1
+     - as for a clean victim, and a writeback-buffer entry allocated
+   * - t+2
+     - new tag written, whole line written into both copies (all 8 banks)
+     - new tag written, victim read from copy 0, new line written into copy 1
+   * - t+3
+     - install
+     - copy 0 written, victim data into the writeback buffer, install
 
 The tag is written one cycle after stage 2, from a registered way, to keep the
 victim choice off the tag RAM write enables. A lookup that reads the tags in
@@ -709,6 +716,23 @@ replay on the fill. A walk that was outstanding when SFENCE.VMA flushed the DTLB
 is discarded. The LSU does not set A or D, so a clear A bit, or a clear D bit on a
 store, raises a page fault. PMP checks 16 entries per access part. PMA is the
 constant table of the interface document.
+
+A faulting walk fills no entry. Its page, ASID and fault kind go into one fault
+record instead, and a lookup that misses the entries and matches the record
+faults at once. The record is replaced by the next faulting reply and cleared by
+SFENCE.VMA and by a change of ``satp`` or of the translation regime, but not by
+the start of another walk. An access woken by its own faulting walk therefore
+still finds its fault after another access has started a walk, which RISC-V
+allows because an implementation without Svvptc may keep invalid translations
+until SFENCE.VMA.
+
+A split load takes its result from the first part when that part faults, even if
+the second part misses the DTLB. A load whose two pages both fault would
+otherwise replay forever, because the walk of each part replaces the fault
+record of the other. The store-address pipe does the same for a split store. A
+second part that misses while its first part faulted in S3 is not held for a
+walk but goes on to write the first part's fault into the SQ, and it sends no
+ownership request.
 
 RAMs
 ----

@@ -387,6 +387,24 @@
 `define BSK_WORD_BYTES 8
 `define BSK_ACCESS_LEN_W 4
 
+// Byte masks of an access over its two granules, the second granule above
+`define BSK_SPAN_W (2 * `BSK_SSBF_MASK_W)
+
+// Load data bits by access size, for sign extension
+`define BSK_BITS_B 8
+`define BSK_BITS_H 16
+`define BSK_BITS_W4 32
+
+// Store buffer line data
+`define BSK_BYTE_W 8
+`define BSK_LINE_BYTES 64
+
+// PMA region bounds as PA bit positions
+// I/O lies below 2^28, cacheable memory from 2^31 up to 2^39.
+`define BSK_PMA_IO_TOP 28
+`define BSK_PMA_MEM_BASE 31
+`define BSK_PMA_MEM_TOP 39
+
 // Verify pipe records
 // A load record holds one LQ entry, a store record one SQ entry, both packed
 // from bit 0 in the order below.

@@ -87,6 +87,9 @@ module bsk_load_pipe_out (
   localparam integer CAUSE = `BSK_CAUSE_W;
   localparam integer BYTE = `BSK_ADDR_WORD_LSB;
   localparam [`BSK_ACCESS_LEN_W-1:0] WORD_BYTES = `BSK_WORD_BYTES;
+  localparam integer BITS_B = `BSK_BITS_B;
+  localparam integer BITS_H = `BSK_BITS_H;
+  localparam integer BITS_W4 = `BSK_BITS_W4;
 
   // Modulo SSN order, first strictly older than second
   function automatic ssn_older;
@@ -147,9 +150,9 @@ module bsk_load_pipe_out (
     input is_signed;
     begin
       case (size)
-        `BSK_SIZE_B:  extend = {{56{is_signed & raw[7]}}, raw[7:0]};
-        `BSK_SIZE_H:  extend = {{48{is_signed & raw[15]}}, raw[15:0]};
-        `BSK_SIZE_W4: extend = {{32{is_signed & raw[31]}}, raw[31:0]};
+        `BSK_SIZE_B:  extend = {{(XLEN - BITS_B) {is_signed & raw[BITS_B-1]}}, raw[BITS_B-1:0]};
+        `BSK_SIZE_H:  extend = {{(XLEN - BITS_H) {is_signed & raw[BITS_H-1]}}, raw[BITS_H-1:0]};
+        `BSK_SIZE_W4: extend = {{(XLEN - BITS_W4) {is_signed & raw[BITS_W4-1]}}, raw[BITS_W4-1:0]};
         default:      extend = raw;
       endcase
     end
@@ -241,13 +244,16 @@ module bsk_load_pipe_out (
   end
 
   // Pick the part that decides a split result
+  // A fault of the first part wins over a TLB miss of the second. Otherwise a
+  // load whose two pages both fault replays forever, because each part's walk
+  // replaces the fault record of the other.
   wire hold_is_fault = hold_status_reg == `BSK_RES_FAULT;
   wire hold_is_defer = hold_status_reg == `BSK_RES_DEFER;
   wire hold_is_replay = hold_status_reg == `BSK_RES_REPLAY;
   wire s4_is_fault = s4_status == `BSK_RES_FAULT;
   wire s4_is_defer = s4_status == `BSK_RES_DEFER;
-  wire take_hold = hold_tlb_replay_reg | (~s4_tlb_replay_reg &
-      (hold_is_fault | (~s4_is_fault & (hold_is_defer | (~s4_is_defer & hold_is_replay)))));
+  wire take_hold = hold_tlb_replay_reg | hold_is_fault | (~s4_tlb_replay_reg &
+      (~s4_is_fault & (hold_is_defer | (~s4_is_defer & hold_is_replay))));
 
   // Merge the two parts
   wire s4_merge = s4_part2_reg & hold_valid_reg;
