@@ -130,10 +130,10 @@ First review
      - The hit way is registered at the end of S2 and the data RAM is clocked at
        the end of S3.
      - ``make synth``, stitched run of every unit on the RTL of commit
-       70b41bfb18ba: the worst path into ``bsk_l1_lookup``, from ``s_satp``
+       1fd398c: the worst path into ``bsk_l1_lookup``, from ``s_satp``
        through the DTLB compare and the tag compare into the registered hit
        way, meets 3.0 ns with +936.5 ps. The run as a whole misses by
-       106.0 ps on the wake path listed in the README.
+       27.9 ps on the PMP wake path listed in the README.
 
 Measurement
 -----------

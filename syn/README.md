@@ -115,13 +115,12 @@ insert them.
 
 ## Last run
 
-`make synth` timed the RTL of commit 70b41bfb18ba, which is the RTL of this
-tree, with all 23 units mapped. `bsk_dtlb` and `bsk_fwd_pred` had run past the
-45-minute limit in an earlier run on a loaded machine. They were synthesized
-again alone with `SYNTH_UNITS="bsk_dtlb bsk_fwd_pred"` and
-`SYNTH_UNIT_MINUTES=70` and took 563 s and 550 s, and the other units were kept
-because their source digests match. Budget slack is the unit alone under
-`unit.sdc` and does not decide the run.
+`make synth` timed the RTL of commit 1fd398c, with all 23 units mapped. That is
+the pinned-way register on the tree before the last field and reset changes, so
+these figures are from earlier RTL than this tree. `bsk_mshr` and `bsk_l1_ctrl`
+were synthesized again with `SYNTH_UNITS="bsk_l1_ctrl bsk_mshr"` (1,206 s and
+2,016 s), and the other units were kept because their source digests match.
+Budget slack is the unit alone under `unit.sdc` and does not decide the run.
 
 | Unit | Cells | Area (um^2) | Macros | Budget slack (ps) |
 |------|------:|------------:|--------|------------------:|
@@ -129,10 +128,10 @@ because their source digests match. Budget slack is the unit alone under
 | `bsk_ssbf` | 68,975 | 14,859.7 | 24 fakeregfile_128x64 | +364.5 |
 | `bsk_dtlb` | 52,387 | 7,474.0 | none | -294.3 |
 | `bsk_sb` | 46,414 | 5,828.1 | none | -94.8 |
+| `bsk_mshr` | 36,200 | 5,618.3 | 4 fakeregfile_64x64 | -449.8 |
 | `bsk_sq` | 36,100 | 7,237.6 | 10 fakeregfile_128x64 | +1,134.4 |
-| `bsk_mshr` | 35,545 | 5,532.8 | 4 fakeregfile_64x64 | -421.3 |
 | `bsk_verify` | 31,447 | 4,126.6 | none | -542.9 |
-| `bsk_l1_ctrl` | 29,005 | 5,288.8 | 8 fakeregfile_64x64 | -640.6 |
+| `bsk_l1_ctrl` | 28,994 | 5,288.0 | 8 fakeregfile_64x64 | -640.6 |
 | `bsk_dsc` | 28,186 | 3,494.1 | none | -512.7 |
 | `bsk_l1_banks` | 22,508 | 24,593.1 | 32 fakeram_256x64 | -97.6 |
 | `bsk_wbb` | 11,607 | 1,761.0 | none | +532.7 |
@@ -148,18 +147,18 @@ because their source digests match. Budget slack is the unit alone under
 | `bsk_atomics` | 3,260 | 488.3 | none | +435.2 |
 | `bsk_snoop` | 2,293 | 373.1 | none | +355.0 |
 | `bsk_l1_flush` | 274 | 36.6 | none | +432.6 |
-| `bsk_lsu` wiring levels | 13 | 0.9 | none | |
-| Total | 525,746 | 109,484.2 | 32 fakeram_256x64, 44 fakeregfile_128x64, 36 fakeregfile_64x64 | |
+| `bsk_lsu` wiring levels | 13 | 0.9 | none |  |
+| Total | 526,390 | 109,568.9 | 32 fakeram_256x64, 44 fakeregfile_128x64, 36 fakeregfile_64x64 | |
 
-The stitched netlist misses 3.0 ns with a worst setup slack of -106.0 ps and 4
+The stitched netlist misses 3.0 ns with a worst setup slack of -27.9 ps and 4
 failing endpoints. The worst path into each unit follows.
 
 | Slack (ps) | From | To | Endpoint |
 |-----------:|------|----|----------|
-| -106.0 | `bsk_l1_ctrl` | load pipe 0 | `u_fwd.s4_wake_reg[1]` |
-| -97.2 | `bsk_l1_ctrl` | load pipe 1 | `u_fwd.s4_wake_reg[1]` |
+| -27.9 | port (`s_pmpaddr`) | load pipe 1 | `u_fwd.s4_wake_reg[1]` |
+| -27.8 | port (`s_pmpaddr`) | load pipe 0 | `u_fwd.s4_wake_reg[1]` |
 | +74.4 | `bsk_sb` | `bsk_l1_ctrl` | `raddr_in[1]` |
-| +225.9 | `bsk_sb` | `bsk_mshr` | `deferred_reg[22]` |
+| +246.7 | `bsk_sb` | `bsk_mshr` | `phase_reg[30][1]` |
 | +307.4 | port (`s_csr_addr`) | port (`s_csr_ready`) | `s_csr_ready` |
 | +416.2 | port (`s_ckpt_rb_id`) | `bsk_sq` | `m_wake_st_valid[0]` |
 | +464.9 | `bsk_ssbf` | `bsk_ssbf` | `last_entry_reg[19]` |
@@ -167,19 +166,19 @@ failing endpoints. The worst path into each unit follows.
 | +519.3 | `bsk_sb` | `bsk_sb` | `l1_ssn[16]` |
 | +613.7 | port (`s_ckpt_rb_id`) | `bsk_atomics` | `m_resv_set` |
 | +625.4 | `bsk_ssn_tracker` | `bsk_verify` | `u_rx.m_rbq_kind[1]` |
+| +649.5 | port (`s_satp`) | `bsk_store_pipe` | `s3_pf_state_reg[0]` |
 | +649.6 | port (`s_ckpt_rb_id`) | `bsk_ssn_tracker` | `lq_commit[8]` |
-| +649.7 | port (`s_satp`) | `bsk_store_pipe` | `s3_pf_state_reg[0]` |
-| +676.2 | port (`s_satp`) | `bsk_l1_probe` | `pf_s3_state_reg[0]` |
+| +676.0 | port (`s_satp`) | `bsk_l1_probe` | `pf_s3_state_reg[0]` |
 | +714.3 | `bsk_sb` | `bsk_l1_lanes` | `u_atomic.state_reg[3]` |
 | +807.8 | port (`s_ckpt_rb_id`) | `bsk_dsc` | `count_reg[1]` |
 | +823.7 | port (`s_ckpt_rb_id`) | `bsk_fwd_pred` | `_172196_` |
 | +936.5 | port (`s_satp`) | `bsk_l1_lookup` | `s3_way_reg[3]` |
 | +949.9 | port (`s_ckpt_rb_id`) | `bsk_lq` | `value_valid_reg[255]` |
 | +1,053.0 | `bsk_sb` | `bsk_l1_banks` | `addr_in[2]` |
-| +1,129.8 | `bsk_l1_ctrl` | `bsk_l1_flush` | `outstanding_reg[8]` |
-| +1,174.7 | `bsk_l1_ctrl` | `bsk_wbb` | `state_reg[3][0]` |
+| +1,257.1 | `bsk_l1_ctrl` | `bsk_l1_flush` | `outstanding_reg[8]` |
+| +1,296.0 | `bsk_l1_ctrl` | `bsk_wbb` | `line_reg[3][10]` |
 | +1,343.4 | port (`s_pmpaddr`) | `bsk_dtlb` | `napot_free_reg[316]` |
-| +1,530.5 | `bsk_l1_ctrl` | `bsk_snoop` | `state_reg[1]` |
+| +1,531.9 | `bsk_l1_ctrl` | `bsk_snoop` | `state_reg[1]` |
 
 The worst hold slack is -10.0 ps on 280 endpoints, all of them `s_cresp_*`
 inputs into the fill-buffer macro of `bsk_mshr` (see Hold).
