@@ -130,10 +130,10 @@ First review
      - The hit way is registered at the end of S2 and the data RAM is clocked at
        the end of S3.
      - ``make synth``, stitched run of every unit on the RTL of commit
-       1fd398c: the worst path into ``bsk_l1_lookup``, from ``s_satp``
+       d3ac1de: the worst path into ``bsk_l1_lookup``, from ``s_satp``
        through the DTLB compare and the tag compare into the registered hit
-       way, meets 3.0 ns with +936.5 ps. The run as a whole misses by
-       27.9 ps on the PMP wake path listed in the README.
+       way, meets 3.0 ns with +965.5 ps. The whole netlist meets 3.0 ns with
+       +33.4 ps.
 
 Measurement
 -----------
@@ -641,5 +641,5 @@ below are the points the plan left unstated. Each answer was checked against
        empty, 75 offers with an upgrade allocation applied and 69 with a free
        applied, so the checker is not idle there. The register's own inputs are not
        among the 200 worst endpoints of ``bsk_mshr`` in the stitched run
-       (slack above +413.3 ps).
-     - ``make synth`` (pre-merge run of ``bsk_mshr`` and ``bsk_l1_ctrl``)
+       (slack above +383.6 ps).
+     - ``make synth`` (stitched run on the RTL of commit d3ac1de)

@@ -144,24 +144,23 @@ describes the run. It fails on a unit that does not finish, a unit netlist
 built from other RTL, a missing or unparsed report section, an unconstrained
 endpoint and negative setup slack.
 
-The last `make synth` timed the RTL of commit 1fd398c (the pinned-way register
-on the tree before the last field and reset changes), with all 23 leaf units
-mapped. `bsk_mshr` and `bsk_l1_ctrl` were synthesized again with
-`SYNTH_UNITS="bsk_l1_ctrl bsk_mshr"` and took 1,206 s and 2,016 s, and the other
-21 units were kept from the run before because their source digests match. These
-figures are therefore from earlier RTL than this tree, whose `bsk_mshr`,
-`bsk_dtlb`, `bsk_sb`, `bsk_verify`, `bsk_l1_lanes`, load pipes, `bsk_atomics`
-and `bsk_store_pipe` have changed since. The run fails on the setup slack below.
+The last `make synth` timed the RTL of this tree (commit d3ac1de, whose RTL is
+that of the freeze commit bf28b6c) with all 23 leaf units mapped. The nine units
+whose sources had changed since the run before were synthesized again with
+`SYNTH_UNITS="bsk_mshr bsk_dtlb bsk_sb bsk_verify bsk_l1_lanes
+bsk_load_pipe:PIPE=0 bsk_load_pipe:PIPE=1 bsk_atomics bsk_store_pipe"`. The
+other 14 units, `bsk_l1_ctrl` and `bsk_l1_lookup` among them, were kept from
+earlier runs because their source digests match. The run passes.
 
 | Figure | Result |
 |---|---|
-| Worst stitched setup slack at 3.0 ns | -27.9 ps, 4 failing endpoints (`s_pmpaddr` through the PMP check, the S3 miss and the MSHR allocation into the `s4_wake_reg` of both load pipes) |
-| Next worst path between units | +74.4 ps (`bsk_sb` lane entry into the tag RAM read address of `bsk_l1_ctrl`) |
+| Worst stitched setup slack at 3.0 ns | +33.4 ps, no failing endpoint (`s_pmpaddr` through the PMP check, the S3 miss and the MSHR miss answer into the `s4_wake_reg` of load pipe 0) |
+| Next worst path between units | +129.7 ps (`bsk_sb` lane entry into the stage 2 line register of `bsk_l1_ctrl`) |
 | Worst stitched setup slack of `bsk_ssbf` | +464.9 ps (write index into the last-entry register) |
-| Worst path into `bsk_l1_lookup` (the S2 stage through the DTLB and tag compare) | +936.5 ps (from `s_satp` into the registered hit way) |
+| Worst path into `bsk_l1_lookup` (the S2 stage through the DTLB and tag compare) | +965.5 ps (from `s_satp` into the registered hit way) |
 | Worst setup slack into the output ports | +307.4 ps (`s_csr_addr` to `s_csr_ready`) |
 | Worst hold slack (slow corner, ideal clock) | -10.0 ps, 280 endpoints, every one a `s_cresp_*` input into the MSHR fill-buffer macro |
-| Cells and area of the 23 units and the wiring levels | 526,390 cells, 109,569 um^2 |
+| Cells and area of the 23 units and the wiring levels | 525,828 cells, 109,543 um^2 |
 | RAM macros | 32 fakeram_256x64, 44 fakeregfile_128x64, 36 fakeregfile_64x64 |
 
 Cells and area per unit, from the same run:
@@ -170,23 +169,23 @@ Cells and area per unit, from the same run:
 |---|---:|---:|---|
 | `bsk_fwd_pred` | 96,869 | 11,983.1 | none |
 | `bsk_ssbf` | 68,975 | 14,859.7 | 24 fakeregfile_128x64 |
-| `bsk_dtlb` | 52,387 | 7,474.0 | none |
-| `bsk_sb` | 46,414 | 5,828.1 | none |
+| `bsk_dtlb` | 51,662 | 7,413.3 | none |
+| `bsk_sb` | 46,378 | 5,827.5 | none |
 | `bsk_mshr` | 36,200 | 5,618.3 | 4 fakeregfile_64x64 |
 | `bsk_sq` | 36,100 | 7,237.6 | 10 fakeregfile_128x64 |
-| `bsk_verify` | 31,447 | 4,126.6 | none |
+| `bsk_verify` | 31,433 | 4,130.8 | none |
 | `bsk_l1_ctrl` | 28,994 | 5,288.0 | 8 fakeregfile_64x64 |
 | `bsk_dsc` | 28,186 | 3,494.1 | none |
 | `bsk_l1_banks` | 22,508 | 24,593.1 | 32 fakeram_256x64 |
 | `bsk_wbb` | 11,607 | 1,761.0 | none |
 | `bsk_csr` | 8,880 | 1,181.3 | none |
+| `bsk_load_pipe` (`PIPE=0`) | 8,072 | 1,166.8 | none |
+| `bsk_load_pipe` (`PIPE=1`) | 8,072 | 1,166.8 | none |
 | `bsk_lq` | 8,038 | 3,831.1 | 10 fakeregfile_128x64 |
-| `bsk_load_pipe` (`PIPE=0`) | 7,948 | 1,150.7 | none |
-| `bsk_load_pipe` (`PIPE=1`) | 7,948 | 1,150.7 | none |
 | `bsk_ssn_tracker` | 6,301 | 763.2 | none |
 | `bsk_l1_lanes` | 6,015 | 751.2 | none |
 | `bsk_l1_lookup` | 5,672 | 4,407.2 | 16 fakeregfile_64x64 |
-| `bsk_store_pipe` | 5,394 | 786.1 | none |
+| `bsk_store_pipe` | 5,359 | 785.1 | none |
 | `bsk_l1_probe` | 4,667 | 2,384.9 | 8 fakeregfile_64x64 |
 | `bsk_atomics` | 3,260 | 488.3 | none |
 | `bsk_snoop` | 2,293 | 373.1 | none |
@@ -219,7 +218,7 @@ picoseconds and area in square micrometres.
 | Re-execution rate | Misses its target on the Spike aliasing programs, with 6.54% to 11.29% on the `alias.c` family and 4.62% over the generated loop family (1.57% to 9.12% per program, two of eight under 3%). On the loop family the re-execution monitor finds restart stamps (27%), loads with no prediction (29%) and, in two programs, loads whose stamp is the predicted store's but which did not forward from it (414 of 1,965), while the predictor is seldom wrong. On the `alias.c` family most of the remaining re-executions are loads that meet a store younger than the predicted one, because the programs draw their aliasing anew at every visit. The rest are loads with no prediction (mostly a store-PC entry younger than the load after a rollback), restart stamps and line events. Two attempts at a delay prediction (a load whose predictions keep failing waits for its predicted store to complete, and then also for the nearest store it collided with before) brought the rate lower but made the programs take more cycles, so the delay is not in the RTL. The byte-masked stamps and the training at every store-stamped re-execution are kept. |
 | Random-address streams | `top_stream_table` misses two loads and one store per cycle with no store-to-load alias in the stream, because the store drain sets its rate. Each store of the stream takes its own store-buffer entry, and the two drain lanes, which need two cycles per entry, drain one entry per cycle at most. A word write waits while a load reads its bank in either data copy, and every such cycle is lost to its lane. The SQ then fills with verified stores, and every cycle in which dispatch is held waits for SQ space (the drain monitor counts of the test plan, `make run-top_stream_table` with the monitor bound). A trial on a copy of the RTL that gave the drain the banks ahead of the loads moved the loss to the loads (1.757 loads and 0.879 stores per cycle, 353 loads replayed for a bank), so it is not in the RTL. Meeting the target needs more than one entry per cycle of drain capacity while the loads keep their banks, for example a third drain lane. That changes the architecture and has been neither designed nor reviewed. `top_stream_random` keeps its aliases as a stress figure, where MISMATCH rollbacks and the replay behind them set the rate. |
 | Fills with dirty victims | `top_miss_stream_dirty` misses 0.5 lines per cycle, and that rate cannot be reached when every fill evicts a dirty line. Each such line takes two Data beats and one WritebackAck on the one response channel, so the channel alone allows at most one line per 3 cycles (0.333 per cycle). A dirty victim also holds one of the 4 writeback-buffer entries from its eviction until its WritebackAck, which the L2 model sends 1 to 20 cycles after the second beat. In the test's window an entry was held 20.5 cycles on average (0.51 entries busy over 2,478 cycles for 62 writebacks, counted with a probe on a private build), so 4 entries carry at most 4 / 20.5 = 0.195 dirty victims per cycle. 0.5 per cycle would need 11 entries at that holding time, or a holding time of 8 cycles with 4. The measured 0.097 lies below both bounds, and the buffer was empty in 2,118 of the 2,478 window cycles, so another limit holds this test, which was not traced. The clean stream meets the target. |
-| Timing at 333 MHz | `make synth` fails. In the last run (RTL of commit 1fd398c, before the last field and reset changes) two endpoints per load pipe (bits 0 and 1 of `s4_wake_reg`) miss 3.0 ns by 17.8 to 27.9 ps, on the path from the input `s_pmpaddr` through the PMP check of the DTLB, the load pipe's S3 miss valid and the MSHR's miss answer (`miss_ack`, `miss_id`) into the wake register. The earlier failing path from `bsk_l1_ctrl` through the pinned-way collection and the victim choice (-106.0 ps) is gone, because the pinned ways are now a register. The PMP path was hidden behind that path in the per-endpoint report, and the pinned-way change touches none of its RTL. Proposed fix: form the MSHR's miss answer of each S3 slot for each of the four combinations of the two miss valids from early signals, so that the late miss valid (the PMP and PMA result) only selects among them. A unit takes up to 41 minutes to synthesize here (`bsk_l1_ctrl`), so the default unit limit of 45 minutes is tight on a loaded machine. |
+| Timing at 333 MHz | `make synth` passes on this tree, with a worst setup slack of +33.4 ps and no failing endpoint. The margin is small. The worst path runs from the input `s_pmpaddr` through the PMP check of the DTLB, the load pipe's S3 miss valid and the MSHR's miss answer (`miss_ack`, `miss_id`) into `s4_wake_reg` of both load pipes (+33.4 ps in pipe 0 and +55.7 ps in pipe 1), and it has not been timed with wires, because `make pnr` lays out one unit at a time. The earlier failing path from `bsk_l1_ctrl` through the pinned-way collection and the victim choice (-106.0 ps) is gone, because the pinned ways are now a register. If the PMP path fails after layout, the MSHR can form the miss answer of each S3 slot for each of the four combinations of the two miss valids from early signals, so that the late miss valid only selects among them. A unit takes up to 41 minutes to synthesize here (`bsk_l1_ctrl`), so the default unit limit of 45 minutes is tight on a loaded machine. |
 | Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. The macro asks for 50 ps of hold and an input arrives 40 ps after the edge at the earliest, so layout must add a delay cell on each of these inputs. |
 | Bounded proofs | Store-buffer order and MSHR no-loss are bounded (depths in the table above), because k-induction does not close on them without further helper invariants. The SSBF harness lets store stamps only grow, so the lowering of a squashed store's stamp by a later, lower one is not proved. |
 | `make coverage` | CI runs it in place of `make test`. One cover point has no hit: `c_corner_ssbf_replay_sb_full`, because `top_ssbf_resize_replay` lands its SSBF changes during replay but never with the store buffer full. It is listed in `dv/coverage/known_misses.txt`, so `make coverage` reports it without failing, and it stays a miss of the every-point-hit target. `c_fwd_not_plain` (a forward refused because the predicted store is an AMO or SC) was hit once in the last pass, and which test reaches it was not looked into. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset. |

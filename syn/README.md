@@ -115,69 +115,71 @@ insert them.
 
 ## Last run
 
-`make synth` timed the RTL of commit 1fd398c, with all 23 units mapped. That is
-the pinned-way register on the tree before the last field and reset changes, so
-these figures are from earlier RTL than this tree. `bsk_mshr` and `bsk_l1_ctrl`
-were synthesized again with `SYNTH_UNITS="bsk_l1_ctrl bsk_mshr"` (1,206 s and
-2,016 s), and the other units were kept because their source digests match.
-Budget slack is the unit alone under `unit.sdc` and does not decide the run.
+`make synth` timed the RTL of commit d3ac1de, which is the RTL of this tree,
+with all 23 units mapped. The nine units whose sources had changed were
+synthesized again in that run with `SYNTH_UNITS` (the "Synthesis" column of
+`summary.md` gives each one's time, from 65 s for `bsk_atomics` to 1,736 s for
+`bsk_dtlb`). `bsk_l1_ctrl` and `bsk_l1_lookup` were kept from the two runs made
+for the pinned-way register and the lookup change, and the other units from the
+run before, because their source digests match. Budget slack is the unit alone
+under `unit.sdc` and does not decide the run.
 
 | Unit | Cells | Area (um^2) | Macros | Budget slack (ps) |
 |------|------:|------------:|--------|------------------:|
 | `bsk_fwd_pred` | 96,869 | 11,983.1 | none | +1,068.5 |
 | `bsk_ssbf` | 68,975 | 14,859.7 | 24 fakeregfile_128x64 | +364.5 |
-| `bsk_dtlb` | 52,387 | 7,474.0 | none | -294.3 |
-| `bsk_sb` | 46,414 | 5,828.1 | none | -94.8 |
+| `bsk_dtlb` | 51,662 | 7,413.3 | none | -325.4 |
+| `bsk_sb` | 46,378 | 5,827.5 | none | -106.0 |
 | `bsk_mshr` | 36,200 | 5,618.3 | 4 fakeregfile_64x64 | -449.8 |
 | `bsk_sq` | 36,100 | 7,237.6 | 10 fakeregfile_128x64 | +1,134.4 |
-| `bsk_verify` | 31,447 | 4,126.6 | none | -542.9 |
+| `bsk_verify` | 31,433 | 4,130.8 | none | -462.0 |
 | `bsk_l1_ctrl` | 28,994 | 5,288.0 | 8 fakeregfile_64x64 | -640.6 |
 | `bsk_dsc` | 28,186 | 3,494.1 | none | -512.7 |
 | `bsk_l1_banks` | 22,508 | 24,593.1 | 32 fakeram_256x64 | -97.6 |
 | `bsk_wbb` | 11,607 | 1,761.0 | none | +532.7 |
 | `bsk_csr` | 8,880 | 1,181.3 | none | +307.4 |
+| `bsk_load_pipe` (`PIPE=0`) | 8,072 | 1,166.8 | none | -319.1 |
+| `bsk_load_pipe` (`PIPE=1`) | 8,072 | 1,166.8 | none | -319.1 |
 | `bsk_lq` | 8,038 | 3,831.1 | 10 fakeregfile_128x64 | +1,328.6 |
-| `bsk_load_pipe` (`PIPE=0`) | 7,948 | 1,150.7 | none | -335.3 |
-| `bsk_load_pipe` (`PIPE=1`) | 7,948 | 1,150.7 | none | -335.3 |
 | `bsk_ssn_tracker` | 6,301 | 763.2 | none | -289.5 |
 | `bsk_l1_lanes` | 6,015 | 751.2 | none | +315.3 |
 | `bsk_l1_lookup` | 5,672 | 4,407.2 | 16 fakeregfile_64x64 | +133.6 |
-| `bsk_store_pipe` | 5,394 | 786.1 | none | -304.0 |
+| `bsk_store_pipe` | 5,359 | 785.1 | none | -292.9 |
 | `bsk_l1_probe` | 4,667 | 2,384.9 | 8 fakeregfile_64x64 | -266.8 |
 | `bsk_atomics` | 3,260 | 488.3 | none | +435.2 |
 | `bsk_snoop` | 2,293 | 373.1 | none | +355.0 |
 | `bsk_l1_flush` | 274 | 36.6 | none | +432.6 |
-| `bsk_lsu` wiring levels | 13 | 0.9 | none |  |
-| Total | 526,390 | 109,568.9 | 32 fakeram_256x64, 44 fakeregfile_128x64, 36 fakeregfile_64x64 | |
+| `bsk_lsu` wiring levels | 13 | 0.9 | none | |
+| Total | 525,828 | 109,543.0 | 32 fakeram_256x64, 44 fakeregfile_128x64, 36 fakeregfile_64x64 | |
 
-The stitched netlist misses 3.0 ns with a worst setup slack of -27.9 ps and 4
-failing endpoints. The worst path into each unit follows.
+The stitched netlist meets 3.0 ns with a worst setup slack of +33.4 ps and no
+failing endpoint. The worst path into each unit follows.
 
 | Slack (ps) | From | To | Endpoint |
 |-----------:|------|----|----------|
-| -27.9 | port (`s_pmpaddr`) | load pipe 1 | `u_fwd.s4_wake_reg[1]` |
-| -27.8 | port (`s_pmpaddr`) | load pipe 0 | `u_fwd.s4_wake_reg[1]` |
-| +74.4 | `bsk_sb` | `bsk_l1_ctrl` | `raddr_in[1]` |
-| +246.7 | `bsk_sb` | `bsk_mshr` | `phase_reg[30][1]` |
+| +33.4 | port (`s_pmpaddr`) | load pipe 0 | `u_fwd.s4_wake_reg[0]` |
+| +55.7 | port (`s_pmpaddr`) | load pipe 1 | `u_fwd.s4_wake_reg[0]` |
+| +129.7 | `bsk_sb` | `bsk_l1_ctrl` | `lane_alloc_line[4]` |
+| +136.2 | port (`s_ckpt_rb_id`) | `bsk_sq` | `m_wake_st_valid[0]` |
+| +304.1 | port (`s_pmpaddr`) | `bsk_mshr` | `err_reg[1]` |
 | +307.4 | port (`s_csr_addr`) | port (`s_csr_ready`) | `s_csr_ready` |
-| +416.2 | port (`s_ckpt_rb_id`) | `bsk_sq` | `m_wake_st_valid[0]` |
+| +331.8 | `bsk_sb` | `bsk_sb` | `l1_ssn[11]` |
 | +464.9 | `bsk_ssbf` | `bsk_ssbf` | `last_entry_reg[19]` |
-| +516.9 | port (`s_ckpt_rb_id`) | `bsk_csr` | `u_counters.counter_reg[0][55]` |
-| +519.3 | `bsk_sb` | `bsk_sb` | `l1_ssn[16]` |
-| +613.7 | port (`s_ckpt_rb_id`) | `bsk_atomics` | `m_resv_set` |
-| +625.4 | `bsk_ssn_tracker` | `bsk_verify` | `u_rx.m_rbq_kind[1]` |
-| +649.5 | port (`s_satp`) | `bsk_store_pipe` | `s3_pf_state_reg[0]` |
-| +649.6 | port (`s_ckpt_rb_id`) | `bsk_ssn_tracker` | `lq_commit[8]` |
-| +676.0 | port (`s_satp`) | `bsk_l1_probe` | `pf_s3_state_reg[0]` |
-| +714.3 | `bsk_sb` | `bsk_l1_lanes` | `u_atomic.state_reg[3]` |
-| +807.8 | port (`s_ckpt_rb_id`) | `bsk_dsc` | `count_reg[1]` |
-| +823.7 | port (`s_ckpt_rb_id`) | `bsk_fwd_pred` | `_172196_` |
-| +936.5 | port (`s_satp`) | `bsk_l1_lookup` | `s3_way_reg[3]` |
-| +949.9 | port (`s_ckpt_rb_id`) | `bsk_lq` | `value_valid_reg[255]` |
-| +1,053.0 | `bsk_sb` | `bsk_l1_banks` | `addr_in[2]` |
+| +595.5 | port (`s_ckpt_rb_id`) | `bsk_csr` | `u_counters.counter_reg[0][55]` |
+| +636.7 | port (`s_satp`) | `bsk_store_pipe` | `s3_pf_state_reg[0]` |
+| +651.6 | `bsk_ssn_tracker` | `bsk_verify` | `u_rx.m_rbq_ssn[1]` |
+| +663.3 | port (`s_satp`) | `bsk_l1_probe` | `pf_s3_state_reg[0]` |
+| +667.3 | port (`s_ckpt_rb_id`) | `bsk_atomics` | `m_resv_set` |
+| +725.7 | port (`s_ckpt_rb_id`) | `bsk_ssn_tracker` | `lq_commit[8]` |
+| +804.0 | port (`s_ckpt_rb_id`) | `bsk_dsc` | `count_reg[1]` |
+| +813.3 | `bsk_sb` | `bsk_l1_lanes` | `u_drain.lane_state_reg[1][1]` |
+| +931.9 | port (`s_ckpt_rb_id`) | `bsk_lq` | `value_valid_reg[255]` |
+| +965.5 | port (`s_satp`) | `bsk_l1_lookup` | `s3_way_reg[0]` |
+| +1,011.2 | port (`s_ckpt_rb_id`) | `bsk_fwd_pred` | `_172196_` |
+| +1,019.6 | `bsk_sb` | `bsk_l1_banks` | `addr_in[2]` |
 | +1,257.1 | `bsk_l1_ctrl` | `bsk_l1_flush` | `outstanding_reg[8]` |
 | +1,296.0 | `bsk_l1_ctrl` | `bsk_wbb` | `line_reg[3][10]` |
-| +1,343.4 | port (`s_pmpaddr`) | `bsk_dtlb` | `napot_free_reg[316]` |
+| +1,320.7 | port (`s_pmpaddr`) | `bsk_dtlb` | `napot_free_reg[215]` |
 | +1,531.9 | `bsk_l1_ctrl` | `bsk_snoop` | `state_reg[1]` |
 
 The worst hold slack is -10.0 ps on 280 endpoints, all of them `s_cresp_*`
