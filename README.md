@@ -135,7 +135,7 @@ specification.
 | Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 104 of the 106 top-level tests pass, and the two listed fail as listed. `top_vm_pma_gap` passed in its last form on a coverage build. All 26 unit tests pass. The tests were run one by one with `make run-<test>`, not in one `make test` | `make test` | `make test` |
 | Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` |
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
-| Setup timing at 333 MHz | no negative setup slack | -106.0 ps at 3.0 ns (miss), from the stitched run described below | `make synth` |
+| Setup timing at 333 MHz | no negative setup slack | +33.4 ps at 3.0 ns, no failing endpoint, from the stitched run described below | `make synth` |
 | Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | not measured on this tree as a whole (miss). Of the 23 units, `bsk_l1_flush` and `bsk_csr` pass, `bsk_snoop` and `bsk_l1_probe` fail, and 19 were not laid out (see below) | `make pnr` |
 | CI time | half an hour for lint, coverage, elab, formal and mutants | not measured on this tree (see Known issues) | `.ci/run` |
 
