@@ -258,11 +258,13 @@ module bsk_load_pipe_agu (
   assign m_fw_rd_ssn = s_sqf_valid ? s_sqf_ssn : s_ld_pred_ssn;
 
   // Keep the second part for the next cycle
+  // Take the valid from the take terms only, because s1_split_first already excludes a second
+  // part. With second_valid_reg in the product, the netlist keeps x & ~x and stays X after reset.
   always @(posedge clk) begin
     if (!rst_n) begin
       second_valid_reg <= 1'b0;
     end else begin
-      second_valid_reg <= s1_valid & s1_split_first & ~s1_squash;
+      second_valid_reg <= (rx_take | pr_take | issue_take) & s1_split_first & ~s1_squash;
     end
   end
 
