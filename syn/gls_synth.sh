@@ -6,7 +6,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 out=${GLS_OUT:-build/gls}/synth
 limit=${GLS_SYNTH_MINUTES:-60}
-defines=${GLS_DEFINES:-"BSK_SSN_W=10"}
+defines=${GLS_DEFINES:-"BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4"}
 nldm=${FLOW_HOME:-}/platforms/asap7/lib/NLDM
 
 fail() {

@@ -25,6 +25,14 @@ yosys synth -top bsk_lsu -noabc -run :fine
 yosys synth -top bsk_lsu -noabc -run fine:check
 yosys opt -purge
 
+# Keep every synchronous reset as a library gate at the flop
+# ABC drops a reset AND whose cone is already 0 in reset, and the cone that is
+# left can hold x & ~x of the flop's own output, which keeps the flop X from an
+# X start. The gate is placed outside ABC, as a sync-reset directive would.
+puts "gls-synth: keeping the synchronous reset gates"
+yosys techmap -map syn/gls_sync_reset.v
+yosys opt -purge
+
 # Map flops and gates to the ASAP7 cells
 # Only the plain flops have a model that Verilator reads, so the others are
 # kept out of the mapping.
