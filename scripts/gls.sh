@@ -6,11 +6,12 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 out=${GLS_OUT:-build/gls}
 netlist=${GLS_NETLIST:-$out/synth/bsk_lsu_gls.v}
-defines=${GLS_DEFINES:-"BSK_SSN_W=10"}
+defines=${GLS_DEFINES:-$(cat "$out/synth/defines" 2>/dev/null || true)}
 test_args=${GLS_TEST_ARGS:-"+test=random +seed=11 +l2_unc_base=0 +l2_unc_size=10000000 +l2_agent_permille=5"}
 trace_cycles=${GLS_TRACE_CYCLES:-20000}
 replay_cycles=${GLS_REPLAY_CYCLES:-3000}
 run_timeout=${GLS_TIMEOUT:-3600}
+build_timeout=${GLS_BUILD_TIMEOUT:-5400}
 jobs=${GLS_JOBS:-2}
 cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 
@@ -25,6 +26,7 @@ command -v iverilog >/dev/null || fail "iverilog not found"
 command -v vvp >/dev/null || fail "vvp not found"
 [ -n "${FLOW_HOME:-}" ] && [ -d "$cells" ] || fail "no ASAP7 cell models under \$FLOW_HOME"
 [ -s "$netlist" ] || fail "no netlist at $netlist (run make gls-synth)"
+[ -n "$defines" ] || fail "no size defines for $netlist (set GLS_DEFINES or run make gls-synth)"
 comb_models=()
 for group in AO OA INVBUF SIMPLE; do
   model=$(ls "$cells"/asap7sc7p5t_"${group}"_RVT_*.v 2>/dev/null | head -n 1)
@@ -55,6 +57,21 @@ for define in $defines; do
   icarus_defines+=("-D$define")
 done
 
+# Reset from X and stay idle in Icarus
+echo "gls: building the Icarus testbench"
+iverilog -g2012 -o "$out/icarus.vvp" -s tb_gls -Irtl -Idv/gls "${icarus_defines[@]}" \
+  "${comb_models[@]}" "$seq_model" "$cells/empty.v" dv/gls/bsk_gls_macros.v "$netlist" \
+  dv/gls/tb_gls.v >"$out/icarus_build.log" 2>&1 ||
+  fail "Icarus build failed, see $out/icarus_build.log"
+echo "gls: reset from X and idle in Icarus (log in $out/icarus_idle.log)"
+start=$(date +%s)
+code=0
+timeout "$run_timeout" vvp -n "$out/icarus.vvp" +idle_only | tee "$out/icarus_idle.log" || code=$?
+[ "$code" -ne 124 ] || fail "the Icarus reset check did not finish in $run_timeout s"
+grep -Eq '^TEST PASSED[[:space:]]*$' "$out/icarus_idle.log" ||
+  fail "the Icarus reset check failed, see $out/icarus_idle.log"
+echo "gls: Icarus reset check passed in $(($(date +%s) - start)) s"
+
 # Build the top testbench on the netlist
 tb_files=(dv/tb/bsk_mem_pkg.sv dv/tb/bsk_tb_pkg.sv dv/tb/ref/bsk_vm_pkg.sv dv/tb/ref/bsk_ref_pkg.sv
   dv/tb/core/bsk_core_pkg.sv dv/tb/core/bsk_core_if.sv dv/tb/core/bsk_mode_pkg.sv
@@ -64,12 +81,18 @@ build=$out/verilator
 mkdir -p "$build"
 echo "gls: building tb_top on the netlist with Verilator (log in $build/build.log)"
 start=$(date +%s)
-verilator --binary --timing -O1 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+code=0
+# Turn Verilator's own optimization off and compile the C++ at -O1, to shorten
+# the build of a netlist of several hundred thousand cells.
+timeout "$build_timeout" verilator --binary --timing -O0 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
   --x-assign unique --x-initial unique -Irtl -Idv/gls -j "$jobs" --build-jobs "$jobs" \
+  --output-split 20000 --output-split-cfuncs 2000 \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
   --top-module tb_top --Mdir "$build/obj" -o sim +define+BSK_GLS "${verilator_defines[@]}" \
   "${comb_models[@]}" "$cells/dff.v" "$cells/empty.v" dv/gls/bsk_gls_macros.v "$netlist" \
-  dv/gls/bsk_gls_trace.sv "${tb_files[@]}" >"$build/build.log" 2>&1 ||
-  fail "Verilator build failed, see $build/build.log"
+  dv/gls/bsk_gls_trace.sv "${tb_files[@]}" >"$build/build.log" 2>&1 || code=$?
+[ "$code" -ne 124 ] || fail "the Verilator build did not finish in $build_timeout s"
+[ "$code" -eq 0 ] || fail "Verilator build failed, see $build/build.log"
 echo "gls: built in $(($(date +%s) - start)) s"
 
 # Run the random test against the reference model and trace the ports
@@ -91,12 +114,7 @@ echo "gls: tb_top passed on the netlist in $(($(date +%s) - start)) s"
 # Replay from an unknown start in Icarus
 traced=$(wc -l <"$trace/inputs.hex")
 [ "$traced" -gt 0 ] || fail "the Verilator run left an empty trace"
-echo "gls: building the Icarus replay of $traced traced cycles"
-iverilog -g2012 -o "$out/icarus.vvp" -s tb_gls -Irtl -Idv/gls "${icarus_defines[@]}" \
-  "${comb_models[@]}" "$seq_model" "$cells/empty.v" dv/gls/bsk_gls_macros.v "$netlist" \
-  dv/gls/tb_gls.v >"$out/icarus_build.log" 2>&1 ||
-  fail "Icarus build failed, see $out/icarus_build.log"
-echo "gls: running the Icarus replay (log in $out/icarus.log)"
+echo "gls: replaying $replay_cycles of $traced traced cycles in Icarus (log in $out/icarus.log)"
 start=$(date +%s)
 code=0
 timeout "$run_timeout" vvp -n "$out/icarus.vvp" +trace="$trace" +trace_cycles="$traced" \

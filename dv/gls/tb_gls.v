@@ -229,6 +229,7 @@ module tb_gls;
   integer field_lane;
   reg [1023:0] trace_dir;
   reg replay_phase;
+  reg idle_only;
 
   bsk_lsu dut (
       .clk(clk),
@@ -536,26 +537,32 @@ module tb_gls;
     if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 16;
     if (!$value$plusargs("idle_cycles=%d", idle_cycles)) idle_cycles = 200;
     if (!$value$plusargs("replay_cycles=%d", replay_cycles)) replay_cycles = 2000;
-    if (!$value$plusargs("trace=%s", trace_dir)) begin
+    idle_only = $test$plusargs("idle_only");
+    if (idle_only) begin
+      replay_cycles = 0;
+      $display("[gls] reset and idle only, no replay");
+    end else if (!$value$plusargs("trace=%s", trace_dir)) begin
       $display("[gls] no +trace=<folder> given");
       $display("TEST FAILED");
       $finish;
     end
 
     // Read the trace of the Verilator run
-    if (!$value$plusargs("trace_cycles=%d", trace_cycles)) trace_cycles = 0;
-    if (trace_cycles <= 0 || trace_cycles > TRACE_MAX) begin
-      $display("[gls] trace length %0d is not in 1 to %0d", trace_cycles, TRACE_MAX);
-      $display("TEST FAILED");
-      $finish;
-    end
-    if (replay_cycles > trace_cycles) replay_cycles = trace_cycles;
-    $readmemh({trace_dir, "/inputs.hex"}, trace_inputs, 0, trace_cycles - 1);
-    $readmemh({trace_dir, "/outputs.hex"}, trace_outputs, 0, trace_cycles - 1);
-    if (^trace_inputs[trace_cycles-1] === 1'bx || ^trace_outputs[trace_cycles-1] === 1'bx) begin
-      $display("[gls] trace in %0s is shorter than %0d cycles", trace_dir, trace_cycles);
-      $display("TEST FAILED");
-      $finish;
+    if (!idle_only) begin
+      if (!$value$plusargs("trace_cycles=%d", trace_cycles)) trace_cycles = 0;
+      if (trace_cycles <= 0 || trace_cycles > TRACE_MAX) begin
+        $display("[gls] trace length %0d is not in 1 to %0d", trace_cycles, TRACE_MAX);
+        $display("TEST FAILED");
+        $finish;
+      end
+      if (replay_cycles > trace_cycles) replay_cycles = trace_cycles;
+      $readmemh({trace_dir, "/inputs.hex"}, trace_inputs, 0, trace_cycles - 1);
+      $readmemh({trace_dir, "/outputs.hex"}, trace_outputs, 0, trace_cycles - 1);
+      if (^trace_inputs[trace_cycles-1] === 1'bx || ^trace_outputs[trace_cycles-1] === 1'bx) begin
+        $display("[gls] trace in %0s is shorter than %0d cycles", trace_dir, trace_cycles);
+        $display("TEST FAILED");
+        $finish;
+      end
     end
     $display("[gls] %0d input and %0d output bits, %0d control bits", IN_W, OUT_W, CONTROL_W);
 
@@ -586,7 +593,15 @@ module tb_gls;
       @(negedge clk);
       cycle = cycle + 1;
     end
-    $display("[gls] idle done, %0d errors", errors);
+    $display("[gls] idle done, %0d fields checked, %0d errors", checked, errors);
+    if (idle_only) begin
+      if (errors == 0 && checked > 0) begin
+        $display("TEST PASSED");
+      end else begin
+        $display("TEST FAILED");
+      end
+      $finish;
+    end
 
     // Replay the stimulus of the Verilator run
     // The stimulus was drawn against the outputs of that run, so every
