@@ -377,12 +377,15 @@ module bsk_sb (
   end
 
   // Load the word list at the grant, when no store can merge any more
+  // Clear the list in reset. An idle lane's bank select is formed from it, and an
+  // unknown select makes the netlist's bank enables X from an X start.
   always @(posedge clk) begin : lane_words
     integer lane;
     for (lane = 0; lane < 2; lane = lane + 1) begin
       if (lane_start[lane]) lane_entry_reg[lane] <= start_reg;
       if (lane_state_reg[lane] == LANE_REQ) lane_pending_reg[lane] <= entry_words[lane];
       if (wr_taken[lane]) lane_pending_reg[lane] <= words_left[lane] & ~taken_bit[lane];
+      if (!rst_n) lane_pending_reg[lane] <= 8'd0;
     end
   end
 
