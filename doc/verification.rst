@@ -1585,13 +1585,13 @@ outside reset and a stall of that port cannot be covered.
 Gate-level test
 ---------------
 
-The gate-level test runs a synthesized netlist of the whole unit through one
-top-level random test and through a reset from an unknown state. You start it
-with ``make gls``, which stays outside CI. It synthesizes the netlist first when
-none is there, and ``make gls-synth`` synthesizes it again. The netlist does not
-follow later RTL changes, so you must run ``make gls-synth`` after one. The
-commit that the netlist was synthesized from is written beside it and printed
-by the test.
+The gate-level test runs a synthesized netlist of the whole unit through a
+reset from an unknown state and through one top-level random test. You start
+it with ``make gls``, which stays outside CI. It synthesizes the netlist first
+when none is there, and ``make gls-synth`` synthesizes it again. The netlist
+does not follow later RTL changes, so you must run ``make gls-synth`` after
+one. The commit and the sizes that the netlist was synthesized from are
+written beside it, and the test reads the sizes from there.
 
 Netlist
 ~~~~~~~
@@ -1601,52 +1601,75 @@ Netlist
 ASAP7 RVT cells of the slow corner and the fakeram and fakeregfile macros, so
 every array that is a macro in the product stays a macro instance. Each unit
 instance is kept as a module and mapped by ABC on its own, because the flat
-design does not get through ABC in useful time. The flow's own synthesis with
-the same hierarchy was tried first, and its timing-driven mapping took about 8
-minutes for ``bsk_dsc`` alone. The mapping leaves out the flops that the flow's
-``dff.v`` does not model. The netlist (``bsk_lsu_gls.v``) is placed in
-``build/gls/synth/`` with its cell report and the ``commit``, ``defines`` and
-``cells`` files.
+design does not get through ABC in useful time. The mapping leaves out the
+flops that the flow's ``dff.v`` does not model. The netlist
+(``bsk_lsu_gls.v``) is placed in ``build/gls/synth/`` with its cell report and
+the ``commit``, ``defines`` and ``cells`` files.
 
-=============== ========== =========== ==================================================
-Define          Product    Netlist     Reason
-=============== ========== =========== ==================================================
-``BSK_SSN_W``   20         10          the size of the ``top_tb_ssn10`` build
-=============== ========== =========== ==================================================
+Every synchronous reset or clear is kept as a library gate (``AND2x2``, or
+``OR2x2`` for a set) in front of the flop's D pin, and ABC does not see it
+(``syn/gls_sync_reset.v``). ABC otherwise removes a reset AND wherever the
+rest of the cone is already 0 in reset, and it is free to rebuild that cone
+from shared nodes. In the AGU it rebuilds the next value of
+``second_valid_reg`` as ``s1_valid & s1_split_first`` for either RTL form,
+which holds ``second_valid_reg & ~second_valid_reg``. That is 0 in silicon but
+stays X from an X start. The gates change no logic.
 
-Every other size is the product's, because the testbench has no top-level
-build at another size. The MSHR count in particular cannot be reduced: the
-MSHR cap of the mode register holds 1 to 32, and with 8 MSHRs the CSR checker
-(``a_mshr_cap``) fails right after reset.
+The netlist is built at reduced sizes to make it smaller for Verilator. With
+only ``BSK_SSN_W`` reduced it had 383,054 cells, and the sizes below bring it
+to 350,471 cells with the reset gates.
+
+=================== ======= ======= ====================================================
+Define              Product Netlist Reason
+=================== ======= ======= ====================================================
+``BSK_SSN_W``       20      10      the size of the ``top_tb_ssn10`` build
+``BSK_SQ_IDX_W``    7       6       64 SQ entries, still the 64-row fakeregfile macro
+``BSK_SSBF_ROW_W``  7       4       16 rows of 8 entries, still the 128-row macro
+``BSK_LQ_IDX_W``    8       8       the testbench core model carries 8-bit LQ indices
+``BSK_MSHR_W``      5       5       with 8 MSHRs the CSR checker ``a_mshr_cap`` fails
+``BSK_SB_W``        3       3       not reduced
+=================== ======= ======= ====================================================
+
+At 64 SQ entries and 16 SSBF rows, every RAM wrapper still maps to the
+product's macros. A 32-entry SQ would need a 32 by 165 array
+(``u_vr_addr_ram``), which is over the 4,096-bit limit for flops in the ASAP7
+wrapper. The core model of ``tb_top`` packs each load port's LQ index in 8
+bits, so with 128 LQ entries ``top_random`` fails at once. ``top_random`` of
+the RTL passes at the sizes above with every bound checker in place.
 
 Simulation
 ~~~~~~~~~~
 
-The test runs in two steps.
+The test runs in three steps.
 
-#. Verilator builds ``tb_top`` with the netlist in place of the RTL, the
-   platform's combinational cell models, the flow's ``dff.v`` and the macro
-   models of ``dv/gls/bsk_gls_macros.v``. The platform's sequential models are
-   UDP tables, which Verilator does not read, so the script first checks that
-   every sequential cell of the netlist has a model in ``dff.v``. The build
-   defines ``BSK_GLS``, which leaves out the two throughput counters that read
-   inside ``u_l1d``, and it leaves out the bound checkers, which bind to units
-   by their RTL names. The run is ``+test=random +seed=11`` with other agents
-   at 5 per mille, from random initial state, and the reference model and the
-   scoreboard check every committed load and the final memory image as in
-   ``top_random``. A tracer bound to ``bsk_lsu``
-   (``dv/gls/bsk_gls_trace.sv``) writes every input and output at each rising
-   edge of the first 20,000 cycles into ``build/gls/trace/``.
 #. Icarus runs ``dv/gls/tb_gls.v`` on the netlist with the platform's
-   ``*RVT*.v`` and ``empty.v`` models and the same macro models. Every flop and
-   macro word starts at X. The testbench holds reset for 16 cycles with every
-   input idle, then stays idle for 200 cycles, and then replays the first
-   3,000 traced cycles, which begin with the Verilator run's own reset.
+   ``*RVT*.v`` and ``empty.v`` models and the macro models of
+   ``dv/gls/bsk_gls_macros.v`` (``+idle_only``). Every flop and macro word
+   starts at X. The testbench holds reset for 16 cycles with every input idle
+   and then stays idle for 200 cycles. This step needs no trace, so it runs
+   first.
+#. Verilator builds ``tb_top`` with the netlist in place of the RTL, the
+   platform's combinational cell models, the flow's ``dff.v`` and the same
+   macro models. The platform's sequential models are UDP tables, which
+   Verilator does not read, so the script first checks that every sequential
+   cell of the netlist has a model in ``dff.v``. The build defines
+   ``BSK_GLS``, which leaves out the two throughput counters that read inside
+   ``u_l1d``, and it leaves out the bound checkers, which bind to units by
+   their RTL names. Verilator runs at ``-O0`` with ``--output-split``, and the
+   C++ is compiled at ``-O1`` with ``GLS_JOBS`` jobs (2 unless set). The run
+   is ``+test=random +seed=11`` with other agents at 5 per mille, from random
+   initial state, and the reference model and the scoreboard check every
+   committed load and the final memory image as in ``top_random``. A tracer
+   bound to ``bsk_lsu`` (``dv/gls/bsk_gls_trace.sv``) writes every input and
+   output at each rising edge of the first 20,000 cycles into
+   ``build/gls/trace/``.
+#. Icarus runs the testbench of step 1 again, and after the idle phase it
+   replays the first 3,000 traced cycles, which begin with the Verilator
+   run's own reset.
 
 The macro models register the read and drive their output to X after a write
 or an idle cycle, because the macros define no output there. A read of the row
 being written returns the old word, as the RAM wrappers assume.
-
 The replay is valid only while the netlist in Icarus answers as it did in
 Verilator, because the traced stimulus was drawn against those answers. The
 testbench therefore checks these rules on every cycle out of reset:
@@ -1679,52 +1702,71 @@ Field                                                  Qualifier
                                                        the data
 ====================================================== ==========================================
 
-``make gls`` fails on a missing tool, netlist or cell model, a sequential cell
-without a Verilator model, a build error, a failed check or watchdog of
-``tb_top``, an empty trace, an X or a difference found by the replay, and a
-time-out of either run. Each step prints its progress, and the logs are placed
+``make gls`` fails on a missing tool, netlist, size file or cell model, a
+sequential cell without a Verilator model, a build error, an X found in the
+reset check, a failed check or watchdog of ``tb_top``, an empty trace, an X or
+a difference found by the replay, and a time-out of a build (90 minutes for
+Verilator) or a run (60 minutes). Each step prints its progress, and the logs
+are placed
 in ``build/gls/``.
 
 Results
 ~~~~~~~
 
-============================ ======== ============================================== ===================
-Run                          Size     Result                                         Make target
-============================ ======== ============================================== ===================
-Synthesis                    SSN 10   383,054 cells in 1,163 s, from commit          ``make gls-synth``
-                                      ``bc6a3b9``
-Icarus, reset from X         SSN 10   fails: ``s_ld_ready`` of both pipes is X in    ``make gls``
-                                      every cycle after reset (16 and 300 reset
-                                      cycles), and ``m_ldr_valid`` and
-                                      ``m_creq_valid`` follow 4 cycles later
-Icarus, replay               SSN 10   not reached, because the idle phase fails      ``make gls``
-                                      first
-Verilator, ``top_random``    SSN 10   not run: the Verilator build was stopped after ``make gls``
-                                      23 minutes, still in Verilator itself before
-                                      the C++ compile (3.9 GB)
-============================ ======== ============================================== ===================
+The netlist was synthesized from the tree of commit ``a0ebbdb`` at the sizes
+above (``BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4``).
 
-The Icarus rows were run by hand with the testbench, models and commands of
-``make gls``, replaying the trace of a Verilator run of the RTL at the same
-size, because the Verilator step on the netlist did not finish. The idle
-phase does not depend on the trace.
+=============================== ============================================== ==================
+Run                             Result                                         Make target
+=============================== ============================================== ==================
+Synthesis                       350,471 cells in 1,836 s                       ``make gls-synth``
+Icarus, reset from X and idle   passes in 180 s: every control output known    ``make gls``
+                                in each of the 200 idle cycles (4,800 checked
+                                fields), no ready output high in reset
+Verilator, ``top_random``       not run: the Verilator build was killed by the ``make gls``
+                                kernel's out-of-memory handler after 36
+                                minutes at 5.3 GB, before its C++ compile
+Icarus, replay                  not reached by ``make gls``. Run by hand on    ``make gls``
+                                the RTL trace below: passes, 2,991 replayed    (by hand)
+                                cycles out of reset, 109,545 fields checked
+                                and equal, none X, in about 33 minutes
+=============================== ============================================== ==================
 
-In the netlist the X comes from the flop behind the second-part valid of each
-AGU (``second_valid_reg``), which keeps its X through reset. The RTL passes the
-same Icarus testbench in its idle phase, most likely because Icarus takes an
-``if`` on X as false. In its replay of its own Verilator trace, the RTL
-answered REPLAY (wake NOW) on load pipe 1 in 3 of 2,991 cycles where the
-Verilator run answered DATA. The Verilator run starts from random values where
-Icarus starts from X, so the same kind of unreset state is the likely cause.
-This was not traced further.
+The Verilator build was run with the command of ``make gls`` on the netlist
+of commit ``9cd60a3`` before the reset gates were added (338,978 cells), on a
+machine whose 24 GiB are shared with other builds. It was not repeated on the
+netlist above. Because the Verilator step did not finish, the replay was run by hand
+with the testbench and models of ``make gls`` on a trace of the RTL in
+Verilator at the same sizes (``top_random`` passes there, 11,608 cycles
+traced). That replay compares the netlist with the RTL rather than with its
+own Verilator run.
 
-As a diagnostic outside ``make gls``, both AGU flops were forced to a known
-value for five cycles in reset. The idle phase then passes, and every control
-output of the replay matches the trace, but ``m_ldr_data`` of load pipe 1 is
-wholly or partly X in 19 results between cycles 51 and 141, and
-``m_rpl_data`` of lane 1 at cycle 167, where the trace has a value. Load pipe
-0 showed no X. The run stopped at its limit of 20 errors. The source of the X
-(the pipe's data copy, its forwarding read or the macro models) was not traced.
+Two X sources were found and removed on the way.
+
+* Without the reset gates, ``s_ld_ready`` of load pipe 0 was X from the first
+  cycle after reset, because ``second_valid_reg`` of its AGU kept its X (see
+  Netlist above). The RTL form of its next value now uses the take terms
+  (proved equal with eqy), but ABC rebuilt the old form in the netlist all the
+  same, so the gates are what clears it.
+* With the gates, the replay returned X load data on pipe 1 from cycle 51
+  on. The store buffer's word list of an idle drain lane
+  (``lane_pending_reg``) was unreset, so lane 1's bank select was X, and the
+  netlist's bank enables of copy 1, which pipe 1 reads, went X through a mux
+  on that select. The list is now cleared in reset. With ``rst_n`` held high
+  the store buffer is proved equal to the earlier one (Yosys ``equiv_simple``
+  and ``equiv_induct``, 8,065 cells, none unproven).
+
+Cells are simulated without delays. The bound checkers are left out of the
+netlist builds.
+
+On earlier trees the RTL in Icarus answered DATA or REPLAY on a load where the
+RTL in Verilator answered the other. It came from ``changed_ways`` in
+``bsk_l1_lookup`` in its form that reads six signals from module scope instead
+of its arguments. An event-driven simulator does not re-evaluate a continuous
+assignment when such a signal changes, so the RTL in Icarus misses load
+cancels. Synthesis and Verilator are right. With the six signals passed as
+arguments, the Icarus replay of the RTL matches all 11,608 traced cycles of
+its Verilator run.
 
 Formal proofs in simulation
 ---------------------------

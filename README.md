@@ -88,7 +88,7 @@ installs Spike and calls the test command.
 | `make model` | rumur models of the cluster protocol and of the drain pipeline (outside CI, needs the Debian package rumur) |
 | `make synth` | Yosys with the slang front end and OpenSTA on ASAP7 at 333 MHz (outside CI) |
 | `make gls-synth` | Yosys netlist of the whole unit on ASAP7 cells and macros, at the reduced size of the gate-level test (outside CI) |
-| `make gls` | gate-level test: `top_random` on that netlist in Verilator, then reset from X and a replay of its ports in Icarus (outside CI) |
+| `make gls` | gate-level test: reset from X in Icarus, then `top_random` on that netlist in Verilator and a replay of its ports in Icarus (outside CI) |
 | `make pnr` | the OpenROAD flow on ASAP7 unit by unit at 3.0 ns, slow and fast corners, with a check of every unit's reports (outside CI) |
 
 Tests listed in `dv/known_issues.txt` may fail without failing `make test` or
@@ -128,7 +128,7 @@ specification.
 | RTL line coverage | 90% | 92.9% (1,924 of 2,072) | `make coverage` |
 | RTL branch coverage | 90% | 92.8% (3,427 of 3,694) | `make coverage` |
 | Cover points of the test plan | every point hit | 83 of 84 (miss, one listed known miss) | `make coverage` |
-| Gate-level netlist | passes one top-level random test, and every control output is known after a reset from X | not run on this tree (miss, see Known issues) | `make gls` |
+| Gate-level netlist | passes one top-level random test, and every control output is known after a reset from X | reset from X passes in Icarus (350,471 cells at reduced sizes, every control output known in 200 idle cycles); `top_random` not run on the netlist, because its Verilator build ran out of memory (miss, see Known issues); a replay of the RTL's port trace on the netlist from X passes (2,991 cycles, 109,545 fields equal and known) | `make gls` |
 
 The baseline of the re-execution figures, taken before the SSBF kept byte
 masks, is in the test plan. The per-program table of both families is printed from the logs
@@ -222,7 +222,7 @@ picoseconds and area in square micrometres.
 | Bounded proofs | Store-buffer order and MSHR no-loss are bounded (depths in the table above), because k-induction does not close on them without further helper invariants. The SSBF harness lets store stamps only grow, so the lowering of a squashed store's stamp by a later, lower one is not proved. |
 | `make coverage` | CI runs it in place of `make test`. One cover point has no hit: `c_corner_ssbf_replay_sb_full`, because `top_ssbf_resize_replay` lands its SSBF changes during replay but never with the store buffer full. It is listed in `dv/coverage/known_misses.txt`, so `make coverage` reports it without failing, and it stays a miss of the every-point-hit target. `c_fwd_not_plain` (a forward refused because the predicted store is an AMO or SC) was hit once in the last pass, and which test reaches it was not looked into. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset. |
 | `make pnr` | Fails. Only `bsk_l1_flush` and `bsk_csr` of the 23 leaf units pass. `bsk_snoop` stops in clock tree synthesis, because hold repair reaches the buffer limit (RSZ-0060) after 773 buffers with -57 ps left. Its inputs arrive 50 ps after the ideal edge, and the clock tree adds more latency than that inside the unit. The unit budget needs a minimum input delay that counts that latency. `bsk_l1_probe` misses setup by 464 ps after global routing on the path from the input `line_state` to the output `s_pf_s2_state`, which the unit budget gives only 600 ps. `bsk_l1_probe` was stopped in detailed routing, and the other units were not laid out. |
-| Gate-level test | `make gls` has not passed. On an earlier tree with the same load-pipe logic, a netlist at `BSK_SSN_W=10` (every other size full) started from X in Icarus left `s_ld_ready` of both load pipes unknown in every cycle after reset, and `m_ldr_valid` and `m_creq_valid` followed 4 cycles later. The flop of the AGU's second-part valid (`second_valid_reg`) is reset in the RTL, but its next value is formed from the take terms and from `second_valid_reg & ~second_valid_reg`, which synthesis keeps while it drops the reset AND as redundant. The result is 0 in hardware and X from an X start, so this is X-pessimism of the netlist rather than a reset fault in silicon. Proposed fix: form the next value from the take terms only, which is equal logic, and look for other flops of the same form. With that flop forced known in reset (a diagnostic only), the control outputs of the Icarus replay matched, but load data of pipe 1 was X in 19 of the first 141 cycles, which was not traced. The Verilator build of `tb_top` on the netlist was stopped after 23 minutes, before its C++ compile, so `top_random` has not run on a netlist. Cells are simulated without delays, and the bound checkers are left out of the netlist build. In a replay of its own Verilator trace in Icarus, the RTL answered REPLAY on load pipe 1 in 3 cycles where Verilator answered DATA, which was not traced further. |
+| Gate-level test | `make gls` fails, because `top_random` has not run on a netlist. The Verilator build of `tb_top` on a 338,978-cell netlist (`BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4`) was killed by the kernel's out-of-memory handler after 36 minutes at 5.3 GB, before its C++ compile. The reset check passes in Icarus, but only because the gate-level synthesis keeps every synchronous reset as a library gate outside ABC. Without the gates, ABC rebuilds the next value of the AGU's `second_valid_reg` as `s1_valid & s1_split_first`, which holds the flop's own x & ~x, so load pipe 0's `s_ld_ready` stays X after reset. This happens for either RTL form of that line, and the product's `make synth` has no such gates. The replay step was run by hand on a trace of the RTL in Verilator, not on the netlist's own run. There it passes (2,991 replayed cycles, 109,545 fields equal and known), after the store buffer's word lists were cleared in reset, which had left pipe-1 load data X. Cells are simulated without delays, and the bound checkers are left out of the netlist builds. |
 | Mutant survivors | M065 (the fill pipeline's `w_drop_reg` tied to zero, so a drop mark taken in the victim pass no longer stops the fill's writes) survives `l1d_unit`, `l1d_unit_stress`, `top_random` and `top_replay_snoop`. Neither a phase that snoops every fill behind a slow writeback channel nor an assertion on the fill's ports killed it, so no test is known to put a snoop's drop mark on a fill before its victim pass. It is listed in `dv/mutants/known_survivors.txt`, so `make mutants` reports it without failing, and it stays a miss of the every-row-killed target. M004 (reset value of the verify load-buffer valid bits, moved unchanged into `bsk_verify_fetch.v`) no longer fails the unit verify tests since the verify split and the byte-masked SSBF, and is killed by `top_reset_mid`, whose reset under traffic leaves a load committed without a value. M062 is waived, which with M039 uses both waivers. |
 | LR/SC at the top level | `top_resv_refetch` evicts the LR's line by set pressure and by a way disable, has another agent write it and lets it be fetched again between the LR's result and its commit. The ports do not show when the LR is verified, and the test does not reach the span between the LR's start cycle and its commit. Only `atomics_unit` drives events into that span and places two LRs in one verify group. The re-execution watch starts at the issue, a cycle or two before the L1 read, so an event in that gap fails the SC without need. |
 | Atomics without write permission | `top_atomic_random` (Sv39) and `top_atomic_random_sv48` run short translated phases in which AMO and SC go to the test page whose PTE has R without W, or to the page with D clear, and each trap is checked against the reference model. The locked read-only PMP region stays in machine mode. An LR to the read-only page is drawn with an SC behind it, but the test does not count how often that SC faults with the reservation still held. |
