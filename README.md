@@ -129,7 +129,7 @@ specification.
 | RTL line coverage | 90% | 92.9% (1,924 of 2,072), from the last CI pass, which ran before the five newest tests (`top_fill_snoop`, `top_ssbf_resize_replay_slow`, `top_vm_pma_gap` and both `top_vm_many_pages` rows) were added | `make coverage` |
 | RTL branch coverage | 90% | 92.8% (3,427 of 3,694), from the same pass | `make coverage` |
 | Cover points of the test plan | every point hit | 83 of 84 (miss) in the same pass. The missed point is hit by `top_ssbf_resize_replay_slow`, added since, in a coverage build of that test alone | `make coverage` |
-| Gate-level netlist | passes one top-level random test, and every control output is known after a reset from X | reset from X passes in Icarus (350,471 cells at reduced sizes, every control output known in 200 idle cycles); `top_random` not run on the netlist, because its Verilator build ran out of memory (miss, see Known issues); a replay of the RTL's port trace on the netlist from X passes (2,991 cycles, 109,545 fields equal and known) | `make gls` |
+| Gate-level netlist | passes one top-level random test, and every control output is known after a reset from X | reset from X passes in Icarus (350,471 cells at reduced sizes, every control output known in 200 idle cycles); `top_random` not run on the netlist, because its Verilator build ran out of memory (miss, see Known issues); a replay of the RTL's port trace on the netlist from X passes (2,991 cycles, 109,545 fields equal and known). The netlist was synthesized from the RTL of commit `a0ebbdb`, before the pinned-way register, the DTLB fault record change, the L1 lookup function fix and the named fields reached the RTL, so none of these figures is of this tree's RTL | `make gls` |
 | Snoop answer | first beat within 160 cycles of acceptance, writeback-channel stalls not counted | longest 69 cycles (a reserved line), 9 cycles on a draining line, 32 cycles for the others | `make test`, `top_snoop_hold` |
 | Single-hart programs against Spike | every committed load value and the final memory image equal Spike's | all 18 pass (10 programs from `dv/tests/cases/spike/` and 8 generated loop programs) | `make test`, `top_spike_*` |
 | Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 104 of the 106 top-level tests pass, and the two listed fail as listed. `top_vm_pma_gap` passed in its last form on a coverage build. All 26 unit tests pass. The tests were run one by one with `make run-<test>`, not in one `make test` | `make test` | `make test` |
