@@ -239,7 +239,7 @@ picoseconds and area in square micrometres.
 | Atomics without write permission | `top_atomic_random` (Sv39) and `top_atomic_random_sv48` run short translated phases in which AMO and SC go to the test page whose PTE has R without W, or to the page with D clear, and each trap is checked against the reference model. The locked read-only PMP region stays in machine mode. An LR to the read-only page is drawn with an SC behind it, but the test does not count how often that SC faults with the reservation still held. |
 | Event counters | `top_counters` compares every counter with the test's count at each mid-test read and at the end, with FAULT requests from faulting atomics and with cycles that carry two REPLAY results, two replay values, two commits and two prediction misses. Two counters cannot be predicted exactly from the ports. `cnt_rexe` is checked between the MISMATCH requests and the pipe cycles with `s_ld_ready` low outside the second part of a split issue, because a re-execution that matches shows only as such a cycle, which performed operations and operand reads can also take. `cnt_pmis` is exact up to the issues that a rollback squashed before their result, which its rule does not decide, and every mode test checks it. `cnt_miss` is compared with a 6-cycle window in mid-test reads and exactly at the end. |
 | `top_mode_random_split` | Fails its SPLIT timing check. After a rollback to a checkpoint younger than the waiting load (cycle 18732), the request comes in cycle 18739, while the testbench sees the conditions at the ports from cycle 18736 and allows two cycles. Whether the unit is late or the testbench starts the conditions too early after such a rollback is not decided. No data check fails. |
-| `top_atomic_reset_mid` | Fails after its reset in mid-traffic, when a load behind a FENCE commits while the L2 has seen 16 of the 17 device writes that the program holds before the fence. Whether the reset dropped a committed device write that the testbench still counts, or the unit lost one, is not decided. |
+| `top_atomic_reset_mid` | Fails after its reset in mid-traffic, when a load behind a FENCE commits while the L2 has seen 16 of the 17 device writes that the program holds before the fence. Whether the reset dropped a committed device write that the testbench still counts, or the unit lost one, is not decided. The reset rules of the interface specification empty the store buffer and have the L2 drop every transaction of the unit, so a committed device write that the L2 had not yet seen at the reset is lost by rule, and the testbench counts every device write older than the fence, across the reset. Which write is missing was not traced, so a lost write in the unit is not ruled out. |
 | `top_way_dirty_first` | The test's expectation is wrong, not the design. With only way 0 enabled before traffic, a watched set holds at most one line, and the specification flushes only the lines of the disabled ways, so the first way disable may write back one line per set at most. The test still expects eight dirty lines less the enabled ways (5 for set `0x0c0`) and sees none, because a load of each watched set has replaced its dirty line before the write. Every data and counter check of the run passes. |
 | `top_ssbf_resize_replay_first` | The test's premise does not hold, and the design is not at fault. It expects a mode write to land during replay with eight or more store lines to drain, which the specification does not require. With the 200-to-400-cycle L2 of the test, the drain keeps up, and its 7 changes during replay find 2 to 4 store lines to drain. Every data and counter check of the run passes. `top_ssbf_resize_replay_slow` reaches the corner with lines answered after 1,500 cycles or more. |
 | SPLIT with DSC off | A load that waits on wake COMPLETE for a store of an older checkpoint is split by the rule on `ssn_older`, although it would go on once that checkpoint retires. This costs a rollback and a silent replay, never a hang. Testing the wake target instead changes the specification's rule and has not been reviewed. |
