@@ -7,14 +7,32 @@ out=${PNR_OUT:-$root/build/pnr}
 corners="WC BC"
 keys="cells macros area_um2 core_um2 utilization_pct unrouted_nets setup_ps_WC hold_ps_WC setup_ps_BC hold_ps_BC"
 
+fail() {
+  echo "pnr: FAIL: $*" >&2
+  exit 1
+}
+
+command -v slang >/dev/null || fail "slang not found"
+
+# Digest the sources of a unit
+# Each file is preprocessed with the defines file, so a define that the unit
+# does not use, a comment or a blank line leaves the digest alone.
+digest() {
+  local file text
+  while read -r file; do
+    text=$(cd "$1" && slang -E -I rtl "$file" 2>/dev/null) || return 1
+    printf '%s\n' "$text" | sed 's/[[:space:]]*$//' | grep -v '^$' | sha256sum | cut -d' ' -f1
+  done <"$2" | sha256sum | cut -c1-12
+}
+
 # Take the unit list from the layout script
 units=$(sed -n '/^default_units="/,/"$/p' "$root/syn/pnr.sh" | tr -d '"' | sed 's/^default_units=//' | xargs)
-[ -n "$units" ] || { echo "pnr: FAIL: no unit list in syn/pnr.sh" >&2; exit 1; }
+[ -n "$units" ] || fail "no unit list in syn/pnr.sh"
 
 failed=0
 count=0
-printf '%-28s %-18s %7s %6s %10s %5s %9s %9s %9s %9s %5s %8s  %s\n' \
-  unit size cells macros area_um2 util wns_WC whs_WC wns_BC whs_BC drc unrouted result
+printf '%-28s %-18s %7s %6s %10s %5s %9s %9s %9s %9s %5s %8s %12s  %s\n' \
+  unit size cells macros area_um2 util wns_WC whs_WC wns_BC whs_BC drc unrouted rtl result
 for unit in $units; do
   count=$((count + 1))
   name=$unit
@@ -23,6 +41,7 @@ for unit in $units; do
   fi
   dir=$out/units/$name
   reports=$dir/work/reports/asap7/$name/base
+  logs=$dir/work/logs/asap7/$name/base
   size="no settings"
   if [ -f "$root/syn/pnr/$name.mk" ]; then
     size=$(sed -n 's/^export BSK_PNR_SIZE *= *//p' "$root/syn/pnr/$name.mk")
@@ -40,10 +59,27 @@ for unit in $units; do
   fi
   [ "$code" = 0 ] || problems="$problems flow-exit-$code"
 
-  # Check that the layout still matches the RTL
-  # Any change under rtl/ since the run marks the unit, because the size
-  # defines are shared.
-  diff -rq "$dir/tree/rtl" "$root/rtl" >/dev/null 2>&1 || problems="$problems rtl-changed"
+  # Check that the layout was made from this tree
+  # The unit's own files are those named in its elaborated design. The copy
+  # that the flow read and the tree must give the same digest, and the
+  # settings, the budget and the flow setup must be the same files.
+  rtl=-
+  sources=$dir/sources.txt
+  rtlil=$dir/work/results/asap7/$name/base/1_1_yosys_canonicalize.rtlil
+  if [ -s "$rtlil" ]; then
+    grep -o 'attribute \\src "[^":]*' "$rtlil" | sed -E 's|^.*"||; s|^(.*/)?tree/||' | sort -u >"$sources"
+  fi
+  if [ ! -s "$sources" ]; then
+    problems="$problems no-source-list"
+  elif ! rtl=$(digest "$dir/tree" "$sources"); then
+    problems="$problems source-unreadable"
+    rtl=-
+  elif [ "$(digest "$root" "$sources" || echo unreadable)" != "$rtl" ]; then
+    problems="$problems rtl-changed"
+  fi
+  for file in syn/pnr/$name.mk syn/unit.sdc syn/config.mk; do
+    cmp -s "$dir/tree/$file" "$root/$file" || problems="$problems changed-$(basename "$file")"
+  done
 
   # Parse the sign-off figures
   declare -A figure=()
@@ -68,18 +104,23 @@ for unit in $units; do
   fi
 
   # Count router DRC violations
+  # The router's own last count must agree with the violations in its report.
   drc=missing
   if [ -f "$reports/5_route_drc.rpt" ]; then
     drc=$(grep -c '^violation type:' "$reports/5_route_drc.rpt" || true)
     [ "$drc" = 0 ] || problems="$problems drc"
+    last=$(grep -o 'Number of violations = [0-9]*' "$logs/5_2_route.log" 2>/dev/null | tail -1 | grep -o '[0-9]*$' || true)
+    if [ -z "$last" ]; then
+      problems="$problems no-router-count"
+    elif [ "$last" != "$drc" ]; then
+      problems="$problems router-count-$last"
+    fi
   else
     problems="$problems no-5_route_drc.rpt"
   fi
 
   # Check every limit
-  for key in unrouted_nets; do
-    [ "${figure[$key]:-0}" = 0 ] || problems="$problems $key"
-  done
+  [ "${figure[unrouted_nets]:-0}" = 0 ] || problems="$problems unrouted_nets"
   for corner in $corners; do
     for check in setup hold; do
       value=${figure[${check}_ps_$corner]:-0}
@@ -92,12 +133,12 @@ for unit in $units; do
     result="FAIL$problems"
     failed=$((failed + 1))
   fi
-  printf '%-28s %-18s %7s %6s %10s %5s %9s %9s %9s %9s %5s %8s  %s\n' "$name" "${size:-unknown}" \
+  printf '%-28s %-18s %7s %6s %10s %5s %9s %9s %9s %9s %5s %8s %12s  %s\n' "$name" "${size:-unknown}" \
     "${figure[cells]:--}" "${figure[macros]:--}" "${figure[area_um2]:--}" "${figure[utilization_pct]:--}" \
     "${figure[setup_ps_WC]:--}" "${figure[hold_ps_WC]:--}" "${figure[setup_ps_BC]:--}" "${figure[hold_ps_BC]:--}" \
-    "$drc" "${figure[unrouted_nets]:--}" "$result"
+    "$drc" "${figure[unrouted_nets]:--}" "$rtl" "$result"
   unset figure
 done
 
-[ "$failed" -eq 0 ] || { echo "pnr: FAIL: $failed of $count units not run or failing" >&2; exit 1; }
+[ "$failed" -eq 0 ] || fail "$failed of $count units not run or failing"
 echo "pnr: PASS ($count units)"

@@ -1,0 +1,3 @@
+# bsk_lq layout
+
+export BSK_PNR_SIZE = full
