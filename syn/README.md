@@ -199,8 +199,8 @@ halo of 2 um on each side (`MACRO_PLACE_HALO = 2 2`).
 You start the run with `make pnr`. It lays out the units that have a settings
 file, one after another with the small units first, and then checks every unit's
 reports. `make pnr-report` runs the check alone on the layouts already in
-`build/pnr/`. Both stay outside CI and need `FLOW_HOME`, `openroad`, `yosys`
-and `timeout`.
+`build/pnr/`. Both stay outside CI and need `FLOW_HOME`, `openroad`, `yosys`,
+`slang` and `timeout`.
 
 | Variable | Default | Meaning |
 |----------|---------|---------|
@@ -212,8 +212,7 @@ and `timeout`.
 Each unit gets a folder `units/<unit>/` with a copy of `rtl/` and `syn/`, the
 flow's work folder, the flow output (`flow.log`), its exit code and run time,
 and the commit it was laid out from. Because every unit has its own copy, two
-runs with different `PNR_UNITS` can share the output folder. A unit whose RTL
-has changed since its commit must be laid out again.
+runs with different `PNR_UNITS` can share the output folder.
 
 ## Unit settings
 
@@ -227,12 +226,43 @@ the check reads into `6_signoff.rpt`.
 
 ## Constraints
 
-The clock is 3.0 ns. Every port of a unit has separate maximum and minimum
-delays from the unit budget in `unit.sdc`: an input arrives 1,200 ps (40% of the
-period) after the edge at most and 50 ps at least, and an output must leave the
-same margins. The reset is timed as a data input, because the flow builds its
-buffer tree during layout. The RAM macros come with one timing view, so the
-same macro timing is used at both corners.
+The clock is 3.0 ns. A unit laid out alone sees its neighbours inside
+`bsk_lsu` only through the unit budget in `unit.sdc`, which gives every port
+separate maximum and minimum delays.
+
+| Delay | Value | Made of |
+|-------|------:|---------|
+| Input, maximum | 1,200 ps | 40% of the period, spent by the neighbour |
+| Output, maximum | 1,200 ps | 40% of the period, left to the neighbour |
+| Input, minimum | 190 ps | Neighbour clock insertion at the slow corner (150 ps) and the 40 ps clock-to-output of a far-side register |
+| Output, minimum | -80 ps | Neighbour clock insertion at the fast corner (60 ps) and the 20 ps hold time of a far-side register |
+| Input to output, maximum | 4,200 ps | 1.8 ns inside the unit, with both 1,200 ps port delays added |
+
+After clock tree synthesis the flow propagates the clock inside the unit,
+while a port delay is counted from the ideal clock edge. A neighbouring unit
+hangs off the same clock tree, so its flops see about the same insertion delay
+as the unit's own flops. An input that arrives 40 ps after the ideal edge
+would miss hold at every register behind it, although a real neighbour
+launches it only after its own insertion delay. The budget cannot change with
+the corner, so the input side takes the slow-corner insertion, where the
+unit's capture clock is latest, and the output side takes the fast-corner
+insertion, where its launch clock is earliest. The two figures come from the
+clock trees of the units laid out before (`bsk_csr` reached about 140 ps at
+`WC` and 75 ps at `BC`). The 40 ps and 20 ps are the register figures of the
+port timing in the interface specification.
+
+A path from an input straight to an output has no register at either unit
+edge. The two 40% budgets would leave it 600 ps, as if both neighbours spent
+40% of the period on the same path. It gets its own maximum delay instead,
+with 1.8 ns inside the unit, which is what the port timing of the interface
+specification leaves between two far-side registers. The stitched run of
+`make synth` times these paths end to end with their real neighbours. Note
+that OpenSTA counts the input and the output delay inside a maximum delay
+from a port to a port, so the figure in `unit.sdc` is 4,200 ps.
+
+The reset is timed as a data input, because the flow builds its buffer tree
+during layout. The RAM macros come with one timing view, so the same macro
+timing is used at both corners.
 
 ## Sign-off check
 
@@ -248,12 +278,23 @@ database after parasitic extraction.
 | wns, whs | Worst setup and hold slack at each corner (ps) |
 | drc | Violations left by the detailed router (`5_route_drc.rpt`) |
 | unrouted | Signal nets with two or more pins and no wire |
+| rtl | Digest of the unit's own sources as the flow read them |
+
+A layout counts only when it was made from the RTL of the tree. The unit's own
+files are the ones named in its elaborated design. Each of them is
+preprocessed with the defines file (`slang -E`), and the digest of the copy
+that the flow read must equal the digest of the same files in the tree. A
+define that the unit does not use, a comment or a blank line leaves the digest
+alone, while a changed file of the unit or a changed define that it uses marks
+it as changed. The unit's settings file, `unit.sdc` and `config.mk` must also
+be the same as the copies that the flow read.
 
 A unit fails the check when it has no settings file or no layout, when its
-flow did not finish, when a report or a figure is missing or a line cannot be
-read, or when it has a negative slack, a DRC violation or an unrouted net.
-`make pnr` fails when any unit fails, so a unit that was never laid out is
-never counted as a pass.
+flow did not finish, when its sources or settings have changed, when a report
+or a figure is missing or a line cannot be read, when the router's own last
+violation count differs from its report, or when it has a negative slack, a
+DRC violation or an unrouted net. `make pnr` fails when any unit fails, so a
+unit that was never laid out is never counted as a pass.
 
 ## Runs on this tree
 
