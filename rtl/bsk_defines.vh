@@ -387,6 +387,14 @@
 `define BSK_WORD_BYTES 8
 `define BSK_ACCESS_LEN_W 4
 
+// Byte masks of an access over its two granules, the second granule above
+`define BSK_SPAN_W (2 * `BSK_SSBF_MASK_W)
+
+// Load data bits by access size, for sign extension
+`define BSK_BITS_B 8
+`define BSK_BITS_H 16
+`define BSK_BITS_W4 32
+
 // Verify pipe records
 // A load record holds one LQ entry, a store record one SQ entry, both packed
 // from bit 0 in the order below.
@@ -416,6 +424,6 @@
 `define BSK_VSREC_CAUSE (`BSK_VSREC_CKPT + `BSK_CKPT_W)
 `define BSK_VSREC_TVAL (`BSK_VSREC_CAUSE + `BSK_CAUSE_W)
 `define BSK_VSREC_BYTES (`BSK_VSREC_TVAL + `BSK_XLEN)
-`define BSK_VSREC_W (`BSK_VSREC_BYTES + 16)
+`define BSK_VSREC_W (`BSK_VSREC_BYTES + `BSK_SPAN_W)
 
 `endif
