@@ -193,22 +193,18 @@ Cells and area per unit, from the same run:
 
 `make pnr` lays out the units one at a time through the OpenROAD flow on ASAP7
 at 3.0 ns with the slow (`WC`) and fast (`BC`) corners, each under the unit
-budget of `syn/unit.sdc`, and fails on any unit that was not laid out or that
-has negative slack, a router DRC violation or an unrouted net. The units below
-were laid out at full size from the RTL of commit `00ddced`. The files of
-these four units are the same on this tree, and the shared defines file has
-only gained defines since, which `make pnr-report` flags as an RTL change for
-every unit. The layout section of the synthesis README in `syn/` gives the
-details. Slack is in
-picoseconds and area in square micrometres.
+budget of `syn/unit.sdc`, and fails on any unit that was not laid out, whose
+own sources or settings have changed since, or that has negative slack, a
+router DRC violation or an unrouted net. The layout section of the synthesis
+README in `syn/` gives the budget and the details. Slack is in picoseconds and
+area in square micrometres.
 
 | Unit | Size | Cells | Area | Utilization | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Unrouted | `make pnr` |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
-| `bsk_l1_flush` | full | 287 | 37.2 | 41.4% | 344.7 | 10.3 | 482.8 | 30.7 | 0 | 0 | pass |
-| `bsk_snoop` | full | 2,293 after synthesis | | | | | | | | | fail, stopped in clock tree synthesis with hold left unrepaired |
-| `bsk_l1_probe` | full, 8 macros | 4,667 after synthesis | | | -464 after global routing | | | | | | fail, stopped in detailed routing |
-| `bsk_csr` | full | 8,457 | 1,180.3 | 40.3% | 174.7 | 18.2 | 404.8 | 19.1 | 0 | 0 | pass |
-| the other 19 units | | | | | | | | | | | fail, not laid out |
+| `bsk_snoop` | full | 3,508 | 472.2 | 31.9% | 1,227.3 | 86.9 | 1,528.3 | 44.3 | 0 | 0 | pass |
+| `bsk_l1_probe` | full, 8 macros | 4,667 after synthesis | | | +10.0 after global routing | | | | | | fail, still in detailed routing |
+| `bsk_wbb` | full | 11,607 after synthesis | | | +1,010.9 after global routing | | | | | | fail, still in detailed routing |
+| the other 20 units | | | | | | | | | | | fail, not laid out under this budget |
 
 ## Known issues
 
@@ -221,7 +217,7 @@ picoseconds and area in square micrometres.
 | Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. The macro asks for 50 ps of hold and an input arrives 40 ps after the edge at the earliest, so layout must add a delay cell on each of these inputs. |
 | Bounded proofs | Store-buffer order and MSHR no-loss are bounded (depths in the table above), because k-induction does not close on them without further helper invariants. The SSBF harness lets store stamps only grow, so the lowering of a squashed store's stamp by a later, lower one is not proved. |
 | `make coverage` | CI runs it in place of `make test`. One cover point has no hit: `c_corner_ssbf_replay_sb_full`, because `top_ssbf_resize_replay` lands its SSBF changes during replay but never with the store buffer full. It is listed in `dv/coverage/known_misses.txt`, so `make coverage` reports it without failing, and it stays a miss of the every-point-hit target. `c_fwd_not_plain` (a forward refused because the predicted store is an AMO or SC) was hit once in the last pass, and which test reaches it was not looked into. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset. |
-| `make pnr` | Fails. Only `bsk_l1_flush` and `bsk_csr` of the 23 leaf units pass. `bsk_snoop` stops in clock tree synthesis, because hold repair reaches the buffer limit (RSZ-0060) after 773 buffers with -57 ps left. Its inputs arrive 50 ps after the ideal edge, and the clock tree adds more latency than that inside the unit. The unit budget needs a minimum input delay that counts that latency. `bsk_l1_probe` misses setup by 464 ps after global routing on the path from the input `line_state` to the output `s_pf_s2_state`, which the unit budget gives only 600 ps. `bsk_l1_probe` was stopped in detailed routing, and the other units were not laid out. |
+| `make pnr` | Fails. Only `bsk_snoop` of the 23 leaf units passes under the present unit budget. `bsk_l1_probe` and `bsk_wbb` were still in detailed routing, and the other units were not laid out under this budget. `bsk_l1_flush` and `bsk_csr` passed under the earlier budget and were not run again. The budget takes the clock insertion delay of a neighbouring unit as one figure per side (150 ps for inputs, 60 ps for outputs), so the skew between two units and the corner dependence of the insertion delay are not modelled, and maximum port delays are still counted from the ideal clock edge. |
 | Gate-level test | `make gls` has not passed. On an earlier tree with the same load-pipe logic, a netlist at `BSK_SSN_W=10` (every other size full) started from X in Icarus left `s_ld_ready` of both load pipes unknown in every cycle after reset, and `m_ldr_valid` and `m_creq_valid` followed 4 cycles later. The flop of the AGU's second-part valid (`second_valid_reg`) is reset in the RTL, but its next value is formed from the take terms and from `second_valid_reg & ~second_valid_reg`, which synthesis keeps while it drops the reset AND as redundant. The result is 0 in hardware and X from an X start, so this is X-pessimism of the netlist rather than a reset fault in silicon. Proposed fix: form the next value from the take terms only, which is equal logic, and look for other flops of the same form. With that flop forced known in reset (a diagnostic only), the control outputs of the Icarus replay matched, but load data of pipe 1 was X in 19 of the first 141 cycles, which was not traced. The Verilator build of `tb_top` on the netlist was stopped after 23 minutes, before its C++ compile, so `top_random` has not run on a netlist. Cells are simulated without delays, and the bound checkers are left out of the netlist build. In a replay of its own Verilator trace in Icarus, the RTL answered REPLAY on load pipe 1 in 3 cycles where Verilator answered DATA, which was not traced further. |
 | Mutant survivors | M065 (the fill pipeline's `w_drop_reg` tied to zero, so a drop mark taken in the victim pass no longer stops the fill's writes) survives `l1d_unit`, `l1d_unit_stress`, `top_random` and `top_replay_snoop`. Neither a phase that snoops every fill behind a slow writeback channel nor an assertion on the fill's ports killed it, so no test is known to put a snoop's drop mark on a fill before its victim pass. It is listed in `dv/mutants/known_survivors.txt`, so `make mutants` reports it without failing, and it stays a miss of the every-row-killed target. M004 (reset value of the verify load-buffer valid bits, moved unchanged into `bsk_verify_fetch.v`) no longer fails the unit verify tests since the verify split and the byte-masked SSBF, and is killed by `top_reset_mid`, whose reset under traffic leaves a load committed without a value. M062 is waived, which with M039 uses both waivers. |
 | LR/SC at the top level | `top_resv_refetch` evicts the LR's line by set pressure and by a way disable, has another agent write it and lets it be fetched again between the LR's result and its commit. The ports do not show when the LR is verified, and the test does not reach the span between the LR's start cycle and its commit. Only `atomics_unit` drives events into that span and places two LRs in one verify group. The re-execution watch starts at the issue, a cycle or two before the L1 read, so an event in that gap fails the SC without need. |

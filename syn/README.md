@@ -298,37 +298,37 @@ unit that was never laid out is never counted as a pass.
 
 ## Runs on this tree
 
-The units below were laid out from the RTL of commit `00ddced` at full size on
-a shared machine. `bsk_csr` ran with three flow cores and the others with one.
-The figures of a finished unit come from `make pnr-report`, and those of an
-unfinished one from the flow's report of its last finished step. The other
-units were not laid out, and `make pnr` reports each of them as a failure.
+The units below were laid out at full size under the unit budget above, each
+with two flow cores and two flows at a time on a shared machine. The rtl column
+is the source digest that `make pnr-report` matched against this tree. The
+figures of a finished unit come from `make pnr-report`, and those of an
+unfinished one from the flow's report of its last finished step. Slack is in
+picoseconds and area in square micrometres.
 
-| Unit | Size | Outcome |
-|------|------|---------|
-| `bsk_l1_flush` | full | Routed and passes, 287 cells at 41.4% utilization, 2,123 s |
-| `bsk_snoop` | full, 25% utilization | Stopped in clock tree synthesis at the hold buffer limit |
-| `bsk_l1_probe` | full, 8 `fakeregfile_64x64` | Misses setup by 464 ps after global routing, stopped in detailed routing |
-| `bsk_csr` | full, placement density 0.60 | Routed and passes, 8,457 cells at 40.3% utilization, 7,264 s |
-| `bsk_wbb` | full | Started and stopped by hand after a few minutes to leave the cores to the others |
+| Unit | Size | Cells | Area | Util | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Unrouted | rtl | Run time | `make pnr` |
+|------|------|------:|-----:|-----:|-------:|-------:|-------:|-------:|----:|---------:|-----|---------:|------------|
+| `bsk_snoop` | full, 25% utilization | 3,508 | 472.2 | 31.9% | 1,227.3 | 86.9 | 1,528.3 | 44.3 | 0 | 0 | `c4ef8631e717` | 1,982 s | pass |
+| `bsk_l1_probe` | full, 8 `fakeregfile_64x64` | 4,667 after synthesis | | | +10.0 after global routing | | | | | | | | fail, still in detailed routing |
+| `bsk_wbb` | full | 11,607 after synthesis | | | +1,010.9 after global routing | | | | | | | | fail, still in detailed routing |
 
-The run times were long because the machine was shared. The pin access step of
-the router alone took about 9 minutes of one core for `bsk_csr`, once in global
-and once in detailed routing.
+The other units were not laid out under this budget, and `make pnr` reports
+each of them as a failure. `bsk_l1_flush` and `bsk_csr` passed under the
+earlier budget, whose 50 ps minimum input delay and 600 ps feedthrough budget
+are described below, and have not run again.
 
-`bsk_snoop` first stopped at I/O placement at 40% utilization, because its
-1,393 pins need more than the 1,292 places on a 130 um die edge. Its settings
-file lowers the utilization to 25%. With that setting it stopped in clock tree
-synthesis. Hold repair inserted 773 buffers, reached the flow's buffer limit
-(RSZ-0060) and left -57 ps. The unit budget lets an input arrive 50 ps after
-the ideal clock edge, while the clock tree inside the unit is later than that,
-so every input that reaches a register misses hold. The budget needs a minimum
-input delay that includes the insertion delay of the clock tree, which a
-neighbouring unit sees as well.
+With the earlier budget `bsk_snoop` stopped in clock tree synthesis. Hold
+repair inserted 773 buffers, reached the flow's buffer limit (RSZ-0060) and
+left -57 ps, because every input arrived 50 ps after the ideal edge while the
+clock tree inside the unit was later than that. Under the present budget clock
+tree synthesis found no hold violation. Its settings file lowers the
+utilization to 25%, because its 1,393 pins need more than the 1,292 places on
+the 130 um die edge that 40% gives.
 
-`bsk_l1_probe` misses setup under the unit budget on a path from the input
-`line_state` through the probe logic to the output `s_pf_s2_state`. The
-budget leaves 600 ps for a path from an input straight to an output, and this
-one takes about 1,050 ps after clock tree synthesis. The budget assumes a
-register at each edge of the unit, which this path does not have. It is timed
-with its real neighbours in the stitched run of `make synth`.
+With the earlier budget `bsk_l1_probe` missed setup by 464 ps on the path from
+the input `line_state` to the output `s_pf_s2_state`, which had 600 ps between
+the two 40% budgets. With 1.8 ns for that path its worst path is now a
+register to the same output, with +10.0 ps after global routing.
+
+The pin access step and the first pass of the detailed router take most of a
+run here. For `bsk_l1_probe` the first pass took 31 minutes and left 1,997
+violations, of which 747 were end-of-line keep-out on M2.
