@@ -405,19 +405,26 @@ write port of the state flops, which needs no pass. Between the eviction and
 the install the way is in I, so no lookup can hit it, and the victim choice of
 any other fill skips it.
 
-======= ========================================= =================================
-Cycle   Clean victim                              Dirty victim
-======= ========================================= =================================
-t       taken, stage 1, fill-buffer read of beat 0
-t+1     stage 2: victim chosen, SSBF event, victim set to I, pseudo-LRU touched,
-        writeback-buffer entry allocated when dirty, beat 0 registered, read of
-        beat 1
-t+2     new tag written, whole line written into  new tag written, victim read
-        both copies (all 8 banks)                 from copy 0, new line written
-                                                  into copy 1
-t+3     install                                   copy 0 written, victim data into
-                                                  the writeback buffer, install
-======= ========================================= =================================
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Cycle
+     - Clean victim
+     - Dirty victim
+   * - t
+     - taken, stage 1, fill-buffer read of beat 0
+     - as for a clean victim
+   * - t+1
+     - stage 2: victim chosen, SSBF event, victim set to I, pseudo-LRU
+       touched, beat 0 registered, read of beat 1
+     - as for a clean victim, and a writeback-buffer entry allocated
+   * - t+2
+     - new tag written, whole line written into both copies (all 8 banks)
+     - new tag written, victim read from copy 0, new line written into copy 1
+   * - t+3
+     - install
+     - copy 0 written, victim data into the writeback buffer, install
 
 The tag is written one cycle after stage 2, from a registered way, to keep the
 victim choice off the tag RAM write enables. A lookup that reads the tags in
@@ -454,6 +461,53 @@ buffer full, defers the fill and writes nothing. An UpgradeAck takes the fill
 engine for one pass, whose stage 2 sets the Shared line to E or M. A fill or
 UpgradeAck that a snoop has dropped goes through the pipeline without bank or
 tag writes and ends at the install stage like any other.
+
+Pinned ways
+```````````
+
+A line in S whose MSHR is an upgrade (CleanUnique, from a drain lane or from the
+store probe) keeps its way until the UpgradeAck or the Data response has been
+applied, and the MSHR records that way. The victim choice of a fill skips every
+way of the fill's set that an upgrade MSHR other than the fill's own one holds.
+These are the pinned ways.
+
+The mask of pinned ways is a register in the MSHR file. Its next value is formed
+in the cycle in which a fill is offered to the fill engine, from the set of the
+offered line and without the offered MSHR. The offer comes straight from the
+MSHR flops, and the fill engine takes it in the cycle in which stage 1 picks
+it. Neither stage of the control pipe ever holds, so the fill is in stage 2 in
+the next cycle, where it reads the register and the victim choice starts from
+a flop. The register is written in every cycle, and stage 2 reads it only for
+a fill. A fill that finds no candidate, because every enabled and unlocked way
+is pinned, or that finds a dirty victim with the writeback buffer full, is
+deferred and offered again, and the register is formed again at that offer.
+
+An MSHR changes its kind, line and way only when it is allocated. The register
+must equal what stage 2 would collect from the MSHR flops, so the changes made
+in the stage 1 cycle are applied to its next value:
+
+- An upgrade allocated in that cycle (from a drain lane or the store probe)
+  whose line is in the offered set adds its way.
+- An MSHR whose fill ends in that cycle, or that takes an error response on
+  the response channel in that cycle, is left out. An UpgradeAck does not free
+  the MSHR, which stays busy until its pass through the fill pipeline ends.
+
+Load misses never allocate upgrades, and an uncached MSHR never pins a way. An
+allocation or a free made in the stage 2 cycle itself is not in the register,
+and a collection in stage 2 would not have seen it either, because the MSHR
+flops change at the end of the cycle. A store-probe upgrade of the same way in
+that cycle is dropped by the set change of the eviction. A drain lane is never
+in stage 2 together with the fill, and from the next cycle the evicted way is
+in I, so no later lookup can start an upgrade on the old line. The victim choice
+therefore sees exactly the pinned ways it saw when the mask was collected in
+stage 2, and no stage or cycle of latency is added. The MSHR checker asserts in
+every cycle that the register equals that collection, and the control-pipe
+checker asserts that the fill in stage 2 is the one offered a cycle earlier and
+that its victim is never a pinned way.
+
+The mask serves fills only. A way-flush pass reads no mask. Its eviction pass
+looks the line up in the MSHR file and tries again later while an upgrade for
+the line is outstanding.
 
 Snoop progress
 ``````````````
@@ -662,6 +716,23 @@ replay on the fill. A walk that was outstanding when SFENCE.VMA flushed the DTLB
 is discarded. The LSU does not set A or D, so a clear A bit, or a clear D bit on a
 store, raises a page fault. PMP checks 16 entries per access part. PMA is the
 constant table of the interface document.
+
+A faulting walk fills no entry. Its page, ASID and fault kind go into one fault
+record instead, and a lookup that misses the entries and matches the record
+faults at once. The record is replaced by the next faulting reply and cleared by
+SFENCE.VMA and by a change of ``satp`` or of the translation regime, but not by
+the start of another walk. An access woken by its own faulting walk therefore
+still finds its fault after another access has started a walk, which RISC-V
+allows because an implementation without Svvptc may keep invalid translations
+until SFENCE.VMA.
+
+A split load takes its result from the first part when that part faults, even if
+the second part misses the DTLB. A load whose two pages both fault would
+otherwise replay forever, because the walk of each part replaces the fault
+record of the other. The store-address pipe does the same for a split store. A
+second part that misses while its first part faulted in S3 is not held for a
+walk but goes on to write the first part's fault into the SQ, and it sends no
+ownership request.
 
 RAMs
 ----

@@ -479,3 +479,164 @@ cycle, so it covers every case below except the rollback of S-T4.
        the RAM read, for the store's merge and for the lookups alike. The
        stitched timing of ``make synth`` gives the slack of the second stage.
      - SSBF proof, ``verify_random``
+
+Review of the DTLB fault record change
+--------------------------------------
+
+A seed sweep found a page-crossing load whose two pages both fault replaying
+forever, because the walk of each part cleared the fault record of the other.
+The fix (the fault record kept until the next faulting reply or a context
+change, and the first part's fault deciding a split load or store) was written
+into the DTLB section of the architecture document and reviewed by a reviewer
+who had only the requirements and that section. Each answer below was checked
+against ``bsk_dtlb.v``, ``bsk_load_pipe_out.v`` and ``bsk_store_pipe.v``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - F-1
+     - One record shared by every walk gives no progress bound. A load woken by
+       its faulting walk that loses issue arbitration for longer than another
+       faulting walk finds the other page in the record and walks again, and
+       two or three such loads can keep replacing each other's record.
+     - Fault
+     - Not fixed. The record now survives walk starts, so a load loses its
+       fault only if a whole faulting walk of another page completes between
+       its wake and its next issue. The proposed fix writes a faulting reply
+       straight into the requester's LQ or SQ entry, tagged at the walk
+       request, and grants the walker to the oldest waiting miss. Listed in the
+       README known issues.
+     - none
+   * - F-2
+     - The record could fault an access that the PTE allows (a load after a
+       store's D-clear fault, or after a privilege, SUM or MXR change).
+     - Fault
+     - Already so in the RTL. Only walks that find no valid leaf are recorded
+       (V clear, W without R, no R or X, a misaligned superpage, or an access
+       fault on a PTE read), which fault for every access. A valid leaf is
+       installed, and R, W, X, U, A and D are checked on every hit against the
+       access, the effective privilege, SUM and MXR.
+     - ``dtlb_unit``, ``top_vm_faults``
+   * - F-3
+     - The tval and part order of a split access were not stated.
+     - Risk
+     - Unchanged by the fix. The first part is the lower address, and the tval
+       rules are those of the interface specification, which the top tests
+       compare with the reference model.
+     - ``top_vm_faults``, ``top_vm_cross_holes``
+   * - F-4
+     - Only the miss of a second part behind a faulted first part was covered.
+       A second part that hits could clear the fault or send an ownership
+       request, and a split load can still start a walk for its second part.
+     - Risk
+     - The SQ entry keeps the first part's fault whatever the second part's
+       lookup returns (the fault of a split store is the OR of both parts).
+       An ownership hint of a faulted store's second part and a walk for a
+       faulted load's second part cost only bandwidth and are left. A first
+       part that misses still replays the load whatever its second part
+       returns.
+     - ``pipe_store``, ``top_vm_cross_holes``
+   * - F-5
+     - Late walk replies, discarded walks and same-cycle clears had no defined
+       outcome.
+     - Risk
+     - Already so in the RTL and the interface specification. A reply to a
+       walk that SFENCE.VMA or a ``satp`` or regime change overtook is
+       discarded and its accesses walk again, and a clear in the cycle of a
+       reply wins over the reply.
+     - ``dtlb_unit`` (S5), ``top_sfence_stale``, ``top_vm_sv39_stale``
+
+
+Review of the pinned-way register
+---------------------------------
+
+The register of pinned ways in the MSHR file, formed a cycle before the fill's
+victim choice, was written into the architecture document and reviewed before
+its RTL was committed, by a reviewer who had only the requirements and the
+changed section. The reviewer worked a fill offered and not picked, fills back
+to back in one set and in two sets, a stage 2 hold, frees and allocations in
+the stage 1 cycle, way flushes and a set with every way pinned, and found no
+case in which the register differs from the collection it replaces. The rows
+below are the points the plan left unstated. Each answer was checked against
+``bsk_mshr.v``, ``bsk_l1_ctrl.v`` and ``bsk_l1_fill.v``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+
+   * - PW1
+     - If stage 2 held a fill for a cycle, or the fill engine registered its
+       offer, the register would be formed again for another fill's set and
+       the held fill would choose its victim with the wrong mask.
+     - Risk
+     - Neither stage of the control pipe holds, and the offer comes straight
+       from the MSHR flops. A fill that cannot choose a victim is deferred and
+       offered again, which forms the register again. The plan now says so,
+       and ``a_pin_source`` checks that every fill in stage 2 was taken in the
+       cycle before with the same MSHR and line.
+     - ``l1d_unit``, ``l1d_unit_stress`` and every top-level test
+       (``a_pin_source``)
+   * - PW2
+     - A free that reached the MSHR flops a cycle late, such as an error
+       response registered before it frees the entry, or an UpgradeAck that
+       frees it, would be left out of the register one cycle early.
+     - Risk
+     - An error response frees the entry at the end of the cycle in which it
+       arrives on the response channel, and an UpgradeAck does not free it.
+       The register takes the same fill-end and error signals that clear the
+       busy bits. ``a_pin_ways`` compares the register with the collection
+       from the MSHR flops in every cycle, so a missed event fails it.
+     - ``l1d_unit``, ``l1d_unit_stress``, ``top_random``, ``top_mshr_full``,
+       ``top_miss_stream`` and the way-disable tests (``a_pin_ways``)
+   * - PW3
+     - A drain lane or the store probe starts an upgrade on the line that a
+       fill evicts in the same cycle or before its tag write, and the
+       UpgradeAck later sets the fill's line to M.
+     - Risk
+     - A drain lane is never in stage 2 with the fill. The store probe's hint
+       is dropped by the set change of the eviction, and from the next cycle
+       the evicted way is in I, so no lookup hits the old line. This is
+       unchanged by the register, and the plan now says so.
+       ``a_victim_unpinned`` asserts that a fill's victim is never a pinned
+       way.
+     - ``l1d_unit`` (upgrades, fills and hints in one run), the way-disable
+       top-level tests
+   * - PW4
+     - A way flush of a way that an upgrade holds evicts the line, and the
+       UpgradeAck then writes M into a disabled way.
+     - Risk
+     - The flush reads no mask. Its eviction pass looks the whole line up in
+       the MSHR file and retries while an upgrade for it is outstanding, as
+       before. Only the fill's victim choice used the old set and skip inputs.
+     - ``top_way_random``, ``top_way_resv``, ``top_way_overlap``,
+       ``top_way_dirty``
+   * - PW5
+     - Eight upgrades, or one with only one way enabled, can pin every
+       candidate way of a set.
+     - Note
+     - The fill finds no candidate, is deferred and is offered again once an
+       upgrade or another fill has changed the set, as before.
+     - No test is known to pin every candidate way of a set.
+   * - PW6
+     - The register should be reset, kept free of X from a stale offer, proved
+       next to MSHR no-loss, covered by cover points, and its paths timed.
+     - Note
+     - The register is reset. Its next value is not gated with the offer,
+       because every term is gated by a busy bit or a granted allocation,
+       which are known after reset. The equality is checked in simulation
+       only, and no cover point was added. The register's own inputs are not
+       among the 200 worst endpoints of ``bsk_mshr`` in the stitched run
+       (slack above +413.3 ps).
+     - ``make synth`` (pre-merge run of ``bsk_mshr`` and ``bsk_l1_ctrl``)

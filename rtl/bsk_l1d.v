@@ -49,35 +49,35 @@ module bsk_l1d (
     input  wire [                 1:0] s_dr_wr_valid,
     input  wire [2*`BSK_L1_BANK_W-1:0] s_dr_wr_bank,
     input  wire [     2*`BSK_XLEN-1:0] s_dr_wr_data,
-    input  wire [                15:0] s_dr_wr_mask,
+    input  wire [2*`BSK_L1_MASK_W-1:0] s_dr_wr_mask,
     output wire [                 1:0] s_dr_wr_ready,
     input  wire [                 1:0] s_dr_release,
     input  wire                        sb_full,
 
     // Uncached store
-    input  wire                   s_uc_valid,
-    output wire                   s_uc_ready,
-    input  wire [  `BSK_PA_W-1:0] s_uc_addr,
-    input  wire [`BSK_SIZE_W-1:0] s_uc_size,
-    input  wire [  `BSK_XLEN-1:0] s_uc_data,
-    input  wire [            7:0] s_uc_mask,
-    output wire                   s_uc_done_valid,
-    output wire                   s_uc_done_error,
+    input  wire                      s_uc_valid,
+    output wire                      s_uc_ready,
+    input  wire [     `BSK_PA_W-1:0] s_uc_addr,
+    input  wire [   `BSK_SIZE_W-1:0] s_uc_size,
+    input  wire [     `BSK_XLEN-1:0] s_uc_data,
+    input  wire [`BSK_L1_MASK_W-1:0] s_uc_mask,
+    output wire                      s_uc_done_valid,
+    output wire                      s_uc_done_error,
 
     // Atomic port
-    input  wire                      s_at_valid,
-    output wire                      s_at_ready,
-    input  wire [`BSK_AT_KIND_W-1:0] s_at_kind,
-    input  wire [               3:0] s_at_func,
-    input  wire [     `BSK_PA_W-1:0] s_at_addr,
-    input  wire [   `BSK_SIZE_W-1:0] s_at_size,
-    input  wire [     `BSK_XLEN-1:0] s_at_data,
-    output wire                      m_at_done_valid,
-    output wire [     `BSK_XLEN-1:0] m_at_done_data,
-    output wire                      m_at_done_error,
-    input  wire                      s_resv_set,
-    input  wire [   `BSK_LINE_W-1:0] s_resv_line,
-    input  wire                      s_resv_clear,
+    input  wire                       s_at_valid,
+    output wire                       s_at_ready,
+    input  wire [ `BSK_AT_KIND_W-1:0] s_at_kind,
+    input  wire [`BSK_AMO_FUNC_W-1:0] s_at_func,
+    input  wire [      `BSK_PA_W-1:0] s_at_addr,
+    input  wire [    `BSK_SIZE_W-1:0] s_at_size,
+    input  wire [      `BSK_XLEN-1:0] s_at_data,
+    output wire                       m_at_done_valid,
+    output wire [      `BSK_XLEN-1:0] m_at_done_data,
+    output wire                       m_at_done_error,
+    input  wire                       s_resv_set,
+    input  wire [    `BSK_LINE_W-1:0] s_resv_line,
+    input  wire                       s_resv_clear,
 
     // SSBF line events
     output wire                   m_ev_valid,
@@ -100,14 +100,14 @@ module bsk_l1d (
     output wire                     m_fl_done_valid,
 
     // Request channel
-    output wire                    m_creq_valid,
-    input  wire                    m_creq_ready,
-    output wire [ `BSK_CREQ_W-1:0] m_creq_op,
-    output wire [`BSK_CL_ID_W-1:0] m_creq_id,
-    output wire [   `BSK_PA_W-1:0] m_creq_addr,
-    output wire [ `BSK_SIZE_W-1:0] m_creq_size,
-    output wire [   `BSK_XLEN-1:0] m_creq_data,
-    output wire [             7:0] m_creq_mask,
+    output wire                      m_creq_valid,
+    input  wire                      m_creq_ready,
+    output wire [   `BSK_CREQ_W-1:0] m_creq_op,
+    output wire [  `BSK_CL_ID_W-1:0] m_creq_id,
+    output wire [     `BSK_PA_W-1:0] m_creq_addr,
+    output wire [   `BSK_SIZE_W-1:0] m_creq_size,
+    output wire [     `BSK_XLEN-1:0] m_creq_data,
+    output wire [`BSK_L1_MASK_W-1:0] m_creq_mask,
 
     // Response channel
     input wire                    s_cresp_valid,
@@ -200,8 +200,6 @@ module bsk_l1d (
   wire [WW-1:0] lane_alloc_way;
   wire lane_alloc_ack;
   wire [IW-1:0] lane_alloc_id;
-  wire [SW-1:0] pin_set;
-  wire [IW-1:0] pin_skip_id;
   wire [WAYS-1:0] pin_ways;
   wire fill_valid;
   wire [IW-1:0] fill_id;
@@ -377,8 +375,6 @@ module bsk_l1d (
       .mark_rd_id(mark_rd_id),
       .mark_drop(mark_drop),
       .mark_shared(mark_shared),
-      .pin_set(pin_set),
-      .pin_skip_id(pin_skip_id),
       .pin_ways(pin_ways),
       .fill_valid(fill_valid),
       .fill_id(fill_id),
@@ -498,8 +494,6 @@ module bsk_l1d (
       .lane_alloc_way    (lane_alloc_way),
       .lane_alloc_ack    (lane_alloc_ack),
       .lane_alloc_id     (lane_alloc_id),
-      .pin_set           (pin_set),
-      .pin_skip_id       (pin_skip_id),
       .pin_ways          (pin_ways),
       .fill_valid        (fill_valid),
       .fill_id           (fill_id),

@@ -52,10 +52,8 @@ module bsk_mshr (
     output wire                   mark_drop,
     output wire                   mark_shared,
 
-    // Ways held by outstanding upgrades
-    input  wire [`BSK_L1_SET_W-1:0] pin_set,
-    input  wire [  `BSK_MSHR_W-1:0] pin_skip_id,
-    output reg  [ `BSK_L1_WAYS-1:0] pin_ways,
+    // Ways held by outstanding upgrades in the set of the last offered fill
+    output wire [`BSK_L1_WAYS-1:0] pin_ways,
 
     // Fill engine
     output reg                      fill_valid,
@@ -79,14 +77,14 @@ module bsk_mshr (
     input wire [            `BSK_WBB_N-1:0] wbb_pending,
 
     // Uncached store
-    input  wire                   s_uc_valid,
-    output wire                   s_uc_ready,
-    input  wire [  `BSK_PA_W-1:0] s_uc_addr,
-    input  wire [`BSK_SIZE_W-1:0] s_uc_size,
-    input  wire [  `BSK_XLEN-1:0] s_uc_data,
-    input  wire [            7:0] s_uc_mask,
-    output wire                   s_uc_done_valid,
-    output reg                    s_uc_done_error,
+    input  wire                      s_uc_valid,
+    output wire                      s_uc_ready,
+    input  wire [     `BSK_PA_W-1:0] s_uc_addr,
+    input  wire [   `BSK_SIZE_W-1:0] s_uc_size,
+    input  wire [     `BSK_XLEN-1:0] s_uc_data,
+    input  wire [`BSK_L1_MASK_W-1:0] s_uc_mask,
+    output wire                      s_uc_done_valid,
+    output reg                       s_uc_done_error,
 
     // Uncached load of the atomic engine
     input  wire                   s_ucl_valid,
@@ -98,14 +96,14 @@ module bsk_mshr (
     output reg                    m_ucl_done_error,
 
     // Request channel
-    output wire                    m_creq_valid,
-    input  wire                    m_creq_ready,
-    output reg  [ `BSK_CREQ_W-1:0] m_creq_op,
-    output reg  [`BSK_CL_ID_W-1:0] m_creq_id,
-    output reg  [   `BSK_PA_W-1:0] m_creq_addr,
-    output reg  [ `BSK_SIZE_W-1:0] m_creq_size,
-    output reg  [   `BSK_XLEN-1:0] m_creq_data,
-    output reg  [             7:0] m_creq_mask,
+    output wire                      m_creq_valid,
+    input  wire                      m_creq_ready,
+    output reg  [   `BSK_CREQ_W-1:0] m_creq_op,
+    output reg  [  `BSK_CL_ID_W-1:0] m_creq_id,
+    output reg  [     `BSK_PA_W-1:0] m_creq_addr,
+    output reg  [   `BSK_SIZE_W-1:0] m_creq_size,
+    output reg  [     `BSK_XLEN-1:0] m_creq_data,
+    output reg  [`BSK_L1_MASK_W-1:0] m_creq_mask,
 
     // Response channel
     input wire                    s_cresp_valid,
@@ -126,6 +124,8 @@ module bsk_mshr (
   localparam N = `BSK_MSHR_N;
   localparam IW = `BSK_MSHR_W;
   localparam LW = `BSK_LINE_W;
+  localparam SW = `BSK_L1_SET_W;
+  localparam WAYS = `BSK_L1_WAYS;
   // Lookup port of the store probe
   localparam LOOK_PROBE = 2;
 
@@ -142,49 +142,49 @@ module bsk_mshr (
   localparam PHASE_FILL = 2'd3;
 
   // Entry state
-  reg [            N-1:0] busy_reg;
-  reg [            N-1:0] err_reg;
-  reg [            N-1:0] wake_reg;
-  reg [            N-1:0] wait_wb_reg;
-  reg [              1:0] kind_reg           [0:N-1];
-  reg [              1:0] phase_reg          [0:N-1];
-  reg [           LW-1:0] line_reg           [0:N-1];
-  reg [   `BSK_WBB_W-1:0] wait_idx_reg       [0:N-1];
-  reg [ `BSK_GRANT_W-1:0] grant_reg          [0:N-1];
-  reg [            N-1:0] upgrade_ack_reg;
-  reg [            N-1:0] deferred_reg;
-  reg [            N-1:0] mark_drop_reg;
-  reg [            N-1:0] mark_shared_reg;
-  reg [`BSK_L1_WAY_W-1:0] way_reg            [0:N-1];
-  reg [             IW:0] occupied_count_reg;
+  reg [             N-1:0] busy_reg;
+  reg [             N-1:0] err_reg;
+  reg [             N-1:0] wake_reg;
+  reg [             N-1:0] wait_wb_reg;
+  reg [               1:0] kind_reg           [0:N-1];
+  reg [               1:0] phase_reg          [0:N-1];
+  reg [            LW-1:0] line_reg           [0:N-1];
+  reg [    `BSK_WBB_W-1:0] wait_idx_reg       [0:N-1];
+  reg [  `BSK_GRANT_W-1:0] grant_reg          [0:N-1];
+  reg [             N-1:0] upgrade_ack_reg;
+  reg [             N-1:0] deferred_reg;
+  reg [             N-1:0] mark_drop_reg;
+  reg [             N-1:0] mark_shared_reg;
+  reg [ `BSK_L1_WAY_W-1:0] way_reg            [0:N-1];
+  reg [              IW:0] occupied_count_reg;
 
   // Uncached access in flight
-  reg                     uc_busy_reg;
-  reg                     uc_read_reg;
-  reg                     uc_done_reg;
-  reg                     ucl_done_reg;
-  reg                     creq_valid_reg;
-  reg [    `BSK_PA_W-1:0] uc_addr_reg;
-  reg [  `BSK_SIZE_W-1:0] uc_size_reg;
-  reg [    `BSK_XLEN-1:0] uc_data_reg;
-  reg [              7:0] uc_mask_reg;
+  reg                      uc_busy_reg;
+  reg                      uc_read_reg;
+  reg                      uc_done_reg;
+  reg                      ucl_done_reg;
+  reg                      creq_valid_reg;
+  reg [     `BSK_PA_W-1:0] uc_addr_reg;
+  reg [   `BSK_SIZE_W-1:0] uc_size_reg;
+  reg [     `BSK_XLEN-1:0] uc_data_reg;
+  reg [`BSK_L1_MASK_W-1:0] uc_mask_reg;
 
   // Registered tag-stage matches for S3
-  reg [              2:0] s3_hit_reg;
-  reg [         3*IW-1:0] s3_id_reg;
+  reg [               2:0] s3_hit_reg;
+  reg [          3*IW-1:0] s3_id_reg;
 
   // Allocations of the previous cycle
-  reg [              1:0] last_valid_reg;
-  reg [         2*LW-1:0] last_line_reg;
-  reg [         2*IW-1:0] last_id_reg;
+  reg [               1:0] last_valid_reg;
+  reg [          2*LW-1:0] last_line_reg;
+  reg [          2*IW-1:0] last_id_reg;
 
 
   // Decode per-entry flags
-  reg [            N-1:0] line_kind;
-  reg [            N-1:0] upgrade_kind;
-  reg [            N-1:0] uncached_kind;
-  reg [            N-1:0] sendable;
-  reg [            N-1:0] response_ready;
+  reg [             N-1:0] line_kind;
+  reg [             N-1:0] upgrade_kind;
+  reg [             N-1:0] uncached_kind;
+  reg [             N-1:0] sendable;
+  reg [             N-1:0] response_ready;
   always @* begin : p_decode
     integer i;
     for (i = 0; i < N; i = i + 1) begin
@@ -248,18 +248,6 @@ module bsk_mshr (
   // Give the fill engine the snoop marks of its fill
   assign mark_drop   = mark_drop_reg[mark_rd_id];
   assign mark_shared = mark_shared_reg[mark_rd_id];
-
-  // Collect pinned ways of the fill set
-  always @* begin : p_pins
-    integer i;
-    pin_ways = {`BSK_L1_WAYS{1'b0}};
-    for (i = 0; i < N; i = i + 1) begin
-      if (busy_reg[i] && upgrade_kind[i] && (line_reg[i][`BSK_L1_SET_W-1:0] == pin_set) &&
-          (i[IW-1:0] != pin_skip_id)) begin
-        pin_ways[way_reg[i]] = 1'b1;
-      end
-    end
-  end
 
   // Find free entries
   // An entry is free once its wake is out. Free entries without an error
@@ -516,6 +504,34 @@ module bsk_mshr (
   wire [1:0] alloc_count = {1'b0, alloc_a} + {1'b0, alloc_b};
   wire [1:0] free_count = {1'b0, m_wake_fill_valid} + {1'b0, uc_free};
 
+  // Collect pinned ways for the next stage 2
+  // The mask is formed from the offered fill one cycle early and registered,
+  // so that the victim choice starts from a flop. This cycle's upgrade
+  // allocation and frees are applied here because stage 2 would see them in
+  // the entry flops.
+  wire [SW-1:0] pin_set = fill_line[SW-1:0];
+  wire upgrade_take = (lane_take && lane_alloc_upgrade) || (probe_take && probe_upgrade);
+  wire upgrade_pin = upgrade_take && (other_line[SW-1:0] == pin_set) && (slot_a != fill_id);
+  reg [N-1:0] pin_drop;
+  reg [WAYS-1:0] pin_ways_next;
+  reg [WAYS-1:0] pin_ways_reg;
+  always @* begin : p_pins
+    integer i;
+    pin_ways_next = {WAYS{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      pin_drop[i] = (fill_done && (fill_done_id == i[IW-1:0])) ||
+          (resp_error && (resp_id == i[IW-1:0]));
+      if (busy_reg[i] && upgrade_kind[i] && (line_reg[i][SW-1:0] == pin_set) &&
+          (i[IW-1:0] != fill_id) && !pin_drop[i]) begin
+        pin_ways_next[way_reg[i]] = 1'b1;
+      end
+    end
+    if (upgrade_pin) begin
+      pin_ways_next[other_way] = 1'b1;
+    end
+  end
+  assign pin_ways = pin_ways_reg;
+
   // Write incoming beats into the fill buffer
   bsk_ram_1r1w #(
       .DEPTH(2 * N),
@@ -565,10 +581,12 @@ module bsk_mshr (
       creq_valid_reg <= 1'b0;
       s3_hit_reg <= 3'd0;
       last_valid_reg <= 2'b00;
+      pin_ways_reg <= {WAYS{1'b0}};
     end else begin
       occupied_count_reg <= occupied_count_reg + {{(IW - 1) {1'b0}}, alloc_count} -
           {{(IW - 1) {1'b0}}, free_count};
       s3_hit_reg <= look_hit;
+      pin_ways_reg <= pin_ways_next;
       last_valid_reg <= {
         alloc_b && (alloc_b_kind != KIND_UNCACHED), alloc_a && (alloc_a_kind != KIND_UNCACHED)
       };
@@ -715,7 +733,7 @@ module bsk_mshr (
       uc_addr_reg <= ucl_take ? s_ucl_addr : s_uc_addr;
       uc_size_reg <= ucl_take ? s_ucl_size : s_uc_size;
       uc_data_reg <= ucl_take ? {`BSK_XLEN{1'b0}} : s_uc_data;
-      uc_mask_reg <= ucl_take ? 8'd0 : s_uc_mask;
+      uc_mask_reg <= ucl_take ? {`BSK_L1_MASK_W{1'b0}} : s_uc_mask;
     end
     if (uc_free) begin
       m_ucl_done_data <= s_cresp_data[`BSK_XLEN-1:0];
