@@ -298,23 +298,40 @@ unit that was never laid out is never counted as a pass.
 
 ## Runs on this tree
 
-The units below were laid out at full size under the unit budget above, each
-with two flow cores and two flows at a time on a shared machine. The rtl column
-is the source digest that `make pnr-report` matched against this tree. The
-figures of a finished unit come from `make pnr-report`, and those of an
-unfinished one from the flow's report of its last finished step. Slack is in
-picoseconds and area in square micrometres.
+The units below were laid out under the unit budget above, each with two flow
+cores and two flows at a time on a shared machine. The rtl column is the source
+digest that `make pnr-report` matched against this tree. The figures of a
+finished unit come from `make pnr-report`, and those of an unfinished one from
+the flow's report of its last finished step. Slack is in picoseconds and area
+in square micrometres.
 
 | Unit | Size | Cells | Area | Util | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Unrouted | rtl | Run time | `make pnr` |
 |------|------|------:|-----:|-----:|-------:|-------:|-------:|-------:|----:|---------:|-----|---------:|------------|
 | `bsk_snoop` | full, 25% utilization | 3,508 | 472.2 | 31.9% | 1,227.3 | 86.9 | 1,528.3 | 44.3 | 0 | 0 | `c4ef8631e717` | 1,982 s | pass |
-| `bsk_l1_probe` | full, 8 `fakeregfile_64x64` | 4,667 after synthesis | | | +10.0 after global routing | | | | | | | | fail, still in detailed routing |
-| `bsk_wbb` | full | 11,607 after synthesis | | | +1,010.9 after global routing | | | | | | | | fail, still in detailed routing |
+| `bsk_l1_probe` | full, 8 `fakeregfile_64x64` | 6,170 | 2,531.5 | 42.0% | 9.7 | 41.1 | 902.0 | 42.6 | 0 | 0 | `0ab2f016cb06` | 7,438 s | pass |
+| `bsk_wbb` | full | 11,607 after synthesis | | | +1,010.9 after global routing | | | | | | `be402e592728` | 3,360 s in detailed routing | fail, ended by the out-of-memory killer |
+| `bsk_dsc` | LQ 64, SSN 10 | 8,632 after synthesis | | | +293.8 after global routing | | | | | | | | fail, not finished |
+| `bsk_sq` | SQ 64, SSN 10, 10 `fakeregfile_64x64` | 13,989 after synthesis | | | +955.7 after global routing | | | | | | | 4,969 s | fail, ended by the out-of-memory killer |
+| `bsk_ssbf` | 16 rows, SSN 10, 3 `fakeregfile_128x64` | 8,183 after synthesis | | | +862.5 after global routing | | | | | | | | fail, not finished |
 
-The other units were not laid out under this budget, and `make pnr` reports
-each of them as a failure. `bsk_l1_flush` and `bsk_csr` passed under the
-earlier budget, whose 50 ps minimum input delay and 600 ps feedthrough budget
-are described below, and have not run again.
+The reduced sizes are set by the size defines of `bsk_defines.vh` in the
+settings file of the unit. Cell counts after synthesis are those of the flow's
+own synthesis step. `bsk_dtlb` (8 entries, 2 PMP regions, 9,735 cells) and
+`bsk_fwd_pred` (32 load and 16 store predictor entries, SQ 16, SSN 10, 6,503
+cells) have settings but were not laid out. `bsk_sb` has no settings, because
+its smallest size that elaborates (`BSK_SB_W=2`, 4 entries, SSN 10) still has
+27,459 cells. `bsk_l1_banks` has no settings, because its size follows the L1
+geometry defines, which are tied to each other.
+
+`bsk_l1_flush` and `bsk_atomics` were started from the final RTL late in the
+session and had not finished. The other units were not laid out under this
+budget, and `make pnr` reports each of them as a failure. `bsk_l1_flush` and
+`bsk_csr` passed under the earlier budget.
+
+`bsk_wbb` and `bsk_sq` were ended by the kernel's out-of-memory killer in the
+first pass of the detailed router, while the machine's memory was full. The
+router of `bsk_wbb` held 4.2 GB and that of `bsk_sq` 4.8 GB. Neither was run
+again, because a new run needs over an hour to reach the router.
 
 With the earlier budget `bsk_snoop` stopped in clock tree synthesis. Hold
 repair inserted 773 buffers, reached the flow's buffer limit (RSZ-0060) and
@@ -326,9 +343,7 @@ the 130 um die edge that 40% gives.
 
 With the earlier budget `bsk_l1_probe` missed setup by 464 ps on the path from
 the input `line_state` to the output `s_pf_s2_state`, which had 600 ps between
-the two 40% budgets. With 1.8 ns for that path its worst path is now a
-register to the same output, with +10.0 ps after global routing.
-
-The pin access step and the first pass of the detailed router take most of a
-run here. For `bsk_l1_probe` the first pass took 31 minutes and left 1,997
-violations, of which 747 were end-of-line keep-out on M2.
+the two 40% budgets. With 1.8 ns for that path its worst path is a register to
+the same output, which meets the slow corner by 9.7 ps. The first pass of its
+detailed router took 31 minutes and left 1,997 violations, of which 747 were
+end-of-line keep-out on M2, and the router needed 2 hours in all.
