@@ -309,7 +309,7 @@ in square micrometres.
 |------|------|------:|-----:|-----:|-------:|-------:|-------:|-------:|----:|---------:|-----|---------:|------------|
 | `bsk_snoop` | full, 25% utilization | 3,508 | 472.2 | 31.9% | 1,227.3 | 86.9 | 1,528.3 | 44.3 | 0 | 0 | `c4ef8631e717` | 1,982 s | pass |
 | `bsk_l1_probe` | full, 8 `fakeregfile_64x64` | 6,170 | 2,531.5 | 42.0% | 9.7 | 41.1 | 902.0 | 42.6 | 0 | 0 | `0ab2f016cb06` | 7,438 s | pass |
-| `bsk_wbb` | full | 11,607 after synthesis | | | +1,010.9 after global routing | | | | | | `be402e592728` | 3,360 s in detailed routing | fail, ended by the out-of-memory killer |
+| `bsk_wbb` | full | 11,607 after synthesis | | | +1,010.9 after global routing | | | | | | `be402e592728` | 5,101 s | fail, ended by the out-of-memory killer |
 | `bsk_dsc` | LQ 64, SSN 10 | 8,632 after synthesis | | | +293.8 after global routing | | | | | | | | fail, not finished |
 | `bsk_sq` | SQ 64, SSN 10, 10 `fakeregfile_64x64` | 13,989 after synthesis | | | +955.7 after global routing | | | | | | | 4,969 s | fail, ended by the out-of-memory killer |
 | `bsk_ssbf` | 16 rows, SSN 10, 3 `fakeregfile_128x64` | 8,183 after synthesis | | | +862.5 after global routing | | | | | | | | fail, not finished |
@@ -346,4 +346,4 @@ the input `line_state` to the output `s_pf_s2_state`, which had 600 ps between
 the two 40% budgets. With 1.8 ns for that path its worst path is a register to
 the same output, which meets the slow corner by 9.7 ps. The first pass of its
 detailed router took 31 minutes and left 1,997 violations, of which 747 were
-end-of-line keep-out on M2, and the router needed 2 hours in all.
+end-of-line keep-out on M2, and the router took 1 hour 51 minutes in all.
