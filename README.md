@@ -196,8 +196,10 @@ at 3.0 ns with the slow (`WC`) and fast (`BC`) corners, each under the unit
 budget of `syn/unit.sdc`, and fails on any unit that was not laid out, whose
 own sources or settings have changed since, or that has negative slack, a
 router DRC violation or an unrouted net. The layout section of the synthesis
-README in `syn/` gives the budget and the details. Slack is in picoseconds and
-area in square micrometres.
+README in `syn/` gives the budget and the details. The figures of a finished
+unit come from `make pnr-report`, and those of an unfinished one from the
+flow's report of its last finished step. Slack is in picoseconds and area in
+square micrometres.
 
 | Unit | Size | Cells | Area | Utilization | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Unrouted | `make pnr` |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
