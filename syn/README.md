@@ -311,12 +311,14 @@ in square micrometres.
 | `bsk_l1_probe` | full, 8 `fakeregfile_64x64` | 6,170 | 2,531.5 | 42.0% | 9.7 | 41.1 | 902.0 | 42.6 | 0 | 0 | `0ab2f016cb06` | 7,438 s | pass |
 | `bsk_l1_flush` | full | 285 | 37.0 | 41.2% | 1,340.5 | 111.4 | 1,591.4 | 16.0 | 0 | 0 | `6adfd151596f` | 532 s | pass |
 | `bsk_wbb` | full | 11,607 after synthesis | | | +1,010.9 after global routing | | | | | | `be402e592728` | 5,101 s | fail, ended by the out-of-memory killer |
-| `bsk_dsc` | LQ 64, SSN 10 | 8,632 after synthesis | | | +293.8 after global routing | | | | | | | | fail, not finished |
+| `bsk_dsc` | LQ 64, SSN 10 | 8,478 | 1,065.8 | 40.8% | 376.7 | 104.5 | 1,142.6 | 49.0 | 0 | 0 | `c0be9b99ae97` | 7,260 s | pass |
 | `bsk_sq` | SQ 64, SSN 10, 10 `fakeregfile_64x64` | 13,989 after synthesis | | | +955.7 after global routing | | | | | | | 4,969 s | fail, ended by the out-of-memory killer |
 | `bsk_ssbf` | 16 rows, SSN 10, 3 `fakeregfile_128x64` | 8,183 after synthesis | | | +862.5 after global routing | | | | | | | | fail, not finished |
 
-The reduced sizes are set by the size defines of `bsk_defines.vh` in the
-settings file of the unit. Cell counts after synthesis are those of the flow's
+The reduced-size units were laid out in an output folder of their own, and
+their figures come from `make pnr-report` on that folder (`PNR_OUT`). Their
+sizes are set by the size defines of `bsk_defines.vh` in the settings file of
+the unit. Cell counts after synthesis are those of the flow's
 own synthesis step. `bsk_dtlb` (8 entries, 2 PMP regions, 9,735 cells) and
 `bsk_fwd_pred` (32 load and 16 store predictor entries, SQ 16, SSN 10, 6,503
 cells) have settings but were not laid out. `bsk_sb` has no settings, because
