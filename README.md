@@ -206,11 +206,12 @@ square micrometres.
 | `bsk_snoop` | full | 3,508 | 472.2 | 31.9% | 1,227.3 | 86.9 | 1,528.3 | 44.3 | 0 | 0 | pass |
 | `bsk_l1_probe` | full, 8 macros | 6,170 | 2,531.5 | 42.0% | 9.7 | 41.1 | 902.0 | 42.6 | 0 | 0 | pass |
 | `bsk_l1_flush` | full | 285 | 37.0 | 41.2% | 1,340.5 | 111.4 | 1,591.4 | 16.0 | 0 | 0 | pass |
+| `bsk_atomics` | full | 4,192 | 566.5 | 46.6% | 941.3 | 53.0 | 1,397.9 | 31.9 | 0 | 0 | pass |
 | `bsk_wbb` | full | 11,607 after synthesis | | | +1,010.9 after global routing | | | | | | fail, ended by the out-of-memory killer in detailed routing |
 | `bsk_dsc` | LQ 64, SSN 10 | 8,478 | 1,065.8 | 40.8% | 376.7 | 104.5 | 1,142.6 | 49.0 | 0 | 0 | pass |
 | `bsk_sq` | SQ 64, SSN 10, 10 macros | 13,989 after synthesis | | | +955.7 after global routing | | | | | | fail, ended by the out-of-memory killer in detailed routing |
 | `bsk_ssbf` | 16 rows, SSN 10, 3 macros | 8,183 after synthesis | | | +862.5 after global routing | | | | | | fail, not finished |
-| the other 16 units | | | | | | | | | | | fail, not laid out under this budget |
+| the other 15 units | | | | | | | | | | | fail, not laid out under this budget |
 
 ## Known issues
 
@@ -223,7 +224,7 @@ square micrometres.
 | Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. The macro asks for 50 ps of hold and an input arrives 40 ps after the edge at the earliest, so layout must add a delay cell on each of these inputs. |
 | Bounded proofs | Store-buffer order and MSHR no-loss are bounded (depths in the table above), because k-induction does not close on them without further helper invariants. The SSBF harness lets store stamps only grow, so the lowering of a squashed store's stamp by a later, lower one is not proved. |
 | `make coverage` | CI runs it in place of `make test`. One cover point has no hit: `c_corner_ssbf_replay_sb_full`, because `top_ssbf_resize_replay` lands its SSBF changes during replay but never with the store buffer full. It is listed in `dv/coverage/known_misses.txt`, so `make coverage` reports it without failing, and it stays a miss of the every-point-hit target. `c_fwd_not_plain` (a forward refused because the predicted store is an AMO or SC) was hit once in the last pass, and which test reaches it was not looked into. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset. |
-| `make pnr` | Fails. Of the 23 leaf units only `bsk_l1_flush`, `bsk_snoop`, `bsk_l1_probe` and `bsk_dsc` (at a reduced size) pass under the present unit budget, and `bsk_l1_probe` meets the slow corner by 9.7 ps. `bsk_wbb` and `bsk_sq` met timing after global routing and were ended by the out-of-memory killer in detailed routing on the shared machine. `bsk_ssbf` (reduced size) had not finished, and the other units were not laid out under this budget. `bsk_csr` passed under the earlier budget only. `bsk_sb` has no size small enough to lay out here, and `bsk_l1_banks` has no size define of its own. The budget takes the clock insertion delay of a neighbouring unit as one figure per side (150 ps for inputs, 60 ps for outputs), so the skew between two units is not modelled, and maximum port delays are still counted from the ideal clock edge. |
+| `make pnr` | Fails. Of the 23 leaf units only `bsk_l1_flush`, `bsk_snoop`, `bsk_l1_probe`, `bsk_atomics` and `bsk_dsc` (at a reduced size) pass under the present unit budget, and `bsk_l1_probe` meets the slow corner by 9.7 ps. `bsk_wbb` and `bsk_sq` met timing after global routing and were ended by the out-of-memory killer in detailed routing on the shared machine. `bsk_ssbf` (reduced size) had not finished, and the other units were not laid out under this budget. `bsk_csr` passed under the earlier budget only. `bsk_sb` has no size small enough to lay out here, and `bsk_l1_banks` has no size define of its own. The budget takes the clock insertion delay of a neighbouring unit as one figure per side (150 ps for inputs, 60 ps for outputs), so the skew between two units is not modelled, and maximum port delays are still counted from the ideal clock edge. |
 | Gate-level test | `make gls` has not passed. On an earlier tree with the same load-pipe logic, a netlist at `BSK_SSN_W=10` (every other size full) started from X in Icarus left `s_ld_ready` of both load pipes unknown in every cycle after reset, and `m_ldr_valid` and `m_creq_valid` followed 4 cycles later. The flop of the AGU's second-part valid (`second_valid_reg`) is reset in the RTL, but its next value is formed from the take terms and from `second_valid_reg & ~second_valid_reg`, which synthesis keeps while it drops the reset AND as redundant. The result is 0 in hardware and X from an X start, so this is X-pessimism of the netlist rather than a reset fault in silicon. Proposed fix: form the next value from the take terms only, which is equal logic, and look for other flops of the same form. With that flop forced known in reset (a diagnostic only), the control outputs of the Icarus replay matched, but load data of pipe 1 was X in 19 of the first 141 cycles, which was not traced. The Verilator build of `tb_top` on the netlist was stopped after 23 minutes, before its C++ compile, so `top_random` has not run on a netlist. Cells are simulated without delays, and the bound checkers are left out of the netlist build. In a replay of its own Verilator trace in Icarus, the RTL answered REPLAY on load pipe 1 in 3 cycles where Verilator answered DATA, which was not traced further. |
 | Mutant survivors | M065 (the fill pipeline's `w_drop_reg` tied to zero, so a drop mark taken in the victim pass no longer stops the fill's writes) survives `l1d_unit`, `l1d_unit_stress`, `top_random` and `top_replay_snoop`. Neither a phase that snoops every fill behind a slow writeback channel nor an assertion on the fill's ports killed it, so no test is known to put a snoop's drop mark on a fill before its victim pass. It is listed in `dv/mutants/known_survivors.txt`, so `make mutants` reports it without failing, and it stays a miss of the every-row-killed target. M004 (reset value of the verify load-buffer valid bits, moved unchanged into `bsk_verify_fetch.v`) no longer fails the unit verify tests since the verify split and the byte-masked SSBF, and is killed by `top_reset_mid`, whose reset under traffic leaves a load committed without a value. M062 is waived, which with M039 uses both waivers. |
 | LR/SC at the top level | `top_resv_refetch` evicts the LR's line by set pressure and by a way disable, has another agent write it and lets it be fetched again between the LR's result and its commit. The ports do not show when the LR is verified, and the test does not reach the span between the LR's start cycle and its commit. Only `atomics_unit` drives events into that span and places two LRs in one verify group. The re-execution watch starts at the issue, a cycle or two before the L1 read, so an event in that gap fails the SC without need. |

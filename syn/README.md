@@ -310,6 +310,7 @@ in square micrometres.
 | `bsk_snoop` | full, 25% utilization | 3,508 | 472.2 | 31.9% | 1,227.3 | 86.9 | 1,528.3 | 44.3 | 0 | 0 | `c4ef8631e717` | 1,982 s | pass |
 | `bsk_l1_probe` | full, 8 `fakeregfile_64x64` | 6,170 | 2,531.5 | 42.0% | 9.7 | 41.1 | 902.0 | 42.6 | 0 | 0 | `0ab2f016cb06` | 7,438 s | pass |
 | `bsk_l1_flush` | full | 285 | 37.0 | 41.2% | 1,340.5 | 111.4 | 1,591.4 | 16.0 | 0 | 0 | `6adfd151596f` | 532 s | pass |
+| `bsk_atomics` | full | 4,192 | 566.5 | 46.6% | 941.3 | 53.0 | 1,397.9 | 31.9 | 0 | 0 | `bf05286cfc5e` | 1,838 s | pass |
 | `bsk_wbb` | full | 11,607 after synthesis | | | +1,010.9 after global routing | | | | | | `be402e592728` | 5,101 s | fail, ended by the out-of-memory killer |
 | `bsk_dsc` | LQ 64, SSN 10 | 8,478 | 1,065.8 | 40.8% | 376.7 | 104.5 | 1,142.6 | 49.0 | 0 | 0 | `c0be9b99ae97` | 7,260 s | pass |
 | `bsk_sq` | SQ 64, SSN 10, 10 `fakeregfile_64x64` | 13,989 after synthesis | | | +955.7 after global routing | | | | | | | 4,969 s | fail, ended by the out-of-memory killer |
@@ -326,8 +327,7 @@ its smallest size that elaborates (`BSK_SB_W=2`, 4 entries, SSN 10) still has
 27,459 cells. `bsk_l1_banks` has no settings, because its size follows the L1
 geometry defines, which are tied to each other.
 
-`bsk_atomics` was started from the final RTL late in the session and had not
-finished. The other units were not laid out under this budget, and `make pnr`
+The other units were not laid out under this budget, and `make pnr`
 reports each of them as a failure. `bsk_csr` passed under the earlier budget.
 
 `bsk_wbb` and `bsk_sq` were ended by the kernel's out-of-memory killer in the
