@@ -203,22 +203,25 @@ Cells and area per unit, from the same run:
 
 `make pnr` lays out the units one at a time through the OpenROAD flow on ASAP7
 at 3.0 ns with the slow (`WC`) and fast (`BC`) corners, each under the unit
-budget of `syn/unit.sdc`, and fails on any unit that was not laid out or that
-has negative slack, a router DRC violation or an unrouted net. The units below
-were laid out at full size from the RTL of commit `00ddced`. The files of
-these four units are the same on this tree, and the shared defines file has
-only gained defines since, which `make pnr-report` flags as an RTL change for
-every unit. The layout section of the synthesis README in `syn/` gives the
-details. Slack is in
-picoseconds and area in square micrometres.
+budget of `syn/unit.sdc`, and fails on any unit that was not laid out, whose
+own sources or settings have changed since, or that has negative slack, a
+router DRC violation or an unrouted net. The layout section of the synthesis
+README in `syn/` gives the budget and the details. The figures of a finished
+unit come from `make pnr-report`, and those of an unfinished one from the
+flow's report of its last finished step. Slack is in picoseconds and area in
+square micrometres.
 
 | Unit | Size | Cells | Area | Utilization | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Unrouted | `make pnr` |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
-| `bsk_l1_flush` | full | 287 | 37.2 | 41.4% | 344.7 | 10.3 | 482.8 | 30.7 | 0 | 0 | pass |
-| `bsk_snoop` | full | 2,293 after synthesis | | | | | | | | | fail, stopped in clock tree synthesis with hold left unrepaired |
-| `bsk_l1_probe` | full, 8 macros | 4,667 after synthesis | | | -464 after global routing | | | | | | fail, stopped in detailed routing |
-| `bsk_csr` | full | 8,457 | 1,180.3 | 40.3% | 174.7 | 18.2 | 404.8 | 19.1 | 0 | 0 | pass |
-| the other 19 units | | | | | | | | | | | fail, not laid out |
+| `bsk_snoop` | full | 3,508 | 472.2 | 31.9% | 1,227.3 | 86.9 | 1,528.3 | 44.3 | 0 | 0 | pass |
+| `bsk_l1_probe` | full, 8 macros | 6,170 | 2,531.5 | 42.0% | 9.7 | 41.1 | 902.0 | 42.6 | 0 | 0 | pass |
+| `bsk_l1_flush` | full | 285 | 37.0 | 41.2% | 1,340.5 | 111.4 | 1,591.4 | 16.0 | 0 | 0 | pass |
+| `bsk_atomics` | full | 4,192 | 566.5 | 46.6% | 941.3 | 53.0 | 1,397.9 | 31.9 | 0 | 0 | pass |
+| `bsk_wbb` | full | 11,607 after synthesis | | | +1,010.9 after global routing | | | | | | fail, ended by the out-of-memory killer in detailed routing |
+| `bsk_dsc` | LQ 64, SSN 10 | 8,478 | 1,065.8 | 40.8% | 376.7 | 104.5 | 1,142.6 | 49.0 | 0 | 0 | pass |
+| `bsk_sq` | SQ 64, SSN 10, 10 macros | 13,989 after synthesis | | | +955.7 after global routing | | | | | | fail, ended by the out-of-memory killer in detailed routing |
+| `bsk_ssbf` | 16 rows, SSN 10, 3 macros | 8,183 after synthesis | | | +862.5 after global routing | | | | | | fail, not finished |
+| the other 15 units | | | | | | | | | | | fail, not laid out under this budget |
 
 ## Known issues
 
@@ -231,7 +234,7 @@ picoseconds and area in square micrometres.
 | Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. The macro asks for 50 ps of hold and an input arrives 40 ps after the edge at the earliest, so layout must add a delay cell on each of these inputs. |
 | Bounded proofs | Store-buffer order and MSHR no-loss are bounded (depths in the table above), because k-induction does not close on them without further helper invariants. The SSBF harness lets store stamps only grow, so the lowering of a squashed store's stamp by a later, lower one is not proved. |
 | `make coverage` | CI runs it in place of `make test`. In the last CI pass one cover point had no hit, `c_corner_ssbf_replay_sb_full`, because `top_ssbf_resize_replay` lands its SSBF changes during replay but never with the store buffer full. `top_ssbf_resize_replay_slow`, added since, hits it 3 times in a coverage build of that test alone, so it has left `dv/coverage/known_misses.txt`. A full `make coverage` pass has not run with the five newest tests. `c_fwd_not_plain` (a forward refused because the predicted store is an AMO or SC) was hit once in the last pass, and which test reaches it was not looked into. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset. |
-| `make pnr` | Fails. Only `bsk_l1_flush` and `bsk_csr` of the 23 leaf units pass. `bsk_snoop` stops in clock tree synthesis, because hold repair reaches the buffer limit (RSZ-0060) after 773 buffers with -57 ps left. Its inputs arrive 50 ps after the ideal edge, and the clock tree adds more latency than that inside the unit. The unit budget needs a minimum input delay that counts that latency. `bsk_l1_probe` misses setup by 464 ps after global routing on the path from the input `line_state` to the output `s_pf_s2_state`, which the unit budget gives only 600 ps. `bsk_l1_probe` was stopped in detailed routing, and the other units were not laid out. |
+| `make pnr` | Fails. Of the 23 leaf units only `bsk_l1_flush`, `bsk_snoop`, `bsk_l1_probe`, `bsk_atomics` and `bsk_dsc` (at a reduced size) pass under the present unit budget, and `bsk_l1_probe` meets the slow corner by 9.7 ps. `bsk_wbb` and `bsk_sq` met timing after global routing and were ended by the out-of-memory killer in detailed routing on the shared machine. `bsk_ssbf` (reduced size) had not finished, and the other units were not laid out under this budget. `bsk_csr` passed under the earlier budget only. `bsk_sb` has no size small enough to lay out here, and `bsk_l1_banks` has no size define of its own. The budget takes the clock insertion delay of a neighbouring unit as one figure per side (150 ps for inputs, 60 ps for outputs), so the skew between two units is not modelled, and maximum port delays are still counted from the ideal clock edge. |
 | Gate-level test | `make gls` fails, because `top_random` has not run on a netlist. The Verilator build of `tb_top` on a 338,978-cell netlist (`BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4`) was killed by the kernel's out-of-memory handler after 36 minutes at 5.3 GB, before its C++ compile. The reset check passes in Icarus, but only because the gate-level synthesis keeps every synchronous reset as a library gate outside ABC. Without the gates, ABC rebuilds the next value of the AGU's `second_valid_reg` as `s1_valid & s1_split_first`, which holds the flop's own x & ~x, so load pipe 0's `s_ld_ready` stays X after reset. This happens for either RTL form of that line, and the product's `make synth` has no such gates. The replay step was run by hand on a trace of the RTL in Verilator, not on the netlist's own run. There it passes (2,991 replayed cycles, 109,545 fields equal and known), after the store buffer's word lists were cleared in reset, which had left pipe-1 load data X. Cells are simulated without delays, and the bound checkers are left out of the netlist builds. |
 | Mutant survivors | M065 (the fill pipeline's `w_drop_reg` tied to zero, so a drop mark taken in the victim pass no longer stops the fill's writes) survives `l1d_unit`, `l1d_unit_stress`, `top_random` and `top_replay_snoop`. Neither a phase that snoops every fill behind a slow writeback channel nor an assertion on the fill's ports killed it, so no test is known to put a snoop's drop mark on a fill before its victim pass. It also survives `top_fill_snoop` (`MUTANT_TEST=top_fill_snoop scripts/mutants.sh run-one M065`), although that test shows 132 snoops right behind the last beat of a fill, so the drop mark needs a snoop that meets the victim pass itself. It is listed in `dv/mutants/known_survivors.txt`, so `make mutants` reports it without failing, and it stays a miss of the every-row-killed target. M004 (reset value of the verify load-buffer valid bits, moved unchanged into `bsk_verify_fetch.v`) no longer fails the unit verify tests since the verify split and the byte-masked SSBF, and is killed by `top_reset_mid`, whose reset under traffic leaves a load committed without a value. M062 is waived, which with M039 uses both waivers. |
 | LR/SC at the top level | `top_resv_refetch` evicts the LR's line by set pressure and by a way disable, has another agent write it and lets it be fetched again between the LR's result and its commit. The ports do not show when the LR is verified, and the test does not reach the span between the LR's start cycle and its commit. Only `atomics_unit` drives events into that span and places two LRs in one verify group. The re-execution watch starts at the issue, a cycle or two before the L1 read, so an event in that gap fails the SC without need. |

@@ -200,8 +200,8 @@ halo of 2 um on each side (`MACRO_PLACE_HALO = 2 2`).
 You start the run with `make pnr`. It lays out the units that have a settings
 file, one after another with the small units first, and then checks every unit's
 reports. `make pnr-report` runs the check alone on the layouts already in
-`build/pnr/`. Both stay outside CI and need `FLOW_HOME`, `openroad`, `yosys`
-and `timeout`.
+`build/pnr/`. Both stay outside CI and need `FLOW_HOME`, `openroad`, `yosys`,
+`slang` and `timeout`.
 
 | Variable | Default | Meaning |
 |----------|---------|---------|
@@ -213,8 +213,7 @@ and `timeout`.
 Each unit gets a folder `units/<unit>/` with a copy of `rtl/` and `syn/`, the
 flow's work folder, the flow output (`flow.log`), its exit code and run time,
 and the commit it was laid out from. Because every unit has its own copy, two
-runs with different `PNR_UNITS` can share the output folder. A unit whose RTL
-has changed since its commit must be laid out again.
+runs with different `PNR_UNITS` can share the output folder.
 
 ## Unit settings
 
@@ -228,12 +227,43 @@ the check reads into `6_signoff.rpt`.
 
 ## Constraints
 
-The clock is 3.0 ns. Every port of a unit has separate maximum and minimum
-delays from the unit budget in `unit.sdc`: an input arrives 1,200 ps (40% of the
-period) after the edge at most and 50 ps at least, and an output must leave the
-same margins. The reset is timed as a data input, because the flow builds its
-buffer tree during layout. The RAM macros come with one timing view, so the
-same macro timing is used at both corners.
+The clock is 3.0 ns. A unit laid out alone sees its neighbours inside
+`bsk_lsu` only through the unit budget in `unit.sdc`, which gives every port
+separate maximum and minimum delays.
+
+| Delay | Value | Made of |
+|-------|------:|---------|
+| Input, maximum | 1,200 ps | 40% of the period, spent by the neighbour |
+| Output, maximum | 1,200 ps | 40% of the period, left to the neighbour |
+| Input, minimum | 190 ps | Neighbour clock insertion at the slow corner (150 ps) and the 40 ps clock-to-output of a far-side register |
+| Output, minimum | -80 ps | Neighbour clock insertion at the fast corner (60 ps) and the 20 ps hold time of a far-side register |
+| Input to output, maximum | 4,200 ps | 1.8 ns inside the unit, with both 1,200 ps port delays added |
+
+After clock tree synthesis the flow propagates the clock inside the unit,
+while a port delay is counted from the ideal clock edge. A neighbouring unit
+hangs off the same clock tree, so its flops see about the same insertion delay
+as the unit's own flops. An input that arrives 40 ps after the ideal edge
+would miss hold at every register behind it, although a real neighbour
+launches it only after its own insertion delay. The budget cannot change with
+the corner, so the input side takes the slow-corner insertion, where the
+unit's capture clock is latest, and the output side takes the fast-corner
+insertion, where its launch clock is earliest. The two figures come from the
+clock trees of the units laid out before (`bsk_csr` reached about 140 ps at
+`WC` and 75 ps at `BC`). The 40 ps and 20 ps are the register figures of the
+port timing in the interface specification.
+
+A path from an input straight to an output has no register at either unit
+edge. The two 40% budgets would leave it 600 ps, as if both neighbours spent
+40% of the period on the same path. It gets its own maximum delay instead,
+with 1.8 ns inside the unit, which is what the port timing of the interface
+specification leaves between two far-side registers. The stitched run of
+`make synth` times these paths end to end with their real neighbours. Note
+that OpenSTA counts the input and the output delay inside a maximum delay
+from a port to a port, so the figure in `unit.sdc` is 4,200 ps.
+
+The reset is timed as a data input, because the flow builds its buffer tree
+during layout. The RAM macros come with one timing view, so the same macro
+timing is used at both corners.
 
 ## Sign-off check
 
@@ -249,46 +279,74 @@ database after parasitic extraction.
 | wns, whs | Worst setup and hold slack at each corner (ps) |
 | drc | Violations left by the detailed router (`5_route_drc.rpt`) |
 | unrouted | Signal nets with two or more pins and no wire |
+| rtl | Digest of the unit's own sources as the flow read them |
+
+A layout counts only when it was made from the RTL of the tree. The unit's own
+files are the ones named in its elaborated design. Each of them is
+preprocessed with the defines file (`slang -E`), and the digest of the copy
+that the flow read must equal the digest of the same files in the tree. A
+define that the unit does not use, a comment or a blank line leaves the digest
+alone, while a changed file of the unit or a changed define that it uses marks
+it as changed. The unit's settings file, `unit.sdc` and `config.mk` must also
+be the same as the copies that the flow read.
 
 A unit fails the check when it has no settings file or no layout, when its
-flow did not finish, when a report or a figure is missing or a line cannot be
-read, or when it has a negative slack, a DRC violation or an unrouted net.
-`make pnr` fails when any unit fails, so a unit that was never laid out is
-never counted as a pass.
+flow did not finish, when its sources or settings have changed, when a report
+or a figure is missing or a line cannot be read, when the router's own last
+violation count differs from its report, or when it has a negative slack, a
+DRC violation or an unrouted net. `make pnr` fails when any unit fails, so a
+unit that was never laid out is never counted as a pass.
 
 ## Runs on this tree
 
-The units below were laid out from the RTL of commit `00ddced` at full size on
-a shared machine. `bsk_csr` ran with three flow cores and the others with one.
-The figures of a finished unit come from `make pnr-report`, and those of an
-unfinished one from the flow's report of its last finished step. The other
-units were not laid out, and `make pnr` reports each of them as a failure.
+The units below were laid out under the unit budget above, each with two flow
+cores and two flows at a time on a shared machine. The rtl column is the source
+digest that `make pnr-report` matched against this tree. The figures of a
+finished unit come from `make pnr-report`, and those of an unfinished one from
+the flow's report of its last finished step. Slack is in picoseconds and area
+in square micrometres.
 
-| Unit | Size | Outcome |
-|------|------|---------|
-| `bsk_l1_flush` | full | Routed and passes, 287 cells at 41.4% utilization, 2,123 s |
-| `bsk_snoop` | full, 25% utilization | Stopped in clock tree synthesis at the hold buffer limit |
-| `bsk_l1_probe` | full, 8 `fakeregfile_64x64` | Misses setup by 464 ps after global routing, stopped in detailed routing |
-| `bsk_csr` | full, placement density 0.60 | Routed and passes, 8,457 cells at 40.3% utilization, 7,264 s |
-| `bsk_wbb` | full | Started and stopped by hand after a few minutes to leave the cores to the others |
+| Unit | Size | Cells | Area | Util | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Unrouted | rtl | Run time | `make pnr` |
+|------|------|------:|-----:|-----:|-------:|-------:|-------:|-------:|----:|---------:|-----|---------:|------------|
+| `bsk_snoop` | full, 25% utilization | 3,508 | 472.2 | 31.9% | 1,227.3 | 86.9 | 1,528.3 | 44.3 | 0 | 0 | `c4ef8631e717` | 1,982 s | pass |
+| `bsk_l1_probe` | full, 8 `fakeregfile_64x64` | 6,170 | 2,531.5 | 42.0% | 9.7 | 41.1 | 902.0 | 42.6 | 0 | 0 | `0ab2f016cb06` | 7,438 s | pass |
+| `bsk_l1_flush` | full | 285 | 37.0 | 41.2% | 1,340.5 | 111.4 | 1,591.4 | 16.0 | 0 | 0 | `6adfd151596f` | 532 s | pass |
+| `bsk_atomics` | full | 4,192 | 566.5 | 46.6% | 941.3 | 53.0 | 1,397.9 | 31.9 | 0 | 0 | `bf05286cfc5e` | 1,838 s | pass |
+| `bsk_wbb` | full | 11,607 after synthesis | | | +1,010.9 after global routing | | | | | | `be402e592728` | 5,101 s | fail, ended by the out-of-memory killer |
+| `bsk_dsc` | LQ 64, SSN 10 | 8,478 | 1,065.8 | 40.8% | 376.7 | 104.5 | 1,142.6 | 49.0 | 0 | 0 | `c0be9b99ae97` | 7,260 s | pass |
+| `bsk_sq` | SQ 64, SSN 10, 10 `fakeregfile_64x64` | 13,989 after synthesis | | | +955.7 after global routing | | | | | | | 4,969 s | fail, ended by the out-of-memory killer |
+| `bsk_ssbf` | 16 rows, SSN 10, 3 `fakeregfile_128x64` | 8,183 after synthesis | | | +862.5 after global routing | | | | | | | | fail, not finished |
 
-The run times were long because the machine was shared. The pin access step of
-the router alone took about 9 minutes of one core for `bsk_csr`, once in global
-and once in detailed routing.
+The reduced-size units were laid out in an output folder of their own, and
+their figures come from `make pnr-report` on that folder (`PNR_OUT`). Their
+sizes are set by the size defines of `bsk_defines.vh` in the settings file of
+the unit. Cell counts after synthesis are those of the flow's
+own synthesis step. `bsk_dtlb` (8 entries, 2 PMP regions, 9,735 cells) and
+`bsk_fwd_pred` (32 load and 16 store predictor entries, SQ 16, SSN 10, 6,503
+cells) have settings but were not laid out. `bsk_sb` has no settings, because
+its smallest size that elaborates (`BSK_SB_W=2`, 4 entries, SSN 10) still has
+27,459 cells. `bsk_l1_banks` has no settings, because its size follows the L1
+geometry defines, which are tied to each other.
 
-`bsk_snoop` first stopped at I/O placement at 40% utilization, because its
-1,393 pins need more than the 1,292 places on a 130 um die edge. Its settings
-file lowers the utilization to 25%. With that setting it stopped in clock tree
-synthesis. Hold repair inserted 773 buffers, reached the flow's buffer limit
-(RSZ-0060) and left -57 ps. The unit budget lets an input arrive 50 ps after
-the ideal clock edge, while the clock tree inside the unit is later than that,
-so every input that reaches a register misses hold. The budget needs a minimum
-input delay that includes the insertion delay of the clock tree, which a
-neighbouring unit sees as well.
+The other units were not laid out under this budget, and `make pnr`
+reports each of them as a failure. `bsk_csr` passed under the earlier budget.
 
-`bsk_l1_probe` misses setup under the unit budget on a path from the input
-`line_state` through the probe logic to the output `s_pf_s2_state`. The
-budget leaves 600 ps for a path from an input straight to an output, and this
-one takes about 1,050 ps after clock tree synthesis. The budget assumes a
-register at each edge of the unit, which this path does not have. It is timed
-with its real neighbours in the stitched run of `make synth`.
+`bsk_wbb` and `bsk_sq` were ended by the kernel's out-of-memory killer in the
+first pass of the detailed router, while the machine's memory was full. The
+router of `bsk_wbb` held 4.2 GB and that of `bsk_sq` 4.8 GB. Neither was run
+again, because a new run needs over an hour to reach the router.
+
+With the earlier budget `bsk_snoop` stopped in clock tree synthesis. Hold
+repair inserted 773 buffers, reached the flow's buffer limit (RSZ-0060) and
+left -57 ps, because every input arrived 50 ps after the ideal edge while the
+clock tree inside the unit was later than that. Under the present budget clock
+tree synthesis found no hold violation. Its settings file lowers the
+utilization to 25%, because its 1,393 pins need more than the 1,292 places on
+the 130 um die edge that 40% gives.
+
+With the earlier budget `bsk_l1_probe` missed setup by 464 ps on the path from
+the input `line_state` to the output `s_pf_s2_state`, which had 600 ps between
+the two 40% budgets. With 1.8 ns for that path its worst path is a register to
+the same output, which meets the slow corner by 9.7 ps. The first pass of its
+detailed router took 31 minutes and left 1,997 violations, of which 747 were
+end-of-line keep-out on M2, and the router took 1 hour 51 minutes in all.
