@@ -109,8 +109,12 @@
 `define BSK_WB_ID_W 5
 
 // Forwarding predictor
+`ifndef BSK_LDPRED_W
 `define BSK_LDPRED_W 9
+`endif
+`ifndef BSK_STPRED_W
 `define BSK_STPRED_W 7
+`endif
 `define BSK_PCH_W 16
 
 // Re-execution result
@@ -142,9 +146,13 @@
 `define BSK_VITEM_NONE 2'd3
 
 // DTLB and PMP
+`ifndef BSK_DTLB_N
 `define BSK_DTLB_N 48
+`endif
 `define BSK_DTLB_W 6
+`ifndef BSK_PMP_N
 `define BSK_PMP_N 16
+`endif
 `define BSK_PMP_ADDR_W 54
 
 // Operation classes at dispatch and issue
