@@ -504,12 +504,6 @@ module tb_top;
     model.restart();
     sb.last_instant = cycle_count;
     core.restart();
-
-    // Count only the device writes the L2 has seen, because the reset drops
-    // every device store not yet seen, committed or not
-    core.source.unc_base = int'(model.unc_seen);
-    core.source.unc_base_prog = core.source.ops.size();
-    core.source.unc_count = core.source.unc_base;
     release_reset();
     $display("[tb] cycle %0d: out of reset", cycle_count);
   endtask

@@ -64,8 +64,6 @@ package bsk_core_pkg;
     int no_switch_prog = -1;
     int vm_phase_left;
     int unc_count;
-    int unc_base;
-    int unc_base_prog;
     bsk_atomic_gen atomics;
     bsk_spike_program spike;
     bit extra_pages_drawn[bit [63:0]];
@@ -221,11 +219,8 @@ package bsk_core_pkg;
       if (atomics != null && dropped.size() > 1) gen_ctx = dropped[dropped.size()-1].ctx;
 
       // Count the device writes only, as the generator does
-      unc_count = unc_base;
-      foreach (ops[i]) begin
-        if (i >= unc_base_prog)
-          unc_count += int'(ops[i].uncached && ops[i].is_store() && !ops[i].fault);
-      end
+      unc_count = 0;
+      foreach (ops[i]) unc_count += int'(ops[i].uncached && ops[i].is_store() && !ops[i].fault);
     endfunction
 
     function logic [63:0] random_va(int bytes);
