@@ -126,17 +126,17 @@ specification.
 | Store-buffer order | proved | bounded, no failure to depth 10, 5-bit SSNs, 4 entries | `make formal` |
 | MSHR no-loss | proved | bounded, no failure to depth 15, 8 MSHRs | `make formal` |
 | Protocol and pipeline models | no error within 5 minutes each | both pass (2,719,513 states in 174 s and 2,196,523 states in 167 s) | `make model` |
-| RTL line coverage | 90% | 92.9% (1,924 of 2,072), from the last CI pass, which ran before the five newest tests (`top_fill_snoop`, `top_ssbf_resize_replay_slow`, `top_vm_pma_gap` and both `top_vm_many_pages` rows) were added | `make coverage` |
-| RTL branch coverage | 90% | 92.8% (3,427 of 3,694), from the same pass | `make coverage` |
-| Cover points of the test plan | every point hit | 83 of 84 (miss) in the same pass. The missed point is hit by `top_ssbf_resize_replay_slow`, added since, in a coverage build of that test alone | `make coverage` |
+| RTL line coverage | 90% | 93.4% (1,879 of 2,012) | `make coverage` (in `.ci/run`) |
+| RTL branch coverage | 90% | 92.9% (3,442 of 3,704) | `make coverage` (in `.ci/run`) |
+| Cover points of the test plan | every point hit | 84 of 84 | `make coverage` (in `.ci/run`) |
 | Gate-level netlist | passes one top-level random test, and every control output is known after a reset from X | reset from X passes in Icarus (350,471 cells at reduced sizes, every control output known in 200 idle cycles); `top_random` not run on the netlist, because its Verilator build ran out of memory (miss, see Known issues); a replay of the RTL's port trace on the netlist from X passes (2,991 cycles, 109,545 fields equal and known). The netlist was synthesized from the RTL of commit `a0ebbdb`, before the pinned-way register, the DTLB fault record change, the L1 lookup function fix and the named fields reached the RTL, so none of these figures is of this tree's RTL | `make gls` |
 | Snoop answer | first beat within 160 cycles of acceptance, writeback-channel stalls not counted | longest 69 cycles (a reserved line), 9 cycles on a draining line, 32 cycles for the others | `make test`, `top_snoop_hold` |
 | Single-hart programs against Spike | every committed load value and the final memory image equal Spike's | all 18 pass (10 programs from `dv/tests/cases/spike/` and 8 generated loop programs) | `make test`, `top_spike_*` |
-| Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 104 of the 106 top-level tests pass, and the two listed fail as listed. `top_vm_pma_gap` passed in its last form on a coverage build. All 26 unit tests pass. The tests were run one by one with `make run-<test>`, not in one `make test` | `make test` | `make test` |
+| Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 132 of the 136 registered tests (26 unit, 110 top-level) pass, and the 4 listed known failures fail as listed | `make coverage` (in `.ci/run`), which judges every test as `make test` does |
 | Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` |
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
 | Setup timing at 333 MHz | no negative setup slack | +33.4 ps at 3.0 ns, no failing endpoint, from the stitched run described below | `make synth` |
-| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | not measured on this tree as a whole (miss). Of the 23 units, `bsk_l1_flush` and `bsk_csr` pass, `bsk_snoop` and `bsk_l1_probe` fail, and 19 were not laid out (see below) | `make pnr` |
+| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 5 of the 23 leaf units pass under the unit budget (`bsk_snoop`, `bsk_l1_probe`, `bsk_l1_flush`, `bsk_atomics` at full size, `bsk_dsc` at a reduced size), 3 failed (2 ended by the out-of-memory killer, 1 out of time) and 15 were not laid out (miss, see below) | `make pnr` |
 | CI time | half an hour for lint, coverage, elab, formal and mutants | not measured on this tree (see Known issues) | `.ci/run` |
 
 The baseline of the re-execution figures, taken before the SSBF kept byte
@@ -223,6 +223,41 @@ square micrometres.
 | `bsk_ssbf` | 16 rows, SSN 10, 3 macros | 8,183 after synthesis | | | +862.5 after global routing | | | | | | fail, not finished |
 | the other 15 units | | | | | | | | | | | fail, not laid out under this budget |
 
+## Release 1.0
+
+Release 1.0 is the whole load-store unit of the specification in RTL: the SSN
+tracker, the indexed load and store queues, the forwarding predictor, both load
+pipes and the store pipe, the SSBF and verify pipe, decoupled store completion
+and silent replay, the 32 KiB L1 with its snoop unit, the DTLB with PMP and PMA
+checks, the atomics, and the CSR block with its sequencer and counters. Every
+feature of the interface specification has a top-level test (the feature table
+of the test plan), except an SC whose line request is answered with Error,
+which only `l1_atomic_unit` tests.
+
+The release meets these targets, with the figures of the results table above:
+load-to-use of 4 cycles, 2 loads and 1 store per cycle on the throughput
+stream, 1 store per cycle on the random-address store stream, 0.5 lines per
+cycle on the clean miss stream, mode changes within their bounds, snoop answers
+within 160 cycles, every cover point and 90% of lines and branches, the SSBF
+invariant proved, both models within 5 minutes, every Spike program, lint and
+elaboration, and no negative setup slack at 3.0 ns in the stitched netlist
+(+33.4 ps).
+
+It misses these targets, each listed below with its best figure: the
+re-execution rate (8.73% and 4.62% on the two aliasing families), the
+random-address all-hit stream (1.688 loads and 0.844 stores per cycle), the
+miss stream with dirty victims (0.097 lines per cycle), layout (5 of 23 units
+pass), the gate-level random test (reset from X passes on an earlier netlist,
+`top_random` did not run on a netlist), one surviving mutant (M065), two
+bounded proofs, and CI time. These are the second and last attempts of this
+release at layout and the gate-level test.
+
+No known issue is a data corruption. Two items are open for progress or data
+and are listed below: the translation-fault progress risk (design review F-1,
+not seen in any test) and the undecided device-write count of
+`top_atomic_reset_mid` after a reset in mid-traffic. Four registered tests fail
+as listed in `dv/known_issues.txt`, none of them on a data check.
+
 ## Known issues
 
 | Item | Reason |
@@ -233,7 +268,7 @@ square micrometres.
 | Timing at 333 MHz | `make synth` passes on this tree, with a worst setup slack of +33.4 ps and no failing endpoint. The margin is small. The worst path runs from the input `s_pmpaddr` through the PMP check of the DTLB, the load pipe's S3 miss valid and the MSHR's miss answer (`miss_ack`, `miss_id`) into `s4_wake_reg` of both load pipes (+33.4 ps in pipe 0 and +55.7 ps in pipe 1), and it has not been timed with wires, because `make pnr` lays out one unit at a time. The earlier failing path from `bsk_l1_ctrl` through the pinned-way collection and the victim choice (-106.0 ps) is gone, because the pinned ways are now a register. If the PMP path fails after layout, the MSHR can form the miss answer of each S3 slot for each of the four combinations of the two miss valids from early signals, so that the late miss valid only selects among them. A unit takes up to 41 minutes to synthesize here (`bsk_l1_ctrl`), so the default unit limit of 45 minutes is tight on a loaded machine. |
 | Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. The macro asks for 50 ps of hold and an input arrives 40 ps after the edge at the earliest, so layout must add a delay cell on each of these inputs. |
 | Bounded proofs | Store-buffer order and MSHR no-loss are bounded (depths in the table above), because k-induction does not close on them without further helper invariants. The SSBF harness lets store stamps only grow, so the lowering of a squashed store's stamp by a later, lower one is not proved. |
-| `make coverage` | CI runs it in place of `make test`. In the last CI pass one cover point had no hit, `c_corner_ssbf_replay_sb_full`, because `top_ssbf_resize_replay` lands its SSBF changes during replay but never with the store buffer full. `top_ssbf_resize_replay_slow`, added since, hits it 3 times in a coverage build of that test alone, so it has left `dv/coverage/known_misses.txt`. A full `make coverage` pass has not run with the five newest tests. `c_fwd_not_plain` (a forward refused because the predicted store is an AMO or SC) was hit once in the last pass, and which test reaches it was not looked into. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset. |
+| `make coverage` | CI runs it in place of `make test`. Every cover point of the test plan was hit in the last `.ci/run`, and `dv/coverage/known_misses.txt` lists none. `c_corner_ssbf_replay_sb_full` is reached by `top_ssbf_resize_replay_slow`. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset. |
 | `make pnr` | Fails. Of the 23 leaf units only `bsk_l1_flush`, `bsk_snoop`, `bsk_l1_probe`, `bsk_atomics` and `bsk_dsc` (at a reduced size) pass under the present unit budget, and `bsk_l1_probe` meets the slow corner by 9.7 ps. `bsk_wbb` and `bsk_sq` met timing after global routing and were ended by the out-of-memory killer in detailed routing on the shared machine. `bsk_ssbf` (reduced size) had not finished, and the other units were not laid out under this budget. `bsk_csr` passed under the earlier budget only. `bsk_sb` has no size small enough to lay out here, and `bsk_l1_banks` has no size define of its own. The budget takes the clock insertion delay of a neighbouring unit as one figure per side (150 ps for inputs, 60 ps for outputs), so the skew between two units is not modelled, and maximum port delays are still counted from the ideal clock edge. |
 | Gate-level test | `make gls` fails, because `top_random` has not run on a netlist. The Verilator build of `tb_top` on a 338,978-cell netlist (`BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4`) was killed by the kernel's out-of-memory handler after 36 minutes at 5.3 GB, before its C++ compile. The reset check passes in Icarus, but only because the gate-level synthesis keeps every synchronous reset as a library gate outside ABC. Without the gates, ABC rebuilds the next value of the AGU's `second_valid_reg` as `s1_valid & s1_split_first`, which holds the flop's own x & ~x, so load pipe 0's `s_ld_ready` stays X after reset. This happens for either RTL form of that line, and the product's `make synth` has no such gates. The replay step was run by hand on a trace of the RTL in Verilator, not on the netlist's own run. There it passes (2,991 replayed cycles, 109,545 fields equal and known), after the store buffer's word lists were cleared in reset, which had left pipe-1 load data X. Cells are simulated without delays, and the bound checkers are left out of the netlist builds. |
 | Mutant survivors | M065 (the fill pipeline's `w_drop_reg` tied to zero, so a drop mark taken in the victim pass no longer stops the fill's writes) survives `l1d_unit`, `l1d_unit_stress`, `top_random` and `top_replay_snoop`. Neither a phase that snoops every fill behind a slow writeback channel nor an assertion on the fill's ports killed it, so no test is known to put a snoop's drop mark on a fill before its victim pass. It also survives `top_fill_snoop` (`MUTANT_TEST=top_fill_snoop scripts/mutants.sh run-one M065`), although that test shows 132 snoops right behind the last beat of a fill, so the drop mark needs a snoop that meets the victim pass itself. It is listed in `dv/mutants/known_survivors.txt`, so `make mutants` reports it without failing, and it stays a miss of the every-row-killed target. M004 (reset value of the verify load-buffer valid bits, moved unchanged into `bsk_verify_fetch.v`) no longer fails the unit verify tests since the verify split and the byte-masked SSBF, and is killed by `top_reset_mid`, whose reset under traffic leaves a load committed without a value. M062 is waived, which with M039 uses both waivers. |
@@ -242,7 +277,7 @@ square micrometres.
 | Atomics without write permission | `top_atomic_random` (Sv39) and `top_atomic_random_sv48` run short translated phases in which AMO and SC go to the test page whose PTE has R without W, or to the page with D clear, and each trap is checked against the reference model. The locked read-only PMP region stays in machine mode. An LR to the read-only page is drawn with an SC behind it, but the test does not count how often that SC faults with the reservation still held. |
 | Event counters | `top_counters` compares every counter with the test's count at each mid-test read and at the end, with FAULT requests from faulting atomics and with cycles that carry two REPLAY results, two replay values, two commits and two prediction misses. Two counters cannot be predicted exactly from the ports. `cnt_rexe` is checked between the MISMATCH requests and the pipe cycles with `s_ld_ready` low outside the second part of a split issue, because a re-execution that matches shows only as such a cycle, which performed operations and operand reads can also take. `cnt_pmis` is exact up to the issues that a rollback squashed before their result, which its rule does not decide, and every mode test checks it. `cnt_miss` is compared with a 6-cycle window in mid-test reads and exactly at the end. |
 | `top_mode_random_split` | Fails its SPLIT timing check. After a rollback to a checkpoint younger than the waiting load (cycle 18732), the request comes in cycle 18739, while the testbench sees the conditions at the ports from cycle 18736 and allows two cycles. Whether the unit is late or the testbench starts the conditions too early after such a rollback is not decided. No data check fails. |
-| `top_atomic_reset_mid` | Fails after its reset in mid-traffic, when a load behind a FENCE commits while the L2 has seen 16 of the 17 device writes that the program holds before the fence. Whether the reset dropped a committed device write that the testbench still counts, or the unit lost one, is not decided. The reset rules of the interface specification empty the store buffer and have the L2 drop every transaction of the unit, so a committed device write that the L2 had not yet seen at the reset is lost by rule, and the testbench counts every device write older than the fence, across the reset. Which write is missing was not traced, so a lost write in the unit is not ruled out. |
+| `top_atomic_reset_mid` | Fails after its reset in mid-traffic, when a load behind a FENCE commits while the L2 has seen 16 of the 17 device writes that the program holds before the fence. Whether the reset dropped a committed device write that the testbench still counts, or the unit lost one, is not decided. The reset rules of the interface specification empty the store buffer and have the L2 drop every transaction of the unit, so a committed device write that the L2 had not yet seen at the reset is lost by rule, and the testbench counts every device write older than the fence, across the reset. A trace of the run shows a device store (physical address `0x1000060`, SSN `0x131`) that was dispatched but not committed at the reset and never reached the L2, which the reset rules allow. A testbench change that counted only the device writes seen before the reset left the failure as it was, so the cause is still not decided and a lost write in the unit is not ruled out. |
 | `top_way_dirty_first` | The test's expectation is wrong, not the design. With only way 0 enabled before traffic, a watched set holds at most one line, and the specification flushes only the lines of the disabled ways, so the first way disable may write back one line per set at most. The test still expects eight dirty lines less the enabled ways (5 for set `0x0c0`) and sees none, because a load of each watched set has replaced its dirty line before the write. Every data and counter check of the run passes. |
 | `top_ssbf_resize_replay_first` | The test's premise does not hold, and the design is not at fault. It expects a mode write to land during replay with eight or more store lines to drain, which the specification does not require. With the 200-to-400-cycle L2 of the test, the drain keeps up, and its 7 changes during replay find 2 to 4 store lines to drain. Every data and counter check of the run passes. `top_ssbf_resize_replay_slow` reaches the corner with lines answered after 1,500 cycles or more. |
 | SPLIT with DSC off | A load that waits on wake COMPLETE for a store of an older checkpoint is split by the rule on `ssn_older`, although it would go on once that checkpoint retires. This costs a rollback and a silent replay, never a hang. Testing the wake target instead changes the specification's rule and has not been reviewed. |
