@@ -121,7 +121,7 @@ specification.
 | Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% | 4.62% over the family (miss), 1.57% to 9.12% per program in 14,249 to 45,715 cycles, 5.74% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
 | Re-executed loads, stress program with a new operation at every PC visit | reported beside the target | 13.12% (315 of 2,401) | `make test`, `top_alias` |
 | Mode change latency | store-buffer drain time at arrival plus 64 cycles | 3 to 19 cycles against bounds of 64 to 10,284 cycles, none exceeded | `make test`, `top_mode_latency` and the other mode tests |
-| Mutants | every row killed, at most two waived | 67 of the 68 rows run killed, M065 survives (miss, a listed survivor), two rows proved equivalent with eqy and two waived, 72 rows in all | `make mutants` (668 s with `JOBS=8`) |
+| Mutants | every row killed, at most two waived | 67 of the 68 rows run killed, M065 survives (miss, a listed survivor), two rows proved equivalent with eqy and two waived, 72 rows in all | `make mutants` (507 s with `JOBS=8`, in `.ci/run`) |
 | SSBF invariant, per byte | proved | proved without a bound (k-induction, depth 1), 6-bit SSNs, 2 rows of 8 entries | `make formal` |
 | Store-buffer order | proved | bounded, no failure to depth 10, 5-bit SSNs, 4 entries | `make formal` |
 | MSHR no-loss | proved | bounded, no failure to depth 15, 8 MSHRs | `make formal` |
@@ -137,7 +137,7 @@ specification.
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
 | Setup timing at 333 MHz | no negative setup slack | +33.4 ps at 3.0 ns, no failing endpoint, from the stitched run described below | `make synth` |
 | Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 5 of the 23 leaf units pass under the unit budget (`bsk_snoop`, `bsk_l1_probe`, `bsk_l1_flush`, `bsk_atomics` at full size, `bsk_dsc` at a reduced size), 3 failed (2 ended by the out-of-memory killer, 1 out of time) and 15 were not laid out (miss, see below) | `make pnr` |
-| CI time | half an hour for lint, coverage, elab, formal and mutants | not measured on this tree (see Known issues) | `.ci/run` |
+| CI time | half an hour for lint, coverage, elab, formal and mutants | 1,927 s (miss), on a clean clone with an empty HOME on this 8-core machine | `.ci/run` |
 
 The baseline of the re-execution figures, taken before the SSBF kept byte
 masks, is in the test plan. The per-program table of both families is printed from the logs
@@ -287,4 +287,4 @@ as listed in `dv/known_issues.txt`, none of them on a data check.
 | File sizes | `bsk_mshr.v` (763 lines), `bsk_l1_ctrl.v` (705) and `bsk_l1d.v` (702, most of them ports and instance connections) are past the split size. The pinned-way register did not give a natural place to split them. |
 | Port timing | The port timing rules of the interface specification are a contract on the core and the L2. Only the LSU's side is checked, by `make synth`. |
 | `tb_bsk_l1d.sv` | slang reports names used before their declaration. Verilator builds it. |
-| CI time | A `.ci/run` on a clean clone with an empty HOME took 1,165 s on this 8-core machine (lint, `make coverage` in place of `make test`, elab, formal and mutants), but its mutant stage ran only 2 of the 68 rows because of a fault in `scripts/mutants.sh`, fixed since, and passed. `make mutants` alone then took 668 s on the final tree, so a full `.ci/run` takes about 1,770 s, past the half hour that CI aims at. The whole `.ci/run` was not repeated on the final tree. |
+| CI time | A `.ci/run` on a clean clone of this tree's RTL and tests with an empty HOME passed in 1,927 s on this 8-core machine (lint, `make coverage` with 136 tests in place of `make test`, elab, formal in 42 s, 49 s and 163 s, and mutants in 507 s), past the half hour that CI aims at. Other builds shared the machine during its first twenty minutes. The clone was taken before the last documentation, layout settings and the size guards of `rtl/bsk_defines.vh` (which keep every default) were merged, and `make lint` and `make elab` were run again on the final tree. |
