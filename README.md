@@ -5,7 +5,8 @@ core. It keeps memory order without an address CAM: store sequence numbers,
 predicted indexed store-queue forwarding, an SSN Bloom filter (SSBF) in front of
 in-order load re-verification, and decoupled store completion with silent
 deterministic replay. It is written in Verilog-2005 for one 333 MHz clock in
-ASAP7.
+ASAP7. This README describes release 1.0, whose targets met and missed are
+summed up in the release section below.
 
 ```
                 core: dispatch, issue, checkpoints, horizon, CSRs
