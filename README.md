@@ -286,6 +286,8 @@ as listed in `dv/known_issues.txt`, none of them on a data check.
 | Translation fault progress | A walk that faults fills one fault record in the DTLB, which the next faulting walk replaces. The record is no longer cleared by the start of another walk, and a split access takes its first part's fault, so a page-crossing access whose two pages both fault now finishes (`top_vm_cross_holes`). A load woken by its faulting walk still walks again if, before it issues, a whole faulting walk of another page completes, so two or three loads that fault on different pages could keep replacing each other's record if the core never issued them in time. No test has shown it. The proposed fix writes a faulting reply into the requester's LQ or SQ entry and grants the walker to the oldest waiting miss (design review F-1). |
 | Predictor training | No test checks which re-executions train the predictor. The re-execution monitor (`dv/monitor/`) is in no registered build. |
 | File sizes | `bsk_mshr.v` (763 lines), `bsk_l1_ctrl.v` (705) and `bsk_l1d.v` (702, most of them ports and instance connections) are past the split size. The pinned-way register did not give a natural place to split them. |
+| Size overrides | The size defines of `rtl/bsk_defines.vh` can be overridden for reduced builds, but not every value works. The open-load and open-store counters of `bsk_ssn_tracker` are 8 and 7 bits wide, which fits the default checkpoint limits of 128 loads and 64 stores and would overflow under larger overrides. `BSK_SB_W=1` does not elaborate (a negative replication in `bsk_sb`), and an SQ below 64 entries has a verify-address array too large for flops and too shallow for a macro. |
+| `l1d_unit` stimulus | The L1 unit test now starts at most one store-buffer drain entry per cycle, as the specification requires, but its driver can still let both lanes work on one line and release out of entry order, which the store-buffer rules also forbid. |
 | Port timing | The port timing rules of the interface specification are a contract on the core and the L2. Only the LSU's side is checked, by `make synth`. |
 | `tb_bsk_l1d.sv` | slang reports names used before their declaration. Verilator builds it. |
 | CI time | A `.ci/run` on a clean clone of this tree's RTL and tests with an empty HOME passed in 1,927 s on this 8-core machine (lint, `make coverage` with 136 tests in place of `make test`, elab, formal in 42 s, 49 s and 163 s, and mutants in 507 s), past the half hour that CI aims at. Other builds shared the machine during its first twenty minutes. The clone was taken before the last documentation, layout settings and the size guards of `rtl/bsk_defines.vh` (which keep every default) were merged, and `make lint` and `make elab` were run again on the final tree. |
