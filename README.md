@@ -5,8 +5,8 @@ core. It keeps memory order without an address CAM: store sequence numbers,
 predicted indexed store-queue forwarding, an SSN Bloom filter (SSBF) in front of
 in-order load re-verification, and decoupled store completion with silent
 deterministic replay. It is written in Verilog-2005 for one 333 MHz clock in
-ASAP7. This README describes release 1.0, whose targets met and missed are
-summed up in the release section below.
+ASAP7. The tree is not a release yet. The release status below says which
+release checks pass and which do not.
 
 ```
                 core: dispatch, issue, checkpoints, horizon, CSRs
@@ -224,40 +224,23 @@ square micrometres.
 | `bsk_ssbf` | 16 rows, SSN 10, 3 macros | 8,183 after synthesis | | | +862.5 after global routing | | | | | | fail, not finished |
 | the other 15 units | | | | | | | | | | | fail, not laid out under this budget |
 
-## Release 1.0
+## Release status
 
-Release 1.0 is the whole load-store unit of the specification in RTL: the SSN
-tracker, the indexed load and store queues, the forwarding predictor, both load
-pipes and the store pipe, the SSBF and verify pipe, decoupled store completion
-and silent replay, the 32 KiB L1 with its snoop unit, the DTLB with PMP and PMA
-checks, the atomics, and the CSR block with its sequencer and counters. Every
-feature of the interface specification has a top-level test (the feature table
-of the test plan), except an SC whose line request is answered with Error,
-which only `l1_atomic_unit` tests.
+This tree makes no release claim. A release needs `make pnr` to pass for every
+unit on the RTL that lands, the gate-level test to pass on a netlist of that
+RTL, and no known or undecided data corruption or hang. None of the three holds
+today.
 
-The release meets these targets, with the figures of the results table above:
-load-to-use of 4 cycles, 2 loads and 1 store per cycle on the throughput
-stream, 1 store per cycle on the random-address store stream, 0.5 lines per
-cycle on the clean miss stream, mode changes within their bounds, snoop answers
-within 160 cycles, every cover point and 90% of lines and branches, the SSBF
-invariant proved, both models within 5 minutes, every Spike program, lint and
-elaboration, and no negative setup slack at 3.0 ns in the stitched netlist
-(+33.4 ps).
+- `make pnr` fails. The layout table above lists the units that pass.
+- The gate-level test has not run on a netlist of this RTL. The last netlist
+  was synthesized from an older RTL, and `top_random` did not run on it.
+- The translation-fault progress risk and the undecided device-write count of
+  `top_atomic_reset_mid` are open items of the known issues below.
 
-It misses these targets, each listed below with its best figure: the
-re-execution rate (8.73% and 4.62% on the two aliasing families), the
-random-address all-hit stream (1.688 loads and 0.844 stores per cycle), the
-miss stream with dirty victims (0.097 lines per cycle), layout (5 of 23 units
-pass), the gate-level random test (reset from X passes on an earlier netlist,
-`top_random` did not run on a netlist), one surviving mutant (M065), two
-bounded proofs, and CI time. These are the second and last attempts of this
-release at layout and the gate-level test.
-
-No known issue is a data corruption. Two items are open for progress or data
-and are listed below: the translation-fault progress risk (design review F-1,
-not seen in any test) and the undecided device-write count of
-`top_atomic_reset_mid` after a reset in mid-traffic. Four registered tests fail
-as listed in `dv/known_issues.txt`, none of them on a data check.
+The RTL holds every feature of the specification, and every feature of the
+interface specification has a top-level test (the feature table of the test
+plan), except an SC whose line request is answered with Error, which only
+`l1_atomic_unit` tests. The targets met and missed are in the results table.
 
 ## Known issues
 
