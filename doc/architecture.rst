@@ -154,9 +154,10 @@ The verify pipe is built from these modules.
 ======================= =============================================================
 Module                  Contents
 ======================= =============================================================
-``bsk_verify``          instances, SSBF lookups and stamps, stamp return, commit
+``bsk_verify``          instances, stamp return, commit
 ``bsk_verify_fetch``    LQ and SQ reads ahead of the consume point, record buffers
-``bsk_verify_order``    what is consumed in each cycle
+``bsk_verify_issue``    record fields at the consume point, SSBF lookups and stamps
+``bsk_verify_order``    what is consumed in each cycle, inside ``bsk_verify_issue``
 ``bsk_verify_decide``   commit decision on the returned stamps
 ``bsk_verify_rx``       re-execution, predictor training, rollback requests
 ``bsk_verify_wait``     wait report at the commit point, SPLIT requests

@@ -14,6 +14,7 @@ rtl/bsk_load_pipe.v
 rtl/bsk_store_pipe.v
 rtl/bsk_ssbf.v
 rtl/bsk_verify_order.v
+rtl/bsk_verify_issue.v
 rtl/bsk_verify_decide.v
 rtl/bsk_verify_rx.v
 rtl/bsk_verify_fetch.v
