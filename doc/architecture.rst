@@ -710,29 +710,121 @@ DTLB and access checks
 
 The DTLB has 48 fully associative entries with three lookup ports and pseudo-LRU
 replacement. It holds 4 KiB, 2 MiB and 1 GiB pages with ASID and global bits, and
-installs an Sv48 512 GiB leaf as the 1 GiB page that contains the address. A miss
-starts one walk at a time on the walker port, and the other missing accesses
-replay on the fill. A walk that was outstanding when SFENCE.VMA flushed the DTLB
-is discarded. The LSU does not set A or D, so a clear A bit, or a clear D bit on a
-store, raises a page fault. PMP checks 16 entries per access part. PMA is the
-constant table of the interface document.
+installs an Sv48 512 GiB leaf as the 1 GiB page that contains the address. The
+LSU does not set A or D, so a clear A bit, or a clear D bit on a store, raises a
+page fault. PMP checks 16 entries per access part. PMA is the constant table of
+the interface document.
 
-A faulting walk fills no entry. Its page, ASID and fault kind go into one fault
-record instead, and a lookup that misses the entries and matches the record
-faults at once. The record is replaced by the next faulting reply and cleared by
-SFENCE.VMA and by a change of ``satp`` or of the translation regime, but not by
-the start of another walk. An access woken by its own faulting walk therefore
-still finds its fault after another access has started a walk, which RISC-V
-allows because an implementation without Svvptc may keep invalid translations
-until SFENCE.VMA.
+Each lookup carries its requester: the LQ index, ``ssn_older`` and part of a load
+part from ports 0 and 1, or the SSN and part of a store part from port 2. A part
+that misses the entries waits in the wait table, and the walker works through the
+table one walk at a time. The table keeps the answer of each walk for the part
+that asked for it until that part comes back, so you can hold a woken load in the
+core for as long as you like and it still finds its own fault or translation.
+
+Wait table
+``````````
+
+The wait table has ``BSK_DTLB_WAIT_N`` slots (8 by default) in flops.
+
+=========== ====== ==============================================================
+Field       Bits   Contents
+=========== ====== ==============================================================
+``state``   2      FREE, WAIT (walk needed), FAULT or DONE
+``page``    36     VA[47:12] of the part, sign-extended to the walk VPN
+``ssn``     20     SSN of a store, ``ssn_older`` of a load
+``load``    1      the requester is a load part (port 0 or 1)
+``lq_idx``  8      LQ index of a load, zero for a store
+``part``    1      second part of a split access
+``access``  1      the walk ended in an access fault (FAULT only)
+``entry``   6      DTLB entry that the slot pins (DONE only)
+=========== ====== ==============================================================
+
+Two lookups are the same requester when ``load``, ``ssn``, ``lq_idx`` and
+``part`` are all equal. Program order is taken from the key {``ssn``, ``load``},
+compared modulo 2^21 like an SSN. A load therefore sorts right after the store
+that its ``ssn_older`` names and before the next store. Loads with the same
+``ssn_older`` cannot be ordered from the ports and are taken in slot order.
+
+Lookup
+``````
+
+A translated, canonical lookup in S2 is answered in this order:
+
+1. An entry hits. The answer is a hit or a permission fault, as before, and a slot
+   of the same requester is freed.
+2. The page matches a slot in FAULT, of any requester. The lookup faults with that
+   slot's cause (page fault, or access fault when ``access`` is set). A FAULT slot of
+   the same requester stays.
+3. Otherwise the lookup misses and the part replays with wake TLB. The requester's
+   own slot is rewritten as WAIT with this page. A requester without a slot takes
+   a free one, ports in order 0, 1, 2. When no slot is free, the first port that
+   needs one takes the youngest slot if that slot's key is younger than its own.
+   Any other miss gets no slot and walks only once it has one.
+
+A FAULT slot of another requester answers every lookup of its page. RISC-V allows
+this because an implementation without Svvptc may keep an invalid translation
+until SFENCE.VMA. It also lets loads that share a faulting page fault without a
+second walk.
+
+Walk
+````
+
+When the walker is idle, the oldest WAIT slot is picked from the registered table
+and its page goes out on the walker port in the next cycle. A miss in S2 in cycle
+``t`` can therefore be requested in ``t + 2`` at the earliest. WAIT slots with the
+same page stay WAIT during the walk. The reply is applied to every slot in the
+cycle it arrives, including slots that a lookup writes in that cycle:
+
+- A faulting reply turns every WAIT slot with exactly the walked page into FAULT.
+- A leaf is installed into the victim entry, and every WAIT slot whose page lies
+  inside the new entry (a 2 MiB or 1 GiB leaf covers more than the walked page)
+  turns into DONE with ``entry`` pointing at it. Slots covered by the leaf are never
+  walked again, so the DTLB never holds two entries for one page.
+
+The victim is chosen among entries that no DONE slot pins, so a translation stays
+in the DTLB until its requester has hit on it. At most eight entries are pinned,
+which leaves at least 40 for replacement. ``m_wake_tlb`` still pulses in the cycle
+after every reply, and a part that was in the pipe during the pulse replays with
+wake NOW.
+
+Freeing slots
+`````````````
+
+============================================= ===================================
+Event                                         Slots freed
+============================================= ===================================
+Lookup of the requester that hits an entry    its own slot
+Rollback                                      slots of squashed loads (LQ range)
+                                              and stores (SSN range)
+SFENCE.VMA flush, ``satp`` or regime change   all, and the walk is discarded
+Reset                                         all
+============================================= ===================================
+
+A FAULT slot is not freed by the lookup that reads it. A load part can fault in
+S2 and still leave the pipe with another result (the other part of a split load
+replays, or the lookup is squashed), and its next issue must find the same fault.
+The slot is freed when the faulting access is squashed, which the fault raise at
+verification does. Lookups in S1 or S2 whose requester the rollback of the same
+cycle squashes take no slot, so a squashed access never leaves a slot behind.
+
+Progress
+````````
+
+Every access that waits for a walk ends with its own fault or translation. Take
+the oldest unfinished access in program order. When it misses, it gets a slot,
+because no slot holds an older requester. No later miss can take its slot, its
+walk is the next one started, and the answer waits until it is issued again, when
+it finishes. The next access in order then becomes the oldest. With no more than
+eight waiting parts no slot is ever taken from another requester, and every part
+is answered after at most one walk of its page.
 
 A split load takes its result from the first part when that part faults, even if
-the second part misses the DTLB. A load whose two pages both fault would
-otherwise replay forever, because the walk of each part replaces the fault
-record of the other. The store-address pipe does the same for a split store. A
-second part that misses while its first part faulted in S3 is not held for a
-walk but goes on to write the first part's fault into the SQ, and it sends no
-ownership request.
+the second part misses. The store-address pipe does the same for a split store. A
+second part that misses while its first part faulted in S3 is not held for a walk
+but goes on to write the first part's fault into the SQ, and it sends no
+ownership request. A page-crossing access whose two pages both fault has one slot
+per part, and each slot keeps its fault until the access is squashed.
 
 RAMs
 ----

@@ -537,6 +537,27 @@ translation regime (privilege, MPRV and MPP deciding between Bare and paged),
 came in any cycle from the request to the reply, the request cycle included. The
 waiting accesses then walk again.
 
+Up to eight access parts can wait for a walk. The unit requests the page of the
+oldest waiting part first, in program order as the SSNs give it: a store by its
+SSN, and a load right after the store that its ``ssn_older`` names. Parts with
+the same position (loads with one ``ssn_older``) go in the order they first
+missed, and one walk serves every waiting part of its page. A part that misses
+in cycle ``t`` of its S2 can be requested in ``t + 2`` at the earliest.
+
+The answer of a walk is kept for each part that waited for it, until that part
+is issued again, however late that is:
+
+- After a faulting reply, every issue of the load or store gives FAULT with the
+  reply's cause, until a rollback squashes it, an SFENCE.VMA flushes the DTLB, or
+  ``s_satp`` or the translation regime changes. Any other access to the same page
+  in that time faults as well.
+- After a leaf, the translation stays in the DTLB until the part has hit on it.
+
+When more than eight parts wait, a part that misses takes the place of the
+youngest waiting part if it is older, and the part that lost its place walks
+again. The oldest part is never displaced, so every access ends with its own
+fault or translation.
+
 CSR port
 --------
 
@@ -1360,8 +1381,9 @@ Load pipes, DTLB and L1
 ============ ============================================================================
 Stage        Boundary traffic
 ============ ============================================================================
-S1           DTLB request (VA, length of the part, store, atomic). Tag read of the
-             pipe's own copy by VA[11:6]. SQ forwarding read at the predicted SSN.
+S1           DTLB request (VA, length of the part, store, atomic, and the requester:
+             LQ index, ``ssn_older`` and part). Tag read of the pipe's own copy by
+             VA[11:6]. SQ forwarding read at the predicted SSN.
 S2           DTLB translation answer from the registered request: hit, miss, PA,
              page fault. Tag compare with PA[47:12] in the L1, giving hit, way, an
              MSHR match and an error record match in the same cycle.
