@@ -49,7 +49,8 @@ Atomics and ordering        ``bsk_atomics``        operations performed at the c
 L1 atomic engine            ``bsk_l1_atomic``      AMO and SC on a locked line, AMO ALU, LR
                                                    reservation and snoop hold, uncached loads
 DTLB and access checks      ``bsk_dtlb``,          48 entries, Sv39 and Sv48, PMP, PMA, walker
-                            ``bsk_pmp``,           port
+                            ``bsk_dtlb_wait``,     port, wait table of the missing parts
+                            ``bsk_pmp``,
                             ``bsk_pma``
 CSRs and counters           ``bsk_csr``,           mode and status registers, mode change
                             ``bsk_reconfig``,      sequencer, event counters
@@ -716,11 +717,13 @@ page fault. PMP checks 16 entries per access part. PMA is the constant table of
 the interface document.
 
 Each lookup carries its requester: the LQ index, ``ssn_older`` and part of a load
-part from ports 0 and 1, or the SSN and part of a store part from port 2. A part
-that misses the entries waits in the wait table, and the walker works through the
+part from ports 0 and 1, or the SSN and part of a store part from port 2, and
+whether the part is the first of a split access. A part that misses the entries
+waits in the wait table (``bsk_dtlb_wait``), and the walker works through the
 table one walk at a time. The table keeps the answer of each walk for the part
-that asked for it until that part comes back, so you can hold a woken load in the
-core for as long as you like and it still finds its own fault or translation.
+that asked for it until that part comes back, so you can hold a woken load in
+the core for as long as you like and it still finds its own fault or
+translation.
 
 Wait table
 ``````````
@@ -742,25 +745,47 @@ Field       Bits   Contents
 
 Two lookups are the same requester when ``load``, ``ssn``, ``lq_idx`` and
 ``part`` are all equal. Program order is taken from the key {``ssn``, ``load``},
-compared modulo 2^21 like an SSN. A load therefore sorts right after the store
-that its ``ssn_older`` names and before the next store. Loads with the same
-``ssn_older`` cannot be ordered from the ports and are taken in slot order.
+compared modulo 2^21 like an SSN, so a load sorts right after the store that its
+``ssn_older`` names. Loads with the same key are ordered by their LQ position
+behind ``lq_commit``, which every waiting load has not yet passed. The order is
+therefore total except between the two parts of one access, which are taken in
+slot order.
 
 Lookup
 ``````
 
 A translated, canonical lookup in S2 is answered in this order:
 
-1. An entry hits. The answer is a hit or a permission fault, as before, and a slot
-   of the same requester is freed.
+1. An entry hits. The answer is a hit or a permission fault, as before.
 2. The page matches a slot in FAULT, of any requester. The lookup faults with that
-   slot's cause (page fault, or access fault when ``access`` is set). A FAULT slot of
-   the same requester stays.
+   slot's cause (page fault, or access fault when ``access`` is set).
 3. Otherwise the lookup misses and the part replays with wake TLB. The requester's
    own slot is rewritten as WAIT with this page. A requester without a slot takes
-   a free one, ports in order 0, 1, 2. When no slot is free, the first port that
-   needs one takes the youngest slot if that slot's key is younger than its own.
-   Any other miss gets no slot and walks only once it has one.
+   a free one, ports in order 0, 1, 2. When no slot is free, the lowest port that
+   needs one takes the youngest slot if its own part is older. At most one slot
+   changes owner in a cycle, and a part that gets no slot is woken as described
+   under Wake.
+
+The lookup also decides what happens to its requester's own slot:
+
+=============================================== ================================
+Lookup of the requester                         Own slot
+=============================================== ================================
+misses                                          WAIT with this page
+hits an entry, first part of a split            kept
+hits an entry, otherwise                        freed
+faults on the slot's own page, no entry hit     kept
+any other fault                                 freed
+second part that does not miss                  also frees the first part's
+                                                DONE slot
+=============================================== ================================
+
+A FAULT slot is not freed by the lookup that reads it. A load part can fault in
+S2 and still leave the pipe with another result (the other part of a split load
+replays, or the lookup is squashed), and its next issue must find the same fault.
+The first part of a split keeps its DONE slot, and so its pinned entry, until the
+second part has a translation in the same issue. Otherwise each part's walk could
+evict the other part's entry while the core holds the access.
 
 A FAULT slot of another requester answers every lookup of its page. RISC-V allows
 this because an implementation without Svvptc may keep an invalid translation
@@ -777,16 +802,31 @@ same page stay WAIT during the walk. The reply is applied to every slot in the
 cycle it arrives, including slots that a lookup writes in that cycle:
 
 - A faulting reply turns every WAIT slot with exactly the walked page into FAULT.
-- A leaf is installed into the victim entry, and every WAIT slot whose page lies
-  inside the new entry (a 2 MiB or 1 GiB leaf covers more than the walked page)
-  turns into DONE with ``entry`` pointing at it. Slots covered by the leaf are never
-  walked again, so the DTLB never holds two entries for one page.
+- A leaf is installed into the victim entry, and every WAIT or FAULT slot whose
+  page lies inside the new entry (a 2 MiB or 1 GiB leaf covers more than the
+  walked page) turns into DONE with ``entry`` pointing at it. Slots covered by the
+  leaf are never walked again.
 
 The victim is chosen among entries that no DONE slot pins, so a translation stays
 in the DTLB until its requester has hit on it. At most eight entries are pinned,
-which leaves at least 40 for replacement. ``m_wake_tlb`` still pulses in the cycle
-after every reply, and a part that was in the pipe during the pulse replays with
-wake NOW.
+which leaves at least 40 for replacement.
+
+In the reply cycle every entry that the new leaf overlaps, and that can hit under
+the same ASID, is invalidated. An overlap needs a page table that was changed
+without SFENCE.VMA, but two hits would merge two frames into one PA. The field
+compares against the walked page use registers only, and the reply size picks
+among them.
+
+Wake
+````
+
+``m_wake_tlb`` pulses in the cycle after every reply, and a part that was in the
+pipe during the pulse replays with wake NOW. A part that missed without a slot
+has no walk of its own, and neither has a part whose WAIT slot was cleared by a
+flush or a context change. For these the table sets a starved flag. While the
+flag is set and the walker is idle with no WAIT slot left, the unit sends an
+extra pulse, at most every other cycle. Such a part then looks up again and
+either takes a slot or finds every slot held by an older part.
 
 Freeing slots
 `````````````
@@ -794,30 +834,31 @@ Freeing slots
 ============================================= ===================================
 Event                                         Slots freed
 ============================================= ===================================
-Lookup of the requester that hits an entry    its own slot
+Lookup of the requester                       as in the table above
 Rollback                                      slots of squashed loads (LQ range)
                                               and stores (SSN range)
 SFENCE.VMA flush, ``satp`` or regime change   all, and the walk is discarded
 Reset                                         all
 ============================================= ===================================
 
-A FAULT slot is not freed by the lookup that reads it. A load part can fault in
-S2 and still leave the pipe with another result (the other part of a split load
-replays, or the lookup is squashed), and its next issue must find the same fault.
-The slot is freed when the faulting access is squashed, which the fault raise at
-verification does. Lookups in S1 or S2 whose requester the rollback of the same
-cycle squashes take no slot, so a squashed access never leaves a slot behind.
+A FAULT slot is freed when the faulting access is squashed, which the fault raise
+at verification does. Lookups in S1 or S2 whose requester the rollback of the
+same cycle squashes take no slot, so a squashed access never leaves a slot
+behind. A slot that a part takes in the cycle of a rollback or a free stays
+taken.
 
 Progress
 ````````
 
 Every access that waits for a walk ends with its own fault or translation. Take
-the oldest unfinished access in program order. When it misses, it gets a slot,
-because no slot holds an older requester. No later miss can take its slot, its
-walk is the next one started, and the answer waits until it is issued again, when
-it finishes. The next access in order then becomes the oldest. With no more than
-eight waiting parts no slot is ever taken from another requester, and every part
-is answered after at most one walk of its page.
+the oldest unfinished access in program order. When it misses, it gets a slot
+within two lookups, because no slot holds an older requester and the order is
+total. No later miss can take its slot, its walk is the next one started, and the
+answer waits until it is issued again, when it finishes. For a split access the
+first part's translation stays pinned while the second part walks, so both parts
+translate in one issue. The next access in order then becomes the oldest. With
+no more than eight waiting parts no slot is ever taken from another requester,
+and every part is answered after at most one walk of its page.
 
 A split load takes its result from the first part when that part faults, even if
 the second part misses. The store-address pipe does the same for a split store. A

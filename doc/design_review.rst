@@ -506,13 +506,12 @@ against ``bsk_dtlb.v``, ``bsk_load_pipe_out.v`` and ``bsk_store_pipe.v``.
        faulting walk finds the other page in the record and walks again, and
        two or three such loads can keep replacing each other's record.
      - Fault
-     - Not fixed. The record now survives walk starts, so a load loses its
-       fault only if a whole faulting walk of another page completes between
-       its wake and its next issue. The proposed fix writes a faulting reply
-       straight into the requester's LQ or SQ entry, tagged at the walk
-       request, and grants the walker to the oldest waiting miss. Listed in the
-       README known issues.
-     - none
+     - Fixed by the wait table (see the review of the DTLB wait table below).
+       Each waiting part keeps its own walk answer until it is issued again,
+       and the walker serves the oldest waiting part first.
+     - ``dtlb_unit`` (late faults of three and six parts, late split faults,
+       more waiting parts than slots), ``top_vm_faults``,
+       ``top_vm_cross_holes``
    * - F-2
      - The record could fault an access that the PTE allows (a load after a
        store's D-clear fault, or after a privilege, SUM or MXR change).
@@ -552,6 +551,86 @@ against ``bsk_dtlb.v``, ``bsk_load_pipe_out.v`` and ``bsk_store_pipe.v``.
        reply wins over the reply.
      - ``dtlb_unit`` (S5), ``top_sfence_stale``, ``top_vm_sv39_stale``
 
+
+Review of the DTLB wait table
+-----------------------------
+
+The single fault record was replaced by a wait table that keeps each walk answer
+for the part that asked for it and starts walks oldest first. The change was
+written into the DTLB section of the architecture document and the walker rules
+of the interface specification, and reviewed before its RTL by a reviewer who
+had only the requirements and that plan. Each answer was checked against
+``bsk_dtlb.v`` and ``bsk_dtlb_wait.v``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - TF-1
+     - A part that missed without a slot waited for a pulse of ``m_wake_tlb``
+       that only a walk reply gave, and none might come. Nine loads with one
+       ``ssn_older`` tied, so the oldest could not take the slot of a younger
+       one, and every slot stayed FAULT until verification passed that oldest
+       load.
+     - Hang
+     - Loads with one ``ssn_older`` are ordered by LQ position behind
+       ``lq_commit``, so the order is total. A part that misses without a slot,
+       or whose WAIT slot a flush or context change cleared, sets a starved
+       flag, and the unit sends an extra pulse once the walker is idle with no
+       WAIT slot. A slot taken in the cycle of a free or rollback stays taken.
+     - ``dtlb_unit`` (more waiting parts than slots, late faults across a
+       flush, a ``satp`` change and a reset)
+   * - TF-2
+     - A split access whose two pages both translate freed the first part's
+       pin when the first part hit, so each part's walk could evict the other
+       part's entry while the core held the access, and the access never had
+       both translations in one issue.
+     - Hang
+     - The pipes mark the first part of a split on the lookup. Its DONE slot
+       stays until the second part of the same requester looks up without a
+       miss, which frees both.
+     - ``dtlb_unit`` (translation pinned for a waiting part, random traffic
+       with split parts), ``top_vm_cross_holes``
+   * - TF-3
+     - A reset during a walk left the walker's reply to come after reset,
+       where it would be taken as the answer to a new walk.
+     - Data corruption
+     - The interface specification now states that the walker sees the unit's
+       reset and gives no reply after it to a walk requested before it. The
+       testbench walker already drops its walk in reset.
+     - ``dtlb_unit`` (late faults across a reset), ``top_reset_mid`` not run
+       for this change
+   * - TF-4
+     - A page table changed without SFENCE.VMA can give a superpage leaf that
+       overlaps an entry, and two hitting entries merge two frames into one PA.
+     - Data corruption
+     - In the reply cycle every entry that the new leaf overlaps and that can
+       hit under the same ASID is invalidated. The claim that the DTLB never
+       holds two entries for one page was dropped from the plan.
+     - ``dtlb_unit`` (new ASID keeps the old one's entry, random traffic); no
+       test rewrites a page table without SFENCE.VMA
+   * - TF-5
+     - The interface said that the older of two ports takes the youngest slot
+       and that equal keys walk in miss order, while the plan let only the
+       lowest port displace and walked equal keys in slot order.
+     - Minor
+     - The interface now states the lowest-port rule. With the LQ position the
+       order is total except between the two parts of one access.
+     - ``dtlb_unit`` (walk order checked in every late-fault case)
+   * - TF-6
+     - An entry hit comes before a FAULT slot, so a superpage leaf installed
+       later over a faulted page ends the fault, which the interface did not
+       allow.
+     - Minor
+     - The interface now says so, and the install turns every FAULT slot that
+       the new leaf covers into DONE.
+     - ``dtlb_unit`` (random traffic); no test rewrites a page table without
+       SFENCE.VMA
 
 Review of the pinned-way register
 ---------------------------------

@@ -278,7 +278,7 @@ Signal                     Dir    Width      Meaning
 ``m_wake_st_ssn``          out    2 x SSN    store whose address and data are present
 ``m_wake_fill_valid``      out    1          MSHR fill broadcast valid
 ``m_wake_fill_mshr``       out    5          MSHR that was filled or answered
-``m_wake_tlb``             out    1          DTLB was filled or the walk ended
+``m_wake_tlb``             out    1          a walk ended, or a missed part may retry
 ``m_wake_mshr_free``       out    1          level, an MSHR can be allocated
 ========================== ====== ========== =========================================
 
@@ -538,25 +538,34 @@ came in any cycle from the request to the reply, the request cycle included. The
 waiting accesses then walk again.
 
 Up to eight access parts can wait for a walk. The unit requests the page of the
-oldest waiting part first, in program order as the SSNs give it: a store by its
-SSN, and a load right after the store that its ``ssn_older`` names. Parts with
-the same position (loads with one ``ssn_older``) go in the order they first
-missed, and one walk serves every waiting part of its page. A part that misses
-in cycle ``t`` of its S2 can be requested in ``t + 2`` at the earliest.
+oldest waiting part first, in program order: a store by its SSN, a load right
+after the store that its ``ssn_older`` names, and loads with the same
+``ssn_older`` by LQ position. One walk serves every waiting part of its page. A
+part that misses in cycle ``t`` of its S2 can be requested in ``t + 2`` at the
+earliest.
 
-The answer of a walk is kept for each part that waited for it, until that part
-is issued again, however late that is:
+The answer of a walk is kept for each part that waited for it until that part is
+issued again, however late that is:
 
 - After a faulting reply, every issue of the load or store gives FAULT with the
-  reply's cause, until a rollback squashes it, an SFENCE.VMA flushes the DTLB, or
+  reply's cause until a rollback squashes it, an SFENCE.VMA flushes the DTLB, or
   ``s_satp`` or the translation regime changes. Any other access to the same page
-  in that time faults as well.
+  in that time faults as well. A leaf installed later by the walk of another page
+  that covers the page (a superpage leaf written without SFENCE.VMA) ends the
+  fault, and the access then translates.
 - After a leaf, the translation stays in the DTLB until the part has hit on it.
+  The first part of a split access keeps its translation until the second part
+  has one in the same issue.
 
 When more than eight parts wait, a part that misses takes the place of the
-youngest waiting part if it is older, and the part that lost its place walks
-again. The oldest part is never displaced, so every access ends with its own
-fault or translation.
+youngest waiting part if it is older. At most one part does so in a cycle, the
+lowest port first, and the part that lost its place walks again. A part that
+missed without a place is woken by the next ``m_wake_tlb`` pulse, which the unit
+sends for it once no walk is left. The oldest part is never displaced, so every
+access ends with its own fault or translation.
+
+The walker sees the unit's reset. A walk requested before reset gets no reply
+after reset.
 
 CSR port
 --------
