@@ -150,6 +150,9 @@
 `define BSK_DTLB_N 48
 `endif
 `define BSK_DTLB_W 6
+`ifndef BSK_DTLB_WAIT_N
+`define BSK_DTLB_WAIT_N 8
+`endif
 `ifndef BSK_PMP_N
 `define BSK_PMP_N 16
 `endif

@@ -12,6 +12,11 @@ module bsk_dtlb (
     input  wire [                    2:0] s_lk_store,
     input  wire [                    2:0] s_lk_atomic,
     input  wire [3*`BSK_ACCESS_LEN_W-1:0] s_lk_len,
+    input  wire [       3*`BSK_SSN_W-1:0] s_lk_ssn,
+    input  wire [    2*`BSK_LQ_IDX_W-1:0] s_lk_lq_idx,
+    input  wire [                    2:0] s_lk_part2,
+    input  wire [                    2:0] s_lk_first,
+    input  wire [      `BSK_LQ_IDX_W-1:0] lq_commit_idx,
     output wire [                    2:0] s_lk_hit,
     output wire [                    2:0] s_lk_miss,
     output wire [        3*`BSK_PA_W-1:0] s_lk_pa,
@@ -30,6 +35,13 @@ module bsk_dtlb (
     input wire [  `BSK_VA_W-1:0] s_sf_va,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`BSK_ASID_W-1:0] s_sf_asid,
+
+    // Rollback
+    input wire                     rb_valid,
+    input wire [`BSK_LQ_PTR_W-1:0] rb_lq_ptr,
+    input wire [`BSK_LQ_PTR_W-1:0] rb_old_lq_ptr,
+    input wire [   `BSK_SSN_W-1:0] rb_ssn,
+    input wire [   `BSK_SSN_W-1:0] rb_old_ssn,
 
     // Translation state
     input wire [                           1:0] priv,
@@ -121,12 +133,6 @@ module bsk_dtlb (
   reg [N-1:0] perm_d_reg;
   reg [N-1:0] beyond_reg;
 
-  // Fault record of the last walk
-  reg record_valid_reg;
-  reg record_access_reg;
-  reg [TAG-1:0] record_vpn_reg;
-  reg [ASID-1:0] record_asid_reg;
-
   // Walk state
   reg [1:0] walk_state_reg;
   reg walk_stale_reg;
@@ -207,7 +213,8 @@ module bsk_dtlb (
   reg [VA-1:0] va;
   reg bare_fault;
   reg noncanonical;
-  reg record_hit;
+  wire [PORTS-1:0] wait_fault;
+  wire [PORTS-1:0] wait_fault_access;
   reg perm_fault;
   reg [TAG-1:0] page_ppn;
   always @(*) begin : lookup_resolve
@@ -250,9 +257,6 @@ module bsk_dtlb (
         noncanonical = translate &&
             va[VA-1:`BSK_SV48_SIGN] != {(VA - `BSK_SV48_SIGN) {va[`BSK_SV48_SIGN]}};
       end
-      record_hit = record_valid_reg && record_vpn_reg == va[PA-1:OFFSET] &&
-          record_asid_reg == satp_asid;
-
       // Check the leaf permissions
       perm_fault = !sel_a || (s2_store_reg[port] ? !(sel_w && sel_d) : !(sel_r || (sel_x && mxr)));
       if (sel_u) perm_fault = perm_fault || eff_priv == `BSK_PRIV_S && !sum;
@@ -268,11 +272,11 @@ module bsk_dtlb (
 
       // Pick one answer
       lk_fault[port] = s2_valid_reg[port] && (bare_fault || noncanonical ||
-          (translate && (lk_any_hit[port] ? perm_fault : record_hit)));
+          (translate && (lk_any_hit[port] ? perm_fault : wait_fault[port])));
       lk_miss[port] = s2_valid_reg[port] && translate && !noncanonical && !lk_any_hit[port] &&
-          !record_hit;
+          !wait_fault[port];
       lk_hit[port] = s2_valid_reg[port] && !lk_fault[port] && !lk_miss[port];
-      if (bare_fault || (!noncanonical && !lk_any_hit[port] && record_access_reg)) begin
+      if (bare_fault || (!noncanonical && !lk_any_hit[port] && wait_fault_access[port])) begin
         lk_cause[port*CW+:CW] = s2_store_reg[port] ? `BSK_CAUSE_ST_ACCESS : `BSK_CAUSE_LD_ACCESS;
       end else begin
         lk_cause[port*CW+:CW] = s2_store_reg[port] ? `BSK_CAUSE_ST_PAGE : `BSK_CAUSE_LD_PAGE;
@@ -376,21 +380,6 @@ module bsk_dtlb (
     end
   endgenerate
 
-  // Start a walk for the lowest missing port
-  reg walk_start;
-  reg [`BSK_VPN_W-1:0] start_vpn;
-  always @(*) begin : walk_pick
-    integer port;
-    walk_start = 1'b0;
-    start_vpn  = {`BSK_VPN_W{1'b0}};
-    for (port = PORTS - 1; port >= 0; port = port - 1) begin
-      if (lk_miss[port]) begin
-        walk_start = walk_state_reg == WALK_IDLE;
-        start_vpn  = s2_va_reg[port][VA-1:OFFSET];
-      end
-    end
-  end
-
   // Decode the walk reply
   wire [`BSK_PPN_W-1:0] reply_ppn = s_walkr_pte[`BSK_PTE_PPN];
   wire reply_v = s_walkr_pte[`BSK_PTE_V];
@@ -440,11 +429,15 @@ module bsk_dtlb (
   wire reply_install = reply_take && !reply_page_fault && !reply_access_fault;
   wire reply_record = reply_take && (reply_page_fault || reply_access_fault);
 
-  // Choose a free entry, else the first one not recently used
+  // Choose a free entry, else the first one not recently used nor pinned
   // The choice is registered a cycle ahead to keep the 48-entry search off
   // the install path. Walk replies are at least three cycles apart, so the
   // registered choice never misses an install.
-  wire [N-1:0] victim_candidates = valid_reg == {N{1'b1}} ? ~mru_reg : ~valid_reg;
+  // At most eight entries are pinned, so some entry is always left.
+  wire [N-1:0] pinned;
+  wire [N-1:0] unpinned_stale = ~mru_reg & ~pinned;
+  wire [N-1:0] victim_candidates = valid_reg != {N{1'b1}} ? ~valid_reg :
+      unpinned_stale != {N{1'b0}} ? unpinned_stale : ~pinned;
   wire [N-1:0] victim_lowest = victim_candidates & (~victim_candidates + 1'b1);
   reg [N-1:0] victim_reg;
   always @(posedge clk) begin
@@ -473,6 +466,27 @@ module bsk_dtlb (
     end
   end
 
+  // Find entries that the installed leaf overlaps
+  // A page table changed without SFENCE.VMA can give a leaf that overlaps an
+  // entry, and two hits would merge two frames, so the overlapped entries go.
+  // The field compares use only registers, and the reply picks among them.
+  reg [N-1:0] walk_same_1g;
+  reg [N-1:0] walk_same_2m;
+  reg [N-1:0] walk_same_4k;
+  reg [N-1:0] overlap_hit;
+  always @(*) begin : overlap_match
+    integer entry;
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      walk_same_1g[entry] = vpn_reg[entry][TAG-1:2*LEVEL] == walk_vpn_reg[TAG-1:2*LEVEL];
+      walk_same_2m[entry] = vpn_reg[entry][2*LEVEL-1:LEVEL] == walk_vpn_reg[2*LEVEL-1:LEVEL];
+      walk_same_4k[entry] = vpn_reg[entry][LEVEL-1:0] == walk_vpn_reg[LEVEL-1:0];
+      overlap_hit[entry] = reply_install && walk_same_1g[entry] &&
+          (global_reg[entry] || asid_reg[entry] == walk_asid_reg || s_walkr_pte[`BSK_PTE_G]) &&
+          (reply_size == PAGE_1G || size_reg[entry] == PAGE_1G || walk_same_2m[entry]) &&
+          (reply_size != PAGE_4K || size_reg[entry] != PAGE_4K || walk_same_4k[entry]);
+    end
+  end
+
   // Mark used entries, keeping at least one entry unmarked
   reg [N-1:0] used;
   reg [N-1:0] mru_set;
@@ -494,8 +508,9 @@ module bsk_dtlb (
       valid_reg <= {N{1'b0}};
       mru_reg   <= {N{1'b0}};
     end else begin
-      valid_reg <= (valid_reg | (reply_install ? victim_reg : {N{1'b0}})) & ~flush_hit;
-      mru_reg   <= mru_next & ~flush_hit;
+      valid_reg <= ((valid_reg & ~overlap_hit) | (reply_install ? victim_reg : {N{1'b0}})) &
+          ~flush_hit;
+      mru_reg <= mru_next & ~flush_hit;
     end
   end
 
@@ -519,27 +534,54 @@ module bsk_dtlb (
     end
   end
 
-  // Record a faulting walk
-  // The record lives until the next faulting reply or a context change, not
-  // only until the next walk, so that an access woken by its faulting walk
-  // still finds the fault after another access has started a walk.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      record_valid_reg <= 1'b0;
-    end else if (walk_discard) begin
-      record_valid_reg <= 1'b0;
-    end else if (reply_record) begin
-      record_valid_reg <= 1'b1;
+  // Keep each walk answer for its requester
+  wire walk_start;
+  wire wake_starved;
+  wire [TAG-1:0] start_page;
+  reg [PORTS*TAG-1:0] s2_page;
+  reg [PORTS-1:0] s2_entry_hit;
+  always @(*) begin : wait_lookup
+    integer port;
+    for (port = 0; port < PORTS; port = port + 1) begin
+      s2_page[port*TAG+:TAG] = s2_va_reg[port][PA-1:OFFSET];
+      s2_entry_hit[port] = s2_valid_reg[port] && translate && lk_any_hit[port];
     end
   end
 
-  always @(posedge clk) begin
-    if (reply_record) begin
-      record_access_reg <= reply_access_fault;
-      record_vpn_reg <= walk_vpn_reg[TAG-1:0];
-      record_asid_reg <= walk_asid_reg;
-    end
-  end
+  bsk_dtlb_wait u_wait (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s1_valid       (s_lk_valid),
+      .s1_ssn         (s_lk_ssn),
+      .s1_lq_idx      (s_lk_lq_idx),
+      .s1_part2       (s_lk_part2),
+      .s1_first       (s_lk_first),
+      .lq_commit_idx  (lq_commit_idx),
+      .s2_valid       (s2_valid_reg),
+      .s2_page        (s2_page),
+      .s2_entry_hit   (s2_entry_hit),
+      .s2_miss        (lk_miss),
+      .s2_fault_hit   (wait_fault),
+      .s2_fault_access(wait_fault_access),
+      .walk_idle      (walk_state_reg == WALK_IDLE),
+      .walk_start     (walk_start),
+      .walk_page      (start_page),
+      .reply_page     (walk_vpn_reg[TAG-1:0]),
+      .reply_size     (reply_size),
+      .reply_fault    (reply_record),
+      .reply_access   (reply_access_fault),
+      .reply_install  (reply_install),
+      .victim         (victim_reg),
+      .pinned         (pinned),
+      .wake_now       (wake_reg),
+      .wake_starved   (wake_starved),
+      .discard        (walk_discard),
+      .rb_valid       (rb_valid),
+      .rb_lq_ptr      (rb_lq_ptr),
+      .rb_old_lq_ptr  (rb_old_lq_ptr),
+      .rb_ssn         (rb_ssn),
+      .rb_old_ssn     (rb_old_ssn)
+  );
 
   // Run one walk at a time
   always @(posedge clk) begin
@@ -548,11 +590,11 @@ module bsk_dtlb (
       walk_stale_reg <= 1'b0;
       wake_reg <= 1'b0;
     end else begin
-      wake_reg <= s_walkr_valid && walk_state_reg == WALK_WAIT;
+      wake_reg <= (s_walkr_valid && walk_state_reg == WALK_WAIT) || wake_starved;
       case (walk_state_reg)
         WALK_IDLE: begin
           if (walk_start) walk_state_reg <= WALK_REQ;
-          walk_stale_reg <= walk_discard && walk_start;
+          walk_stale_reg <= 1'b0;
         end
         WALK_REQ: begin
           if (m_walk_ready) walk_state_reg <= WALK_WAIT;
@@ -569,7 +611,7 @@ module bsk_dtlb (
 
   always @(posedge clk) begin
     if (walk_start) begin
-      walk_vpn_reg  <= start_vpn;
+      walk_vpn_reg  <= {{(`BSK_VPN_W - TAG) {start_page[TAG-1]}}, start_page};
       walk_asid_reg <= satp_asid;
     end
   end

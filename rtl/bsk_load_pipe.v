@@ -68,6 +68,10 @@ module bsk_load_pipe #(
     output wire                         m_tlb_store,
     output wire                         m_tlb_atomic,
     output wire [`BSK_ACCESS_LEN_W-1:0] m_tlb_len,
+    output wire [       `BSK_SSN_W-1:0] m_tlb_ssn,
+    output wire [    `BSK_LQ_IDX_W-1:0] m_tlb_lq_idx,
+    output wire                         m_tlb_part2,
+    output wire                         m_tlb_first,
     // A lookup that neither misses nor faults is a hit, so the hit flag is redundant here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                         m_tlb_hit,
@@ -275,6 +279,10 @@ module bsk_load_pipe #(
       .m_tlb_store(m_tlb_store),
       .m_tlb_atomic(m_tlb_atomic),
       .m_tlb_len(m_tlb_len),
+      .m_tlb_ssn(m_tlb_ssn),
+      .m_tlb_lq_idx(m_tlb_lq_idx),
+      .m_tlb_part2(m_tlb_part2),
+      .m_tlb_first(m_tlb_first),
       .m_l1_s1_valid(m_l1_s1_valid),
       .m_l1_s1_set(m_l1_s1_set),
       .m_fw_rd_en(m_fw_rd_en),

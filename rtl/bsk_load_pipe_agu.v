@@ -50,6 +50,10 @@ module bsk_load_pipe_agu (
     output wire                         m_tlb_store,
     output wire                         m_tlb_atomic,
     output wire [`BSK_ACCESS_LEN_W-1:0] m_tlb_len,
+    output wire [       `BSK_SSN_W-1:0] m_tlb_ssn,
+    output wire [    `BSK_LQ_IDX_W-1:0] m_tlb_lq_idx,
+    output wire                         m_tlb_part2,
+    output wire                         m_tlb_first,
 
     // Tag copy and SQ slot reads
     output wire                     m_l1_s1_valid,
@@ -242,6 +246,10 @@ module bsk_load_pipe_agu (
   assign m_tlb_store  = s1_is_sc_amo;
   assign m_tlb_atomic = s1_is_atomic;
   assign m_tlb_len    = s1_len;
+  assign m_tlb_ssn    = s1_ssn_older;
+  assign m_tlb_lq_idx = s1_lq_idx;
+  assign m_tlb_part2  = second_valid_reg;
+  assign m_tlb_first  = s1_split_first;
 
   // Read the tag copy
   wire s1_l1_read = s1_rx | (s1_is_load & ~s1_result);

@@ -39,6 +39,7 @@ rtl/bsk_mshr.v
 rtl/bsk_wbb.v
 rtl/bsk_snoop.v
 rtl/bsk_dtlb.v
+rtl/bsk_dtlb_wait.v
 rtl/bsk_pmp.v
 rtl/bsk_pma.v
 rtl/bsk_l1_flush.v

@@ -383,6 +383,10 @@ module bsk_lsu (
   wire [                  2:0] lk_store;
   wire [                  2:0] lk_atomic;
   wire [          3*LEN_W-1:0] lk_len;
+  wire [            3*SSN-1:0] lk_ssn;
+  wire [            2*LQI-1:0] lk_lq_idx;
+  wire [                  2:0] lk_part2;
+  wire [                  2:0] lk_first;
   wire [                  2:0] lk_hit;
   wire [                  2:0] lk_miss;
   wire [      3*`BSK_PA_W-1:0] lk_pa;
@@ -801,6 +805,10 @@ module bsk_lsu (
           .m_tlb_store        (lk_store[pipe]),
           .m_tlb_atomic       (lk_atomic[pipe]),
           .m_tlb_len          (lk_len[pipe*LEN_W+:LEN_W]),
+          .m_tlb_ssn          (lk_ssn[pipe*SSN+:SSN]),
+          .m_tlb_lq_idx       (lk_lq_idx[pipe*LQI+:LQI]),
+          .m_tlb_part2        (lk_part2[pipe]),
+          .m_tlb_first        (lk_first[pipe]),
           .m_tlb_hit          (lk_hit[pipe]),
           .m_tlb_miss         (lk_miss[pipe]),
           .m_tlb_pa           (lk_pa[pipe*PA+:PA]),
@@ -887,6 +895,9 @@ module bsk_lsu (
       .m_tlb_store      (lk_store[2]),
       .m_tlb_atomic     (lk_atomic[2]),
       .m_tlb_len        (lk_len[2*LEN_W+:LEN_W]),
+      .m_tlb_ssn        (lk_ssn[2*SSN+:SSN]),
+      .m_tlb_part2      (lk_part2[2]),
+      .m_tlb_first      (lk_first[2]),
       .m_tlb_hit        (lk_hit[2]),
       .m_tlb_miss       (lk_miss[2]),
       .m_tlb_pa         (lk_pa[2*PA+:PA]),
@@ -1333,6 +1344,11 @@ module bsk_lsu (
       .s_lk_store    (lk_store),
       .s_lk_atomic   (lk_atomic),
       .s_lk_len      (lk_len),
+      .s_lk_ssn      (lk_ssn),
+      .s_lk_lq_idx   (lk_lq_idx),
+      .s_lk_part2    (lk_part2),
+      .s_lk_first    (lk_first),
+      .lq_commit_idx (lq_commit[LQI-1:0]),
       .s_lk_hit      (lk_hit),
       .s_lk_miss     (lk_miss),
       .s_lk_pa       (lk_pa),
@@ -1346,6 +1362,11 @@ module bsk_lsu (
       .s_sf_use_asid (sf_use_asid),
       .s_sf_va       (sf_va),
       .s_sf_asid     (sf_asid),
+      .rb_valid      (rb_valid),
+      .rb_lq_ptr     (rb_lq_ptr),
+      .rb_old_lq_ptr (rb_old_lq_ptr),
+      .rb_ssn        (rb_ssn),
+      .rb_old_ssn    (rb_old_ssn),
       .priv          (s_priv),
       .satp          (s_satp),
       .mprv          (s_mprv),

@@ -26,6 +26,9 @@ module bsk_store_pipe (
     output wire                         m_tlb_store,
     output wire                         m_tlb_atomic,
     output wire [`BSK_ACCESS_LEN_W-1:0] m_tlb_len,
+    output wire [       `BSK_SSN_W-1:0] m_tlb_ssn,
+    output wire                         m_tlb_part2,
+    output wire                         m_tlb_first,
     // A lookup that neither misses nor faults is a hit, so the hit flag is redundant here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                         m_tlb_hit,
@@ -218,6 +221,9 @@ module bsk_store_pipe (
   assign m_tlb_store   = 1'b1;
   assign m_tlb_atomic  = 1'b0;
   assign m_tlb_len     = s1_len;
+  assign m_tlb_ssn     = s1_ssn;
+  assign m_tlb_part2   = second_valid_reg;
+  assign m_tlb_first   = s1_split_first;
   assign m_pf_s1_valid = s1_valid;
   assign m_pf_s1_set   = s1_va[`BSK_ADDR_SET];
 

@@ -18,7 +18,10 @@ module bsk_dtlb_sva (
     input logic [`BSK_ASID_W-1:0] m_walk_asid,
     input logic                   s_walkr_valid,
     input logic                   m_wake_tlb,
-    input logic [            1:0] walk_state_reg
+    input logic [            1:0] walk_state_reg,
+    input logic                   reply_install,
+    input logic [`BSK_DTLB_N-1:0] victim_reg,
+    input logic [`BSK_DTLB_N-1:0] pinned
 );
 
   // One answer per lookup in S2, and check answers only after a translation
@@ -49,6 +52,10 @@ module bsk_dtlb_sva (
   assert property (@(posedge clk) disable iff (!rst_n) s_walkr_valid |=> m_wake_tlb);
   a_wake_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) m_wake_tlb |=> !m_wake_tlb);
+
+  // A pinned translation is never replaced
+  a_pin_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) reply_install |-> !(|(victim_reg & pinned)));
 
 endmodule
 

@@ -1,0 +1,37 @@
+// DTLB wait table checker
+
+`include "bsk_defines.vh"
+
+module bsk_dtlb_wait_sva (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic [`BSK_DTLB_WAIT_N-1:0] slot_wait,
+    input logic [`BSK_DTLB_WAIT_N-1:0] slot_busy,
+    input logic [`BSK_DTLB_WAIT_N-1:0] oldest_wait,
+    input logic [`BSK_DTLB_WAIT_N-1:0] youngest,
+    input logic [`BSK_DTLB_WAIT_N-1:0] claimed,
+    input logic                        walk_start,
+    input logic                        discard
+);
+
+  // One oldest waiting slot and one youngest busy slot
+  a_one_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) (|slot_wait) |-> $onehot(oldest_wait));
+  a_oldest_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) (oldest_wait & ~slot_wait) == '0);
+  a_one_youngest :
+  assert property (@(posedge clk) disable iff (!rst_n) (|slot_busy) |-> $onehot(youngest));
+
+  // A walk starts only for a waiting slot, and never in a discard cycle
+  a_start_has_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_start |-> (|slot_wait) && !discard);
+
+  // A taken slot is waiting or answered in the next cycle
+  a_claim_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (|claimed) && !discard |=> (($past(
+      claimed
+  ) & ~slot_busy) == '0));
+
+endmodule
+
+bind bsk_dtlb_wait bsk_dtlb_wait_sva u_sva (.*);
