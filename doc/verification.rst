@@ -1467,6 +1467,13 @@ PMP at region edges, PMA                ``top_vm_faults``, ``top_vm_pma_gap``   
 misaligned device store                 ``top_vm_pma_gap``                          traps with cause 6
 DTLB with more pages than entries       ``top_vm_many_pages``,                      extra pages drawn
                                         ``top_vm_many_pages_sv48``
+walk answers kept for parts issued      ``dtlb_unit`` (late faults of 3 and 6        walks in program order, one
+again late, oldest walk first           parts, late split faults)                   round of reissues, no new walk
+more waiting parts than wait slots      ``dtlb_unit`` (12 parts)                    oldest part faults first
+waiting parts across a flush, a         ``dtlb_unit``                               each part faults within two
+``satp`` change, a reset, a rollback                                                rounds, ``a_claim_busy``
+translation pinned for a waiting part   ``dtlb_unit``                               ``a_pin_kept``, hit after 63
+                                                                                    other installs
 FENCE and device stores, fence o,r      ``top_fence``                               held loads, device writes
 all MSHRs busy                          ``top_mshr_full``                           ``c_ldr_wake_mshr``
 device store and load with all MSHRs    ``top_mshr_full_device``                    ``c_mshr_full_uncached``

@@ -11,6 +11,7 @@ module tb_bsk_dtlb;
   localparam logic [63:0] BULK_VA = 64'h0000_0030_0000_0000;
   localparam int CW = `BSK_CAUSE_W;
   localparam logic [63:0] GIB = 64'h4000_0000;
+  localparam logic [63:0] HOLE_VA = 64'h0000_0020_0000_0000;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -22,6 +23,16 @@ module tb_bsk_dtlb;
   logic [PORTS-1:0] lk_store;
   logic [PORTS-1:0] lk_atomic;
   logic [3:0] lk_len[PORTS];
+  logic [`BSK_SSN_W-1:0] lk_ssn[PORTS];
+  logic [`BSK_LQ_IDX_W-1:0] lk_lq_idx[2];
+  logic [PORTS-1:0] lk_part2;
+  logic [PORTS-1:0] lk_first;
+  logic [`BSK_LQ_IDX_W-1:0] lq_commit;
+  logic rb_valid;
+  logic [`BSK_LQ_PTR_W-1:0] rb_lq_ptr;
+  logic [`BSK_LQ_PTR_W-1:0] rb_old_lq_ptr;
+  logic [`BSK_SSN_W-1:0] rb_ssn;
+  logic [`BSK_SSN_W-1:0] rb_old_ssn;
   logic [PORTS-1:0] lk_hit;
   logic [PORTS-1:0] lk_miss;
   logic [PORTS*48-1:0] lk_pa;
@@ -55,12 +66,16 @@ module tb_bsk_dtlb;
 
   logic [PORTS*64-1:0] lk_va_flat;
   logic [PORTS*4-1:0] lk_len_flat;
+  logic [PORTS*`BSK_SSN_W-1:0] lk_ssn_flat;
+  logic [2*`BSK_LQ_IDX_W-1:0] lk_lq_idx_flat;
   logic [16*8-1:0] pmpcfg_flat;
   logic [16*54-1:0] pmpaddr_flat;
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       lk_va_flat[p*64+:64] = lk_va[p];
-      lk_len_flat[p*4+:4]  = lk_len[p];
+      lk_len_flat[p*4+:4] = lk_len[p];
+      lk_ssn_flat[p*`BSK_SSN_W+:`BSK_SSN_W] = lk_ssn[p];
+      if (p < 2) lk_lq_idx_flat[p*`BSK_LQ_IDX_W+:`BSK_LQ_IDX_W] = lk_lq_idx[p];
     end
     for (int i = 0; i < 16; i++) begin
       pmpcfg_flat[i*8+:8] = pmpcfg[i];
@@ -76,6 +91,11 @@ module tb_bsk_dtlb;
       .s_lk_store    (lk_store),
       .s_lk_atomic   (lk_atomic),
       .s_lk_len      (lk_len_flat),
+      .s_lk_ssn      (lk_ssn_flat),
+      .s_lk_lq_idx   (lk_lq_idx_flat),
+      .s_lk_part2    (lk_part2),
+      .s_lk_first    (lk_first),
+      .lq_commit_idx (lq_commit),
       .s_lk_hit      (lk_hit),
       .s_lk_miss     (lk_miss),
       .s_lk_pa       (lk_pa),
@@ -89,6 +109,11 @@ module tb_bsk_dtlb;
       .s_sf_use_asid (sf_use_asid),
       .s_sf_va       (sf_va),
       .s_sf_asid     (sf_asid),
+      .rb_valid      (rb_valid),
+      .rb_lq_ptr     (rb_lq_ptr),
+      .rb_old_lq_ptr (rb_old_lq_ptr),
+      .rb_ssn        (rb_ssn),
+      .rb_old_ssn    (rb_old_ssn),
       .priv          (priv),
       .satp          (satp),
       .mprv          (mprv),
@@ -257,6 +282,8 @@ module tb_bsk_dtlb;
   int walks;
   int wakes;
   bit walk_hold;
+  bit walk_gate;
+  logic [51:0] walk_log[$];
   always @(posedge clk) begin
     walkr_valid <= 1'b0;
     if (!rst_n) begin
@@ -268,6 +295,7 @@ module tb_bsk_dtlb;
           $fatal(1, "walk ASID %h, satp ASID %h", walk_asid, satp[59:44]);
         walk_busy  <= 1'b1;
         walk_vpn_q <= walk_vpn;
+        walk_log.push_back(walk_vpn);
         walk_delay <= $urandom_range(8);
         walks++;
       end else if (walk_busy && !walk_hold) begin
@@ -287,7 +315,7 @@ module tb_bsk_dtlb;
     end
   end
 
-  always @(posedge clk) walk_ready <= $urandom_range(3) != 0;
+  always @(posedge clk) walk_ready <= !walk_gate && $urandom_range(3) != 0;
 
   // Expected answers follow each lookup down the pipe
   logic [PORTS-1:0] s2_valid;
@@ -408,10 +436,15 @@ module tb_bsk_dtlb;
         lk_atomic[p] = $urandom_range(7) == 0;
         offset = int'(lk_va[p][2:0]);
         lk_len[p] = 4'($urandom_range(8 - offset, 1));
+        lk_ssn[p] = `BSK_SSN_W'($urandom_range(4000, 16));
+        if (p < 2) lk_lq_idx[p] = `BSK_LQ_IDX_W'($urandom);
+        lk_part2[p] = $urandom_range(3) == 0;
+        lk_first[p] = !lk_part2[p] && $urandom_range(3) == 0;
       end
     end
     @(posedge clk);
     #1 lk_valid = '0;
+    rollback_all();
 
     // Translation state may change only with no walk outstanding
     repeat (3) @(posedge clk);
@@ -459,6 +492,10 @@ module tb_bsk_dtlb;
       lk_store[0] = store;
       lk_atomic[0] = 1'b0;
       lk_len[0] = 4'd1;
+      lk_ssn[0] = '0;
+      lk_lq_idx[0] = '0;
+      lk_part2[0] = 1'b0;
+      lk_first[0] = 1'b0;
       @(posedge clk);
       #1 lk_valid = '0;
       tries++;
@@ -492,6 +529,199 @@ module tb_bsk_dtlb;
     sf_asid = asid;
     @(posedge clk);
     #1 sf_valid = 1'b0;
+  endtask
+
+
+  // Squash everything that waits
+  task automatic rollback_all();
+    @(posedge clk);
+    #1;
+    rb_valid = 1'b1;
+    rb_lq_ptr = '0;
+    rb_old_lq_ptr = `BSK_LQ_PTR_W'(`BSK_LQ_N);
+    rb_ssn = '0;
+    rb_old_ssn = '1;
+    @(posedge clk);
+    #1 rb_valid = 1'b0;
+  endtask
+
+  // Squash the loads of one LQ range
+  task automatic rollback_loads(int first, int count);
+    @(posedge clk);
+    #1;
+    rb_valid = 1'b1;
+    rb_lq_ptr = `BSK_LQ_PTR_W'(first);
+    rb_old_lq_ptr = `BSK_LQ_PTR_W'(first + count);
+    rb_ssn = '0;
+    rb_old_ssn = '0;
+    @(posedge clk);
+    #1 rb_valid = 1'b0;
+  endtask
+
+  // One access part of the late-issue cases, with its requester
+  typedef struct {
+    int port;
+    logic [63:0] va;
+    int ssn;
+    int lq_idx;
+    bit part2;
+    bit first;
+  } access_t;
+
+  function automatic int access_key(access_t a);
+    return a.ssn * 2 + int'(a.port < 2);
+  endfunction
+
+  // Squash one part's requester
+  task automatic rollback_part(access_t a);
+    @(posedge clk);
+    #1;
+    rb_valid = 1'b1;
+    rb_lq_ptr = `BSK_LQ_PTR_W'(a.lq_idx);
+    rb_old_lq_ptr = `BSK_LQ_PTR_W'(a.port < 2 ? a.lq_idx + 1 : a.lq_idx);
+    rb_ssn = `BSK_SSN_W'(a.ssn);
+    rb_old_ssn = `BSK_SSN_W'(a.port < 2 ? a.ssn : a.ssn + 1);
+    @(posedge clk);
+    #1 rb_valid = 1'b0;
+  endtask
+
+  // Look one part up, answer 0 hit, 1 miss or 2 fault
+  task automatic look(access_t a, bit squash, output int answer, output logic [3:0] cause);
+    @(posedge clk);
+    #1;
+    lk_valid = '0;
+    lk_valid[a.port] = 1'b1;
+    lk_va[a.port] = a.va;
+    lk_store[a.port] = a.port == 2;
+    lk_atomic[a.port] = 1'b0;
+    lk_len[a.port] = 4'd1;
+    lk_ssn[a.port] = `BSK_SSN_W'(a.ssn);
+    if (a.port < 2) lk_lq_idx[a.port] = `BSK_LQ_IDX_W'(a.lq_idx);
+    lk_part2[a.port] = a.part2;
+    lk_first[a.port] = a.first;
+    if (squash) begin
+      rb_valid = 1'b1;
+      rb_lq_ptr = `BSK_LQ_PTR_W'(a.lq_idx);
+      rb_old_lq_ptr = `BSK_LQ_PTR_W'(a.lq_idx + 1);
+      rb_ssn = `BSK_SSN_W'(a.ssn);
+      rb_old_ssn = `BSK_SSN_W'(a.ssn + 1);
+    end
+    @(posedge clk);
+    #1 lk_valid = '0;
+    rb_valid = 1'b0;
+    answer = lk_hit[a.port] ? 0 : lk_miss[a.port] ? 1 : 2;
+    cause = lk_cause[a.port*CW+:CW];
+  endtask
+
+  // Wait until the walker has been idle for a while
+  task automatic walks_settle();
+    int quiet;
+    quiet = 0;
+    while (quiet < 8) begin
+      @(posedge clk);
+      if (walk_valid || walk_busy || walkr_valid) quiet = 0;
+      else quiet++;
+    end
+  endtask
+
+  // Fault parts on distinct unmapped pages with shuffled program order
+  function automatic void build_holes(ref access_t parts[$], input int count, input int base);
+    int keys[$];
+    parts.delete();
+    for (int i = 0; i < count; i++) keys.push_back(100 + 8 * i);
+    keys.shuffle();
+    for (int i = 0; i < count; i++) begin
+      access_t a;
+      a.port = i % 3;
+      a.va = HOLE_VA + 64'(base + i) * 4096 + 64'h40;
+      a.ssn = keys[i];
+      a.lq_idx = 2 * (base + i) + a.port % 2;
+      a.part2 = 1'b0;
+      a.first = 1'b0;
+      parts.push_back(a);
+    end
+  endfunction
+
+  // Miss every part with the walker stopped, then check the walk order
+  task automatic miss_all(access_t parts[$], string what);
+    int answer;
+    logic [3:0] cause;
+    access_t rest[$];
+    walk_log.delete();
+    walk_gate = 1'b1;
+    foreach (parts[i]) begin
+      look(parts[i], 1'b0, answer, cause);
+      if (answer != 1) $fatal(1, "%s: part %0d answered %0d, not a miss", what, i, answer);
+    end
+    walk_gate = 1'b0;
+    walks_settle();
+    if (walk_log.size() != parts.size()) begin
+      $fatal(1, "%s: %0d walks for %0d parts", what, walk_log.size(), parts.size());
+    end
+
+    // The first walk went out at once, the rest oldest first
+    rest = parts[1:$];
+    rest.sort(a) with (access_key(a));
+    if (walk_log[0] != parts[0].va[63:12]) $fatal(1, "%s: first walk %h", what, walk_log[0]);
+    foreach (rest[i]) begin
+      if (walk_log[i+1] != rest[i].va[63:12]) begin
+        $fatal(1, "%s: walk %0d is %h, oldest waiting is %h", what, i + 1, walk_log[i+1],
+               rest[i].va[63:12]);
+      end
+    end
+    $display("  %0d walks in program order", walk_log.size());
+  endtask
+
+  // Issue every part again late and count the rounds until all have faulted
+  task automatic reissue_until_fault(access_t parts[$], int max_rounds, bit squash_faulted,
+                                     string what);
+    int answer;
+    logic [3:0] cause;
+    int rounds;
+    bit done[$];
+    int left;
+    foreach (parts[i]) done.push_back(1'b0);
+    left   = parts.size();
+    rounds = 0;
+    while (left > 0) begin
+      int order[$];
+      rounds++;
+      if (rounds > max_rounds) $fatal(1, "%s: %0d parts still waiting", what, left);
+      repeat (50) @(posedge clk);
+      foreach (parts[i]) order.push_back(i);
+      order.shuffle();
+      foreach (order[k]) begin
+        int i;
+        i = order[k];
+        if (done[i]) continue;
+        look(parts[i], 1'b0, answer, cause);
+        if (answer == 0) $fatal(1, "%s: part %0d hit an unmapped page", what, i);
+        if (answer == 2) begin
+          if (cause != (parts[i].port == 2 ? `BSK_CAUSE_ST_PAGE : `BSK_CAUSE_LD_PAGE)) begin
+            $fatal(1, "%s: part %0d cause %0d", what, i, cause);
+          end
+          done[i] = 1'b1;
+          left--;
+          if (squash_faulted) rollback_part(parts[i]);
+        end
+      end
+      walks_settle();
+    end
+    $display("  %s: %0d parts faulted in %0d rounds", what, parts.size(), rounds);
+  endtask
+
+  // Every part misses, waits for the others' faulting walks, then faults on its first return
+  task automatic late_faults(int count, int base);
+    access_t parts[$];
+    int walks_before;
+    string what;
+    what = $sformatf("late faults x%0d", count);
+    build_holes(parts, count, base);
+    miss_all(parts, what);
+    walks_before = walks;
+    reissue_until_fault(parts, 1, 1'b0, what);
+    if (walks != walks_before) $fatal(1, "%s: %0d walks again", what, walks - walks_before);
+    rollback_all();
   endtask
 
   // Build the page table
@@ -591,9 +821,20 @@ module tb_bsk_dtlb;
     sf_va = '0;
     sf_asid = '0;
     walk_hold = 1'b0;
+    walk_gate = 1'b0;
+    rb_valid = 1'b0;
+    rb_lq_ptr = '0;
+    rb_old_lq_ptr = '0;
+    rb_ssn = '0;
+    rb_old_ssn = '0;
+    lk_part2 = '0;
+    lk_first = '0;
+    lq_commit = '0;
     for (int p = 0; p < PORTS; p++) begin
       lk_va[p]  = '0;
       lk_len[p] = 4'd1;
+      lk_ssn[p] = '0;
+      if (p < 2) lk_lq_idx[p] = '0;
     end
     lk_store  = '0;
     lk_atomic = '0;
@@ -622,7 +863,7 @@ module tb_bsk_dtlb;
       $display("  hits %0d misses %0d faults %0d check faults %0d uncached %0d walks %0d", hits,
                misses, faults, chk_faults, uncached_hits, walks);
     end
-    if (wakes != walks) $fatal(1, "%0d walks but %0d wakes", walks, wakes);
+    if (wakes < walks) $fatal(1, "%0d walks but %0d wakes", walks, wakes);
 
     // PMP range edges, untranslated
     $display("directed: PMP edges");
@@ -812,6 +1053,160 @@ module tb_bsk_dtlb;
                walks - walks_before);
       end
       $display("  stale reply discarded, one new walk");
+    end
+
+    // Faults on distinct pages kept for requesters that come back late
+    $display("directed: late faults");
+    set_state(`BSK_PRIV_S, 1'b0, 2'd0, 1'b1, 1'b0, 4'd8, 16'h0007);
+    pmp_open();
+    flush(1'b0, 1'b0, '0, '0);
+    rollback_all();
+    walks_settle();
+    late_faults(3, 0);
+    late_faults(6, 8);
+
+    // Split load with both pages faulting, between two other faulting loads
+    $display("directed: late split faults");
+    begin
+      access_t parts[$];
+      build_holes(parts, 3, 20);
+      parts[0].va = HOLE_VA + 64'(30) * 4096 + 64'hFFC;
+      parts[0].port = 0;
+      parts[0].lq_idx = 60;
+      parts[0].first = 1'b1;
+      parts[1] = parts[0];
+      parts[1].first = 1'b0;
+      parts[1].va = HOLE_VA + 64'(31) * 4096;
+      parts[1].part2 = 1'b1;
+      parts[1].ssn = parts[0].ssn;
+      miss_all(parts, "late split");
+      reissue_until_fault(parts, 1, 1'b0, "late split");
+      rollback_all();
+    end
+
+    // More waiting parts than slots, each squashed once its fault is raised
+    $display("directed: more waiting parts than slots");
+    begin
+      access_t parts[$];
+      access_t oldest;
+      int answer;
+      logic [3:0] cause;
+      build_holes(parts, `BSK_DTLB_WAIT_N + 4, 32);
+      walk_gate = 1'b1;
+      foreach (parts[i]) look(parts[i], 1'b0, answer, cause);
+      walk_gate = 1'b0;
+      walks_settle();
+      oldest = parts[0];
+      foreach (parts[i]) if (access_key(parts[i]) < access_key(oldest)) oldest = parts[i];
+      repeat (50) @(posedge clk);
+      look(oldest, 1'b0, answer, cause);
+      if (answer != 2) $fatal(1, "overflow: oldest part answered %0d", answer);
+      reissue_until_fault(parts, 4, 1'b1, "overflow");
+      rollback_all();
+    end
+
+    // Flush, satp change and reset while parts wait
+    $display("directed: late faults across a flush, a satp change and a reset");
+    begin
+      access_t parts[$];
+      int answer;
+      logic [3:0] cause;
+      build_holes(parts, 3, 48);
+      walk_gate = 1'b1;
+      foreach (parts[i]) look(parts[i], 1'b0, answer, cause);
+      flush(1'b0, 1'b0, '0, '0);
+      walk_gate = 1'b0;
+      walks_settle();
+      reissue_until_fault(parts, 2, 1'b0, "after flush");
+      rollback_all();
+
+      walk_hold = 1'b1;
+      foreach (parts[i]) look(parts[i], 1'b0, answer, cause);
+      while (!walk_busy) @(posedge clk);
+      #1 satp[59:44] = 16'h0008;
+      walk_hold = 1'b0;
+      walks_settle();
+      reissue_until_fault(parts, 2, 1'b0, "after satp change");
+      rollback_all();
+
+      walk_gate = 1'b1;
+      foreach (parts[i]) look(parts[i], 1'b0, answer, cause);
+      @(posedge clk);
+      #2 rst_n = 1'b0;
+      repeat (3) @(posedge clk);
+      #1 rst_n = 1'b1;
+      walk_gate = 1'b0;
+      walks_settle();
+      reissue_until_fault(parts, 2, 1'b0, "after reset");
+      rollback_all();
+    end
+
+    // A rollback frees the slots of squashed parts only
+    $display("directed: rollback of waiting parts");
+    begin
+      access_t parts[$];
+      access_t late;
+      int answer;
+      logic [3:0] cause;
+      int walks_before;
+      build_holes(parts, 2, 52);
+      parts[0].port   = 0;
+      parts[0].lq_idx = 100;
+      parts[1].port   = 0;
+      parts[1].lq_idx = 102;
+      foreach (parts[i]) look(parts[i], 1'b0, answer, cause);
+      walks_settle();
+      rollback_loads(102, 1);
+      walks_before = walks;
+      look(parts[0], 1'b0, answer, cause);
+      if (answer != 2) $fatal(1, "rollback: kept part answered %0d", answer);
+      look(parts[1], 1'b0, answer, cause);
+      if (answer != 1) $fatal(1, "rollback: squashed part answered %0d", answer);
+      walks_settle();
+      look(parts[1], 1'b0, answer, cause);
+      if (answer != 2 || walks != walks_before + 1) begin
+        $fatal(1, "rollback: part answered %0d after %0d walks", answer, walks - walks_before);
+      end
+
+      // A lookup squashed in its S1 cycle takes no slot
+      late = parts[0];
+      late.va = HOLE_VA + 64'(54) * 4096;
+      late.lq_idx = 104;
+      walks_before = walks;
+      look(late, 1'b1, answer, cause);
+      walks_settle();
+      if (walks != walks_before) $fatal(1, "rollback: squashed lookup walked");
+      rollback_all();
+      $display("  squashed parts walk again, kept parts keep their fault");
+    end
+
+    // A translation stays for its waiting part across more installs than entries
+    $display("directed: translation pinned for a waiting part");
+    begin
+      access_t held;
+      int answer;
+      logic [3:0] cause;
+      int walks_before;
+      held.port = 1;
+      held.va = BULK_VA + 64'h18;
+      held.ssn = 50;
+      held.lq_idx = 7;
+      held.part2 = 1'b0;
+      held.first = 1'b0;
+      flush(1'b0, 1'b0, '0, '0);
+      look(held, 1'b0, answer, cause);
+      if (answer != 1) $fatal(1, "pin: first lookup answered %0d", answer);
+      walks_settle();
+      for (int i = 1; i < BULK_PAGES; i++) begin
+        expect_hit(BULK_VA + 64'(i) * 4096, 48'h8800_0000 + 48'(i) * 4096, 2, "pin fill");
+      end
+      walks_before = walks;
+      look(held, 1'b0, answer, cause);
+      if (answer != 0 || lk_pa[95:48] != 48'h8800_0018 || walks != walks_before) begin
+        $fatal(1, "pin: held part answered %0d pa %h", answer, lk_pa[95:48]);
+      end
+      rollback_all();
+      $display("  held part hit after %0d other installs", BULK_PAGES - 1);
     end
 
     // Reset in mid-traffic, then a lookup in the first cycle after it
