@@ -603,8 +603,7 @@ had only the requirements and that plan. Each answer was checked against
      - The interface specification now states that the walker sees the unit's
        reset and gives no reply after it to a walk requested before it. The
        testbench walker already drops its walk in reset.
-     - ``dtlb_unit`` (late faults across a reset), ``top_reset_mid`` not run
-       for this change
+     - ``dtlb_unit`` (late faults across a reset), ``top_reset_mid``
    * - TF-4
      - A page table changed without SFENCE.VMA can give a superpage leaf that
        overlaps an entry, and two hitting entries merge two frames into one PA.
