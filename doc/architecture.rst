@@ -762,9 +762,9 @@ A translated, canonical lookup in S2 is answered in this order:
 3. Otherwise the lookup misses and the part replays with wake TLB. The requester's
    own slot is rewritten as WAIT with this page. A requester without a slot takes
    a free one, ports in order 0, 1, 2. When no slot is free, the lowest port that
-   needs one takes the youngest slot if its own part is older. At most one slot
-   changes owner in a cycle, and a part that gets no slot is woken as described
-   under Wake.
+   needs one takes the youngest slot if its own part is older. At most one part
+   takes another part's slot in a cycle, and a part that gets no slot is woken as
+   described under Wake.
 
 The lookup also decides what happens to its requester's own slot:
 
