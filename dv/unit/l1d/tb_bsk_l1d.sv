@@ -786,6 +786,8 @@ module tb_bsk_l1d;
   logic [7:0] lane_mask[2];
   int lane_start[2];
   bit lane_fast[2];
+  longint lane_entry[2];
+  longint next_entry;
   bit stores_enabled;
   int store_percent;
   int count_entries;
@@ -798,6 +800,12 @@ module tb_bsk_l1d;
     lane_mask[l] = ($urandom_range(99) < 50) ? 8'hFF : 8'($urandom_range(1, 254));
   endtask
 
+  // Release in entry order
+  // The younger lane may release beside the older one in the same cycle.
+  function automatic bit lane_oldest(int l);
+    return lane_phase[1-l] == LANE_IDLE || lane_entry[1-l] > lane_entry[l] || dr_release[1-l];
+  endfunction
+
   task automatic drive_lanes();
     for (int l = 0; l < 2; l++) begin
       dr_req_valid[l] = lane_phase[l] == LANE_REQ;
@@ -806,7 +814,10 @@ module tb_bsk_l1d;
       dr_wr_bank[l*3+:3] = lane_bank[l];
       dr_wr_data[l*64+:64] = lane_data[l];
       dr_wr_mask[l*8+:8] = lane_mask[l];
-      dr_release[l] = lane_phase[l] == LANE_RELEASE;
+      dr_release[l] = 0;
+    end
+    for (int k = 0; k < 2; k++) begin
+      for (int l = 0; l < 2; l++) dr_release[l] = lane_phase[l] == LANE_RELEASE && lane_oldest(l);
     end
   endtask
 
@@ -821,8 +832,14 @@ module tb_bsk_l1d;
 
   task automatic drive_early_release();
     for (int l = 0; l < 2; l++) begin
-      if (lane_fast[l] && dr_wr_valid[l] && dr_wr_ready[l] && lane_words_left[l] == 1)
+      if (lane_fast[l] && dr_wr_valid[l] && dr_wr_ready[l] && lane_words_left[l] == 1 &&
+          lane_oldest(l))
         dr_release[l] = 1;
+    end
+
+    // Let a waiting younger lane go with the older one
+    for (int l = 0; l < 2; l++) begin
+      if (lane_phase[l] == LANE_RELEASE && lane_oldest(l)) dr_release[l] = 1;
     end
   endtask
 
@@ -842,6 +859,7 @@ module tb_bsk_l1d;
   task automatic sample_lanes();
     bit wanted[2];
     int chosen;
+    logic [LW-1:0] line;
 
     // Draw new entries and start at most one of them per cycle
     for (int l = 0; l < 2; l++)
@@ -852,11 +870,16 @@ module tb_bsk_l1d;
     for (int l = 0; l < 2; l++) begin
       case (lane_phase[l])
         LANE_IDLE: begin
-          if (wanted[l] && l == chosen) begin
-            lane_line[l] = pick_line(3);
+          if (wanted[l] && l == chosen) line = pick_line(3);
+
+          // Skip the cycle when the other lane holds the drawn line
+          if (wanted[l] && l == chosen &&
+              !(lane_phase[1-l] != LANE_IDLE && lane_line[1-l] == line)) begin
+            lane_line[l] = line;
             lane_words_left[l] = $urandom_range(1, 4);
             lane_start[l] = cycle;
             lane_fast[l] = $urandom_range(99) < 50;
+            lane_entry[l] = next_entry++;
             new_word(l);
             lane_phase[l] = LANE_REQ;
           end
@@ -900,8 +923,10 @@ module tb_bsk_l1d;
           end
         end
         default: begin
-          count_entries++;
-          lane_phase[l] = LANE_IDLE;
+          if (dr_release[l]) begin
+            count_entries++;
+            lane_phase[l] = LANE_IDLE;
+          end
         end
       endcase
     end
@@ -1212,6 +1237,7 @@ module tb_bsk_l1d;
     lane_line[1] = pool[2];
     lane_words_left[1] = 1;
     lane_start[1] = cycle;
+    lane_entry[1] = next_entry++;
     new_word(1);
     lane_phase[1] = LANE_REQ;
     release_reset = 1;
