@@ -132,7 +132,6 @@ module bsk_l1_fill (
   reg w_valid_reg;
   reg w_line_op_reg;
   reg w_dirty_reg;
-  reg w_drop_reg;
   reg w_shared_reg;
   reg [IW-1:0] w_id_reg;
   reg [LW-1:0] w_line_reg;
@@ -181,7 +180,9 @@ module bsk_l1_fill (
 
   // Pass the fill down the pipeline
   // A fill that a snoop has dropped, and an upgrade, go through without bank
-  // or tag writes and end at the install stage like any other.
+  // or tag writes and end at the install stage like any other. A drop mark
+  // seen in the victim pass clears the line operation there, so later stages
+  // check only the marks that arrive in their own cycle.
   wire v_line_op = victim_ok && !mark_drop;
   wire w_mark_drop = snoop_mark_valid && snoop_mark_drop && (snoop_mark_id == w_id_reg);
   wire w_mark_shared = snoop_mark_valid && !snoop_mark_drop && (snoop_mark_id == w_id_reg);
@@ -216,13 +217,12 @@ module bsk_l1_fill (
     w_way_reg <= victim_way;
     w_line_op_reg <= v_line_op;
     w_dirty_reg <= victim_evict_dirty;
-    w_drop_reg <= mark_drop;
     w_shared_reg <= mark_shared;
     i_id_reg <= w_id_reg;
     i_set_reg <= w_line_reg[SW-1:0];
     i_grant_reg <= w_grant_reg;
     i_way_reg <= w_way_reg;
-    i_line_op_reg <= w_line_op_reg && !w_drop_reg && !w_mark_drop;
+    i_line_op_reg <= w_line_op_reg && !w_mark_drop;
     i_dirty_reg <= w_line_op_reg && w_dirty_reg;
     i_shared_reg <= w_shared_reg || w_mark_shared;
     if (v_valid_reg) begin

@@ -1360,6 +1360,76 @@ module tb_bsk_l1d;
              set);
   endtask
 
+  // Watch fills that take a snoop's drop mark in their victim pass
+  // Such a fill must write neither the tag in the next cycle nor the line
+  // state in the install stage.
+  int count_pass_drops;
+  bit pass_drop_d1;
+  bit pass_drop_d2;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pass_drop_d1 <= 0;
+      pass_drop_d2 <= 0;
+    end else begin
+      pass_drop_d1 <= dut.u_ctrl.u_fill.v_valid_reg && dut.u_ctrl.mark_drop;
+      pass_drop_d2 <= pass_drop_d1;
+      if (dut.u_ctrl.u_fill.v_valid_reg && dut.u_ctrl.mark_drop) count_pass_drops <= count_pass_drops + 1;
+      if (pass_drop_d1 && dut.u_ctrl.tag_wr_en)
+        $fatal(1, "tag written for a fill dropped in its victim pass");
+      if (pass_drop_d2 && dut.u_ctrl.u_fill.inst_valid)
+        $fatal(1, "line installed for a fill dropped in its victim pass");
+    end
+  end
+
+  // Invalidate a fill while it waits for a victim, so that its retry takes the drop mark
+  // Every way of the set is made dirty, and the writeback channel is held so
+  // that four evictions fill the writeback buffer. The next fill with a dirty
+  // victim is deferred, a snoop invalidates its line, and its next victim pass
+  // must end it without writes.
+  task automatic victim_pass_drop_check(string name, logic [SW-1:0] set);
+    int start;
+    int drops_before;
+    logic [LW-1:0] target;
+
+    // Dirty every way of the set
+    hot_lines.delete();
+    for (int k = 0; k < 8; k++) hot_lines.push_back({36'h500 + 36'(k), set});
+    load_percent = 30;
+    store_percent = 80;
+    loads_enabled = 1;
+    stores_enabled = 1;
+    run_phase({name, " dirty set"}, 1500);
+    quiesce({name, " dirty set"});
+
+    // Hold the writeback channel and miss on new lines of the set
+    drops_before = count_pass_drops;
+    cwb_ready_percent = 0;
+    hot_lines.delete();
+    for (int k = 0; k < 6; k++) hot_lines.push_back({36'h600 + 36'(k), set});
+    load_percent = 20;
+    loads_enabled = 1;
+    start = cycle;
+    while (count_pass_drops == drops_before) begin
+      if (!snoop_issued && dut.u_ctrl.victim_retry) begin
+        target = dut.u_ctrl.c2_line_reg;
+        l2_start_snoop(target, 0);
+        if (snoop_issued)
+          $display("[%0d] %s: fill of %h deferred, invalidating it", cycle, name, target);
+      end
+      run_cycle();
+      if (cycle - start > 5000) $fatal(1, "%s: no fill took a drop mark in its victim pass", name);
+    end
+    $display("[%0d] %s: fill took the drop mark in its victim pass and wrote nothing", cycle, name);
+
+    // Release the channel and check the memory image
+    cwb_ready_percent = 80;
+    quiesce(name);
+    hot_lines.delete();
+    load_percent = stress ? 90 : 60;
+    store_percent = stress ? 60 : 20;
+    flush_check(name);
+  endtask
+
   // Stop new traffic and let everything in flight finish
   task automatic quiesce(string name);
     int start;
@@ -1502,6 +1572,9 @@ module tb_bsk_l1d;
 
     // Ownership hint to a Shared line
     hint_check("hint", 6'd50);
+
+    // Drop mark in the victim pass
+    victim_pass_drop_check("victim pass drop", 6'd44);
 
     if (count_loads < 1000 || count_words < 500 || count_writebacks < 10 || count_snoop_data < 10 ||
         count_upgrades < 1 || count_grant_errors < 1 || count_load_faults < 1 || count_uncached < 1 ||
