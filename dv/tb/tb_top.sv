@@ -629,6 +629,8 @@ module tb_top;
   longint window_std_waits;
   longint window_disp_waits;
   longint window_writebacks;
+  longint window_wbb_busy;
+  longint window_reexec;
   always @(posedge clk) begin
     if (measuring && rst_n) begin
       window_sta_waits <= window_sta_waits + longint'(core_if.s_sta_valid && !core_if.s_sta_ready);
@@ -642,6 +644,8 @@ module tb_top;
       bank_conflicts <= bank_conflicts +
           longint'($countones(dut.u_l1d.s_lp_s3_rd_valid & ~dut.u_l1d.s_lp_s3_grant));
       window_misses <= window_misses + longint'(dut.u_l1d.l1_miss_count);
+      window_wbb_busy <= window_wbb_busy + longint'($countones(dut.u_l1d.u_wbb.wbb_pending));
+      window_reexec <= window_reexec + longint'(dut.u_csr.u_counters.ev_reexec);
 `endif
     end
   end
@@ -663,9 +667,22 @@ module tb_top;
           $display("MEASURE: target 1 store per cycle: %s", verdict(stores_rate >= 0.95));
         end
         "miss_stream", "miss_stream_dirty": begin
-          $display("MEASURE: %s lines_per_cycle %0.3f", knobs.name, loads_rate);
+          if (knobs.name == "miss_stream") begin
+            $display("MEASURE: %s lines_per_cycle %0.3f", knobs.name, loads_rate);
+          end else begin
+            // Bound the dirty stream by the response channel and the buffer
+            // Each line takes two Data beats and a WritebackAck on the response
+            // channel, and holds a buffer entry for the mean holding time.
+            real holding = window_writebacks == 0 ? 0.0 :
+                real'(window_wbb_busy) / real'(window_writebacks);
+            real buffer_bound = holding == 0.0 ? 0.0 : real'(`BSK_WBB_N) / holding;
+            $display("MEASURE: %s lines_per_cycle %0.3f, bounds: response channel %0.3f, writeback buffer %0.3f (%0d entries held %0.1f cycles)",
+                     knobs.name, loads_rate, 1.0 / 3.0, buffer_bound, `BSK_WBB_N, holding);
+          end
           $display("MEASURE: target 1 line per 2 response beats: %s", verdict(loads_rate >= 0.475));
           $display("MEASURE: Writebacks in the window %0d", window_writebacks);
+          $display("MEASURE: loads re-executed in the window %0d of %0d committed", window_reexec,
+                   end_loads - start_loads);
         end
         "stream_table": begin
           $display("MEASURE: throughput_table loads_per_cycle %0.3f stores_per_cycle %0.3f",
