@@ -19,8 +19,8 @@ module bsk_mshr (
     input  wire [2*`BSK_LINE_W-1:0] miss_line,
     input  wire [              1:0] miss_unique,
     input  wire [              1:0] miss_block,
-    output reg  [              1:0] miss_ack,
-    output reg  [2*`BSK_MSHR_W-1:0] miss_id,
+    output wire [              1:0] miss_ack,
+    output wire [2*`BSK_MSHR_W-1:0] miss_id,
     output wire [              1:0] line_alloc,
 
     // Store probe ownership hint
@@ -126,8 +126,6 @@ module bsk_mshr (
   localparam LW = `BSK_LINE_W;
   localparam SW = `BSK_L1_SET_W;
   localparam WAYS = `BSK_L1_WAYS;
-  // Lookup port of the store probe
-  localparam LOOK_PROBE = 2;
 
   // Request kinds
   localparam KIND_READ = 2'd0;
@@ -249,37 +247,76 @@ module bsk_mshr (
   assign mark_drop   = mark_drop_reg[mark_rd_id];
   assign mark_shared = mark_shared_reg[mark_rd_id];
 
-  // Find free entries
-  // An entry is free once its wake is out. Free entries without an error
-  // record are taken first, so that a record lives as long as possible.
-  wire [ N-1:0] free = ~(busy_reg | wake_reg);
-  wire [ N-1:0] clean_free = free & ~err_reg;
-  wire [ N-1:0] pool = (|clean_free) ? clean_free : free;
-  reg  [IW-1:0] slot_a;
-  reg  [IW-1:0] slot_b;
-  always @* begin : p_slots
-    integer i;
-    slot_a = {IW{1'b0}};
-    slot_b = {IW{1'b0}};
-    for (i = N - 1; i >= 0; i = i - 1) begin
-      if (pool[i]) begin
-        slot_a = i[IW-1:0];
-      end
-    end
-    for (i = 0; i < N; i = i + 1) begin
-      if (pool[i]) begin
-        slot_b = i[IW-1:0];
-      end
-    end
-  end
-  wire slot_a_ok = |pool;
-  wire slot_b_ok = slot_a_ok && (slot_b != slot_a);
-
-  // Apply the mode cap
-  wire [IW:0] cap = ((mode_mshr_cap == {(IW + 1) {1'b0}}) || (mode_mshr_cap > N[IW:0])) ?
-      N[IW:0] : mode_mshr_cap;
-  wire budget_one = occupied_count_reg < cap;
-  wire budget_two = (occupied_count_reg + 1'b1) < cap;
+  // Choose this cycle's allocations
+  wire [IW-1:0] slot_a;
+  wire [IW-1:0] slot_b;
+  wire slot_a_ok;
+  wire budget_one;
+  wire uc_ok;
+  wire uc_take;
+  wire ucl_take;
+  wire lane_take;
+  wire probe_take;
+  wire [SW-1:0] other_set;
+  wire [`BSK_L1_WAY_W-1:0] other_way;
+  wire alloc_a;
+  wire alloc_b;
+  wire [LW-1:0] alloc_a_line;
+  wire [LW-1:0] alloc_b_line;
+  wire [1:0] alloc_a_kind;
+  wire [1:0] alloc_b_kind;
+  bsk_mshr_alloc u_alloc (
+      .rst_n             (rst_n),
+      .mode_mshr_cap     (mode_mshr_cap),
+      .busy_reg          (busy_reg),
+      .wake_reg          (wake_reg),
+      .err_reg           (err_reg),
+      .occupied_count_reg(occupied_count_reg),
+      .uc_busy_reg       (uc_busy_reg),
+      .s3_hit_reg        (s3_hit_reg),
+      .s3_id_reg         (s3_id_reg),
+      .last_valid_reg    (last_valid_reg),
+      .last_line_reg     (last_line_reg),
+      .last_id_reg       (last_id_reg),
+      .miss_valid        (miss_valid),
+      .miss_line         (miss_line),
+      .miss_unique       (miss_unique),
+      .miss_block        (miss_block),
+      .miss_ack          (miss_ack),
+      .miss_id           (miss_id),
+      .line_alloc        (line_alloc),
+      .probe_valid       (probe_valid),
+      .probe_line        (probe_line),
+      .probe_upgrade     (probe_upgrade),
+      .probe_way         (probe_way),
+      .lane_alloc_valid  (lane_alloc_valid),
+      .lane_alloc_line   (lane_alloc_line),
+      .lane_alloc_upgrade(lane_alloc_upgrade),
+      .lane_alloc_way    (lane_alloc_way),
+      .s_uc_valid        (s_uc_valid),
+      .s_ucl_valid       (s_ucl_valid),
+      .slot_a            (slot_a),
+      .slot_b            (slot_b),
+      .slot_a_ok         (slot_a_ok),
+      .budget_one        (budget_one),
+      .uc_ok             (uc_ok),
+      .uc_take           (uc_take),
+      .ucl_take          (ucl_take),
+      .lane_take         (lane_take),
+      .probe_take        (probe_take),
+      .other_set         (other_set),
+      .other_way         (other_way),
+      .alloc_a           (alloc_a),
+      .alloc_b           (alloc_b),
+      .alloc_a_line      (alloc_a_line),
+      .alloc_b_line      (alloc_b_line),
+      .alloc_a_kind      (alloc_a_kind),
+      .alloc_b_kind      (alloc_b_kind)
+  );
+  assign s_uc_ready = uc_ok;
+  assign s_ucl_ready = uc_ok && !s_uc_valid;
+  assign lane_alloc_ack = lane_take;
+  assign lane_alloc_id = slot_a;
 
   // Match lines against the writeback buffer
   function automatic [`BSK_WBB_W:0] wbb_match;
@@ -296,138 +333,6 @@ module bsk_mshr (
       end
     end
   endfunction
-
-  // Choose the single other allocation
-  // The drain lane comes first, then the uncached store, the uncached load and
-  // the probe hint. The hint is dropped when a load misses on its line in the
-  // same cycle.
-  wire other_ok = slot_a_ok && budget_one && rst_n;
-  wire uc_ok = other_ok && !lane_alloc_valid && !uc_busy_reg;
-  wire ucl_take = s_ucl_valid && uc_ok && !s_uc_valid;
-  wire uc_take = (s_uc_valid && uc_ok) || ucl_take;
-  wire probe_clash = (miss_valid[0] && (miss_line[0+:LW] == probe_line)) ||
-      (miss_valid[1] && (miss_line[LW+:LW] == probe_line)) ||
-      (last_valid_reg[0] && (last_line_reg[0+:LW] == probe_line)) ||
-      (last_valid_reg[1] && (last_line_reg[LW+:LW] == probe_line));
-  wire probe_take = probe_valid && !s3_hit_reg[LOOK_PROBE] && !probe_clash && other_ok &&
-      !lane_alloc_valid && !uc_take;
-  wire lane_take = lane_alloc_valid && other_ok;
-  wire other_take = lane_take || uc_take || probe_take;
-  wire other_line_kind = lane_take || probe_take;
-  wire [LW-1:0] other_line = lane_take ? lane_alloc_line : probe_line;
-  wire [1:0] other_kind = lane_take ? (lane_alloc_upgrade ? KIND_UPGRADE : KIND_OWN) :
-      uc_take ? KIND_UNCACHED : (probe_upgrade ? KIND_UPGRADE : KIND_OWN);
-  wire [`BSK_L1_WAY_W-1:0] other_way = lane_take ? lane_alloc_way : probe_way;
-
-  assign s_uc_ready = uc_ok;
-  assign s_ucl_ready = uc_ok && !s_uc_valid;
-  assign lane_alloc_ack = lane_take;
-  assign lane_alloc_id = slot_a;
-
-  // Merge or allocate load misses
-  reg [1:0] merged;
-  reg [IW-1:0] merged_id[0:1];
-  reg [1:0] need;
-  reg share;
-  reg first_ok;
-  reg second_ok;
-  reg [IW-1:0] first_slot;
-  reg [1:0] load_new;
-  reg alloc_a_load;
-  reg alloc_b_load;
-  reg [LW-1:0] alloc_a_line;
-  reg [LW-1:0] alloc_b_line;
-  reg [1:0] alloc_a_kind;
-  reg [1:0] alloc_b_kind;
-  reg [LW-1:0] miss_line_p;
-  reg [LW-1:0] first_line;
-  reg [1:0] first_kind;
-  always @* begin : p_loads
-    integer r;
-    for (r = 0; r < 2; r = r + 1) begin
-      miss_line_p = miss_line[r*LW+:LW];
-      merged[r] = 1'b0;
-      merged_id[r] = s3_id_reg[r*IW+:IW];
-      if (s3_hit_reg[r] && busy_reg[s3_id_reg[r*IW+:IW]]) begin
-        merged[r] = 1'b1;
-      end
-      if (last_valid_reg[0] && (last_line_reg[0+:LW] == miss_line_p)) begin
-        merged[r] = 1'b1;
-        merged_id[r] = last_id_reg[0+:IW];
-      end
-      if (last_valid_reg[1] && (last_line_reg[LW+:LW] == miss_line_p)) begin
-        merged[r] = 1'b1;
-        merged_id[r] = last_id_reg[IW+:IW];
-      end
-      if (other_take && other_line_kind && (other_line == miss_line_p)) begin
-        merged[r] = 1'b1;
-        merged_id[r] = slot_a;
-      end
-      need[r] = miss_valid[r] && !miss_block[r] && !merged[r] && rst_n;
-    end
-    share = need[0] && need[1] && (miss_line[0+:LW] == miss_line[LW+:LW]);
-
-    // Loads get slot B behind another allocation, else slots A and B
-    if (other_take) begin
-      first_ok   = slot_b_ok && budget_two;
-      first_slot = slot_b;
-      second_ok  = 1'b0;
-    end else begin
-      first_ok   = slot_a_ok && budget_one;
-      first_slot = slot_a;
-      second_ok  = slot_b_ok && budget_two;
-    end
-
-    load_new = 2'b00;
-    miss_ack = 2'b00;
-    miss_id  = {merged_id[1], merged_id[0]};
-    if (need[0] && first_ok) begin
-      load_new[0] = 1'b1;
-      miss_id[0+:IW] = first_slot;
-    end
-    if (need[1]) begin
-      if (share) begin
-        load_new[1] = 1'b0;
-        miss_id[IW+:IW] = first_slot;
-      end else if (need[0]) begin
-        load_new[1] = second_ok;
-        miss_id[IW+:IW] = slot_b;
-      end else begin
-        load_new[1] = first_ok;
-        miss_id[IW+:IW] = first_slot;
-      end
-    end
-    for (r = 0; r < 2; r = r + 1) begin
-      miss_ack[r] = miss_valid[r] && !miss_block[r] && rst_n &&
-          (merged[r] || load_new[r] || (r == 1 && share && load_new[0]));
-    end
-
-    // Map load allocations onto the two slots
-    first_line = load_new[0] ? miss_line[0+:LW] : miss_line[LW+:LW];
-    first_kind = (load_new[0] ? (miss_unique[0] || (share && miss_unique[1])) : miss_unique[1]) ?
-        KIND_OWN : KIND_READ;
-    if (other_take) begin
-      alloc_a_load = 1'b0;
-      alloc_a_line = other_line;
-      alloc_a_kind = other_kind;
-      alloc_b_load = |load_new;
-      alloc_b_line = first_line;
-      alloc_b_kind = first_kind;
-    end else begin
-      alloc_a_load = |load_new;
-      alloc_a_line = first_line;
-      alloc_a_kind = first_kind;
-      alloc_b_load = &load_new;
-      alloc_b_line = miss_line[LW+:LW];
-      alloc_b_kind = miss_unique[1] ? KIND_OWN : KIND_READ;
-    end
-  end
-
-  wire alloc_a = other_take || alloc_a_load;
-  wire alloc_b = alloc_b_load;
-  // Count line requests allocated this cycle
-  wire alloc_a_line_kind = alloc_a && (alloc_a_kind != KIND_UNCACHED);
-  assign line_alloc = {alloc_a_line_kind && alloc_b, alloc_a_line_kind ^ alloc_b};
 
   // Pick round robin from a pointer
   // New misses take the low entries first, so a fixed priority would starve
@@ -511,7 +416,7 @@ module bsk_mshr (
   // the entry flops.
   wire [SW-1:0] pin_set = fill_line[SW-1:0];
   wire upgrade_take = (lane_take && lane_alloc_upgrade) || (probe_take && probe_upgrade);
-  wire upgrade_pin = upgrade_take && (other_line[SW-1:0] == pin_set) && (slot_a != fill_id);
+  wire upgrade_pin = upgrade_take && (other_set == pin_set) && (slot_a != fill_id);
   reg [N-1:0] pin_drop;
   reg [WAYS-1:0] pin_ways_next;
   reg [WAYS-1:0] pin_ways_reg;

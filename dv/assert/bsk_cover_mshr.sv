@@ -47,4 +47,9 @@ module bsk_cover_mshr (
 
 endmodule
 
-bind bsk_mshr bsk_cover_mshr u_cover_mshr (.*);
+// The second-entry signals live in the allocation choice
+bind bsk_mshr bsk_cover_mshr u_cover_mshr (
+    .*,
+    .slot_b_ok (u_alloc.slot_b_ok),
+    .budget_two(u_alloc.budget_two)
+);

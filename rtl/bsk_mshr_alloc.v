@@ -1,0 +1,230 @@
+// L1 miss allocation
+
+`include "bsk_defines.vh"
+
+module bsk_mshr_alloc (
+    input wire                 rst_n,
+    input wire [`BSK_MSHR_W:0] mode_mshr_cap,
+
+    // Entry state
+    input wire [`BSK_MSHR_N-1:0] busy_reg,
+    input wire [`BSK_MSHR_N-1:0] wake_reg,
+    input wire [`BSK_MSHR_N-1:0] err_reg,
+    input wire [  `BSK_MSHR_W:0] occupied_count_reg,
+    input wire                   uc_busy_reg,
+
+    // Tag-stage matches and allocations of the previous cycle
+    input wire [              2:0] s3_hit_reg,
+    input wire [3*`BSK_MSHR_W-1:0] s3_id_reg,
+    input wire [              1:0] last_valid_reg,
+    input wire [2*`BSK_LINE_W-1:0] last_line_reg,
+    input wire [2*`BSK_MSHR_W-1:0] last_id_reg,
+
+    // Load misses in S3
+    input  wire [              1:0] miss_valid,
+    input  wire [2*`BSK_LINE_W-1:0] miss_line,
+    input  wire [              1:0] miss_unique,
+    input  wire [              1:0] miss_block,
+    output reg  [              1:0] miss_ack,
+    output reg  [2*`BSK_MSHR_W-1:0] miss_id,
+    output wire [              1:0] line_alloc,
+
+    // Other requesters
+    input wire                     probe_valid,
+    input wire [  `BSK_LINE_W-1:0] probe_line,
+    input wire                     probe_upgrade,
+    input wire [`BSK_L1_WAY_W-1:0] probe_way,
+    input wire                     lane_alloc_valid,
+    input wire [  `BSK_LINE_W-1:0] lane_alloc_line,
+    input wire                     lane_alloc_upgrade,
+    input wire [`BSK_L1_WAY_W-1:0] lane_alloc_way,
+    input wire                     s_uc_valid,
+    input wire                     s_ucl_valid,
+
+    // Choice
+    output reg  [  `BSK_MSHR_W-1:0] slot_a,
+    output reg  [  `BSK_MSHR_W-1:0] slot_b,
+    output wire                     slot_a_ok,
+    output wire                     budget_one,
+    output wire                     uc_ok,
+    output wire                     uc_take,
+    output wire                     ucl_take,
+    output wire                     lane_take,
+    output wire                     probe_take,
+    output wire [`BSK_L1_SET_W-1:0] other_set,
+    output wire [`BSK_L1_WAY_W-1:0] other_way,
+    output wire                     alloc_a,
+    output wire                     alloc_b,
+    output reg  [  `BSK_LINE_W-1:0] alloc_a_line,
+    output reg  [  `BSK_LINE_W-1:0] alloc_b_line,
+    output reg  [              1:0] alloc_a_kind,
+    output reg  [              1:0] alloc_b_kind
+);
+
+  localparam N = `BSK_MSHR_N;
+  localparam IW = `BSK_MSHR_W;
+  localparam LW = `BSK_LINE_W;
+  // Lookup port of the store probe
+  localparam LOOK_PROBE = 2;
+
+  // Request kinds
+  localparam KIND_READ = 2'd0;
+  localparam KIND_OWN = 2'd1;
+  localparam KIND_UPGRADE = 2'd2;
+  localparam KIND_UNCACHED = 2'd3;
+
+  // Find free entries
+  // An entry is free once its wake is out. Free entries without an error
+  // record are taken first, so that a record lives as long as possible.
+  wire [N-1:0] free = ~(busy_reg | wake_reg);
+  wire [N-1:0] clean_free = free & ~err_reg;
+  wire [N-1:0] pool = (|clean_free) ? clean_free : free;
+  always @* begin : p_slots
+    integer i;
+    slot_a = {IW{1'b0}};
+    slot_b = {IW{1'b0}};
+    for (i = N - 1; i >= 0; i = i - 1) begin
+      if (pool[i]) begin
+        slot_a = i[IW-1:0];
+      end
+    end
+    for (i = 0; i < N; i = i + 1) begin
+      if (pool[i]) begin
+        slot_b = i[IW-1:0];
+      end
+    end
+  end
+  assign slot_a_ok = |pool;
+  wire slot_b_ok = slot_a_ok && (slot_b != slot_a);
+
+  // Apply the mode cap
+  wire [IW:0] cap = ((mode_mshr_cap == {(IW + 1) {1'b0}}) || (mode_mshr_cap > N[IW:0])) ?
+      N[IW:0] : mode_mshr_cap;
+  assign budget_one = occupied_count_reg < cap;
+  wire budget_two = (occupied_count_reg + 1'b1) < cap;
+
+  // Choose the single other allocation
+  // The drain lane comes first, then the uncached store, the uncached load and
+  // the probe hint. The hint is dropped when a load misses on its line in the
+  // same cycle.
+  wire other_ok = slot_a_ok && budget_one && rst_n;
+  assign uc_ok = other_ok && !lane_alloc_valid && !uc_busy_reg;
+  assign ucl_take = s_ucl_valid && uc_ok && !s_uc_valid;
+  assign uc_take = (s_uc_valid && uc_ok) || ucl_take;
+  wire probe_clash = (miss_valid[0] && (miss_line[0+:LW] == probe_line)) ||
+      (miss_valid[1] && (miss_line[LW+:LW] == probe_line)) ||
+      (last_valid_reg[0] && (last_line_reg[0+:LW] == probe_line)) ||
+      (last_valid_reg[1] && (last_line_reg[LW+:LW] == probe_line));
+  assign probe_take = probe_valid && !s3_hit_reg[LOOK_PROBE] && !probe_clash && other_ok &&
+      !lane_alloc_valid && !uc_take;
+  assign lane_take = lane_alloc_valid && other_ok;
+  wire other_take = lane_take || uc_take || probe_take;
+  wire other_line_kind = lane_take || probe_take;
+  wire [LW-1:0] other_line = lane_take ? lane_alloc_line : probe_line;
+  wire [1:0] other_kind = lane_take ? (lane_alloc_upgrade ? KIND_UPGRADE : KIND_OWN) :
+      uc_take ? KIND_UNCACHED : (probe_upgrade ? KIND_UPGRADE : KIND_OWN);
+  assign other_way = lane_take ? lane_alloc_way : probe_way;
+  assign other_set = other_line[`BSK_L1_SET_W-1:0];
+
+  // Merge or allocate load misses
+  reg [1:0] merged;
+  reg [IW-1:0] merged_id[0:1];
+  reg [1:0] need;
+  reg share;
+  reg first_ok;
+  reg second_ok;
+  reg [IW-1:0] first_slot;
+  reg [1:0] load_new;
+  reg alloc_a_load;
+  reg alloc_b_load;
+  reg [LW-1:0] miss_line_p;
+  reg [LW-1:0] first_line;
+  reg [1:0] first_kind;
+  always @* begin : p_loads
+    integer r;
+    for (r = 0; r < 2; r = r + 1) begin
+      miss_line_p = miss_line[r*LW+:LW];
+      merged[r] = 1'b0;
+      merged_id[r] = s3_id_reg[r*IW+:IW];
+      if (s3_hit_reg[r] && busy_reg[s3_id_reg[r*IW+:IW]]) begin
+        merged[r] = 1'b1;
+      end
+      if (last_valid_reg[0] && (last_line_reg[0+:LW] == miss_line_p)) begin
+        merged[r] = 1'b1;
+        merged_id[r] = last_id_reg[0+:IW];
+      end
+      if (last_valid_reg[1] && (last_line_reg[LW+:LW] == miss_line_p)) begin
+        merged[r] = 1'b1;
+        merged_id[r] = last_id_reg[IW+:IW];
+      end
+      if (other_take && other_line_kind && (other_line == miss_line_p)) begin
+        merged[r] = 1'b1;
+        merged_id[r] = slot_a;
+      end
+      need[r] = miss_valid[r] && !miss_block[r] && !merged[r] && rst_n;
+    end
+    share = need[0] && need[1] && (miss_line[0+:LW] == miss_line[LW+:LW]);
+
+    // Loads get slot B behind another allocation, else slots A and B
+    if (other_take) begin
+      first_ok   = slot_b_ok && budget_two;
+      first_slot = slot_b;
+      second_ok  = 1'b0;
+    end else begin
+      first_ok   = slot_a_ok && budget_one;
+      first_slot = slot_a;
+      second_ok  = slot_b_ok && budget_two;
+    end
+
+    load_new = 2'b00;
+    miss_ack = 2'b00;
+    miss_id  = {merged_id[1], merged_id[0]};
+    if (need[0] && first_ok) begin
+      load_new[0] = 1'b1;
+      miss_id[0+:IW] = first_slot;
+    end
+    if (need[1]) begin
+      if (share) begin
+        load_new[1] = 1'b0;
+        miss_id[IW+:IW] = first_slot;
+      end else if (need[0]) begin
+        load_new[1] = second_ok;
+        miss_id[IW+:IW] = slot_b;
+      end else begin
+        load_new[1] = first_ok;
+        miss_id[IW+:IW] = first_slot;
+      end
+    end
+    for (r = 0; r < 2; r = r + 1) begin
+      miss_ack[r] = miss_valid[r] && !miss_block[r] && rst_n &&
+          (merged[r] || load_new[r] || (r == 1 && share && load_new[0]));
+    end
+
+    // Map load allocations onto the two slots
+    first_line = load_new[0] ? miss_line[0+:LW] : miss_line[LW+:LW];
+    first_kind = (load_new[0] ? (miss_unique[0] || (share && miss_unique[1])) : miss_unique[1]) ?
+        KIND_OWN : KIND_READ;
+    if (other_take) begin
+      alloc_a_load = 1'b0;
+      alloc_a_line = other_line;
+      alloc_a_kind = other_kind;
+      alloc_b_load = |load_new;
+      alloc_b_line = first_line;
+      alloc_b_kind = first_kind;
+    end else begin
+      alloc_a_load = |load_new;
+      alloc_a_line = first_line;
+      alloc_a_kind = first_kind;
+      alloc_b_load = &load_new;
+      alloc_b_line = miss_line[LW+:LW];
+      alloc_b_kind = miss_unique[1] ? KIND_OWN : KIND_READ;
+    end
+  end
+
+  assign alloc_a = other_take || alloc_a_load;
+  assign alloc_b = alloc_b_load;
+  // Count line requests allocated this cycle
+  wire alloc_a_line_kind = alloc_a && (alloc_a_kind != KIND_UNCACHED);
+  assign line_alloc = {alloc_a_line_kind && alloc_b, alloc_a_line_kind ^ alloc_b};
+
+endmodule
