@@ -119,7 +119,6 @@ module bsk_l1_ctrl (
   localparam TW = `BSK_L1_TAG_W;
   localparam LW = `BSK_LINE_W;
   localparam MW = `BSK_MESI_W;
-  localparam PLRU_W = WAYS - 1;
   localparam BW = `BSK_BEAT_W;
 
   // Control pipe requesters
@@ -144,10 +143,6 @@ module bsk_l1_ctrl (
   // waited as long
   localparam WAIT_W = 2;
   localparam [WAIT_W-1:0] WAIT_LIMIT = 2'd3;
-
-  // State flops
-  reg [`BSK_L1_SETS*WAYS*MW-1:0] state_reg;
-  reg [`BSK_L1_SETS*PLRU_W-1:0] plru_reg;
 
   // Control pipe stage 2
   reg c2_valid_reg;
@@ -197,8 +192,6 @@ module bsk_l1_ctrl (
   wire [`BSK_MSHR_W-1:0] engine_rd_id;
   wire engine_rd_beat;
   reg snoop_lock_wait_reg;
-
-  assign line_state = state_reg;
 
   // Arbitrate the control pipe
   wire c2_live = c2_valid_reg && rst_n;
@@ -264,61 +257,57 @@ module bsk_l1_ctrl (
       .wr_tag (tag_wr_tag)
   );
 
-  // Compare tags in stage 2
+  // Look the set up in stage 2 and choose a victim
   wire [  SW-1:0] c2_set = c2_line_reg[SW-1:0];
-  wire [  TW-1:0] c2_tag = c2_line_reg[LW-1:SW];
-  reg  [WAYS-1:0] way_match;
-  reg  [WAYS-1:0] way_valid;
-  reg  [WAYS-1:0] way_locked;
-  reg  [  WW-1:0] hit_way;
-  always @* begin : p_compare
-    integer w;
-    integer l;
-    way_locked = {WAYS{1'b0}};
-    hit_way = {WW{1'b0}};
-    for (w = 0; w < WAYS; w = w + 1) begin
-      way_valid[w] = state_reg[(c2_set*WAYS+w)*MW+:MW] != `BSK_MESI_I;
-      way_match[w] = way_valid[w] && (c2_tags[w*TW+:TW] == c2_tag);
-      if (way_match[w]) begin
-        hit_way = w[WW-1:0];
-      end
-    end
-    for (l = 0; l < 2; l = l + 1) begin
-      if (lock_valid[l] && (lock_set[l*SW+:SW] == c2_set)) begin
-        way_locked[lock_way[l*WW+:WW]] = 1'b1;
-      end
-    end
-  end
-  wire c2_hit = |way_match;
-  wire [MW-1:0] hit_state = state_reg[{c2_set, hit_way}*MW+:MW];
-
-  // Keep victims off ways that fills ahead in the pipeline will install
-  reg [WAYS-1:0] fill_busy_ways;
-  always @* begin : p_busy
-    integer f;
-    fill_busy_ways = {WAYS{1'b0}};
-    for (f = 0; f < 2; f = f + 1) begin
-      if (busy_valid[f] && (busy_set[f*SW+:SW] == c2_set)) begin
-        fill_busy_ways[busy_way[f*WW+:WW]] = 1'b1;
-      end
-    end
-  end
-
-  // Choose a victim
-  wire no_candidate;
-  wire [WW-1:0] victim_way;
-  bsk_l1_victim u_victim (
+  wire [WAYS-1:0] way_match;
+  wire [WAYS-1:0] way_valid;
+  wire [WAYS-1:0] way_locked;
+  wire [  WW-1:0] hit_way;
+  wire            c2_hit;
+  wire [  MW-1:0] hit_state;
+  wire            no_candidate;
+  wire [  WW-1:0] victim_way;
+  wire [  MW-1:0] victim_state;
+  reg             state_we;
+  reg  [  WW-1:0] state_way;
+  reg  [  MW-1:0] state_value;
+  reg             plru_touch;
+  wire [  MW-1:0] inst_state;
+  bsk_l1_state u_state (
+      .clk         (clk),
+      .rst_n       (rst_n),
       .mode_way_en (mode_way_en),
-      .way_valid   (way_valid),
-      .way_locked  (way_locked | fill_busy_ways),
+      .line_state  (line_state),
+      .c2_line     (c2_line_reg),
+      .c2_tags     (c2_tags),
+      .lock_valid  (lock_valid),
+      .lock_set    (lock_set),
+      .lock_way    (lock_way),
+      .busy_valid  (busy_valid),
+      .busy_set    (busy_set),
+      .busy_way    (busy_way),
       .pin_ways    (pin_ways),
-      .set_plru    (plru_reg[c2_set*PLRU_W+:PLRU_W]),
-      .c2_hit      (c2_hit),
+      .way_match   (way_match),
+      .way_valid   (way_valid),
+      .way_locked  (way_locked),
       .hit_way     (hit_way),
+      .c2_hit      (c2_hit),
+      .hit_state   (hit_state),
       .no_candidate(no_candidate),
-      .victim_way  (victim_way)
+      .victim_way  (victim_way),
+      .victim_state(victim_state),
+      .state_we    (state_we),
+      .state_way   (state_way),
+      .state_value (state_value),
+      .plru_touch  (plru_touch),
+      .inst_valid  (inst_valid),
+      .inst_set    (inst_set),
+      .inst_way    (inst_way),
+      .inst_state  (inst_state),
+      .touch_valid (touch_valid),
+      .touch_set   (touch_set),
+      .touch_way   (touch_way)
   );
-  wire [MW-1:0] victim_state = state_reg[{c2_set, victim_way}*MW+:MW];
   wire victim_valid = victim_state != `BSK_MESI_I;
   wire victim_dirty = victim_state == `BSK_MESI_M;
 
@@ -367,10 +356,6 @@ module bsk_l1_ctrl (
   assign install_way = (|inst_lane_grant) ? inst_way : held_way;
 
   // Act on the stage-2 operation
-  reg state_we;
-  reg [WW-1:0] state_way;
-  reg [MW-1:0] state_value;
-  reg plru_touch;
   reg snoop_read_next;
   always @* begin
     state_we = 1'b0;
@@ -443,7 +428,7 @@ module bsk_l1_ctrl (
     // of this cycle grants a lane. A snoop mark leaves the line as it is.
     if (c2_upgrade) begin
       state_way = held_way;
-      if (way_match[held_way] && (state_reg[{c2_set, held_way}*MW+:MW] == `BSK_MESI_S) &&
+      if (way_match[held_way] && (line_state[{c2_set, held_way}*MW+:MW] == `BSK_MESI_S) &&
           !mark_drop && !mark_shared) begin
         state_we = 1'b1;
         if (!(|inst_lane_grant) && (|upgrade_wait_match)) begin
@@ -460,7 +445,7 @@ module bsk_l1_ctrl (
   // A lane waiting on this MSHR takes the line at once when it is owned, so
   // that other fills cannot evict it before the lane looks again. A snoop mark
   // installs it in S.
-  wire [MW-1:0] inst_state = (|inst_lane_grant) ? `BSK_MESI_M :
+  assign inst_state = (|inst_lane_grant) ? `BSK_MESI_M :
       ((inst_grant == `BSK_GRANT_S) || inst_shared) ? `BSK_MESI_S : inst_grant;
   assign inst_change_valid = inst_valid;
   assign inst_change_set = inst_set;
@@ -662,43 +647,6 @@ module bsk_l1_ctrl (
     c2_downgrade_reg <= snoop_downgrade;
     if (snoop_ack) begin
       snoop_addr_reg <= {c2_set, hit_way};
-    end
-  end
-
-  // Update line state and replacement bits
-  function automatic [PLRU_W-1:0] plru_update;
-    input [PLRU_W-1:0] bits;
-    input [WW-1:0] way;
-    begin
-      plru_update = bits;
-      plru_update[`BSK_PLRU_ROOT] = !way[`BSK_WAY_HALF_BIT];
-      plru_update[`BSK_PLRU_LEVEL1+way[`BSK_WAY_HALF_BIT]] = !way[`BSK_WAY_PAIR_BIT];
-      plru_update[`BSK_PLRU_LEVEL2+way[`BSK_WAY_HALF_BIT:`BSK_WAY_PAIR_BIT]] =
-          !way[`BSK_WAY_ODD_BIT];
-    end
-  endfunction
-
-  always @(posedge clk) begin : p_state
-    integer t;
-    if (!rst_n) begin
-      state_reg <= {(`BSK_L1_SETS * WAYS * MW) {1'b0}};
-      plru_reg  <= {(`BSK_L1_SETS * PLRU_W) {1'b0}};
-    end else begin
-      if (state_we) begin
-        state_reg[{c2_set, state_way}*MW+:MW] <= state_value;
-      end
-      if (inst_valid) begin
-        state_reg[{inst_set, inst_way}*MW+:MW] <= inst_state;
-      end
-      for (t = 0; t < 2; t = t + 1) begin
-        if (touch_valid[t]) begin
-          plru_reg[touch_set[t*SW+:SW]*PLRU_W+:PLRU_W] <=
-              plru_update(plru_reg[touch_set[t*SW+:SW]*PLRU_W+:PLRU_W], touch_way[t*WW+:WW]);
-        end
-      end
-      if (plru_touch) begin
-        plru_reg[c2_set*PLRU_W+:PLRU_W] <= plru_update(plru_reg[c2_set*PLRU_W+:PLRU_W], victim_way);
-      end
     end
   end
 

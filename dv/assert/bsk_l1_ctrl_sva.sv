@@ -20,7 +20,7 @@ module bsk_l1_ctrl_sva (
     input logic [                         `BSK_L1_WAYS-1:0] way_locked,
     input logic [                        `BSK_L1_WAY_W-1:0] victim_way,
     input logic [                        `BSK_L1_SET_W-1:0] c2_set,
-    input logic [`BSK_L1_SETS*`BSK_L1_WAYS*`BSK_MESI_W-1:0] state_reg,
+    input logic [`BSK_L1_SETS*`BSK_L1_WAYS*`BSK_MESI_W-1:0] line_state,
     input logic [                                      1:0] lock_valid,
     input logic [                                      1:0] install_grant,
     input logic                                             flush_ok,
@@ -39,8 +39,8 @@ module bsk_l1_ctrl_sva (
 
   localparam int MW = `BSK_MESI_W;
 
-  wire [MW-1:0] install_state = state_reg[{inst_set, inst_way}*MW+:MW];
-  wire [MW-1:0] tag_way_state = state_reg[{tag_wr_set, tag_wr_way}*MW+:MW];
+  wire [MW-1:0] install_state = line_state[{inst_set, inst_way}*MW+:MW];
+  wire [MW-1:0] tag_way_state = line_state[{tag_wr_set, tag_wr_way}*MW+:MW];
 
   // A fill never replaces a locked line
   a_victim_unlocked :
