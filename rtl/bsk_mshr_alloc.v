@@ -25,8 +25,8 @@ module bsk_mshr_alloc (
     input  wire [2*`BSK_LINE_W-1:0] miss_line,
     input  wire [              1:0] miss_unique,
     input  wire [              1:0] miss_block,
-    output reg  [              1:0] miss_ack,
-    output reg  [2*`BSK_MSHR_W-1:0] miss_id,
+    output wire [              1:0] miss_ack,
+    output wire [2*`BSK_MSHR_W-1:0] miss_id,
     output wire [              1:0] line_alloc,
 
     // Other requesters
@@ -128,12 +128,10 @@ module bsk_mshr_alloc (
 
   // Merge or allocate load misses
   reg [1:0] merged;
-  reg [IW-1:0] merged_id[0:1];
   reg [1:0] need;
   reg share;
   reg first_ok;
   reg second_ok;
-  reg [IW-1:0] first_slot;
   reg [1:0] load_new;
   reg alloc_a_load;
   reg alloc_b_load;
@@ -144,22 +142,18 @@ module bsk_mshr_alloc (
     integer r;
     for (r = 0; r < 2; r = r + 1) begin
       miss_line_p = miss_line[r*LW+:LW];
-      merged[r] = 1'b0;
-      merged_id[r] = s3_id_reg[r*IW+:IW];
+      merged[r]   = 1'b0;
       if (s3_hit_reg[r] && busy_reg[s3_id_reg[r*IW+:IW]]) begin
         merged[r] = 1'b1;
       end
       if (last_valid_reg[0] && (last_line_reg[0+:LW] == miss_line_p)) begin
         merged[r] = 1'b1;
-        merged_id[r] = last_id_reg[0+:IW];
       end
       if (last_valid_reg[1] && (last_line_reg[LW+:LW] == miss_line_p)) begin
         merged[r] = 1'b1;
-        merged_id[r] = last_id_reg[IW+:IW];
       end
       if (other_take && other_line_kind && (other_line == miss_line_p)) begin
         merged[r] = 1'b1;
-        merged_id[r] = slot_a;
       end
       need[r] = miss_valid[r] && !miss_block[r] && !merged[r] && rst_n;
     end
@@ -167,38 +161,15 @@ module bsk_mshr_alloc (
 
     // Loads get slot B behind another allocation, else slots A and B
     if (other_take) begin
-      first_ok   = slot_b_ok && budget_two;
-      first_slot = slot_b;
-      second_ok  = 1'b0;
+      first_ok  = slot_b_ok && budget_two;
+      second_ok = 1'b0;
     end else begin
-      first_ok   = slot_a_ok && budget_one;
-      first_slot = slot_a;
-      second_ok  = slot_b_ok && budget_two;
+      first_ok  = slot_a_ok && budget_one;
+      second_ok = slot_b_ok && budget_two;
     end
 
-    load_new = 2'b00;
-    miss_ack = 2'b00;
-    miss_id  = {merged_id[1], merged_id[0]};
-    if (need[0] && first_ok) begin
-      load_new[0] = 1'b1;
-      miss_id[0+:IW] = first_slot;
-    end
-    if (need[1]) begin
-      if (share) begin
-        load_new[1] = 1'b0;
-        miss_id[IW+:IW] = first_slot;
-      end else if (need[0]) begin
-        load_new[1] = second_ok;
-        miss_id[IW+:IW] = slot_b;
-      end else begin
-        load_new[1] = first_ok;
-        miss_id[IW+:IW] = first_slot;
-      end
-    end
-    for (r = 0; r < 2; r = r + 1) begin
-      miss_ack[r] = miss_valid[r] && !miss_block[r] && rst_n &&
-          (merged[r] || load_new[r] || (r == 1 && share && load_new[0]));
-    end
+    load_new[0] = need[0] && first_ok;
+    load_new[1] = need[1] && !share && (need[0] ? second_ok : first_ok);
 
     // Map load allocations onto the two slots
     first_line = load_new[0] ? miss_line[0+:LW] : miss_line[LW+:LW];
@@ -221,8 +192,76 @@ module bsk_mshr_alloc (
     end
   end
 
-  assign alloc_a = other_take || alloc_a_load;
-  assign alloc_b = alloc_b_load;
+  // Answer the S3 slots for each pair of miss valids
+  // The miss valids come late from the S3 access checks. Each pair's answer is
+  // formed from early signals, so the valids only select one of the four.
+  wire [LW-1:0] miss_line_0 = miss_line[0+:LW];
+  wire [LW-1:0] miss_line_1 = miss_line[LW+:LW];
+  wire same_line = miss_line_0 == miss_line_1;
+  wire last_clash = (last_valid_reg[0] && (last_line_reg[0+:LW] == probe_line)) ||
+      (last_valid_reg[1] && (last_line_reg[LW+:LW] == probe_line));
+  wire probe_ready = probe_valid && !s3_hit_reg[LOOK_PROBE] && other_ok && !lane_alloc_valid &&
+      !uc_take;
+  wire [1:0] probe_match = {miss_line_1 == probe_line, miss_line_0 == probe_line};
+  wire [1:0] lane_match = {miss_line_1 == lane_alloc_line, miss_line_0 == lane_alloc_line};
+
+  // Merge on the tag stage and the last allocations
+  reg [1:0] early_merged;
+  reg [IW-1:0] early_id[0:1];
+  always @* begin : p_early_merge
+    integer r;
+    for (r = 0; r < 2; r = r + 1) begin
+      early_merged[r] = s3_hit_reg[r] && busy_reg[s3_id_reg[r*IW+:IW]];
+      early_id[r] = s3_id_reg[r*IW+:IW];
+      if (last_valid_reg[0] && (last_line_reg[0+:LW] == miss_line[r*LW+:LW])) begin
+        early_merged[r] = 1'b1;
+        early_id[r] = last_id_reg[0+:IW];
+      end
+      if (last_valid_reg[1] && (last_line_reg[LW+:LW] == miss_line[r*LW+:LW])) begin
+        early_merged[r] = 1'b1;
+        early_id[r] = last_id_reg[IW+:IW];
+      end
+    end
+  end
+
+  wire [4*2-1:0] pair_ack;
+  wire [4*2*IW-1:0] pair_id;
+  genvar pair;
+  generate
+    for (pair = 0; pair < 4; pair = pair + 1) begin : g_pair
+      localparam [1:0] VALID = pair;
+
+      // Take the probe unless a valid miss shares its line
+      wire clash = (VALID[0] && probe_match[0]) || (VALID[1] && probe_match[1]) || last_clash;
+      wire take_probe = probe_ready && !clash;
+      wire take_other = lane_take || uc_take || take_probe;
+      wire [1:0] other_match = lane_take ? lane_match : (take_probe ? probe_match : 2'b00);
+
+      // Merge or allocate
+      wire [1:0] merge = early_merged | other_match;
+      wire [IW-1:0] merge_id_0 = other_match[0] ? slot_a : early_id[0];
+      wire [IW-1:0] merge_id_1 = other_match[1] ? slot_a : early_id[1];
+      wire [1:0] want = VALID & ~miss_block & ~merge & {2{rst_n}};
+      wire both = want[0] && want[1] && same_line;
+      wire ok_first = take_other ? (slot_b_ok && budget_two) : (slot_a_ok && budget_one);
+      wire ok_second = !take_other && slot_b_ok && budget_two;
+      wire [IW-1:0] slot_first = take_other ? slot_b : slot_a;
+      wire new_0 = want[0] && ok_first;
+      wire new_1 = want[1] && !both && (want[0] ? ok_second : ok_first);
+
+      // Answer both slots
+      assign pair_ack[pair*2+:2] = VALID & ~miss_block & {2{rst_n}} &
+          (merge | {new_1 || (both && new_0), new_0});
+      assign pair_id[pair*2*IW+:IW] = new_0 ? slot_first : merge_id_0;
+      assign pair_id[pair*2*IW+IW+:IW] = !want[1] ? merge_id_1 :
+          (!both && want[0]) ? slot_b : slot_first;
+    end
+  endgenerate
+  assign miss_ack = pair_ack[miss_valid*2+:2];
+  assign miss_id  = pair_id[miss_valid*2*IW+:2*IW];
+
+  assign alloc_a  = other_take || alloc_a_load;
+  assign alloc_b  = alloc_b_load;
   // Count line requests allocated this cycle
   wire alloc_a_line_kind = alloc_a && (alloc_a_kind != KIND_UNCACHED);
   assign line_alloc = {alloc_a_line_kind && alloc_b, alloc_a_line_kind ^ alloc_b};
