@@ -365,13 +365,15 @@ Module                  Contents
 ``bsk_l1_lookup``       load pipe tag copies, S2 compare, cancel tracking
 ``bsk_l1_probe``        store probe tag copy and ownership hint filter
 ``bsk_l1_banks``        bank arbiter and the two data copies
-``bsk_l1_ctrl``         control tag copy, line state, pseudo-LRU, control pipe
+``bsk_l1_ctrl``         control tag copy, control pipe and its stage-2 actions
+``bsk_l1_state``        line state, pseudo-LRU, stage-2 compare and victim choice
 ``bsk_l1_fill``         fill engine, way-flush requests, whole-line bank grant
 ``bsk_l1_victim``       victim choice among enabled, unlocked ways
 ``bsk_l1_lanes``        drain lane hand-over to the atomic engine
 ``bsk_l1_drain``        the two drain lanes, partial-word merge
 ``bsk_l1_atomic``       AMO and SC on a locked line, reservation, uncached loads
 ``bsk_mshr``            MSHRs, request channel, response buffer
+``bsk_mshr_alloc``      allocation choice and the miss answer to S3
 ``bsk_wbb``             writeback buffer and writeback channel
 ``bsk_snoop``           snoop channel and answers
 ======================= =============================================================
@@ -460,7 +462,11 @@ A victim pass that finds no candidate, or a dirty victim with the writeback
 buffer full, defers the fill and writes nothing. An UpgradeAck takes the fill
 engine for one pass, whose stage 2 sets the Shared line to E or M. A fill or
 UpgradeAck that a snoop has dropped goes through the pipeline without bank or
-tag writes and ends at the install stage like any other.
+tag writes and ends at the install stage like any other. A drop mark that is
+already in the MSHR when the fill's stage 2 runs (a fill that was deferred and
+snooped before its retry) clears the victim choice there, so the fill evicts
+nothing and carries no line operation into the next cycle. The write and
+install stages therefore check only the snoop of their own cycle.
 
 Pinned ways
 ```````````
@@ -789,3 +795,12 @@ compare feeding the tag compare in S2 (the hit way is registered and the data
 RAM is clocked at the end of S3), the SSBF read (two stages), the verify chain
 of two loads and one store, the two-cycle predictor lookup, the 32-way MSHR
 match and the 16-entry PMP check.
+
+The S3 miss valids come late, because they depend on the PMP and PMA answer.
+The MSHR file forms the miss answer of both slots (``miss_ack``, ``miss_id``)
+for each of the four pairs of miss valids from early signals: the tag-stage
+matches, the last allocations, the free entries, the cap and the other
+requesters. The valids then only select one of the four answers, so the path
+from the PMP check to ``s4_wake_reg`` crosses a 4:1 select in the MSHR instead
+of the whole allocation choice. The store probe hint is part of each answer,
+because a valid miss on the probe's line drops the hint.

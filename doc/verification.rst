@@ -1393,6 +1393,13 @@ bank to the drain, the L1 misses and the load replays by wake condition. The
 re-execution rate is ``cnt_rexe`` over ``cnt_load``,
 both read through the CSR port.
 
+The dirty miss stream prints two bounds beside its figure. The response channel
+carries two Data beats and a WritebackAck for every line, so it allows 1 line
+per 3 cycles. The writeback buffer allows its entry count divided by the mean
+time an entry is held, which is the sum over the window of the entries held in
+each cycle divided by the Writebacks sent. The same line gives the loads that
+were re-executed in the window.
+
 Store drain
 ~~~~~~~~~~~
 
@@ -1995,11 +2002,6 @@ Error. ``top_amo_error`` sends AMOs only.
 
 No test checks which re-executions train the predictor. The re-execution rate
 of the Spike programs shows the effect of training only as a whole.
-
-No test is known to put a snoop's drop mark on a fill in its victim pass. Mutant
-M065, which ignores that mark, survives every test tried on it, ``top_fill_snoop``
-included, although that test shows 132 snoops right behind the last beat of a
-fill.
 
 The races of the cluster protocol table meet in the random traffic of the tests
 above, under the checks of the L2 model and ``bsk_cluster_sva``, but no
