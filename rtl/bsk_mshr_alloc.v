@@ -257,12 +257,14 @@ module bsk_mshr_alloc (
           (!both && want[0]) ? slot_b : slot_first;
     end
   endgenerate
+
+  // Select the answer by the miss valids
   assign miss_ack = pair_ack[miss_valid*2+:2];
   assign miss_id  = pair_id[miss_valid*2*IW+:2*IW];
 
+  // Count line requests allocated this cycle
   assign alloc_a  = other_take || alloc_a_load;
   assign alloc_b  = alloc_b_load;
-  // Count line requests allocated this cycle
   wire alloc_a_line_kind = alloc_a && (alloc_a_kind != KIND_UNCACHED);
   assign line_alloc = {alloc_a_line_kind && alloc_b, alloc_a_line_kind ^ alloc_b};
 
