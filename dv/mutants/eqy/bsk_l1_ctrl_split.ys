@@ -4,9 +4,10 @@
 #   yosys -l build/eqy/bsk_l1_ctrl_split.log dv/mutants/eqy/bsk_l1_ctrl_split.ys
 # The state and replacement registers move into the new module and take their
 # old names again after flattening, so that every register is paired. The RAM
-# wrappers are the same on both sides and are kept as black boxes. The whole
-# proof takes about 45 minutes on a loaded 8-core machine, and the cells can
-# be proved in parts by giving equiv_simple and equiv_status a selection.
+# wrappers are the same on both sides and are kept as black boxes. The cells
+# can be proved in three parts by giving equiv_simple and equiv_status a
+# selection (w:state_reg %ci1, w:plru_reg %ci1 and the other $equiv cells),
+# which took 9, 14 and 13 minutes on a loaded 8-core machine.
 
 read_verilog -Irtl build/eqy/bsk_l1_ctrl_before.v rtl/bsk_l1_fill.v rtl/bsk_l1_victim.v rtl/bsk_l1_tags.v
 read_verilog -lib rtl/bsk_ram_1p.v rtl/bsk_ram_1r1w.v
