@@ -31,12 +31,14 @@ rtl/bsk_l1_lookup.v
 rtl/bsk_l1_probe.v
 rtl/bsk_l1_banks.v
 rtl/bsk_l1_ctrl.v
+rtl/bsk_l1_state.v
 rtl/bsk_l1_fill.v
 rtl/bsk_l1_victim.v
 rtl/bsk_l1_data.v
 rtl/bsk_l1_drain.v
 rtl/bsk_l1_tags.v
 rtl/bsk_mshr.v
+rtl/bsk_mshr_alloc.v
 rtl/bsk_wbb.v
 rtl/bsk_snoop.v
 rtl/bsk_dtlb.v

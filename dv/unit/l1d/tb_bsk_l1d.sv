@@ -786,6 +786,8 @@ module tb_bsk_l1d;
   logic [7:0] lane_mask[2];
   int lane_start[2];
   bit lane_fast[2];
+  longint lane_entry[2];
+  longint next_entry;
   bit stores_enabled;
   int store_percent;
   int count_entries;
@@ -798,6 +800,12 @@ module tb_bsk_l1d;
     lane_mask[l] = ($urandom_range(99) < 50) ? 8'hFF : 8'($urandom_range(1, 254));
   endtask
 
+  // Release in entry order
+  // The younger lane may release beside the older one in the same cycle.
+  function automatic bit lane_oldest(int l);
+    return lane_phase[1-l] == LANE_IDLE || lane_entry[1-l] > lane_entry[l] || dr_release[1-l];
+  endfunction
+
   task automatic drive_lanes();
     for (int l = 0; l < 2; l++) begin
       dr_req_valid[l] = lane_phase[l] == LANE_REQ;
@@ -806,7 +814,10 @@ module tb_bsk_l1d;
       dr_wr_bank[l*3+:3] = lane_bank[l];
       dr_wr_data[l*64+:64] = lane_data[l];
       dr_wr_mask[l*8+:8] = lane_mask[l];
-      dr_release[l] = lane_phase[l] == LANE_RELEASE;
+      dr_release[l] = 0;
+    end
+    for (int k = 0; k < 2; k++) begin
+      for (int l = 0; l < 2; l++) dr_release[l] = lane_phase[l] == LANE_RELEASE && lane_oldest(l);
     end
   endtask
 
@@ -821,8 +832,14 @@ module tb_bsk_l1d;
 
   task automatic drive_early_release();
     for (int l = 0; l < 2; l++) begin
-      if (lane_fast[l] && dr_wr_valid[l] && dr_wr_ready[l] && lane_words_left[l] == 1)
+      if (lane_fast[l] && dr_wr_valid[l] && dr_wr_ready[l] && lane_words_left[l] == 1 &&
+          lane_oldest(l))
         dr_release[l] = 1;
+    end
+
+    // Let a waiting younger lane go with the older one
+    for (int l = 0; l < 2; l++) begin
+      if (lane_phase[l] == LANE_RELEASE && lane_oldest(l)) dr_release[l] = 1;
     end
   endtask
 
@@ -842,6 +859,7 @@ module tb_bsk_l1d;
   task automatic sample_lanes();
     bit wanted[2];
     int chosen;
+    logic [LW-1:0] line;
 
     // Draw new entries and start at most one of them per cycle
     for (int l = 0; l < 2; l++)
@@ -852,11 +870,16 @@ module tb_bsk_l1d;
     for (int l = 0; l < 2; l++) begin
       case (lane_phase[l])
         LANE_IDLE: begin
-          if (wanted[l] && l == chosen) begin
-            lane_line[l] = pick_line(3);
+          if (wanted[l] && l == chosen) line = pick_line(3);
+
+          // Skip the cycle when the other lane holds the drawn line
+          if (wanted[l] && l == chosen &&
+              !(lane_phase[1-l] != LANE_IDLE && lane_line[1-l] == line)) begin
+            lane_line[l] = line;
             lane_words_left[l] = $urandom_range(1, 4);
             lane_start[l] = cycle;
             lane_fast[l] = $urandom_range(99) < 50;
+            lane_entry[l] = next_entry++;
             new_word(l);
             lane_phase[l] = LANE_REQ;
           end
@@ -900,8 +923,10 @@ module tb_bsk_l1d;
           end
         end
         default: begin
-          count_entries++;
-          lane_phase[l] = LANE_IDLE;
+          if (dr_release[l]) begin
+            count_entries++;
+            lane_phase[l] = LANE_IDLE;
+          end
         end
       endcase
     end
@@ -1212,6 +1237,7 @@ module tb_bsk_l1d;
     lane_line[1] = pool[2];
     lane_words_left[1] = 1;
     lane_start[1] = cycle;
+    lane_entry[1] = next_entry++;
     new_word(1);
     lane_phase[1] = LANE_REQ;
     release_reset = 1;
@@ -1332,6 +1358,76 @@ module tb_bsk_l1d;
     watch_evictions = 0;
     $display("[%0d] %s: %0d fills in set %0d spared the two lines used last", cycle, name, rounds,
              set);
+  endtask
+
+  // Watch fills that take a snoop's drop mark in their victim pass
+  // Such a fill must write neither the tag in the next cycle nor the line
+  // state in the install stage.
+  int count_pass_drops;
+  bit pass_drop_d1;
+  bit pass_drop_d2;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pass_drop_d1 <= 0;
+      pass_drop_d2 <= 0;
+    end else begin
+      pass_drop_d1 <= dut.u_ctrl.u_fill.v_valid_reg && dut.u_ctrl.mark_drop;
+      pass_drop_d2 <= pass_drop_d1;
+      if (dut.u_ctrl.u_fill.v_valid_reg && dut.u_ctrl.mark_drop) count_pass_drops <= count_pass_drops + 1;
+      if (pass_drop_d1 && dut.u_ctrl.tag_wr_en)
+        $fatal(1, "tag written for a fill dropped in its victim pass");
+      if (pass_drop_d2 && dut.u_ctrl.u_fill.inst_valid)
+        $fatal(1, "line installed for a fill dropped in its victim pass");
+    end
+  end
+
+  // Invalidate a fill while it waits for a victim, so that its retry takes the drop mark
+  // Every way of the set is made dirty, and the writeback channel is held so
+  // that four evictions fill the writeback buffer. The next fill with a dirty
+  // victim is deferred, a snoop invalidates its line, and its next victim pass
+  // must end it without writes.
+  task automatic victim_pass_drop_check(string name, logic [SW-1:0] set);
+    int start;
+    int drops_before;
+    logic [LW-1:0] target;
+
+    // Dirty every way of the set
+    hot_lines.delete();
+    for (int k = 0; k < 8; k++) hot_lines.push_back({36'h500 + 36'(k), set});
+    load_percent = 30;
+    store_percent = 80;
+    loads_enabled = 1;
+    stores_enabled = 1;
+    run_phase({name, " dirty set"}, 1500);
+    quiesce({name, " dirty set"});
+
+    // Hold the writeback channel and miss on new lines of the set
+    drops_before = count_pass_drops;
+    cwb_ready_percent = 0;
+    hot_lines.delete();
+    for (int k = 0; k < 6; k++) hot_lines.push_back({36'h600 + 36'(k), set});
+    load_percent = 20;
+    loads_enabled = 1;
+    start = cycle;
+    while (count_pass_drops == drops_before) begin
+      if (!snoop_issued && dut.u_ctrl.victim_retry) begin
+        target = dut.u_ctrl.c2_line_reg;
+        l2_start_snoop(target, 0);
+        if (snoop_issued)
+          $display("[%0d] %s: fill of %h deferred, invalidating it", cycle, name, target);
+      end
+      run_cycle();
+      if (cycle - start > 5000) $fatal(1, "%s: no fill took a drop mark in its victim pass", name);
+    end
+    $display("[%0d] %s: fill took the drop mark in its victim pass and wrote nothing", cycle, name);
+
+    // Release the channel and check the memory image
+    cwb_ready_percent = 80;
+    quiesce(name);
+    hot_lines.delete();
+    load_percent = stress ? 90 : 60;
+    store_percent = stress ? 60 : 20;
+    flush_check(name);
   endtask
 
   // Stop new traffic and let everything in flight finish
@@ -1476,6 +1572,9 @@ module tb_bsk_l1d;
 
     // Ownership hint to a Shared line
     hint_check("hint", 6'd50);
+
+    // Drop mark in the victim pass
+    victim_pass_drop_check("victim pass drop", 6'd44);
 
     if (count_loads < 1000 || count_words < 500 || count_writebacks < 10 || count_snoop_data < 10 ||
         count_upgrades < 1 || count_grant_errors < 1 || count_load_faults < 1 || count_uncached < 1 ||
