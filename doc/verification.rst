@@ -221,6 +221,15 @@ A committed store to the L2's error range is expected to be dropped. It
 completes without a memory version. Device stores are also kept in program
 order, and every WriteNoSnoop that the L2 performs must be the next one.
 
+A reset in mid-traffic empties the store buffer and makes the L2 drop every
+transaction of the unit, and the program goes on after it with new operations.
+The reference model therefore keeps only the device writes that the L2 has
+performed before the reset, and drops the rest, committed or not. A FENCE after
+the reset needs those kept writes plus the device stores that lie ahead of it
+in the program since the reset. The count is taken when the FENCE gets its
+place in the program, because an operation requeued after a trap was drawn
+earlier.
+
 The L1 may hold the bytes of a committed store before ``ssn_complete`` passes
 it (the first half of a line-crossing store, or a drain entry written before
 the completion report). When a Writeback, SnoopData or WriteNoSnoop carries
@@ -835,7 +844,8 @@ Test                        Program and conditions
                             next to context switches
 ``top_mode_random_split``   ``top_mode_random`` on a seed whose SPLIT requests follow rollbacks
                             closely, with the request timing checked
-``top_atomic_reset_mid``    ``top_atomic_random`` with a reset in mid-traffic
+``top_atomic_reset_mid``    ``top_atomic_random`` with a reset in mid-traffic, the FENCEs after it
+                            counting only the device writes that the reset keeps
 ``top_vm_cross_holes``      ``top_vm_faults`` with 40% faulting accesses and two neighbouring
                             unmapped pages, so that page-crossing loads fault at the walk in
                             both pages

@@ -63,7 +63,7 @@ package bsk_core_pkg;
     int active_ctx;
     int no_switch_prog = -1;
     int vm_phase_left;
-    int unc_count;
+    int unc_first_prog;
     bsk_atomic_gen atomics;
     bsk_spike_program spike;
     bit extra_pages_drawn[bit [63:0]];
@@ -217,10 +217,19 @@ package bsk_core_pkg;
 
       // Requeued operations go on in the context of the last one generated
       if (atomics != null && dropped.size() > 1) gen_ctx = dropped[dropped.size()-1].ctx;
+    endfunction
 
-      // Count the device writes only, as the generator does
-      unc_count = 0;
-      foreach (ops[i]) unc_count += int'(ops[i].uncached && ops[i].is_store() && !ops[i].fault);
+    // Count device writes from the first operation after the last reset
+    function void restart_device_count();
+      unc_first_prog = ops.size();
+    endfunction
+
+    // Device writes of the program ahead of an operation, since the last reset
+    function int device_writes_before(int prog);
+      int count = 0;
+      for (int i = unc_first_prog; i < prog; i++)
+      count += int'(ops[i].uncached && ops[i].is_store() && !ops[i].fault);
+      return count;
     endfunction
 
     function logic [63:0] random_va(int bytes);
@@ -361,7 +370,6 @@ package bsk_core_pkg;
           op.aux = {($urandom_range(1) != 0) ? 4'b0100 : 4'b0001, 4'b0010};
         op.pc = 64'h1000 + 64'(index[5:0]) * 64'd4;
         op.va = 0;
-        op.unc_before = unc_count;
         classify(op);
         return op;
       end
@@ -384,7 +392,6 @@ package bsk_core_pkg;
       end else begin
         fill(op, store, size, random_va(1 << size));
       end
-      if (op.uncached && !wrong) unc_count++;
       op.pc = 64'h1000 + 64'(index[5:0]) * 64'd4;
       return op;
     endfunction
@@ -462,6 +469,10 @@ package bsk_core_pkg;
       while (ops.size() <= index) begin
         bsk_tb_op op = make(ops.size(), 0);
         int previous = ops.size() > 0 ? ops[ops.size()-1].ctx : 0;
+
+        // Count the device writes ahead of a fence once its place is fixed,
+        // because queued and requeued operations were drawn earlier
+        if (op.is_fence()) op.unc_before = device_writes_before(ops.size());
 
         // Start a switch at an operation drawn under another context than the
         // one before it, where machine mode comes before the first. A trap or a
@@ -706,6 +717,7 @@ package bsk_core_pkg;
 
     // Restart the program after a reset of the unit
     function void restart();
+      source.restart_device_count();
       next_prog = source.ops.size();
       knobs.ops = next_prog + knobs.ops / 2;
       clear();
@@ -1727,12 +1739,12 @@ package bsk_core_pkg;
                       new_complete,
                       fence_wait_ssn
                       ));
-            if (model.unc_seen < longint'(fence_unc_need))
+            if (model.unc_seen < model.unc_kept + longint'(fence_unc_need))
               tb_fail($sformatf(
                       "%s committed after a fence with %0d of %0d older device writes seen",
                       op.describe(),
                       model.unc_seen,
-                      fence_unc_need
+                      model.unc_kept + longint'(fence_unc_need)
                       ));
             fence_held_loads++;
           end

@@ -156,6 +156,8 @@ package bsk_ref_pkg;
     logic [7:0] unc_mask[$];
     longint unc_seen;
     longint unc_committed;
+    longint unc_kept;
+    longint unc_dropped;
 
     // Bytes of performed AMOs and SCs not yet registered, and unit writes to them
     int rmw_open[longint];
@@ -527,6 +529,11 @@ package bsk_ref_pkg;
         target.own_done.delete();
       end
       pending.delete();
+
+      // Keep the device writes that the L2 has performed. The reset drops the
+      // others, committed or not, and the program does not run them again.
+      unc_kept = unc_seen;
+      unc_dropped += longint'(unc_addr.size());
       unc_addr.delete();
       unc_data.delete();
       unc_mask.delete();
@@ -613,8 +620,8 @@ package bsk_ref_pkg;
           "[sb] loads checked %0d, stores committed %0d completed %0d dropped %0d, unit writes checked %0d",
           loads_checked, model.stores_committed, model.stores_completed, model.stores_dropped,
           model.unit_writes_checked);
-      $display("[sb] device writes %0d of %0d in order, own bytes shown early %0d", model.unc_seen,
-               model.unc_committed, model.early_visible);
+      $display("[sb] device writes %0d of %0d in order, %0d committed ones dropped by a reset, own bytes shown early %0d",
+               model.unc_seen, model.unc_committed, model.unc_dropped, model.early_visible);
     endfunction
   endclass
 
