@@ -757,6 +757,13 @@ committed when ``DSC_OFF`` was set. ``m_rbq_valid`` rises in the cycle after
 these conditions first hold. The request carries X's checkpoint in
 ``m_rbq_ckpt`` and X's position in ``m_rbq_lq_ptr`` and ``m_rbq_ssn``.
 
+A rollback puts the held horizon back at the commit point, also when it goes to
+a checkpoint younger than X. Verification then waits at X for the horizon,
+which is not one of the reasons above, until the core sends a horizon past X.
+The conditions can hold at the earliest in the third cycle after the cycle in
+which ``s_hzn_valid`` carries that horizon, because X is looked up in the next
+cycle and decided two cycles after its lookup.
+
 The core rolls back to ``m_rbq_ckpt`` and dispatches again with a marker just
 before X. The operations of the checkpoint ahead of X have committed, so they come
 back silent, the checkpoint can retire, and its stores complete. X then lies in a

@@ -596,13 +596,22 @@ is not timed either, so the request is timed only for a load at the commit
 point whose last result was
 REPLAY with wake COMPLETE, or which has no DATA or FAULT result while SSBD is
 set. The checker skips every cycle in which a rollback request is open, a
-rollback was taken in the last four cycles, or a change is busy. The conditions
-are taken to hold from the latest of these cycles: DSC off in force,
-``m_cmt_lq_ptr`` and ``m_cmt_ssn_verify`` at the load, the REPLAY result, the
-completion of the last mode change, and the cycle after the last skipped one. The
+rollback is taken, or a change is busy. The conditions are taken to hold from
+the latest of these cycles: DSC off in force, ``m_cmt_lq_ptr`` and
+``m_cmt_ssn_verify`` at the load, the REPLAY result, the completion of the last
+mode change, the cycle after the last skipped one, and the third cycle after the
+first horizon past the load that the core has sent since the last rollback. The
 specification raises the request in the next cycle. The test allows one more
 cycle, because the ports do not show which cycle the unit takes as the first
 one of a waiting load.
+
+The checker used to start the conditions four cycles after any rollback. After
+a rollback to a checkpoint younger than the load, the horizon is back at the
+commit point, so the unit cannot wait at the load before the core sends a
+horizon past it (the DSC off and SPLIT rules of the interface specification).
+In ``top_mode_random_split`` that horizon came two cycles after the rollback,
+so the conditions hold from the fifth cycle after it, and the request came in
+time.
 
 The store buffer itself is not visible. A mode write counts as arriving with a
 full store buffer when the stores that have committed but not completed need at

@@ -586,6 +586,10 @@ package bsk_core_pkg;
     bsk_tb_op hzn_target;
     longint hzn_dseq;
 
+    // Horizons sent since the last rollback, as cycle and last operation passed
+    longint hzn_sent_cycle[$];
+    longint hzn_sent_dseq[$];
+
     // Wake bookkeeping
     longint st_bcast[ssn_t];
     longint fill_bcast[int];
@@ -2010,6 +2014,18 @@ package bsk_core_pkg;
       replay_rollback_fired = 0;
       hzn_dseq = -1;
       foreach (window[i]) if (window[i].committed || window[i].silent) hzn_dseq = window[i].dseq;
+      hzn_sent_cycle.delete();
+      hzn_sent_dseq.delete();
+    endfunction
+
+    // First cycle since the last rollback in which a horizon past an operation
+    // was sent, or -1
+    function longint horizon_past(longint dseq);
+      while (hzn_sent_dseq.size() > 0 && hzn_sent_dseq[0] < dseq) begin
+        void'(hzn_sent_cycle.pop_front());
+        void'(hzn_sent_dseq.pop_front());
+      end
+      return hzn_sent_cycle.size() > 0 ? hzn_sent_cycle[0] : -1;
     endfunction
 
     function void csr_read(logic [11:0] addr, bit expect_error = 0);
@@ -2129,7 +2145,18 @@ package bsk_core_pkg;
           void'(window.pop_front());
         end
       end
-      if (hzn_now) hzn_dseq = hzn_target.dseq;
+      if (hzn_now) begin
+        hzn_dseq = hzn_target.dseq;
+        hzn_sent_cycle.push_back(cycle);
+        hzn_sent_dseq.push_back(hzn_target.dseq);
+
+        // Drop the horizons that lie behind the oldest uncommitted operation
+        foreach (window[i]) begin
+          if (window[i].committed || window[i].silent) continue;
+          void'(horizon_past(window[i].dseq));
+          break;
+        end
+      end
 
       sample_predictions();
       take_wakes();

@@ -496,13 +496,13 @@ package bsk_mode_ref_pkg;
       bsk_tb_op op = null;
       bsk_ckpt home = null;
       bit waiting;
+      longint hzn_cycle;
       since = -1;
 
       // Leave out cycles in which another request, a rollback or a change is open,
       // and start the conditions after them
       if (write == null) return null;
-      if ((vif.m_rbq_valid && !rise) || core.rbq_open || core.rollback_now || agent.busy != null ||
-          core.cycle - core.last_rollback < 4) begin
+      if ((vif.m_rbq_valid && !rise) || core.rbq_open || core.rollback_now || agent.busy != null) begin
         split_blocked = core.cycle;
         return null;
       end
@@ -539,6 +539,14 @@ package bsk_mode_ref_pkg;
       // Start no earlier than the load's dispatch, because after a rollback the
       // unit sees it only from its dispatch again
       if (op.disp_cycle > since) since = op.disp_cycle;
+
+      // Verification reaches the load only under a horizon past it. A rollback
+      // puts the horizon back at the commit point, so count from the first
+      // horizon sent after it: held from the next cycle, the load is looked up
+      // there and decided two cycles later.
+      hzn_cycle = core.horizon_past(op.dseq);
+      if (hzn_cycle < 0) return null;
+      if (hzn_cycle + 3 > since) since = hzn_cycle + 3;
       return op;
     endfunction
 
