@@ -556,16 +556,16 @@ SPLIT request                                    raised only with DSC off, at th
                                                  names that checkpoint
 MSHR cap                                         once the open line requests have fallen to the
                                                  cap after the change, they never exceed it
-way disable (``top_way_dirty``)                  at least ``8 - e`` of the 8 dirty lines of each
-                                                 watched set are written back by the end of the
-                                                 quiet period, where ``e`` is the number of enabled
-                                                 ways, and at most ``e`` lines of each set answer
-                                                 the final read-back with SnoopData
+way disable (``top_way_dirty``)                  at least ``d - k`` lines of each watched set are
+                                                 written back by the end of the quiet period (see
+                                                 below), and at most ``e`` lines of each set answer
+                                                 the final read-back with SnoopData, where ``e`` is
+                                                 the number of enabled ways
 way enabled again under its walk                 no Writeback of the 32 dirty lines of the
 (``top_way_overlap``)                            watched sets, which lie at the end of the walk,
                                                  from the disabling write to the end of the quiet
                                                  period
-more ways disabled during a walk                 at least ``8 - e`` lines of each watched set
+more ways disabled during a walk                 at least ``d - k`` lines of each watched set
 (``top_way_overlap``)                            written back, counted from the first write
 SC after a way flush of its reserved line        the SC fails, and the load after it reads the
 (``top_way_resv``)                               value that the reference model gives, so the SC
@@ -580,6 +580,20 @@ SPLIT timing                                     ``m_rbq_valid`` rises at most t
                                                  condition (see below)
 every change                                     completes, within its bound
 ================================================ ==================================================
+
+The reference model takes a line of a watched set as dirty when a store has
+completed into it and no message of the line has come on the writeback channel
+since. Let ``d`` be the number of such lines at the first write of the window
+and ``k`` the number of ways enabled both before that write and after every
+write of the window. Each dirty line lies in a way that was enabled, and a kept
+way holds at most one line of the set, so at least ``d - k`` of them must leave
+as Writebacks. The check used to expect ``8 - e`` lines, which assumes that all
+eight ways held a dirty line. That does not hold when only way 0 was enabled
+before the write (``top_way_dirty_first``), where a set holds at most one line
+and the loads of the round can replace it before the write. The stimulus is
+unchanged. The test fails unless some way disable must write back a dirty line,
+and ``top_way_dirty_first`` still needs 48 such Writebacks (none at its first
+write, 20 and 28 at the next two).
 
 A rule of the specification that is broken in a way that leaves the rest of the
 test meaningful (a counter value, ``FLUSH_BUSY`` late by a cycle) is reported
@@ -623,6 +637,11 @@ if each of those stores has left the store queue. The directed tests make that
 likely by sending 20 stores to missing lines, whose drain waits for the L2.
 ``top_ssbf_resize_replay`` and ``top_way_disable_replay`` fail unless at least
 one write arrives during replay with 8 or more such entries.
+``top_ssbf_resize_replay_first`` runs the program of ``top_ssbf_resize_replay``
+with the lines of the 20 stores answered after 1,500 cycles or more, as
+``top_ssbf_resize_replay_slow`` does. With the usual 20 to 400 cycles the drain
+kept up and no write found 8 entries, which the specification does not forbid.
+The check itself is unchanged.
 
 Every counter is read through the CSR port each 900 cycles (250 in
 ``top_counters``) and at the end of the test, and compared with the test's own

@@ -125,6 +125,8 @@ package bsk_mode_ref_pkg;
 
     // Writebacks and snoop data by line
     longint wb_cycles[longint][$];
+    longint cwb_cycles[longint][$];
+    longint flush_dirty_expected;
     longint snoop_data_at[longint];
     longint readback_from = -1;
     bit set_checked[int];
@@ -200,6 +202,7 @@ package bsk_mode_ref_pkg;
       if (cwb_fire && !cwb_beat) begin
         longint line = longint'({cwb_addr[47:6], 6'd0});
         if (cwb_op == `BSK_CWB_WRITEBACK) wb_cycles[line].push_back(cycle);
+        cwb_cycles[line].push_back(cycle);
         if (cwb_op == `BSK_CWB_SNP_DATA && readback_from >= 0 && !snoop_data_at.exists(line))
           snoop_data_at[line] = cycle;
       end
@@ -827,23 +830,47 @@ package bsk_mode_ref_pkg;
       return 0;
     endfunction
 
+    // A line is dirty at a cycle when a store completed into it before, and no
+    // writeback-channel message of the line came since
+    function bit dirty_at(longint line, longint at_cycle);
+      longint done_cycle;
+      if (!model.line_done.exists(line) || model.line_done[line] >= at_cycle) return 0;
+      done_cycle = model.line_done[line];
+      if (cwb_cycles.exists(line)) begin
+        foreach (cwb_cycles[line][k])
+        if (cwb_cycles[line][k] >= done_cycle && cwb_cycles[line][k] < at_cycle) return 0;
+      end
+      return 1;
+    endfunction
+
     // Dirty lines of the watched sets go out as Writebacks while their ways flush.
     // A way enabled again under its walk keeps the lines the walk has not reached.
+    // Each dirty line lies in a way enabled before the first write of the window,
+    // and at most one per way that stays enabled can stay, so the rest must be
+    // written back.
     function void check_flush_writebacks();
       foreach (agent.arrived[w]) begin
         bsk_mode_write write = agent.arrived[w];
-        int wanted = 8 - ways_of(write.new_active[`BSK_MODE_WAY_EN]);
+        bsk_mode_write first = write.parent != null ? write.parent : write;
+        logic [7:0] kept_ways = first.old_active[`BSK_MODE_WAY_EN] &
+            first.new_active[`BSK_MODE_WAY_EN] & write.new_active[`BSK_MODE_WAY_EN];
+        int kept = ways_of(kept_ways);
         if (write.check_sets.size() == 0 && write.keep_sets.size() == 0) continue;
         if (set_checked.exists(w) || !write.quiet_over(core.cycle)) continue;
         set_checked[w] = 1;
         foreach (write.check_sets[s]) begin
           int seen = 0;
-          for (int way = 0; way < 8; way++)
-          seen += int'(written_back(
-              longint'(write.check_sets[s]) + longint'(4096 * way), write.window_start()
-          ));
-          $display("[modes] set %h: %0d of 8 dirty lines written back, %0d ways left", {
-                   write.check_sets[s][11:6], 6'd0}, seen, 8 - wanted);
+          int dirty = 0;
+          int wanted;
+          for (int way = 0; way < 8; way++) begin
+            longint line = longint'(write.check_sets[s]) + longint'(4096 * way);
+            seen  += int'(written_back(line, write.window_start()));
+            dirty += int'(dirty_at(line, first.arrival));
+          end
+          wanted = dirty > kept ? dirty - kept : 0;
+          flush_dirty_expected += longint'(wanted);
+          $display("[modes] set %h: %0d dirty lines at the write, %0d ways kept, %0d written back, %0d expected",
+                   {write.check_sets[s][11:6], 6'd0}, dirty, kept, seen, wanted);
           if (seen < wanted)
             tb_fail($sformatf(
                     "way disable to %h: %0d dirty lines of set %h written back, %0d expected",
@@ -916,6 +943,12 @@ package bsk_mode_ref_pkg;
     // After the final counter reads and the read-back of every line
     function void final_checks();
       snap();
+
+      // The dirty-ways test must write back dirty lines by a way disable
+      $display("[modes] covers: %0d dirty lines that way disables had to write back",
+               flush_dirty_expected);
+      if (agent.test == "way_dirty" && flush_dirty_expected == 0)
+        tb_fail("no way disable met a dirty line in a disabled way");
 
       // Counters with an exact count of their own
       expect_counter(CntLoad, loads_port, "LQ operations passed by lq_commit", 1);

@@ -150,6 +150,9 @@ package bsk_ref_pkg;
     longint early_visible;
     longint stores_dropped;
 
+    // Cycle in which a store last completed into each line
+    longint line_done[longint];
+
     // Device writes expected in program order
     logic [47:0] unc_addr[$];
     logic [63:0] unc_data[$];
@@ -209,6 +212,8 @@ package bsk_ref_pkg;
       )) begin
         bsk_ref_store store = pending.pop_front();
         foreach (store.cells[i]) begin
+          if (!store.dropped) line_done[longint'({store.cells[i].addr[47:6], 6'd0})] = instant;
+
           // Bytes already shown by a unit write, and dropped stores, add no version
           if (store.cells[i].own_done[store.slots[i]] >= 0) continue;
           if (store.rmw && store.cells[i].mem_now() != store.prior[i])
