@@ -83,6 +83,13 @@ Plusarg                    Effect
                            every PMA region
 ``+vm_device_misalign``    every device store 1 to 6 bytes past a doubleword boundary
 ``+vm_many_pages``         64 more user pages at ``0x1100_0000``
+``+wake_hold=<n>``         the core holds every woken load for ``n`` cycles before it
+                           issues it again
+``+fault_group=<n>``       ``n`` loads to unmapped pages of their own (from
+                           ``0x1002_0000``) in each round of ``top_vm_fault_group*``
+``+l2_sc_error``           the L2 answers with Error the ReadUnique or CleanUnique of the
+                           line of an SC that is performed at the commit point, once per
+                           line
 ``+l2_*``, ``+walk_*``     other knobs of the L2 and walker models
 ========================== ============================================================
 
@@ -280,6 +287,21 @@ An AMO, SC or LR is issued on the load port of its LQ parity with its address in
 port. SFENCE.VMA carries rs1 in ``s_ld_base`` and rs2 in ``s_ld_asid``. These
 operations take no prediction. The core expects a DEFER result for an AMO, SC,
 SFENCE.VMA and uncached load, and a later DATA or FAULT on the same port.
+
+In ``top_sc_error`` the L2 answers with Error only the ownership request of the
+line of an SC that is performed at the commit point. When it does, the testbench
+expects that SC to trap with a store/AMO access fault (7) whose tval is the SC's
+address, with nothing written, as the interface specification gives for a bus
+error on the CleanUnique or ReadUnique of an SC. The reference model notes the
+FAULT request as a clear of the reservation, so a later SC of the line without a
+new LR fails the test if it succeeds. The test fails unless every round's SC
+was answered with Error and trapped, and the six SCs behind them failed.
+
+In ``top_vm_fault_group3`` and ``top_vm_fault_group6`` every load of a group
+faults at the walk on a page of its own. A trap drops the loads behind it, and
+they come back in order, so each load must in turn trap with the page fault
+that ``bsk_vm_pkg`` gives it. The test fails unless every load of every group
+trapped.
 
 The core follows ``m_cmt_performed``. An operation that a rollback squashes after
 it was performed is kept aside. Its value may then arrive on the load-result
@@ -877,6 +899,13 @@ Test                        Program and conditions
 ``top_vm_cross_holes``      ``top_vm_faults`` with 40% faulting accesses and two neighbouring
                             unmapped pages, so that page-crossing loads fault at the walk in
                             both pages
+``top_sc_error``            six rounds of a load that brings a line in as Shared, an LR and an
+                            SC of it whose CleanUnique the L2 answers with Error
+                            (``+l2_sc_error``), a load, a second SC without an LR, and a new
+                            LR/SC pair. Each round waits until its line has arrived
+``top_vm_fault_group3``     two rounds of three loads that fault at the walk on pages of their
+                            own, with every woken load held for 60 cycles (``+wake_hold=60``)
+``top_vm_fault_group6``     the same with six loads in each round
 =========================== ========================================================================
 
 ``top_s1_cross`` first owns six lines and reads a flag line. Each round then
@@ -1650,6 +1679,9 @@ requirements are in the test plan above with their cover points.
      - ``top_vm_many_pages``, ``top_vm_many_pages_sv48``
    * - Page faults, walker faults, misaligned superpage, PMP at region edges
      - ``top_vm_faults``, ``top_vm_sv39``
+   * - Progress of loads that fault at the walk on different pages while the
+       core issues woken loads late
+     - ``top_vm_fault_group3``, ``top_vm_fault_group6``
    * - PMA access fault between the I/O range and cacheable memory, misaligned
        device store
      - ``top_vm_pma_gap``
@@ -1668,8 +1700,9 @@ requirements are in the test plan above with their cover points.
    * - Faulting atomics: misaligned, read-only PMP region, device page, page
        without W or with D clear
      - ``top_atomic_random``, ``top_atomic_random_sv48``
-   * - Error on an AMO's line request, on an uncached load
-     - ``top_amo_error``, ``top_uc_error``
+   * - Error on an AMO's line request, on an SC's ownership request, on an
+       uncached load
+     - ``top_amo_error``, ``top_sc_error``, ``top_uc_error``
    * - aq and rl bits, FENCE with W or O before R, device stores in order
      - ``top_atomic_random``, ``top_fence``
    * - Uncached loads as ReadNoSnoop at the commit point, rollback while
@@ -2027,9 +2060,6 @@ results are described in the Formal proofs document under ``dv/formal``.
 
 Not covered at the top level
 ----------------------------
-
-No top-level test sends an SC whose CleanUnique or ReadUnique is answered with
-Error. ``top_amo_error`` sends AMOs only.
 
 No test checks which re-executions train the predictor. The re-execution rate
 of the Spike programs shows the effect of training only as a whole.

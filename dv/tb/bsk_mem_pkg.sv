@@ -345,6 +345,7 @@ package bsk_mem_pkg;
     bit [63:0] data;
     bit [7:0] mask;
     longint due;
+    bit error;
   endclass
 
   // One message on the response channel
@@ -432,6 +433,21 @@ package bsk_mem_pkg;
     // Cycle of the last Writeback of each line
     longint writeback_seen[paddr_t];
 
+    // SC ownership errors
+    // With sc_error set, the ReadUnique or CleanUnique of the line of an SC
+    // that is performed at the commit point is answered with Error, once per
+    // line. The testbench names that line in sc_line while sc_armed is set,
+    // and reads the lines answered so from sc_errored.
+    int sc_error = 0;
+    bit sc_armed;
+    paddr_t sc_line;
+    bit sc_line_done[paddr_t];
+    paddr_t sc_errored[$];
+    int sc_errors;
+
+    // Cycle of the last beat of the last line answer of each line
+    longint line_answered[paddr_t];
+
     function void load_plusargs();
       void'($value$plusargs("l2_lat_min=%d", lat_min));
       void'($value$plusargs("l2_lat_short=%d", lat_short));
@@ -458,6 +474,7 @@ package bsk_mem_pkg;
       void'($value$plusargs("l2_slow_size=%h", slow_size));
       void'($value$plusargs("l2_slow_lat=%d", slow_lat));
       void'($value$plusargs("l2_fill_snoop_pct=%d", fill_snoop_pct));
+      if ($test$plusargs("l2_sc_error")) sc_error = 1;
       if ($test$plusargs("l2_withhold")) withhold = 1;
     endfunction
 

@@ -105,6 +105,12 @@ package bsk_tb_pkg;
     bit irq_rollbacks = 0;
     int unsigned contend_gap = 0;
 
+    // Woken loads wait this many cycles before they issue again
+    int unsigned wake_hold = 0;
+
+    // Loads in each group of the translation-fault progress test
+    int unsigned fault_group = 3;
+
     constraint c_ranges {
       store_pct inside {[25 : 45]};
       misalign_pct inside {[5 : 15]};
@@ -309,7 +315,7 @@ package bsk_tb_pkg;
         end
         "sc_stolen", "lrsc_contend", "amo_snoop", "uc_irq", "uc_error", "sfence_walk",
             "sfence_stale", "amo_miss_sbfull", "amo_fwd", "uc_rollback", "amo_error",
-            "snoop_hold": begin
+            "snoop_hold", "sc_error", "vm_fault_group": begin
           directed = 1;
           csr_poll = 0;
           rollback_permille = 0;
@@ -329,6 +335,10 @@ package bsk_tb_pkg;
             err_load_pct = 1;
             quiet_on_request = 1;
           end
+          if (name == "vm_fault_group") begin
+            vm_mode = 4'd8;
+            quiet_on_request = 1;
+          end
           if (name == "sfence_walk" || name == "sfence_stale") begin
             vm_mode = 4'd8;
             quiet_on_request = 1;
@@ -340,6 +350,8 @@ package bsk_tb_pkg;
       if ($value$plusargs("ops=%d", value)) ops = value;
       if ($test$plusargs("reset_mid")) reset_mid = 1;
       if ($value$plusargs("fault_pct=%d", value)) fault_pct = value;
+      if ($value$plusargs("wake_hold=%d", value)) wake_hold = value;
+      if ($value$plusargs("fault_group=%d", value)) fault_group = value;
       if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
       // The Spike program sets its length once the trace has been read
       if (name == "spike") $display("[tb] test spike seed %0d program %s", seed, spike_dir);

@@ -296,6 +296,43 @@ module tb_top;
     end
   end
 
+  // SC ownership errors
+  // The L2 model answers the ownership request of a performed SC's line with
+  // Error. That SC must then trap with a store/AMO access fault at its address.
+  longint sc_error_traps_expected;
+
+  function automatic void sc_error_watch(bsk_tb_op op);
+    bsk_mem_pkg::bsk_l2_config l2 = bsk_mem_pkg::l2_config();
+    bsk_atomic_gen gen = core.source.atomics;
+    if (l2.sc_error == 0) return;
+
+    // Open the next round once its line has been in the L1 for 10 cycles
+    if (core.gate_open < gen.sc_error_lines.size()) begin
+      logic [47:0] line = gen.sc_error_lines[core.gate_open];
+      if (l2.line_answered.exists(line) && cycle_count >= l2.line_answered[line] + 10)
+        core.gate_open++;
+    end
+
+    // Name the line of the SC at the commit point once it is performed
+    l2.sc_armed = op != null && op.is_sc() && core_if.m_cmt_performed;
+    if (l2.sc_armed) l2.sc_line = {op.byte_pa[0][47:6], 6'd0};
+
+    // Expect the fault of each SC whose request was answered so
+    while (l2.sc_errored.size() > 0) begin
+      logic [47:0] line = l2.sc_errored.pop_front();
+      if (op == null || !op.is_sc() || {op.byte_pa[0][47:6], 6'd0} != line)
+        tb_fail($sformatf("ownership request of line %h answered with Error, no SC of it performed",
+                          line));
+      op.fault = 1;
+      op.cause = `BSK_CAUSE_ST_ACCESS;
+      op.tval = op.va;
+      op.tval_alt = op.va;
+      sc_error_traps_expected++;
+      $display("[tb] cycle %0d: ownership request of %s answered with Error", cycle_count,
+               op.describe());
+    end
+  endfunction
+
   // Check the cluster traffic of the cycle against the operations at the commit point
   function automatic void watch_atomics();
     bsk_tb_op op;
@@ -303,6 +340,7 @@ module tb_top;
     if (m_creq_valid && m_creq_ready && m_creq_op == `BSK_CREQ_READ_NOSNOOP)
       core.atomics.unc_request(m_creq_addr, m_creq_size);
     op = core.atomics.op_at(core_if.m_cmt_lq_ptr);
+    sc_error_watch(op);
     if (s_csnp_valid && core_if.m_cmt_performed && op != null &&
         s_csnp_addr == {op.byte_pa[0][47:6], 6'd0})
       core.atomics.snoops_while_performed++;
@@ -1075,6 +1113,29 @@ module tb_top;
                   SnoopHoldLimit
                   ));
       end
+      "vm_fault_group": begin
+        int expected = bsk_core_pkg::FaultGroupRounds * int'(knobs.fault_group);
+        $display("[tb] covers: %0d traps of %0d faulting loads, woken loads held %0d cycles",
+                 core.traps, expected, knobs.wake_hold);
+        if (core.traps != expected)
+          tb_fail($sformatf("%0d traps, every one of the %0d faulting loads must trap", core.traps,
+                            expected));
+      end
+      "sc_error": begin
+        bsk_mem_pkg::bsk_l2_config l2 = bsk_mem_pkg::l2_config();
+        $display("[tb] covers: %0d SC ownership requests answered with Error, %0d traps, SCs %0d failed %0d succeeded",
+                 l2.sc_errors, core.traps, reservation.sc_fail, reservation.sc_success);
+        if (l2.sc_errors != bsk_core_pkg::ScErrorRounds || core.traps < sc_error_traps_expected)
+          tb_fail($sformatf(
+                  "%0d of %0d SC ownership requests answered with Error and %0d traps",
+                  l2.sc_errors,
+                  bsk_core_pkg::ScErrorRounds,
+                  core.traps
+                  ));
+        if (reservation.sc_fail < longint'(bsk_core_pkg::ScErrorRounds))
+          tb_fail($sformatf("%0d SCs failed, the SCs after each fault must fail",
+                            reservation.sc_fail));
+      end
       "lrsc_contend":
       if (reservation.sc_success != 24 || contend_writes == 0)
         tb_fail($sformatf(
@@ -1153,7 +1214,7 @@ module tb_top;
       if (walker.released_by_satp == 0) tb_fail("no held walk was released by a satp change");
     end
     if (knobs.vm_mode != 0 && knobs.name != "sfence_walk" && knobs.name != "sfence_stale" &&
-        (core.traps == 0 || core.ctx_switches < 2))
+        knobs.name != "vm_fault_group" && (core.traps == 0 || core.ctx_switches < 2))
       tb_fail("translation test reached no trap or fewer than two context switches");
     if (bsk_mem_pkg::l2_config().fill_snoop_pct != 0) begin
       $display("[tb] covers: snoops right behind the last beat of their line %0d",

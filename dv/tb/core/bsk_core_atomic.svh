@@ -15,6 +15,14 @@
   localparam logic [63:0] NoDirtyPageVa = 64'h1000_6000;
   localparam logic [63:0] DevicePageVa = 64'h1000_F000;
 
+  // Rounds of the SC ownership error test
+  localparam int ScErrorRounds = 6;
+
+  // Rounds and pages of the translation-fault progress test
+  localparam int FaultGroupRounds = 2;
+  localparam logic [63:0] FaultGroupVa = 64'h1002_0000;
+  localparam logic [63:0] SuperPageVa = 64'h1000_0000;
+
   // Drain rounds of the snoop hold test and their stores
   localparam int HoldDrainRounds = 8;
   localparam int HoldBurst = 16;
@@ -38,6 +46,7 @@
 
     // Directed-test bookkeeping
     int phase_end[$];
+    logic [47:0] sc_error_lines[$];
     logic [47:0] steal_lines[$];
     logic [47:0] contend_line;
 
@@ -571,6 +580,46 @@
         add_plain(1, 3, DeviceBase + 64'(8 * round));
         add(uncached_load(3, DeviceBase + 64'(8 * (round + 8))));
         for (int line = 1; line < 80; line++) add_plain(0, 3, base + 64'(64 * line + 8 * (line % 8)));
+      end
+      commit_queue();
+    endfunction
+
+    // SCs whose ownership request is answered with Error
+    // A load brings each line in as Shared first, and the rest of its round
+    // waits behind a gate until the line has arrived, so that the LR hits and
+    // the SC after it has to ask for ownership. A second SC without an LR must
+    // then fail, and a new LR/SC pair on the line is answered normally.
+    function void build_sc_error();
+      for (int round = 0; round < ScErrorRounds; round++) begin
+        logic [63:0] line = 64'h805B_0000 + 64'(4096 * round + 128 * round);
+        logic [63:0] va = line + 64'(8 * (round % 4));
+        int size = 2 + round % 2;
+        int first;
+        sc_error_lines.push_back(48'(line));
+        add_plain(0, 3, line);
+        first = queue.size();
+        lr_sc(va, size, 0);
+        add_plain(0, size, va);
+        add(atomic_op(`BSK_OP_SC, size, va));
+        add_plain(0, 3, line + 64'h20);
+        lr_sc(va, size, 0);
+        add_plain(0, size, va);
+        for (int i = first; i < queue.size(); i++) queue[i].gate = round + 1;
+      end
+      commit_queue();
+    endfunction
+
+    // Groups of loads that fault at the walk, each on a page of its own
+    // Every load traps in turn, because the loads behind a trap come back.
+    function void build_fault_group();
+      prog.gen_ctx = 1;
+      prog.active_ctx = 1;
+      for (int round = 0; round < FaultGroupRounds; round++) begin
+        add_plain(0, 3, SuperPageVa + 64'(64 * round));
+        if (round == 0) queue[0].ctx_switch = 1;
+        for (int i = 0; i < int'(knobs.fault_group); i++)
+        add_plain(0, 3, FaultGroupVa + 64'(4096 * i + 64 * round + 8 * (i % 4)));
+        add_plain(1, 3, SuperPageVa + 64'(64 * round + 8));
       end
       commit_queue();
     endfunction

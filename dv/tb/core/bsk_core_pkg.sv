@@ -103,7 +103,8 @@ package bsk_core_pkg;
         atomics = new(this);
       case (knobs.name)
         "sc_stolen", "lrsc_contend", "amo_snoop", "uc_error", "amo_miss_sbfull", "amo_fwd",
-            "sfence_walk", "sfence_stale", "amo_error", "snoop_hold", "mshr_full_device":
+            "sfence_walk", "sfence_stale", "amo_error", "snoop_hold", "mshr_full_device",
+            "sc_error", "vm_fault_group":
         atomics = new(this);
         default: ;
       endcase
@@ -122,6 +123,8 @@ package bsk_core_pkg;
           "amo_error": atomics.build_amo_error();
           "snoop_hold": atomics.build_snoop_hold();
           "mshr_full_device": atomics.build_mshr_full_device();
+          "sc_error": atomics.build_sc_error();
+          "vm_fault_group": atomics.build_fault_group();
           default: ;
         endcase
       end
@@ -1591,7 +1594,7 @@ package bsk_core_pkg;
         endcase
         if (wake) begin
           op.state = OP_READY;
-          op.ready_at = cycle + 1;
+          op.ready_at = cycle + 1 + longint'(knobs.wake_hold);
         end
       end
     endfunction

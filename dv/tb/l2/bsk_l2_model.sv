@@ -223,6 +223,7 @@ module bsk_l2_model (
     if (!beat.last) return;
     cfg.in_flight--;
     if (beat.tracked) begin
+      cfg.line_answered[beat.line] = mem.cycle;
       last_beat_cycle[beat.line] = mem.cycle;
       response_count[beat.line]--;
       if (response_count[beat.line] == 0) response_count.delete(beat.line);
@@ -278,6 +279,16 @@ module bsk_l2_model (
                        ));
     end
 
+    // Mark the ownership request of a performed SC's line for an Error
+    if (cfg.sc_error != 0 && cfg.sc_armed && line == cfg.sc_line &&
+        (m_creq_op == `BSK_CREQ_READ_UNIQUE || m_creq_op == `BSK_CREQ_CLEAN_UNIQUE) &&
+        !cfg.sc_line_done.exists(line)) begin
+      request.error = 1;
+      cfg.sc_line_done[line] = 1;
+      cfg.sc_errored.push_back(line);
+      cfg.sc_errors++;
+    end
+
     id_busy[m_creq_id] = 1;
     cfg.in_flight++;
     request.due = mem.cycle + longint'(draw_latency());
@@ -292,7 +303,7 @@ module bsk_l2_model (
     bit cached = is_line_op(request.op);
     paddr_t dword = {request.addr[47:3], 3'd0};
     if (cached) response_count[line]++;
-    if (cfg.is_error_addr(request.addr) || rng.chance_permille(cfg.err_permille)) begin
+    if (request.error || cfg.is_error_addr(request.addr) || rng.chance_permille(cfg.err_permille)) begin
       push_single(`BSK_CRSP_ERROR, request.id, line, 64'd0, 0, cached);
       return;
     end

@@ -199,6 +199,8 @@ package bsk_vm_pkg;
 
   // Pages beyond the DTLB size, mapped for the capacity test
   localparam bit [63:0] ExtraPageVa = 64'h1100_0000;
+  localparam bit [63:0] FaultGroupPageVa = 64'h1002_0000;
+  localparam int FaultGroupPages = 8;
   localparam int ExtraPages = 64;
 
   // One page of the test address space
@@ -282,6 +284,11 @@ package bsk_vm_pkg;
       if ($test$plusargs("cross_holes")) begin
         add_hole("unmapped pair low", 64'h1000_D000);
         add_hole("unmapped pair high", 64'h1000_E000);
+      end
+      // Add unmapped pages for the fault groups only in that test
+      if ($test$plusargs("fault_group")) begin
+        for (int page = 0; page < FaultGroupPages; page++)
+        add_hole("fault group", FaultGroupPageVa + 64'(4096 * page));
       end
       add("execute only", 64'h1000_8000, 48'h8001_8000, 0, 8'hD8, 1);
       add("pte access fault", 64'h1000_9000, 48'h8001_9000, 0, user_rw, 1);
