@@ -1556,10 +1556,13 @@ DSC off and SPLIT rollbacks             ``top_dsc_off_random``, ``top_split``   
 every kind of change during replay      ``top_mode_replay``                         ``c_mode_<kind>_replay``, changes
                                                                                     during replay by kind
 SSBF resize or hash during replay with  ``top_ssbf_resize_replay``,                 changes during replay with 8
-a full store buffer                     ``top_ssbf_resize_replay_slow``             or more store lines to drain
+a full store buffer                     ``top_ssbf_resize_replay_slow``,            or more store lines to drain
+                                        ``top_ssbf_resize_replay_first``
 way disable during replay with a full   ``top_way_disable_replay``                  as above, way flushes
 store buffer
-way disable of dirty ways               ``top_way_dirty``                           lines written back per set
+way disable of dirty ways               ``top_way_dirty``, ``top_way_dirty_first``  lines written back per set,
+                                                                                    dirty lines that way disables
+                                                                                    had to write back
 way disable of a reserved line          ``top_way_resv``                            SCs failed after a way flush,
                                                                                     SCs that kept their reservation
 mode writes under ``FLUSH_BUSY``        ``top_way_overlap``                         writes under ``FLUSH_BUSY``
