@@ -85,6 +85,8 @@ Plusarg                    Effect
 ``+vm_many_pages``         64 more user pages at ``0x1100_0000``
 ``+wake_hold=<n>``         the core holds every woken load for ``n`` cycles before it
                            issues it again
+``+issue_delay_max=<n>``   each operation is first issued up to ``n`` cycles after its
+                           dispatch, in place of the test's own value
 ``+fault_group=<n>``       ``n`` loads to unmapped pages of their own (from
                            ``0x1002_0000``) in each round of ``top_vm_fault_group*``
 ``+l2_sc_error``           the L2 answers with Error the ReadUnique or CleanUnique of the
@@ -301,7 +303,10 @@ In ``top_vm_fault_group3`` and ``top_vm_fault_group6`` every load of a group
 faults at the walk on a page of its own. A trap drops the loads behind it, and
 they come back in order, so each load must in turn trap with the page fault
 that ``bsk_vm_pkg`` gives it. The test fails unless every load of every group
-trapped.
+trapped. The first issues are spread over 40 cycles, so that a load can issue
+and walk while the others are held, because loads woken by one walk and held
+alike would issue again together. The interface specification sets no limit on
+how late the core issues a woken load.
 
 The core follows ``m_cmt_performed``. An operation that a rollback squashes after
 it was performed is kept aside. Its value may then arrive on the load-result
@@ -904,7 +909,8 @@ Test                        Program and conditions
                             (``+l2_sc_error``), a load, a second SC without an LR, and a new
                             LR/SC pair. Each round waits until its line has arrived
 ``top_vm_fault_group3``     two rounds of three loads that fault at the walk on pages of their
-                            own, with every woken load held for 60 cycles (``+wake_hold=60``)
+                            own, first issued up to 40 cycles after their dispatch, with every
+                            woken load held for 150 cycles (``+wake_hold=150``)
 ``top_vm_fault_group6``     the same with six loads in each round
 =========================== ========================================================================
 

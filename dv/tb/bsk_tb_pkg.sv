@@ -352,6 +352,7 @@ package bsk_tb_pkg;
       if ($value$plusargs("fault_pct=%d", value)) fault_pct = value;
       if ($value$plusargs("wake_hold=%d", value)) wake_hold = value;
       if ($value$plusargs("fault_group=%d", value)) fault_group = value;
+      if ($value$plusargs("issue_delay_max=%d", value)) issue_delay_max = value;
       if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
       // The Spike program sets its length once the trace has been read
       if (name == "spike") $display("[tb] test spike seed %0d program %s", seed, spike_dir);
