@@ -278,7 +278,7 @@ Signal                     Dir    Width      Meaning
 ``m_wake_st_ssn``          out    2 x SSN    store whose address and data are present
 ``m_wake_fill_valid``      out    1          MSHR fill broadcast valid
 ``m_wake_fill_mshr``       out    5          MSHR that was filled or answered
-``m_wake_tlb``             out    1          DTLB was filled or the walk ended
+``m_wake_tlb``             out    1          a walk ended, or a missed part may retry
 ``m_wake_mshr_free``       out    1          level, an MSHR can be allocated
 ========================== ====== ========== =========================================
 
@@ -536,6 +536,36 @@ raising a fault when an SFENCE.VMA flush, or a change of ``s_satp`` or of the
 translation regime (privilege, MPRV and MPP deciding between Bare and paged),
 came in any cycle from the request to the reply, the request cycle included. The
 waiting accesses then walk again.
+
+Up to eight access parts can wait for a walk. The unit requests the page of the
+oldest waiting part first, in program order: a store by its SSN, a load right
+after the store that its ``ssn_older`` names, and loads with the same
+``ssn_older`` by LQ position. One walk serves every waiting part of its page. A
+part that misses in cycle ``t`` of its S2 can be requested in ``t + 2`` at the
+earliest.
+
+The answer of a walk is kept for each part that waited for it until that part is
+issued again, however late that is:
+
+- After a faulting reply, every issue of the load or store gives FAULT with the
+  reply's cause until a rollback squashes it, an SFENCE.VMA flushes the DTLB, or
+  ``s_satp`` or the translation regime changes. Any other access to the same page
+  in that time faults as well. A leaf installed later by the walk of another page
+  that covers the page (a superpage leaf written without SFENCE.VMA) ends the
+  fault, and the access then translates.
+- After a leaf, the translation stays in the DTLB until the part has hit on it.
+  The first part of a split access keeps its translation until the second part
+  has one in the same issue.
+
+When more than eight parts wait, a part that misses takes the place of the
+youngest waiting part if it is older. At most one part does so in a cycle, the
+lowest port first, and the part that lost its place walks again. A part that
+missed without a place is woken by the next ``m_wake_tlb`` pulse, which the unit
+sends for it once no walk is left. The oldest part is never displaced, so every
+access ends with its own fault or translation.
+
+The walker sees the unit's reset. A walk requested before reset gets no reply
+after reset.
 
 CSR port
 --------
@@ -1367,8 +1397,9 @@ Load pipes, DTLB and L1
 ============ ============================================================================
 Stage        Boundary traffic
 ============ ============================================================================
-S1           DTLB request (VA, length of the part, store, atomic). Tag read of the
-             pipe's own copy by VA[11:6]. SQ forwarding read at the predicted SSN.
+S1           DTLB request (VA, length of the part, store, atomic, and the requester:
+             LQ index, ``ssn_older`` and part). Tag read of the pipe's own copy by
+             VA[11:6]. SQ forwarding read at the predicted SSN.
 S2           DTLB translation answer from the registered request: hit, miss, PA,
              page fault. Tag compare with PA[47:12] in the L1, giving hit, way, an
              MSHR match and an error record match in the same cycle.
