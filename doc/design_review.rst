@@ -510,7 +510,9 @@ against ``bsk_dtlb.v``, ``bsk_load_pipe_out.v`` and ``bsk_store_pipe.v``.
        Each waiting part keeps its own walk answer until it is issued again,
        and the walker serves the oldest waiting part first.
      - ``dtlb_unit`` (late faults of three and six parts, late split faults,
-       more waiting parts than slots), ``top_vm_faults``,
+       more waiting parts than slots), ``top_vm_fault_group3`` and
+       ``top_vm_fault_group6`` (three and six loads held 150 cycles after
+       each wake, which hang without the wait table), ``top_vm_faults``,
        ``top_vm_cross_holes``
    * - F-2
      - The record could fault an access that the PTE allows (a load after a
