@@ -83,6 +83,15 @@ Plusarg                    Effect
                            every PMA region
 ``+vm_device_misalign``    every device store 1 to 6 bytes past a doubleword boundary
 ``+vm_many_pages``         64 more user pages at ``0x1100_0000``
+``+wake_hold=<n>``         the core holds every woken load for ``n`` cycles before it
+                           issues it again
+``+issue_delay_max=<n>``   each operation is first issued up to ``n`` cycles after its
+                           dispatch, in place of the test's own value
+``+fault_group=<n>``       ``n`` loads to unmapped pages of their own (from
+                           ``0x1002_0000``) in each round of ``top_vm_fault_group*``
+``+l2_sc_error``           the L2 answers with Error the ReadUnique or CleanUnique of the
+                           line of an SC that is performed at the commit point, once per
+                           line
 ``+l2_*``, ``+walk_*``     other knobs of the L2 and walker models
 ========================== ============================================================
 
@@ -221,6 +230,15 @@ A committed store to the L2's error range is expected to be dropped. It
 completes without a memory version. Device stores are also kept in program
 order, and every WriteNoSnoop that the L2 performs must be the next one.
 
+A reset in mid-traffic empties the store buffer and makes the L2 drop every
+transaction of the unit, and the program goes on after it with new operations.
+The reference model therefore keeps only the device writes that the L2 has
+performed before the reset, and drops the rest, committed or not. A FENCE after
+the reset needs those kept writes plus the device stores that lie ahead of it
+in the program since the reset. The count is taken when the FENCE gets its
+place in the program, because an operation requeued after a trap was drawn
+earlier.
+
 The L1 may hold the bytes of a committed store before ``ssn_complete`` passes
 it (the first half of a line-crossing store, or a drain entry written before
 the completion report). When a Writeback, SnoopData or WriteNoSnoop carries
@@ -271,6 +289,24 @@ An AMO, SC or LR is issued on the load port of its LQ parity with its address in
 port. SFENCE.VMA carries rs1 in ``s_ld_base`` and rs2 in ``s_ld_asid``. These
 operations take no prediction. The core expects a DEFER result for an AMO, SC,
 SFENCE.VMA and uncached load, and a later DATA or FAULT on the same port.
+
+In ``top_sc_error`` the L2 answers with Error only the ownership request of the
+line of an SC that is performed at the commit point. When it does, the testbench
+expects that SC to trap with a store/AMO access fault (7) whose tval is the SC's
+address, with nothing written, as the interface specification gives for a bus
+error on the CleanUnique or ReadUnique of an SC. The reference model notes the
+FAULT request as a clear of the reservation, so a later SC of the line without a
+new LR fails the test if it succeeds. The test fails unless every round's SC
+was answered with Error and trapped, and the six SCs behind them failed.
+
+In ``top_vm_fault_group3`` and ``top_vm_fault_group6`` every load of a group
+faults at the walk on a page of its own. A trap drops the loads behind it, and
+they come back in order, so each load must in turn trap with the page fault
+that ``bsk_vm_pkg`` gives it. The test fails unless every load of every group
+trapped. The first issues are spread over 40 cycles, so that a load can issue
+and walk while the others are held, because loads woken by one walk and held
+alike would issue again together. The interface specification sets no limit on
+how late the core issues a woken load.
 
 The core follows ``m_cmt_performed``. An operation that a rollback squashes after
 it was performed is kept aside. Its value may then arrive on the load-result
@@ -547,16 +583,16 @@ SPLIT request                                    raised only with DSC off, at th
                                                  names that checkpoint
 MSHR cap                                         once the open line requests have fallen to the
                                                  cap after the change, they never exceed it
-way disable (``top_way_dirty``)                  at least ``8 - e`` of the 8 dirty lines of each
-                                                 watched set are written back by the end of the
-                                                 quiet period, where ``e`` is the number of enabled
-                                                 ways, and at most ``e`` lines of each set answer
-                                                 the final read-back with SnoopData
+way disable (``top_way_dirty``)                  at least ``d - k`` lines of each watched set are
+                                                 written back by the end of the quiet period (see
+                                                 below), and at most ``e`` lines of each set answer
+                                                 the final read-back with SnoopData, where ``e`` is
+                                                 the number of enabled ways
 way enabled again under its walk                 no Writeback of the 32 dirty lines of the
 (``top_way_overlap``)                            watched sets, which lie at the end of the walk,
                                                  from the disabling write to the end of the quiet
                                                  period
-more ways disabled during a walk                 at least ``8 - e`` lines of each watched set
+more ways disabled during a walk                 at least ``d - k`` lines of each watched set
 (``top_way_overlap``)                            written back, counted from the first write
 SC after a way flush of its reserved line        the SC fails, and the load after it reads the
 (``top_way_resv``)                               value that the reference model gives, so the SC
@@ -571,6 +607,20 @@ SPLIT timing                                     ``m_rbq_valid`` rises at most t
                                                  condition (see below)
 every change                                     completes, within its bound
 ================================================ ==================================================
+
+The reference model takes a line of a watched set as dirty when a store has
+completed into it and no message of the line has come on the writeback channel
+since. Let ``d`` be the number of such lines at the first write of the window
+and ``k`` the number of ways enabled both before that write and after every
+write of the window. Each dirty line lies in a way that was enabled, and a kept
+way holds at most one line of the set, so at least ``d - k`` of them must leave
+as Writebacks. The check used to expect ``8 - e`` lines, which assumes that all
+eight ways held a dirty line. That does not hold when only way 0 was enabled
+before the write (``top_way_dirty_first``), where a set holds at most one line
+and the loads of the round can replace it before the write. The stimulus is
+unchanged. The test fails unless some way disable must write back a dirty line,
+and ``top_way_dirty_first`` still needs 48 such Writebacks (none at its first
+write, 20 and 28 at the next two).
 
 A rule of the specification that is broken in a way that leaves the rest of the
 test meaningful (a counter value, ``FLUSH_BUSY`` late by a cycle) is reported
@@ -587,13 +637,22 @@ is not timed either, so the request is timed only for a load at the commit
 point whose last result was
 REPLAY with wake COMPLETE, or which has no DATA or FAULT result while SSBD is
 set. The checker skips every cycle in which a rollback request is open, a
-rollback was taken in the last four cycles, or a change is busy. The conditions
-are taken to hold from the latest of these cycles: DSC off in force,
-``m_cmt_lq_ptr`` and ``m_cmt_ssn_verify`` at the load, the REPLAY result, the
-completion of the last mode change, and the cycle after the last skipped one. The
+rollback is taken, or a change is busy. The conditions are taken to hold from
+the latest of these cycles: DSC off in force, ``m_cmt_lq_ptr`` and
+``m_cmt_ssn_verify`` at the load, the REPLAY result, the completion of the last
+mode change, the cycle after the last skipped one, and the third cycle after the
+first horizon past the load that the core has sent since the last rollback. The
 specification raises the request in the next cycle. The test allows one more
 cycle, because the ports do not show which cycle the unit takes as the first
 one of a waiting load.
+
+The checker used to start the conditions four cycles after any rollback. After
+a rollback to a checkpoint younger than the load, the horizon is back at the
+commit point, so the unit cannot wait at the load before the core sends a
+horizon past it (the DSC off and SPLIT rules of the interface specification).
+In ``top_mode_random_split`` that horizon came two cycles after the rollback,
+so the conditions hold from the fifth cycle after it, and the request came in
+time.
 
 The store buffer itself is not visible. A mode write counts as arriving with a
 full store buffer when the stores that have committed but not completed need at
@@ -605,6 +664,11 @@ if each of those stores has left the store queue. The directed tests make that
 likely by sending 20 stores to missing lines, whose drain waits for the L2.
 ``top_ssbf_resize_replay`` and ``top_way_disable_replay`` fail unless at least
 one write arrives during replay with 8 or more such entries.
+``top_ssbf_resize_replay_first`` runs the program of ``top_ssbf_resize_replay``
+with the lines of the 20 stores answered after 1,500 cycles or more, as
+``top_ssbf_resize_replay_slow`` does. With the usual 20 to 400 cycles the drain
+kept up and no write found 8 entries, which the specification does not forbid.
+The check itself is unchanged.
 
 Every counter is read through the CSR port each 900 cycles (250 in
 ``top_counters``) and at the end of the test, and compared with the test's own
@@ -835,10 +899,19 @@ Test                        Program and conditions
                             next to context switches
 ``top_mode_random_split``   ``top_mode_random`` on a seed whose SPLIT requests follow rollbacks
                             closely, with the request timing checked
-``top_atomic_reset_mid``    ``top_atomic_random`` with a reset in mid-traffic
+``top_atomic_reset_mid``    ``top_atomic_random`` with a reset in mid-traffic, the FENCEs after it
+                            counting only the device writes that the reset keeps
 ``top_vm_cross_holes``      ``top_vm_faults`` with 40% faulting accesses and two neighbouring
                             unmapped pages, so that page-crossing loads fault at the walk in
                             both pages
+``top_sc_error``            six rounds of a load that brings a line in as Shared, an LR and an
+                            SC of it whose CleanUnique the L2 answers with Error
+                            (``+l2_sc_error``), a load, a second SC without an LR, and a new
+                            LR/SC pair. Each round waits until its line has arrived
+``top_vm_fault_group3``     two rounds of three loads that fault at the walk on pages of their
+                            own, first issued up to 40 cycles after their dispatch, with every
+                            woken load held for 150 cycles (``+wake_hold=150``)
+``top_vm_fault_group6``     the same with six loads in each round
 =========================== ========================================================================
 
 ``top_s1_cross`` first owns six lines and reads a flag line. Each round then
@@ -1503,10 +1576,13 @@ DSC off and SPLIT rollbacks             ``top_dsc_off_random``, ``top_split``   
 every kind of change during replay      ``top_mode_replay``                         ``c_mode_<kind>_replay``, changes
                                                                                     during replay by kind
 SSBF resize or hash during replay with  ``top_ssbf_resize_replay``,                 changes during replay with 8
-a full store buffer                     ``top_ssbf_resize_replay_slow``             or more store lines to drain
+a full store buffer                     ``top_ssbf_resize_replay_slow``,            or more store lines to drain
+                                        ``top_ssbf_resize_replay_first``
 way disable during replay with a full   ``top_way_disable_replay``                  as above, way flushes
 store buffer
-way disable of dirty ways               ``top_way_dirty``                           lines written back per set
+way disable of dirty ways               ``top_way_dirty``, ``top_way_dirty_first``  lines written back per set,
+                                                                                    dirty lines that way disables
+                                                                                    had to write back
 way disable of a reserved line          ``top_way_resv``                            SCs failed after a way flush,
                                                                                     SCs that kept their reservation
 mode writes under ``FLUSH_BUSY``        ``top_way_overlap``                         writes under ``FLUSH_BUSY``
@@ -1626,6 +1702,9 @@ requirements are in the test plan above with their cover points.
      - ``top_vm_many_pages``, ``top_vm_many_pages_sv48``
    * - Page faults, walker faults, misaligned superpage, PMP at region edges
      - ``top_vm_faults``, ``top_vm_sv39``
+   * - Progress of loads that fault at the walk on different pages while the
+       core issues woken loads late
+     - ``top_vm_fault_group3``, ``top_vm_fault_group6``
    * - PMA access fault between the I/O range and cacheable memory, misaligned
        device store
      - ``top_vm_pma_gap``
@@ -1644,8 +1723,9 @@ requirements are in the test plan above with their cover points.
    * - Faulting atomics: misaligned, read-only PMP region, device page, page
        without W or with D clear
      - ``top_atomic_random``, ``top_atomic_random_sv48``
-   * - Error on an AMO's line request, on an uncached load
-     - ``top_amo_error``, ``top_uc_error``
+   * - Error on an AMO's line request, on an SC's ownership request, on an
+       uncached load
+     - ``top_amo_error``, ``top_sc_error``, ``top_uc_error``
    * - aq and rl bits, FENCE with W or O before R, device stores in order
      - ``top_atomic_random``, ``top_fence``
    * - Uncached loads as ReadNoSnoop at the commit point, rollback while
@@ -2003,9 +2083,6 @@ results are described in the Formal proofs document under ``dv/formal``.
 
 Not covered at the top level
 ----------------------------
-
-No top-level test sends an SC whose CleanUnique or ReadUnique is answered with
-Error. ``top_amo_error`` sends AMOs only.
 
 No test checks which re-executions train the predictor. The re-execution rate
 of the Spike programs shows the effect of training only as a whole.

@@ -63,7 +63,7 @@ package bsk_core_pkg;
     int active_ctx;
     int no_switch_prog = -1;
     int vm_phase_left;
-    int unc_count;
+    int unc_first_prog;
     bsk_atomic_gen atomics;
     bsk_spike_program spike;
     bit extra_pages_drawn[bit [63:0]];
@@ -103,7 +103,8 @@ package bsk_core_pkg;
         atomics = new(this);
       case (knobs.name)
         "sc_stolen", "lrsc_contend", "amo_snoop", "uc_error", "amo_miss_sbfull", "amo_fwd",
-            "sfence_walk", "sfence_stale", "amo_error", "snoop_hold", "mshr_full_device":
+            "sfence_walk", "sfence_stale", "amo_error", "snoop_hold", "mshr_full_device",
+            "sc_error", "vm_fault_group":
         atomics = new(this);
         default: ;
       endcase
@@ -122,6 +123,8 @@ package bsk_core_pkg;
           "amo_error": atomics.build_amo_error();
           "snoop_hold": atomics.build_snoop_hold();
           "mshr_full_device": atomics.build_mshr_full_device();
+          "sc_error": atomics.build_sc_error();
+          "vm_fault_group": atomics.build_fault_group();
           default: ;
         endcase
       end
@@ -217,10 +220,19 @@ package bsk_core_pkg;
 
       // Requeued operations go on in the context of the last one generated
       if (atomics != null && dropped.size() > 1) gen_ctx = dropped[dropped.size()-1].ctx;
+    endfunction
 
-      // Count the device writes only, as the generator does
-      unc_count = 0;
-      foreach (ops[i]) unc_count += int'(ops[i].uncached && ops[i].is_store() && !ops[i].fault);
+    // Count device writes from the first operation after the last reset
+    function void restart_device_count();
+      unc_first_prog = ops.size();
+    endfunction
+
+    // Device writes of the program ahead of an operation, since the last reset
+    function int device_writes_before(int prog);
+      int count = 0;
+      for (int i = unc_first_prog; i < prog; i++)
+      count += int'(ops[i].uncached && ops[i].is_store() && !ops[i].fault);
+      return count;
     endfunction
 
     function logic [63:0] random_va(int bytes);
@@ -361,7 +373,6 @@ package bsk_core_pkg;
           op.aux = {($urandom_range(1) != 0) ? 4'b0100 : 4'b0001, 4'b0010};
         op.pc = 64'h1000 + 64'(index[5:0]) * 64'd4;
         op.va = 0;
-        op.unc_before = unc_count;
         classify(op);
         return op;
       end
@@ -384,7 +395,6 @@ package bsk_core_pkg;
       end else begin
         fill(op, store, size, random_va(1 << size));
       end
-      if (op.uncached && !wrong) unc_count++;
       op.pc = 64'h1000 + 64'(index[5:0]) * 64'd4;
       return op;
     endfunction
@@ -462,6 +472,10 @@ package bsk_core_pkg;
       while (ops.size() <= index) begin
         bsk_tb_op op = make(ops.size(), 0);
         int previous = ops.size() > 0 ? ops[ops.size()-1].ctx : 0;
+
+        // Count the device writes ahead of a fence once its place is fixed,
+        // because queued and requeued operations were drawn earlier
+        if (op.is_fence()) op.unc_before = device_writes_before(ops.size());
 
         // Start a switch at an operation drawn under another context than the
         // one before it, where machine mode comes before the first. A trap or a
@@ -574,6 +588,10 @@ package bsk_core_pkg;
     bit hzn_now;
     bsk_tb_op hzn_target;
     longint hzn_dseq;
+
+    // Horizons sent since the last rollback, as cycle and last operation passed
+    longint hzn_sent_cycle[$];
+    longint hzn_sent_dseq[$];
 
     // Wake bookkeeping
     longint st_bcast[ssn_t];
@@ -706,6 +724,7 @@ package bsk_core_pkg;
 
     // Restart the program after a reset of the unit
     function void restart();
+      source.restart_device_count();
       next_prog = source.ops.size();
       knobs.ops = next_prog + knobs.ops / 2;
       clear();
@@ -1575,7 +1594,7 @@ package bsk_core_pkg;
         endcase
         if (wake) begin
           op.state = OP_READY;
-          op.ready_at = cycle + 1;
+          op.ready_at = cycle + 1 + longint'(knobs.wake_hold);
         end
       end
     endfunction
@@ -1727,12 +1746,12 @@ package bsk_core_pkg;
                       new_complete,
                       fence_wait_ssn
                       ));
-            if (model.unc_seen < longint'(fence_unc_need))
+            if (model.unc_seen < model.unc_kept + longint'(fence_unc_need))
               tb_fail($sformatf(
                       "%s committed after a fence with %0d of %0d older device writes seen",
                       op.describe(),
                       model.unc_seen,
-                      fence_unc_need
+                      model.unc_kept + longint'(fence_unc_need)
                       ));
             fence_held_loads++;
           end
@@ -1998,6 +2017,18 @@ package bsk_core_pkg;
       replay_rollback_fired = 0;
       hzn_dseq = -1;
       foreach (window[i]) if (window[i].committed || window[i].silent) hzn_dseq = window[i].dseq;
+      hzn_sent_cycle.delete();
+      hzn_sent_dseq.delete();
+    endfunction
+
+    // First cycle since the last rollback in which a horizon past an operation
+    // was sent, or -1
+    function longint horizon_past(longint dseq);
+      while (hzn_sent_dseq.size() > 0 && hzn_sent_dseq[0] < dseq) begin
+        void'(hzn_sent_cycle.pop_front());
+        void'(hzn_sent_dseq.pop_front());
+      end
+      return hzn_sent_cycle.size() > 0 ? hzn_sent_cycle[0] : -1;
     endfunction
 
     function void csr_read(logic [11:0] addr, bit expect_error = 0);
@@ -2117,7 +2148,18 @@ package bsk_core_pkg;
           void'(window.pop_front());
         end
       end
-      if (hzn_now) hzn_dseq = hzn_target.dseq;
+      if (hzn_now) begin
+        hzn_dseq = hzn_target.dseq;
+        hzn_sent_cycle.push_back(cycle);
+        hzn_sent_dseq.push_back(hzn_target.dseq);
+
+        // Drop the horizons that lie behind the oldest uncommitted operation
+        foreach (window[i]) begin
+          if (window[i].committed || window[i].silent) continue;
+          void'(horizon_past(window[i].dseq));
+          break;
+        end
+      end
 
       sample_predictions();
       take_wakes();

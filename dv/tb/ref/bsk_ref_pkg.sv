@@ -150,12 +150,17 @@ package bsk_ref_pkg;
     longint early_visible;
     longint stores_dropped;
 
+    // Cycle in which a store last completed into each line
+    longint line_done[longint];
+
     // Device writes expected in program order
     logic [47:0] unc_addr[$];
     logic [63:0] unc_data[$];
     logic [7:0] unc_mask[$];
     longint unc_seen;
     longint unc_committed;
+    longint unc_kept;
+    longint unc_dropped;
 
     // Bytes of performed AMOs and SCs not yet registered, and unit writes to them
     int rmw_open[longint];
@@ -207,6 +212,8 @@ package bsk_ref_pkg;
       )) begin
         bsk_ref_store store = pending.pop_front();
         foreach (store.cells[i]) begin
+          if (!store.dropped) line_done[longint'({store.cells[i].addr[47:6], 6'd0})] = instant;
+
           // Bytes already shown by a unit write, and dropped stores, add no version
           if (store.cells[i].own_done[store.slots[i]] >= 0) continue;
           if (store.rmw && store.cells[i].mem_now() != store.prior[i])
@@ -527,6 +534,11 @@ package bsk_ref_pkg;
         target.own_done.delete();
       end
       pending.delete();
+
+      // Keep the device writes that the L2 has performed. The reset drops the
+      // others, committed or not, and the program does not run them again.
+      unc_kept = unc_seen;
+      unc_dropped += longint'(unc_addr.size());
       unc_addr.delete();
       unc_data.delete();
       unc_mask.delete();
@@ -613,8 +625,8 @@ package bsk_ref_pkg;
           "[sb] loads checked %0d, stores committed %0d completed %0d dropped %0d, unit writes checked %0d",
           loads_checked, model.stores_committed, model.stores_completed, model.stores_dropped,
           model.unit_writes_checked);
-      $display("[sb] device writes %0d of %0d in order, own bytes shown early %0d", model.unc_seen,
-               model.unc_committed, model.early_visible);
+      $display("[sb] device writes %0d of %0d in order, %0d committed ones dropped by a reset, own bytes shown early %0d",
+               model.unc_seen, model.unc_committed, model.unc_dropped, model.early_visible);
     endfunction
   endclass
 
