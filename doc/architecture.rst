@@ -31,7 +31,8 @@ Load queue                  ``bsk_lq``             256 entries, dispatch and exe
 Store queue                 ``bsk_sq``             128 entries in slot SSN mod 128, address and
                                                    data copies, wake broadcast
 DSC/SDR controller          ``bsk_dsc``            completion eligibility, silent replay port
-Forwarding predictor        ``bsk_fwd_pred``       load-PC and store-PC tables, training
+Forwarding predictor        ``bsk_fwd_pred``       store sets, last-store table, wait marks,
+                                                   training
 Load pipes                  ``bsk_load_pipe``      two instances, AGU, DTLB, tags, forwarding,
                                                    data, align, split accesses
 Store-address pipe          ``bsk_store_pipe``     AGU, DTLB, checks, SQ writes, ownership hint
@@ -98,28 +99,133 @@ S4      data from the pipe's own data copy, merge, align, sign-extend, result an
 A predicted SSN ``p`` forwards when ``ssn_complete < p <= ssn_older``, the store
 has its address and data, it is a plain store, and its bytes cover every byte of
 the load. A store that is not ready replays the load with wake STORE. A partial
-overlap, an atomic, or a split load replays it with wake COMPLETE. No overlap
-reads the L1 and counts a prediction miss.
+overlap, an atomic, or a split load replays it with wake COMPLETE. When there is
+no overlap, a load whose prediction carries a wait mark replays with wake
+COMPLETE on ``p`` (a delayed load), and any other load reads the L1 and counts a
+prediction miss.
 
 Forwarding prediction
 `````````````````````
 
-``bsk_fwd_pred`` predicts in two cycles. The first reads the load-PC table (512
-entries) with a fold of PC[16:1] and gets a store-PC hash and a valid bit. The
-second reads the store-PC table (128 entries) with that hash and gets the SSN of
-the youngest dispatched store with that PC, bypassing stores of the same
-dispatch group. The prediction hits when that SSN lies in (``ssn_complete``,
-``ssn_older``].
+``bsk_fwd_pred`` is a store-set predictor. Every load PC and store PC that has
+met in a re-execution belongs to a store set, and the last-store table remembers
+the two youngest dispatched stores of each set. A load is predicted to forward
+from the youngest of them that lies in (``ssn_complete``, ``ssn_older``]. When
+that store does not cover the load and the load's PC has re-executed recently,
+the load waits until the store has completed and then reads the L1. Stores
+complete in SSN order, so the load's ``nvul`` is then at least the SSN of every
+store of its set that is older than the load.
+
+======================= ======= ==================== =========================================
+Table                   Entries Entry                Storage
+======================= ======= ==================== =========================================
+Load-PC table           512     valid, set id (6),   set ids in 4 ``bsk_ram_1r1w`` copies of
+                                wait confidence (2)  512 x 6, valid and confidence in flops
+Store-PC table          128     valid, set id (6)    set ids in 4 ``bsk_ram_1r1w`` copies of
+                                                     128 x 6, valid bits in flops
+Last-store table        64      two instances, each  flops (2,688 bits)
+                                valid and SSN (20)
+Slot table              128     valid, SSN, store    flops, indexed by SQ slot
+                                PC fold, atomic
+Wait marks              256     one bit              flops, indexed by LQ entry
+======================= ======= ==================== =========================================
+
+The load-PC table is indexed by a 9-bit XOR fold of PC[16:1] and the store-PC
+table by a 7-bit fold. A set id is 6 bits, so there are 64 sets. A set-id RAM
+has one copy for each dispatch slot and one for training, because
+``bsk_ram_1r1w`` has one read port. Every copy takes the same training write.
+
+Dispatch and prediction take two cycles, as before.
+
+======= ================================================================================
+Cycle   Work
+======= ================================================================================
+``t``   The group is accepted. Each slot reads its own copy of both set-id RAMs, and
+        the valid bits and confidence of its load-PC entry are registered.
+``t+1`` A load takes its set's instances from the last-store table, or the youngest
+        older store of its own group that has the same set id. It selects the youngest
+        instance in (``ssn_complete``, ``ssn_older``]. A store with a valid store-PC
+        entry writes its set in the last-store table, in slot order. The wait mark of
+        every LQ slot of the group is written.
+``t+2`` The prediction and its SSN appear on the prediction port.
+======= ================================================================================
+
+The last-store table write moves the youngest instance into the older position
+and puts the new store in the youngest. Two stores of one group with the same
+set leave the two of them. A load sees the table as written by every group
+accepted before its own, and its own group through the slot compare.
+
+A load's wait mark is set when its prediction hits, its load-PC entry is valid
+and its confidence is at least 1. Every other LQ slot of the group clears its
+mark. The load pipe reads the mark in S2 by LQ index and registers it into S3.
 
 Training comes from verify at the end of every re-execution whose deciding stamp
 came from a store entry of the SSBF (its ``ssn`` or ``prior``), whether the value
 matched or not. The SSBF returns that source with each lookup. A floor, alias or
-event stamp names no store that the load met, so it never trains. The store's PC
-hash is taken from the SSN-indexed slot table and written into the load-PC
-entry. A stamp of an AMO or SC, or of a store whose slot has been reused, does not
-train. A load is never held back on a prediction. Delaying loads whose
-predictions kept failing was built and measured, and it cost more cycles than
-the re-executions it saved (see the verification document).
+event stamp names no store that the load met, so it never trains. A stamp of an
+AMO or SC, or of a store whose slot has been reused, does not train. Training
+takes three cycles:
+
+======= ================================================================================
+Cycle   Work
+======= ================================================================================
+``u``   Verify sends the load PC and the stamp SSN.
+``u+1`` The slot table gives the stamping store's PC fold, and both training copies
+        are read.
+``u+2`` The merge is formed and written into every copy, the valid bits and the
+        confidence.
+======= ================================================================================
+
+The merge follows the store-set rule:
+
+================================= ===========================================================
+Entries before                    Both entries after
+================================= ===========================================================
+neither valid                     a new set, whose id is the 6-bit XOR fold of the load's
+                                  PC[16:1]
+only the load entry valid         the load's set
+only the store entry valid        the store's set
+both valid                        the smaller of the two set ids
+================================= ===========================================================
+
+Only the two entries change. Other members of a set that loses its id keep the
+old id until they train again. The load entry's confidence becomes 1 when the
+entry was invalid and otherwise rises by 1, up to 3. A training request that
+comes in the cycle after another reads its copies before the first write lands,
+so it takes the first request's written values by index compare. A dispatch read
+in a write cycle gets the old set id, which only changes one prediction.
+
+Every 8,192 committed loads, every nonzero confidence falls by 1. A load that
+keeps colliding is raised again before it falls to 0, and a load whose store has
+stopped colliding stops waiting within three periods. Its set stays, so it still
+forwards from a covering store.
+
+A rollback leaves instances in the last-store table for stores that it squashed.
+Left there, such an instance would hide the set's older live instance, and it
+would name a different store once its SSN is dispatched again. In the cycle after
+the rollback every instance whose SQ slot lies in the squashed range
+(``rb_ssn``, ``rb_old_ssn``] is invalidated. The slot compare is exact for every
+live instance, because all stores between ``ssn_complete`` and ``ssn_dispatch``
+sit in distinct slots. It can also invalidate an instance that completed long
+ago, which could no longer be predicted. No group reaches its last-store table
+stage in that cycle, because dispatch is held in the rollback cycle and the one
+after. A squashed load's wait mark is written again when the load is dispatched
+again.
+
+Prediction off reports no hit, so it disables both forwarding and delay. A
+predictor flush clears every valid bit of the two PC tables and the last-store
+table, every confidence, every wait mark and the committed-load count of the
+decay, in one cycle. Training in the flush cycle is dropped.
+
+With DSC off a store completes only when its checkpoint retires. A load delayed
+on a store of its own checkpoint would wait at verification for a store that
+cannot complete and end in a SPLIT rollback. While ``DSC_OFF`` is set, a load in
+S3 ignores its wait mark, and loads forward or read the L1 as without the set
+predictor's wait. With ``SSBD`` set, a load waits for ``ssn_complete`` to reach its
+``ssn_older`` before any prediction is looked at, so the mark has no effect and no
+load is counted as delayed.
+
+``cnt_dlay`` counts the results of delayed loads.
 
 Each load records ``nvul``, a pair of an SSN and a 3-bit event count ordered by
 SSN and then count. A forwarded load records (``p``, 0). A load that reads the L1

@@ -153,6 +153,17 @@ same slot positions. A hit is only reported for an SSN ``p`` with
 back with the load on the load-issue port. A prediction for an operation squashed
 by a rollback in cycle ``t + 1`` or ``t + 2`` must be dropped by the core.
 
+The predicted store is the youngest store of the load's store set that lies in
+that window (see Forwarding predictor under Unit boundaries). Some hits carry a
+wait mark, which the unit keeps for the load's LQ entry, so the core sees no
+difference at this port. A load whose prediction carries the mark and whose
+predicted store ``p`` neither forwards to it nor replays it for another reason
+gives a REPLAY result with wake COMPLETE and argument ``p`` instead of reading
+the L1 (a delayed load). Once ``ssn_complete`` has reached ``p`` the load is
+issued again and reads the L1. It never waits for a store younger than ``p``.
+A load is not delayed while ``DSC_OFF`` or ``SSBD`` is set, and ``PRED_OFF``
+reports no hit, so it turns off forwarding and delay together.
+
 Load issue
 ----------
 
@@ -590,11 +601,14 @@ Address        Name      Reset                   Contents
 ``0x7DE``      cnt_roll  0                       rollbacks taken (``s_ckpt_rb_valid``)
 ``0x7DF``      cnt_flsh  0                       eviction requests of the way-disable
                                                  flush that have finished
+``0x7E0``      cnt_dlay  0                       delayed loads (REPLAY results of a
+                                                 marked prediction)
 ============== ========= ======================= =====================================
 
 Counters count up by the number of events per cycle and wrap. Every event is
 counted, also when two arrive in one cycle (two loads committed, two REPLAY
-results, two prediction misses, two silent loads answered, two L1 misses). A
+results, two prediction misses, two silent loads answered, two L1 misses, two
+delayed loads). A
 write sets the counter, and the events of the write's cycle are not added. A
 rollback request is counted in the cycle ``m_rbq_valid`` rises. A read accepted
 in cycle ``t`` returns the count of the events up to cycle ``t-1``, each event
@@ -620,6 +634,13 @@ Three counters count events that the ports show only in part:
   ``t`` or earlier, whose address has no fault and lies in one 8-byte word, the
   load is not split, no byte of the load lies under store ``p``, and the result
   is neither FAULT nor DEFER nor a REPLAY with wake TLB, STORE or COMPLETE.
+- ``cnt_dlay`` counts delayed loads in the cycle of their REPLAY result on the
+  load-result port. For an issue accepted in cycle ``t`` with
+  ``s_ld_pred_hit`` set and predicted SSN ``p``, it counts one when every
+  condition of ``cnt_pmis`` holds except the last, ``SSBD`` and ``DSC_OFF`` are
+  clear in ``t + 2``, and the result is a REPLAY with wake COMPLETE and argument
+  ``p``. Such a load would otherwise have counted in ``cnt_pmis``, and whether it
+  is delayed depends on its wait mark, which the ports do not show.
 
 Mode register fields (the active copy in ``status`` has the same layout):
 
@@ -691,12 +712,16 @@ What each field does at the switch in ``t+1``:
 Field            Effect
 ================ ==========================================================================
 ``SSBD``         Loads in S3 from ``t+1`` on follow the new setting.
-``PRED_OFF``     No hit is reported for a group accepted in ``t`` or later. A load that
-                 carries an earlier prediction is still handled as predicted.
-``PRED_FLUSH``   Both predictor tables are cleared in ``t+1``, in one cycle, so no busy bit
-                 is needed. Groups accepted from ``t+1`` on find empty tables, and training
-                 in ``t+1`` is dropped. Dispatch and prediction go on.
-``DSC_OFF``      The completion limit changes (see DSC off and SPLIT).
+``PRED_OFF``     No hit is reported for a group accepted in ``t`` or later, so no load of
+                 such a group forwards or is delayed. A load that carries an earlier
+                 prediction is still handled as predicted, with its wait mark.
+``PRED_FLUSH``   Every store set, the last-store table, every wait confidence, every wait
+                 mark and the committed-load count of the decay are cleared in ``t+1``, in
+                 one cycle, so no busy bit is needed. Groups accepted from ``t+1`` on find
+                 empty tables, loads in S2 from ``t+2`` on find no mark, and training in
+                 ``t+1`` is dropped. Dispatch and prediction go on.
+``DSC_OFF``      The completion limit changes (see DSC off and SPLIT). Loads in S3 from
+                 ``t+1`` on are not delayed while it is set.
 ``SSBF_SIZE``,   When either differs from the active value, the SSBF takes a conservative
 ``SSBF_HASH``    reset in ``t+1`` and indexes with the new size and hash from then on. The
                  reset is counted in ``cnt_srst``. Verification holds, so no lookup spans the
@@ -743,7 +768,8 @@ before X commits (the reference slides, Decoupled Store Completion,
 
 - a load that is re-executed,
 - a load whose last issue ended in a REPLAY result with wake COMPLETE (a
-  predicted store that overlaps it in part, an atomic or a split store),
+  predicted store that overlaps it in part, an atomic or a split store, or a
+  delay issued before ``DSC_OFF`` was set),
 - a FENCE that orders older stores before younger loads,
 - an operation performed at the commit point,
 - with ``SSBD`` set, an operation that has not received its DATA or FAULT
@@ -1191,6 +1217,8 @@ Load while its line is being filled              The load misses and merges into
                                                  its set after the tag read.
 Load issued with a prediction whose store is     The load replays with wake STORE.
 not yet complete in address or data
+Load issued with a marked prediction whose       The load replays with wake COMPLETE on the
+store is ready and touches none of its bytes     store, unless ``DSC_OFF`` or ``SSBD`` is set.
 Two misses of one cycle to the same line         One MSHR, both loads replay with wake FILL.
 Store-address and store-data of one SSN in       Both are taken. The SSN is broadcast once, in
 the same cycle                                   the cycle after both halves are in the SQ.
@@ -1428,6 +1456,77 @@ The atomics unit sends AMO, SC and uncached loads to the L1 on the L1 atomic
 port, one at a time, and drives ``s_resv_set``, ``s_resv_line`` and
 ``s_resv_clear`` of that port.
 
+Forwarding predictor
+````````````````````
+
+The predictor works on the fold ``h`` of PC[16:1]. The load-PC index is the XOR of
+``h`` cut into 9-bit pieces from bit 0 (zero-padded), the store-PC index the XOR of
+7-bit pieces, and the id of a new set the XOR of 6-bit pieces. A slot is a load
+when it allocates an LQ entry as a LOAD or LR, and a store when it allocates an SQ
+entry as a STORE. SC and AMO never enter a set.
+
+=========================== ==================================================================
+Table                       Contents per entry
+=========================== ==================================================================
+Load-PC table (512)         valid, set id (6 bits), wait confidence (0 to 3)
+Store-PC table (128)        valid, set id
+Last-store table (64)       youngest and older instance, each a valid bit and an SSN
+Slot table (128, SQ slot)   valid, SSN, store-PC index, atomic flag, written at dispatch
+Wait marks (256, LQ entry)  one bit
+=========================== ==================================================================
+
+For a group accepted in cycle ``t`` the predictor works as follows:
+
+1. Every load and store reads its PC entry as written up to cycle ``t - 1``.
+2. In ``t + 1`` each store whose store-PC entry is valid writes the last-store
+   entry of its set, in slot order. Each write moves the youngest instance into
+   the older position and sets the youngest to (valid, store SSN).
+3. A load whose load-PC entry is valid takes as candidates the older stores of
+   its own group with its set id, then the youngest and the older instance of its
+   set as they stood at the end of ``t``. It predicts the first of them, in that
+   order from the youngest, whose SSN lies in (``ssn_complete``, ``ssn_older``]
+   with ``ssn_complete`` of ``t + 1``. With ``PRED_OFF`` set there is no hit.
+4. The wait mark of every LQ slot of the group is written in ``t + 1``. It is set
+   for a load whose prediction hits and whose confidence was at least 1, and
+   cleared for every other slot.
+
+A load in S2 reads its wait mark by LQ index. In S3 the load is delayed when the
+mark is set, ``DSC_OFF`` and ``SSBD`` are clear, the predicted store is still in
+the SQ, ready and not atomic, neither the load nor the store is split, and no
+byte of the load lies under the store. The load pipe reports each delayed result
+to the counters in its result cycle.
+
+Verify trains with the load's ``h`` and the SSN of the stamping store (``train``
+in cycle ``u``). In ``u + 1`` the slot table gives the store's store-PC index,
+and the request is dropped when the slot is invalid, holds another SSN or holds
+an SC or AMO. In ``u + 2`` the load and store entries are written:
+
+=============================== ===========================================================
+Entries read                    Set id written to both
+=============================== ===========================================================
+neither valid                   new id from the load's ``h``
+load entry valid only           the load's set id
+store entry valid only          the store's set id
+both valid                      the smaller of the two
+=============================== ===========================================================
+
+Both entries become valid. The load's confidence becomes 1 when its entry was
+invalid and otherwise rises by 1, saturating at 3. Requests are applied in order,
+so a request in ``u + 1`` sees the write of a request in ``u``.
+
+The predictor counts committed loads (``ld_commit_n``) modulo 8,192. In the cycle
+after the count wraps, every confidence above 0 falls by 1, except in an entry
+that training writes in that cycle, which takes the training value.
+
+In the cycle after ``rb_valid``, every last-store instance whose SSN's low 7 bits
+``s`` give ``(s - rb_ssn - 1) mod 128 < rb_old_ssn - rb_ssn`` is invalidated. When
+``rb_old_ssn`` equals ``rb_ssn`` nothing is invalidated.
+
+``mode_pred_flush`` clears every valid bit of the three set tables, every
+confidence, every wait mark and the committed-load count in its cycle. The
+last-store writes and wait-mark writes of that cycle are dropped, and so is a
+training write.
+
 Store pipe and L1
 `````````````````
 
@@ -1578,7 +1677,7 @@ and ``mode_change`` is high from the write until the change completes.
 ``bsk_counters`` holds the event counters, and its event inputs count committed
 loads and stores, replays, re-executions, mismatches, silent loads, prediction
 misses, SSBF resets, line requests, rollback requests by kind,
-rollbacks taken and finished flush requests. ``cnt_miss`` counts the line
+rollbacks taken, finished flush requests and delayed loads. ``cnt_miss`` counts the line
 requests taken on ``m_creq``, not the L1's MSHR allocations, which run ahead of
 them.
 
