@@ -125,8 +125,9 @@ Store-PC table          128     valid, set id (6)    set ids in 4 ``bsk_ram_1r1w
                                                      128 x 6, valid bits in flops
 Last-store table        64      two instances, each  flops (2,688 bits)
                                 valid and SSN (20)
-Slot table              128     valid, SSN, store    flops, indexed by SQ slot
-                                PC fold, atomic
+Slot table              256     valid, SSN[11:8],    flops, indexed by SSN[7:0]
+                                store PC fold,
+                                atomic
 Wait marks              256     one bit              flops, indexed by LQ entry
 ======================= ======= ==================== =========================================
 
@@ -163,15 +164,21 @@ Training comes from verify at the end of every re-execution whose deciding stamp
 came from a store entry of the SSBF (its ``ssn`` or ``prior``), whether the value
 matched or not. The SSBF returns that source with each lookup. A floor, alias or
 event stamp names no store that the load met, so it never trains. A stamp of an
-AMO or SC, or of a store whose slot has been reused, does not train. Training
-takes three cycles:
+AMO or SC, or of a store younger than the load (a stamp left while verification
+restarted), does not train. The slot table is indexed by SSN[7:0] rather than by
+SQ slot, so that a store's entry outlives its completion. A re-execution starts
+only once ``ssn_complete`` has reached the load's ``ssn_older``, so at most 128
+SSNs have been dispatched beyond it, and the entry of any store within 128 SSNs
+of the load is still there. An entry whose SSN[11:8] differs from the stamp's
+has been reused and does not train. Training takes three cycles:
 
 ======= ================================================================================
 Cycle   Work
 ======= ================================================================================
 ``u``   Verify sends the load PC and the stamp SSN.
 ``u+1`` The slot table gives the stamping store's PC fold, and both training copies
-        are read.
+        are read. A request whose stamp is younger than the load's ``ssn_older`` is
+        dropped here.
 ``u+2`` The merge is formed and written into every copy, the valid bits and the
         confidence.
 ======= ================================================================================
@@ -189,25 +196,32 @@ both valid                        the smaller of the two set ids
 ================================= ===========================================================
 
 Only the two entries change. Other members of a set that loses its id keep the
-old id until they train again. The load entry's confidence becomes 1 when the
-entry was invalid and otherwise rises by 1, up to 3. A training request that
+old id until they train again. The load entry's confidence becomes 3. A training request that
 comes in the cycle after another reads its copies before the first write lands,
 so it takes the first request's written values by index compare. A dispatch read
 in a write cycle gets the old set id, which only changes one prediction.
 
-Every 8,192 committed loads, every nonzero confidence falls by 1. A load that
-keeps colliding is raised again before it falls to 0, and a load whose store has
-stopped colliding stops waiting within three periods. Its set stays, so it still
-forwards from a covering store.
+Every 8,192 committed loads, every nonzero confidence falls by 1, so a load
+stops waiting between two and three periods after its last re-execution. Its set
+stays, so it still forwards from a covering store. A delayed load that was right
+to wait does not re-execute and is not trained, so it also stops waiting after
+three periods. It then pays one re-execution, which sets its confidence to 3
+again. That is one re-execution per colliding load PC every 24,576 committed
+loads at most, which the target can carry. Recognising a delay that was needed
+would take the commit stamp of every delayed load back to the predictor, and was
+left out.
 
 A rollback leaves instances in the last-store table for stores that it squashed.
 Left there, such an instance would hide the set's older live instance, and it
-would name a different store once its SSN is dispatched again. In the cycle after
-the rollback every instance whose SQ slot lies in the squashed range
-(``rb_ssn``, ``rb_old_ssn``] is invalidated. The slot compare is exact for every
-live instance, because all stores between ``ssn_complete`` and ``ssn_dispatch``
-sit in distinct slots. It can also invalidate an instance that completed long
-ago, which could no longer be predicted. No group reaches its last-store table
+would name a different store once its SSN is dispatched again. The stores that a
+rollback squashes are the uncommitted ones in (``rb_ssn``, ``rb_old_ssn``], that
+is, above the younger of ``rb_ssn`` and ``ssn_verify``. A committed store stays
+in the last-store table, because its replay is discarded at rename and writes no
+new instance. In the cycle after the rollback every instance whose SQ slot lies
+in the squashed range is invalidated. The range holds at most 128 SSNs, and all
+stores between ``ssn_complete`` and ``ssn_dispatch`` sit in distinct slots, so
+the slot compare is exact for every live instance. It can also invalidate an
+instance that completed long ago, which could no longer be predicted. No group reaches its last-store table
 stage in that cycle, because dispatch is held in the rollback cycle and the one
 after. A squashed load's wait mark is written again when the load is dispatched
 again.
@@ -215,7 +229,13 @@ again.
 Prediction off reports no hit, so it disables both forwarding and delay. A
 predictor flush clears every valid bit of the two PC tables and the last-store
 table, every confidence, every wait mark and the committed-load count of the
-decay, in one cycle. Training in the flush cycle is dropped.
+decay, in one cycle. A group accepted in the flush cycle already finds the PC
+tables empty. Training requests in their second or third cycle are dropped.
+
+An instance that stays in the last-store table while 2^19 stores go by would
+come back into the modular window and name an unrelated store. Every SSBF
+conservative reset, which comes at least once every 2^18 stores, therefore also
+clears the valid bits of the last-store table.
 
 With DSC off a store completes only when its checkpoint retires. A load delayed
 on a store of its own checkpoint would wait at verification for a store that

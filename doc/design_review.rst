@@ -643,3 +643,74 @@ below are the points the plan left unstated. Each answer was checked against
        among the 200 worst endpoints of ``bsk_mshr`` in the stitched run
        (slack above +383.6 ps).
      - ``make synth`` (stitched run on the RTL of commit d3ac1de)
+
+Review of the store-set predictor
+---------------------------------
+
+The store-set predictor with delayed loads, its rollback and decay rules and the
+delayed-load counter were written into the architecture and interface documents
+and reviewed before their RTL, by a reviewer who had only the requirements and
+the changed plan. The reviewer also worked the RAM copies and their sizes, the
+last-store write in the cycle after a rollback, wrong and aliased predictions,
+delayed loads with DSC on and the timing of the prediction stage, and found no
+fault there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - SS-1
+     - With the SQ full, the stamping store's slot is given to SSN ``s + 128``
+       before the re-execution ends, the slot table then holds another SSN and
+       the training is dropped, so the load never learns its store.
+     - Target miss
+     - The slot table is indexed by SSN[7:0] and keeps SSN[11:8] as a check. A
+       re-execution starts once ``ssn_complete`` has reached ``ssn_older``, so
+       the entry of every store within 128 SSNs of the load survives.
+     - ``fwd_pred_random`` (training against a model of the 256-entry table)
+   * - SS-2
+     - A rollback to a checkpoint behind committed stores invalidated their
+       instances, although they are not squashed and their replay writes none,
+       so a later load of the set lost its prediction.
+     - Minor
+     - Only the uncommitted stores are invalidated, from the younger of
+       ``rb_ssn`` and ``ssn_verify`` up to ``rb_old_ssn``.
+     - ``fwd_pred_random`` (rollbacks with committed stores in the range)
+   * - SS-3
+     - A training request read before a flush and written after it, and a group
+       accepted in the flush cycle, carried pre-flush sets and confidences past
+       the flush.
+     - Minor
+     - Requests in their second or third cycle at the flush are dropped, the
+       bypass register takes no dropped write, and a group accepted in the
+       flush cycle finds both PC tables invalid.
+     - ``fwd_pred_random`` (random flushes against the model)
+   * - SS-4
+     - A restart stamp of a store younger than the load trained it, so the load
+       was delayed on a store it never depended on.
+     - Minor
+     - Verify sends the load's ``ssn_older`` with the training request, and a
+       stamp younger than it does not train.
+     - ``fwd_pred_random`` (requests with younger stamps)
+   * - SS-5
+     - An instance left in the last-store table for 2^19 stores comes back into
+       the modular window and names an unrelated live store.
+     - Minor
+     - Every SSBF conservative reset clears the last-store valid bits, so no
+       instance is older than 2^18 plus 128 SSNs.
+     - ``top_ssn_wrap`` (SSN wrap with the predictor trained)
+   * - SS-6
+     - A load that is rightly delayed never re-executes and is never trained
+       again, so the decay turns its delay off and it pays a re-execution, and
+       often a rollback, once per period.
+     - Target miss
+     - A training sets the confidence to 3, so the cost is one re-execution per
+       colliding load PC every 24,576 committed loads at most. Confirming a
+       needed delay would need the commit stamp of every delayed load in the
+       predictor, and was not done. The architecture states the cost.
+     - The re-execution lines of ``top_spike_alias*`` and ``top_spike_loop*``

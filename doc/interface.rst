@@ -601,14 +601,14 @@ Address        Name      Reset                   Contents
 ``0x7DE``      cnt_roll  0                       rollbacks taken (``s_ckpt_rb_valid``)
 ``0x7DF``      cnt_flsh  0                       eviction requests of the way-disable
                                                  flush that have finished
-``0x7E0``      cnt_dlay  0                       delayed loads (REPLAY results of a
+``0x7E1``      cnt_dlay  0                       delayed loads (REPLAY results of a
                                                  marked prediction)
 ============== ========= ======================= =====================================
 
 Counters count up by the number of events per cycle and wrap. Every event is
 counted, also when two arrive in one cycle (two loads committed, two REPLAY
 results, two prediction misses, two silent loads answered, two L1 misses, two
-delayed loads). A
+delayed loads). Address ``0x7E0`` is not assigned. A
 write sets the counter, and the events of the write's cycle are not added. A
 rollback request is counted in the cycle ``m_rbq_valid`` rises. A read accepted
 in cycle ``t`` returns the count of the events up to cycle ``t-1``, each event
@@ -639,8 +639,9 @@ Three counters count events that the ports show only in part:
   ``s_ld_pred_hit`` set and predicted SSN ``p``, it counts one when every
   condition of ``cnt_pmis`` holds except the last, ``SSBD`` and ``DSC_OFF`` are
   clear in ``t + 2``, and the result is a REPLAY with wake COMPLETE and argument
-  ``p``. Such a load would otherwise have counted in ``cnt_pmis``, and whether it
-  is delayed depends on its wait mark, which the ports do not show.
+  ``p``, or with wake NOW when ``ssn_complete`` reached ``p`` in ``t + 3``. Such a
+  load would otherwise have counted in ``cnt_pmis``, and whether it is delayed
+  depends on its wait mark, which the ports do not show.
 
 Mode register fields (the active copy in ``status`` has the same layout):
 
@@ -1471,13 +1472,14 @@ Table                       Contents per entry
 Load-PC table (512)         valid, set id (6 bits), wait confidence (0 to 3)
 Store-PC table (128)        valid, set id
 Last-store table (64)       youngest and older instance, each a valid bit and an SSN
-Slot table (128, SQ slot)   valid, SSN, store-PC index, atomic flag, written at dispatch
+Slot table (256, SSN[7:0])  valid, SSN[11:8], store-PC index, atomic flag, written at dispatch
 Wait marks (256, LQ entry)  one bit
 =========================== ==================================================================
 
 For a group accepted in cycle ``t`` the predictor works as follows:
 
-1. Every load and store reads its PC entry as written up to cycle ``t - 1``.
+1. Every load and store reads its PC entry as written up to cycle ``t - 1``, and
+   finds it invalid when ``mode_pred_flush`` is high in ``t``.
 2. In ``t + 1`` each store whose store-PC entry is valid writes the last-store
    entry of its set, in slot order. Each write moves the youngest instance into
    the older position and sets the youngest to (valid, store SSN).
@@ -1496,9 +1498,10 @@ the SQ, ready and not atomic, neither the load nor the store is split, and no
 byte of the load lies under the store. The load pipe reports each delayed result
 to the counters in its result cycle.
 
-Verify trains with the load's ``h`` and the SSN of the stamping store (``train``
-in cycle ``u``). In ``u + 1`` the slot table gives the store's store-PC index,
-and the request is dropped when the slot is invalid, holds another SSN or holds
+Verify trains with the load's ``h``, the load's ``ssn_older`` and the SSN of the
+stamping store (``train`` in cycle ``u``). In ``u + 1`` the slot table gives the
+store's store-PC index, and the request is dropped when the stamp is younger
+than ``ssn_older``, or the entry is invalid, holds other SSN[11:8] bits or holds
 an SC or AMO. In ``u + 2`` the load and store entries are written:
 
 =============================== ===========================================================
@@ -1510,22 +1513,24 @@ store entry valid only          the store's set id
 both valid                      the smaller of the two
 =============================== ===========================================================
 
-Both entries become valid. The load's confidence becomes 1 when its entry was
-invalid and otherwise rises by 1, saturating at 3. Requests are applied in order,
-so a request in ``u + 1`` sees the write of a request in ``u``.
+Both entries become valid and the load's confidence becomes 3. Requests are
+applied in order, so a request in ``u + 1`` sees the write of a request in ``u``.
 
 The predictor counts committed loads (``ld_commit_n``) modulo 8,192. In the cycle
 after the count wraps, every confidence above 0 falls by 1, except in an entry
 that training writes in that cycle, which takes the training value.
 
-In the cycle after ``rb_valid``, every last-store instance whose SSN's low 7 bits
-``s`` give ``(s - rb_ssn - 1) mod 128 < rb_old_ssn - rb_ssn`` is invalidated. When
-``rb_old_ssn`` equals ``rb_ssn`` nothing is invalidated.
+In the cycle of ``rb_valid`` the predictor takes ``b``, the younger of ``rb_ssn`` and
+``ssn_verify``. In the next cycle, every last-store instance whose SSN's low 7
+bits ``s`` give ``(s - b - 1) mod 128 < rb_old_ssn - b`` is invalidated. When
+``rb_old_ssn`` equals ``b`` nothing is invalidated. Every SSBF conservative reset
+clears the valid bits of the last-store table in its pulse cycle.
 
-``mode_pred_flush`` clears every valid bit of the three set tables, every
-confidence, every wait mark and the committed-load count in its cycle. The
-last-store writes and wait-mark writes of that cycle are dropped, and so is a
-training write.
+``mode_pred_flush`` clears every valid bit of the three set tables and the slot
+table, every confidence, every wait mark and the committed-load count in its
+cycle. The last-store writes and wait-mark writes of that cycle are dropped, and
+so is every training request in its ``u + 1`` or ``u + 2`` cycle. A group
+accepted in the flush cycle finds both PC tables empty.
 
 Store pipe and L1
 `````````````````
