@@ -156,6 +156,14 @@ and puts the new store in the youngest. Two stores of one group with the same
 set leave the two of them. A load sees the table as written by every group
 accepted before its own, and its own group through the slot compare.
 
+A rollback can squash both instances of a set, and a merge can move a store PC
+to a set whose entry is still empty. A load whose set then has no instance at all
+would read the L1 ahead of the store it collided with. When such a load's
+confidence is at least 1, it predicts its own ``ssn_older``, the youngest store
+older than the load, provided that store has not completed. The load forwards
+from that store when it covers the load, and otherwise waits for it, and with it
+for every older store.
+
 A load's wait mark is set when its prediction hits, its load-PC entry is valid
 and its confidence is at least 1. Every other LQ slot of the group clears its
 mark. The load pipe reads the mark in S2 by LQ index and registers it into S3.

@@ -1487,7 +1487,10 @@ For a group accepted in cycle ``t`` the predictor works as follows:
    its own group with its set id, then the youngest and the older instance of its
    set as they stood at the end of ``t``. It predicts the first of them, in that
    order from the youngest, whose SSN lies in (``ssn_complete``, ``ssn_older``]
-   with ``ssn_complete`` of ``t + 1``. With ``PRED_OFF`` set there is no hit.
+   with ``ssn_complete`` of ``t + 1``. When the load's confidence is at least 1
+   and it has no candidate at all (no older store of its group in its set and
+   neither instance valid), it predicts its own ``ssn_older`` if that lies in the
+   window. With ``PRED_OFF`` set there is no hit.
 4. The wait mark of every LQ slot of the group is written in ``t + 1``. It is set
    for a load whose prediction hits and whose confidence was at least 1, and
    cleared for every other slot.

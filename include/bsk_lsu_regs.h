@@ -22,6 +22,7 @@
 #define BSK_CSR_CNT_RREF 0x7DDu
 #define BSK_CSR_CNT_ROLL 0x7DEu
 #define BSK_CSR_CNT_FLSH 0x7DFu
+#define BSK_CSR_CNT_DLAY 0x7E1u
 
 /* Reset values */
 #define BSK_MODE_RESET 0x0020FF00ull

@@ -27,11 +27,12 @@ module bsk_counters (
     input wire                  ev_rbq_valid,
     input wire [`BSK_RBQ_W-1:0] ev_rbq_kind,
     input wire                  ev_rollback,
-    input wire                  ev_flush_done
+    input wire                  ev_flush_done,
+    input wire [           1:0] ev_delay
 );
 
   localparam integer XLEN = `BSK_XLEN;
-  localparam integer CNT_N = `BSK_CNT_N;
+  localparam integer CNT_N = `BSK_CNT_N + 1;
 
   // Find a newly raised rollback request
   reg rbq_valid_reg;
@@ -66,6 +67,7 @@ module bsk_counters (
     increment[`BSK_CNT_RREF] = {1'b0, rbq_raised && (ev_rbq_kind == `BSK_RBQ_REFETCH)};
     increment[`BSK_CNT_ROLL] = {1'b0, ev_rollback};
     increment[`BSK_CNT_FLSH] = {1'b0, ev_flush_done};
+    increment[`BSK_CNT_DLAY] = {1'b0, ev_delay[0]} + {1'b0, ev_delay[1]};
   end
 
   // Counters

@@ -45,6 +45,7 @@ module bsk_csr (
     input wire [`BSK_RBQ_W-1:0] ev_rbq_kind,
     input wire                  ev_rollback,
     input wire                  ev_flush_done,
+    input wire [           1:0] ev_delay,
     input wire                  bus_error,
 
     // Error interrupt
@@ -73,7 +74,10 @@ module bsk_csr (
   wire is_mode = (s_csr_addr == `BSK_CSR_MODE);
   wire is_status = (s_csr_addr == `BSK_CSR_STATUS);
   wire [`BSK_CSR_ADDR_W-1:0] counter_offset = s_csr_addr - `BSK_CSR_CNT_BASE;
-  wire is_counter = (counter_offset < CNT_COUNT);
+  wire is_delay_counter = (s_csr_addr == `BSK_CSR_CNT_DLAY);
+  wire is_counter = (counter_offset < CNT_COUNT) || is_delay_counter;
+  wire [`BSK_CNT_SEL_W-1:0] counter_select =
+      is_delay_counter ? `BSK_CNT_DLAY : counter_offset[`BSK_CNT_SEL_W-1:0];
 
   // Hold a mode write while a change runs
   // Ready looks at the write flag and address but never at valid.
@@ -142,9 +146,9 @@ module bsk_csr (
       .clk          (clk),
       .rst_n        (rst_n),
       .wr_valid     (counter_write),
-      .wr_sel       (counter_offset[`BSK_CNT_SEL_W-1:0]),
+      .wr_sel       (counter_select),
       .wr_data      (s_csr_wdata),
-      .rd_sel       (counter_offset[`BSK_CNT_SEL_W-1:0]),
+      .rd_sel       (counter_select),
       .rd_data      (counter_value),
       .ev_commit_ld (ev_commit_ld),
       .ev_commit_st (ev_commit_st),
@@ -159,7 +163,8 @@ module bsk_csr (
       .ev_rbq_valid (ev_rbq_valid),
       .ev_rbq_kind  (ev_rbq_kind),
       .ev_rollback  (ev_rollback),
-      .ev_flush_done(ev_flush_done)
+      .ev_flush_done(ev_flush_done),
+      .ev_delay     (ev_delay)
   );
 
   // Read data

@@ -116,6 +116,13 @@
 `define BSK_STPRED_W 7
 `endif
 `define BSK_PCH_W 16
+`ifndef BSK_SSID_W
+`define BSK_SSID_W 6
+`endif
+`ifndef BSK_PRED_DECAY_W
+`define BSK_PRED_DECAY_W 13
+`endif
+`define BSK_PRED_WAIT_MIN 1
 
 // Re-execution result
 `define BSK_RX_W 2
@@ -305,6 +312,8 @@
 `define BSK_CSR_STATUS 12'h7C1
 `define BSK_CSR_CNT_BASE 12'h7D0
 `define BSK_CNT_N 16
+// The delayed-load counter lies outside the block of sixteen
+`define BSK_CSR_CNT_DLAY 12'h7E1
 
 // Commit, verify and mode fields
 // LQ index: the parity bit picks the bank and the load pipe, the rest the row
@@ -330,7 +339,7 @@
 `define BSK_STATUS_FLUSH_BUSY 33
 `define BSK_STATUS_BUS_ERROR 34
 // Event counters by address offset
-`define BSK_CNT_SEL_W 4
+`define BSK_CNT_SEL_W 5
 `define BSK_CNT_LOAD 0
 `define BSK_CNT_RPLY 1
 `define BSK_CNT_REXE 2
@@ -347,6 +356,7 @@
 `define BSK_CNT_RREF 13
 `define BSK_CNT_ROLL 14
 `define BSK_CNT_FLSH 15
+`define BSK_CNT_DLAY 16
 // SQ address words: forwarding copies, verify copy and store buffer copy
 `define BSK_SQW_PADDR 0
 `define BSK_SQW_PADDR2 `BSK_PA_W

@@ -133,6 +133,7 @@ module bsk_load_pipe #(
     input wire [`BSK_SSN_W-1:0] ssn_complete,
     input wire [`BSK_EVT_W-1:0] evt_count,
     input wire                  mode_ssbd,
+    input wire                  mode_dsc_off,
 
     // Rollback
     input wire                     rb_valid,
@@ -146,8 +147,13 @@ module bsk_load_pipe #(
     input wire [ `BSK_MSHR_W-1:0] wake_fill_mshr,
     input wire                    wake_tlb,
 
-    // Counter event
-    output wire pred_miss
+    // Wait mark of the load in S2
+    output wire [`BSK_LQ_IDX_W-1:0] m_mark_lq_idx,
+    input  wire                     s_mark,
+
+    // Counter events
+    output wire pred_miss,
+    output wire delay
 );
 
   // Rollback span, shared by every stage
@@ -235,6 +241,20 @@ module bsk_load_pipe #(
   wire [`BSK_EVT_W-1:0] s4_nvul_evt_reg;
   wire s4_uncached_reg;
   wire s4_tlb_replay_reg;
+
+  // Take the wait mark into S3
+  reg s3_mark_reg;
+  reg out_delay_reg;
+  wire s4_delay_reg;
+
+  assign m_mark_lq_idx = s2_lq_idx_reg;
+
+  always @(posedge clk) begin
+    s3_mark_reg   <= s_mark;
+    out_delay_reg <= s4_delay_reg;
+  end
+
+  assign delay = m_ldr_valid & out_delay_reg;
 
   // S1, address generation
   bsk_load_pipe_agu u_agu (
@@ -427,6 +447,9 @@ module bsk_load_pipe #(
       .wake_fill_mshr(wake_fill_mshr),
       .wake_tlb(wake_tlb),
       .pred_miss(pred_miss),
+      .mode_dsc_off(mode_dsc_off),
+      .s3_mark_reg(s3_mark_reg),
+      .s4_delay_reg(s4_delay_reg),
       .s3_valid_reg(s3_valid_reg),
       .s3_rx_reg(s3_rx_reg),
       .s3_part2_reg(s3_part2_reg),

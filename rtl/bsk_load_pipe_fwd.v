@@ -42,6 +42,11 @@ module bsk_load_pipe_fwd (
 
     output wire pred_miss,
 
+    // Wait mark and delay
+    input  wire mode_dsc_off,
+    input  wire s3_mark_reg,
+    output reg  s4_delay_reg,
+
     // S3 registers
     input wire s3_valid_reg,
     input wire s3_rx_reg,
@@ -204,8 +209,9 @@ module bsk_load_pipe_fwd (
 
   // Find the early reasons to stay off the L1
   wire s3_ssbd_hold = ~s3_rx_reg & mode_ssbd & ssn_older(ssn_complete, s3_ssn_older_reg);
+  wire s3_wait = s3_mark_reg & ~mode_dsc_off;
   wire s3_pred_stop = s3_pred_live & ((s3_fw_op_reg != `BSK_OP_STORE) | s3_split_reg |
-      ~(s3_fw_addr_valid_reg & s3_fw_data_valid_reg) | s3_fw_split_reg | s3_overlap);
+      ~(s3_fw_addr_valid_reg & s3_fw_data_valid_reg) | s3_fw_split_reg | s3_overlap | s3_wait);
   wire s3_l1_early = ~s3_tlb_miss_reg & ~s3_misaligned_reg & ~s3_tlb_fault_reg &
       (s3_rx_reg | (s3_is_load & ~s3_l1_err_reg)) & ~s3_ssbd_hold & ~s3_pred_stop;
 
@@ -215,6 +221,7 @@ module bsk_load_pipe_fwd (
   reg [SSN-1:0] s3_path_arg;
   reg [CAUSE-1:0] s3_cause;
   reg s3_pred_miss;
+  reg s3_delay;
 
   always @(*) begin
     s3_path      = PATH_L1;
@@ -222,6 +229,7 @@ module bsk_load_pipe_fwd (
     s3_path_arg  = {SSN{1'b0}};
     s3_cause     = {CAUSE{1'b0}};
     s3_pred_miss = 1'b0;
+    s3_delay     = 1'b0;
     if (s3_result_reg) begin
       s3_path  = PATH_RESULT;
       s3_cause = s3_result_cause_reg;
@@ -265,6 +273,11 @@ module bsk_load_pipe_fwd (
       s3_path_arg  = s3_pred_ssn_reg;
     end else if (s3_pred_live & s3_covered) begin
       s3_path = PATH_FORWARD;
+    end else if (s3_pred_live & s3_wait) begin
+      s3_path      = PATH_REPLAY;
+      s3_path_wake = `BSK_WAKE_COMPLETE;
+      s3_path_arg  = s3_pred_ssn_reg;
+      s3_delay     = 1'b1;
     end else begin
       s3_pred_miss = s3_pred_live;
     end
@@ -369,6 +382,7 @@ module bsk_load_pipe_fwd (
     s4_tlb_replay_reg <= (s3_path == PATH_TLB);
     s4_result_reg     <= s3_result_reg;
     s4_report_reg     <= s3_report_reg & ~s3_squash;
+    s4_delay_reg      <= s3_delay;
   end
 
 endmodule

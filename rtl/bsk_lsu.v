@@ -376,6 +376,7 @@ module bsk_lsu (
   wire                         train_valid;
   wire [       `BSK_PCH_W-1:0] train_pc;
   wire [              SSN-1:0] train_ssn;
+  wire [              SSN-1:0] train_ssn_older;
 
   // DTLB lookups: ports 0 and 1 for the load pipes, 2 for the store pipe
   wire [                  2:0] lk_valid;
@@ -451,6 +452,9 @@ module bsk_lsu (
 
   // Event counts
   wire [                  1:0] pred_miss;
+  wire [                  1:0] delay;
+  wire [  2*`BSK_LQ_IDX_W-1:0] mark_lq_idx;
+  wire [                  1:0] mark;
   wire [                  1:0] rpl_count;
   wire                         rx_started;
   wire                         vf_mismatch;
@@ -725,25 +729,35 @@ module bsk_lsu (
 
   // Forwarding predictor
   bsk_fwd_pred u_pred (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .disp_fire      (disp_fire),
-      .disp_valid     (s_disp_valid),
-      .disp_lq_alloc  (disp_lq_alloc),
-      .disp_sq_alloc  (disp_sq_alloc),
-      .disp_op        (s_disp_op),
-      .disp_pc        (s_disp_pc),
-      .disp_ssn       (s_disp_ssn),
-      .disp_ssn_older (s_disp_ssn_older),
-      .ssn_complete   (ssn_complete),
-      .mode_pred_off  (mode_pred_off),
-      .mode_pred_flush(mode_pred_flush),
-      .m_pred_valid   (m_pred_valid),
-      .m_pred_hit     (m_pred_hit),
-      .m_pred_ssn     (m_pred_ssn),
-      .s_train_valid  (train_valid),
-      .s_train_pc     (train_pc),
-      .s_train_ssn    (train_ssn)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .disp_fire        (disp_fire),
+      .disp_valid       (s_disp_valid),
+      .disp_lq_alloc    (disp_lq_alloc),
+      .disp_sq_alloc    (disp_sq_alloc),
+      .disp_op          (s_disp_op),
+      .disp_pc          (s_disp_pc),
+      .disp_ssn         (s_disp_ssn),
+      .disp_ssn_older   (s_disp_ssn_older),
+      .disp_lq_ptr      (s_disp_lq_ptr),
+      .ssn_complete     (ssn_complete),
+      .mode_pred_off    (mode_pred_off),
+      .mode_pred_flush  (mode_pred_flush),
+      .rb_valid         (rb_valid),
+      .rb_ssn           (rb_ssn),
+      .rb_old_ssn       (rb_old_ssn),
+      .ssn_verify       (ssn_verify),
+      .ld_commit_n      (vf_ld_commit_n),
+      .ssbf_reset       (ssbf_reset_pulse),
+      .m_pred_valid     (m_pred_valid),
+      .m_pred_hit       (m_pred_hit),
+      .m_pred_ssn       (m_pred_ssn),
+      .s_mark_lq_idx    (mark_lq_idx),
+      .m_mark           (mark),
+      .s_train_valid    (train_valid),
+      .s_train_pc       (train_pc),
+      .s_train_ssn_older(train_ssn_older),
+      .s_train_ssn      (train_ssn)
   );
 
   // Load pipes
@@ -855,6 +869,7 @@ module bsk_lsu (
           .ssn_complete       (ssn_complete),
           .evt_count          (evt_count),
           .mode_ssbd          (mode_ssbd),
+          .mode_dsc_off       (mode_dsc_off),
           .rb_valid           (rb_valid),
           .rb_lq_ptr          (rb_lq_ptr),
           .rb_old_lq_ptr      (rb_old_lq_ptr),
@@ -863,7 +878,10 @@ module bsk_lsu (
           .wake_fill_valid    (m_wake_fill_valid),
           .wake_fill_mshr     (m_wake_fill_mshr),
           .wake_tlb           (m_wake_tlb),
-          .pred_miss          (pred_miss[pipe])
+          .m_mark_lq_idx      (mark_lq_idx[pipe*`BSK_LQ_IDX_W+:`BSK_LQ_IDX_W]),
+          .s_mark             (mark[pipe]),
+          .pred_miss          (pred_miss[pipe]),
+          .delay              (delay[pipe])
       );
     end
   endgenerate
@@ -1036,6 +1054,7 @@ module bsk_lsu (
       .wake_mshr_free    (m_wake_mshr_free),
       .m_train_valid     (train_valid),
       .m_train_pc        (train_pc),
+      .m_train_ssn_older (train_ssn_older),
       .m_train_ssn       (train_ssn),
       .at_start          (at_start),
       .at_start_ptr      (at_start_ptr),
@@ -1383,7 +1402,8 @@ module bsk_lsu (
   // CSRs, mode changes and event counters
   wire [1:0] ldr_replay = m_ldr_valid & {
     m_ldr_status[`BSK_RES_W+:`BSK_RES_W] == `BSK_RES_REPLAY,
-    m_ldr_status[0+:`BSK_RES_W] == `BSK_RES_REPLAY
+    m_ldr_status[0+:`BSK_RES_W] ==
+  `BSK_RES_REPLAY
   };
 
   wire creq_line = m_creq_valid && m_creq_ready && (m_creq_op == `BSK_CREQ_READ_SHARED ||
@@ -1424,6 +1444,7 @@ module bsk_lsu (
       .ev_rbq_kind    (m_rbq_kind),
       .ev_rollback    (rb_valid),
       .ev_flush_done  (flush_done),
+      .ev_delay       (delay),
       .bus_error      (sb_bus_error),
       .m_err_irq      (m_err_irq)
   );

@@ -123,6 +123,7 @@ module bsk_verify (
     // Predictor training
     output wire                  m_train_valid,
     output wire [`BSK_PCH_W-1:0] m_train_pc,
+    output wire [`BSK_SSN_W-1:0] m_train_ssn_older,
     output wire [`BSK_SSN_W-1:0] m_train_ssn,
 
     // Atomics unit
@@ -584,6 +585,7 @@ module bsk_verify (
       .wake_mshr_free(wake_mshr_free),
       .m_train_valid(m_train_valid),
       .m_train_pc(m_train_pc),
+      .m_train_ssn_older(m_train_ssn_older),
       .m_train_ssn(m_train_ssn),
       .m_rbq_valid(m_rbq_valid),
       .m_rbq_kind(m_rbq_kind),

@@ -66,6 +66,7 @@ module bsk_verify_rx (
     // Predictor training
     output wire                  m_train_valid,
     output wire [`BSK_PCH_W-1:0] m_train_pc,
+    output wire [`BSK_SSN_W-1:0] m_train_ssn_older,
     output wire [`BSK_SSN_W-1:0] m_train_ssn,
 
     // Rollback request
@@ -295,26 +296,29 @@ module bsk_verify_rx (
 
   // Train on every re-execution whose stamp came from a store entry
   // Floor, alias and event stamps name no store that the load met.
-  assign m_train_valid  = (match || differ) && stamp_store_reg;
-  assign m_train_pc     = pc_reg;
-  assign m_train_ssn    = stamp_ssn_reg;
+  assign m_train_valid     = (match || differ) && stamp_store_reg;
+  assign m_train_pc        = pc_reg;
+  assign m_train_ssn       = stamp_ssn_reg;
 
-  assign m_rbq_valid    = rbq_valid_reg;
-  assign m_rbq_kind     = rbq_kind_reg;
-  assign m_rbq_ckpt     = rbq_ckpt_reg;
-  assign m_rbq_lq_ptr   = rbq_lq_ptr_reg;
-  assign m_rbq_ssn      = rbq_ssn_reg;
-  assign m_rbq_cause    = rbq_cause_reg;
-  assign m_rbq_tval     = rbq_tval_reg;
+  // A stamp younger than the load came from a restart and must not train
+  assign m_train_ssn_older = ssn_older_reg;
 
-  assign waiting        = (state_reg == RX_WAIT) && !may_issue;
-  assign wait_ptr       = ptr_reg;
-  assign wait_ssn_older = ssn_older_reg;
-  assign wait_ckpt      = ckpt_reg;
+  assign m_rbq_valid       = rbq_valid_reg;
+  assign m_rbq_kind        = rbq_kind_reg;
+  assign m_rbq_ckpt        = rbq_ckpt_reg;
+  assign m_rbq_lq_ptr      = rbq_lq_ptr_reg;
+  assign m_rbq_ssn         = rbq_ssn_reg;
+  assign m_rbq_cause       = rbq_cause_reg;
+  assign m_rbq_tval        = rbq_tval_reg;
 
-  assign active         = (state_reg != RX_IDLE);
-  assign commit         = match || differ;
-  assign rx_started     = taken;
-  assign mismatch       = differ;
+  assign waiting           = (state_reg == RX_WAIT) && !may_issue;
+  assign wait_ptr          = ptr_reg;
+  assign wait_ssn_older    = ssn_older_reg;
+  assign wait_ckpt         = ckpt_reg;
+
+  assign active            = (state_reg != RX_IDLE);
+  assign commit            = match || differ;
+  assign rx_started        = taken;
+  assign mismatch          = differ;
 
 endmodule

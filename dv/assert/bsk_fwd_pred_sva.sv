@@ -14,7 +14,12 @@ module bsk_fwd_pred_sva (
     input logic [           `BSK_DISP_SLOTS-1:0] m_pred_valid,
     input logic [           `BSK_DISP_SLOTS-1:0] m_pred_hit,
     input logic [`BSK_DISP_SLOTS*`BSK_SSN_W-1:0] m_pred_ssn,
-    input logic [        (1<<`BSK_LDPRED_W)-1:0] load_valid_reg
+    input logic [        (1<<`BSK_LDPRED_W)-1:0] load_valid_reg,
+    input logic [          (1<<`BSK_SSID_W)-1:0] young_valid_reg,
+    input logic [          (1<<`BSK_SSID_W)-1:0] older_valid_reg,
+    input logic [                 `BSK_LQ_N-1:0] mark_reg,
+    input logic [           `BSK_DISP_SLOTS-1:0] a_mark,
+    input logic [           `BSK_DISP_SLOTS-1:0] a_load_reg
 );
 
   localparam int SSN = `BSK_SSN_W;
@@ -69,9 +74,23 @@ module bsk_fwd_pred_sva (
     assert property (@(posedge clk) disable iff (!rst_n) off_1 |-> !m_pred_hit[slot]);
   end
 
-  // A flush clears every load-PC entry at once
+  // A flush clears every load-PC entry, last-store instance and wait mark at once
   a_flush :
   assert property (@(posedge clk) disable iff (!rst_n) mode_pred_flush |=> (load_valid_reg == '0));
+
+  a_flush_sets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   mode_pred_flush |=> (young_valid_reg == '0 && older_valid_reg == '0));
+
+  a_flush_marks :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_pred_flush |=> (mark_reg == '0));
+
+  // Only a load can be marked, and never with prediction off
+  a_mark_load :
+  assert property (@(posedge clk) disable iff (!rst_n) (a_mark & ~a_load_reg) == '0);
+
+  a_mark_off :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_pred_off |-> (a_mark == '0));
 
 endmodule
 

@@ -5,11 +5,12 @@
 module tb_bsk_csr;
 
   localparam int CYCLES = 20000;
-  localparam int CNT_N = 16;
+  localparam int CNT_N = 17;
   localparam logic [63:0] MODE_RESET = 64'h0020_FF00;
   localparam logic [11:0] ADDR_MODE = 12'h7C0;
   localparam logic [11:0] ADDR_STATUS = 12'h7C1;
   localparam logic [11:0] ADDR_CNT = 12'h7D0;
+  localparam logic [11:0] ADDR_DLAY = 12'h7E1;
 
   // Counter numbers from the CSR map
   localparam int C_LOAD = 0;
@@ -28,6 +29,7 @@ module tb_bsk_csr;
   localparam int C_RREF = 13;
   localparam int C_ROLL = 14;
   localparam int C_FLSH = 15;
+  localparam int C_DLAY = 16;
 
   logic clk;
   logic rst_n;
@@ -65,6 +67,7 @@ module tb_bsk_csr;
   logic [1:0] ev_rbq_kind;
   logic ev_rollback;
   logic ev_flush_done;
+  logic [1:0] ev_delay;
   logic bus_error;
   wire err_irq;
 
@@ -103,6 +106,7 @@ module tb_bsk_csr;
       .ev_rbq_kind    (ev_rbq_kind),
       .ev_rollback    (ev_rollback),
       .ev_flush_done  (ev_flush_done),
+      .ev_delay       (ev_delay),
       .bus_error      (bus_error),
       .m_err_irq      (err_irq)
   );
@@ -160,14 +164,19 @@ module tb_bsk_csr;
     return mode;
   endfunction
 
+  // Counter addresses, with the delayed-load counter outside the block of sixteen
+  function automatic logic [11:0] counter_address(int counter);
+    return (counter == C_DLAY) ? ADDR_DLAY : ADDR_CNT + 12'(counter);
+  endfunction
+
   // Pick an address, sometimes outside the map
   function automatic logic [11:0] pick_address();
     case ($urandom_range(6))
       0, 1: return ADDR_MODE;
       2: return ADDR_STATUS;
       3: return 12'($urandom);
-      4: return 12'h7C2 + 12'($urandom_range(13));
-      default: return ADDR_CNT + 12'($urandom_range(CNT_N - 1));
+      4: return ($urandom_range(3) == 0) ? 12'h7E0 : 12'h7C2 + 12'($urandom_range(13));
+      default: return counter_address($urandom_range(CNT_N - 1));
     endcase
   endfunction
 
@@ -185,6 +194,7 @@ module tb_bsk_csr;
     ev_rbq_kind = '0;
     ev_rollback = 1'b0;
     ev_flush_done = 1'b0;
+    ev_delay = '0;
     bus_error = 1'b0;
     flush_busy = 1'b0;
   endtask
@@ -242,6 +252,7 @@ module tb_bsk_csr;
     end
     ev_rollback = $urandom_range(9) == 0;
     ev_flush_done = 1'($urandom);
+    ev_delay = 2'($urandom);
     flush_busy = $urandom_range(3) == 0;
     bus_error = $urandom_range(199) == 0;
     if (ev_commit_ld == 2 && ev_replay == 3 && ev_pred_miss == 3) stat_double++;
@@ -273,9 +284,11 @@ module tb_bsk_csr;
     held = csr_valid && !csr_ready;
 
     // Expected response in the next cycle
-    counter_index = int'(csr_addr) - int'(ADDR_CNT);
-    known = csr_addr == ADDR_MODE || csr_addr == ADDR_STATUS ||
-        (counter_index >= 0 && counter_index < CNT_N);
+    counter_index = -1;
+    for (int counter = 0; counter < CNT_N; counter++) begin
+      if (csr_addr == counter_address(counter)) counter_index = counter;
+    end
+    known = csr_addr == ADDR_MODE || csr_addr == ADDR_STATUS || counter_index >= 0;
     status_value = active_model | (64'(busy) << 32) | (64'(flush_busy) << 33) |
         (64'(bus_error_model) << 34);
     if (csr_addr == ADDR_MODE) read_value = mode_model;
@@ -309,8 +322,9 @@ module tb_bsk_csr;
     increment[C_RREF] = int'(ev_rbq_valid && !rbq_prev && ev_rbq_kind == 2'd3);
     increment[C_ROLL] = int'(ev_rollback);
     increment[C_FLSH] = int'(ev_flush_done);
+    increment[C_DLAY] = int'(ev_delay[0]) + int'(ev_delay[1]);
     for (int counter = 0; counter < CNT_N; counter++) begin
-      if (accept && csr_write && csr_addr == ADDR_CNT + 12'(counter)) begin
+      if (accept && csr_write && csr_addr == counter_address(counter)) begin
         counters[counter] = csr_wdata;
       end else begin
         counters[counter] += 64'(increment[counter]);

@@ -311,6 +311,7 @@ module tb_bsk_load_pipe;
       .ssn_complete       (ssn_complete),
       .evt_count          (evt_count),
       .mode_ssbd          (mode_ssbd),
+      .mode_dsc_off       (1'b0),
       .rb_valid           (rb_valid),
       .rb_lq_ptr          (rb_lq_ptr),
       .rb_old_lq_ptr      (rb_old_lq_ptr),
@@ -319,7 +320,10 @@ module tb_bsk_load_pipe;
       .wake_fill_valid    (wake_fill_valid),
       .wake_fill_mshr     (wake_fill_mshr),
       .wake_tlb           (wake_tlb),
-      .pred_miss          (pred_miss)
+      .m_mark_lq_idx      (),
+      .s_mark             (1'b0),
+      .pred_miss          (pred_miss),
+      .delay              ()
   );
 
   // ---------------------------------------------------------------------

@@ -167,6 +167,7 @@ module tb_bsk_load_pipe_result;
       .ssn_complete       ('0),
       .evt_count          ('0),
       .mode_ssbd          (1'b1),
+      .mode_dsc_off       (1'b0),
       .rb_valid           (rb_valid),
       .rb_lq_ptr          (rb_lq_ptr),
       .rb_old_lq_ptr      (rb_old_lq_ptr),
@@ -175,7 +176,10 @@ module tb_bsk_load_pipe_result;
       .wake_fill_valid    (1'b0),
       .wake_fill_mshr     ('0),
       .wake_tlb           (1'b0),
-      .pred_miss          ()
+      .m_mark_lq_idx      (),
+      .s_mark             (1'b0),
+      .pred_miss          (),
+      .delay              ()
   );
 
   // Expected results, four cycles after the result is taken

@@ -218,6 +218,7 @@ module tb_bsk_verify;
       .wake_mshr_free  (wake_mshr_free),
       .m_train_valid   (train_valid),
       .m_train_pc      (train_pc),
+      .m_train_ssn_older (),
       .m_train_ssn     (train_ssn),
       .at_start        (),
       .at_start_ptr    (),

@@ -198,6 +198,7 @@ module tb_bsk_verify_atomic;
       .wake_mshr_free    (1'b0),
       .m_train_valid     (),
       .m_train_pc        (),
+      .m_train_ssn_older (),
       .m_train_ssn       (),
       .at_start          (at_start),
       .at_start_ptr      (at_start_ptr),

@@ -12,8 +12,8 @@ verify_wrap_PLUSARGS := +cycles=30000 +ssbf_hash=1 +ssbf_size=2 +mode_changes
 
 UNIT_TESTS += fwd_pred_random
 fwd_pred_random_TOP := tb_bsk_fwd_pred
-fwd_pred_random_FILES := rtl/bsk_fwd_pred.v dv/assert/bsk_fwd_pred_sva.sv dv/unit/verify/tb_bsk_fwd_pred.sv
-fwd_pred_random_DEFINES :=
+fwd_pred_random_FILES := rtl/bsk_ram_1r1w.v rtl/bsk_fwd_pred.v dv/assert/bsk_fwd_pred_sva.sv dv/unit/verify/tb_bsk_fwd_pred.sv
+fwd_pred_random_DEFINES := +define+BSK_PRED_DECAY_W=8
 fwd_pred_random_PLUSARGS :=
 
 UNIT_TESTS += verify_sbuf_fill
