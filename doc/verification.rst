@@ -1360,6 +1360,77 @@ of those returned a different value. Row and tag aliases (191) never changed a
 value either. The loads with no prediction mostly had a store-PC candidate not
 older than the load (367 of 579) or an untrained load PC (178).
 
+Store-set prediction
+~~~~~~~~~~~~~~~~~~~~
+
+With the store-set predictor and delayed loads, every program meets the target.
+Each test was run as ``make run-top_spike_<name>`` with ``_BUILD=mon`` and the
+re-execution monitor added to its files, as shown under Re-execution causes. The
+monitor only observes, and the cycles before are those of the table above:
+
+===================== ============= ====== ======= ============= =======
+Test                  Re-executed   Rate   Cycles  Cycles before Change
+===================== ============= ====== ======= ============= =======
+``top_spike_alias16`` 23 of 5,600   0.41%  95,609  77,315        +23.7%
+``top_spike_alias32`` 20 of 5,600   0.36%  94,831  64,693        +46.6%
+``top_spike_alias64`` 15 of 5,600   0.27%  95,502  57,216        +66.9%
+``top_spike_loop1``   90 of 5,605   1.61%  28,460  22,700        +25.4%
+``top_spike_loop2``   111 of 5,605  1.98%  30,122  31,198        -3.4%
+``top_spike_loop3``   109 of 5,605  1.94%  27,252  22,872        +19.2%
+``top_spike_loop4``   90 of 5,612   1.60%  37,882  22,083        +71.5%
+``top_spike_loop5``   53 of 5,594   0.95%  15,402  14,249        +8.1%
+``top_spike_loop6``   141 of 5,605  2.52%  43,534  45,715        -4.8%
+``top_spike_loop7``   109 of 5,605  1.94%  18,455  15,737        +17.3%
+``top_spike_loop8``   75 of 5,616   1.34%  25,531  24,423        +4.5%
+``alias.c`` family    58 of 16,800  0.35%  285,942 199,224       +43.5%
+loop family           778 of 44,847 1.73%  226,638 198,977       +13.9%
+All eleven programs   836 of 61,647 1.36%  512,580 398,201       +28.7%
+===================== ============= ====== ======= ============= =======
+
+The delay is paid in cycles. A delayed load waits until its set's youngest store
+has been written into the L1, and in the ``alias.c`` programs, which draw their
+aliasing anew at every visit, most loads of a set wait at most visits. The
+re-execution causes that the monitor gives for the same runs:
+
+=================== ======= ========= ========= ========= ======= =======
+Test                Started Not       Predictor Row or    Event   Restart
+                            predicted wrong     tag alias         stamp
+=================== ======= ========= ========= ========= ======= =======
+``top_spike_loop1`` 82      19        0         33        0       30
+``top_spike_loop2`` 103     15        0         62        3       23
+``top_spike_loop3`` 103     31        1         19        5       47
+``top_spike_loop4`` 85      18        0         25        0       42
+``top_spike_loop5`` 45      24        0         0         0       21
+``top_spike_loop6`` 129     17        0         97        1       14
+``top_spike_loop7`` 86      29        0         20        0       37
+``top_spike_loop8`` 70      35        3         19        0       13
+Loop family         703     188       4         275       9       227
+``alias.c`` family  53      26        10        4         5       8
+=================== ======= ========= ========= ========= ======= =======
+
+No re-execution had its stamp from the predicted store while the load did not
+forward from it (414 before). Why those went away with store sets was not
+traced. Every load with no prediction had an untrained PC. A first version
+without the fallback to ``ssn_older`` left 93 loads of ``top_spike_loop6`` with
+a trained set that held no instance (4.21% in 43,198 cycles). Whether rollbacks
+or merges emptied those sets was not traced either. The
+remaining causes are outside the predictor. Row and tag aliases come from the
+SSBF size, and restart stamps come from stores that verified past a load before
+verification restarted at it. A restart stamp no longer trains the predictor,
+but the load is still re-executed, because the filter keeps no older stamp for
+the bytes and the SSBF invariant allows no other decision.
+
+``fwd_pred_random`` checks the predictor against a model of the set tables
+written from the interface rules: the two instances per set and their update in
+slot order, the merge rule, the training drop for a restart stamp or a reused
+stamp entry, the confidence, the decay (with ``BSK_PRED_DECAY_W`` set to 8, so a
+period is 256 committed loads), the rollback invalidation above ``ssn_verify``,
+the SSBF reset, flushes, prediction off, the fallback to ``ssn_older`` and the
+wait marks read by LQ index. ``csr_regs`` checks ``cnt_dlay`` at ``0x7E1`` and
+that ``0x7E0`` is not assigned. No test yet checks ``cnt_dlay`` at the top level,
+delays with DSC off or under SSBD at the top level, or which loads are delayed at
+the ports.
+
 Measurements
 ------------
 
@@ -1993,8 +2064,9 @@ Not covered at the top level
 No top-level test sends an SC whose CleanUnique or ReadUnique is answered with
 Error. ``top_amo_error`` sends AMOs only.
 
-No test checks which re-executions train the predictor. The re-execution rate
-of the Spike programs shows the effect of training only as a whole.
+No top-level test checks which re-executions train the predictor or which
+loads are delayed. ``fwd_pred_random`` checks both at the unit's ports, and the
+re-execution rate of the Spike programs shows the effect only as a whole.
 
 No test is known to put a snoop's drop mark on a fill in its victim pass. Mutant
 M065, which ignores that mark, survives every test tried on it, ``top_fill_snoop``
