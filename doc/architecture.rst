@@ -204,9 +204,10 @@ both valid                        the smaller of the two set ids
 ================================= ===========================================================
 
 Only the two entries change. Other members of a set that loses its id keep the
-old id until they train again. The load entry's confidence becomes 3. A training request that
-comes in the cycle after another reads its copies before the first write lands,
-so it takes the first request's written values by index compare. A dispatch read
+old id until they train again. The load entry's confidence becomes 3. A
+training request that comes in the cycle after another reads its copies before
+the first write lands, so it takes the first request's written values by index
+compare. A dispatch read
 in a write cycle gets the old set id, which only changes one prediction.
 
 Every 8,192 committed loads, every nonzero confidence falls by 1, so a load
@@ -229,10 +230,10 @@ new instance. In the cycle after the rollback every instance whose SQ slot lies
 in the squashed range is invalidated. The range holds at most 128 SSNs, and all
 stores between ``ssn_complete`` and ``ssn_dispatch`` sit in distinct slots, so
 the slot compare is exact for every live instance. It can also invalidate an
-instance that completed long ago, which could no longer be predicted. No group reaches its last-store table
-stage in that cycle, because dispatch is held in the rollback cycle and the one
-after. A squashed load's wait mark is written again when the load is dispatched
-again.
+instance that completed long ago, which could no longer be predicted. No group
+reaches its last-store table stage in that cycle, because dispatch is held in
+the rollback cycle and the one after. A squashed load's wait mark is written
+again when the load is dispatched again.
 
 Prediction off reports no hit, so it disables both forwarding and delay. A
 predictor flush clears every valid bit of the two PC tables and the last-store
@@ -248,8 +249,8 @@ clears the valid bits of the last-store table.
 With DSC off a store completes only when its checkpoint retires. A load delayed
 on a store of its own checkpoint would wait at verification for a store that
 cannot complete and end in a SPLIT rollback. While ``DSC_OFF`` is set, a load in
-S3 ignores its wait mark, and loads forward or read the L1 as without the set
-predictor's wait. With ``SSBD`` set, a load waits for ``ssn_complete`` to reach its
+S3 ignores its wait mark, so a marked load forwards or reads the L1 like an
+unmarked one. With ``SSBD`` set, a load waits for ``ssn_complete`` to reach its
 ``ssn_older`` before any prediction is looked at, so the mark has no effect and no
 load is counted as delayed.
 

@@ -616,7 +616,7 @@ taken in the cycle it shows on the ports (for commits, the cycle before
 ``m_cmt_lq_ptr`` or ``m_cmt_ssn_verify`` moves). An L1 miss is counted in the cycle its
 line request is taken on the request channel.
 
-Three counters count events that the ports show only in part:
+Four counters count events that the ports show only in part:
 
 - ``cnt_rexe`` counts re-executions injected into a load pipe. A re-execution
   that is retried after a miss is counted again when it is injected again. The

@@ -71,20 +71,20 @@ module bsk_fwd_pred (
   localparam [CONF_W-1:0] CONF_MAX = {CONF_W{1'b1}};
   localparam [CONF_W-1:0] CONF_WAIT = `BSK_PRED_WAIT_MIN;
 
-  // Load-PC table: valid and wait confidence, set ids in RAM
+  // Load-PC valid bits and wait confidences
   reg [LD_N-1:0] load_valid_reg;
   reg [CONF_W-1:0] load_conf_reg[0:LD_N-1];
 
-  // Store-PC table: valid, set ids in RAM
+  // Store-PC valid bits
   reg [ST_N-1:0] store_valid_reg;
 
-  // Last-store table: youngest and older instance of each set
+  // Last-store instances of each set
   reg [SET_N-1:0] young_valid_reg;
   reg [SSN-1:0] young_ssn_reg[0:SET_N-1];
   reg [SET_N-1:0] older_valid_reg;
   reg [SSN-1:0] older_ssn_reg[0:SET_N-1];
 
-  // Stamp table: store PC of each recent SSN, for training
+  // Store PC of each recent SSN
   reg [STAMP_N-1:0] stamp_valid_reg;
   reg [CHECK_W-1:0] stamp_check_reg[0:STAMP_N-1];
   reg [ST_W-1:0] stamp_pc_reg[0:STAMP_N-1];
