@@ -166,7 +166,7 @@ module bsk_fwd_pred (
   // Training pipeline
   reg train_valid_reg;
   reg [PCH-1:0] train_pc_reg;
-  reg [SSN-1:0] train_ssn_reg;
+  reg [STAMP_IDX_W+CHECK_W-1:0] train_stamp_reg;
   reg train_younger_reg;
   reg merge_valid_reg;
   reg [LD_W-1:0] merge_load_idx_reg;
@@ -178,9 +178,9 @@ module bsk_fwd_pred (
   reg [SET_W-1:0] last_set_reg;
 
   // Look the stamping store up in the stamp table
-  wire [STAMP_IDX_W-1:0] train_entry = train_ssn_reg[STAMP_IDX_W-1:0];
+  wire [STAMP_IDX_W-1:0] train_entry = train_stamp_reg[STAMP_IDX_W-1:0];
   wire train_hit = train_valid_reg && !train_younger_reg && stamp_valid_reg[train_entry] &&
-      stamp_check_reg[train_entry] == train_ssn_reg[STAMP_IDX_W+:CHECK_W] &&
+      stamp_check_reg[train_entry] == train_stamp_reg[STAMP_IDX_W+:CHECK_W] &&
       !stamp_atomic_reg[train_entry];
   wire [LD_W-1:0] train_load_idx = load_index(train_pc_reg);
   wire [ST_W-1:0] train_store_idx = stamp_pc_reg[train_entry];
@@ -378,7 +378,7 @@ module bsk_fwd_pred (
   always @(posedge clk) begin
     if (s_train_valid) begin
       train_pc_reg      <= s_train_pc;
-      train_ssn_reg     <= s_train_ssn;
+      train_stamp_reg   <= s_train_ssn[STAMP_IDX_W+CHECK_W-1:0];
       train_younger_reg <= older(s_train_ssn_older, s_train_ssn);
     end
   end
@@ -452,7 +452,10 @@ module bsk_fwd_pred (
   reg [SLOT_IDX_W-1:0] rb_first_reg;
   reg [SLOT_IDX_W:0] rb_span_reg;
   wire [SSN-1:0] rb_base = older(rb_ssn, ssn_verify) ? ssn_verify : rb_ssn;
+  // Keep the low bits of the span only, because a rollback squashes at most one SQ of stores.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [SSN-1:0] rb_span = rb_old_ssn - rb_base;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (!rst_n) begin
