@@ -1420,6 +1420,15 @@ verification restarted at it. A restart stamp no longer trains the predictor,
 but the load is still re-executed, because the filter keeps no older stamp for
 the bytes and the SSBF invariant allows no other decision.
 
+``SYNTH_UNITS=bsk_fwd_pred SYNTH_JOBS=1 make synth`` gives 90,030 cells
+(16,438.7 um^2) for ``bsk_fwd_pred`` with 20 ``fakeregfile_128x64`` macros, of
+which 8,342 cells are flops, and a worst setup slack of +557.3 ps at 3.0 ns on
+its own. The RTL was that of this change before the unused bits of the training
+stamp and the rollback span were dropped. The unit was 96,869 cells before, and
+the aim of 40,000 cells is missed. Which tables take the logic was not broken
+down. The run's stitched step stopped because the other units were not
+synthesized in it.
+
 ``fwd_pred_random`` checks the predictor against a model of the set tables
 written from the interface rules: the two instances per set and their update in
 slot order, the merge rule, the training drop for a restart stamp or a reused
