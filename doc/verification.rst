@@ -1366,7 +1366,8 @@ Store-set prediction
 With the store-set predictor and delayed loads, every program meets the target.
 Each test was run as ``make run-top_spike_<name>`` with ``_BUILD=mon`` and the
 re-execution monitor added to its files, as shown under Re-execution causes. The
-monitor only observes, and the cycles before are those of the table above:
+monitor only observes, and ``make run-top_spike_loop6`` without it gave the same
+figures. The cycles before are those of the table above:
 
 ===================== ============= ====== ======= ============= =======
 Test                  Re-executed   Rate   Cycles  Cycles before Change
