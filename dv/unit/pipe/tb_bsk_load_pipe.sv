@@ -80,6 +80,7 @@ module tb_bsk_load_pipe;
     Part parts[2];
     bit squashed;
     bit pred;
+    bit mark;
     // SQ entry as read in S1
     logic fw_match;
     logic fw_addr_valid;
@@ -320,8 +321,8 @@ module tb_bsk_load_pipe;
       .wake_fill_valid    (wake_fill_valid),
       .wake_fill_mshr     (wake_fill_mshr),
       .wake_tlb           (wake_tlb),
-      .m_mark_lq_idx      (),
-      .s_mark             (1'b0),
+      .m_mark_lq_idx      (mark_lq_idx),
+      .s_mark             (wait_marks[mark_lq_idx]),
       .pred_miss          (pred_miss),
       .delay              ()
   );
@@ -568,6 +569,7 @@ module tb_bsk_load_pipe;
   int count_retry;
   int count_squash;
   int count_pred_miss;
+  int count_delay;
   int next_id;
 
   function automatic bit store_broadcast(input int from_cycle, input int to_cycle,
@@ -671,6 +673,11 @@ module tb_bsk_load_pipe;
       part.raw      = ld.fw_data >> (8 * (part.pa[2:0] - ld.fw_paddr[2:0]));
       part.nvul_ssn = ld.pred_ssn;
       part.nvul_evt = 0;
+    end else if (pred_live && ld.mark) begin
+      part.status = ST_REPLAY;
+      part.wake   = `BSK_WAKE_COMPLETE;
+      part.arg    = ld.pred_ssn;
+      count_delay++;
     end else begin
       to_l1 = 1;
       expect_pred_miss = pred_live;
@@ -990,6 +997,8 @@ module tb_bsk_load_pipe;
   task automatic model_s2();
     Part part;
     if (stage_s2 == null) return;
+    if (mark_lq_idx !== stage_s2.idx) fail("wait mark read at another LQ index");
+    stage_s2.mark = wait_marks[stage_s2.idx];
     part = stage_s2.parts[part_s2];
     if (part.lookup) begin
       part.tlb_miss  = m_tlb_miss;
@@ -1615,6 +1624,14 @@ module tb_bsk_load_pipe;
     wait_cycles(8);
   endtask
 
+  // Wait marks by LQ index, fixed for the run
+  wire [LQI-1:0] mark_lq_idx;
+  logic wait_marks[1 << LQI];
+
+  initial begin
+    for (int idx = 0; idx < (1 << LQI); idx++) wait_marks[idx] = 1'($urandom_range(3) == 0);
+  end
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -1683,8 +1700,10 @@ module tb_bsk_load_pipe;
     $display("ssn_complete ended at %0d, ssn_dispatch at %0d", ssn_complete, ssn_dispatch);
     $display("re-execution: match %0d, mismatch %0d, retry %0d; squashed %0d; pred miss %0d",
              count_match, count_mismatch, count_retry, count_squash, count_pred_miss);
+    $display("delayed on a marked prediction %0d", count_delay);
     if (errors != 0) $fatal(1, "%0d errors", errors);
-    if (count_forward == 0 || count_split == 0 || count_mismatch == 0 || count_squash == 0)
+    if (count_forward == 0 || count_split == 0 || count_mismatch == 0 || count_squash == 0 ||
+        count_delay == 0)
       $fatal(1, "a case was not reached");
     $display("TEST PASSED");
     $finish;
