@@ -1436,9 +1436,9 @@ slot order, the merge rule, the training drop for a restart stamp or a reused
 stamp entry, the confidence, the decay (with ``BSK_PRED_DECAY_W`` set to 8, so a
 period is 256 committed loads), the rollback invalidation above ``ssn_verify``,
 the SSBF reset, flushes, prediction off, the fallback to ``ssn_older`` and the
-wait marks read by LQ index. The designer wrote that model from the interface
-rules. ``pipe_load`` gives a fixed random quarter of the LQ entries a wait mark
-and checks that a marked load whose predicted store touches none of its bytes
+wait marks read by LQ index. The model follows the interface rules and is part of
+the same change as the RTL. ``pipe_load`` gives a fixed random quarter of the LQ
+entries a wait mark and checks that a marked load whose predicted store touches none of its bytes
 replays with wake COMPLETE on that store, with DSC on. ``csr_regs`` checks
 ``cnt_dlay`` at ``0x7E1`` and that ``0x7E0`` is not assigned. No test yet checks
 ``cnt_dlay`` at the top level, delays with DSC off or under SSBD at the top
