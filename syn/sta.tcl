@@ -141,6 +141,54 @@ write_paths [file join $folder paths.tsv] $lines
 write_paths [file join $folder holds.tsv] [path_lines [find_timing_paths -path_delay min \
   -group_path_count 10 -endpoint_path_count 1 -sort_by_slack]]
 
+# Register and macro paths between units
+# A path that passes a pin of a unit instance leaves or enters that unit, and
+# in the stitched netlist it must keep BSK_CROSS_MARGIN picoseconds for the
+# wires it crosses. Each endpoint gives its worst such path, with the units
+# it passes in order ("wiring" for the cells of the wiring levels).
+# The pins of a path come endpoint first and begin at the clock port, which
+# is left out.
+proc path_units {path_end} {
+  set units {}
+  foreach pin [lreverse [[$path_end path] pins]] {
+    set unit [unit_name $pin]
+    if {$unit eq "port"} {
+      continue
+    }
+    if {![string match bsk_* $unit]} {
+      set unit wiring
+    }
+    if {[lindex $units end] ne $unit} {
+      lappend units $unit
+    }
+  }
+  return [join $units >]
+}
+if {[info exists ::env(BSK_CROSS_MARGIN)]} {
+  set margin $::env(BSK_CROSS_MARGIN)
+  set boundary {}
+  foreach cell [get_cells *] {
+    if {[string match bsk_* [get_property $cell ref_name]]} {
+      lappend boundary {*}[get_pins -of_objects $cell]
+    }
+  }
+  set launch [concat [all_registers -clock_pins] $macro_clocks]
+  set capture [concat [all_registers -data_pins] $macro_inputs]
+  set lines {}
+  if {[llength $boundary] > 0 && [llength $launch] > 0 && [llength $capture] > 0} {
+    foreach path_end [find_timing_paths -path_delay max -from $launch -through $boundary \
+        -to $capture -slack_max $margin -group_path_count 100000 -endpoint_path_count 1 \
+        -sort_by_slack] {
+      set from [get_property $path_end startpoint]
+      set to [get_property $path_end endpoint]
+      lappend lines [list [format %.1f [get_property $path_end slack]] [get_full_name $from] \
+        [get_full_name $to] [unit_name $from] [unit_name $to] [path_units $path_end]]
+    }
+  }
+  write_paths [file join $folder crossing.tsv] $lines
+  puts "sta: [llength $lines] paths between units under $margin ps"
+}
+
 # Register and macro paths of one unit
 # Port paths carry the 40% budgets, so the paths that stay inside the unit are
 # listed apart. They are the ones a unit owner can fix alone.

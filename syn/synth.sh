@@ -7,6 +7,8 @@ out=$(realpath -m "${SYNTH_OUT:-$root/build/synth}")
 tree=$out/tree
 jobs=${SYNTH_JOBS:-3}
 top=bsk_lsu
+# Setup slack that a path between units keeps for its wires (5% of 3.0 ns)
+cross_margin=150
 
 # Leaf units under the wiring levels bsk_lsu and bsk_l1d, longest runs first
 # and the SSBF last, because it may not finish.
@@ -219,7 +221,7 @@ done
 echo "synth: $top: timing the stitched netlist (log in $stitch/sta.log)"
 start=$(date +%s)
 code=0
-BSK_UNPLACED=1 BSK_PER_UNIT=1 BSK_TOP=$top BSK_NETLIST="$(ls "$stitch"/*.v | tr '\n' ' ')" BSK_SDC=$tree/syn/constraint.sdc \
+BSK_CROSS_MARGIN=$cross_margin BSK_UNPLACED=1 BSK_PER_UNIT=1 BSK_TOP=$top BSK_NETLIST="$(ls "$stitch"/*.v | tr '\n' ' ')" BSK_SDC=$tree/syn/constraint.sdc \
   BSK_LIBS=$libs BSK_REPORT=$stitch/timing.rpt \
   sta -no_init -no_splash -exit "$tree/syn/sta.tcl" >"$stitch/sta.log" 2>&1 || code=$?
 echo "synth: $top: timing took $(($(date +%s) - start)) s"
@@ -242,6 +244,10 @@ for figure in "$slack" "$hold"; do
   [[ $figure =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || fail "worst slack '$figure' of the stitched report is not a number"
 done
 [ -s "$stitch/paths.tsv" ] || fail "no timed path in the stitched report"
+crossing_count=$(sed -n "s/^sta: \([0-9]*\) paths between units under $cross_margin ps\$/\1/p" "$stitch/sta.log")
+[ -n "$crossing_count" ] || fail "OpenSTA did not list the paths between units, see $stitch/sta.log"
+[ "$crossing_count" -eq "$(wc -l <"$stitch/crossing.tsv")" ] ||
+  fail "the list of paths between units does not hold the $crossing_count paths that OpenSTA found"
 [ -s "$stitch/holds.tsv" ] || fail "no hold path in the stitched report"
 
 # Count the failing endpoints
@@ -306,6 +312,11 @@ done
     printf "| %s | %s | %s | `%s` | `%s` |\n", $1, $4, $5, $2, $3
   }' "$stitch/paths.tsv"
   echo
+  echo "Paths between units under $cross_margin ps:"
+  echo
+  crossing_code=0
+  "$tree/syn/cross_check.sh" "$stitch/crossing.tsv" "$cross_margin" || crossing_code=$?
+  echo
   echo "Worst hold paths:"
   echo
   echo "| Slack (ps) | From | To | Startpoint | Endpoint |"
@@ -321,6 +332,7 @@ cat "$table"
 [ -z "$stale" ] || fail "units built from RTL other than this copy, run them again:$stale"
 [ "$failed" -eq 0 ] || fail "$failed of ${#units[@]} units did not finish or are not mapped:$missing"
 [ "$unchecked" -eq 0 ] || fail "constraint check of the stitched netlist failed, see $stitch/timing.rpt.check"
+[ "$crossing_code" -ne 2 ] || fail "the list of paths between units could not be read, see $stitch/crossing.tsv"
 
 # Decide on setup only
 # Hold is reported but does not decide the run, because the clock is ideal and
@@ -328,4 +340,6 @@ cat "$table"
 # at the fast corner.
 awk -v slack="$slack" 'BEGIN {exit !(slack < 0)}' &&
   fail "the stitched netlist misses 3.0 ns (setup $slack ps), see $stitch/timing.rpt"
+[ "$crossing_code" -eq 0 ] ||
+  fail "paths between units keep less than $cross_margin ps of setup slack, listed above and in $stitch/crossing.tsv"
 echo "synth: PASS (reports in $out)"
