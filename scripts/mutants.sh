@@ -13,6 +13,7 @@ dropped=dv/mutants/dropped.csv
 test_map=dv/mutants/tests.txt
 known_issues=dv/known_issues.txt
 known_survivors=dv/mutants/known_survivors.txt
+run_times=dv/coverage/times.txt
 file_list=rtl/bsk_lsu.f
 work_dir=${MUTANT_DIR:-build/mutants}
 jobs=${MUTANT_JOBS:-4}
@@ -284,6 +285,13 @@ row_fields() {
     print join("\0", map { $row->{$_} } @columns);'
 }
 
+# Print the test of one row
+row_test() {
+  local fields=()
+  mapfile -d '' -t fields < <(row_fields "$1") || true
+  echo "${fields[7]:-}"
+}
+
 # Run one row on its own copy of the tree and leave the result in results/<id>
 run_one() {
   local id=$1
@@ -379,15 +387,21 @@ active_rows() {
   done
 }
 
-# Put the rows of the largest tests first, so that the slowest builds do not come last
+# Put the rows of the longest tests first, so that the slowest builds do not come last
+# A row weighs the build and run seconds of its test in dv/coverage/times.txt.
+# A test without a recorded time goes first, because it may be long.
 order_rows() {
-  local id test
+  local id test build
   local -A weight=()
   while read -r id test; do
     if [ -z "${weight[$test]:-}" ]; then
-      # The weight only orders the rows, so a file it cannot read counts as empty
-      weight[$test]=$({ make -n --no-print-directory "run-$test" </dev/null 2>/dev/null |
-        sed -n "s/.*TEST_FILES='\([^']*\)'.*/\1/p" | xargs -r cat 2>/dev/null || true; } | wc -c)
+      build=$(make -n --no-print-directory "run-$test" </dev/null 2>/dev/null |
+        sed -n "s/.*TEST_BUILD='\([^']*\)'.*/\1/p" | head -n 1)
+      weight[$test]=$(awk -v test="$test" -v build="${build:-$test}" '
+        $1 == "build" && $2 == build { seconds += $3; found_build = 1 }
+        $1 == "test" && $2 == test { seconds += $3; found_test = 1 }
+        END { print (found_build && found_test) ? seconds : 999999 }' "$run_times" 2>/dev/null ||
+        echo 999999)
     fi
     echo "${weight[$test]} $id"
   done | sort -k1,1nr -k2,2 | cut -d' ' -f2
@@ -413,10 +427,30 @@ run() {
     exit 1
   fi
 
-  # Run the rows in parallel
-  echo "mutants: ${#ids[@]} rows, $jobs at a time, $run_timeout s limit each"
+  # Run the rows in one make job pool, in the order given
+  # The C++ compile of each row takes its jobs from the same pool, so the last
+  # rows get the cores that the finished ones leave. Every copy compiles through
+  # one object cache. The other rows of a test wait for its first row, so that
+  # they find its objects in the cache.
+  echo "mutants: ${#ids[@]} rows, $jobs jobs, $run_timeout s limit each"
   start=$SECONDS
-  printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -n 1 "$self" run-one || true
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+  local pool first
+  local -A first_row=()
+  pool=$(mktemp)
+  {
+    echo ".PHONY: ${ids[*]}"
+    for id in "${ids[@]}"; do
+      test=${MUTANT_TEST:-$(row_test "$id")}
+      first=${first_row[$test]:-}
+      if [ -z "$first" ]; then
+        first_row[$test]=$id
+      fi
+      printf '%s:%s\n\t@%q run-one %s\n' "$id" "${first:+ $first}" "$self" "$id"
+    done
+  } >"$pool"
+  make --no-print-directory -k -j"$jobs" -f "$pool" "${ids[@]}" || true
+  rm -f "$pool"
 
   # Summarize
   echo

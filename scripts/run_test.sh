@@ -9,11 +9,10 @@ top=$2
 root=${TEST_ROOT:-build/test}
 dir=$root/$name
 known_issues=dv/known_issues.txt
-verilator_jobs=${VERILATOR_JOBS:-2}
 run_timeout=${TEST_TIMEOUT:-900}
 
 mkdir -p "$dir"
-rm -f "$dir/status" "$dir/run.log"
+rm -f "$dir/status" "$dir/run.log" "$dir/seconds" "$dir/cpu"
 
 # Report one result line
 finish() {
@@ -23,33 +22,19 @@ finish() {
     result=KNOWN-FAIL
   fi
   echo "$result" >"$dir/status"
-  printf '%-10s %-28s %s\n' "$result" "$name" "$log"
+  echo "$name ${run_seconds:-0} ${cpu_seconds:-0} ${build_seconds:-0}" >"$dir/seconds"
+  printf '%-10s %-28s %5s s  %s\n' "$result" "$name" "${run_seconds:-0}" "$log"
   exit 0
 }
 
-# Build with Verilator
-# Tests that name the same TEST_BUILD share one binary. The first of them to
-# take the lock builds it once per make run, and the others wait for it.
-# Uninitialized state is randomized at run time through the X options below.
+# Build, or wait for the build of another test of the same build
+# The seconds file holds the run's wall and processor time, then the wait for
+# the build.
 build_name=${TEST_BUILD:-$name}
 build_dir=$root/_build/$build_name
-run_id=${BSK_RUN_ID:-none}
-mkdir -p "$build_dir"
-(
-  flock 9
-  if [ "$(cat "$build_dir/stamp" 2>/dev/null)" != "$run_id" ] || [ "$run_id" = none ]; then
-    rm -f "$build_dir/stamp" "$build_dir/ok"
-    # shellcheck disable=SC2086
-    if verilator --binary --timing --assert -Wall -Wno-fatal -O2 -Irtl \
-      -j "$verilator_jobs" --build-jobs "$verilator_jobs" \
-      --x-assign unique --x-initial unique \
-      --top-module "$top" --Mdir "$build_dir/obj" -o sim \
-      ${TEST_COVERAGE:-} lint/verilator.vlt ${TEST_DEFINES:-} ${TEST_FILES:-} >"$build_dir/build.log" 2>&1; then
-      touch "$build_dir/ok"
-    fi
-    echo "$run_id" >"$build_dir/stamp"
-  fi
-) 9>"$build_dir.lock"
+build_start=$(date +%s)
+scripts/build_test.sh "$build_name" "$top"
+build_seconds=$(($(date +%s) - build_start))
 cp "$build_dir/build.log" "$dir/build.log" 2>/dev/null || true
 if [ ! -f "$build_dir/ok" ]; then
   finish BUILD-FAIL "$dir/build.log"
@@ -61,10 +46,18 @@ if [ -n "${TEST_COVERAGE:-}" ]; then
   rm -f "$dir/coverage.dat"
   coverage_file=("+verilator+coverage+file+$dir/coverage.dat")
 fi
-# shellcheck disable=SC2086
-timeout "$run_timeout" "$build_dir/obj/sim" +verilator+seed+1 +verilator+rand+reset+2 \
-  "${coverage_file[@]}" ${TEST_PLUSARGS:-} >"$dir/run.log" 2>&1
+# The run time is taken in wall and in processor seconds, because the latter
+# does not grow on a loaded machine.
+run_start=$(date +%s)
+TIMEFORMAT='%U %S'
+{
+  # shellcheck disable=SC2086
+  time timeout "$run_timeout" "$build_dir/obj/sim" +verilator+seed+1 +verilator+rand+reset+2 \
+    "${coverage_file[@]}" ${TEST_PLUSARGS:-} >"$dir/run.log" 2>&1
+} 2>"$dir/cpu"
 exit_code=$?
+run_seconds=$(($(date +%s) - run_start))
+cpu_seconds=$(awk '{printf "%.0f", $1 + $2}' "$dir/cpu" 2>/dev/null || echo 0)
 
 if [ "$exit_code" -eq 0 ] && grep -Eq '^TEST PASSED[[:space:]]*$' "$dir/run.log"; then
   finish PASS "$dir/run.log"

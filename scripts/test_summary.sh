@@ -54,6 +54,13 @@ if [ -s "$measurements" ]; then
   cat "$measurements"
 fi
 
+# Print the build times and the longest tests
+if [ -n "$(ls "$root"/_build/*/seconds 2>/dev/null)" ]; then
+  echo
+  echo "Build seconds, and the ten longest tests in processor seconds (scripts/run_times.sh lists all):"
+  TEST_ROOT=$root scripts/run_times.sh | awk '$1 == "build" || (++tests <= 10)'
+fi
+
 # Print the summary
 echo
 for name in "${known_names[@]+"${known_names[@]}"}"; do

@@ -8,4 +8,5 @@ UNIT_TESTS += l1d_unit_stress
 l1d_unit_stress_TOP := tb_bsk_l1d
 l1d_unit_stress_FILES := $(l1d_unit_FILES)
 l1d_unit_stress_DEFINES :=
+l1d_unit_stress_BUILD := l1d_unit
 l1d_unit_stress_PLUSARGS := +stress +seed=7
