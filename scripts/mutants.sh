@@ -285,13 +285,6 @@ row_fields() {
     print join("\0", map { $row->{$_} } @columns);'
 }
 
-# Print the test of one row
-row_test() {
-  local fields=()
-  mapfile -d '' -t fields < <(row_fields "$1") || true
-  echo "${fields[7]:-}"
-}
-
 # Run one row on its own copy of the tree and leave the result in results/<id>
 run_one() {
   local id=$1
@@ -430,23 +423,19 @@ run() {
   # Run the rows in one make job pool, in the order given
   # The C++ compile of each row takes its jobs from the same pool, so the last
   # rows get the cores that the finished ones leave. Every copy compiles through
-  # one object cache. The other rows of a test wait for its first row, so that
-  # they find its objects in the cache.
+  # one object cache, which saves the Verilator runtime objects. Rows of one
+  # test are not held back for the cache, because a one-line fault changes most
+  # of the C++ of a large unit (two l1d_unit rows after the first hit 9 of 101
+  # objects).
   echo "mutants: ${#ids[@]} rows, $jobs jobs, $run_timeout s limit each"
   start=$SECONDS
   export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
-  local pool first
-  local -A first_row=()
+  local pool
   pool=$(mktemp)
   {
     echo ".PHONY: ${ids[*]}"
     for id in "${ids[@]}"; do
-      test=${MUTANT_TEST:-$(row_test "$id")}
-      first=${first_row[$test]:-}
-      if [ -z "$first" ]; then
-        first_row[$test]=$id
-      fi
-      printf '%s:%s\n\t@%q run-one %s\n' "$id" "${first:+ $first}" "$self" "$id"
+      printf '%s:\n\t@%q run-one %s\n' "$id" "$self" "$id"
     done
   } >"$pool"
   make --no-print-directory -k -j"$jobs" -f "$pool" "${ids[@]}" || true
