@@ -119,6 +119,9 @@ module bsk_fwd_pred_model (
   longint invalidated;
   longint flushes;
   longint ssbf_clears;
+  bit trace;
+
+  initial trace = $test$plusargs("model_trace");
 
   function automatic bit ssn_before(bit [SSN-1:0] a, bit [SSN-1:0] b);
     bit [SSN-1:0] diff = b - a;
@@ -225,6 +228,9 @@ module bsk_fwd_pred_model (
       expect_hit[slot] = found;
       expect_ssn[slot] = chosen;
       mark_write[slot] = found && group_conf[slot] != 0;
+      if (trace)
+        $display("model: cycle %0d slot %0d load of set %0d older %h complete %h, hit %0d SSN %h",
+                 cycles, slot, set, group_older[slot], ssn_complete, found, chosen);
     end
     if (!group_live || flush) return;
 
@@ -236,6 +242,9 @@ module bsk_fwd_pred_model (
         old_ssn[set] = young_ssn[set];
         young_valid[set] = 1;
         young_ssn[set] = group_ssn[slot];
+        if (trace)
+          $display("model: cycle %0d store SSN %h is the youngest of set %0d", cycles,
+                   group_ssn[slot], set);
       end
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -266,6 +275,9 @@ module bsk_fwd_pred_model (
       kind = 3;
     end
     merges[kind]++;
+    if (trace)
+      $display("model: cycle %0d training h %h store index %0d, merge %0d to set %0d", cycles,
+               train_write_pc, sidx, kind, set);
     load_valid[lidx] = 1;
     load_set[lidx] = set;
     load_conf[lidx] = 2'd3;
@@ -279,6 +291,10 @@ module bsk_fwd_pred_model (
     bit [7:0] low = train_lookup_ssn[7:0];
     train_write = 0;
     if (!train_lookup || flush) return;
+    if (trace)
+      $display("model: cycle %0d training lookup SSN %h older %h, slot valid %0d high %h atomic %0d",
+               cycles, train_lookup_ssn, train_lookup_older, slot_valid[low], slot_high[low],
+               slot_atomic[low]);
     if (ssn_before(train_lookup_older, train_lookup_ssn)) drops[0]++;
     else if (!slot_valid[low]) drops[1]++;
     else if (slot_high[low] != train_lookup_ssn[11:8]) drops[2]++;
@@ -373,6 +389,12 @@ module bsk_fwd_pred_model (
         group_ssn[slot] = disp_ssn[SSN*slot+:SSN];
         group_older[slot] = disp_ssn_older[SSN*slot+:SSN];
         group_live |= disp_lq_alloc[slot] || disp_sq_alloc[slot];
+        if (trace && (disp_lq_alloc[slot] || disp_sq_alloc[slot]))
+          $display("model: cycle %0d slot %0d %s h %h entry %0d set %0d conf %0d SSN %h", cycles,
+                   slot, group_load[slot] ? "load" : group_store[slot] ? "store" : $sformatf("op %0d", op), h,
+                   group_load[slot] ? group_entry[slot] : group_store_entry[slot],
+                   group_load[slot] ? group_set[slot] : group_store_set[slot], group_conf[slot],
+                   group_load[slot] ? group_older[slot] : group_ssn[slot]);
 
         // Every SQ operation takes its slot-table entry
         if (disp_sq_alloc[slot]) begin
