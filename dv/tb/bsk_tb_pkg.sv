@@ -193,6 +193,15 @@ package bsk_tb_pkg;
           wrong_path_permille = 0;
           issue_delay_max = 2;
         end
+        // Store-set predictor program, released round by round
+        "pred_sets": begin
+          ops = 0;
+          csr_poll = 0;
+          rollback_permille = 0;
+          wrong_path_permille = 0;
+          misalign_pct = 0;
+          cross_page_pct = 0;
+        end
         "cross_store": begin
           directed = 1;
           rollback_permille = 0;

@@ -534,6 +534,9 @@ module tb_top;
 
   task automatic read_counters();
     for (int i = 0; i < `BSK_CNT_N; i++) core.csr_read(`BSK_CSR_CNT_BASE + 12'(i));
+
+    // Read the delayed-load counter, which lies outside the block of the others
+    if (knobs.name == "counters" || knobs.name == "pred_sets") core.csr_read(CsrCntDlay);
     wait_csr();
   endtask
 
@@ -1213,6 +1216,570 @@ module tb_top;
     if (knobs.err_load_pct != 0 && core.traps == 0) tb_fail("no load faulted on an L2 error");
   endtask
 
+  // Store-set predictor test
+  localparam logic [47:0] SetsBase = 48'h8040_0000;
+  localparam int SetsWaitLimit = 5000;
+  localparam int SetsDrainLimit = 200000;
+  localparam int SetsDecayPeriod = 8192;
+
+  // One load result of a watched operation
+  typedef struct {
+    longint cycle;
+    logic [1:0] status;
+    logic [2:0] wake;
+    ssn_t arg;
+    logic [63:0] data;
+    ssn_t complete;
+  } sets_result_t;
+
+  int sets_gate;
+  logic [63:0] sets_value[longint];
+  bit sets_watched[int];
+  bit sets_pred_seen[int];
+  bit sets_pred_hit[int];
+  ssn_t sets_pred_ssn[int];
+  ssn_t sets_store_ssn[int];
+  ssn_t sets_older[int];
+  sets_result_t sets_results[int][$];
+  longint sets_flush_loads;
+  int sets_checks;
+
+  // PCs of the test: loads L1 to L7, the blocking load, two filler loads, and
+  // stores S1 to S7 and an unrelated store
+  localparam logic [63:0] PcL1 = 64'h9000;
+  localparam logic [63:0] PcL2 = 64'h900C;
+  localparam logic [63:0] PcL4 = 64'h9008;
+  localparam logic [63:0] PcL5 = 64'h9010;
+  localparam logic [63:0] PcL6 = 64'h9018;
+  localparam logic [63:0] PcL7 = 64'h9004;
+  localparam logic [63:0] PcBlock = 64'h9050;
+  localparam logic [63:0] PcFill0 = 64'h9040;
+  localparam logic [63:0] PcFill1 = 64'h9044;
+  localparam logic [63:0] PcS1 = 64'h9100;
+  localparam logic [63:0] PcS3 = 64'h9104;
+  localparam logic [63:0] PcS4 = 64'h9108;
+  localparam logic [63:0] PcS5 = 64'h910C;
+  localparam logic [63:0] PcS6 = 64'h9110;
+  localparam logic [63:0] PcS7 = 64'h9114;
+  localparam logic [63:0] PcOther = 64'h9180;
+
+  // Folds of PC[16:1] as the predictor takes them
+  function automatic int sets_load_index(logic [63:0] pc);
+    logic [15:0] h = pc[16:1];
+    return int'(h[8:0] ^ 9'(h[15:9]));
+  endfunction
+
+  function automatic int sets_store_index(logic [63:0] pc);
+    logic [15:0] h = pc[16:1];
+    return int'(h[6:0] ^ h[13:7] ^ 7'(h[15:14]));
+  endfunction
+
+  function automatic int sets_new_id(logic [63:0] pc);
+    logic [15:0] h = pc[16:1];
+    return int'(h[5:0] ^ h[11:6] ^ 6'(h[15:12]));
+  endfunction
+
+  // Training lines, scratch lines that only stores write, filler lines and the blocking line
+  function automatic logic [63:0] sets_line(int index);
+    return {16'd0, SetsBase} + 64'(64 * index);
+  endfunction
+
+  function automatic logic [63:0] sets_scratch(int index);
+    return {16'd0, SetsBase} + 64'h1000 + 64'(64 * (index % 32));
+  endfunction
+
+  function automatic logic [63:0] sets_filler(int index);
+    return {16'd0, SetsBase} + 64'h2000 + 64'(64 * (index % 8));
+  endfunction
+
+  function automatic logic [63:0] sets_block_line();
+    return {16'd0, SetsBase} + 64'h3000;
+  endfunction
+
+  function automatic void sets_fail(string msg);
+    tb_fail({"pred_sets: ", msg});
+  endfunction
+
+  // Append one doubleword access to the program
+  function automatic int sets_op(bit store, logic [63:0] va, logic [63:0] pc, int gate,
+                                 logic [63:0] data = 0);
+    bsk_tb_op op = new();
+    op.prog = core.source.ops.size();
+    core.source.fill(op, store, 3, va);
+    op.pc = pc;
+    op.gate = gate;
+    if (store) begin
+      op.data = data;
+      sets_value[longint'(va)] = data;
+    end
+    core.source.ops.push_back(op);
+    sets_watched[op.prog] = 1;
+    return op.prog;
+  endfunction
+
+  // Record predictions, store SSNs and results of the watched operations
+  function automatic void sets_watch();
+    foreach (core.window[i]) begin
+      bsk_tb_op op = core.window[i];
+      if (op.wrong_path || op.silent || !sets_watched.exists(op.prog)) continue;
+      if (op.takes_sq() && !sets_store_ssn.exists(op.prog)) sets_store_ssn[op.prog] = op.ssn;
+      if (op.is_load() && !sets_pred_seen.exists(op.prog) && op.state != OP_WAIT_PRED) begin
+        sets_pred_seen[op.prog] = 1;
+        sets_pred_hit[op.prog]  = op.pred_hit;
+        sets_pred_ssn[op.prog]  = op.pred_ssn;
+        sets_older[op.prog]     = op.ssn_older;
+      end
+    end
+    for (int pipe = 0; pipe < 2; pipe++) begin
+      if (!core_if.m_ldr_valid[pipe]) continue;
+      for (int i = core.window.size() - 1; i >= 0; i--) begin
+        bsk_tb_op op = core.window[i];
+        if (op.is_load() && !op.silent && !op.wrong_path && !op.committed &&
+            op.lq_ptr[7:0] == core_if.m_ldr_lq_idx[8*pipe+:8]) begin
+          sets_result_t result;
+          result.cycle = cycle_count;
+          result.status = core_if.m_ldr_status[2*pipe+:2];
+          result.wake = core_if.m_ldr_wake[3*pipe+:3];
+          result.arg = core_if.m_ldr_wake_arg[SsnW*pipe+:SsnW];
+          result.data = core_if.m_ldr_data[64*pipe+:64];
+          result.complete = core_if.m_cmt_ssn_complete;
+          if (sets_watched.exists(op.prog)) sets_results[op.prog].push_back(result);
+          break;
+        end
+      end
+    end
+  endfunction
+
+  task automatic sets_step();
+    step();
+    sets_watch();
+  endtask
+
+  // Let the program run up to its end and open a gate
+  task automatic sets_open(int gate);
+    knobs.ops = core.source.ops.size();
+    core.gate_open = gate;
+  endtask
+
+  task automatic sets_wait_pred(int prog);
+    int waited = 0;
+    while (!sets_pred_seen.exists(prog)) begin
+      sets_step();
+      if (++waited > SetsWaitLimit) sets_fail($sformatf("no prediction for prog %0d", prog));
+    end
+  endtask
+
+  task automatic sets_wait_broadcast(int prog);
+    int waited = 0;
+    while (!sets_store_ssn.exists(prog) || !core.st_bcast.exists(sets_store_ssn[prog])) begin
+      sets_step();
+      if (++waited > SetsWaitLimit) sets_fail($sformatf("store prog %0d never broadcast", prog));
+    end
+  endtask
+
+  task automatic sets_wait_result(int prog, int count = 1);
+    int waited = 0;
+    while (!sets_results.exists(prog) || sets_results[prog].size() < count) begin
+      sets_step();
+      if (++waited > SetsWaitLimit) sets_fail($sformatf("no result %0d for prog %0d", count, prog));
+    end
+  endtask
+
+  // Wait for a DATA result, taking replays for other reasons on the way
+  task automatic sets_wait_data(int prog);
+    int waited = 0;
+    forever begin
+      if (sets_results.exists(prog))
+        foreach (sets_results[prog][i]) if (sets_results[prog][i].status == `BSK_RES_DATA) return;
+      sets_step();
+      if (++waited > SetsWaitLimit) sets_fail($sformatf("no DATA result for prog %0d", prog));
+    end
+  endtask
+
+  // Run until everything released has committed and every store has completed
+  task automatic sets_drain();
+    int waited = 0;
+    while (!(core.program_done() && !core.group_driven && core.lq_commit == core.lq_tail &&
+             core.ssn_verify == core.ssn_disp && core.ssn_complete == core.ssn_verify)) begin
+      sets_step();
+      if (++waited > SetsDrainLimit) sets_fail("the program did not drain");
+    end
+    repeat (8) sets_step();
+  endtask
+
+  task automatic sets_counts(output longint reexec, output longint misses, output longint delays);
+    logic [63:0] value;
+    csr_read_now(`BSK_CSR_CNT_BASE + 12'd2, value);
+    reexec = longint'(value);
+    csr_read_now(`BSK_CSR_CNT_BASE + 12'd5, value);
+    misses = longint'(value);
+    csr_read_now(CsrCntDlay, value);
+    delays = longint'(value);
+  endtask
+
+  task automatic sets_mode(logic [63:0] value, string what);
+    core.csr_write(`BSK_CSR_MODE, value);
+    core.marker_request = 1;
+    wait_csr();
+    repeat (100) sets_step();
+    $display("[sets] cycle %0d: mode %h (%s)", cycle_count, value, what);
+  endtask
+
+  function automatic void sets_expect_pred(int load, int store, string what);
+    sets_checks++;
+    if (!sets_pred_seen.exists(load)) begin
+      sets_fail($sformatf("%s: no prediction recorded for prog %0d", what, load));
+      return;
+    end
+    if (store < 0) begin
+      if (sets_pred_hit[load])
+        sets_fail($sformatf("%s: prog %0d predicted SSN %h, expected no hit", what, load,
+                            sets_pred_ssn[load]));
+    end else if (!sets_pred_hit[load] || sets_pred_ssn[load] != sets_store_ssn[store]) begin
+      sets_fail($sformatf("%s: prog %0d predicts hit %0d SSN %h, expected store prog %0d SSN %h",
+                          what, load, sets_pred_hit[load], sets_pred_ssn[load], store,
+                          sets_store_ssn[store]));
+    end
+    $display("[sets] cycle %0d: %s: prog %0d hit %0d SSN %h", cycle_count, what, load,
+             sets_pred_hit[load], sets_pred_ssn[load]);
+  endfunction
+
+  function automatic void sets_expect_first(int prog, logic [1:0] status, logic [2:0] wake,
+                                            ssn_t arg, string what);
+    sets_result_t first;
+    sets_checks++;
+    if (!sets_results.exists(prog) || sets_results[prog].size() == 0) begin
+      sets_fail($sformatf("%s: no result for prog %0d", what, prog));
+      return;
+    end
+    first = sets_results[prog][0];
+    if (first.status != status || (status == `BSK_RES_REPLAY &&
+                                   (first.wake != wake || first.arg != arg)))
+      sets_fail($sformatf(
+                "%s: prog %0d first result status %0d wake %0d arg %h in cycle %0d, expected status %0d wake %0d arg %h",
+                what, prog, first.status, first.wake, first.arg, first.cycle, status, wake, arg));
+    $display("[sets] cycle %0d: %s: prog %0d first result status %0d wake %0d arg %h", cycle_count,
+             what, prog, first.status, first.wake, first.arg);
+  endfunction
+
+  function automatic void sets_expect_count(string name, longint start, longint finish,
+                                            longint expected, string what);
+    sets_checks++;
+    if (finish - start != expected)
+      sets_fail($sformatf("%s: %s rose by %0d, expected %0d", what, name, finish - start, expected
+                ));
+  endfunction
+
+  // A load reads its line before the store to that line has its address, so
+  // that the store's stamp re-executes it. The store writes the value the line
+  // holds, so that the re-execution matches and no rollback follows.
+  task automatic sets_train(logic [63:0] load_pc, logic [63:0] store_pc, int line, string what);
+    longint rexe0, pmis0, dlay0, rexe1, pmis1, dlay1;
+    int store;
+    int load;
+    logic [63:0] va = sets_line(line);
+    sets_counts(rexe0, pmis0, dlay0);
+    store = sets_op(1, va, store_pc, sets_gate + 1, sets_value[longint'(va)]);
+    load = sets_op(0, va, load_pc, sets_gate);
+    sets_open(sets_gate);
+    sets_wait_data(load);
+    sets_open(sets_gate + 1);
+    sets_gate += 2;
+    sets_drain();
+    sets_counts(rexe1, pmis1, dlay1);
+    $display("[sets] cycle %0d: %s: load pc %h re-executed on store pc %h", cycle_count, what,
+             load_pc, store_pc);
+    sets_expect_pred(load, -1, what);
+    sets_expect_count("cnt_rexe", rexe0, rexe1, 1, what);
+    sets_expect_count("cnt_dlay", dlay0, dlay1, 0, what);
+  endtask
+
+  // Stores of the given PCs to scratch lines, then loads of the given PCs, all
+  // held until every load has its prediction. Returns the progs in order.
+  task automatic sets_probe(logic [63:0] store_pcs[$], logic [63:0] load_pcs[$], output int progs[$]);
+    progs.delete();
+    foreach (store_pcs[i])
+    progs.push_back(sets_op(1, sets_scratch(sets_gate + i), store_pcs[i], sets_gate + 1,
+                            64'h5E75_0000 + 64'(sets_gate)));
+    foreach (load_pcs[i]) progs.push_back(sets_op(0, sets_line(20 + i), load_pcs[i], sets_gate + 1));
+    sets_open(sets_gate);
+    foreach (load_pcs[i]) sets_wait_pred(progs[store_pcs.size()+i]);
+  endtask
+
+  task automatic sets_probe_end();
+    sets_open(sets_gate + 1);
+    sets_gate += 2;
+    sets_drain();
+  endtask
+
+  // A load of L1 behind two stores of its set and ahead of a younger one, all
+  // held behind a blocking load so that no store completes. The stores touch
+  // none of the load's bytes unless covering is set. Returns the load's prog
+  // and the prog of its candidate.
+  task automatic sets_delay_round(string what, bit covering, bit other_store, output int load,
+                                  output int candidate);
+    int block;
+    int first;
+    int other;
+    int younger;
+    logic [63:0] va = sets_line(0);
+    int gate = sets_gate;
+    sets_gate += 3;
+    block = sets_op(0, sets_block_line(), PcBlock, gate + 2);
+    first = sets_op(1, sets_scratch(gate), PcS3, gate, 64'h5E75_1000 + 64'(gate));
+    if (covering) candidate = sets_op(1, va, PcS1, gate, 64'h0C0F_0000 + 64'(gate));
+    else candidate = sets_op(1, sets_scratch(gate + 1), PcS1, gate, 64'h5E75_2000 + 64'(gate));
+    if (other_store)
+      other = sets_op(1, sets_scratch(gate + 2), PcOther, gate, 64'h5E75_3000 + 64'(gate));
+    load = sets_op(0, va, PcL1, gate + 1);
+    younger = sets_op(1, sets_scratch(gate + 3), PcS1, gate, 64'h5E75_4000 + 64'(gate));
+
+    // Stores in the SQ with address and data, then the load
+    sets_open(gate);
+    sets_wait_pred(load);
+    sets_wait_broadcast(first);
+    sets_wait_broadcast(candidate);
+    if (other_store) sets_wait_broadcast(other);
+    sets_open(gate + 1);
+    sets_wait_result(load);
+    repeat (30) sets_step();
+    if (!ssn_before(core_if.m_cmt_ssn_complete, sets_store_ssn[first]))
+      sets_fail($sformatf("%s: the blocking load did not hold the stores back", what));
+
+    // Release the blocking load and let everything drain
+    sets_open(gate + 2);
+    sets_drain();
+    $display("[sets] cycle %0d: %s: load prog %0d, candidate prog %0d SSN %h, younger store SSN %h",
+             cycle_count, what, load, candidate, sets_store_ssn[candidate],
+             sets_store_ssn[younger]);
+  endtask
+
+  // The delayed load waits for exactly its candidate and reads the L1 once
+  // ssn_complete has reached it
+  function automatic void sets_expect_delayed(int load, int candidate, string what);
+    ssn_t p = sets_store_ssn[candidate];
+    sets_expect_pred(load, candidate, what);
+    sets_expect_first(load, `BSK_RES_REPLAY, `BSK_WAKE_COMPLETE, p, what);
+    foreach (sets_results[load][i]) begin
+      sets_result_t result = sets_results[load][i];
+      if (i == 0) continue;
+      if (result.status == `BSK_RES_REPLAY && result.wake == `BSK_WAKE_COMPLETE)
+        sets_fail($sformatf("%s: prog %0d delayed again in cycle %0d", what, load, result.cycle));
+      if (ssn_before(result.complete, p))
+        sets_fail($sformatf("%s: prog %0d issued again before ssn_complete reached %h", what,
+                            load, p));
+    end
+    if (sets_results[load][sets_results[load].size()-1].status != `BSK_RES_DATA)
+      sets_fail($sformatf("%s: prog %0d ended without a DATA result", what, load));
+  endfunction
+
+  // Filler loads that hit the L1 and never meet a store, up to a count of
+  // committed loads since the flush
+  task automatic sets_fill_to(longint target);
+    logic [63:0] value;
+    longint since;
+    csr_read_now(`BSK_CSR_CNT_BASE, value);
+    since = longint'(value) - sets_flush_loads;
+    if (since >= target) sets_fail($sformatf("already %0d loads since the flush", since));
+    $display("[sets] cycle %0d: %0d filler loads to reach %0d since the flush", cycle_count,
+             target - since, target);
+    for (longint i = 0; i < target - since; i++)
+    void'(sets_op(0, sets_filler(int'(i)) + 64'(8 * (i % 8)), i % 2 == 0 ? PcFill0 : PcFill1,
+                  0));
+    sets_open(sets_gate);
+    sets_drain();
+    csr_read_now(`BSK_CSR_CNT_BASE, value);
+    $display("[sets] cycle %0d: %0d loads committed since the flush", cycle_count,
+             longint'(value) - sets_flush_loads);
+  endtask
+
+  task automatic run_pred_sets();
+    logic [63:0] load_pcs[$] = '{PcL1, PcL2, PcL4, PcL5, PcL6, PcL7, PcBlock, PcFill0, PcFill1};
+    logic [63:0] store_pcs[$] = '{PcS1, PcS3, PcS4, PcS5, PcS6, PcS7, PcOther};
+    logic [63:0] value;
+    longint rexe0, pmis0, dlay0, rexe1, pmis1, dlay1;
+    int progs[$];
+    int load;
+    int candidate;
+    int seen[int];
+    logic [63:0] mode_base = 64'(`BSK_MODE_RESET);
+
+    // The PCs must not share a table entry
+    foreach (load_pcs[i]) begin
+      if (seen.exists(sets_load_index(load_pcs[i]))) sets_fail("two load PCs share an entry");
+      seen[sets_load_index(load_pcs[i])] = 1;
+    end
+    seen.delete();
+    foreach (store_pcs[i]) begin
+      if (seen.exists(sets_store_index(store_pcs[i]))) sets_fail("two store PCs share an entry");
+      seen[sets_store_index(store_pcs[i])] = 1;
+    end
+    if (!(sets_new_id(PcL4) < sets_new_id(PcL5) && sets_new_id(PcL7) < sets_new_id(PcL6)))
+      sets_fail("the set ids of L4 to L7 are not ordered as the merge rounds need");
+    $display("[sets] new set ids: L1 %0d, L4 %0d, L5 %0d, L6 %0d, L7 %0d", sets_new_id(PcL1),
+             sets_new_id(PcL4), sets_new_id(PcL5), sets_new_id(PcL6), sets_new_id(PcL7));
+
+    // Write every line of the test once, so that they sit in the L1 with known values
+    sets_gate = 1;
+    for (int i = 0; i < 32; i++) begin
+      void'(sets_op(1, sets_line(i), PcOther, 0, 64'hA5A5_0000_0000_0000 + sets_line(i)));
+      void'(sets_op(1, sets_scratch(i), PcOther, 0, 64'h5A5A_0000_0000_0000 + sets_scratch(i)));
+    end
+    for (int i = 0; i < 8; i++)
+    void'(sets_op(1, sets_filler(i), PcOther, 0, 64'h3C3C_0000_0000_0000 + sets_filler(i)));
+    void'(sets_op(1, sets_block_line(), PcOther, 0, 64'h7E7E_0000_0000_0000));
+    sets_open(sets_gate);
+    sets_drain();
+    $display("[sets] cycle %0d: lines written", cycle_count);
+
+    // A new set from two invalid entries
+    sets_train(PcL1, PcS1, 0, "L1 on S1, neither valid");
+    sets_probe('{PcS1}, '{PcL1}, progs);
+    sets_expect_pred(progs[1], progs[0], "L1 predicts S1");
+    sets_probe_end();
+
+    // A load joins the store's set
+    sets_train(PcL2, PcS1, 1, "L2 on S1, store valid");
+    sets_probe('{PcS1}, '{PcL1, PcL2}, progs);
+    sets_expect_pred(progs[1], progs[0], "L1 predicts S1");
+    sets_expect_pred(progs[2], progs[0], "L2 predicts S1");
+    sets_probe_end();
+
+    // A store joins the load's set, and L2 sees it through the set
+    sets_train(PcL1, PcS3, 2, "L1 on S3, load valid");
+    sets_probe('{PcS1, PcS3}, '{PcL2}, progs);
+    sets_expect_pred(progs[2], progs[1], "L2 predicts the younger S3");
+    sets_probe_end();
+    sets_probe('{PcS3, PcS1}, '{PcL2}, progs);
+    sets_expect_pred(progs[2], progs[1], "L2 predicts the younger S1");
+    sets_probe_end();
+
+    // Two valid entries take the smaller id, here the store's
+    sets_train(PcL4, PcS4, 3, "L4 on S4, neither valid");
+    sets_train(PcL5, PcS5, 4, "L5 on S5, neither valid");
+    sets_train(PcL5, PcS4, 5, "L5 on S4, both valid");
+    sets_probe('{PcS5, PcS4}, '{PcL5, PcL4}, progs);
+    sets_expect_pred(progs[2], progs[1], "L5 predicts S4");
+    sets_expect_pred(progs[3], progs[1], "L4 predicts S4");
+    sets_probe_end();
+    sets_probe('{PcS4, PcS5}, '{PcL5}, progs);
+    sets_expect_pred(progs[2], progs[0], "L5 predicts S4, not the younger S5");
+    sets_probe_end();
+
+    // Two valid entries take the smaller id, here the load's
+    sets_train(PcL6, PcS6, 6, "L6 on S6, neither valid");
+    sets_train(PcL7, PcS7, 7, "L7 on S7, neither valid");
+    sets_train(PcL7, PcS6, 8, "L7 on S6, both valid");
+    sets_probe('{PcS7, PcS6}, '{PcL7, PcL6}, progs);
+    sets_expect_pred(progs[2], progs[1], "L7 predicts S6");
+    sets_expect_pred(progs[3], -1, "L6 lost S6");
+    sets_probe_end();
+    sets_probe('{PcS6, PcS7}, '{PcL7}, progs);
+    sets_expect_pred(progs[2], progs[1], "L7 predicts the younger S7");
+    sets_probe_end();
+
+    // A delayed load waits for exactly its candidate
+    sets_counts(rexe0, pmis0, dlay0);
+    sets_delay_round("delay", 0, 0, load, candidate);
+    sets_counts(rexe1, pmis1, dlay1);
+    sets_expect_delayed(load, candidate, "delay");
+    sets_expect_count("cnt_rexe", rexe0, rexe1, 0, "delay");
+    sets_expect_count("cnt_dlay", dlay0, dlay1, 1, "delay");
+    sets_expect_count("cnt_pmis", pmis0, pmis1, 0, "delay");
+
+    // A covering candidate forwards
+    sets_counts(rexe0, pmis0, dlay0);
+    sets_delay_round("forward", 1, 0, load, candidate);
+    sets_counts(rexe1, pmis1, dlay1);
+    sets_expect_pred(load, candidate, "forward");
+    sets_expect_first(load, `BSK_RES_DATA, 0, 0, "forward");
+    if (sets_results[load][0].data != sets_value[longint'(sets_line(0))])
+      sets_fail($sformatf("forward: data %h, the covering store wrote %h",
+                          sets_results[load][0].data, sets_value[longint'(sets_line(0))]));
+    sets_expect_count("cnt_rexe", rexe0, rexe1, 0, "forward");
+    sets_expect_count("cnt_dlay", dlay0, dlay1, 0, "forward");
+    sets_expect_count("cnt_pmis", pmis0, pmis1, 0, "forward");
+
+    // Prediction off: no hit, so no delay and no forwarding
+    sets_mode(mode_base | (64'd1 << `BSK_MODE_PRED_OFF), "PRED_OFF");
+    sets_counts(rexe0, pmis0, dlay0);
+    sets_delay_round("prediction off", 0, 0, load, candidate);
+    sets_counts(rexe1, pmis1, dlay1);
+    sets_expect_pred(load, -1, "prediction off");
+    sets_expect_first(load, `BSK_RES_DATA, 0, 0, "prediction off");
+    sets_expect_count("cnt_dlay", dlay0, dlay1, 0, "prediction off");
+    sets_expect_count("cnt_pmis", pmis0, pmis1, 0, "prediction off");
+    sets_expect_count("cnt_rexe", rexe0, rexe1, 0, "prediction off");
+    sets_mode(mode_base, "PRED_OFF clear");
+    sets_counts(rexe0, pmis0, dlay0);
+    sets_delay_round("prediction on again", 0, 0, load, candidate);
+    sets_counts(rexe1, pmis1, dlay1);
+    sets_expect_delayed(load, candidate, "prediction on again");
+    sets_expect_count("cnt_dlay", dlay0, dlay1, 1, "prediction on again");
+
+    // DSC off: the load is not delayed and counts as a prediction miss
+    sets_mode(mode_base | (64'd1 << `BSK_MODE_DSC_OFF), "DSC_OFF");
+    sets_counts(rexe0, pmis0, dlay0);
+    sets_delay_round("DSC off", 0, 0, load, candidate);
+    sets_counts(rexe1, pmis1, dlay1);
+    sets_expect_pred(load, candidate, "DSC off");
+    sets_expect_first(load, `BSK_RES_DATA, 0, 0, "DSC off");
+    sets_expect_count("cnt_dlay", dlay0, dlay1, 0, "DSC off");
+    sets_expect_count("cnt_pmis", pmis0, pmis1, 1, "DSC off");
+    sets_expect_count("cnt_rexe", rexe0, rexe1, 0, "DSC off");
+    sets_mode(mode_base, "DSC_OFF clear");
+
+    // SSBD: the load waits for its ssn_older, not for its candidate
+    sets_mode(mode_base | (64'd1 << `BSK_MODE_SSBD), "SSBD");
+    sets_counts(rexe0, pmis0, dlay0);
+    sets_delay_round("SSBD", 0, 1, load, candidate);
+    sets_counts(rexe1, pmis1, dlay1);
+    sets_expect_pred(load, candidate, "SSBD");
+    sets_expect_first(load, `BSK_RES_REPLAY, `BSK_WAKE_COMPLETE, sets_older[load],
+                      "SSBD");
+    sets_expect_count("cnt_dlay", dlay0, dlay1, 0, "SSBD");
+    sets_expect_count("cnt_pmis", pmis0, pmis1, 0, "SSBD");
+    sets_expect_count("cnt_rexe", rexe0, rexe1, 0, "SSBD");
+    sets_mode(mode_base, "SSBD clear");
+
+    // A flush clears the sets of every PC
+    sets_mode(mode_base | (64'd1 << `BSK_MODE_PRED_FLUSH), "PRED_FLUSH");
+    csr_read_now(`BSK_CSR_CNT_BASE, value);
+    sets_flush_loads = longint'(value);
+    sets_probe('{PcS4, PcS1, PcS6}, '{PcL1, PcL2, PcL5, PcL7}, progs);
+    sets_expect_pred(progs[3], -1, "L1 after the flush");
+    sets_expect_pred(progs[4], -1, "L2 after the flush");
+    sets_expect_pred(progs[5], -1, "L5 after the flush");
+    sets_expect_pred(progs[6], -1, "L7 after the flush");
+    sets_probe_end();
+    sets_counts(rexe0, pmis0, dlay0);
+    sets_delay_round("after the flush", 0, 0, load, candidate);
+    sets_counts(rexe1, pmis1, dlay1);
+    sets_expect_pred(load, -1, "after the flush");
+    sets_expect_count("cnt_dlay", dlay0, dlay1, 0, "after the flush");
+
+    // Decay: trained right after the flush, L1 still waits after two periods
+    // and no longer waits after three, while its set stays
+    sets_train(PcL1, PcS1, 9, "L1 on S1 after the flush");
+    sets_fill_to(2 * SetsDecayPeriod + SetsDecayPeriod / 3);
+    sets_counts(rexe0, pmis0, dlay0);
+    sets_delay_round("two periods on", 0, 0, load, candidate);
+    sets_counts(rexe1, pmis1, dlay1);
+    sets_expect_delayed(load, candidate, "two periods on");
+    sets_expect_count("cnt_dlay", dlay0, dlay1, 1, "two periods on");
+    sets_fill_to(3 * SetsDecayPeriod + SetsDecayPeriod / 6);
+    sets_counts(rexe0, pmis0, dlay0);
+    sets_delay_round("three periods on", 0, 0, load, candidate);
+    sets_counts(rexe1, pmis1, dlay1);
+    sets_expect_pred(load, candidate, "three periods on");
+    sets_expect_first(load, `BSK_RES_DATA, 0, 0, "three periods on");
+    sets_expect_count("cnt_dlay", dlay0, dlay1, 0, "three periods on");
+    sets_expect_count("cnt_pmis", pmis0, pmis1, 1, "three periods on");
+    sets_expect_count("cnt_rexe", rexe0, rexe1, 0, "three periods on");
+
+    $display("[sets] cycle %0d: %0d checks done", cycle_count, sets_checks);
+  endtask
+
   initial begin : main
     automatic string test_name;
     automatic logic [63:0] mode_first;
@@ -1277,6 +1844,7 @@ module tb_top;
     if (knobs.name == "sfence_walk") run_sfence_rounds();
     if (knobs.name == "snoop_hold") run_hold_rounds();
     if (knobs.name == "sfence_stale") run_stale_rounds();
+    if (knobs.name == "pred_sets") run_pred_sets();
 
     total_loads = 0;
     for (int i = 0; i < knobs.ops; i++) total_loads += longint'(core.source.get(i).is_load());

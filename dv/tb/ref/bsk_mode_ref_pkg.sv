@@ -33,6 +33,7 @@ package bsk_mode_ref_pkg;
   localparam int CntRoll = 14;
   localparam int CntFlsh = 15;
   localparam int CntN = `BSK_CNT_N;
+  localparam logic [11:0] CsrCntDlay = 12'h7E1;
   localparam int CntAll = 16;
   localparam int HistoryDepth = 1024;
   localparam int ReadSlack = 6;
@@ -58,6 +59,16 @@ package bsk_mode_ref_pkg;
     int pipe;
     longint issued;
     ssn_t pred;
+  endclass
+
+  // Issue that counts as a delayed load if its result is the delay
+  class bsk_delay_issue;
+    bsk_tb_op op;
+    int pipe;
+    longint issued;
+    ssn_t pred;
+    bit mode_clear;
+    bit complete_reached;
   endclass
 
   // Counts every event at the ports and checks the rules of the modes in force
@@ -108,6 +119,13 @@ package bsk_mode_ref_pkg;
 
     // Rollback requests
     bit rbq_prev;
+
+    // Delayed loads by the rule of the CSR map
+    bsk_delay_issue delay_pending[$];
+    longint delay_cycles[$];
+    longint delays_lost;
+    longint delay_pairs;
+    longint delay_candidates;
 
     // Modes in force
     longint ssbd_loads;
@@ -694,6 +712,84 @@ package bsk_mode_ref_pkg;
       end
     endfunction
 
+    // Delayed-load counter
+    // Delayed loads are counted as the CSR map defines them: an issue that would
+    // count as a prediction miss, with SSBD and DSC_OFF clear in t+2, whose result
+    // is a REPLAY with wake COMPLETE on the predicted store, or with wake NOW once
+    // ssn_complete has reached that store in t+3
+    function void follow_delays();
+      bsk_delay_issue still[$];
+      ssn_t complete_now = vif.m_cmt_ssn_complete;
+      int counted = 0;
+
+      foreach (delay_pending[i]) begin
+        bsk_delay_issue issue = delay_pending[i];
+        int pipe = issue.pipe;
+        if (core.cycle == issue.issued + 2) begin
+          logic [21:0] mode = mode_at(core.cycle);
+          if (!ssn_before(complete_now, issue.pred)) continue;
+          issue.mode_clear = !mode[`BSK_MODE_SSBD] && !mode[`BSK_MODE_DSC_OFF];
+        end
+        if (core.cycle == issue.issued + 3) issue.complete_reached = !ssn_before(complete_now,
+                                                                                 issue.pred);
+        if (core.cycle < issue.issued + 4) begin
+          still.push_back(issue);
+          continue;
+        end
+        if (vif.m_ldr_valid[pipe] && vif.m_ldr_lq_idx[8*pipe+:8] == issue.op.lq_ptr[7:0]) begin
+          logic [1:0] status = vif.m_ldr_status[2*pipe+:2];
+          logic [2:0] wake = vif.m_ldr_wake[3*pipe+:3];
+          ssn_t arg = vif.m_ldr_wake_arg[SsnW*pipe+:SsnW];
+          if (issue.mode_clear && status == `BSK_RES_REPLAY &&
+              ((wake == `BSK_WAKE_COMPLETE && arg == issue.pred) ||
+               (wake == `BSK_WAKE_NOW && issue.complete_reached))) begin
+            delay_cycles.push_back(core.cycle);
+            counted++;
+          end
+        end else delays_lost++;
+      end
+      delay_pending = still;
+      if (counted == 2) delay_pairs++;
+
+      // Issues of this cycle that meet the conditions of a prediction miss
+      foreach (pmis_pending[i]) begin
+        if (pmis_pending[i].issued == core.cycle) begin
+          bsk_delay_issue issue = new();
+          issue.op = pmis_pending[i].op;
+          issue.pipe = pmis_pending[i].pipe;
+          issue.issued = core.cycle;
+          issue.pred = pmis_pending[i].pred;
+          delay_pending.push_back(issue);
+          delay_candidates++;
+        end
+      end
+    endfunction
+
+    // Delayed loads counted before a cycle
+    function longint delays_before(longint cycle);
+      longint count = 0;
+      foreach (delay_cycles[i]) count += longint'(delay_cycles[i] < cycle);
+      return count;
+    endfunction
+
+    // Check cnt_dlay as of the cycle its final read was accepted
+    function void check_delays();
+      int addr = int'(CsrCntDlay);
+      longint expected;
+      if (!core.csr_value.exists(addr) || !core.csr_accepted.exists(addr)) begin
+        counter_error("cnt_dlay was not read at the end");
+        return;
+      end
+      expected = delays_before(core.csr_accepted[addr]);
+      $display("[modes] counter %h: %0d delayed loads, test counts %0d (%0d issues could be delayed, %0d results lost, two in a cycle %0d)",
+               CsrCntDlay, core.csr_value[addr], expected, delay_candidates, delays_lost,
+               delay_pairs);
+      if (longint'(core.csr_value[addr]) != expected)
+        counter_error($sformatf("cnt_dlay reads %0d, the test counts %0d delayed loads",
+                                core.csr_value[addr], expected));
+      if (delay_cycles.size() == 0) counter_error("no delayed load in the counter test");
+    endfunction
+
     // Requests count in the cycle m_rbq_valid rises
     function void take_request();
       bit rise = vif.m_rbq_valid && !rbq_prev;
@@ -794,6 +890,7 @@ package bsk_mode_ref_pkg;
             core.ld_hold[port].is_split();
       end
       follow_pred_misses();
+      follow_delays();
 
       check_predictions();
       check_completions();
@@ -959,6 +1056,7 @@ package bsk_mode_ref_pkg;
 
       // Each mismatch raises its own MISMATCH request
       expect_counter(CntMism, mismatches, "MISMATCH requests", 1);
+      if (test == "counters") check_delays();
 
       // Re-executions show at the ports only when they mismatch, and each takes
       // a cycle of s_ld_ready low that no split issue took
