@@ -656,6 +656,12 @@ Counter        Count kept by the test
                checked at the end. A store that has committed counts as in the
                SQ until ``ssn_complete`` passes it, also after its checkpoint
                has retired
+``cnt_dlay``   issues that meet the conditions of ``cnt_pmis`` up to its result, with
+               ``SSBD`` and ``DSC_OFF`` clear two cycles after the issue, whose result is
+               a REPLAY with wake COMPLETE on the predicted SSN, or with wake NOW once
+               ``ssn_complete`` has reached it three cycles after the issue. The count is
+               exact, checked at the end, and ``top_counters`` fails without a delayed
+               load
 ``cnt_splt``   SPLIT requests
 ``cnt_srst``   writes that change ``SSBF_SIZE`` or ``SSBF_HASH``, from two cycles
                after the arrival, and crossings of ``ssn_verify`` over a multiple of
@@ -759,6 +765,8 @@ Test                        Program and conditions
 ``top_reset_busy``          reset while most MSHRs wait for a 300-cycle L2, traffic in the first
                             cycle after it
 ``top_s1_cross``            second review case S1 in six rounds, described below
+``top_pred_sets``           store-set merges, delayed and forwarded loads under each mode, a
+                            predictor flush and the confidence decay, described below
 ``top_mode_random``         3,000 operations with a mode write of a random kind every 120 to 370
                             operations, wrong paths, rollbacks, other agents writing
 ``top_dsc_off_random``      the random program with DSC off from the first operation, SPLIT
@@ -848,6 +856,73 @@ line. Once the store has committed, the other agent writes those bytes and then
 the flag, and only then may the core issue a second load of the flag, which
 lies between the store and the first load. The first load must return the other
 agent's bytes.
+
+``top_pred_sets`` checks the store-set predictor from the ports. The program is
+released round by round, and gates hold each operation back until the round
+lets it issue. Every line of the test is written once first, so that it sits in
+the L1 with a known value. Each PC has its own load-PC or store-PC entry, and
+the test checks that before it starts. The rounds are of three kinds.
+
+- A training round dispatches a store and then a load of the same doubleword.
+  The load reads the L1 while the store still has no address, so the store's
+  stamp re-executes it (``cnt_rexe`` rises by exactly 1). The store writes the
+  value the line already holds, so that the re-execution matches and no rollback
+  follows.
+- A probe round dispatches stores of some PCs to lines that no load reads and
+  then loads of some PCs, and checks the prediction of every load while the
+  stores are held back.
+- A delay round holds an unrelated load, then dispatches a store of S3 and a
+  store of S1, a load of L1 and a younger store of S1. The load issues only once
+  both older stores have their address and data, and the held load keeps them
+  from completing until the load has its first result.
+
+The merge rounds train L1 on S1 (a new set), L2 on S1 (the load joins the
+store's set) and L1 on S3 (the store joins the load's set). Probes then show L1
+and L2 predicted to the youngest instance of S1 or S3, whichever was dispatched
+last. Two more pairs of fresh sets are merged by a training round whose load and
+store are both valid, once with the smaller id on the store's side (L5 on S4)
+and once on the load's side (L7 on S6). The probes check that both entries took
+the smaller id and that the other members kept theirs. L5 is predicted to S4
+and not to the younger S5, and L6 is no longer predicted to S6.
+
+The delay rounds expect the following first results of the load of L1.
+
+================================ =============================================================
+Round                            Expected
+================================ =============================================================
+delay                            hit on the older S1, REPLAY with wake COMPLETE on that SSN, no
+                                 second delay, a final DATA, ``cnt_dlay`` +1, ``cnt_rexe`` and
+                                 ``cnt_pmis`` +0
+covering store S1                hit, DATA with the store's value, every counter +0
+``PRED_OFF`` set                 no hit, DATA, every counter +0
+``PRED_OFF`` clear again         as the delay round
+``DSC_OFF`` set                  hit, DATA, ``cnt_pmis`` +1, ``cnt_dlay`` +0
+``SSBD`` set, an unrelated store REPLAY with wake COMPLETE on the load's ``ssn_older``, which is
+before the load                  the unrelated store, ``cnt_dlay`` and ``cnt_pmis`` +0
+after ``PRED_FLUSH``             no hit for L1, L2, L5 and L7, ``cnt_dlay`` +0
+two periods after training       as the delay round
+three periods after training     hit, DATA, ``cnt_pmis`` +1, ``cnt_dlay`` +0
+================================ =============================================================
+
+For the decay, L1 is trained on S1 once more right after the flush, and filler
+loads bring the committed loads since the flush (from ``cnt_load``) to 19,114
+and then to 25,941. The confidence must then be 1 and 0.
+
+The unit test ``fwd_pred_random`` binds ``bsk_fwd_pred_model``
+(``dv/unit/verify/bsk_fwd_pred_model.sv``) into ``bsk_fwd_pred``. The model keeps
+the load-PC, store-PC, last-store and slot tables, the wait marks and the decay
+count by the rules of the Forwarding predictor section of the interface
+specification, and it compares every prediction and both wait-mark reads in
+every cycle. Where the specification leaves an order open, the model takes these
+readings:
+
+- A flush also clears the slot-table entries that its own cycle writes.
+- An SSBF reset and a rollback invalidation act after the last-store writes of
+  their cycle.
+- A wait-mark read returns the mark as written up to the cycle before.
+
+The test fails unless the stimulus reaches a hit, a wait mark, a new set and a
+merge of two valid entries.
 
 ``top_snoop_hold`` times the answer of every snoop it sends. The answer time
 is the cycle of the answer's first beat on the writeback channel minus the
@@ -1439,6 +1514,8 @@ dispatch, LQ pointers, SSNs, markers    all                                     
                                                                                     ``c_disp_full_group``
 checkpoint limit and ``ckpt_full``      ``top_random``, ``top_ssn_wrap``            (core model count)
 prediction and indexed forwarding       ``top_fwd_hole``, ``top_alias``             ``c_ldr_wake_store``
+store sets, delayed loads, decay        ``top_pred_sets``, ``fwd_pred_random``,     ``cnt_dlay``, model counts
+                                        ``top_counters``
 byte-masked SSBF stamps, training       ``top_spike_alias*``, ``top_alias``,        ``REEXEC:`` monitor lines,
 source                                  ``verify_random``, ``verify_wrap``          ``bsk_ssbf_sva`` byte shadow
 load pipes, split accesses              ``top_random``, ``top_cross_store``         ``c_ldr_status_<status>``
@@ -1993,8 +2070,10 @@ Not covered at the top level
 No top-level test sends an SC whose CleanUnique or ReadUnique is answered with
 Error. ``top_amo_error`` sends AMOs only.
 
-No test checks which re-executions train the predictor. The re-execution rate
-of the Spike programs shows the effect of training only as a whole.
+``top_pred_sets`` shows training only through later predictions, so the rules
+that drop a training request (a stamp younger than the load, an AMO or SC
+stamp, a reused slot-table entry) and the rollback invalidation of last-store
+instances are checked only against the model of ``fwd_pred_random``.
 
 No test is known to put a snoop's drop mark on a fill in its victim pass. Mutant
 M065, which ignores that mark, survives every test tried on it, ``top_fill_snoop``
