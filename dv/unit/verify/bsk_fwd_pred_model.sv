@@ -111,6 +111,7 @@ module bsk_fwd_pred_model (
   longint hits;
   longint group_hits;
   longint older_hits;
+  longint fallbacks;
   longint marks_set;
   longint marks_checked;
   longint merges[4];
@@ -120,8 +121,20 @@ module bsk_fwd_pred_model (
   longint flushes;
   longint ssbf_clears;
   bit trace;
+  bit keep_going;
+  longint differences;
 
-  initial trace = $test$plusargs("model_trace");
+  initial begin
+    trace = $test$plusargs("model_trace");
+    keep_going = $test$plusargs("model_keep_going");
+  end
+
+  // Stop at the first difference, or count them all on +model_keep_going
+  function automatic void differ(string msg);
+    differences++;
+    if (!keep_going) $fatal(1, "model: %s", msg);
+    if (differences <= 20) $display("model: difference: %s", msg);
+  endfunction
 
   function automatic bit ssn_before(bit [SSN-1:0] a, bit [SSN-1:0] b);
     bit [SSN-1:0] diff = b - a;
@@ -167,24 +180,24 @@ module bsk_fwd_pred_model (
     for (int pipe = 0; pipe < 2; pipe++) begin
       bit [LQI-1:0] idx = s_mark_lq_idx[LQI*pipe+:LQI];
       if (m_mark[pipe] !== mark[idx])
-        $fatal(1, "model: cycle %0d pipe %0d reads wait mark %0d for LQ index %h, the model has %0d",
-               cycles, pipe, m_mark[pipe], idx, mark[idx]);
+        differ($sformatf("cycle %0d pipe %0d reads wait mark %0d for LQ index %h, the model has %0d",
+                         cycles, pipe, m_mark[pipe], idx, mark[idx]));
       marks_checked++;
     end
     if (!expect_live) begin
       if (m_pred_valid !== '0)
-        $fatal(1, "model: cycle %0d prediction valid %b with no group two cycles earlier", cycles,
-               m_pred_valid);
+        differ($sformatf("cycle %0d prediction valid %b with no group two cycles earlier", cycles,
+                         m_pred_valid));
       return;
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
       bit [SSN-1:0] seen = m_pred_ssn[SSN*slot+:SSN];
       if (m_pred_valid[slot] !== expect_valid[slot] || m_pred_hit[slot] !== expect_hit[slot] ||
           (expect_hit[slot] && seen !== expect_ssn[slot]))
-        $fatal(1,
-               "model: cycle %0d slot %0d predicts valid %0d hit %0d SSN %h, the model expects %0d %0d %h",
+        differ($sformatf(
+               "cycle %0d slot %0d predicts valid %0d hit %0d SSN %h, the model expects %0d %0d %h",
                cycles, slot, m_pred_valid[slot], m_pred_hit[slot], seen, expect_valid[slot],
-               expect_hit[slot], expect_ssn[slot]);
+               expect_hit[slot], expect_ssn[slot]));
       predictions += longint'(expect_valid[slot]);
       hits += longint'(expect_hit[slot]);
     end
@@ -196,6 +209,7 @@ module bsk_fwd_pred_model (
     expect_live = group_live;
     for (int slot = 0; slot < SLOTS; slot++) begin
       bit found = 0;
+      bit any = 0;
       bit [SSN-1:0] chosen = '0;
       bit [5:0] set = group_set[slot];
       expect_valid[slot] = group_live && group_load[slot];
@@ -207,13 +221,16 @@ module bsk_fwd_pred_model (
       // Take the youngest candidate in the window
       for (int earlier = slot - 1; earlier >= 0 && !found; earlier--) begin
         if (group_store[earlier] && group_store_entry[earlier] &&
-            group_store_set[earlier] == set &&
-            in_window(group_ssn[earlier], ssn_complete, group_older[slot])) begin
-          found  = 1;
-          chosen = group_ssn[earlier];
-          group_hits++;
+            group_store_set[earlier] == set) begin
+          any = 1;
+          if (in_window(group_ssn[earlier], ssn_complete, group_older[slot])) begin
+            found  = 1;
+            chosen = group_ssn[earlier];
+            group_hits++;
+          end
         end
       end
+      any |= young_valid[set] || old_valid[set];
       if (!found && young_valid[set] && in_window(young_ssn[set], ssn_complete,
                                                   group_older[slot])) begin
         found  = 1;
@@ -223,6 +240,13 @@ module bsk_fwd_pred_model (
         found  = 1;
         chosen = old_ssn[set];
         older_hits++;
+      end
+
+      // A confident load with no candidate at all takes its own ssn_older
+      if (!any && group_conf[slot] != 0 && ssn_before(ssn_complete, group_older[slot])) begin
+        found  = 1;
+        chosen = group_older[slot];
+        fallbacks++;
       end
       if (mode_pred_off) found = 0;
       expect_hit[slot] = found;
@@ -325,6 +349,33 @@ module bsk_fwd_pred_model (
       check_outputs();
       predict_group(flush);
 
+      // This cycle's group reads its entries as written before the cycle
+      group_live = 0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        automatic bit [OPW-1:0] op = disp_op[OPW*slot+:OPW];
+        automatic bit [PCH-1:0] h = disp_pc[PCW*slot+1+:PCH];
+        automatic bit [8:0] lidx = load_index(h);
+        automatic bit [6:0] sidx = store_index(h);
+        group_lq[slot] = disp_lq_alloc[slot];
+        group_lq_idx[slot] = disp_lq_ptr[LQP*slot+:LQI];
+        group_load[slot] = disp_lq_alloc[slot] && (op == `BSK_OP_LOAD || op == `BSK_OP_LR);
+        group_store[slot] = disp_sq_alloc[slot] && op == `BSK_OP_STORE;
+        group_entry[slot] = load_valid[lidx] && !flush;
+        group_set[slot] = load_set[lidx];
+        group_conf[slot] = load_conf[lidx];
+        group_store_entry[slot] = store_valid[sidx] && !flush;
+        group_store_set[slot] = store_set[sidx];
+        group_ssn[slot] = disp_ssn[SSN*slot+:SSN];
+        group_older[slot] = disp_ssn_older[SSN*slot+:SSN];
+        group_live |= disp_lq_alloc[slot] || disp_sq_alloc[slot];
+        if (trace && (disp_lq_alloc[slot] || disp_sq_alloc[slot]))
+          $display("model: cycle %0d slot %0d %s h %h entry %0d set %0d conf %0d SSN %h", cycles,
+                   slot, group_load[slot] ? "load" : group_store[slot] ? "store" : $sformatf("op %0d", op), h,
+                   group_load[slot] ? group_entry[slot] : group_store_entry[slot],
+                   group_load[slot] ? group_set[slot] : group_store_set[slot], group_conf[slot],
+                   group_load[slot] ? group_older[slot] : group_ssn[slot]);
+      end
+
       // Training writes and lookups
       if (train_write && !flush) trained = train_merge();
       train_take(flush);
@@ -370,39 +421,14 @@ module bsk_fwd_pred_model (
         end
       end
 
-      // This cycle's group reads its entries as written before the cycle
-      group_live = 0;
+      // Every SQ operation of this cycle takes its slot-table entry
       for (int slot = 0; slot < SLOTS; slot++) begin
-        automatic bit [OPW-1:0] op = disp_op[OPW*slot+:OPW];
-        automatic bit [PCH-1:0] h = disp_pc[PCW*slot+1+:PCH];
-        automatic bit [8:0] lidx = load_index(h);
-        automatic bit [6:0] sidx = store_index(h);
-        group_lq[slot] = disp_lq_alloc[slot];
-        group_lq_idx[slot] = disp_lq_ptr[LQP*slot+:LQI];
-        group_load[slot] = disp_lq_alloc[slot] && (op == `BSK_OP_LOAD || op == `BSK_OP_LR);
-        group_store[slot] = disp_sq_alloc[slot] && op == `BSK_OP_STORE;
-        group_entry[slot] = load_valid[lidx] && !flush;
-        group_set[slot] = load_set[lidx];
-        group_conf[slot] = load_conf[lidx];
-        group_store_entry[slot] = store_valid[sidx] && !flush;
-        group_store_set[slot] = store_set[sidx];
-        group_ssn[slot] = disp_ssn[SSN*slot+:SSN];
-        group_older[slot] = disp_ssn_older[SSN*slot+:SSN];
-        group_live |= disp_lq_alloc[slot] || disp_sq_alloc[slot];
-        if (trace && (disp_lq_alloc[slot] || disp_sq_alloc[slot]))
-          $display("model: cycle %0d slot %0d %s h %h entry %0d set %0d conf %0d SSN %h", cycles,
-                   slot, group_load[slot] ? "load" : group_store[slot] ? "store" : $sformatf("op %0d", op), h,
-                   group_load[slot] ? group_entry[slot] : group_store_entry[slot],
-                   group_load[slot] ? group_set[slot] : group_store_set[slot], group_conf[slot],
-                   group_load[slot] ? group_older[slot] : group_ssn[slot]);
-
-        // Every SQ operation takes its slot-table entry
         if (disp_sq_alloc[slot]) begin
           automatic bit [SSN-1:0] ssn = disp_ssn[SSN*slot+:SSN];
           slot_valid[ssn[7:0]]  = 1;
           slot_high[ssn[7:0]]   = ssn[11:8];
-          slot_index[ssn[7:0]]  = sidx;
-          slot_atomic[ssn[7:0]] = op != `BSK_OP_STORE;
+          slot_index[ssn[7:0]]  = store_index(disp_pc[PCW*slot+1+:PCH]);
+          slot_atomic[ssn[7:0]] = disp_op[OPW*slot+:OPW] != `BSK_OP_STORE;
         end
       end
 
@@ -415,8 +441,8 @@ module bsk_fwd_pred_model (
 
   // Report what the stimulus reached
   final begin
-    $display("model: %0d predictions, %0d hits (%0d from the own group, %0d from the older instance)",
-             predictions, hits, group_hits, older_hits);
+    $display("model: %0d predictions, %0d hits (%0d from the own group, %0d from the older instance, %0d of the own ssn_older)",
+             predictions, hits, group_hits, older_hits, fallbacks);
     $display("model: %0d wait marks set, %0d mark reads checked", marks_set, marks_checked);
     $display("model: merges new %0d, load set %0d, store set %0d, smaller of two %0d", merges[0],
              merges[1], merges[2], merges[3]);
@@ -424,6 +450,7 @@ module bsk_fwd_pred_model (
              drops[0], drops[1], drops[2], drops[3]);
     $display("model: %0d decays, %0d instances invalidated by rollbacks, %0d flushes, %0d SSBF resets",
              decays, invalidated, flushes, ssbf_clears);
+    if (differences != 0) $fatal(1, "model: %0d differences", differences);
     if (hits == 0 || marks_set == 0 || merges[0] == 0 || merges[3] == 0)
       $fatal(1, "model: the stimulus reached no hit, no wait mark or no merge of two sets");
   end

@@ -15,6 +15,7 @@ fwd_pred_random_TOP := tb_bsk_fwd_pred
 fwd_pred_random_FILES := rtl/bsk_ram_1r1w.v rtl/bsk_fwd_pred.v dv/assert/bsk_fwd_pred_sva.sv dv/unit/verify/tb_bsk_fwd_pred.sv
 fwd_pred_random_DEFINES := +define+BSK_PRED_DECAY_W=8
 fwd_pred_random_PLUSARGS :=
+fwd_pred_random_FILES += dv/unit/verify/bsk_fwd_pred_model.sv
 
 UNIT_TESTS += verify_sbuf_fill
 verify_sbuf_fill_TOP := tb_bsk_verify_sbuf
