@@ -1399,10 +1399,17 @@ module tb_top;
   // Run until everything released has committed and every store has completed
   task automatic sets_drain();
     int waited = 0;
+    int held = 0;
     while (!(core.program_done() && !core.group_driven && core.lq_commit == core.lq_tail &&
              core.ssn_verify == core.ssn_disp && core.ssn_complete == core.ssn_verify)) begin
       sets_step();
       if (++waited > SetsDrainLimit) sets_fail("the program did not drain");
+
+      // Open a checkpoint once everything has committed. With DSC off the last
+      // stores complete only when their checkpoint retires.
+      if (core.program_done() && core.lq_commit == core.lq_tail &&
+          core.ssn_verify == core.ssn_disp && ++held == 50)
+        core.marker_request = 1;
     end
     repeat (8) sets_step();
   endtask
