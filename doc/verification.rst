@@ -881,7 +881,10 @@ store's set) and L1 on S3 (the store joins the load's set). Probes then show L1
 and L2 predicted to the youngest instance of S1 or S3, whichever was dispatched
 last. Two more pairs of fresh sets are merged by a training round whose load and
 store are both valid, once with the smaller id on the store's side (L5 on S4)
-and once on the load's side (L7 on S6). The probes check that both entries took
+and once on the load's side (L7 on S6). Each fresh set is probed once before its
+merge, so that it holds a last-store instance. Without one, the load of the
+merge round would predict its own ``ssn_older`` and forward from the training
+store instead of re-executing. The probes check that both entries took
 the smaller id and that the other members kept theirs. L5 is predicted to S4
 and not to the younger S5, and L6 is no longer predicted to S6.
 

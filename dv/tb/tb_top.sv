@@ -1661,9 +1661,15 @@ module tb_top;
     sets_expect_pred(progs[2], progs[1], "L2 predicts the younger S1");
     sets_probe_end();
 
-    // Two valid entries take the smaller id, here the store's
+    // Two valid entries take the smaller id, here the store's. Each new set
+    // gets a last-store instance first, because a confident load whose set has
+    // none predicts its own ssn_older and would forward from the training store.
     sets_train(PcL4, PcS4, 3, "L4 on S4, neither valid");
     sets_train(PcL5, PcS5, 4, "L5 on S5, neither valid");
+    sets_probe('{PcS4, PcS5}, '{PcL4, PcL5}, progs);
+    sets_expect_pred(progs[2], progs[0], "L4 predicts S4");
+    sets_expect_pred(progs[3], progs[1], "L5 predicts S5");
+    sets_probe_end();
     sets_train(PcL5, PcS4, 5, "L5 on S4, both valid");
     sets_probe('{PcS5, PcS4}, '{PcL5, PcL4}, progs);
     sets_expect_pred(progs[2], progs[1], "L5 predicts S4");
@@ -1676,6 +1682,10 @@ module tb_top;
     // Two valid entries take the smaller id, here the load's
     sets_train(PcL6, PcS6, 6, "L6 on S6, neither valid");
     sets_train(PcL7, PcS7, 7, "L7 on S7, neither valid");
+    sets_probe('{PcS6, PcS7}, '{PcL6, PcL7}, progs);
+    sets_expect_pred(progs[2], progs[0], "L6 predicts S6");
+    sets_expect_pred(progs[3], progs[1], "L7 predicts S7");
+    sets_probe_end();
     sets_train(PcL7, PcS6, 8, "L7 on S6, both valid");
     sets_probe('{PcS7, PcS6}, '{PcL7, PcL6}, progs);
     sets_expect_pred(progs[2], progs[1], "L7 predicts S6");
