@@ -1350,9 +1350,28 @@ module tb_top;
     end
   endfunction
 
+  // Step through one process of its own. Verilator inlines every task call,
+  // and a step at each wait of the test made the build too large to compile.
+  bit sets_step_request;
+
+  initial begin : sets_stepper
+    forever begin
+      wait (sets_step_request);
+      step();
+      sets_watch();
+      sets_step_request = 0;
+    end
+  end
+
   task automatic sets_step();
-    step();
-    sets_watch();
+    sets_step_request = 1;
+    wait (!sets_step_request);
+  endtask
+
+  task automatic sets_csr_read(logic [11:0] addr, output logic [63:0] value);
+    core.csr_read(addr);
+    while (!core.csr_idle()) sets_step();
+    value = core.csr_done[$].rdata;
   endtask
 
   // Let the program run up to its end and open a gate
@@ -1416,18 +1435,18 @@ module tb_top;
 
   task automatic sets_counts(output longint reexec, output longint misses, output longint delays);
     logic [63:0] value;
-    csr_read_now(`BSK_CSR_CNT_BASE + 12'd2, value);
+    sets_csr_read(`BSK_CSR_CNT_BASE + 12'd2, value);
     reexec = longint'(value);
-    csr_read_now(`BSK_CSR_CNT_BASE + 12'd5, value);
+    sets_csr_read(`BSK_CSR_CNT_BASE + 12'd5, value);
     misses = longint'(value);
-    csr_read_now(CsrCntDlay, value);
+    sets_csr_read(CsrCntDlay, value);
     delays = longint'(value);
   endtask
 
   task automatic sets_mode(logic [63:0] value, string what);
     core.csr_write(`BSK_CSR_MODE, value);
     core.marker_request = 1;
-    wait_csr();
+    while (!core.csr_idle()) sets_step();
     repeat (100) sets_step();
     $display("[sets] cycle %0d: mode %h (%s)", cycle_count, value, what);
   endtask
@@ -1585,7 +1604,7 @@ module tb_top;
   task automatic sets_fill_to(longint target);
     logic [63:0] value;
     longint since;
-    csr_read_now(`BSK_CSR_CNT_BASE, value);
+    sets_csr_read(`BSK_CSR_CNT_BASE, value);
     since = longint'(value) - sets_flush_loads;
     if (since >= target) sets_fail($sformatf("already %0d loads since the flush", since));
     $display("[sets] cycle %0d: %0d filler loads to reach %0d since the flush", cycle_count,
@@ -1595,7 +1614,7 @@ module tb_top;
                   0));
     sets_open(sets_gate);
     sets_drain();
-    csr_read_now(`BSK_CSR_CNT_BASE, value);
+    sets_csr_read(`BSK_CSR_CNT_BASE, value);
     $display("[sets] cycle %0d: %0d loads committed since the flush", cycle_count,
              longint'(value) - sets_flush_loads);
   endtask
@@ -1761,7 +1780,7 @@ module tb_top;
 
     // A flush clears the sets of every PC
     sets_mode(mode_base | (64'd1 << `BSK_MODE_PRED_FLUSH), "PRED_FLUSH");
-    csr_read_now(`BSK_CSR_CNT_BASE, value);
+    sets_csr_read(`BSK_CSR_CNT_BASE, value);
     sets_flush_loads = longint'(value);
     sets_probe('{PcS4, PcS1, PcS6}, '{PcL1, PcL2, PcL5, PcL7}, progs);
     sets_expect_pred(progs[3], -1, "L1 after the flush");
