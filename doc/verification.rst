@@ -1444,7 +1444,8 @@ Store-set prediction
 With the store-set predictor and delayed loads, every program meets the target.
 Each test was run as ``make run-top_spike_<name>`` with ``_BUILD=mon`` and the
 re-execution monitor added to its files, as shown under Re-execution causes. The
-monitor only observes, and the cycles before are those of the table above:
+monitor only observes, and ``make run-top_spike_loop6`` without it gave the same
+figures. The cycles before are those of the table above:
 
 ===================== ============= ====== ======= ============= =======
 Test                  Re-executed   Rate   Cycles  Cycles before Change
@@ -1498,16 +1499,28 @@ verification restarted at it. A restart stamp no longer trains the predictor,
 but the load is still re-executed, because the filter keeps no older stamp for
 the bytes and the SSBF invariant allows no other decision.
 
+``SYNTH_UNITS=bsk_fwd_pred SYNTH_JOBS=1 make synth`` gives 90,030 cells
+(16,438.7 um^2) for ``bsk_fwd_pred`` with 20 ``fakeregfile_128x64`` macros, of
+which 8,342 cells are flops, and a worst setup slack of +557.3 ps at 3.0 ns on
+its own. The RTL was that of this change before the unused bits of the training
+stamp and the rollback span were dropped. The unit was 96,869 cells before, and
+the aim of 40,000 cells is missed. Which tables take the logic was not broken
+down. The run's stitched step stopped because the other units were not
+synthesized in it.
+
 ``fwd_pred_random`` checks the predictor against a model of the set tables
 written from the interface rules: the two instances per set and their update in
 slot order, the merge rule, the training drop for a restart stamp or a reused
 stamp entry, the confidence, the decay (with ``BSK_PRED_DECAY_W`` set to 8, so a
 period is 256 committed loads), the rollback invalidation above ``ssn_verify``,
 the SSBF reset, flushes, prediction off, the fallback to ``ssn_older`` and the
-wait marks read by LQ index. ``csr_regs`` checks ``cnt_dlay`` at ``0x7E1`` and
-that ``0x7E0`` is not assigned. No test yet checks ``cnt_dlay`` at the top level,
-delays with DSC off or under SSBD at the top level, or which loads are delayed at
-the ports.
+wait marks read by LQ index. The model follows the interface rules and is part of
+the same change as the RTL. ``pipe_load`` gives a fixed random quarter of the LQ
+entries a wait mark and checks that a marked load whose predicted store touches none of its bytes
+replays with wake COMPLETE on that store, with DSC on. ``csr_regs`` checks
+``cnt_dlay`` at ``0x7E1`` and that ``0x7E0`` is not assigned. No test yet checks
+``cnt_dlay`` at the top level, delays with DSC off or under SSBD at the top
+level, or which loads are delayed at the ports.
 
 Measurements
 ------------
