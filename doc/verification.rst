@@ -1518,9 +1518,11 @@ wait marks read by LQ index. The model follows the interface rules and is part o
 the same change as the RTL. ``pipe_load`` gives a fixed random quarter of the LQ
 entries a wait mark and checks that a marked load whose predicted store touches none of its bytes
 replays with wake COMPLETE on that store, with DSC on. ``csr_regs`` checks
-``cnt_dlay`` at ``0x7E1`` and that ``0x7E0`` is not assigned. No test yet checks
-``cnt_dlay`` at the top level, delays with DSC off or under SSBD at the top
-level, or which loads are delayed at the ports.
+``cnt_dlay`` at ``0x7E1`` and that ``0x7E0`` is not assigned. At the top level,
+``top_counters`` checks ``cnt_dlay`` exactly, and ``top_pred_sets`` checks which
+loads are delayed, also with DSC off and under SSBD. The same unit test also
+binds the separate model ``bsk_fwd_pred_model``, described with
+``top_pred_sets``.
 
 Measurements
 ------------
