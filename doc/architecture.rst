@@ -369,7 +369,7 @@ Module                  Contents
 ``bsk_l1_fill``         fill engine, way-flush requests, whole-line bank grant
 ``bsk_l1_victim``       victim choice among enabled, unlocked ways
 ``bsk_l1_lanes``        drain lane hand-over to the atomic engine
-``bsk_l1_drain``        the two drain lanes, partial-word merge
+``bsk_l1_drain``        the two drain lanes, lock slots, partial-word merge
 ``bsk_l1_atomic``       AMO and SC on a locked line, reservation, uncached loads
 ``bsk_mshr``            MSHRs, request channel, response buffer
 ``bsk_wbb``             writeback buffer and writeback channel
@@ -543,7 +543,11 @@ A snoop that waits for a line locked by a drain lane makes stage 2 refuse any
 new grant of that line, so that one snoop waits for the locks already taken and
 no more. The refused lane looks the line up again. While a snoop waits for a
 lock the drain takes its bank slots ahead of loads and the fill engine takes no
-new fill, so a locked entry of 8 words is written within 16 cycles. A snoop is
+new fill, so every locked word is written within two cycles of its turn (a
+partial word needs a read and a write). Every entry older than a locked one is
+locked or written, and a lane takes a new entry only while its granted entries
+have at most two words left, so the snoop waits for at most ten words per lane
+(two, and an entry of eight). A snoop is
 held by the reservation for at most 64 cycles from its acceptance, however
 often the reservation is set meanwhile. A snoop answer goes onto the writeback channel
 ahead of writebacks that are ready, except that a SnoopAck for a line in the
@@ -556,56 +560,104 @@ Wait                                                         Cycles at most
 ============================================================ ==============
 Reservation hold                                             64
 Control-pipe slot and stage 2 of the first lookup            13
-Locks taken before the lookup: two drain entries of 8 words, 32
+Locks taken before the lookup: 20 drain words (10 per lane), 40
 or one atomic (12)
 Control-pipe slot and stage 2 after the release              13
 Line data from copy 1 or from the fill buffer                5
 Capture and Writeback of the same line, behind up to three   10
 other writebacks
 Message in progress on the writeback channel                 2
-Total                                                        139
+Total                                                        147
 ============================================================ ==============
 
 Store drain
 ```````````
 
-A lane takes one store-buffer entry at a time. The store buffer raises the
-lane's request in the cycle the entry starts, and the L1 sends the lookup into
-the control pipe in that cycle. Stage 2 finds the line in E or M, sets it to M
-and locks it, and the grant reaches the store buffer in the next cycle. The lane
-writes its first word in the grant cycle and releases the line with its last
-word. The release can carry the lane's next request, so an entry of one word
-holds a lane for two cycles, and the two lanes together drain one entry per
-cycle.
+Each drain lane is a short pipeline of store-buffer entries. It has one lookup
+in flight at a time and holds up to four entries in its slots (0 to 3). The
+store buffer starts entries in order, at most one per cycle, and names the slot
+with the request. The store buffer raises the request in the cycle the entry
+starts, and the L1 sends the lookup into the control pipe in that cycle. Stage
+2 finds the line in E or M, sets it to M and locks it in the named slot, and
+the grant reaches the store buffer in the next cycle.
 
-======= ================================== ==================================
-Cycle   Lane 0                             Lane 1
-======= ================================== ==================================
-t       request entry 0, stage 1
-t+1     stage 2                            request entry 1, stage 1
-t+2     grant, write, release, request     stage 2
-        entry 2, stage 1
-t+3     stage 2                            grant, write, release, request
-                                           entry 3, stage 1
-======= ================================== ==================================
+A lane writes the words of its oldest entry that still has words to write, one
+word per cycle, and goes on to its next entry in the cycle after the last word.
+A granted entry whose lane has nothing older to write starts in the grant
+cycle. The lane can start its next entry in the grant cycle of the one before,
+so its lookups reach the control pipe every other cycle, between those of the
+other lane, while the words are written. A word that loses its bank to a load
+delays only the writes, and the two lanes write two words in one cycle when
+their banks differ, so the drain catches up once the loads leave the banks
+free. In the example below every entry holds one word, and the word of entry 0
+loses its bank to a load in t+2. Entries 0 and 1 are both released in t+3.
 
-The L1 keeps track of which lane holds the older request. A lane whose lookup
-hits before the older lane holds its grant looks again, and it stops asking
+================ ===================================== =====================================
+Cycle            Lane 0                                Lane 1
+================ ===================================== =====================================
+t                request entry 0, stage 1
+t+1              stage 2                               request entry 1, stage 1
+t+2              grant, word lost to a load, request   stage 2
+                 entry 2, stage 1
+t+3              write and release entry 0             grant, write, release, request
+                                                       entry 3, stage 1
+t+4              grant, write, release, request        stage 2
+                 entry 4, stage 1
+t+5              stage 2                               grant, write, release
+================ ===================================== =====================================
+
+A lane takes a new entry when all of the following hold at the start of the
+cycle, and the grant of the cycle is the only input that is not a register:
+
+- its lookup has been answered, or is granted in this cycle,
+- it has a free slot,
+- its granted entries have at most two words left to write,
+- no started entry that has not released its line holds the same line.
+
+The entry goes to the lane that did not take the entry before it when that lane
+can take it, and otherwise to the other lane. The two oldest entries are then
+in different lanes whenever both lanes take entries in turn, and they are
+written in one cycle when their banks differ.
+
+The bank grant of the cycle is not among these inputs, so the lane choice no
+longer lies on a path from the bank arbiter to the control pipe. The limit of
+two words left lets the next grant arrive in time for its first word to follow
+the last word of the current entry, and it bounds the locked words of a lane
+to ten (see Snoop progress).
+
+Lines are released in entry order across both lanes. The store buffer keeps a
+release pointer at the oldest started entry that has not released its line.
+In each cycle the pointer entry and the one behind it release their slots,
+each once all its words are written, a last word written in that cycle
+included. A written entry therefore keeps its lock until every older entry has
+been written, so that another agent never sees a store before an older one.
+An entry dropped by a grant error holds no lock and is passed by the pointer,
+and an uncached entry is passed when it starts, because it starts only once
+every older entry is done. ``ssn_complete`` moves to an entry's SSN once it and
+every older entry have been released or dropped, as before.
+
+The L1 keeps track of which lane holds the older lookup. A lane whose lookup
+hits before the older lookup has its grant looks again, and it stops asking
 while the older lane waits for a fill, so a locked line never waits on the
-cluster. A miss allocates an MSHR (ReadUnique, or CleanUnique for a Shared line)
-and the lane waits for its fill or upgrade, which grants it the line at once
-when it is the older lane.
+cluster. A miss allocates an MSHR (ReadUnique, or CleanUnique for a Shared
+line) and the lane waits for its fill or upgrade, which grants it the line at
+once when it is the older lane. Every entry older than a granted one is
+therefore granted or written.
 
 A full word needs its bank free in both data copies and is written in one
 cycle. A partial word is read from whichever copy the loads leave free, merged
 with the store bytes as it leaves the bank and written into both copies in the
 next cycle, or later from a register when the bank is taken. The other lane
 stays off that bank until the merge is written. Two lanes write in one cycle
-when their banks differ.
+when their banks differ. The word carries its slot, which gives the set and
+way of the write.
 
-Note that the release and the next request form one path from the bank grant
-through the store buffer's lane choice to the stage 1 arbiter. It is the
-longest path of the drain and the first to check in the timing report.
+Note that the control pipe takes one lookup per cycle and every entry needs
+one. An entry of one word, as in a stream of stores to random lines, is
+therefore drained at one per cycle at most, and a cycle in which no lane can
+take its turn in the control pipe is lost for good. A lane misses its turn only
+while its granted entries have three words left to write or all four slots are
+taken.
 
 The snoop unit takes one snoop at a time, writes the SSBF event, and answers
 with SnoopData for a dirty line or SnoopAck otherwise. A snoop to a line locked

@@ -930,8 +930,9 @@ Ordering and flow control:
 - An Error ends a request with no state change at either side.
 - A drain lane takes its grant only when every older store-buffer entry holds its
   grant or has been written. Lanes may then write in either order. A lane holds
-  the line lock only from its grant to its last bank write, never while it waits
-  for an older entry or for the cluster, so a held snoop never waits on a request.
+  a line lock from its grant until the entry's last bank write and the release
+  of every older entry, never while it or an older entry waits for the cluster,
+  so a held snoop never waits on a request.
 - A line with a CleanUnique outstanding is neither chosen as a victim nor
   dropped. Data for a CleanUnique whose line is absent is installed in E.
 - A snoop of a line locked by the drain is answered, and its SSBF row written, no
@@ -1438,21 +1439,44 @@ or CleanUnique for it when an MSHR is free, and otherwise drops the hint.
 Store buffer and L1
 ```````````````````
 
-The store buffer drains through two lanes. A lane requests its line, and the L1
-answers no earlier than two cycles later with a grant (way, line locked and in M)
-or a grant error. The request is held until the grant and drops in the grant
-cycle. From the grant cycle on, the lane writes the entry's words with byte
-masks, each taken with ``s_dr_wr_ready``, and it releases the line with its last
-word or later. A request that comes with a release is the lane's next entry, so
-one lane can finish an entry of one word every two cycles. Loads whose bank read
-comes later see the new bytes.
+The store buffer drains through two lanes. A lane requests the line of an
+entry, and the L1 answers no earlier than two cycles later with a grant (way,
+line locked and in M) or a grant error. The request is held until the answer
+and drops in the answer cycle. A request raised in the answer cycle is the
+lane's next entry. Each lane has four slots, and an entry keeps the slot named
+with its request from the grant to its release.
+
+========================== ====== ========== =============================================
+Signal                     Dir    Width      Meaning
+========================== ====== ========== =============================================
+``s_dr_req_valid``         in     2          lookup request per lane
+``s_dr_req_line``          in     2 x 42     line of the request
+``s_dr_req_slot``          in     2 x 2      slot that the entry takes at its grant
+``s_dr_grant_valid``       out    2          answer to the request
+``s_dr_grant_way``         out    2 x 3      way of the locked line
+``s_dr_grant_error``       out    2          the ownership request ended in Error
+``s_dr_wr_valid``          in     2          word to write
+``s_dr_wr_slot``           in     2 x 2      slot of the word's entry
+``s_dr_wr_bank``           in     2 x 3      bank of the word
+``s_dr_wr_data``           in     2 x 64     word data
+``s_dr_wr_mask``           in     2 x 8      byte mask
+``s_dr_wr_ready``          out    2          word written, or read for its merge
+``s_dr_release``           in     2 x 4      unlock the line of a slot, per lane
+========================== ====== ========== =============================================
 
 The store buffer starts entries in order, at most one per cycle, and never lets
-both lanes hold one line. The L1 gives a lane its grant only once the lane with
-the older request holds its own, and lets the older lane into the control pipe
-first. Lanes release their lines in entry order. A full word takes one bank
-cycle on both data copies. A partial word is read from one copy, merged as it
-leaves the bank and written into both copies in the next cycle. Uncached stores go one at a time through the uncached port and finish
+two started entries that have not released hold one line. A lane has one
+request outstanding at a time and may request its next entry while it holds
+granted entries, as long as those have at most two words left to write at the
+start of the cycle and a slot is free. The L1 gives a lane its grant only once
+every older request holds its own, and lets the older lane into the control
+pipe first. From the grant cycle on, a lane writes the words of its entries in
+entry order with byte masks, each taken with ``s_dr_wr_ready``. A slot is
+released in the cycle of its entry's last word or later, and slots of both
+lanes are released in entry order, up to two in a cycle. Loads whose bank read
+comes later see the new bytes. A full word takes one bank cycle on both data
+copies. A partial word is read from one copy, merged as it leaves the bank and
+written into both copies in the next cycle. Uncached stores go one at a time through the uncached port and finish
 with a done pulse that carries the error flag.
 
 Way flush and L1
