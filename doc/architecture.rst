@@ -611,11 +611,22 @@ cycle, and the grant of the cycle is the only input that is not a register:
 
 - its lookup has been answered, or is granted in this cycle,
 - it has a free slot,
-- its granted entries have at most two words left to write,
-- no started entry that has not released its line holds the same line.
+- its granted entries, the one granted in this cycle included, have at most
+  two words left to write,
+- no started entry of the other lane that has not released its line holds the
+  same line.
 
-The entry goes to the lane that did not take the entry before it when that lane
-can take it, and otherwise to the other lane. The two oldest entries are then
+The store buffer keeps the word count of the requested entry in a register, so
+the grant only adds it. An entry whose line is held by a started entry of one
+lane goes to that lane, behind the entry that holds it. That lane writes its
+entries in order, so the two entries reach the line in entry order, and the
+line stays locked until the younger one releases its slot. Stage 2 grants such
+a lookup like any other, because the line is in M. Stores that alternate
+between two lines therefore keep one line in each lane and drain at one entry
+per cycle.
+
+Any other entry goes to the lane that did not take the entry before it when
+that lane can take it, and otherwise to the other lane. The two oldest entries are then
 in different lanes whenever both lanes take entries in turn, and they are
 written in one cycle when their banks differ.
 
@@ -631,10 +642,13 @@ In each cycle the pointer entry and the one behind it release their slots,
 each once all its words are written, a last word written in that cycle
 included. A written entry therefore keeps its lock until every older entry has
 been written, so that another agent never sees a store before an older one.
-An entry dropped by a grant error holds no lock and is passed by the pointer,
-and an uncached entry is passed when it starts, because it starts only once
-every older entry is done. ``ssn_complete`` moves to an entry's SSN once it and
-every older entry have been released or dropped, as before.
+An entry dropped by a grant error holds no lock and is passed by the pointer.
+An uncached entry starts only once every older entry is done, and no cached
+entry starts while an uncached store waits for its done pulse, so the pointer
+passes an uncached entry when it starts without letting a younger store
+become visible before it. ``ssn_complete`` moves to an entry's SSN once it and
+every older entry are done (released, dropped, or acknowledged on the uncached
+port), as before.
 
 The L1 keeps track of which lane holds the older lookup. A lane whose lookup
 hits before the older lookup has its grant looks again, and it stops asking
@@ -648,16 +662,19 @@ A full word needs its bank free in both data copies and is written in one
 cycle. A partial word is read from whichever copy the loads leave free, merged
 with the store bytes as it leaves the bank and written into both copies in the
 next cycle, or later from a register when the bank is taken. The other lane
-stays off that bank until the merge is written. Two lanes write in one cycle
-when their banks differ. The word carries its slot, which gives the set and
-way of the write.
+stays off that bank until the merge is written. ``s_dr_wr_ready`` rises only
+when a word is written into both copies, which for a partial word is the
+merge write, so a slot is never released with a merged word still in its
+register. Two lanes write in one cycle when their banks differ. The word
+carries its slot, which gives the set and way of the write.
 
 Note that the control pipe takes one lookup per cycle and every entry needs
 one. An entry of one word, as in a stream of stores to random lines, is
 therefore drained at one per cycle at most, and a cycle in which no lane can
-take its turn in the control pipe is lost for good. A lane misses its turn only
-while its granted entries have three words left to write or all four slots are
-taken.
+take its turn in the control pipe is lost for good. A lane misses its turn
+while its granted entries have three words left to write, while all four slots
+are taken, and while the next entry waits for the other lane to release its
+line.
 
 The snoop unit takes one snoop at a time, writes the SSBF event, and answers
 with SnoopData for a dirty line or SnoopAck otherwise. A snoop to a line locked

@@ -643,3 +643,67 @@ below are the points the plan left unstated. Each answer was checked against
        among the 200 worst endpoints of ``bsk_mshr`` in the stitched run
        (slack above +383.6 ps).
      - ``make synth`` (stitched run on the RTL of commit d3ac1de)
+
+Review of the pipelined drain lanes
+-----------------------------------
+
+The drain lanes were changed from one store-buffer entry at a time to a
+pipeline with four lock slots per lane. The change was written into the
+architecture and interface documents and reviewed before its RTL, by a
+reviewer who had only the requirements and the changed sections. The reviewer
+worked the lookup cadence, grant order, grant errors, fills and MSHR limits
+against the lock slots and found them sound. The rows below are the four
+findings and their answers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DP-1
+     - The plan said that ``s_dr_wr_ready`` also marks the read of a partial
+       word. An entry could then release its line while its merged word waits
+       in the register, and a victim or snoop taken in between would lose the
+       byte and let the late write corrupt the next line in that way.
+     - Data corruption (plan text)
+     - ``s_dr_wr_ready`` is the bank write grant, which for a partial word is
+       the merge write into both copies, as before. The plan's signal table
+       was wrong and now says so. ``a_release_locked`` checks that no slot is
+       released with a merged word still to write.
+     - ``l1d_unit``, ``sb_unit`` and the top-level tests
+       (``a_release_locked``, ``a_release_last``)
+   * - DP-2
+     - Stores that alternate between two lines (X, Y, X, Y) drained at two
+       entries in three cycles, because an entry of line X waited for the
+       release of the older X entry before it could start.
+     - Target miss
+     - An entry whose line is held by one lane goes to that lane, behind the
+       entry that holds it, and the line keeps a lock in each slot until the
+       younger slot releases. The lane writes in entry order, so the bytes
+       reach the line in order. Only the other lane is kept off the line.
+     - ``sb_unit`` (lines checked at each grant), ``top_stream``,
+       ``top_stream_table``
+   * - DP-3
+     - If the words-left test left out the entry granted in the cycle, a lane
+       could lock 18 words and the snoop bound table would no longer add up.
+     - Minor (plan text)
+     - The test counts the entry granted in the cycle from a registered word
+       count, so a lane holds at most ten unwritten words. The plan now says
+       so, and ``a_words_bound`` checks the count.
+     - ``sb_unit``, ``sb_unit_wrap`` and the top-level tests
+       (``a_words_bound``); ``top_snoop_hold`` (160-cycle bound)
+   * - DP-4
+     - If younger cached entries started while an uncached store waited for
+       its done pulse, the release pointer, which passes the uncached entry at
+       its start, would let a cached store become visible first.
+     - Data corruption (plan text)
+     - No cached entry starts while an uncached store is in flight, as before,
+       so nothing younger can be granted or released before the done pulse.
+       ``ssn_complete`` passes the uncached entry only at that pulse. The plan
+       now states the rule beside the release pointer.
+     - ``sb_unit`` (uncached stores and bus errors in the random phase),
+       ``top_uc_error``

@@ -1460,24 +1460,25 @@ Signal                     Dir    Width      Meaning
 ``s_dr_wr_bank``           in     2 x 3      bank of the word
 ``s_dr_wr_data``           in     2 x 64     word data
 ``s_dr_wr_mask``           in     2 x 8      byte mask
-``s_dr_wr_ready``          out    2          word written, or read for its merge
+``s_dr_wr_ready``          out    2          word written into both data copies
 ``s_dr_release``           in     2 x 4      unlock the line of a slot, per lane
 ========================== ====== ========== =============================================
 
 The store buffer starts entries in order, at most one per cycle, and never lets
-two started entries that have not released hold one line. A lane has one
-request outstanding at a time and may request its next entry while it holds
-granted entries, as long as those have at most two words left to write at the
-start of the cycle and a slot is free. The L1 gives a lane its grant only once
-every older request holds its own, and lets the older lane into the control
-pipe first. From the grant cycle on, a lane writes the words of its entries in
-entry order with byte masks, each taken with ``s_dr_wr_ready``. A slot is
-released in the cycle of its entry's last word or later, and slots of both
-lanes are released in entry order, up to two in a cycle. Loads whose bank read
-comes later see the new bytes. A full word takes one bank cycle on both data
-copies. A partial word is read from one copy, merged as it leaves the bank and
-written into both copies in the next cycle. Uncached stores go one at a time through the uncached port and finish
-with a done pulse that carries the error flag.
+both lanes hold one line. Two started entries of one line that have not released
+are in one lane. A lane has one request outstanding at a time and may request
+its next entry while it holds granted entries, as long as those (an entry
+granted in that cycle included) have at most two words left to write and a slot
+is free. The L1 gives a lane its grant only once every older request holds its
+own, and lets the older lane into the control pipe first. From the grant cycle
+on, a lane writes the words of its entries in entry order with byte masks, each
+taken with ``s_dr_wr_ready`` once it is written into both data copies. A slot is
+released in the cycle of its entry's last word or later, and slots of both lanes
+are released in entry order, up to two in a cycle. Loads whose bank read comes
+later see the new bytes. A full word takes one bank cycle on both data copies. A
+partial word is read from one copy, merged as it leaves the bank and written
+into both copies in the next cycle. Uncached stores go one at a time through the
+uncached port and finish with a done pulse that carries the error flag.
 
 Way flush and L1
 ````````````````
