@@ -12,6 +12,9 @@ const
   -- Set to true to answer a snoop in the cycle of the last bank write
   SNOOP_IN_WRITE_CYCLE: false;
 
+  -- Set to true to unlock a line at its last bank write, before older entries
+  RELEASE_AT_WRITE: false;
+
 type
   pos_t: 0 .. OPS - 1;
   line_t: 0 .. 1;
@@ -57,6 +60,7 @@ type
     line: line_t;
     granted: boolean;
     written: boolean;
+    released: boolean;
   end;
 
 var
@@ -100,7 +104,7 @@ var
   -- L1 and L2
   line_state: array [line_t] of line_state_t;
   l1_data: array [line_t] of value_t;
-  locked: array [line_t] of boolean;
+  locked: array [line_t] of 0 .. STORES;
   fill: array [line_t] of fill_t;
   l2_mem: array [line_t] of value_t;
 
@@ -369,6 +373,10 @@ begin
       if !sb[e].granted then
         return false;
       end;
+      -- Two entries of one line are in one lane, which writes them in order
+      if e = 1 & sb[0].line = sb[1].line & !sb[0].written then
+        return false;
+      end;
     end;
   end;
   return true;
@@ -561,6 +569,7 @@ begin
         sb[sb_count].line := st_line[k];
         sb[sb_count].granted := false;
         sb[sb_count].written := false;
+        sb[sb_count].released := false;
         sb_count := sb_count + 1;
         return;
       end;
@@ -738,7 +747,7 @@ begin
 
   -- Register the lock and the younger store in the L1 for the snoop unit
   for y: line_t do
-    held[y] := locked[y];
+    held[y] := locked[y] > 0;
   end;
   younger_in_l1 := false;
   if sb_count = 2 then
@@ -749,15 +758,27 @@ begin
   for e: 0 .. STORES - 1 do
     if bit(in_write, e) then
       x := sb[e].line;
-      assert line_state[x] = LINE_M & locked[x] "drain writes a line it does not hold";
+      assert line_state[x] = LINE_M & locked[x] > 0 "drain writes a line it does not hold";
       l1_data[x] := sb[e].ssn;
-      locked[x] := false;
       sb[e].granted := false;
       sb[e].written := true;
       if sb[e].ssn = 1 then
         record_event(EV_BANK1);
       else
         record_event(EV_BANK2);
+      end;
+    end;
+  end;
+
+  -- Release locks in entry order
+  -- A written entry keeps its lock until every older entry is written, as a
+  -- lane slot does in the design. An entry leaves the buffer in the cycle of
+  -- its release, so each lock is released once.
+  for e: 0 .. STORES - 1 do
+    if e < sb_count then
+      if sb[e].written & !sb[e].released & (RELEASE_AT_WRITE | e = 0 | sb[0].written) then
+        locked[sb[e].line] := locked[sb[e].line] - 1;
+        sb[e].released := true;
       end;
     end;
   end;
@@ -784,7 +805,7 @@ begin
   end;
 
   -- Answer the snoop once its line is unlocked
-  if snoop_pending & !locked[snoop_line]
+  if snoop_pending & locked[snoop_line] = 0
      & (SNOOP_IN_WRITE_CYCLE | !held[snoop_line]) then
     x := snoop_line;
     if line_state[x] != LINE_I then
@@ -815,17 +836,20 @@ begin
   -- A lane's lookup goes through control-pipe stages 1 and 2, and stage 2
   -- checks the state and takes the lock in one step, which is this grant. The
   -- first word can then be written in the next cycle (the grant cycle of the
-  -- store buffer) and the last word releases the lock. The environment picks
-  -- the write cycle, so every lane timing of the design is included. A lookup
+  -- store buffer), and the lock is released once the entry and every older
+  -- entry are written. The environment picks the write cycle, so every lane
+  -- timing of the design is included. A second entry of a locked line is
+  -- granted too, because it sits in the same lane, and a waiting snoop refuses
+  -- new grants of its line. A lookup
   -- that hits before the older entry holds its grant looks again, which is the
   -- order condition below.
   for e: 0 .. STORES - 1 do
     if e < sb_count then
       x := sb[e].line;
       if !sb[e].granted & !sb[e].written then
-        if line_state[x] = LINE_M & !locked[x]
+        if line_state[x] = LINE_M & !(snoop_pending & snoop_line = x)
            & (e = 0 | sb[0].granted | sb[0].written) then
-          locked[x] := true;
+          locked[x] := locked[x] + 1;
           sb[e].granted := true;
         elsif line_state[x] != LINE_M then
           request_fill(x, FILL_UNIQUE);
@@ -934,7 +958,7 @@ begin
     undefine ssbf[x].count;
     line_state[x] := LINE_I;
     undefine l1_data[x];
-    locked[x] := false;
+    locked[x] := 0;
     fill[x] := FILL_NONE;
     l2_mem[x] := 0;
   end;
