@@ -616,8 +616,8 @@ cycle, and the grant of the cycle is the only input that is not a register:
 - no started entry of the other lane that has not released its line holds the
   same line.
 
-The store buffer keeps the word count of the requested entry in a register, so
-the grant only adds it. An entry whose line is held by a started entry of one
+The word count of the requested entry is formed from registers, so the grant
+only selects it. An entry whose line is held by a started entry of one
 lane goes to that lane, behind the entry that holds it. That lane writes its
 entries in order, so the two entries reach the line in entry order, and the
 line stays locked until the younger one releases its slot. Stage 2 grants such

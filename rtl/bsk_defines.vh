@@ -89,6 +89,8 @@
 `define BSK_SB_W 3
 `endif
 `define BSK_SB_N (1 << `BSK_SB_W)
+`define BSK_DR_SLOT_W 2
+`define BSK_DR_SLOTS (1 << `BSK_DR_SLOT_W)
 
 // L1 and coherence field positions
 // The pseudo-LRU tree of a set keeps its root at bit 0, then the two level-1

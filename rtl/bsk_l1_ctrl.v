@@ -45,20 +45,20 @@ module bsk_l1_ctrl (
     output wire [`BSK_L1_BANKS*`BSK_XLEN-1:0] snoop_data,
 
     // Drain lane lookups
-    input  wire [                1:0] lane_req,
-    input  wire [  2*`BSK_LINE_W-1:0] lane_line,
-    output reg  [                1:0] lane_res_valid,
-    output wire [                1:0] lane_res_code,
-    output wire [  `BSK_L1_WAY_W-1:0] lane_res_way,
-    output wire [    `BSK_MSHR_W-1:0] lane_res_id,
-    input  wire                       lane1_older,
-    input  wire [                1:0] lane_waiting,
-    input  wire [  2*`BSK_MSHR_W-1:0] lane_wait_id,
-    output reg  [                1:0] install_grant,
-    output wire [  `BSK_L1_WAY_W-1:0] install_way,
-    input  wire [                1:0] lock_valid,
-    input  wire [2*`BSK_L1_SET_W-1:0] lock_set,
-    input  wire [2*`BSK_L1_WAY_W-1:0] lock_way,
+    input  wire [                              1:0] lane_req,
+    input  wire [                2*`BSK_LINE_W-1:0] lane_line,
+    output reg  [                              1:0] lane_res_valid,
+    output wire [                              1:0] lane_res_code,
+    output wire [                `BSK_L1_WAY_W-1:0] lane_res_way,
+    output wire [                  `BSK_MSHR_W-1:0] lane_res_id,
+    input  wire                                     lane1_older,
+    input  wire [                              1:0] lane_waiting,
+    input  wire [                2*`BSK_MSHR_W-1:0] lane_wait_id,
+    output reg  [                              1:0] install_grant,
+    output wire [                `BSK_L1_WAY_W-1:0] install_way,
+    input  wire [              2*`BSK_DR_SLOTS-1:0] lock_valid,
+    input  wire [2*`BSK_DR_SLOTS*`BSK_L1_SET_W-1:0] lock_set,
+    input  wire [2*`BSK_DR_SLOTS*`BSK_L1_WAY_W-1:0] lock_way,
 
     // MSHR file
     output wire [  `BSK_LINE_W-1:0] query_line,
@@ -283,7 +283,7 @@ module bsk_l1_ctrl (
         hit_way = w[WW-1:0];
       end
     end
-    for (l = 0; l < 2; l = l + 1) begin
+    for (l = 0; l < 2 * `BSK_DR_SLOTS; l = l + 1) begin
       if (lock_valid[l] && (lock_set[l*SW+:SW] == c2_set)) begin
         way_locked[lock_way[l*WW+:WW]] = 1'b1;
       end

@@ -9,15 +9,17 @@ module bsk_l1_drain (
     // Store buffer lanes
     input  wire [                 1:0] s_dr_req_valid,
     input  wire [   2*`BSK_LINE_W-1:0] s_dr_req_line,
+    input  wire [2*`BSK_DR_SLOT_W-1:0] s_dr_req_slot,
     output wire [                 1:0] s_dr_grant_valid,
     output reg  [ 2*`BSK_L1_WAY_W-1:0] s_dr_grant_way,
     output reg  [                 1:0] s_dr_grant_error,
     input  wire [                 1:0] s_dr_wr_valid,
+    input  wire [2*`BSK_DR_SLOT_W-1:0] s_dr_wr_slot,
     input  wire [2*`BSK_L1_BANK_W-1:0] s_dr_wr_bank,
     input  wire [     2*`BSK_XLEN-1:0] s_dr_wr_data,
     input  wire [2*`BSK_L1_MASK_W-1:0] s_dr_wr_mask,
     output wire [                 1:0] s_dr_wr_ready,
-    input  wire [                 1:0] s_dr_release,
+    input  wire [ 2*`BSK_DR_SLOTS-1:0] s_dr_release,
 
     // Control pipe lookups
     output wire [              1:0] lane_req,
@@ -38,10 +40,10 @@ module bsk_l1_drain (
     input wire                   wake_error,
     input wire                   wake_own,
 
-    // Locked lines
-    output reg  [                1:0] lock_valid,
-    output wire [2*`BSK_L1_SET_W-1:0] lock_set,
-    output wire [2*`BSK_L1_WAY_W-1:0] lock_way,
+    // Locked lines, one per lane slot
+    output wire [   2*`BSK_DR_SLOTS-1:0] lock_valid,
+    output wire [2*`BSK_DR_SLOTS*`BSK_L1_SET_W-1:0] lock_set,
+    output wire [2*`BSK_DR_SLOTS*`BSK_L1_WAY_W-1:0] lock_way,
 
     // Bank access
     output reg  [                     1:0] bank_wr_req,
@@ -60,12 +62,13 @@ module bsk_l1_drain (
   localparam SW = `BSK_L1_SET_W;
   localparam WW = `BSK_L1_WAY_W;
   localparam XW = `BSK_XLEN;
+  localparam SLOTS = `BSK_DR_SLOTS;
+  localparam SLW = `BSK_DR_SLOT_W;
 
-  // Lane states
+  // Lookup states
   localparam LANE_IDLE = 2'd0;
   localparam LANE_LOOKUP = 2'd1;
   localparam LANE_WAIT = 2'd2;
-  localparam LANE_OWN = 2'd3;
 
   // Word write states
   localparam WRITE_IDLE = 2'd0;
@@ -80,11 +83,15 @@ module bsk_l1_drain (
   reg [1:0] grant_valid_reg;
   reg [1:0] write_state_reg[0:1];
   reg [LW-1:0] line_reg[0:1];
-  reg [WW-1:0] way_reg[0:1];
+  reg [SLW-1:0] slot_reg[0:1];
   reg [`BSK_MSHR_W-1:0] wait_id_reg[0:1];
   reg [XW-1:0] merged_reg[0:1];
   reg lane1_older_reg;
+  reg [2*SLOTS-1:0] lock_valid_reg;
+  reg [SW-1:0] lock_set_reg[0:2*SLOTS-1];
+  reg [WW-1:0] lock_way_reg[0:2*SLOTS-1];
   wire [1:0] take_request;
+  wire [1:0] granting;
   wire [1:0] lane_ends;
   wire [1:0] lane_busy;
 
@@ -105,11 +112,14 @@ module bsk_l1_drain (
   assign s_dr_grant_valid = grant_valid_reg & {2{rst_n}};
 
   genvar lane;
+  genvar slot;
   generate
     for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
-      wire own = lane_state_reg[lane] == LANE_OWN;
+      wire idle = lane_state_reg[lane] == LANE_IDLE;
       wire full_word = &s_dr_wr_mask[lane*`BSK_L1_MASK_W+:`BSK_L1_MASK_W];
       wire write_idle = write_state_reg[lane] == WRITE_IDLE;
+      wire [SLW-1:0] req_slot = s_dr_req_slot[lane*SLW+:SLW];
+      wire [SLW-1:0] wr_slot = s_dr_wr_slot[lane*SLW+:SLW];
 
       // Merge the word as it comes out of the bank and offer it for writing at once
       wire [XW-1:0] merged_word = merge_bytes(
@@ -120,50 +130,52 @@ module bsk_l1_drain (
 
       // Request bank slots
       always @* begin
-        bank_wr_req[lane] = own && ((write_idle && s_dr_wr_valid[lane] && full_word) ||
-                                    !write_idle);
-        bank_rd_req[lane] = own && write_idle && s_dr_wr_valid[lane] && !full_word;
+        bank_wr_req[lane] = (write_idle && s_dr_wr_valid[lane] && full_word) || !write_idle;
+        bank_rd_req[lane] = s_dr_wr_valid[lane] && write_idle && !full_word;
         case (write_state_reg[lane])
           WRITE_MERGE: bank_wdata[lane*XW+:XW] = merged_word;
           WRITE_STORE: bank_wdata[lane*XW+:XW] = merged_reg[lane];
           default: bank_wdata[lane*XW+:XW] = s_dr_wr_data[lane*XW+:XW];
         endcase
-        rmw_busy[lane]   = !write_idle;
-        lock_valid[lane] = own;
+        rmw_busy[lane] = !write_idle;
       end
 
       assign bank_sel[lane*`BSK_L1_BANK_W+:`BSK_L1_BANK_W] =
           s_dr_wr_bank[lane*`BSK_L1_BANK_W+:`BSK_L1_BANK_W];
       assign bank_addr[lane*`BSK_L1_WORD_IDX_W+:`BSK_L1_WORD_IDX_W] = {
-        line_reg[lane][SW-1:0], way_reg[lane]
+        lock_set_reg[lane*SLOTS+wr_slot], lock_way_reg[lane*SLOTS+wr_slot]
       };
       assign s_dr_wr_ready[lane] = bank_wr_grant[lane];
-      // Start the lookup in the request cycle, before the line is registered
-      // A lane can take its next request in the cycle it releases its line.
-      assign take_request[lane] = s_dr_req_valid[lane] &&
-          (((lane_state_reg[lane] == LANE_IDLE) && !grant_valid_reg[lane]) ||
-          (own && s_dr_release[lane]));
-      assign lane_ends[lane] = (own && s_dr_release[lane]) ||
-          ((lane_state_reg[lane] == LANE_WAIT) && wake_valid && (wake_id == wait_id_reg[lane]) &&
-          wake_error && wake_own && !install_grant[lane]);
-      assign lane_busy[lane] = lane_state_reg[lane] != LANE_IDLE;
 
-      // Take a grant only once the older lane holds its own, and stop asking
+      // Start the lookup in the request cycle, before the line is registered
+      // A request in the answer cycle is new only if it names another slot.
+      // A requester that keeps one slot, as the atomic engine does, still
+      // shows its answered request in that cycle.
+      assign take_request[lane] = s_dr_req_valid[lane] && idle &&
+          !(grant_valid_reg[lane] && (req_slot == slot_reg[lane]));
+      assign lane_busy[lane] = !idle;
+
+      // Take a grant only once the older lookup has its own, and stop asking
       // while the older lane waits for the cluster
       wire other_older = (lane == 0) ? lane1_older_reg : !lane1_older_reg;
-      wire older_pending = lane_busy[1-lane] && other_older && (lane_state_reg[1-lane] != LANE_OWN);
-      wire older_waiting = lane_busy[1-lane] && other_older &&
-          (lane_state_reg[1-lane] == LANE_WAIT);
+      wire older_pending = lane_busy[1-lane] && other_older;
+      wire older_waiting = older_pending && (lane_state_reg[1-lane] == LANE_WAIT);
+      wire wake_match = wake_valid && (wake_id == wait_id_reg[lane]);
+      wire drop_error = (lane_state_reg[lane] == LANE_WAIT) && wake_match && wake_error &&
+          wake_own && !install_grant[lane];
+      assign granting[lane] = !older_pending &&
+          (((lane_state_reg[lane] == LANE_LOOKUP) && lane_res_valid[lane] &&
+          (lane_res_code == RES_GRANT)) ||
+          ((lane_state_reg[lane] == LANE_WAIT) && install_grant[lane]));
+      assign lane_ends[lane] = granting[lane] || drop_error;
       assign lane_req[lane] = take_request[lane] ||
           ((lane_state_reg[lane] == LANE_LOOKUP) && !older_waiting);
       assign lane_waiting[lane] = lane_state_reg[lane] == LANE_WAIT;
       assign lane_wait_id[lane*`BSK_MSHR_W+:`BSK_MSHR_W] = wait_id_reg[lane];
       assign lane_line[lane*LW+:LW] = take_request[lane] ? s_dr_req_line[lane*LW+:LW] :
           line_reg[lane];
-      assign lock_set[lane*SW+:SW] = line_reg[lane][SW-1:0];
-      assign lock_way[lane*WW+:WW] = way_reg[lane];
 
-      // Step the lane
+      // Step the lookup
       always @(posedge clk) begin
         if (!rst_n) begin
           lane_state_reg[lane]   <= LANE_IDLE;
@@ -171,8 +183,8 @@ module bsk_l1_drain (
           grant_valid_reg[lane]  <= 1'b0;
           s_dr_grant_error[lane] <= 1'b0;
         end else begin
-          grant_valid_reg[lane]  <= 1'b0;
-          s_dr_grant_error[lane] <= 1'b0;
+          grant_valid_reg[lane]  <= granting[lane] || drop_error;
+          s_dr_grant_error[lane] <= drop_error;
           case (lane_state_reg[lane])
             LANE_IDLE: begin
               if (take_request[lane]) begin
@@ -180,34 +192,17 @@ module bsk_l1_drain (
               end
             end
             LANE_LOOKUP: begin
-              if (lane_res_valid[lane]) begin
-                if ((lane_res_code == RES_GRANT) && !older_pending) begin
-                  lane_state_reg[lane]  <= LANE_OWN;
-                  grant_valid_reg[lane] <= 1'b1;
-                end else if (lane_res_code == RES_WAIT) begin
-                  lane_state_reg[lane] <= LANE_WAIT;
-                end
-              end
-            end
-            LANE_WAIT: begin
-              if (install_grant[lane] && !older_pending) begin
-                lane_state_reg[lane]  <= LANE_OWN;
-                grant_valid_reg[lane] <= 1'b1;
-              end else if (wake_valid && (wake_id == wait_id_reg[lane])) begin
-                if (wake_error && wake_own) begin
-                  lane_state_reg[lane]   <= LANE_IDLE;
-                  grant_valid_reg[lane]  <= 1'b1;
-                  s_dr_grant_error[lane] <= 1'b1;
-                end else begin
-                  lane_state_reg[lane] <= LANE_LOOKUP;
-                end
+              if (granting[lane]) begin
+                lane_state_reg[lane] <= LANE_IDLE;
+              end else if (lane_res_valid[lane] && (lane_res_code == RES_WAIT)) begin
+                lane_state_reg[lane] <= LANE_WAIT;
               end
             end
             default: begin
-              if (take_request[lane]) begin
-                lane_state_reg[lane] <= LANE_LOOKUP;
-              end else if (s_dr_release[lane]) begin
+              if (granting[lane] || drop_error) begin
                 lane_state_reg[lane] <= LANE_IDLE;
+              end else if (wake_match) begin
+                lane_state_reg[lane] <= LANE_LOOKUP;
               end
             end
           endcase
@@ -234,28 +229,49 @@ module bsk_l1_drain (
       always @(posedge clk) begin
         if (take_request[lane]) begin
           line_reg[lane] <= s_dr_req_line[lane*LW+:LW];
+          slot_reg[lane] <= req_slot;
         end
         if ((lane_state_reg[lane] == LANE_LOOKUP) && lane_res_valid[lane]) begin
-          way_reg[lane] <= lane_res_way;
           wait_id_reg[lane] <= lane_res_id;
-          s_dr_grant_way[lane*WW+:WW] <= lane_res_way;
         end
-        if ((lane_state_reg[lane] == LANE_WAIT) && install_grant[lane] && !older_pending) begin
-          way_reg[lane] <= install_way;
-          s_dr_grant_way[lane*WW+:WW] <= install_way;
+        if (granting[lane]) begin
+          s_dr_grant_way[lane*WW+:WW] <= (lane_state_reg[lane] == LANE_WAIT) ? install_way :
+              lane_res_way;
+          lock_set_reg[lane*SLOTS+slot_reg[lane]] <= line_reg[lane][SW-1:0];
+          lock_way_reg[lane*SLOTS+slot_reg[lane]] <= (lane_state_reg[lane] == LANE_WAIT) ?
+              install_way : lane_res_way;
         end
         if (write_state_reg[lane] == WRITE_MERGE) begin
           merged_reg[lane] <= merged_word;
         end
       end
+
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+        assign lock_set[(lane*SLOTS+slot)*SW+:SW] = lock_set_reg[lane*SLOTS+slot];
+        assign lock_way[(lane*SLOTS+slot)*WW+:WW] = lock_way_reg[lane*SLOTS+slot];
+      end
     end
   endgenerate
 
+  // Lock a slot at its grant and unlock it at its release
+  always @(posedge clk) begin : lock_slots
+    integer l;
+    if (!rst_n) begin
+      lock_valid_reg <= {2 * SLOTS{1'b0}};
+    end else begin
+      lock_valid_reg <= lock_valid_reg & ~s_dr_release;
+      for (l = 0; l < 2; l = l + 1) begin
+        if (granting[l]) lock_valid_reg[{l[0], slot_reg[l]}] <= 1'b1;
+      end
+    end
+  end
+
+  assign lock_valid  = lock_valid_reg;
   assign lane1_older = lane1_older_reg;
 
-  // Track which lane holds the older request
+  // Track which lane holds the older lookup
   // The store buffer starts entries in order and one per cycle, so a lane
-  // that takes a request while the other stays busy is the younger.
+  // that takes a request while the other lookup goes on is the younger.
   wire [1:0] stays_busy = lane_busy & ~lane_ends;
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -9,15 +9,17 @@ module bsk_l1_lanes (
     // Store buffer drain
     input  wire [                 1:0] s_dr_req_valid,
     input  wire [   2*`BSK_LINE_W-1:0] s_dr_req_line,
+    input  wire [2*`BSK_DR_SLOT_W-1:0] s_dr_req_slot,
     output wire [                 1:0] s_dr_grant_valid,
     output wire [ 2*`BSK_L1_WAY_W-1:0] s_dr_grant_way,
     output wire [                 1:0] s_dr_grant_error,
     input  wire [                 1:0] s_dr_wr_valid,
+    input  wire [2*`BSK_DR_SLOT_W-1:0] s_dr_wr_slot,
     input  wire [2*`BSK_L1_BANK_W-1:0] s_dr_wr_bank,
     input  wire [     2*`BSK_XLEN-1:0] s_dr_wr_data,
     input  wire [2*`BSK_L1_MASK_W-1:0] s_dr_wr_mask,
     output wire [                 1:0] s_dr_wr_ready,
-    input  wire [                 1:0] s_dr_release,
+    input  wire [ 2*`BSK_DR_SLOTS-1:0] s_dr_release,
 
     // Atomics and reservation
     input  wire                       s_at_valid,
@@ -48,20 +50,20 @@ module bsk_l1_lanes (
     input wire                   wake_own,
 
     // Control pipe
-    output wire [                1:0] lane_req,
-    output wire [  2*`BSK_LINE_W-1:0] lane_line,
-    input  wire [                1:0] lane_res_valid,
-    input  wire [                1:0] lane_res_code,
-    input  wire [  `BSK_L1_WAY_W-1:0] lane_res_way,
-    input  wire [    `BSK_MSHR_W-1:0] lane_res_id,
-    output wire                       lane1_older,
-    output wire [                1:0] lane_waiting,
-    output wire [  2*`BSK_MSHR_W-1:0] lane_wait_id,
-    input  wire [                1:0] install_grant,
-    input  wire [  `BSK_L1_WAY_W-1:0] install_way,
-    output wire [                1:0] lock_valid,
-    output wire [2*`BSK_L1_SET_W-1:0] lock_set,
-    output wire [2*`BSK_L1_WAY_W-1:0] lock_way,
+    output wire [                              1:0] lane_req,
+    output wire [                2*`BSK_LINE_W-1:0] lane_line,
+    input  wire [                              1:0] lane_res_valid,
+    input  wire [                              1:0] lane_res_code,
+    input  wire [                `BSK_L1_WAY_W-1:0] lane_res_way,
+    input  wire [                  `BSK_MSHR_W-1:0] lane_res_id,
+    output wire                                     lane1_older,
+    output wire [                              1:0] lane_waiting,
+    output wire [                2*`BSK_MSHR_W-1:0] lane_wait_id,
+    input  wire [                              1:0] install_grant,
+    input  wire [                `BSK_L1_WAY_W-1:0] install_way,
+    output wire [              2*`BSK_DR_SLOTS-1:0] lock_valid,
+    output wire [2*`BSK_DR_SLOTS*`BSK_L1_SET_W-1:0] lock_set,
+    output wire [2*`BSK_DR_SLOTS*`BSK_L1_WAY_W-1:0] lock_way,
 
     // Banks
     output wire [                     1:0] bank_wr_req,
@@ -94,6 +96,8 @@ module bsk_l1_lanes (
   localparam BKW = `BSK_L1_BANK_W;
   localparam XW = `BSK_XLEN;
   localparam LW = `BSK_LINE_W;
+  localparam SLOTS = `BSK_DR_SLOTS;
+  localparam SLW = `BSK_DR_SLOT_W;
 
   // Atomic engine signals
   wire at_lane_active;
@@ -112,8 +116,8 @@ module bsk_l1_lanes (
   // Atomic engine on drain lane 0
   // Atomics are performed only once every older store has completed, so the
   // store buffer has nothing to drain while the engine holds the lane.
-  wire lane0_idle = !s_dr_req_valid[0] && !lane_req[0] && !lane_waiting[0] && !lock_valid[0] &&
-      !lane0_grant_valid[0];
+  wire lane0_idle = !s_dr_req_valid[0] && !lane_req[0] && !lane_waiting[0] &&
+      !(|lock_valid[SLOTS-1:0]) && !lane0_grant_valid[0];
   bsk_l1_atomic u_atomic (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -184,7 +188,16 @@ module bsk_l1_lanes (
     s_dr_wr_mask[`BSK_L1_MASK_W+:`BSK_L1_MASK_W],
     at_lane_active ? at_lane_wr_mask : s_dr_wr_mask[0+:`BSK_L1_MASK_W]
   };
-  wire [1:0] dr_release = {s_dr_release[1], at_lane_active ? at_lane_release : s_dr_release[0]};
+  wire [2*SLOTS-1:0] dr_release = at_lane_active ?
+      {s_dr_release[SLOTS+:SLOTS], {(SLOTS - 1) {1'b0}}, at_lane_release} : s_dr_release;
+
+  // Keep the engine in slot 0
+  wire [2*SLW-1:0] dr_req_slot = {
+    s_dr_req_slot[SLW+:SLW], at_lane_active ? {SLW{1'b0}} : s_dr_req_slot[0+:SLW]
+  };
+  wire [2*SLW-1:0] dr_wr_slot = {
+    s_dr_wr_slot[SLW+:SLW], at_lane_active ? {SLW{1'b0}} : s_dr_wr_slot[0+:SLW]
+  };
   assign s_dr_grant_valid = lane0_grant_valid & {1'b1, !at_lane_active};
   assign s_dr_grant_error = lane0_grant_error & {1'b1, !at_lane_active};
   assign s_dr_grant_way = lane0_grant_way;
@@ -196,10 +209,12 @@ module bsk_l1_lanes (
       .rst_n           (rst_n),
       .s_dr_req_valid  (dr_req_valid),
       .s_dr_req_line   (dr_req_line),
+      .s_dr_req_slot   (dr_req_slot),
       .s_dr_grant_valid(lane0_grant_valid),
       .s_dr_grant_way  (lane0_grant_way),
       .s_dr_grant_error(lane0_grant_error),
       .s_dr_wr_valid   (dr_wr_valid),
+      .s_dr_wr_slot    (dr_wr_slot),
       .s_dr_wr_bank    (dr_wr_bank),
       .s_dr_wr_data    (dr_wr_data),
       .s_dr_wr_mask    (dr_wr_mask),

@@ -43,15 +43,17 @@ module bsk_l1d (
     // Store drain
     input  wire [                 1:0] s_dr_req_valid,
     input  wire [   2*`BSK_LINE_W-1:0] s_dr_req_line,
+    input  wire [2*`BSK_DR_SLOT_W-1:0] s_dr_req_slot,
     output wire [                 1:0] s_dr_grant_valid,
     output wire [ 2*`BSK_L1_WAY_W-1:0] s_dr_grant_way,
     output wire [                 1:0] s_dr_grant_error,
     input  wire [                 1:0] s_dr_wr_valid,
+    input  wire [2*`BSK_DR_SLOT_W-1:0] s_dr_wr_slot,
     input  wire [2*`BSK_L1_BANK_W-1:0] s_dr_wr_bank,
     input  wire [     2*`BSK_XLEN-1:0] s_dr_wr_data,
     input  wire [2*`BSK_L1_MASK_W-1:0] s_dr_wr_mask,
     output wire [                 1:0] s_dr_wr_ready,
-    input  wire [                 1:0] s_dr_release,
+    input  wire [ 2*`BSK_DR_SLOTS-1:0] s_dr_release,
     input  wire                        sb_full,
 
     // Uncached store
@@ -180,9 +182,9 @@ module bsk_l1d (
   wire [2*IW-1:0] lane_wait_id;
   wire [1:0] install_grant;
   wire [WW-1:0] install_way;
-  wire [1:0] lock_valid;
-  wire [2*SW-1:0] lock_set;
-  wire [2*WW-1:0] lock_way;
+  wire [2*`BSK_DR_SLOTS-1:0] lock_valid;
+  wire [2*`BSK_DR_SLOTS*SW-1:0] lock_set;
+  wire [2*`BSK_DR_SLOTS*WW-1:0] lock_way;
   wire [LW-1:0] query_line;
   wire query_hit;
   wire [IW-1:0] query_id;
@@ -590,10 +592,12 @@ module bsk_l1d (
       .rst_n            (rst_n),
       .s_dr_req_valid   (s_dr_req_valid),
       .s_dr_req_line    (s_dr_req_line),
+      .s_dr_req_slot    (s_dr_req_slot),
       .s_dr_grant_valid (s_dr_grant_valid),
       .s_dr_grant_way   (s_dr_grant_way),
       .s_dr_grant_error (s_dr_grant_error),
       .s_dr_wr_valid    (s_dr_wr_valid),
+      .s_dr_wr_slot     (s_dr_wr_slot),
       .s_dr_wr_bank     (s_dr_wr_bank),
       .s_dr_wr_data     (s_dr_wr_data),
       .s_dr_wr_mask     (s_dr_wr_mask),

@@ -429,15 +429,17 @@ module bsk_lsu (
   // L1 drain lanes
   wire [                  1:0] dr_req_valid;
   wire [    2*`BSK_LINE_W-1:0] dr_req_line;
+  wire [ 2*`BSK_DR_SLOT_W-1:0] dr_req_slot;
   wire [                  1:0] dr_grant_valid;
   wire [  2*`BSK_L1_WAY_W-1:0] dr_grant_way;
   wire [                  1:0] dr_grant_error;
   wire [                  1:0] dr_wr_valid;
+  wire [ 2*`BSK_DR_SLOT_W-1:0] dr_wr_slot;
   wire [ 2*`BSK_L1_BANK_W-1:0] dr_wr_bank;
   wire [           2*XLEN-1:0] dr_wr_data;
   wire [     2*WORD_BYTES-1:0] dr_wr_mask;
   wire [                  1:0] dr_wr_ready;
-  wire [                  1:0] dr_release;
+  wire [  2*`BSK_DR_SLOTS-1:0] dr_release;
 
   // L1 uncached store
   wire                         uc_valid;
@@ -1191,10 +1193,12 @@ module bsk_lsu (
       .m_sbf_data      (sbf_data),
       .m_dr_req_valid  (dr_req_valid),
       .m_dr_req_line   (dr_req_line),
+      .m_dr_req_slot   (dr_req_slot),
       .m_dr_grant_valid(dr_grant_valid),
       .m_dr_grant_way  (dr_grant_way),
       .m_dr_grant_error(dr_grant_error),
       .m_dr_wr_valid   (dr_wr_valid),
+      .m_dr_wr_slot    (dr_wr_slot),
       .m_dr_wr_bank    (dr_wr_bank),
       .m_dr_wr_data    (dr_wr_data),
       .m_dr_wr_mask    (dr_wr_mask),
@@ -1252,10 +1256,12 @@ module bsk_lsu (
       .s_pf_s3_upgrade    (pf_s3_upgrade),
       .s_dr_req_valid     (dr_req_valid),
       .s_dr_req_line      (dr_req_line),
+      .s_dr_req_slot      (dr_req_slot),
       .s_dr_grant_valid   (dr_grant_valid),
       .s_dr_grant_way     (dr_grant_way),
       .s_dr_grant_error   (dr_grant_error),
       .s_dr_wr_valid      (dr_wr_valid),
+      .s_dr_wr_slot       (dr_wr_slot),
       .s_dr_wr_bank       (dr_wr_bank),
       .s_dr_wr_data       (dr_wr_data),
       .s_dr_wr_mask       (dr_wr_mask),
@@ -1383,7 +1389,8 @@ module bsk_lsu (
   // CSRs, mode changes and event counters
   wire [1:0] ldr_replay = m_ldr_valid & {
     m_ldr_status[`BSK_RES_W+:`BSK_RES_W] == `BSK_RES_REPLAY,
-    m_ldr_status[0+:`BSK_RES_W] == `BSK_RES_REPLAY
+    m_ldr_status[0+:`BSK_RES_W] ==
+  `BSK_RES_REPLAY
   };
 
   wire creq_line = m_creq_valid && m_creq_ready && (m_creq_op == `BSK_CREQ_READ_SHARED ||

@@ -27,6 +27,7 @@ module bsk_sb (
     // Drain lanes
     output wire [                  1:0] m_dr_req_valid,
     output wire [    2*`BSK_LINE_W-1:0] m_dr_req_line,
+    output wire [ 2*`BSK_DR_SLOT_W-1:0] m_dr_req_slot,
     input  wire [                  1:0] m_dr_grant_valid,
     // The L1 keeps the granted way itself
     /* verilator lint_off UNUSEDSIGNAL */
@@ -34,11 +35,12 @@ module bsk_sb (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                  1:0] m_dr_grant_error,
     output wire [                  1:0] m_dr_wr_valid,
+    output wire [ 2*`BSK_DR_SLOT_W-1:0] m_dr_wr_slot,
     output wire [ 2*`BSK_L1_BANK_W-1:0] m_dr_wr_bank,
     output wire [      2*`BSK_XLEN-1:0] m_dr_wr_data,
     output wire [2*`BSK_WORD_BYTES-1:0] m_dr_wr_mask,
     input  wire [                  1:0] m_dr_wr_ready,
-    output wire [                  1:0] m_dr_release,
+    output wire [  2*`BSK_DR_SLOTS-1:0] m_dr_release,
 
     // Uncached store
     output wire                       m_uc_valid,
@@ -72,11 +74,10 @@ module bsk_sb (
   localparam integer LINE_BYTES = `BSK_LINE_BYTES;
   localparam integer LINE_BITS = LINE_BYTES * BYTE_W;
   localparam [IW:0] FULL_COUNT = N[IW:0];
-
-  localparam [1:0] LANE_IDLE = 2'd0;
-  localparam [1:0] LANE_REQ = 2'd1;
-  localparam [1:0] LANE_WRITE = 2'd2;
-  localparam [1:0] LANE_HOLD = 2'd3;
+  localparam integer SLOTS = `BSK_DR_SLOTS;
+  localparam integer SLW = `BSK_DR_SLOT_W;
+  localparam [SLW:0] SLOT_COUNT = SLOTS[SLW:0];
+  localparam [3:0] WORDS_AHEAD = 4'd2;
 
   localparam [1:0] UC_IDLE = 2'd0;
   localparam [1:0] UC_SEND = 2'd1;
@@ -103,12 +104,19 @@ module bsk_sb (
   reg [`BSK_ADDR_LINE_LSB-1:0] uc_offset_reg[0:N-1];
   reg [`BSK_SIZE_W-1:0] uc_size_reg[0:N-1];
   reg [N-1:0] done_reg;
+  reg [N-1:0] written_reg;
+  reg [N-1:0] dropped_reg;
+  reg [N-1:0] entry_lane_reg;
+  reg [SLW-1:0] entry_slot_reg[0:N-1];
 
   // Queue pointers
   reg [IW-1:0] head_reg;
   reg [IW-1:0] tail_reg;
   reg [IW-1:0] start_reg;
   reg [IW:0] count_reg;
+  reg [IW:0] started_reg;
+  reg [IW-1:0] release_reg;
+  reg [IW:0] unreleased_reg;
 
   // Fill pipeline
   reg [SSN-1:0] next_ssn_reg;
@@ -116,17 +124,36 @@ module bsk_sb (
   reg [SSN-1:0] fill_ssn_reg;
 
   // Lanes and uncached port
-  reg [1:0] lane_state_reg[0:1];
-  reg [IW-1:0] lane_entry_reg[0:1];
-  reg [WORDS-1:0] lane_pending_reg[0:1];
+  reg [1:0] req_busy_reg;
+  reg [IW-1:0] req_entry_reg[0:1];
+  reg [SLW-1:0] req_slot_reg[0:1];
+  reg [SLW:0] lane_tail_reg[0:1];
+  reg [SLW:0] lane_head_reg[0:1];
+  reg [SLW:0] lane_write_reg[0:1];
+  reg [3:0] words_left_reg[0:1];
+  reg [IW-1:0] slot_entry_reg[0:2*SLOTS-1];
+  reg [WORDS-1:0] slot_words_reg[0:2*SLOTS-1];
+  reg last_lane_reg;
   reg [1:0] uc_state_reg;
   reg [IW-1:0] uc_entry_reg;
   reg l1_written_reg;
   reg [SSN-1:0] l1_ssn_reg;
   reg bus_error_reg;
 
+  // Retire finished entries from the head, two at most
+  wire [IW-1:0] head_next = head_reg + 1'b1;
+  wire pop_first = count_reg != 0 && done_reg[head_reg];
+  wire pop_second = pop_first && count_reg > 1 && done_reg[head_next];
+  wire [1:0] pop_count = {1'b0, pop_first} + {1'b0, pop_second};
+  wire [SSN-1:0] pop_ssn = pop_second ? cmp_ssn_reg[head_next] : cmp_ssn_reg[head_reg];
+
+  // Count the entries that stay after this cycle's retirement
+  // A store can then take an entry in the cycle the head leaves, so a full
+  // buffer loses no read when it drains.
+  wire [IW:0] kept_count = count_reg - {{(IW - 1) {1'b0}}, pop_count};
+
   // Issue one SQ read per cycle while the next store is eligible
-  wire rd_en = !younger(next_ssn_reg, elig_ssn) && count_reg != FULL_COUNT;
+  wire rd_en = !younger(next_ssn_reg, elig_ssn) && kept_count != FULL_COUNT;
 
   // Place the store read last cycle
   wire fill_atomic = m_sbf_op == `BSK_OP_SC || m_sbf_op == `BSK_OP_AMO;
@@ -136,8 +163,7 @@ module bsk_sb (
   wire [IW-1:0] youngest = tail_reg - 1'b1;
 
   // Entries not yet started sit at the young end of the queue
-  wire [IW-1:0] started = start_reg - head_reg;
-  wire start_exists = {1'b0, started} < count_reg;
+  wire start_exists = started_reg < count_reg;
 
   // Expand the size into byte lanes
   wire [WORD-1:0] size_mask = ~({WORD{1'b1}} << (1 << m_sbf_size));
@@ -166,7 +192,7 @@ module bsk_sb (
       !m_sbf_uncached && !fill_cross && line_reg[youngest] == fill_line &&
       top_ssn_reg[youngest] == fill_ssn_reg - 1'b1;
   wire [1:0] need = m_sbf_uncached ? 2'd1 : fill_cross ? 2'd2 : merge ? 2'd0 : 2'd1;
-  wire [IW:0] free_count = N[IW:0] - count_reg;
+  wire [IW:0] free_count = N[IW:0] - kept_count;
   wire room = {{(IW - 1) {1'b0}}, need} <= free_count;
 
   // Skip an SC or AMO once ssn_complete has reached it and wait there until
@@ -242,24 +268,31 @@ module bsk_sb (
   end
 
   // Lane handshakes
-  wire [1:0] lane_requesting = {lane_state_reg[1] == LANE_REQ, lane_state_reg[0] == LANE_REQ};
-  wire [1:0] grant_ok = m_dr_grant_valid & ~m_dr_grant_error & lane_requesting;
-  wire [1:0] grant_bad = m_dr_grant_valid & m_dr_grant_error & lane_requesting;
+  wire [1:0] grant_ok = m_dr_grant_valid & ~m_dr_grant_error & req_busy_reg;
+  wire [1:0] grant_bad = m_dr_grant_valid & m_dr_grant_error & req_busy_reg;
+  reg [WORDS-1:0] grant_words[0:1];
+  reg [3:0] grant_count[0:1];
+  reg [SLW-1:0] write_slot[0:1];
+  reg [IW-1:0] write_entry[0:1];
+  reg [1:0] write_fresh;
   reg [1:0] wr_taken;
   reg [1:0] last_write;
   reg [WORDS-1:0] taken_bit[0:1];
-  reg [1:0] release_now;
-  reg [1:0] finishing;
+  reg [WORDS-1:0] words_left[0:1];
 
-  // Words of an entry that hold bytes
-  reg [WORDS-1:0] entry_words[0:1];
+  // Find the words of each requested entry and of the entry each lane writes
   always @(*) begin : word_list
     integer lane;
     integer word;
     for (lane = 0; lane < 2; lane = lane + 1) begin
+      grant_count[lane] = 4'd0;
       for (word = 0; word < WORDS; word = word + 1) begin
-        entry_words[lane][word] = |mask_reg[lane_entry_reg[lane]][word*WORD+:WORD];
+        grant_words[lane][word] = |mask_reg[req_entry_reg[lane]][word*WORD+:WORD];
+        grant_count[lane] = grant_count[lane] + {3'd0, grant_words[lane][word]};
       end
+      write_slot[lane]  = lane_write_reg[lane][SLW-1:0];
+      write_entry[lane] = slot_entry_reg[{lane[0], write_slot[lane]}];
+      write_fresh[lane] = req_busy_reg[lane] && lane_write_reg[lane] == lane_tail_reg[lane] - 1'b1;
     end
   end
 
@@ -267,126 +300,189 @@ module bsk_sb (
   wire start_uncached = uncached_reg[start_reg];
   wire [LINE-1:0] start_line = line_reg[start_reg];
 
-  // A lane that releases its line in this cycle can take the next entry at
-  // once. The two lanes never hold one line. The L1 gives a younger lane its
-  // grant only after the older lane holds its own.
-  reg [1:0] lane_can_take;
-  always @(*) begin : lane_choice
-    integer lane;
-    for (lane = 0; lane < 2; lane = lane + 1) begin
-      lane_can_take[lane] = (lane_state_reg[lane] == LANE_IDLE || release_now[lane]) &&
-          (lane_state_reg[1-lane] == LANE_IDLE || (
-          line_reg[lane_entry_reg[1-lane]] != start_line));
+  // Find the lanes whose started entries still hold or ask for the line
+  reg [1:0] line_held;
+  always @(*) begin : held_lines
+    integer entry;
+    reg [IW-1:0] offset;
+    line_held = 2'b00;
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      offset = entry[IW-1:0] - release_reg;
+      if ({1'b0, offset} < unreleased_reg && line_reg[entry] == start_line) begin
+        line_held[entry_lane_reg[entry]] = 1'b1;
+      end
     end
   end
 
+  // Let a lane take a new entry once its lookup is answered, a slot is free
+  // and its granted entries have at most two words left
+  // Only registers and the grant feed this, so the bank grant of the cycle
+  // stays off the path into the control pipe.
+  reg [1:0] lane_can_take;
+  reg [3:0] lane_words[0:1];
+  always @(*) begin : lane_choice
+    integer lane;
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      lane_words[lane] = words_left_reg[lane] + (grant_ok[lane] ? grant_count[lane] : 4'd0);
+      lane_can_take[lane] = (!req_busy_reg[lane] || grant_ok[lane]) &&
+          (lane_tail_reg[lane] - lane_head_reg[lane]) != SLOT_COUNT &&
+          lane_words[lane] <= WORDS_AHEAD;
+    end
+  end
+
+  // Queue an entry behind the lane that holds its line, and otherwise
+  // alternate the lanes so that the two oldest entries can write together
+  wire [1:0] lane_allowed = line_held != 2'b00 ? line_held & ~{line_held[0], line_held[1]} : 2'b11;
+  wire [1:0] lane_open = lane_can_take & lane_allowed;
   wire cached_start = start_exists && !start_uncached && uc_state_reg == UC_IDLE &&
-      (lane_can_take[0] || lane_can_take[1]);
-  wire [1:0] lane_start = {cached_start && !lane_can_take[0], cached_start && lane_can_take[0]};
-  wire uc_start = start_exists && start_uncached && start_reg == head_reg &&
+      lane_open != 2'b00;
+  wire start_lane = lane_open[!last_lane_reg] ? !last_lane_reg : last_lane_reg;
+  wire [1:0] lane_start = {cached_start && start_lane, cached_start && !start_lane};
+  wire uc_start = start_exists && start_uncached && started_reg == {(IW + 1) {1'b0}} &&
       uc_state_reg == UC_IDLE;
 
   // Drive each lane
-  reg [1:0] req_valid;
   reg [2*LINE-1:0] req_line;
+  reg [2*SLW-1:0] req_slot;
   reg [1:0] wr_valid;
+  reg [2*SLW-1:0] wr_slot;
   reg [2*BW-1:0] wr_bank;
   reg [2*XLEN-1:0] wr_data;
   reg [2*WORD-1:0] wr_mask;
   reg [BW-1:0] low_bank;
   reg [IW-1:0] lane_age[0:1];
-  reg [WORDS-1:0] words_left[0:1];
   always @(*) begin : lane_drive
     integer lane;
     integer word;
     for (lane = 0; lane < 2; lane = lane + 1) begin
-      lane_age[lane] = lane_entry_reg[lane] - head_reg;
-    end
+      lane_age[lane] = write_entry[lane] - head_reg;
 
-    // Write the first word in the grant cycle
-    for (lane = 0; lane < 2; lane = lane + 1) begin
-      words_left[lane] = (lane_state_reg[lane] == LANE_REQ) ? entry_words[lane] :
-          lane_pending_reg[lane];
+      // Write the first word of an entry in its grant cycle
+      words_left[lane] = write_fresh[lane] ? grant_words[lane] :
+          slot_words_reg[{lane[0], write_slot[lane]}];
       low_bank = {BW{1'b0}};
       for (word = WORDS - 1; word >= 0; word = word - 1) begin
         if (words_left[lane][word]) low_bank = word[BW-1:0];
       end
-      req_valid[lane] = lane_state_reg[lane] == LANE_REQ;
-      req_line[lane*LINE+:LINE] = line_reg[lane_entry_reg[lane]];
-      wr_valid[lane] = lane_state_reg[lane] == LANE_WRITE ||
-          (lane_state_reg[lane] == LANE_REQ && grant_ok[lane]);
+      req_line[lane*LINE+:LINE] = lane_start[lane] ? start_line : line_reg[req_entry_reg[lane]];
+      req_slot[lane*SLW+:SLW] = lane_start[lane] ? lane_tail_reg[lane][SLW-1:0] :
+          req_slot_reg[lane];
+      wr_valid[lane] = lane_write_reg[lane] != lane_tail_reg[lane] &&
+          (!write_fresh[lane] || grant_ok[lane]);
+      wr_slot[lane*SLW+:SLW] = write_slot[lane];
       wr_bank[lane*BW+:BW] = low_bank;
-      wr_data[lane*XLEN+:XLEN] = data_reg[lane_entry_reg[lane]][low_bank*XLEN+:XLEN];
-      wr_mask[lane*WORD+:WORD] = mask_reg[lane_entry_reg[lane]][low_bank*WORD+:WORD];
+      wr_data[lane*XLEN+:XLEN] = data_reg[write_entry[lane]][low_bank*XLEN+:XLEN];
+      wr_mask[lane*WORD+:WORD] = mask_reg[write_entry[lane]][low_bank*WORD+:WORD];
       taken_bit[lane] = {{(WORDS - 1) {1'b0}}, 1'b1} << low_bank;
     end
   end
 
-  // Find lanes that finish their entry in this cycle
-  always @(*) begin : lane_finish
+  // Find the words taken in this cycle
+  always @(*) begin : lane_taken
     integer lane;
     for (lane = 0; lane < 2; lane = lane + 1) begin
       wr_taken[lane]   = wr_valid[lane] && m_dr_wr_ready[lane];
       last_write[lane] = wr_taken[lane] && (words_left[lane] == taken_bit[lane]);
-      finishing[lane]  = lane_state_reg[lane] == LANE_HOLD || last_write[lane];
-    end
-
-    // Unlock lines in entry order so that other agents see the stores in
-    // order. A lane releases with its last write unless an older lane is still
-    // writing, and two finishing lanes may release together.
-    for (lane = 0; lane < 2; lane = lane + 1) begin
-      release_now[lane] = finishing[lane] &&
-          !(lane_state_reg[1-lane] != LANE_IDLE && !finishing[1-lane] &&
-          lane_age[1-lane] < lane_age[lane]);
     end
   end
 
-  // Ask for the line in the cycle the entry starts, and drop the request in
-  // its grant cycle, so that a request beside a release is always a new one
-  assign m_dr_req_valid = (req_valid & ~m_dr_grant_valid) | lane_start;
-  assign m_dr_req_line = {
-    lane_start[1] ? start_line : req_line[LINE+:LINE],
-    lane_start[0] ? start_line : req_line[0+:LINE]
-  };
-  assign m_dr_wr_valid = wr_valid;
-  assign m_dr_wr_bank = wr_bank;
-  assign m_dr_wr_data = wr_data;
-  assign m_dr_wr_mask = wr_mask;
-  assign m_dr_release = release_now;
+  // Release lines in entry order, two at most, each once all its words are
+  // in the L1
+  reg [N-1:0] written_now;
+  always @(*) begin : written_entries
+    integer lane;
+    written_now = written_reg;
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      if (last_write[lane]) written_now[write_entry[lane]] = 1'b1;
+    end
+  end
+
+  wire [IW-1:0] release_second = release_reg + 1'b1;
+  wire pass_first = unreleased_reg != {(IW + 1) {1'b0}} && written_now[release_reg];
+  wire pass_second = pass_first && unreleased_reg > 1 && written_now[release_second];
+  wire [1:0] pass_count = {1'b0, pass_first} + {1'b0, pass_second};
+  reg [2*SLOTS-1:0] release_now;
+  reg [1:0] lane_releases[0:1];
+  always @(*) begin : release_slots
+    integer lane;
+    release_now = {2 * SLOTS{1'b0}};
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      lane_releases[lane] = 2'd0;
+    end
+    if (pass_first && !dropped_reg[release_reg]) begin
+      release_now[{entry_lane_reg[release_reg], entry_slot_reg[release_reg]}] = 1'b1;
+      lane_releases[entry_lane_reg[release_reg]] = lane_releases[entry_lane_reg[release_reg]] +
+          1'b1;
+    end
+    if (pass_second && !dropped_reg[release_second]) begin
+      release_now[{entry_lane_reg[release_second], entry_slot_reg[release_second]}] = 1'b1;
+      lane_releases[entry_lane_reg[release_second]] =
+          lane_releases[entry_lane_reg[release_second]] + 1'b1;
+    end
+  end
+
+  // Drop each request in its answer cycle, so that a request beside an
+  // answer is always a new one
+  assign m_dr_req_valid = (req_busy_reg & ~m_dr_grant_valid) | lane_start;
+  assign m_dr_req_line  = req_line;
+  assign m_dr_req_slot  = req_slot;
+  assign m_dr_wr_valid  = wr_valid;
+  assign m_dr_wr_slot   = wr_slot;
+  assign m_dr_wr_bank   = wr_bank;
+  assign m_dr_wr_data   = wr_data;
+  assign m_dr_wr_mask   = wr_mask;
+  assign m_dr_release   = release_now;
 
   // Step the lanes
-
+  // A failed grant hands its slot back at once. It is the youngest slot of the
+  // lane, because a lane takes no new entry before its lookup is answered.
   always @(posedge clk) begin : lane_step
     integer lane;
     if (!rst_n) begin
+      req_busy_reg  <= 2'b00;
+      last_lane_reg <= 1'b1;
       for (lane = 0; lane < 2; lane = lane + 1) begin
-        lane_state_reg[lane] <= LANE_IDLE;
+        lane_tail_reg[lane]  <= {(SLW + 1) {1'b0}};
+        lane_head_reg[lane]  <= {(SLW + 1) {1'b0}};
+        lane_write_reg[lane] <= {(SLW + 1) {1'b0}};
+        words_left_reg[lane] <= 4'd0;
       end
     end else begin
+      if (cached_start) last_lane_reg <= start_lane;
       for (lane = 0; lane < 2; lane = lane + 1) begin
-        if (lane_start[lane]) begin
-          lane_state_reg[lane] <= LANE_REQ;
-        end else if (release_now[lane] || grant_bad[lane]) begin
-          lane_state_reg[lane] <= LANE_IDLE;
-        end else if (last_write[lane]) begin
-          lane_state_reg[lane] <= LANE_HOLD;
-        end else if (grant_ok[lane]) begin
-          lane_state_reg[lane] <= LANE_WRITE;
-        end
+        if (lane_start[lane]) req_busy_reg[lane] <= 1'b1;
+        else if (m_dr_grant_valid[lane]) req_busy_reg[lane] <= 1'b0;
+        if (lane_start[lane]) lane_tail_reg[lane] <= lane_tail_reg[lane] + 1'b1;
+        else if (grant_bad[lane]) lane_tail_reg[lane] <= lane_tail_reg[lane] - 1'b1;
+        lane_head_reg[lane] <= lane_head_reg[lane] + {{(SLW - 1) {1'b0}}, lane_releases[lane]};
+        if (last_write[lane]) lane_write_reg[lane] <= lane_write_reg[lane] + 1'b1;
+        words_left_reg[lane] <= lane_words[lane] - {3'd0, wr_taken[lane]};
       end
     end
   end
 
   // Load the word list at the grant, when no store can merge any more
-  // Clear the list in reset. An idle lane's bank select is formed from it, and an
-  // unknown select makes the netlist's bank enables X from an X start.
-  always @(posedge clk) begin : lane_words
+  // Clear the lists in reset. An idle lane's bank select is formed from them,
+  // and an unknown select makes the netlist's bank enables X from an X start.
+  always @(posedge clk) begin : lane_words_list
     integer lane;
+    integer slot;
     for (lane = 0; lane < 2; lane = lane + 1) begin
-      if (lane_start[lane]) lane_entry_reg[lane] <= start_reg;
-      if (lane_state_reg[lane] == LANE_REQ) lane_pending_reg[lane] <= entry_words[lane];
-      if (wr_taken[lane]) lane_pending_reg[lane] <= words_left[lane] & ~taken_bit[lane];
-      if (!rst_n) lane_pending_reg[lane] <= {WORDS{1'b0}};
+      if (lane_start[lane]) begin
+        req_entry_reg[lane] <= start_reg;
+        req_slot_reg[lane] <= lane_tail_reg[lane][SLW-1:0];
+        slot_entry_reg[{lane[0], lane_tail_reg[lane][SLW-1:0]}] <= start_reg;
+      end
+      if (grant_ok[lane]) slot_words_reg[{lane[0], req_slot_reg[lane]}] <= grant_words[lane];
+      if (wr_taken[lane]) begin
+        slot_words_reg[{lane[0], write_slot[lane]}] <= words_left[lane] & ~taken_bit[lane];
+      end
+    end
+    if (!rst_n) begin
+      for (slot = 0; slot < 2 * SLOTS; slot = slot + 1) begin
+        slot_words_reg[slot] <= {WORDS{1'b0}};
+        slot_entry_reg[slot] <= {IW{1'b0}};
+      end
     end
   end
 
@@ -420,45 +516,68 @@ module bsk_sb (
   wire uc_finish = uc_state_reg == UC_WAIT && m_uc_done_valid;
   reg [N-1:0] finish;
   always @(*) begin : finish_entries
-    integer lane;
     finish = {N{1'b0}};
-    for (lane = 0; lane < 2; lane = lane + 1) begin
-      if (release_now[lane] || grant_bad[lane]) begin
-        finish[lane_entry_reg[lane]] = 1'b1;
-      end
-    end
+    if (pass_first) finish[release_reg] = 1'b1;
+    if (pass_second) finish[release_second] = 1'b1;
     if (uc_finish) finish[uc_entry_reg] = 1'b1;
   end
-
-  // Retire finished entries from the head, two at most
-  wire [IW-1:0] head_next = head_reg + 1'b1;
-  wire pop_first = count_reg != 0 && done_reg[head_reg];
-  wire pop_second = pop_first && count_reg > 1 && done_reg[head_next];
-  wire [1:0] pop_count = {1'b0, pop_first} + {1'b0, pop_second};
-  wire [SSN-1:0] pop_ssn = pop_second ? cmp_ssn_reg[head_next] : cmp_ssn_reg[head_reg];
 
   assign cmp_valid = pop_first && pop_ssn != ssn_complete;
   assign cmp_ssn   = pop_ssn;
 
   always @(posedge clk) begin : pointer_update
     integer entry;
+    integer lane;
     if (!rst_n) begin
-      head_reg  <= {IW{1'b0}};
-      tail_reg  <= {IW{1'b0}};
+      head_reg <= {IW{1'b0}};
+      tail_reg <= {IW{1'b0}};
       start_reg <= {IW{1'b0}};
       count_reg <= {(IW + 1) {1'b0}};
-      done_reg  <= {N{1'b0}};
+      started_reg <= {(IW + 1) {1'b0}};
+      release_reg <= {IW{1'b0}};
+      unreleased_reg <= {(IW + 1) {1'b0}};
+      done_reg <= {N{1'b0}};
+      written_reg <= {N{1'b0}};
+      dropped_reg <= {N{1'b0}};
     end else begin
       head_reg  <= head_reg + {{(IW - 2) {1'b0}}, pop_count};
       tail_reg  <= tail_reg + {{(IW - 2) {1'b0}}, alloc_count};
       count_reg <= count_reg - {{(IW - 1) {1'b0}}, pop_count} + {{(IW - 1) {1'b0}}, alloc_count};
       if (cached_start || uc_start) start_reg <= start_reg + 1'b1;
+      started_reg <= started_reg + {{IW{1'b0}}, cached_start || uc_start} -
+          {{(IW - 1) {1'b0}}, pop_count};
+
+      // Pass an uncached entry at its start, when every older entry is done
+      release_reg <= release_reg + {{(IW - 2) {1'b0}}, pass_count} + {{(IW - 1) {1'b0}}, uc_start};
+      unreleased_reg <= unreleased_reg + {{IW{1'b0}}, cached_start} -
+          {{(IW - 1) {1'b0}}, pass_count};
       for (entry = 0; entry < N; entry = entry + 1) begin
         if (entry_new[entry] || entry_new2[entry]) begin
           done_reg[entry] <= 1'b0;
-        end else if (finish[entry]) begin
-          done_reg[entry] <= 1'b1;
+          written_reg[entry] <= 1'b0;
+          dropped_reg[entry] <= 1'b0;
+        end else begin
+          if (finish[entry]) done_reg[entry] <= 1'b1;
+          if (written_now[entry]) written_reg[entry] <= 1'b1;
         end
+      end
+
+      // Drop an entry whose ownership request failed
+      for (lane = 0; lane < 2; lane = lane + 1) begin
+        if (grant_bad[lane]) begin
+          written_reg[req_entry_reg[lane]] <= 1'b1;
+          dropped_reg[req_entry_reg[lane]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : entry_lanes
+    integer lane;
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      if (lane_start[lane]) begin
+        entry_lane_reg[start_reg] <= lane[0];
+        entry_slot_reg[start_reg] <= lane_tail_reg[lane][SLW-1:0];
       end
     end
   end
@@ -481,8 +600,8 @@ module bsk_sb (
   // Track the youngest store with bytes in the L1 ahead of completion
   // A written word counts at once, because loads of this core read it in the
   // next cycle, before the entry releases.
-  wire [SSN-1:0] lane_top0 = top_ssn_reg[lane_entry_reg[0]];
-  wire [SSN-1:0] lane_top1 = top_ssn_reg[lane_entry_reg[1]];
+  wire [SSN-1:0] lane_top0 = top_ssn_reg[write_entry[0]];
+  wire [SSN-1:0] lane_top1 = top_ssn_reg[write_entry[1]];
   wire l1_update = wr_taken[0] || wr_taken[1];
   wire lane1_younger = lane_age[1] > lane_age[0];
   wire [SSN-1:0] l1_candidate = !wr_taken[0] || (wr_taken[1] && lane1_younger) ? lane_top1 :

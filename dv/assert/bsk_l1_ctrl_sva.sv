@@ -21,7 +21,7 @@ module bsk_l1_ctrl_sva (
     input logic [                        `BSK_L1_WAY_W-1:0] victim_way,
     input logic [                        `BSK_L1_SET_W-1:0] c2_set,
     input logic [`BSK_L1_SETS*`BSK_L1_WAYS*`BSK_MESI_W-1:0] state_reg,
-    input logic [                                      1:0] lock_valid,
+    input logic [                                      1:0] lane_waiting,
     input logic [                                      1:0] install_grant,
     input logic                                             flush_ok,
     input logic [                        `BSK_L1_WAY_W-1:0] flush_way,
@@ -66,9 +66,9 @@ module bsk_l1_ctrl_sva (
   a_snoop_ack :
   assert property (@(posedge clk) disable iff (!rst_n) snoop_ack |-> c2_snoop);
 
-  // An install grant goes only to a waiting lane, never to one that holds a lock
+  // An install grant goes only to a waiting lane
   a_install_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) (install_grant & lock_valid) == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n) (install_grant & ~lane_waiting) == 2'b00);
 
   // A flush never evicts a locked line
   a_flush_unlocked :

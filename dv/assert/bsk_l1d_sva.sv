@@ -26,9 +26,9 @@ module bsk_l1d_sva (
     input logic [                                      1:0] s_dr_grant_valid,
     input logic [                                      1:0] s_dr_wr_valid,
     input logic [                                      1:0] s_dr_wr_ready,
-    input logic [                                      1:0] lock_valid,
-    input logic [                      2*`BSK_L1_SET_W-1:0] lock_set,
-    input logic [                      2*`BSK_L1_WAY_W-1:0] lock_way,
+    input logic [                        2*`BSK_DR_SLOTS-1:0] lock_valid,
+    input logic [        2*`BSK_DR_SLOTS*`BSK_L1_SET_W-1:0] lock_set,
+    input logic [        2*`BSK_DR_SLOTS*`BSK_L1_WAY_W-1:0] lock_way,
     input logic [`BSK_L1_SETS*`BSK_L1_WAYS*`BSK_MESI_W-1:0] line_state,
     input logic [                                      1:0] bank_wr_grant,
     input logic [                     2*`BSK_L1_BANK_W-1:0] bank_sel,
@@ -81,13 +81,13 @@ module bsk_l1d_sva (
   assert property (@(posedge clk) disable iff (!rst_n) wbb_alloc_valid |-> !wbb_full);
 
   // A locked line stays in M
-  genvar lane;
+  genvar slot;
   generate
-    for (lane = 0; lane < 2; lane++) begin : g_lock
-      wire [MW-1:0] locked_state = line_state[{lock_set[lane*SW+:SW], lock_way[lane*WW+:WW]}*MW+:MW];
+    for (slot = 0; slot < 2 * `BSK_DR_SLOTS; slot++) begin : g_lock
+      wire [MW-1:0] locked_state = line_state[{lock_set[slot*SW+:SW], lock_way[slot*WW+:WW]}*MW+:MW];
       a_locked_modified :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       lock_valid[lane] |-> (locked_state == `BSK_MESI_M));
+                       lock_valid[slot] |-> (locked_state == `BSK_MESI_M));
     end
   endgenerate
 

@@ -18,7 +18,8 @@ module bsk_drain_monitor (
     // Store buffer
     input logic [`BSK_SB_W:0] sb_count,
     input logic [1:0] sb_lane_start,
-    input logic [3:0] sb_lane_state,
+    input logic [1:0] sb_lane_full,
+    input logic [1:0] sb_lane_words,
 
     // L1 drain lanes
     input logic [3:0] lane_state,
@@ -26,11 +27,10 @@ module bsk_drain_monitor (
     input logic [1:0] bank_wr_grant
 );
 
-  // Lane states of bsk_l1_drain and bsk_sb
+  // Lookup states of bsk_l1_drain
   localparam logic [1:0] L1_IDLE = 2'd0;
   localparam logic [1:0] L1_LOOKUP = 2'd1;
-  localparam logic [1:0] L1_OWN = 2'd3;
-  localparam logic [1:0] SB_HOLD = 2'd3;
+  localparam logic [1:0] L1_WAIT = 2'd2;
 
   longint cycles;
   longint held_sq;
@@ -43,9 +43,10 @@ module bsk_drain_monitor (
   longint starts;
   longint lane_idle[2];
   longint lane_lookup[2];
-  longint lane_own[2];
+  longint lane_wait[2];
   longint bank_refused[2];
-  longint release_hold[2];
+  longint slots_full[2];
+  longint words_ahead[2];
 
   // Count modulo the SSN width
   logic [`BSK_SSN_W-1:0] incomplete;
@@ -64,9 +65,10 @@ module bsk_drain_monitor (
     foreach (lane_idle[lane]) begin
       lane_idle[lane] = 0;
       lane_lookup[lane] = 0;
-      lane_own[lane] = 0;
+      lane_wait[lane] = 0;
       bank_refused[lane] = 0;
-      release_hold[lane] = 0;
+      slots_full[lane] = 0;
+      words_ahead[lane] = 0;
     end
   end
 
@@ -93,11 +95,12 @@ module bsk_drain_monitor (
         case (lane_state[2*lane+:2])
           L1_IDLE: lane_idle[lane] <= lane_idle[lane] + 1;
           L1_LOOKUP: lane_lookup[lane] <= lane_lookup[lane] + 1;
-          L1_OWN: lane_own[lane] <= lane_own[lane] + 1;
+          L1_WAIT: lane_wait[lane] <= lane_wait[lane] + 1;
           default: ;
         endcase
         if (bank_wr_req[lane] && !bank_wr_grant[lane]) bank_refused[lane] <= bank_refused[lane] + 1;
-        if (sb_lane_state[2*lane+:2] == SB_HOLD) release_hold[lane] <= release_hold[lane] + 1;
+        if (sb_lane_full[lane]) slots_full[lane] <= slots_full[lane] + 1;
+        if (sb_lane_words[lane]) words_ahead[lane] <= words_ahead[lane] + 1;
       end
     end
   end
@@ -113,9 +116,9 @@ module bsk_drain_monitor (
     $display("DRAIN: entries started %0d (%0.3f per cycle)", starts,
              cycles == 0 ? 0.0 : real'(starts) / real'(cycles));
     for (int lane = 0; lane < 2; lane++) begin
-      $display("DRAIN: lane %0d idle %0d, lookup %0d, own %0d, bank refused %0d, release held %0d",
-               lane, lane_idle[lane], lane_lookup[lane], lane_own[lane], bank_refused[lane],
-               release_hold[lane]);
+      $display("DRAIN: lane %0d idle %0d, lookup %0d, wait %0d, bank refused %0d, slots full %0d, over two words %0d",
+               lane, lane_idle[lane], lane_lookup[lane], lane_wait[lane], bank_refused[lane],
+               slots_full[lane], words_ahead[lane]);
     end
   end
 
@@ -135,7 +138,11 @@ bind bsk_lsu bsk_drain_monitor u_bsk_drain_monitor (
     .ssn_complete(u_tracker.ssn_complete_reg),
     .sb_count(u_sb.count_reg),
     .sb_lane_start(u_sb.lane_start),
-    .sb_lane_state({u_sb.lane_state_reg[1], u_sb.lane_state_reg[0]}),
+    .sb_lane_full({
+      u_sb.lane_tail_reg[1] - u_sb.lane_head_reg[1] == 3'd4,
+      u_sb.lane_tail_reg[0] - u_sb.lane_head_reg[0] == 3'd4
+    }),
+    .sb_lane_words({u_sb.words_left_reg[1] > 4'd2, u_sb.words_left_reg[0] > 4'd2}),
     .lane_state({u_l1d.u_lanes.u_drain.lane_state_reg[1], u_l1d.u_lanes.u_drain.lane_state_reg[0]}),
     .bank_wr_req(u_l1d.u_lanes.u_drain.bank_wr_req),
     .bank_wr_grant(u_l1d.u_lanes.u_drain.bank_wr_grant)

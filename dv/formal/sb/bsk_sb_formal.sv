@@ -30,6 +30,8 @@ module bsk_sb_formal (
   localparam int LINE = `BSK_LINE_W;
   localparam int PA = `BSK_PA_W;
   localparam logic [SSN-1:0] ONE = SSN'(1);
+  localparam int SLOTS = `BSK_DR_SLOTS;
+  localparam int SLW = `BSK_DR_SLOT_W;
 
   // Reduce the store queue, slot = SSN modulo its depth
   localparam int SQ_W = 3;
@@ -117,6 +119,8 @@ module bsk_sb_formal (
   // Instantiate the store buffer
   logic [          1:0] req_valid;
   logic [   2*LINE-1:0] req_line;
+  logic [    2*SLW-1:0] req_slot;
+  logic [    2*SLW-1:0] wr_slot;
   logic [          1:0] wr_valid;
   logic [          5:0] wr_bank;
   logic [        127:0] wr_data;
@@ -143,10 +147,12 @@ module bsk_sb_formal (
       .m_sbf_data      (fill_data),
       .m_dr_req_valid  (req_valid),
       .m_dr_req_line   (req_line),
+      .m_dr_req_slot   (req_slot),
       .m_dr_grant_valid(grant_valid),
       .m_dr_grant_way  (6'd0),
       .m_dr_grant_error(2'b00),
       .m_dr_wr_valid   (wr_valid),
+      .m_dr_wr_slot    (wr_slot),
       .m_dr_wr_bank    (wr_bank),
       .m_dr_wr_data    (wr_data),
       .m_dr_wr_mask    (wr_mask),
@@ -187,11 +193,12 @@ module bsk_sb_formal (
   wire [SSN-1:0] ssn_complete_next = cmp_valid ? cmp_ssn : atomic_turn ? atomic_ssn :
       ssn_complete_reg;
 
-  // Record the requested and the granted line of each lane
+  // Record the requested line of each lane and the granted line of each slot
   // The request drops in its grant cycle, so the granted line is the one
   // requested in the cycle before.
   logic [1:0] req_line_reg[2];
-  logic [1:0] lane_line_reg[2];
+  logic [SLW-1:0] req_slot_reg[2];
+  logic [1:0] slot_line_reg[2][SLOTS];
   logic [1:0] write_line[2];
 
   always_ff @(posedge clk) begin
@@ -207,8 +214,11 @@ module bsk_sb_formal (
     end
     req_prev_reg <= rst_n ? req_valid : 2'b00;
     for (int lane = 0; lane < 2; lane++) begin
-      if (req_valid[lane]) req_line_reg[lane] <= req_line[lane*LINE+:2];
-      if (grant_valid[lane]) lane_line_reg[lane] <= req_line_reg[lane];
+      if (req_valid[lane]) begin
+        req_line_reg[lane] <= req_line[lane*LINE+:2];
+        req_slot_reg[lane] <= req_slot[lane*SLW+:SLW];
+      end
+      if (grant_valid[lane]) slot_line_reg[lane][req_slot_reg[lane]] <= req_line_reg[lane];
     end
   end
 
@@ -217,7 +227,8 @@ module bsk_sb_formal (
   logic [SSN-1:0] lane_value[2];
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      write_line[lane] = grant_valid[lane] ? req_line_reg[lane] : lane_line_reg[lane];
+      write_line[lane] = grant_valid[lane] && wr_slot[lane*SLW+:SLW] == req_slot_reg[lane] ?
+          req_line_reg[lane] : slot_line_reg[lane][wr_slot[lane*SLW+:SLW]];
       lane_hit[lane] = wr_valid[lane] && wr_ready[lane] && write_line[lane] == watch_line &&
           wr_bank[lane*3+:3] == WATCH_BYTE[5:3] && wr_mask[lane*8+int'(WATCH_BYTE[2:0])];
       lane_value[lane] = wr_data[lane*64+WATCH_BYTE[2:0]*8+:SSN];

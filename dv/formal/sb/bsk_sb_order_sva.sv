@@ -16,9 +16,11 @@ module bsk_sb_order_sva (
     input logic [       `BSK_XLEN-1:0] m_sbf_data,
     input logic [                 1:0] m_dr_req_valid,
     input logic [   2*`BSK_LINE_W-1:0] m_dr_req_line,
+    input logic [ 2*`BSK_DR_SLOT_W-1:0] m_dr_req_slot,
     input logic [                 1:0] m_dr_grant_valid,
     input logic [                 1:0] m_dr_grant_error,
     input logic [                 1:0] m_dr_wr_valid,
+    input logic [ 2*`BSK_DR_SLOT_W-1:0] m_dr_wr_slot,
     input logic [2*`BSK_L1_BANK_W-1:0] m_dr_wr_bank,
     input logic [     2*`BSK_XLEN-1:0] m_dr_wr_data,
     input logic [                15:0] m_dr_wr_mask,
@@ -31,6 +33,8 @@ module bsk_sb_order_sva (
   localparam int LINE = `BSK_LINE_W;
   localparam int PA = `BSK_PA_W;
   localparam int SQ_W = `BSK_SQ_IDX_W;
+  localparam int SLOTS = `BSK_DR_SLOTS;
+  localparam int SLW = `BSK_DR_SLOT_W;
 
   function automatic logic ssn_after(input logic [SSN-1:0] a, input logic [SSN-1:0] b);
     logic [SSN-1:0] distance;
@@ -56,19 +60,22 @@ module bsk_sb_order_sva (
       watch_offset < (PA'(1) << m_sbf_size);
   logic dropped_reg;
 
-  // Track the line each lane holds and the last value of the watched byte
+  // Track the line of each lane slot and the last value of the watched byte
   logic written_reg;
   logic [7:0] written_value_reg;
   // The request drops in its grant cycle, so the granted line is the one
   // requested in the cycle before.
   logic [LINE-1:0] req_line_reg[2];
-  logic [LINE-1:0] lane_line_reg[2];
+  logic [SLW-1:0] req_slot_reg[2];
+  logic [LINE-1:0] slot_line_reg[2][SLOTS];
   logic [LINE-1:0] write_line[2];
   logic [1:0] lane_hit;
   logic [7:0] lane_value[2];
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      write_line[lane] = m_dr_grant_valid[lane] ? req_line_reg[lane] : lane_line_reg[lane];
+      write_line[lane] = m_dr_grant_valid[lane] &&
+          m_dr_wr_slot[lane*SLW+:SLW] == req_slot_reg[lane] ? req_line_reg[lane] :
+          slot_line_reg[lane][m_dr_wr_slot[lane*SLW+:SLW]];
       lane_hit[lane] = m_dr_wr_valid[lane] && m_dr_wr_ready[lane] &&
           write_line[lane] == watch_addr[PA-1:6] &&
           m_dr_wr_bank[lane*3+:3] == watch_addr[5:3] && m_dr_wr_mask[lane*8+int'(watch_addr[2:0])];
@@ -94,8 +101,11 @@ module bsk_sb_order_sva (
         value_by_slot[fill_slot_reg]  <= m_sbf_data[watch_offset[2:0]*8+:8];
       end
       for (int lane = 0; lane < 2; lane++) begin
-        if (m_dr_req_valid[lane]) req_line_reg[lane] <= m_dr_req_line[lane*LINE+:LINE];
-        if (m_dr_grant_valid[lane]) lane_line_reg[lane] <= req_line_reg[lane];
+        if (m_dr_req_valid[lane]) begin
+          req_line_reg[lane] <= m_dr_req_line[lane*LINE+:LINE];
+          req_slot_reg[lane] <= m_dr_req_slot[lane*SLW+:SLW];
+        end
+        if (m_dr_grant_valid[lane]) slot_line_reg[lane][req_slot_reg[lane]] <= req_line_reg[lane];
       end
       if (|lane_hit) begin
         written_reg <= 1'b1;

@@ -17,6 +17,8 @@ module tb_bsk_sb;
   localparam logic [PA-1:0] FAR_BASE = 48'h0000_8020_0000;
   localparam logic [PA-1:0] UC_BASE = 48'h0000_0000_1000;
   localparam logic [SSN-1:0] SSN_MASK = '1;
+  localparam int SLOTS = `BSK_DR_SLOTS;
+  localparam int SLW = `BSK_DR_SLOT_W;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -47,15 +49,17 @@ module tb_bsk_sb;
   logic [63:0] sbf_data;
   logic [1:0] dr_req_valid;
   logic [2*LINE-1:0] dr_req_line;
+  logic [2*SLW-1:0] dr_req_slot;
   logic [1:0] dr_grant_valid;
   logic [5:0] dr_grant_way;
   logic [1:0] dr_grant_error;
   logic [1:0] dr_wr_valid;
+  logic [2*SLW-1:0] dr_wr_slot;
   logic [5:0] dr_wr_bank;
   logic [127:0] dr_wr_data;
   logic [15:0] dr_wr_mask;
   logic [1:0] dr_wr_ready;
-  logic [1:0] dr_release;
+  logic [2*SLOTS-1:0] dr_release;
   logic uc_valid;
   logic uc_ready;
   logic [PA-1:0] uc_addr;
@@ -87,10 +91,12 @@ module tb_bsk_sb;
       .m_sbf_data      (sbf_data),
       .m_dr_req_valid  (dr_req_valid),
       .m_dr_req_line   (dr_req_line),
+      .m_dr_req_slot   (dr_req_slot),
       .m_dr_grant_valid(dr_grant_valid),
       .m_dr_grant_way  (dr_grant_way),
       .m_dr_grant_error(dr_grant_error),
       .m_dr_wr_valid   (dr_wr_valid),
+      .m_dr_wr_slot    (dr_wr_slot),
       .m_dr_wr_bank    (dr_wr_bank),
       .m_dr_wr_data    (dr_wr_data),
       .m_dr_wr_mask    (dr_wr_mask),
@@ -272,17 +278,24 @@ module tb_bsk_sb;
   assign elig_ssn = SSN'(elig_seq);
 
   // L1 drain lane model
+  // Each lane has one lookup at a time and four lock slots. The model checks
+  // the slot protocol and keeps the order of the grants for the release check.
   typedef enum logic [1:0] {
     L1_IDLE,
-    L1_WAIT,
-    L1_LOCK
+    L1_WAIT
   } lane_state_e;
   lane_state_e lane_state[2];
   logic [LINE-1:0] lane_line[2];
+  logic [SLW-1:0] lane_slot[2];
   int lane_delay[2];
-  int lane_writes[2];
   int lane_order[2];
+  bit slot_locked[2][SLOTS];
+  logic [LINE-1:0] slot_line[2][SLOTS];
+  int slot_writes[2][SLOTS];
+  int slot_order[2][SLOTS];
   int request_count;
+  int released_order;
+  bit dropped_order[int];
   logic [1:0] ready_roll;
 
   always_comb begin
@@ -292,94 +305,116 @@ module tb_bsk_sb;
     end
     dr_grant_way = '0;
     // A word can be taken from the grant cycle on
-    dr_wr_ready[0] = (lane_state[0] == L1_LOCK || (dr_grant_valid[0] && !dr_grant_error[0])) &&
-        ready_roll[0];
-    dr_wr_ready[1] = (lane_state[1] == L1_LOCK || (dr_grant_valid[1] && !dr_grant_error[1])) &&
-        ready_roll[1] &&
+    dr_wr_ready[0] = ready_roll[0];
+    dr_wr_ready[1] = ready_roll[1] &&
         !(dr_wr_valid[0] && dr_wr_ready[0] && dr_wr_bank[2:0] == dr_wr_bank[5:3]);
   end
 
+  // Check and follow the lanes
   always @(posedge clk) begin
     for (int l = 0; l < 2; l++) begin
       ready_roll[l] <= $urandom_range(99) < ready_pct;
     end
     if (!rst_n) begin
-      for (int l = 0; l < 2; l++) lane_state[l] <= L1_IDLE;
-    end else begin
       for (int l = 0; l < 2; l++) begin
-        logic [LINE-1:0] line;
-        bit locked;
+        lane_state[l] <= L1_IDLE;
+        for (int s = 0; s < SLOTS; s++) slot_locked[l][s] = 1'b0;
+      end
+      released_order = request_count;
+    end else begin
+      int release_orders[$];
+      release_orders.delete();
+
+      // Take words for slots that are locked, or granted in this cycle
+      for (int l = 0; l < 2; l++) begin
+        logic [SLW-1:0] slot;
         bit granted;
-        int writes;
-        line = dr_req_line[l*LINE+:LINE];
-        granted = lane_state[l] == L1_WAIT && dr_grant_valid[l] && !dr_grant_error[l];
-        locked = lane_state[l] == L1_LOCK || granted;
-        if (dr_wr_valid[l] && !locked) $fatal(1, "lane %0d writes unlocked", l);
-        if (dr_release[l] && !locked) $fatal(1, "lane %0d releases unlocked", l);
-        if (dr_release[l] && dr_wr_valid[l] && !dr_wr_ready[l])
-          $fatal(1, "lane %0d releases with a word not taken", l);
-        case (lane_state[l])
-          L1_IDLE: begin
-            if (dr_req_valid[l]) begin
-              lane_state[l] <= L1_WAIT;
-              lane_line[l]  <= line;
-              lane_delay[l] <= $urandom_range(grant_max_delay);
-              lane_order[l] <= request_count;
-              request_count++;
-              requests++;
+        slot = dr_wr_slot[l*SLW+:SLW];
+        granted = dr_grant_valid[l] && !dr_grant_error[l] && lane_slot[l] == slot;
+        if (dr_wr_valid[l] && !slot_locked[l][slot] && !granted) begin
+          $fatal(1, "lane %0d writes slot %0d unlocked", l, slot);
+        end
+        if (dr_wr_valid[l] && dr_wr_ready[l]) begin
+          logic [LINE-1:0] line;
+          line = granted ? lane_line[l] : slot_line[l][slot];
+          for (int j = 0; j < 8; j++) begin
+            if (dr_wr_mask[l*8+j]) begin
+              mem[pool_index({line, dr_wr_bank[l*3+:3], 3'(j)})] = dr_wr_data[l*64+j*8+:8];
             end
           end
-          L1_WAIT: begin
-            // The request drops in its grant cycle
-            if (!dr_grant_valid[l] && (!dr_req_valid[l] || line != lane_line[l])) begin
-              $fatal(1, "lane %0d dropped or changed its request", l);
-            end
-            if (lane_delay[l] != 0) lane_delay[l] <= lane_delay[l] - 1;
-            if (dr_grant_valid[l]) begin
-              if (lane_state[1-l] == L1_LOCK && lane_line[1-l] == lane_line[l]) begin
-                $fatal(1, "both lanes lock line %h", line);
-              end
-              lane_state[l]  <= error_next ? L1_IDLE : L1_LOCK;
-              lane_writes[l] <= 0;
-              if (error_next) error_next = 1'b0;
-            end
-          end
-          default: ;
-        endcase
+          if (granted) slot_writes[l][slot] = 0;
+          slot_writes[l][slot]++;
+        end
+      end
 
-        // Take words and the release from the grant cycle on
-        if (locked) begin
-          writes = granted ? 0 : lane_writes[l];
-          if (dr_wr_valid[l] && dr_wr_ready[l]) begin
-            for (int j = 0; j < 8; j++) begin
-              if (dr_wr_mask[l*8+j]) begin
-                mem[pool_index({lane_line[l], dr_wr_bank[l*3+:3], 3'(j)})] =
-                    dr_wr_data[l*64+j*8+:8];
-              end
-            end
-            writes++;
-            lane_writes[l] <= writes;
+      // Grant or fail the lookups
+      for (int l = 0; l < 2; l++) begin
+        if (lane_state[l] == L1_WAIT) begin
+          // The request drops in its answer cycle
+          if (!dr_grant_valid[l] && (!dr_req_valid[l] || dr_req_line[l*LINE+:LINE] != lane_line[l] ||
+                                     dr_req_slot[l*SLW+:SLW] != lane_slot[l])) begin
+            $fatal(1, "lane %0d dropped or changed its request", l);
           end
-          if (dr_release[l]) begin
-            if (writes == 0) $fatal(1, "lane %0d released without a write", l);
-
-            // Lines must unlock in entry order, which is request order
-            if (lane_state[1-l] != L1_IDLE && lane_order[1-l] < lane_order[l] &&
-                !dr_release[1-l]) begin
-              $fatal(1, "lane %0d released before the older lane %0d", l, 1 - l);
-            end
+          if (lane_delay[l] != 0) lane_delay[l] <= lane_delay[l] - 1;
+          if (dr_grant_valid[l]) begin
             lane_state[l] <= L1_IDLE;
-
-            // Take the next request that comes with the release
-            if (dr_req_valid[l]) begin
-              lane_state[l] <= L1_WAIT;
-              lane_line[l]  <= line;
-              lane_delay[l] <= $urandom_range(grant_max_delay);
-              lane_order[l] <= request_count;
-              request_count++;
-              requests++;
+            if (!error_next) begin
+              // One lane may lock a line in two slots, the other lane never
+              for (int s = 0; s < SLOTS; s++) begin
+                if (slot_locked[1-l][s] && slot_line[1-l][s] == lane_line[l]) begin
+                  $fatal(1, "both lanes lock line %h", lane_line[l]);
+                end
+              end
+              if (slot_locked[l][lane_slot[l]]) $fatal(1, "lane %0d grant into a locked slot", l);
+              slot_locked[l][lane_slot[l]] = 1'b1;
+              slot_line[l][lane_slot[l]] = lane_line[l];
+              slot_order[l][lane_slot[l]] = lane_order[l];
+              if (!(dr_wr_valid[l] && dr_wr_ready[l] && dr_wr_slot[l*SLW+:SLW] == lane_slot[l])) begin
+                slot_writes[l][lane_slot[l]] = 0;
+              end
+            end else begin
+              error_next = 1'b0;
+              dropped_order[lane_order[l]] = 1'b1;
             end
           end
+        end
+      end
+
+      // Release slots in entry order, which is request order
+      for (int l = 0; l < 2; l++) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          if (dr_release[l*SLOTS+s]) begin
+            if (!slot_locked[l][s]) $fatal(1, "lane %0d releases slot %0d unlocked", l, s);
+            if (slot_writes[l][s] == 0) $fatal(1, "lane %0d slot %0d released without a write", l, s);
+            if (dr_wr_valid[l] && !dr_wr_ready[l] && dr_wr_slot[l*SLW+:SLW] == SLW'(s)) begin
+              $fatal(1, "lane %0d releases slot %0d with a word not taken", l, s);
+            end
+            release_orders.push_back(slot_order[l][s]);
+            slot_locked[l][s] = 1'b0;
+          end
+        end
+      end
+      release_orders.sort();
+      foreach (release_orders[i]) begin
+        while (dropped_order.exists(released_order)) released_order++;
+        if (release_orders[i] != released_order) begin
+          $fatal(1, "entry %0d released before entry %0d", release_orders[i], released_order);
+        end
+        released_order++;
+      end
+
+      // Take new lookups, one per lane
+      for (int l = 0; l < 2; l++) begin
+        bit answered;
+        answered = lane_state[l] == L1_WAIT && dr_grant_valid[l];
+        if ((lane_state[l] == L1_IDLE || answered) && dr_req_valid[l]) begin
+          lane_state[l] <= L1_WAIT;
+          lane_line[l]  <= dr_req_line[l*LINE+:LINE];
+          lane_slot[l]  <= dr_req_slot[l*SLW+:SLW];
+          lane_delay[l] <= $urandom_range(grant_max_delay);
+          lane_order[l] <= request_count;
+          request_count++;
+          requests++;
         end
       end
     end
