@@ -705,5 +705,5 @@ findings and their answers.
        so nothing younger can be granted or released before the done pulse.
        ``ssn_complete`` passes the uncached entry only at that pulse. The plan
        now states the rule beside the release pointer.
-     - ``sb_unit`` (uncached stores and bus errors in the random phase),
-       ``top_uc_error``
+     - ``sb_unit`` and ``sb_unit_wrap`` (uncached stores among cached ones,
+       final memory compared with a reference)

@@ -936,7 +936,7 @@ Ordering and flow control:
 - A line with a CleanUnique outstanding is neither chosen as a victim nor
   dropped. Data for a CleanUnique whose line is absent is installed in E.
 - A snoop of a line locked by the drain is answered, and its SSBF row written, no
-  earlier than the cycle after the last bank write. The event stamp is formed
+  earlier than the cycle after the release of the last slot that holds it. The event stamp is formed
   from ``ssn_complete``, the event count and the store buffer's written SSN as
   registered at the start of the cycle.
 
@@ -949,10 +949,10 @@ Snoop to a line with a ReadShared or            The line is absent, so SnoopAck.
 ReadUnique outstanding                          comes later with the L2's current data.
 Invalidate to a Shared line with a              The line is invalidated and SnoopAck sent. The
 CleanUnique outstanding                         L2 answers the CleanUnique with Data granting E.
-Snoop to a line locked by the store drain       Held until the drain's last bank write of the
-                                                entry, then answered. No lane is granted the
-                                                line while the snoop waits. The SSBF row
-                                                write is made before the answer.
+Snoop to a line locked by the store drain       Held until the drain releases every slot that
+                                                holds the line, then answered. No lane is
+                                                granted the line while the snoop waits. The
+                                                SSBF row write is made before the answer.
 Snoop to a line in the writeback buffer         SnoopAck, after the line's Writeback beats,
                                                 which are ahead of it on the channel.
 Snoop to a dirty line (M)                       SnoopData with the line, then I (Invalidate)
@@ -1522,8 +1522,8 @@ progress without a done pulse.
 ================================================ ============================================
 Case                                             Outcome
 ================================================ ============================================
-Flush of a line locked by a drain lane           Evicted after the lane's last bank write of
-                                                 the entry, with the entry's bytes.
+Flush of a line locked by a drain lane           Evicted after the lane releases every slot
+                                                 that holds it, with the entries' bytes.
 Flush and snoop of one line                      Served in control-pipe order. A snoop first
                                                  leaves the line invalid (done at once) or
                                                  Shared (evicted clean). A flush first leaves
