@@ -621,9 +621,9 @@ only selects it. An entry whose line is held by a started entry of one
 lane goes to that lane, behind the entry that holds it. That lane writes its
 entries in order, so the two entries reach the line in entry order, and the
 line stays locked until the younger one releases its slot. Stage 2 grants such
-a lookup like any other, because the line is in M. Stores that alternate
-between two lines therefore keep one line in each lane and drain at one entry
-per cycle.
+a lookup like any other, because the line is in M. In a stream of stores
+that alternate between two lines, each line therefore stays in one lane, and an
+entry does not wait for the release of the older entry of its line.
 
 Any other entry goes to the lane that did not take the entry before it when
 that lane can take it, and otherwise to the other lane. The two oldest entries are then

@@ -685,8 +685,8 @@ findings and their answers.
        entry that holds it, and the line keeps a lock in each slot until the
        younger slot releases. The lane writes in entry order, so the bytes
        reach the line in order. Only the other lane is kept off the line.
-     - ``sb_unit`` (lines checked at each grant), ``top_stream``,
-       ``top_stream_table``
+     - ``sb_unit`` (no line locked by both lanes, memory image compared).
+       No test measures a stream of stores over two alternating lines.
    * - DP-3
      - If the words-left test left out the entry granted in the cycle, a lane
        could lock 18 words and the snoop bound table would no longer add up.
