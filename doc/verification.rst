@@ -1413,14 +1413,24 @@ figures of the same run are 1.956 loads and 0.978 stores per cycle.
 ============================================== ==========================
 Count                                          ``top_stream_table``
 ============================================== ==========================
-COUNTS
+Window                                         1,534 cycles
+Dispatch held for SQ space                     17 cycles
+Dispatch held for LQ space or a rollback       0 cycles
+Verified stores not yet complete, on average   103.3
+Store-buffer entries, average and lowest       5.26 and 3
+Store-buffer full                              41 cycles
+Store-buffer entries started by the lanes      1,508 (0.983 per cycle)
+Lane cycles in a lookup                        754 (lane 0), 754 (lane 1)
+Lane cycles with the word write refused a bank 203 (lane 0), 298 (lane 1)
+Lane cycles with all four slots taken          2 (lane 0), 0 (lane 1)
+Lane cycles with over two words left           0 (lane 0), 4 (lane 1)
 ============================================== ==========================
 
 Every store of the stream goes to a random line, so each one takes its own
 store-buffer entry and its own control-pipe lookup. The lanes take their turns
 in the control pipe one after the other, so the drain starts at most one entry
 per cycle, which is the demand of the stream. A word that loses its bank to a
-load now delays only the writes of its lane, and the lanes catch up when the
+load delays only the writes of its lane, and the lanes catch up when the
 banks are free. What is left of the loss comes from cycles in which no lane can
 take its turn, and from cycles in which the store buffer is full, because the
 buffer takes at most one store per cycle from the SQ.
