@@ -616,25 +616,25 @@ cycle, and the grant of the cycle is the only input that is not a register:
 - no started entry of the other lane that has not released its line holds the
   same line.
 
+The bank grant of the cycle is not among these inputs, so the lane choice does
+not lie on a path from the bank arbiter to the control pipe. The limit of two
+words left lets the next grant arrive in time for its first word to follow the
+last word of the current entry, and it bounds the locked words of a lane to ten
+(see Snoop progress).
+
 The word count of the requested entry is formed from registers, so the grant
-only selects it. An entry whose line is held by a started entry of one
-lane goes to that lane, behind the entry that holds it. That lane writes its
-entries in order, so the two entries reach the line in entry order, and the
-line stays locked until the younger one releases its slot. Stage 2 grants such
-a lookup like any other, because the line is in M. In a stream of stores
-that alternate between two lines, each line therefore stays in one lane, and an
-entry does not wait for the release of the older entry of its line.
+only selects it. An entry whose line is held by a started entry of one lane goes
+to that lane, behind the entry that holds it. That lane writes its entries in
+order, so the two entries reach the line in entry order, and the line stays
+locked until the younger one releases its slot. Stage 2 grants such a lookup
+like any other, because the line is in M. In a stream of stores that alternate
+between two lines, each line therefore stays in one lane, and an entry does not
+wait for the release of the older entry of its line.
 
-Any other entry goes to the lane that did not take the entry before it when
-that lane can take it, and otherwise to the other lane. The two oldest entries are then
-in different lanes whenever both lanes take entries in turn, and they are
+Any other entry goes to the lane that did not take the entry before it when that
+lane can take it, and otherwise to the other lane. The two oldest entries are
+then in different lanes whenever both lanes take entries in turn, and they are
 written in one cycle when their banks differ.
-
-The bank grant of the cycle is not among these inputs, so the lane choice no
-longer lies on a path from the bank arbiter to the control pipe. The limit of
-two words left lets the next grant arrive in time for its first word to follow
-the last word of the current entry, and it bounds the locked words of a lane
-to ten (see Snoop progress).
 
 Lines are released in entry order across both lanes. The store buffer keeps a
 release pointer at the oldest started entry that has not released its line.
@@ -648,7 +648,9 @@ entry starts while an uncached store waits for its done pulse, so the pointer
 passes an uncached entry when it starts without letting a younger store
 become visible before it. ``ssn_complete`` moves to an entry's SSN once it and
 every older entry are done (released, dropped, or acknowledged on the uncached
-port), as before.
+port), as before. The store buffer counts the entries that retire in a cycle
+as free in that cycle, so a store read from the SQ can take an entry in the
+cycle in which the head entry leaves a full buffer.
 
 The L1 keeps track of which lane holds the older lookup. A lane whose lookup
 hits before the older lookup has its grant looks again, and it stops asking
