@@ -10,24 +10,24 @@ module bsk_l1_state (
     output wire [`BSK_L1_SETS*`BSK_L1_WAYS*`BSK_MESI_W-1:0] line_state,
 
     // Stage-2 lookup
-    input  wire [               `BSK_LINE_W-1:0] c2_line,
-    input  wire [`BSK_L1_WAYS*`BSK_L1_TAG_W-1:0] c2_tags,
-    input  wire [                           1:0] lock_valid,
-    input  wire [           2*`BSK_L1_SET_W-1:0] lock_set,
-    input  wire [           2*`BSK_L1_WAY_W-1:0] lock_way,
-    input  wire [                           1:0] busy_valid,
-    input  wire [           2*`BSK_L1_SET_W-1:0] busy_set,
-    input  wire [           2*`BSK_L1_WAY_W-1:0] busy_way,
-    input  wire [              `BSK_L1_WAYS-1:0] pin_ways,
-    output reg  [              `BSK_L1_WAYS-1:0] way_match,
-    output reg  [              `BSK_L1_WAYS-1:0] way_valid,
-    output reg  [              `BSK_L1_WAYS-1:0] way_locked,
-    output reg  [             `BSK_L1_WAY_W-1:0] hit_way,
-    output wire                                  c2_hit,
-    output wire [               `BSK_MESI_W-1:0] hit_state,
-    output wire                                  no_candidate,
-    output wire [             `BSK_L1_WAY_W-1:0] victim_way,
-    output wire [               `BSK_MESI_W-1:0] victim_state,
+    input  wire [                  `BSK_LINE_W-1:0] c2_line,
+    input  wire [   `BSK_L1_WAYS*`BSK_L1_TAG_W-1:0] c2_tags,
+    input  wire [              2*`BSK_DR_SLOTS-1:0] lock_valid,
+    input  wire [2*`BSK_DR_SLOTS*`BSK_L1_SET_W-1:0] lock_set,
+    input  wire [2*`BSK_DR_SLOTS*`BSK_L1_WAY_W-1:0] lock_way,
+    input  wire [                              1:0] busy_valid,
+    input  wire [              2*`BSK_L1_SET_W-1:0] busy_set,
+    input  wire [              2*`BSK_L1_WAY_W-1:0] busy_way,
+    input  wire [                 `BSK_L1_WAYS-1:0] pin_ways,
+    output reg  [                 `BSK_L1_WAYS-1:0] way_match,
+    output reg  [                 `BSK_L1_WAYS-1:0] way_valid,
+    output reg  [                 `BSK_L1_WAYS-1:0] way_locked,
+    output reg  [                `BSK_L1_WAY_W-1:0] hit_way,
+    output wire                                     c2_hit,
+    output wire [                  `BSK_MESI_W-1:0] hit_state,
+    output wire                                     no_candidate,
+    output wire [                `BSK_L1_WAY_W-1:0] victim_way,
+    output wire [                  `BSK_MESI_W-1:0] victim_state,
 
     // Stage-2 and install writes
     input wire                     state_we,
@@ -73,7 +73,7 @@ module bsk_l1_state (
         hit_way = w[WW-1:0];
       end
     end
-    for (l = 0; l < 2; l = l + 1) begin
+    for (l = 0; l < 2 * `BSK_DR_SLOTS; l = l + 1) begin
       if (lock_valid[l] && (lock_set[l*SW+:SW] == c2_set)) begin
         way_locked[lock_way[l*WW+:WW]] = 1'b1;
       end
