@@ -752,6 +752,12 @@ behind ``lq_commit``, which every waiting load has not yet passed. The order is
 therefore total except between the two parts of one access, which are taken in
 slot order.
 
+The DTLB registers ``lq_commit`` before the table uses it, to keep the input off
+the slot choice. This gives the same order, because two positions only swap when
+one lies between the old and the new pointer, and a load there committed in the
+last cycle after the lookup that freed its slot, so it is neither in S2 nor in a
+slot.
+
 Lookup
 ``````
 

@@ -534,6 +534,16 @@ module bsk_dtlb (
     end
   end
 
+  // Delay the commit pointer
+  // Order the wait table by a pointer one cycle old to keep the input off the
+  // slot choice. A load that committed in that cycle has no slot or lookup left.
+  reg [`BSK_LQ_IDX_W-1:0] lq_commit_idx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) lq_commit_idx_reg <= {`BSK_LQ_IDX_W{1'b0}};
+    else lq_commit_idx_reg <= lq_commit_idx;
+  end
+
   // Keep each walk answer for its requester
   wire walk_start;
   wire wake_starved;
@@ -556,7 +566,7 @@ module bsk_dtlb (
       .s1_lq_idx      (s_lk_lq_idx),
       .s1_part2       (s_lk_part2),
       .s1_first       (s_lk_first),
-      .lq_commit_idx  (lq_commit_idx),
+      .lq_commit_idx  (lq_commit_idx_reg),
       .s2_valid       (s2_valid_reg),
       .s2_page        (s2_page),
       .s2_entry_hit   (s2_entry_hit),
