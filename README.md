@@ -113,20 +113,20 @@ specification.
 |---|---|---|---|
 | Load-to-use on an aligned hit | 4 cycles | 4 cycles | `make test`, `top_load_to_use` |
 | Throughput stream (two unit-stride load streams, one store stream, L1-resident) | 2 loads and 1 store per cycle | 2.000 loads and 1.000 store per cycle | `make test`, `top_stream` |
-| Random-address all-hit stream, loads from a table and stores to a separate buffer | 2 loads and 1 store per cycle | 1.688 loads and 0.844 stores per cycle (miss), 10 loads replayed for a bank, the store stream held 278 cycles at dispatch | `make test`, `top_stream_table` |
-| Random-address all-hit stream with store-to-load aliases | reported beside the target | 0.700 loads and 0.350 stores per cycle, 467 loads replayed | `make test`, `top_stream_random` |
+| Random-address all-hit stream, loads from a table and stores to a separate buffer | 2 loads and 1 store per cycle | 1.956 loads and 0.978 stores per cycle, 20 loads replayed for a bank, the store stream held 17 cycles at dispatch (the test passes at 1.95 and 0.95 or more) | `make test`, `top_stream_table` |
+| Random-address all-hit stream with store-to-load aliases | reported beside the target | 0.754 loads and 0.377 stores per cycle | `make test`, `top_stream_random` |
 | Random-address store-only stream | 1 store per cycle | 1.000 store per cycle | `make test`, `top_stream_store` |
 | Miss stream, 480 new lines with a 20-to-24-cycle L2 | 1 line per 2 response beats (0.5 per cycle) | 0.506 lines per cycle | `make test`, `top_miss_stream` |
-| The same miss stream with dirty victims | 1 line per 2 response beats (0.5 per cycle) | 0.097 lines per cycle (miss), 62 writebacks and 262 replays for a full MSHR file in the window | `make test`, `top_miss_stream_dirty` |
-| Re-executed loads on the aliasing-heavy random programs, `alias.c` family | under 3% | 11.29%, 8.36% and 6.54% (miss), 8.73% over the family, in 77,315, 64,693 and 57,216 cycles | `make test`, `top_spike_alias16`, `top_spike_alias32`, `top_spike_alias64` |
-| Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% | 4.62% over the family (miss), 1.57% to 9.12% per program in 14,249 to 45,715 cycles, 5.74% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
-| Re-executed loads, stress program with a new operation at every PC visit | reported beside the target | 13.12% (315 of 2,401) | `make test`, `top_alias` |
+| The same miss stream with dirty victims | 1 line per 2 response beats (0.5 per cycle) | 0.097 lines per cycle (miss), against bounds of 0.333 (response channel) and 0.195 (4 writeback-buffer entries held 20.5 cycles), 186 of the 241 loads committed in the window re-executed | `make test`, `top_miss_stream_dirty` |
+| Re-executed loads on the aliasing-heavy random programs, `alias.c` family | under 3% | 0.41%, 0.36% and 0.27%, 0.35% over the family, in 95,609, 94,831 and 95,502 cycles (77,315, 64,693 and 57,216 without store sets and delayed loads) | `make test`, `top_spike_alias16`, `top_spike_alias32`, `top_spike_alias64` |
+| Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% | 1.73% over the family, 0.95% to 2.52% per program in 15,402 to 43,534 cycles (14,249 to 45,715 before), 1.36% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
+| Re-executed loads, stress program with a new operation at every PC visit | reported beside the target | 5.96% (143 of 2,401) | `make test`, `top_alias` |
 | Mode change latency | store-buffer drain time at arrival plus 64 cycles | 3 to 19 cycles against bounds of 64 to 10,284 cycles, none exceeded | `make test`, `top_mode_latency` and the other mode tests |
 | Mutants | every row killed, at most two waived | 67 of the 68 rows run killed, M065 survives (miss, a listed survivor), two rows proved equivalent with eqy and two waived, 72 rows in all | `make mutants` (507 s with `JOBS=8`, in `.ci/run`) |
 | SSBF invariant, per byte | proved | proved without a bound (k-induction, depth 1), 6-bit SSNs, 2 rows of 8 entries | `make formal` |
 | Store-buffer order | proved | bounded, no failure to depth 10, 5-bit SSNs, 4 entries | `make formal` |
 | MSHR no-loss | proved | bounded, no failure to depth 15, 8 MSHRs | `make formal` |
-| Protocol and pipeline models | no error within 5 minutes each | both pass (2,719,513 states in 174 s and 2,196,523 states in 167 s) | `make model` |
+| Protocol and pipeline models | no error within 5 minutes each | both pass (protocol model 2,719,513 states in 174 s on an earlier tree; drain pipeline model brought to the lane slots, 2,172,639 states in 201 s on two threads) | `make model` |
 | RTL line coverage | 90% | 93.4% (1,879 of 2,012) | `make coverage` (in `.ci/run`) |
 | RTL branch coverage | 90% | 92.9% (3,442 of 3,704) | `make coverage` (in `.ci/run`) |
 | Cover points of the test plan | every point hit | 84 of 84 | `make coverage` (in `.ci/run`) |
@@ -136,7 +136,7 @@ specification.
 | Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 132 of the 136 registered tests (26 unit, 110 top-level) pass, and the 4 listed known failures fail as listed | `make coverage` (in `.ci/run`), which judges every test as `make test` does |
 | Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` |
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
-| Setup timing at 333 MHz | no negative setup slack | +33.4 ps at 3.0 ns, no failing endpoint, from the stitched run described below | `make synth` |
+| Setup timing at 333 MHz | no negative setup slack, and 150 ps on every path between units | not measured on this tree (miss). The last stitched run (+33.4 ps, described below) timed an earlier RTL, and the predictor, DTLB, MSHR, control pipe, store buffer and drain have changed since | `make synth` |
 | Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 5 of the 23 leaf units pass under the unit budget (`bsk_snoop`, `bsk_l1_probe`, `bsk_l1_flush`, `bsk_atomics` at full size, `bsk_dsc` at a reduced size), 3 failed (2 ended by the out-of-memory killer, 1 out of time) and 15 were not laid out (miss, see below) | `make pnr` |
 | CI time | half an hour for lint, coverage, elab, formal and mutants | 1,927 s (miss), on a clean clone with an empty HOME on this 8-core machine | `.ci/run` |
 
@@ -154,13 +154,23 @@ describes the run. It fails on a unit that does not finish, a unit netlist
 built from other RTL, a missing or unparsed report section, an unconstrained
 endpoint and negative setup slack.
 
-The last `make synth` timed the RTL of this tree (commit d3ac1de, whose RTL is
-that of the freeze commit bf28b6c) with all 23 leaf units mapped. The nine units
-whose sources had changed since the run before were synthesized again with
-`SYNTH_UNITS="bsk_mshr bsk_dtlb bsk_sb bsk_verify bsk_l1_lanes
-bsk_load_pipe:PIPE=0 bsk_load_pipe:PIPE=1 bsk_atomics bsk_store_pipe"`. The
-other 14 units, `bsk_l1_ctrl` and `bsk_l1_lookup` among them, were kept from
-earlier runs because their source digests match. The run passes.
+The last whole `make synth` timed an earlier RTL (commit d3ac1de, whose RTL is
+that of the freeze commit bf28b6c) with all 23 leaf units mapped, and its
+figures below are of that RTL, not of this tree. Since then the forwarding
+predictor, the DTLB, the MSHR, the control pipe, the store buffer, the drain
+lanes and the verify pipe have changed, and `make synth` now also fails on a
+path between units with less than 150 ps of setup slack. It has not been run on
+this tree. Three changed units were synthesized alone with `SYNTH_UNITS` on
+the branches that changed them, which gives their own figures but no stitched
+timing:
+
+| Unit | Cells | Area (um^2) | Slack on its own under the unit budget |
+|---|---:|---:|---:|
+| `bsk_fwd_pred` (store sets) | 90,030 | 16,438.7 | +557.3 ps (20 fakeregfile_128x64) |
+| `bsk_dtlb` (wait table, registered commit pointer) | 74,371 | 10,128.0 | +252.0 ps |
+| `bsk_mshr` (miss answer per pair of miss valids) | 35,924 | 5,611.5 | +470.5 ps (4 fakeregfile_64x64) |
+
+The figures of the earlier run:
 
 | Figure | Result |
 |---|---|
@@ -246,31 +256,26 @@ plan), except an SC whose line request is answered with Error, which only
 
 | Item | Reason |
 |---|---|
-| Re-execution rate | Misses its target on the Spike aliasing programs, with 6.54% to 11.29% on the `alias.c` family and 4.62% over the generated loop family (1.57% to 9.12% per program, two of eight under 3%). On the loop family the re-execution monitor finds restart stamps (27%), loads with no prediction (29%) and, in two programs, loads whose stamp is the predicted store's but which did not forward from it (414 of 1,965), while the predictor is seldom wrong. On the `alias.c` family most of the remaining re-executions are loads that meet a store younger than the predicted one, because the programs draw their aliasing anew at every visit. The rest are loads with no prediction (mostly a store-PC entry younger than the load after a rollback), restart stamps and line events. Two attempts at a delay prediction (a load whose predictions keep failing waits for its predicted store to complete, and then also for the nearest store it collided with before) brought the rate lower but made the programs take more cycles, so the delay is not in the RTL. The byte-masked stamps and the training at every store-stamped re-execution are kept. |
-| Random-address streams | `top_stream_table` misses two loads and one store per cycle with no store-to-load alias in the stream, because the store drain sets its rate. Each store of the stream takes its own store-buffer entry, and the two drain lanes, which need two cycles per entry, drain one entry per cycle at most. A word write waits while a load reads its bank in either data copy, and every such cycle is lost to its lane. The SQ then fills with verified stores, and every cycle in which dispatch is held waits for SQ space (the drain monitor counts of the test plan, `make run-top_stream_table` with the monitor bound). A trial on a copy of the RTL that gave the drain the banks ahead of the loads moved the loss to the loads (1.757 loads and 0.879 stores per cycle, 353 loads replayed for a bank), so it is not in the RTL. Meeting the target needs more than one entry per cycle of drain capacity while the loads keep their banks, for example a third drain lane. That changes the architecture and has been neither designed nor reviewed. `top_stream_random` keeps its aliases as a stress figure, where MISMATCH rollbacks and the replay behind them set the rate. |
-| Fills with dirty victims | `top_miss_stream_dirty` misses 0.5 lines per cycle, and that rate cannot be reached when every fill evicts a dirty line. Each such line takes two Data beats and one WritebackAck on the one response channel, so the channel alone allows at most one line per 3 cycles (0.333 per cycle). A dirty victim also holds one of the 4 writeback-buffer entries from its eviction until its WritebackAck, which the L2 model sends 1 to 20 cycles after the second beat. In the test's window an entry was held 20.5 cycles on average (0.51 entries busy over 2,478 cycles for 62 writebacks, counted with a probe on a private build), so 4 entries carry at most 4 / 20.5 = 0.195 dirty victims per cycle. 0.5 per cycle would need 11 entries at that holding time, or a holding time of 8 cycles with 4. The measured 0.097 lies below both bounds, and the buffer was empty in 2,118 of the 2,478 window cycles, so another limit holds this test, which was not traced. The clean stream meets the target. |
-| Timing at 333 MHz | `make synth` passes on this tree, with a worst setup slack of +33.4 ps and no failing endpoint. The margin is small. The worst path runs from the input `s_pmpaddr` through the PMP check of the DTLB, the load pipe's S3 miss valid and the MSHR's miss answer (`miss_ack`, `miss_id`) into `s4_wake_reg` of both load pipes (+33.4 ps in pipe 0 and +55.7 ps in pipe 1), and it has not been timed with wires, because `make pnr` lays out one unit at a time. The earlier failing path from `bsk_l1_ctrl` through the pinned-way collection and the victim choice (-106.0 ps) is gone, because the pinned ways are now a register. If the PMP path fails after layout, the MSHR can form the miss answer of each S3 slot for each of the four combinations of the two miss valids from early signals, so that the late miss valid only selects among them. A unit takes up to 41 minutes to synthesize here (`bsk_l1_ctrl`), so the default unit limit of 45 minutes is tight on a loaded machine. |
+| Re-execution rate | Meets its target on all eleven Spike aliasing programs with the store-set predictor and delayed loads (0.27% to 2.52%, per-program table in the test plan). The delay costs cycles: the `alias.c` programs run 24% to 67% longer and the loop programs between 5% shorter and 72% longer than without it, 28.7% more cycles over all eleven. The largest remaining cause on the loop family is SSBF row and tag aliasing (275 of the re-executions that the monitor saw start), then loads with an untrained PC and restart stamps (227), which no longer train the predictor but are still re-executed, because the filter keeps no older stamp for the bytes. A load that is rightly delayed is never trained again, so the decay costs about one re-execution per colliding load PC every 24,576 committed loads |
+| Random-address streams | `top_stream_table` meets two loads and one store per cycle with little margin (1.956 loads and 0.978 stores per cycle). Each store of the stream takes its own store-buffer entry, and every entry needs one control-pipe lookup, so the drain starts at most one entry per cycle, which is the demand. The store buffer also takes at most one store per cycle from the SQ. A cycle in which no lane can take its turn in the control pipe, or in which the buffer is full, is lost for good. No test measures a stream of stores to two alternating lines, which the drain now queues in one lane. `top_stream_random` keeps its aliases as a stress figure, where MISMATCH rollbacks and the replay behind them set the rate |
+| Fills with dirty victims | `top_miss_stream_dirty` misses 0.5 lines per cycle, and that rate cannot be reached when every fill evicts a dirty line. The response channel allows 1 line per 3 cycles (two Data beats and a WritebackAck per line), and the 4 writeback-buffer entries allow 4 divided by the mean holding time (0.195 at 20.5 cycles). The test prints both bounds beside its figure, and 0.097 is below both. A trace on a private build shows the limit. Every fill of the stream evicts a line, and every eviction is an SSBF line event on the row of the evicted line. Loads that read the L1 before such an event on their row are re-executed at commit, one at a time. During bursts the fills run at about one line per 7 cycles while WritebackAcks wait behind Data beats, so loads complete long before they commit and almost all of them meet an event before commit. Commit then advances by one re-executed load about every 11 cycles (186 of the 241 loads committed in the window re-executed, none of 240 in `top_miss_stream`), and the L1 is idle for most of the window. Lifting the limit needs a change in the verify pipe or in when an eviction counts as an event, which has not been designed. With the writeback buffer as the next limit, the response channel's rate at the measured holding time would take about 7 entries |
+| Timing at 333 MHz | Not measured on this tree. The last stitched `make synth` (+33.4 ps, on an earlier RTL) found its worst path from `s_pmpaddr` through the PMP check, the load pipe's S3 miss valid and the MSHR's miss answer into `s4_wake_reg` of both load pipes. The MSHR now forms the miss answer of both S3 slots for each of the four pairs of miss valids from early signals, so the late valids only select (proved equal with `dv/mutants/eqy/bsk_mshr_answer.eqy`). The depth from `miss_valid` to `miss_ack` and `miss_id`, mapped to two-input gates, fell from 26 to 7 gates, and OpenSTA on the unit netlist times that port path at 262 ps, but the stitched slack of the path is not known. The DTLB wait table first left `bsk_dtlb` only +28.8 ps on its own under the unit budget, on a path from the input `lq_commit_idx` through the slot order into the wait table. The DTLB now registers that pointer, which leaves the order among waiting loads unchanged (see the architecture), and the unit has +252.0 ps on its own, on a path from the input `s_pmpaddr` into the PMP. The new drain lane choice and the compare of eight lock slots in stage 2 of the control pipe have not been timed |
 | Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. The macro asks for 50 ps of hold and an input arrives 40 ps after the edge at the earliest, so layout must add a delay cell on each of these inputs. |
 | Bounded proofs | Store-buffer order and MSHR no-loss are bounded (depths in the table above), because k-induction does not close on them without further helper invariants. The SSBF harness lets store stamps only grow, so the lowering of a squashed store's stamp by a later, lower one is not proved. |
 | `make coverage` | CI runs it in place of `make test`. Every cover point of the test plan was hit in the last `.ci/run`, and `dv/coverage/known_misses.txt` lists none. `c_corner_ssbf_replay_sb_full` is reached by `top_ssbf_resize_replay_slow`. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset. |
 | `make pnr` | Fails. Of the 23 leaf units only `bsk_l1_flush`, `bsk_snoop`, `bsk_l1_probe`, `bsk_atomics` and `bsk_dsc` (at a reduced size) pass under the present unit budget, and `bsk_l1_probe` meets the slow corner by 9.7 ps. `bsk_wbb` and `bsk_sq` met timing after global routing and were ended by the out-of-memory killer in detailed routing on the shared machine. `bsk_ssbf` (reduced size) had not finished, and the other units were not laid out under this budget. `bsk_csr` passed under the earlier budget only. `bsk_sb` has no size small enough to lay out here, and `bsk_l1_banks` has no size define of its own. The budget takes the clock insertion delay of a neighbouring unit as one figure per side (150 ps for inputs, 60 ps for outputs), so the skew between two units is not modelled, and maximum port delays are still counted from the ideal clock edge. |
 | Gate-level test | `make gls` fails, because `top_random` has not run on a netlist. The Verilator build of `tb_top` on a 338,978-cell netlist (`BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4`) was killed by the kernel's out-of-memory handler after 36 minutes at 5.3 GB, before its C++ compile. The reset check passes in Icarus, but only because the gate-level synthesis keeps every synchronous reset as a library gate outside ABC. Without the gates, ABC rebuilds the next value of the AGU's `second_valid_reg` as `s1_valid & s1_split_first`, which holds the flop's own x & ~x, so load pipe 0's `s_ld_ready` stays X after reset. This happens for either RTL form of that line, and the product's `make synth` has no such gates. The replay step was run by hand on a trace of the RTL in Verilator, not on the netlist's own run. There it passes (2,991 replayed cycles, 109,545 fields equal and known), after the store buffer's word lists were cleared in reset, which had left pipe-1 load data X. Cells are simulated without delays, and the bound checkers are left out of the netlist builds. |
-| Mutant survivors | M065 (the fill pipeline's `w_drop_reg` tied to zero, so a drop mark taken in the victim pass no longer stops the fill's writes) survives `l1d_unit`, `l1d_unit_stress`, `top_random` and `top_replay_snoop`. Neither a phase that snoops every fill behind a slow writeback channel nor an assertion on the fill's ports killed it, so no test is known to put a snoop's drop mark on a fill before its victim pass. It also survives `top_fill_snoop` (`MUTANT_TEST=top_fill_snoop scripts/mutants.sh run-one M065`), although that test shows 132 snoops right behind the last beat of a fill, so the drop mark needs a snoop that meets the victim pass itself. It is listed in `dv/mutants/known_survivors.txt`, so `make mutants` reports it without failing, and it stays a miss of the every-row-killed target. M004 (reset value of the verify load-buffer valid bits, moved unchanged into `bsk_verify_fetch.v`) no longer fails the unit verify tests since the verify split and the byte-masked SSBF, and is killed by `top_reset_mid`, whose reset under traffic leaves a load committed without a value. M062 is waived, which with M039 uses both waivers. |
+| Mutant survivors | M107 (the reset value of the predictor's rollback-pending flag) survives `fwd_pred_random`. Every last-store valid bit is cleared in reset and no group reaches the last-store stage in the cycle after it, so the fault should change nothing, but no eqy proof was run. M130 (the lock and grant terms of the atomic engine's lane-idle test joined with `||`) survives `l1d_unit` and `top_atomic_random`, because the atomic engine starts only once every older store is complete, so the test never decides anything there. Both are listed in `dv/mutants/known_survivors.txt`, so `make mutants` reports them without failing, and they stay misses of the every-row-killed target. M065 left the table with the fill's drop-mark register, which could never be high beside the drop mark of the victim pass and was removed (proved equal with `dv/mutants/eqy/bsk_l1_fill_drop.eqy`). M062 is waived, which with M039 uses both waivers |
 | LR/SC at the top level | `top_resv_refetch` evicts the LR's line by set pressure and by a way disable, has another agent write it and lets it be fetched again between the LR's result and its commit. The ports do not show when the LR is verified, and the test does not reach the span between the LR's start cycle and its commit. Only `atomics_unit` drives events into that span and places two LRs in one verify group. The re-execution watch starts at the issue, a cycle or two before the L1 read, so an event in that gap fails the SC without need. |
-| SC answered with Error | No top-level test sends an SC whose CleanUnique or ReadUnique the L2 answers with Error, because the L2 model's error range also fails the LR that must come first. `l1_atomic_unit` sends one to the L1 alone. `top_amo_error` tests the AMO case at the top level. |
 | Atomics without write permission | `top_atomic_random` (Sv39) and `top_atomic_random_sv48` run short translated phases in which AMO and SC go to the test page whose PTE has R without W, or to the page with D clear, and each trap is checked against the reference model. The locked read-only PMP region stays in machine mode. An LR to the read-only page is drawn with an SC behind it, but the test does not count how often that SC faults with the reservation still held. |
-| Event counters | `top_counters` compares every counter with the test's count at each mid-test read and at the end, with FAULT requests from faulting atomics and with cycles that carry two REPLAY results, two replay values, two commits and two prediction misses. Two counters cannot be predicted exactly from the ports. `cnt_rexe` is checked between the MISMATCH requests and the pipe cycles with `s_ld_ready` low outside the second part of a split issue, because a re-execution that matches shows only as such a cycle, which performed operations and operand reads can also take. `cnt_pmis` is exact up to the issues that a rollback squashed before their result, which its rule does not decide, and every mode test checks it. `cnt_miss` is compared with a 6-cycle window in mid-test reads and exactly at the end. |
-| `top_mode_random_split` | Fails its SPLIT timing check. After a rollback to a checkpoint younger than the waiting load (cycle 18732), the request comes in cycle 18739, while the testbench sees the conditions at the ports from cycle 18736 and allows two cycles. Whether the unit is late or the testbench starts the conditions too early after such a rollback is not decided. No data check fails. |
-| `top_atomic_reset_mid` | Fails after its reset in mid-traffic, when a load behind a FENCE commits while the L2 has seen 16 of the 17 device writes that the program holds before the fence. Whether the reset dropped a committed device write that the testbench still counts, or the unit lost one, is not decided. The reset rules of the interface specification empty the store buffer and have the L2 drop every transaction of the unit, so a committed device write that the L2 had not yet seen at the reset is lost by rule, and the testbench counts every device write older than the fence, across the reset. A trace of the run shows a device store (physical address `0x1000060`, SSN `0x131`) that was dispatched but not committed at the reset and never reached the L2, which the reset rules allow. A testbench change that counted only the device writes seen before the reset left the failure as it was, so the cause is still not decided and a lost write in the unit is not ruled out. |
-| `top_way_dirty_first` | The test's expectation is wrong, not the design. With only way 0 enabled before traffic, a watched set holds at most one line, and the specification flushes only the lines of the disabled ways, so the first way disable may write back one line per set at most. The test still expects eight dirty lines less the enabled ways (5 for set `0x0c0`) and sees none, because a load of each watched set has replaced its dirty line before the write. Every data and counter check of the run passes. |
-| `top_ssbf_resize_replay_first` | The test's premise does not hold, and the design is not at fault. It expects a mode write to land during replay with eight or more store lines to drain, which the specification does not require. With the 200-to-400-cycle L2 of the test, the drain keeps up, and its 7 changes during replay find 2 to 4 store lines to drain. Every data and counter check of the run passes. `top_ssbf_resize_replay_slow` reaches the corner with lines answered after 1,500 cycles or more. |
+| Event counters | `top_counters` compares every counter with the test's count at each mid-test read and at the end, with FAULT requests from faulting atomics and with cycles that carry two REPLAY results, two replay values, two commits and two prediction misses. Two counters cannot be predicted exactly from the ports. `cnt_rexe` is checked between the MISMATCH requests and the pipe cycles with `s_ld_ready` low outside the second part of a split issue, because a re-execution that matches shows only as such a cycle, which performed operations and operand reads can also take. `cnt_pmis` is exact up to the issues that a rollback squashed before their result, which its rule does not decide, and every mode test checks it. `cnt_miss` is compared with a 6-cycle window in mid-test reads and exactly at the end. `cnt_dlay` is checked exactly at the end of `top_counters` (1,468 delayed loads on its seed, 184 cycles with two), which fails unless its random program delays at least one load. |
 | SPLIT with DSC off | A load that waits on wake COMPLETE for a store of an older checkpoint is split by the rule on `ssn_older`, although it would go on once that checkpoint retires. This costs a rollback and a silent replay, never a hang. Testing the wake target instead changes the specification's rule and has not been reviewed. |
 | Snoop answer bound | `top_snoop_hold` times every snoop answer under `+l2_withhold`, on lines whose stores are draining and on reserved lines whose SC waits for the answer, against the 160 cycles of the specification. The ports do not show the drain lock, so the test counts snoops taken while a committed store of their line has not completed, and cannot tell how many of them met the lock itself. `l1d_unit` drives the answer from the fill buffer. |
-| Translation fault progress | A walk that faults fills one fault record in the DTLB, which the next faulting walk replaces. The record is no longer cleared by the start of another walk, and a split access takes its first part's fault, so a page-crossing access whose two pages both fault now finishes (`top_vm_cross_holes`). A load woken by its faulting walk still walks again if, before it issues, a whole faulting walk of another page completes, so two or three loads that fault on different pages could keep replacing each other's record if the core never issued them in time. No test has shown it. The proposed fix writes a faulting reply into the requester's LQ or SQ entry and grants the walker to the oldest waiting miss (design review F-1). |
-| Predictor training | No test checks which re-executions train the predictor. The re-execution monitor (`dv/monitor/`) is in no registered build. |
-| File sizes | `bsk_mshr.v` (763 lines), `bsk_l1_ctrl.v` (705) and `bsk_l1d.v` (702, most of them ports and instance connections) are past the split size. The pinned-way register did not give a natural place to split them. |
+| Translation fault progress | Each part that misses the DTLB waits in an 8-slot wait table that keeps its own walk answer (a fault, or a pinned translation) until the core issues it again, and the walker serves the oldest waiting part first (design review F-1, TF-1 to TF-6). `top_vm_fault_group3` and `top_vm_fault_group6` issue three and six loads to faulting pages of their own up to 40 cycles apart while the core holds every woken load for 150 cycles. Both hang on the RTL before the wait table and pass with it. The progress argument is reasoned and tested up to 12 waiting parts, not proved. An extra wake pulse wakes every load waiting on the DTLB, which costs some replays. An install invalidates every entry that the new leaf overlaps, and a later covering leaf ends a recorded fault, but both need a page table changed without SFENCE.VMA, and no test does that |
+| Predictor training | `fwd_pred_random` binds an independent model of the set tables beside its own checks and finds no difference in 62,359 predictions and 80,000 wait-mark reads. Its stimulus reaches no reused slot-table entry, so that drop rule is not exercised. `top_pred_sets` checks set merges, a delayed load and its candidate, a covering candidate, prediction off, DSC off, speculative store bypass disable, a predictor flush and the decay after two and three periods. The other rules that drop a training request and the rollback invalidation of last-store instances are checked only at the unit's ports. The specification leaves three same-cycle orders of the set tables open, and the model's choices agreed with the design on the unit stimulus |
+| Predictor size | `bsk_fwd_pred` has 90,030 cells on its own in `make synth` (8,342 flops, 20 RAM macros), against the aim of well under 40,000 cells at which a unit is laid out at full size. Its set-id tables are in RAM, but the last-store table, the 256-entry stamp table, the confidences and the wait marks are flop arrays with several write ports, and which of them takes the logic was not broken down |
+| File sizes | `bsk_mshr.v` and `bsk_l1_ctrl.v` are split (`bsk_mshr_alloc.v` and `bsk_l1_state.v`), each proved equal to the file before with Yosys `equiv_*` (`dv/mutants/eqy/bsk_mshr_split.ys`, 1,685 of 1,685 cells, and `dv/mutants/eqy/bsk_l1_ctrl_split.ys`, 4,669 cells in three selections), because eqy's partitions did not finish within 20 minutes. `bsk_verify.v` gave the record decode, consume order and SSBF accesses to `bsk_verify_issue.v` (proved with `dv/mutants/eqy/verify_split.ys`) and has 695 lines, 180 of them ports, because the monitor and bound checkers refer to the signals left in it. `bsk_l1d.v` (702 lines, most of them ports and instance connections) is not split |
 | Size overrides | The size defines of `rtl/bsk_defines.vh` can be overridden for reduced builds, but not every value works. The open-load and open-store counters of `bsk_ssn_tracker` are 8 and 7 bits wide, which fits the default checkpoint limits of 128 loads and 64 stores and would overflow under larger overrides. `BSK_SB_W=1` does not elaborate (a negative replication in `bsk_sb`), and an SQ below 64 entries has a verify-address array too large for flops and too shallow for a macro. |
-| `l1d_unit` stimulus | The L1 unit test now starts at most one store-buffer drain entry per cycle, as the specification requires, but its driver can still let both lanes work on one line and release out of entry order, which the store-buffer rules also forbid. |
 | Port timing | The port timing rules of the interface specification are a contract on the core and the L2. Only the LSU's side is checked, by `make synth`. |
 | `tb_bsk_l1d.sv` | slang reports names used before their declaration. Verilator builds it. |
 | CI time | A `.ci/run` on a clean clone of this tree's RTL and tests with an empty HOME passed in 1,927 s on this 8-core machine (lint, `make coverage` with 136 tests in place of `make test`, elab, formal in 42 s, 49 s and 163 s, and mutants in 507 s), past the half hour that CI aims at. Other builds shared the machine during its first twenty minutes. The clone was taken before the last documentation, layout settings and the size guards of `rtl/bsk_defines.vh` (which keep every default) were merged, and `make lint` and `make elab` were run again on the final tree. |
