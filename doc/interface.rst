@@ -662,8 +662,9 @@ Four counters count events that the ports show only in part:
   ``ssn_older``] in ``t`` and ``ssn_complete`` is still older than ``p`` in
   ``t + 2``, store ``p`` is a STORE whose SSN was broadcast on the wake port in
   ``t`` or earlier, whose address has no fault and lies in one 8-byte word, the
-  load is not split, no byte of the load lies under store ``p``, and the result
-  is neither FAULT nor DEFER nor a REPLAY with wake TLB, STORE or COMPLETE.
+  load is not split, no byte of the load lies under store ``p``, the result
+  is neither FAULT nor DEFER nor a REPLAY with wake TLB, STORE or COMPLETE, and
+  the issue is not counted in ``cnt_dlay``.
 - ``cnt_dlay`` counts delayed loads in the cycle of their REPLAY result on the
   load-result port. For an issue accepted in cycle ``t`` with
   ``s_ld_pred_hit`` set and predicted SSN ``p``, it counts one when every

@@ -59,6 +59,8 @@ package bsk_mode_ref_pkg;
     int pipe;
     longint issued;
     ssn_t pred;
+    bit mode_clear;
+    bit complete_reached;
   endclass
 
   // Issue that counts as a delayed load if its result is the delay
@@ -668,6 +670,12 @@ package bsk_mode_ref_pkg;
                      core.cycle, issue.issued);
           continue;
         end
+        if (core.cycle == issue.issued + 2) begin
+          logic [21:0] mode = mode_at(core.cycle);
+          issue.mode_clear = !mode[`BSK_MODE_SSBD] && !mode[`BSK_MODE_DSC_OFF];
+        end
+        if (core.cycle == issue.issued + 3)
+          issue.complete_reached = !ssn_before(complete_now, issue.pred);
         if (core.cycle < issue.issued + 4) begin
           still.push_back(issue);
           continue;
@@ -675,9 +683,12 @@ package bsk_mode_ref_pkg;
         if (vif.m_ldr_valid[pipe] && vif.m_ldr_lq_idx[8*pipe+:8] == issue.op.lq_ptr[7:0]) begin
           logic [1:0] status = vif.m_ldr_status[2*pipe+:2];
           logic [2:0] wake = vif.m_ldr_wake[3*pipe+:3];
-          if (status == `BSK_RES_DATA ||
+          // Leave out a delayed load whose store completed in t+3, which cnt_dlay counts
+          bit delayed = issue.mode_clear && issue.complete_reached &&
+              status == `BSK_RES_REPLAY && wake == `BSK_WAKE_NOW;
+          if (!delayed && (status == `BSK_RES_DATA ||
               (status == `BSK_RES_REPLAY && !(wake inside {`BSK_WAKE_TLB, `BSK_WAKE_STORE,
-                                                            `BSK_WAKE_COMPLETE}))) begin
+                                                            `BSK_WAKE_COMPLETE})))) begin
             pred_misses++;
             if (issue.issued == pmis_last_issue) pmis_pairs++;
             pmis_last_issue = issue.issued;
