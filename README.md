@@ -130,14 +130,14 @@ specification.
 | RTL line coverage | 90% | 93.4% (1,879 of 2,012) | `make coverage` (in `.ci/run`) |
 | RTL branch coverage | 90% | 92.9% (3,442 of 3,704) | `make coverage` (in `.ci/run`) |
 | Cover points of the test plan | every point hit | 84 of 84 | `make coverage` (in `.ci/run`) |
-| Gate-level netlist | passes one top-level random test, and every control output is known after a reset from X | reset from X passes in Icarus (350,471 cells at reduced sizes, every control output known in 200 idle cycles); `top_random` not run on the netlist, because its Verilator build ran out of memory (miss, see Known issues); a replay of the RTL's port trace on the netlist from X passes (2,991 cycles, 109,545 fields equal and known). The netlist was synthesized from the RTL of commit `a0ebbdb`, before the pinned-way register, the DTLB fault record change, the L1 lookup function fix and the named fields reached the RTL, so none of these figures is of this tree's RTL | `make gls` |
+| Gate-level netlist | passes one top-level random test, and every control output is known after a reset from X | not run on this tree (miss). The last netlist, of the RTL of commit `a0ebbdb`, passed the reset from X in Icarus and a replay of an RTL port trace (2,991 cycles), and `top_random` did not run on it (see Known issues) | `make gls` |
 | Snoop answer | first beat within 160 cycles of acceptance, writeback-channel stalls not counted | longest 69 cycles (a reserved line), 9 cycles on a draining line, 32 cycles for the others | `make test`, `top_snoop_hold` |
 | Single-hart programs against Spike | every committed load value and the final memory image equal Spike's | all 18 pass (10 programs from `dv/tests/cases/spike/` and 8 generated loop programs) | `make test`, `top_spike_*` |
 | Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 132 of the 136 registered tests (26 unit, 110 top-level) pass, and the 4 listed known failures fail as listed | `make coverage` (in `.ci/run`), which judges every test as `make test` does |
 | Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` |
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
 | Setup timing at 333 MHz | no negative setup slack, and 150 ps on every path between units | not measured on this tree (miss). The last stitched run (+33.4 ps, described below) timed an earlier RTL, and the predictor, DTLB, MSHR, control pipe, store buffer and drain have changed since | `make synth` |
-| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 5 of the 23 leaf units pass under the unit budget (`bsk_snoop`, `bsk_l1_probe`, `bsk_l1_flush`, `bsk_atomics` at full size, `bsk_dsc` at a reduced size), 3 failed (2 ended by the out-of-memory killer, 1 out of time) and 15 were not laid out (miss, see below) | `make pnr` |
+| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 4 of the 23 leaf units pass on this tree's sources at full size (`bsk_l1_flush`, `bsk_ssn_tracker`, `bsk_atomics`, `bsk_wbb`), 1 failed in clock tree synthesis, 2 passed in an earlier run without reports here, 16 were not laid out (miss, see below) | `make pnr` |
 | CI time | half an hour for lint, coverage, elab, formal and mutants | 1,927 s (miss), on a clean clone with an empty HOME on this 8-core machine | `.ci/run` |
 
 The baseline of the re-execution figures, taken before the SSBF kept byte
@@ -222,35 +222,39 @@ unit come from `make pnr-report`, and those of an unfinished one from the
 flow's report of its last finished step. Slack is in picoseconds and area in
 square micrometres.
 
-| Unit | Size | Cells | Area | Utilization | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Unrouted | `make pnr` |
-|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
-| `bsk_snoop` | full | 3,508 | 472.2 | 31.9% | 1,227.3 | 86.9 | 1,528.3 | 44.3 | 0 | 0 | pass |
-| `bsk_l1_probe` | full, 8 macros | 6,170 | 2,531.5 | 42.0% | 9.7 | 41.1 | 902.0 | 42.6 | 0 | 0 | pass |
-| `bsk_l1_flush` | full | 285 | 37.0 | 41.2% | 1,340.5 | 111.4 | 1,591.4 | 16.0 | 0 | 0 | pass |
-| `bsk_atomics` | full | 4,192 | 566.5 | 46.6% | 941.3 | 53.0 | 1,397.9 | 31.9 | 0 | 0 | pass |
-| `bsk_wbb` | full | 11,607 after synthesis | | | +1,010.9 after global routing | | | | | | fail, ended by the out-of-memory killer in detailed routing |
-| `bsk_dsc` | LQ 64, SSN 10 | 8,478 | 1,065.8 | 40.8% | 376.7 | 104.5 | 1,142.6 | 49.0 | 0 | 0 | pass |
-| `bsk_sq` | SQ 64, SSN 10, 10 macros | 13,989 after synthesis | | | +955.7 after global routing | | | | | | fail, ended by the out-of-memory killer in detailed routing |
-| `bsk_ssbf` | 16 rows, SSN 10, 3 macros | 8,183 after synthesis | | | +862.5 after global routing | | | | | | fail, not finished |
-| the other 15 units | | | | | | | | | | | fail, not laid out under this budget |
+| Unit | Size | Cells | Area | Utilization | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Unrouted | Source digest | `make pnr` |
+|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---|
+| `bsk_l1_flush` | full | 285 | 37.0 | 41.2% | 1,340.5 | 111.4 | 1,591.4 | 16.0 | 0 | 0 | `6adfd151596f` | pass |
+| `bsk_ssn_tracker` | full | 6,240 | 777.8 | 41.0% | 510.2 | 108.6 | 1,198.5 | 41.9 | 0 | 0 | `bb7f0803d64c` | pass |
+| `bsk_atomics` | full | 4,192 | 566.5 | 46.6% | 941.3 | 53.0 | 1,397.9 | 31.9 | 0 | 0 | `bf05286cfc5e` | pass |
+| `bsk_wbb` | full | 12,639 | 1,905.7 | 43.4% | 1,013.4 | 53.4 | 1,408.0 | 50.7 | 0 | 0 | `be402e592728` | pass |
+| `bsk_l1_lookup` | full, 16 macros | | | | | | | | | | | fail, clock tree synthesis could not place a clock buffer between the macros at 40% utilization (DPL-0036); a run at 30% had not finished |
+| `bsk_snoop` | full | 3,508 | 472.2 | 31.9% | 1,227.3 | 86.9 | 1,528.3 | 44.3 | 0 | 0 | not recorded | passed in an earlier run whose reports are not on this machine, so `make pnr-report` fails on it |
+| `bsk_l1_probe` | full, 8 macros | 6,170 | 2,531.5 | 42.0% | 9.7 | 41.1 | 902.0 | 42.6 | 0 | 0 | not recorded | passed in an earlier run whose reports are not on this machine, so `make pnr-report` fails on it |
+| the other 16 units | | | | | | | | | | | | fail, not laid out on this tree |
+
+The passing rows were laid out on this tree's sources (the digest column is
+checked by `make pnr-report`, which `PNR_OUT` can point at another output
+folder). `bsk_dsc` now lays out at full size and `bsk_l1_banks` has its own
+settings, but neither was run.
 
 ## Release status
 
 This tree makes no release claim. A release needs `make pnr` to pass for every
 unit on the RTL that lands, the gate-level test to pass on a netlist of that
-RTL, and no known or undecided data corruption or hang. None of the three holds
-today.
+RTL, and no known or undecided data corruption or hang.
 
 - `make pnr` fails. The layout table above lists the units that pass.
-- The gate-level test has not run on a netlist of this RTL. The last netlist
-  was synthesized from an older RTL, and `top_random` did not run on it.
-- The translation-fault progress risk and the undecided device-write count of
-  `top_atomic_reset_mid` are open items of the known issues below.
+- The gate-level test has not run on a netlist of this RTL.
+- No known issue is a data corruption or hang. The translation-fault progress
+  risk is fixed by the DTLB wait table, and the device-write count of
+  `top_atomic_reset_mid` was a testbench count (no write was lost). The DTLB's
+  answer to a page table changed without SFENCE.VMA (design review TF-4) has
+  no test.
 
 The RTL holds every feature of the specification, and every feature of the
 interface specification has a top-level test (the feature table of the test
-plan), except an SC whose line request is answered with Error, which only
-`l1_atomic_unit` tests. The targets met and missed are in the results table.
+plan). The targets met and missed are in the results table.
 
 ## Known issues
 
@@ -263,8 +267,8 @@ plan), except an SC whose line request is answered with Error, which only
 | Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. The macro asks for 50 ps of hold and an input arrives 40 ps after the edge at the earliest, so layout must add a delay cell on each of these inputs. |
 | Bounded proofs | Store-buffer order and MSHR no-loss are bounded (depths in the table above), because k-induction does not close on them without further helper invariants. The SSBF harness lets store stamps only grow, so the lowering of a squashed store's stamp by a later, lower one is not proved. |
 | `make coverage` | CI runs it in place of `make test`. Every cover point of the test plan was hit in the last `.ci/run`, and `dv/coverage/known_misses.txt` lists none. `c_corner_ssbf_replay_sb_full` is reached by `top_ssbf_resize_replay_slow`. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset. |
-| `make pnr` | Fails. Of the 23 leaf units only `bsk_l1_flush`, `bsk_snoop`, `bsk_l1_probe`, `bsk_atomics` and `bsk_dsc` (at a reduced size) pass under the present unit budget, and `bsk_l1_probe` meets the slow corner by 9.7 ps. `bsk_wbb` and `bsk_sq` met timing after global routing and were ended by the out-of-memory killer in detailed routing on the shared machine. `bsk_ssbf` (reduced size) had not finished, and the other units were not laid out under this budget. `bsk_csr` passed under the earlier budget only. `bsk_sb` has no size small enough to lay out here, and `bsk_l1_banks` has no size define of its own. The budget takes the clock insertion delay of a neighbouring unit as one figure per side (150 ps for inputs, 60 ps for outputs), so the skew between two units is not modelled, and maximum port delays are still counted from the ideal clock edge. |
-| Gate-level test | `make gls` fails, because `top_random` has not run on a netlist. The Verilator build of `tb_top` on a 338,978-cell netlist (`BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4`) was killed by the kernel's out-of-memory handler after 36 minutes at 5.3 GB, before its C++ compile. The reset check passes in Icarus, but only because the gate-level synthesis keeps every synchronous reset as a library gate outside ABC. Without the gates, ABC rebuilds the next value of the AGU's `second_valid_reg` as `s1_valid & s1_split_first`, which holds the flop's own x & ~x, so load pipe 0's `s_ld_ready` stays X after reset. This happens for either RTL form of that line, and the product's `make synth` has no such gates. The replay step was run by hand on a trace of the RTL in Verilator, not on the netlist's own run. There it passes (2,991 replayed cycles, 109,545 fields equal and known), after the store buffer's word lists were cleared in reset, which had left pipe-1 load data X. Cells are simulated without delays, and the bound checkers are left out of the netlist builds. |
+| `make pnr` | Fails. On this tree's sources `bsk_l1_flush`, `bsk_ssn_tracker`, `bsk_atomics` and `bsk_wbb` pass at full size (laid out one or two at a time, so `bsk_wbb` no longer met the out-of-memory killer). `bsk_l1_lookup` stopped in clock tree synthesis at 40% utilization, and its run at 30% had not finished. `bsk_snoop` and `bsk_l1_probe` passed in an earlier run whose reports are not on this machine. The other 16 units were not laid out on this tree, among them every unit that changed in it (the predictor, DTLB, MSHR, control pipe, store buffer, drain lanes, load and store pipes, verify pipe and CSR block). `bsk_fwd_pred` (90,030 cells), `bsk_dtlb` (74,371), `bsk_ssbf` and `bsk_sb` are past 40,000 cells and need reduced sizes. `BSK_SB_W=1` still does not elaborate. The budget takes the clock insertion delay of a neighbouring unit as one figure per side (150 ps for inputs, 60 ps for outputs), so the skew between two units is not modelled, and maximum port delays are still counted from the ideal clock edge |
+| Gate-level test | `make gls` fails, because no top-level test has run on a netlist, and the last netlist (commit `a0ebbdb`) is of an RTL several changes older than this tree. It was not synthesized again, because the RTL changed until the end of this tree's work. The Verilator build of `tb_top` on a 338,978-cell netlist (`BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4`) was killed by the kernel's out-of-memory handler after 36 minutes at 5.3 GB, before its C++ compile, while other builds shared the machine. The reset check passed in Icarus on that netlist, but only because the gate-level synthesis keeps every synchronous reset as a library gate outside ABC. Without the gates, ABC rebuilds the next value of the AGU's `second_valid_reg` as `s1_valid & s1_split_first`, which holds the flop's own x & ~x, so load pipe 0's `s_ld_ready` stays X after reset. A replay of an RTL port trace on that netlist from X passed (2,991 cycles). Cells are simulated without delays, and the bound checkers are left out of the netlist builds |
 | Mutant survivors | M107 (the reset value of the predictor's rollback-pending flag) survives `fwd_pred_random`. Every last-store valid bit is cleared in reset and no group reaches the last-store stage in the cycle after it, so the fault should change nothing, but no eqy proof was run. M130 (the lock and grant terms of the atomic engine's lane-idle test joined with `||`) survives `l1d_unit` and `top_atomic_random`, because the atomic engine starts only once every older store is complete, so the test never decides anything there. Both are listed in `dv/mutants/known_survivors.txt`, so `make mutants` reports them without failing, and they stay misses of the every-row-killed target. M065 left the table with the fill's drop-mark register, which could never be high beside the drop mark of the victim pass and was removed (proved equal with `dv/mutants/eqy/bsk_l1_fill_drop.eqy`). M062 is waived, which with M039 uses both waivers |
 | LR/SC at the top level | `top_resv_refetch` evicts the LR's line by set pressure and by a way disable, has another agent write it and lets it be fetched again between the LR's result and its commit. The ports do not show when the LR is verified, and the test does not reach the span between the LR's start cycle and its commit. Only `atomics_unit` drives events into that span and places two LRs in one verify group. The re-execution watch starts at the issue, a cycle or two before the L1 read, so an event in that gap fails the SC without need. |
 | Atomics without write permission | `top_atomic_random` (Sv39) and `top_atomic_random_sv48` run short translated phases in which AMO and SC go to the test page whose PTE has R without W, or to the page with D clear, and each trap is checked against the reference model. The locked read-only PMP region stays in machine mode. An LR to the read-only page is drawn with an SC behind it, but the test does not count how often that SC faults with the reservation still held. |
