@@ -41,18 +41,21 @@ release checks pass and which do not.
   128 loads and 64 stores each.
 - Two load pipes and one store-address pipe, misaligned accesses split at
   8-byte boundaries, including line and page crossings.
-- Forwarding predictor with a 512-entry load-PC table and a 128-entry store-PC
-  table.
+- Store-set forwarding predictor: 512 load-PC and 128 store-PC entries with
+  set ids in RAM, 64 sets with their two youngest stores, and delayed loads
+  that wait for their set's store when it does not cover them.
 - SSBF of 1,024 byte-masked stamps (run-time size and hash) in three 1R1W RAM
   copies, with row event stamps, and an in-order verify pipe with re-execution.
-- Decoupled store completion through an 8-entry store buffer with two pipelined
-  drain lanes, and silent replay of committed loads from the load queue.
+- Decoupled store completion through an 8-entry store buffer with two drain
+  lanes of four lock slots each, and silent replay of committed loads from the load queue.
 - 32 KiB 8-way VIPT write-back MESI L1 with two data copies, 32 MSHRs, a
   4-line writeback buffer and a fill pipeline that installs a line every two
   cycles, on a four-channel cluster protocol. Every snoop is answered within
   160 cycles whatever order the L2 answers in.
 - 48-entry DTLB for Sv39 and Sv48 with 4 KiB, 2 MiB and 1 GiB pages (and 512 GiB
-  pages under Sv48), ASIDs, SFENCE.VMA, 16-entry PMP and a fixed PMA table.
+  pages under Sv48), ASIDs, SFENCE.VMA, 16-entry PMP and a fixed PMA table,
+  with an 8-slot wait table that keeps each walk answer for its requester and
+  walks the oldest waiting miss first.
 - Atomics and ordering: every RV64A AMO performed in the L1 at the commit point,
   LR/SC with a line reservation watched from the LR's start cycle and a
   64-cycle snoop hold, aq and rl, FENCE,
