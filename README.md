@@ -64,7 +64,7 @@ release checks pass and which do not.
 - Run-time modes through machine-mode CSRs, applied by a sequencer in three
   cycles while traffic goes on: speculative store bypass disable, prediction off
   and predictor flush, DSC off with SPLIT rollbacks, SSBF size and hash, L1 way
-  disable with a background flush, MSHR cap. Sixteen 64-bit event counters.
+  disable with a background flush, MSHR cap. Seventeen 64-bit event counters.
 
 The port-level specification is in `doc/interface.rst`, the microarchitecture in
 `doc/architecture.rst`, the design review in `doc/design_review.rst` and the
