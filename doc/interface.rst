@@ -1535,7 +1535,10 @@ For a group accepted in cycle ``t`` the predictor works as follows:
    for a load whose prediction hits and whose confidence was at least 1, and
    cleared for every other slot.
 
-A load in S2 reads its wait mark by LQ index. In S3 the load is delayed when the
+A load in S2 reads its wait mark by LQ index, as written up to the cycle before.
+A mark written in the read cycle belongs to a later load that took the same LQ
+entry, or is the clear of a flush, and the load in S2 does not see it, because
+its mark must follow its own prediction. In S3 the load is delayed when the
 mark is set, ``DSC_OFF`` and ``SSBD`` are clear, the predicted store is still in
 the SQ, ready and not atomic, neither the load nor the store is split, and no
 byte of the load lies under the store. The load pipe reports each delayed result
@@ -1567,13 +1570,18 @@ In the cycle of ``rb_valid`` the predictor takes ``b``, the younger of ``rb_ssn`
 ``ssn_verify``. In the next cycle, every last-store instance whose SSN's low 7
 bits ``s`` give ``(s - b - 1) mod 128 < rb_old_ssn - b`` is invalidated. When
 ``rb_old_ssn`` equals ``b`` nothing is invalidated. Every SSBF conservative reset
-clears the valid bits of the last-store table in its pulse cycle.
+clears the valid bits of the last-store table in its pulse cycle. The invalidation
+and the reset both act after the last-store writes of their cycle, so that no
+instance written in that cycle survives them. No group is accepted in the
+cycle of a rollback, so in practice only the reset meets such a write.
 
 ``mode_pred_flush`` clears every valid bit of the three set tables and the slot
 table, every confidence, every wait mark and the committed-load count in its
 cycle. The last-store writes and wait-mark writes of that cycle are dropped, and
 so is every training request in its ``u + 1`` or ``u + 2`` cycle. A group
-accepted in the flush cycle finds both PC tables empty.
+accepted in the flush cycle finds both PC tables empty and lies after the flush.
+Its slot-table entries are written after the clear and kept, so that its stores
+can train the predictor like any later store.
 
 Store pipe and L1
 `````````````````

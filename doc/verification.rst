@@ -989,13 +989,12 @@ The unit test ``fwd_pred_random`` binds ``bsk_fwd_pred_model``
 the load-PC, store-PC, last-store and slot tables, the wait marks and the decay
 count by the rules of the Forwarding predictor section of the interface
 specification, and it compares every prediction and both wait-mark reads in
-every cycle. Where the specification leaves an order open, the model takes these
-readings:
-
-- A flush also clears the slot-table entries that its own cycle writes.
-- An SSBF reset and a rollback invalidation act after the last-store writes of
-  their cycle.
-- A wait-mark read returns the mark as written up to the cycle before.
+every cycle. It applies the same-cycle orders of the specification: a flush
+keeps the slot-table entries of the group accepted in its cycle, an SSBF reset
+and a rollback invalidation act after the last-store writes of their cycle, and
+a wait-mark read sees the marks as written up to the cycle before. The model
+prints how often each of these meetings occurred. The reference tables of the
+testbench follow the same orders.
 
 The test fails unless the stimulus reaches a hit, a wait mark, a new set and a
 merge of two valid entries.

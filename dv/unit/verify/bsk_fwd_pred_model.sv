@@ -120,6 +120,9 @@ module bsk_fwd_pred_model (
   longint invalidated;
   longint flushes;
   longint ssbf_clears;
+  longint flush_kept;
+  longint reset_writes;
+  longint mark_races;
   bit trace;
   bit keep_going;
   longint differences;
@@ -266,6 +269,7 @@ module bsk_fwd_pred_model (
         old_ssn[set] = young_ssn[set];
         young_valid[set] = 1;
         young_ssn[set] = group_ssn[slot];
+        reset_writes += longint'(ssbf_reset);
         if (trace)
           $display("model: cycle %0d store SSN %h is the youngest of set %0d", cycles,
                    group_ssn[slot], set);
@@ -273,6 +277,8 @@ module bsk_fwd_pred_model (
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (group_lq[slot]) begin
+        for (int pipe = 0; pipe < 2; pipe++)
+          mark_races += longint'(s_mark_lq_idx[LQI*pipe+:LQI] == group_lq_idx[slot]);
         mark[group_lq_idx[slot]] = mark_write[slot];
         marks_set += longint'(mark_write[slot]);
       end
@@ -421,7 +427,15 @@ module bsk_fwd_pred_model (
         end
       end
 
+      // Clear every table on a flush
+      if (flush) begin
+        flushes++;
+        clear_all();
+      end
+
       // Every SQ operation of this cycle takes its slot-table entry
+      // A group accepted in the flush cycle lies after the flush, so its entries
+      // are written after the clear and kept.
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (disp_sq_alloc[slot]) begin
           automatic bit [SSN-1:0] ssn = disp_ssn[SSN*slot+:SSN];
@@ -429,12 +443,8 @@ module bsk_fwd_pred_model (
           slot_high[ssn[7:0]]   = ssn[11:8];
           slot_index[ssn[7:0]]  = store_index(disp_pc[PCW*slot+1+:PCH]);
           slot_atomic[ssn[7:0]] = disp_op[OPW*slot+:OPW] != `BSK_OP_STORE;
+          flush_kept += longint'(flush);
         end
-      end
-
-      if (flush) begin
-        flushes++;
-        clear_all();
       end
     end
   end
@@ -450,6 +460,8 @@ module bsk_fwd_pred_model (
              drops[0], drops[1], drops[2], drops[3]);
     $display("model: %0d decays, %0d instances invalidated by rollbacks, %0d flushes, %0d SSBF resets",
              decays, invalidated, flushes, ssbf_clears);
+    $display("model: same cycle: %0d slot entries kept by a flush, %0d last-store writes under an SSBF reset, %0d mark reads of an index written",
+             flush_kept, reset_writes, mark_races);
     if (differences != 0) $fatal(1, "model: %0d differences", differences);
     if (hits == 0 || marks_set == 0 || merges[0] == 0 || merges[3] == 0)
       $fatal(1, "model: the stimulus reached no hit, no wait mark or no merge of two sets");

@@ -432,6 +432,20 @@ module tb_bsk_fwd_pred;
       lookup_pc = train_pc;
       lookup_ssn = train_ssn;
 
+      // An SSBF reset clears the last-store table
+      if (ssbf_reset) begin
+        for (int set = 0; set < SET_N; set++) begin
+          young_known[set] = 0;
+          older_known[set] = 0;
+        end
+      end
+
+      // A flush clears every table before this cycle's SSN table writes
+      if (mode_pred_flush) begin
+        clear_tables();
+        merge_pending = 0;
+      end
+
       // Every SQ operation of this cycle enters the SSN table
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (disp_sq_alloc[slot]) begin
@@ -443,20 +457,6 @@ module tb_bsk_fwd_pred;
           slot_atomic[entry] = disp_op[slot*OPW+:OPW] == `BSK_OP_SC ||
               disp_op[slot*OPW+:OPW] == `BSK_OP_AMO;
         end
-      end
-
-      // An SSBF reset clears the last-store table
-      if (ssbf_reset) begin
-        for (int set = 0; set < SET_N; set++) begin
-          young_known[set] = 0;
-          older_known[set] = 0;
-        end
-      end
-
-      // A flush clears every table at the end of this cycle
-      if (mode_pred_flush) begin
-        clear_tables();
-        merge_pending = 0;
       end
 
       // Roll back now and then, holding dispatch for two cycles as the tracker does
