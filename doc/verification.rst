@@ -664,11 +664,31 @@ if each of those stores has left the store queue. The directed tests make that
 likely by sending 20 stores to missing lines, whose drain waits for the L2.
 ``top_ssbf_resize_replay`` and ``top_way_disable_replay`` fail unless at least
 one write arrives during replay with 8 or more such entries.
-``top_ssbf_resize_replay_first`` runs the program of ``top_ssbf_resize_replay``
-with the lines of the 20 stores answered after 1,500 cycles or more, as
-``top_ssbf_resize_replay_slow`` does. With the usual 20 to 400 cycles the drain
-kept up and no write found 8 entries, which the specification does not forbid.
-The check itself is unchanged.
+
+The write goes out only once every older operation has committed, and a
+rollback comes first. In the plain program the 20 stores are followed by 10 to
+19 random operations, and the write waits for those to commit as well. With the
+pipelined drain lanes the drain kept up with that program. No write of
+``top_ssbf_resize_replay`` found more than 5 entries, and in
+``top_way_disable_replay_first`` only the last write of the test found 8 or more
+during replay. You can get the full buffer in one of two ways:
+
+- ``top_ssbf_resize_replay_slow`` and ``top_ssbf_resize_replay_first`` have the
+  L2 answer the lines of the 20 stores after 1,500 cycles or more.
+- ``top_ssbf_resize_replay`` and ``top_way_disable_replay_first`` keep the L2
+  latencies of 200 to 400 cycles and set ``+replay_burst``. The random
+  operations of each round then come before the 20 stores, and a gate holds the
+  stores until every older operation has committed and the previous change is
+  complete. The stores then issue, commit and are followed by the rollback and
+  the write while their ownership requests are still open. In the two tests 17
+  of the 20 writes landed 43 to 82 cycles after their gate opened, 19 found all
+  20 stores still to drain, and 12 of those landed during replay. Slow answers
+  alone did not help ``top_way_disable_replay_first``. With the lines of the 20
+  stores answered after 1,500 cycles it found no such write during replay.
+
+``top_way_disable_replay`` and ``top_way_disable_replay_withhold`` run the plain
+program and reach the case without help. The check itself is the same for
+every variant.
 
 Every counter is read through the CSR port each 900 cycles (250 in
 ``top_counters``) and at the end of the test, and compared with the test's own
@@ -839,10 +859,12 @@ Test                        Program and conditions
 ``top_split``               stores issued 40 cycles late under DSC off, so that loads of a
                             checkpoint wait on its own stores, then SSBD on as well
 ``top_ssbf_resize_replay``  SSBF size or hash changes that land while the core dispatches
-                            silent operations again, behind 20 committed stores to missing lines.
-                            ``top_ssbf_resize_replay_slow`` runs it with the lines of those
-                            stores answered after 1,500 cycles or more, so that the ownership
-                            hints of the stores are still open when the changes land
+                            silent operations again, behind 20 committed stores to missing lines
+                            that a gate holds back until they can commit at once
+                            (``+replay_burst``). ``top_ssbf_resize_replay_slow`` runs the program
+                            without the gate and with the lines of those stores answered after
+                            1,500 cycles or more. In both the ownership hints of the stores are
+                            still open when the changes land
 ``top_way_disable_replay``  the same with way-enable changes
 ``top_way_dirty``           every way of four sets dirty, ways disabled under pending drains, the
                             sets written again under the smaller mask
@@ -1771,8 +1793,8 @@ every kind of change during replay      ``top_mode_replay``                     
 SSBF resize or hash during replay with  ``top_ssbf_resize_replay``,                 changes during replay with 8
 a full store buffer                     ``top_ssbf_resize_replay_slow``,            or more store lines to drain
                                         ``top_ssbf_resize_replay_first``
-way disable during replay with a full   ``top_way_disable_replay``                  as above, way flushes
-store buffer
+way disable during replay with a full   ``top_way_disable_replay``,                 as above, way flushes
+store buffer                            ``top_way_disable_replay_first``
 way disable of dirty ways               ``top_way_dirty``, ``top_way_dirty_first``  lines written back per set,
                                                                                     dirty lines that way disables
                                                                                     had to write back

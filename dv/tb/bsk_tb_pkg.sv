@@ -108,6 +108,9 @@ package bsk_tb_pkg;
     // Woken loads wait this many cycles before they issue again
     int unsigned wake_hold = 0;
 
+    // Hold the stores of each replay-landing round until they can commit at once
+    bit replay_burst = 0;
+
     // Loads in each group of the translation-fault progress test
     int unsigned fault_group = 3;
 
@@ -358,6 +361,7 @@ package bsk_tb_pkg;
 
       if ($value$plusargs("ops=%d", value)) ops = value;
       if ($test$plusargs("reset_mid")) reset_mid = 1;
+      if ($test$plusargs("replay_burst")) replay_burst = 1;
       if ($value$plusargs("fault_pct=%d", value)) fault_pct = value;
       if ($value$plusargs("wake_hold=%d", value)) wake_hold = value;
       if ($value$plusargs("fault_group=%d", value)) fault_group = value;

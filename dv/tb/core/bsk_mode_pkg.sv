@@ -152,6 +152,8 @@ package bsk_mode_pkg;
     string condition = "traffic";
     int gate;
     longint gate_armed = -1;
+    bit burst;
+    int burst_prog;
     bsk_mode_write parent;
     bsk_mode_write follower;
     bit under_flush;
@@ -544,14 +546,27 @@ package bsk_mode_pkg;
       add_random(40);
       for (int round = 0; round < 10; round++) begin
         bsk_mode_write write;
+        int first;
+
+        // Put the burst right in front of the write and gate it, so that its
+        // ownership requests are still out when the write lands
+        if (knobs.replay_burst) add_random(10 + $urandom_range(10));
+        first = source.ops.size();
         for (int i = 0; i < 20; i++) source.add_op(1, 3, fresh_line() + 64'(8 * $urandom_range(7)));
-        add_random(10 + $urandom_range(10));
+        if (knobs.replay_burst)
+          for (int i = first; i < source.ops.size(); i++) source.ops[i].gate = round + 1;
+        else add_random(10 + $urandom_range(10));
         if (test == "ssbf_resize_replay")
           value = toggle(value, ($urandom_range(1) == 0) ? "ssbf_size" : "ssbf_hash");
         else value = toggle(value, "way_disable");
         write = add_write(source.ops.size(), value);
         write.replay = 1;
         write.condition = "replay, full SB";
+        if (knobs.replay_burst) begin
+          write.gate = round + 1;
+          write.burst = 1;
+          write.burst_prog = first;
+        end
         add_random(30 + $urandom_range(30));
       end
     endfunction
@@ -987,6 +1002,17 @@ package bsk_mode_pkg;
       return 0;
     endfunction
 
+    // Every operation ahead of the burst has been dispatched and has committed
+    function bit burst_due(bsk_mode_write write);
+      if (core.next_prog <= write.burst_prog) return 0;
+      foreach (core.window[i]) begin
+        bsk_tb_op op = core.window[i];
+        if (op.wrong_path || op.committed) continue;
+        return op.prog >= write.burst_prog;
+      end
+      return 1;
+    endfunction
+
     function void try_send();
       bsk_mode_write write;
       bsk_ckpt ckpt;
@@ -1005,10 +1031,16 @@ package bsk_mode_pkg;
       if (busy != null || flushing.size() != 0) return;
 
       // Open the gate in front of the write once every MSHR is busy
+      // A store burst goes once everything before it has committed instead.
       if (write.gate > core.gate_open) begin
         if (write.gate_armed < 0) write.gate_armed = core.cycle;
-        if (lines_open >= `BSK_MSHR_N || core.cycle - write.gate_armed > 1500)
+        if (write.burst ? burst_due(write) :
+            lines_open >= `BSK_MSHR_N || core.cycle - write.gate_armed > 1500) begin
           core.gate_open = write.gate;
+          if (write.burst)
+            $display("[modes] cycle %0d: store burst at prog %0d released, %0d cycles after the previous change",
+                     core.cycle, write.burst_prog, core.cycle - write.gate_armed);
+        end
         return;
       end
       if (write.access != null) return;
