@@ -1571,9 +1571,10 @@ In the cycle of ``rb_valid`` the predictor takes ``b``, the younger of ``rb_ssn`
 bits ``s`` give ``(s - b - 1) mod 128 < rb_old_ssn - b`` is invalidated. When
 ``rb_old_ssn`` equals ``b`` nothing is invalidated. Every SSBF conservative reset
 clears the valid bits of the last-store table in its pulse cycle. The invalidation
-and the reset both act after the last-store writes of their cycle, so that no
-instance written in that cycle survives them. No group is accepted in the
-cycle of a rollback, so in practice only the reset meets such a write.
+and the reset both act after the last-store writes of their cycle, so they also
+apply to an instance written in that cycle. No group is accepted in the cycle of
+a rollback, so no last-store write falls in the cycle of its invalidation, and in
+practice only the reset meets such a write.
 
 ``mode_pred_flush`` clears every valid bit of the three set tables and the slot
 table, every confidence, every wait mark and the committed-load count in its
