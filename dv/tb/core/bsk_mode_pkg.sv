@@ -1016,6 +1016,7 @@ package bsk_mode_pkg;
     function void try_send();
       bsk_mode_write write;
       bsk_ckpt ckpt;
+      bit due;
       if (next_write >= order.size()) return;
       write = order[next_write];
 
@@ -1034,13 +1035,16 @@ package bsk_mode_pkg;
       // A store burst goes once everything before it has committed instead.
       if (write.gate > core.gate_open) begin
         if (write.gate_armed < 0) write.gate_armed = core.cycle;
-        if (write.burst ? burst_due(write) :
-            lines_open >= `BSK_MSHR_N || core.cycle - write.gate_armed > 1500) begin
-          core.gate_open = write.gate;
-          if (write.burst)
-            $display("[modes] cycle %0d: store burst at prog %0d released, %0d cycles after the previous change",
-                     core.cycle, write.burst_prog, core.cycle - write.gate_armed);
-        end
+        if (write.burst) due = burst_due(write);
+        else due = lines_open >= `BSK_MSHR_N || core.cycle - write.gate_armed > 1500;
+        if (due) core.gate_open = write.gate;
+        if (due && write.burst)
+          $display(
+              "[modes] cycle %0d: store burst at prog %0d released after %0d cycles of waiting",
+              core.cycle,
+              write.burst_prog,
+              core.cycle - write.gate_armed
+          );
         return;
       end
       if (write.access != null) return;
