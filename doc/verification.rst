@@ -2097,8 +2097,10 @@ replay but none with the store buffer full. ``top_ssbf_resize_replay_slow``,
 added after the pass, hits it 3 times in a coverage build of that test alone
 (``make run-top_ssbf_resize_replay_slow`` with the ``TEST_ROOT`` and
 ``TEST_COVERAGE`` settings of ``make coverage``). The point has therefore left
-``dv/coverage/known_misses.txt``, which now lists none. No full ``make
-coverage`` pass has run since.
+``dv/coverage/known_misses.txt``, which now lists none. With ``+replay_burst``,
+``top_ssbf_resize_replay`` hits it 7 times and ``top_way_disable_replay_first``
+hits ``c_corner_way_replay_sb_full`` 3 times, in a coverage build of those two
+tests alone made the same way. No full ``make coverage`` pass has run since.
 
 The store-data port has no stall point. The store pipe's checker asserts
 ``a_data_always_ready`` in every test, so ``s_std_ready`` is high in every cycle
