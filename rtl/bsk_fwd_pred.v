@@ -539,11 +539,16 @@ module bsk_fwd_pred (
   assign m_mark[1] = mark_reg[s_mark_lq_idx[LQI+:LQI]];
 
   // Write the stamp table at dispatch for every SQ operation
+  // The flush clears the table before the group of its own cycle is written,
+  // because that group lies after the flush.
   integer sq_slot;
   always @(posedge clk) begin
-    if (!rst_n || mode_pred_flush) begin
+    if (!rst_n) begin
       stamp_valid_reg <= {STAMP_N{1'b0}};
     end else begin
+      if (mode_pred_flush) begin
+        stamp_valid_reg <= {STAMP_N{1'b0}};
+      end
       for (sq_slot = 0; sq_slot < SLOTS; sq_slot = sq_slot + 1) begin
         if (disp_sq_alloc[sq_slot]) begin
           stamp_valid_reg[disp_ssn[sq_slot*SSN+:STAMP_IDX_W]] <= 1'b1;
