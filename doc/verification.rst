@@ -1016,9 +1016,8 @@ keeps the slot-table entries of the group accepted in its cycle, an SSBF reset
 and a rollback invalidation act after the last-store writes of their cycle, and
 a wait-mark read sees the marks as written up to the cycle before. The model
 prints how often each of these meetings occurred. The reference tables of the
-testbench follow the same orders. The design drops the slot-table entries of a
-group accepted in the flush cycle, so the test fails once a training that names
-such a store changes a later prediction (listed in ``dv/known_issues.txt``).
+testbench follow the same orders. Mutant M210, in which the flush no longer
+clears the slot table, is caught by this test.
 
 The test fails unless the stimulus reaches a hit, a wait mark, a new set and a
 merge of two valid entries.
