@@ -111,13 +111,14 @@ module bsk_dtlb_wait (
     end
   endfunction
 
+  // SSN inside (rb_ssn, rb_old_ssn]
   function automatic ssn_in_range;
     input [SSN-1:0] ssn;
     input [SSN-1:0] from;
     input [SSN-1:0] span;
     reg [SSN-1:0] distance;
     begin
-      distance     = ssn - from;
+      distance     = ssn - from - {{(SSN - 1) {1'b0}}, 1'b1};
       ssn_in_range = distance < span;
     end
   endfunction

@@ -7,9 +7,13 @@ module bsk_dtlb_wait_sva (
     input logic                        rst_n,
     input logic [`BSK_DTLB_WAIT_N-1:0] slot_wait,
     input logic [`BSK_DTLB_WAIT_N-1:0] slot_busy,
+    input logic [`BSK_DTLB_WAIT_N-1:0] slot_fault,
     input logic [`BSK_DTLB_WAIT_N-1:0] oldest_wait,
     input logic [`BSK_DTLB_WAIT_N-1:0] youngest,
     input logic [`BSK_DTLB_WAIT_N-1:0] claimed,
+    input logic [`BSK_DTLB_WAIT_N-1:0] owner_match [0:2],
+    input logic [                 2:0] s2_first_reg,
+    input logic [                 2:0] s2_entry_hit,
     input logic                        walk_start,
     input logic                        discard
 );
@@ -31,6 +35,16 @@ module bsk_dtlb_wait_sva (
   assert property (@(posedge clk) disable iff (!rst_n) (|claimed) && !discard |=> (($past(
       claimed
   ) & ~slot_busy) == '0));
+
+  // A first part that hits an entry finds its own slot answered or has none
+  // The table keeps such a slot for the second part to free, and only a DONE
+  // slot is freed that way.
+  for (genvar port = 0; port < 3; port++) begin : g_port
+    a_first_hit_answered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s2_first_reg[port] && s2_entry_hit[port] |->
+        (owner_match[port] & (slot_wait | slot_fault)) == '0);
+  end
 
 endmodule
 

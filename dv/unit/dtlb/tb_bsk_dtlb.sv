@@ -519,6 +519,21 @@ module tb_bsk_dtlb;
     end
   endtask
 
+  // Translate on port 0 and count the walks it took
+  task automatic expect_walks(logic [63:0] va, logic [47:0] expected_pa, int expected_walks,
+                              string what);
+    bit hit;
+    logic [47:0] pa;
+    int tries;
+    int walks_before;
+    walks_before = walks;
+    translate(va, 1'b0, hit, pa, tries);
+    if (!hit || pa != expected_pa || walks - walks_before != expected_walks) begin
+      $fatal(1, "%s: va %h hit %b pa %h after %0d walks, expected pa %h after %0d", what, va, hit,
+             pa, walks - walks_before, expected_pa, expected_walks);
+    end
+  endtask
+
   task automatic flush(bit use_va, bit use_asid, logic [63:0] va, logic [15:0] asid);
     @(posedge clk);
     #1;
@@ -572,15 +587,19 @@ module tb_bsk_dtlb;
     return a.ssn * 2 + int'(a.port < 2);
   endfunction
 
-  // Squash one part's requester
-  task automatic rollback_part(access_t a);
-    @(posedge clk);
-    #1;
+  // Raise a rollback over one part's requester, loads by LQ range, stores by (rb_ssn, rb_old_ssn]
+  task automatic squash_range(access_t a);
     rb_valid = 1'b1;
     rb_lq_ptr = `BSK_LQ_PTR_W'(a.lq_idx);
     rb_old_lq_ptr = `BSK_LQ_PTR_W'(a.port < 2 ? a.lq_idx + 1 : a.lq_idx);
-    rb_ssn = `BSK_SSN_W'(a.ssn);
-    rb_old_ssn = `BSK_SSN_W'(a.port < 2 ? a.ssn : a.ssn + 1);
+    rb_ssn = `BSK_SSN_W'(a.port < 2 ? a.ssn : a.ssn - 1);
+    rb_old_ssn = `BSK_SSN_W'(a.ssn);
+  endtask
+
+  // Squash one part's requester
+  task automatic rollback_part(access_t a);
+    @(posedge clk);
+    #1 squash_range(a);
     @(posedge clk);
     #1 rb_valid = 1'b0;
   endtask
@@ -599,13 +618,7 @@ module tb_bsk_dtlb;
     if (a.port < 2) lk_lq_idx[a.port] = `BSK_LQ_IDX_W'(a.lq_idx);
     lk_part2[a.port] = a.part2;
     lk_first[a.port] = a.first;
-    if (squash) begin
-      rb_valid = 1'b1;
-      rb_lq_ptr = `BSK_LQ_PTR_W'(a.lq_idx);
-      rb_old_lq_ptr = `BSK_LQ_PTR_W'(a.lq_idx + 1);
-      rb_ssn = `BSK_SSN_W'(a.ssn);
-      rb_old_ssn = `BSK_SSN_W'(a.ssn + 1);
-    end
+    if (squash) squash_range(a);
     @(posedge clk);
     #1 lk_valid = '0;
     rb_valid = 1'b0;
@@ -623,6 +636,78 @@ module tb_bsk_dtlb;
       else quiet++;
     end
   endtask
+
+  // Check that no slot is left busy once every access has finished
+  task automatic expect_table_empty(string what);
+    @(posedge clk);
+    #1;
+    if (dut.u_wait.slot_busy != '0) begin
+      for (int slot = 0; slot < `BSK_DTLB_WAIT_N; slot++) begin
+        $display("  slot %0d state %0d page %h ssn %0d lq %0d part2 %b", slot,
+                 dut.u_wait.state_reg[slot], dut.u_wait.page_reg[slot], dut.u_wait.ssn_reg[slot],
+                 dut.u_wait.lq_idx_reg[slot], dut.u_wait.part2_reg[slot]);
+      end
+      $fatal(1, "%s: slots %b left busy", what, dut.u_wait.slot_busy);
+    end
+  endtask
+
+  // State of the slot that one part owns, FREE when it has none
+  function automatic logic [1:0] owned_state(access_t a);
+    for (int slot = 0; slot < `BSK_DTLB_WAIT_N; slot++) begin
+      if (dut.u_wait.state_reg[slot] != 2'd0 && dut.u_wait.load_reg[slot] == (a.port < 2) &&
+          dut.u_wait.ssn_reg[slot] == `BSK_SSN_W'(a.ssn) &&
+          dut.u_wait.lq_idx_reg[slot] == (a.port < 2 ? `BSK_LQ_IDX_W'(a.lq_idx) : '0) &&
+          dut.u_wait.part2_reg[slot] == a.part2) begin
+        return dut.u_wait.state_reg[slot];
+      end
+    end
+    return 2'd0;
+  endfunction
+
+  // Look both parts of a split up on one port in consecutive cycles, as the pipes do
+  task automatic look_split(access_t first, access_t second, output int answer_first,
+                            output int answer_second);
+    access_t parts[2];
+    int answers[2];
+    parts = '{first, second};
+    @(posedge clk);
+    for (int i = 0; i < 2; i++) begin
+      access_t a;
+      a = parts[i];
+      #1;
+      if (i == 1) answers[0] = lk_hit[a.port] ? 0 : lk_miss[a.port] ? 1 : 2;
+      lk_valid = '0;
+      lk_valid[a.port] = 1'b1;
+      lk_va[a.port] = a.va;
+      lk_store[a.port] = a.port == 2;
+      lk_atomic[a.port] = 1'b0;
+      lk_len[a.port] = 4'd4;
+      lk_ssn[a.port] = `BSK_SSN_W'(a.ssn);
+      if (a.port < 2) lk_lq_idx[a.port] = `BSK_LQ_IDX_W'(a.lq_idx);
+      lk_part2[a.port] = a.part2;
+      lk_first[a.port] = a.first;
+      @(posedge clk);
+    end
+    #1 lk_valid = '0;
+    answers[1] = lk_hit[second.port] ? 0 : lk_miss[second.port] ? 1 : 2;
+    answer_first = answers[0];
+    answer_second = answers[1];
+  endtask
+
+  // Both parts of a page-crossing access from the last word of one page
+  function automatic void build_split(ref access_t first, ref access_t second, input int port,
+                                      input logic [63:0] page_va, input int ssn, input int lq_idx);
+    first.port = port;
+    first.va = page_va + 64'hFFC;
+    first.ssn = ssn;
+    first.lq_idx = port < 2 ? lq_idx : 0;
+    first.part2 = 1'b0;
+    first.first = 1'b1;
+    second = first;
+    second.va = page_va + 64'h1000;
+    second.part2 = 1'b1;
+    second.first = 1'b0;
+  endfunction
 
   // Fault parts on distinct unmapped pages with shuffled program order
   function automatic void build_holes(ref access_t parts[$], input int count, input int base);
@@ -1207,6 +1292,252 @@ module tb_bsk_dtlb;
       end
       rollback_all();
       $display("  held part hit after %0d other installs", BULK_PAGES - 1);
+    end
+
+    // The store at rb_ssn survives a rollback and must keep or take its slot
+    $display("directed: rollback at both ends of a store range");
+    begin
+      access_t kept;
+      access_t squashed;
+      access_t first;
+      access_t second;
+      access_t reader;
+      int answer;
+      int answer_second;
+      logic [3:0] cause;
+      flush(1'b0, 1'b0, '0, '0);
+      walks_settle();
+      for (int stage = 1; stage <= 2; stage++) begin
+        int wakes_before;
+        kept.port = 2;
+        kept.va = HOLE_VA + 64'(60 + stage) * 4096 + 64'h80;
+        kept.ssn = 400 + 8 * stage;
+        kept.lq_idx = 0;
+        kept.part2 = 1'b0;
+        kept.first = 1'b0;
+        wakes_before = wakes;
+
+        // Miss with the rollback of the younger stores in the S1 or S2 cycle
+        @(posedge clk);
+        #1;
+        lk_valid = 3'b100;
+        lk_va[2] = kept.va;
+        lk_store[2] = 1'b1;
+        lk_atomic[2] = 1'b0;
+        lk_len[2] = 4'd1;
+        lk_ssn[2] = `BSK_SSN_W'(kept.ssn);
+        lk_part2[2] = 1'b0;
+        lk_first[2] = 1'b0;
+        rb_lq_ptr = '0;
+        rb_old_lq_ptr = '0;
+        rb_ssn = `BSK_SSN_W'(kept.ssn);
+        rb_old_ssn = `BSK_SSN_W'(kept.ssn + 2);
+        rb_valid = stage == 1;
+        @(posedge clk);
+        #1 lk_valid = '0;
+        rb_valid = stage == 2;
+        if (!lk_miss[2]) $fatal(1, "store range: kept store in S%0d did not miss", stage);
+        @(posedge clk);
+        #1 rb_valid = 1'b0;
+
+        // Expect its own walk and the wake that follows
+        for (int c = 0; c < 60 && wakes == wakes_before; c++) @(posedge clk);
+        if (wakes == wakes_before) begin
+          $fatal(1, "store range: store %0d kept by a rollback in its S%0d cycle never woken",
+                 kept.ssn, stage);
+        end
+        walks_settle();
+        look(kept, 1'b0, answer, cause);
+        if (answer != 2) $fatal(1, "store range: kept store answered %0d, not its fault", answer);
+        rollback_part(kept);
+        expect_table_empty("store range: kept store");
+        $display("  store kept by a rollback in its S%0d cycle walked and faulted", stage);
+      end
+
+      // The youngest squashed store leaves no slot behind
+      squashed.port = 2;
+      squashed.va = HOLE_VA + 64'(63) * 4096 + 64'h80;
+      squashed.ssn = 430;
+      squashed.lq_idx = 0;
+      squashed.part2 = 1'b0;
+      squashed.first = 1'b0;
+      look(squashed, 1'b0, answer, cause);
+      if (answer != 1) $fatal(1, "store range: squashed store answered %0d, not a miss", answer);
+      walks_settle();
+      if (owned_state(squashed) != 2'd2) $fatal(1, "store range: no FAULT slot for the store");
+      rollback_part(squashed);
+
+      // Let the next store of that SSN cross between two translated pages
+      expect_hit(BULK_VA + 64'(10) * 4096, 48'h8800_0000 + 48'(10) * 4096, 2, "store range page");
+      expect_hit(BULK_VA + 64'(11) * 4096, 48'h8800_0000 + 48'(11) * 4096, 2, "store range page");
+      build_split(first, second, 2, BULK_VA + 64'(10) * 4096, squashed.ssn, 0);
+      look_split(first, second, answer, answer_second);
+      if (answer != 0 || answer_second != 0) begin
+        $fatal(1, "store range: split store answered %0d and %0d", answer, answer_second);
+      end
+      expect_table_empty("store range: squashed store");
+
+      // The squashed store's page is walked again
+      reader = squashed;
+      reader.port = 0;
+      reader.lq_idx = 90;
+      look(reader, 1'b0, answer, cause);
+      if (answer != 1) $fatal(1, "store range: a stale fault answered the squashed page");
+      walks_settle();
+      rollback_all();
+      expect_table_empty("store range: after the last rollback");
+      $display("  squashed store left no slot, its SSN reused by a split store");
+    end
+
+    // Split parts whose first page walks slowly or faults while the second page hits
+    $display("directed: split with a waiting or faulting first part");
+    begin
+      access_t first;
+      access_t second;
+      access_t other;
+      int answer;
+      int answer_second;
+      logic [3:0] cause;
+
+      // Hold the walk of the first page, shared with an older load, over three issues
+      flush(1'b0, 1'b0, '0, '0);
+      expect_hit(BULK_VA + 64'(21) * 4096, 48'h8800_0000 + 48'(21) * 4096, 2, "split: second page");
+      build_split(first, second, 0, BULK_VA + 64'(20) * 4096, 500, 120);
+      other = first;
+      other.port = 1;
+      other.va = BULK_VA + 64'(20) * 4096 + 64'h40;
+      other.ssn = 499;
+      other.lq_idx = 118;
+      other.first = 1'b0;
+      walk_hold = 1'b1;
+      look(other, 1'b0, answer, cause);
+      if (answer != 1) $fatal(1, "split: older load answered %0d, not a miss", answer);
+      for (int round = 0; round < 3; round++) begin
+        look_split(first, second, answer, answer_second);
+        if (answer != 1 || answer_second != 0) begin
+          $fatal(1, "split: held walk, parts answered %0d and %0d", answer, answer_second);
+        end
+        if (owned_state(first) != 2'd1) $fatal(1, "split: first part's slot is not WAIT");
+        repeat (20) @(posedge clk);
+      end
+      walk_hold = 1'b0;
+      walks_settle();
+      if (owned_state(first) != 2'd3 || owned_state(other) != 2'd3) begin
+        $fatal(1, "split: the shared walk did not answer both slots");
+      end
+
+      // Issue again after a hold, as the core does with woken loads
+      repeat (150) @(posedge clk);
+      look_split(first, second, answer, answer_second);
+      if (answer != 0 || answer_second != 0) begin
+        $fatal(1, "split: after the walk, parts answered %0d and %0d", answer, answer_second);
+      end
+      look(other, 1'b0, answer, cause);
+      if (answer != 0) $fatal(1, "split: older load answered %0d after the walk", answer);
+      expect_table_empty("split: slow first page");
+      $display("  slow first page: both parts translated in one issue");
+
+      // Fault the first page at the walk, a page fault for a load and an access fault for a store
+      for (int kind = 1; kind <= 2; kind++) begin
+        int page;
+        page = 30 + 2 * kind;
+        rg_fault[RANDOM_REGIONS+page] = 2'(kind);
+        flush(1'b0, 1'b0, '0, '0);
+        expect_hit(BULK_VA + 64'(page + 1) * 4096, 48'h8800_0000 + 48'(page + 1) * 4096, 2,
+                   "split fault: second page");
+        build_split(first, second, kind == 1 ? 0 : 2, BULK_VA + 64'(page) * 4096, 510 + 8 * kind,
+                    124);
+        look_split(first, second, answer, answer_second);
+        if (answer != 1 || answer_second != 0) begin
+          $fatal(1, "split fault: parts answered %0d and %0d", answer, answer_second);
+        end
+        walks_settle();
+        for (int round = 0; round < 2; round++) begin
+          repeat (150) @(posedge clk);
+          look_split(first, second, answer, answer_second);
+          if (answer != 2 || answer_second != 0 || owned_state(first) != 2'd2) begin
+            $fatal(1, "split fault: round %0d, parts answered %0d and %0d, first slot %0d", round,
+                   answer, answer_second, owned_state(first));
+          end
+        end
+        rollback_part(first);
+        expect_table_empty("split fault: after the squash");
+        rg_fault[RANDOM_REGIONS+page] = 2'd0;
+        if (kind == 1) $display("  page fault of the first page kept, freed by the squash");
+        else $display("  access fault of the first page kept, freed by the squash");
+      end
+    end
+
+    // A leaf from a page table changed without SFENCE.VMA invalidates the entries it overlaps
+    $display("directed: overlapping leaves");
+    begin
+      logic [63:0] overlap_va;
+      logic [63:0] saved_va[2];
+      logic [1:0] saved_level[2];
+      logic [63:0] saved_pte[2];
+      logic [1:0] saved_fault[2];
+      overlap_va = 64'h0000_0000_6000_0000;
+      for (int i = 0; i < 2; i++) begin
+        saved_va[i] = rg_va[3+i];
+        saved_level[i] = rg_level[3+i];
+        saved_pte[i] = rg_pte[3+i];
+        saved_fault[i] = rg_fault[3+i];
+        rg_fault[3+i] = 2'd0;
+      end
+      rg_va[4] = 64'hFFFF_F000_0000_0000;
+      set_state(`BSK_PRIV_S, 1'b0, 2'd0, 1'b1, 1'b0, 4'd8, 16'h000A);
+      flush(1'b0, 1'b0, '0, '0);
+
+      // Replace a 4 KiB page by a 2 MiB leaf over it
+      rg_va[3] = overlap_va + 64'h5000;
+      rg_level[3] = 2'd0;
+      rg_pte[3] = {10'd0, 44'h0_0000_9000_2, 10'h0C7};
+      expect_walks(overlap_va + 64'h5123, 48'h9000_2123, 1, "overlap: 4 KiB page");
+      rg_va[3] = overlap_va;
+      rg_level[3] = 2'd1;
+      rg_pte[3] = {10'd0, 44'h0_0000_8040_0, 10'h0C7};
+      expect_walks(overlap_va + 64'h7_0040, 48'h8047_0040, 1, "overlap: 2 MiB leaf");
+      expect_walks(overlap_va + 64'h5123, 48'h8040_5123, 0, "overlap: 4 KiB page in the leaf");
+
+      // Let a global 4 KiB leaf under another ASID remove the 2 MiB entry
+      rg_va[4] = rg_va[3];
+      rg_level[4] = rg_level[3];
+      rg_pte[4] = rg_pte[3];
+      rg_va[3] = overlap_va + 64'h9000;
+      rg_level[3] = 2'd0;
+      rg_pte[3] = {10'd0, 44'h0_0000_9000_9, 10'h0E7};
+      set_state(`BSK_PRIV_S, 1'b0, 2'd0, 1'b1, 1'b0, 4'd8, 16'h000B);
+      expect_walks(overlap_va + 64'h9040, 48'h9000_9040, 1, "overlap: global 4 KiB leaf");
+      set_state(`BSK_PRIV_S, 1'b0, 2'd0, 1'b1, 1'b0, 4'd8, 16'h000A);
+      expect_walks(overlap_va + 64'h7_0040, 48'h8047_0040, 1, "overlap: 2 MiB leaf walked again");
+
+      // The 2 MiB leaf walked again removes the global entry in turn
+      rg_va[3] = rg_va[4];
+      rg_level[3] = rg_level[4];
+      rg_pte[3] = rg_pte[4];
+      expect_walks(overlap_va + 64'h9040, 48'h8040_9040, 0, "overlap: global entry replaced");
+
+      // Leave the entry alone for a non-global leaf of another ASID
+      rg_va[3] = overlap_va + 64'h3000;
+      rg_level[3] = 2'd0;
+      rg_pte[3] = {10'd0, 44'h0_0000_9000_3, 10'h0C7};
+      set_state(`BSK_PRIV_S, 1'b0, 2'd0, 1'b1, 1'b0, 4'd8, 16'h000B);
+      expect_walks(overlap_va + 64'h3040, 48'h9000_3040, 1, "overlap: leaf of another ASID");
+      rg_va[3] = rg_va[4];
+      rg_level[3] = rg_level[4];
+      rg_pte[3] = rg_pte[4];
+      set_state(`BSK_PRIV_S, 1'b0, 2'd0, 1'b1, 1'b0, 4'd8, 16'h000A);
+      expect_walks(overlap_va + 64'h7_0040, 48'h8047_0040, 0, "overlap: own ASID's entry kept");
+      expect_walks(overlap_va + 64'h3040, 48'h8040_3040, 0, "overlap: own ASID's page");
+
+      for (int i = 0; i < 2; i++) begin
+        rg_va[3+i] = saved_va[i];
+        rg_level[3+i] = saved_level[i];
+        rg_pte[3+i] = saved_pte[i];
+        rg_fault[3+i] = saved_fault[i];
+      end
+      flush(1'b0, 1'b0, '0, '0);
+      $display("  overlapped entries of the same ASID or global went, others stayed");
     end
 
     // Reset in mid-traffic, then a lookup in the first cycle after it
