@@ -682,6 +682,10 @@ module tb_bsk_dtlb;
       lk_store[a.port] = a.port == 2;
       lk_atomic[a.port] = 1'b0;
       lk_len[a.port] = 4'd4;
+
+      // Give the idle ports the other part's bits, which the table must not take
+      lk_part2 = {PORTS{!a.part2}};
+      lk_first = {PORTS{!a.first}};
       lk_ssn[a.port] = `BSK_SSN_W'(a.ssn);
       if (a.port < 2) lk_lq_idx[a.port] = `BSK_LQ_IDX_W'(a.lq_idx);
       lk_part2[a.port] = a.part2;
