@@ -1534,6 +1534,36 @@ module tb_bsk_dtlb;
       expect_walks(overlap_va + 64'h7_0040, 48'h8047_0040, 0, "overlap: own ASID's entry kept");
       expect_walks(overlap_va + 64'h3040, 48'h8040_3040, 0, "overlap: own ASID's page");
 
+      // Let a 2 MiB leaf over a page that faulted at the walk answer that page's waiting part
+      begin
+        access_t faulted;
+        int answer;
+        logic [3:0] cause;
+        faulted.port = 1;
+        faulted.va = 64'h0000_0000_6060_1040;
+        faulted.ssn = 700;
+        faulted.lq_idx = 60;
+        faulted.part2 = 1'b0;
+        faulted.first = 1'b0;
+        look(faulted, 1'b0, answer, cause);
+        walks_settle();
+        if (answer != 1 || owned_state(faulted) != 2'd2) begin
+          $fatal(1, "overlap: faulting page answered %0d, slot %0d", answer, owned_state(faulted));
+        end
+        rg_va[3] = 64'h0000_0000_6060_0000;
+        rg_level[3] = 2'd1;
+        rg_pte[3] = {10'd0, 44'h0_0000_8080_0, 10'h0C7};
+        expect_walks(64'h0000_0000_6061_0040, 48'h8081_0040, 1, "overlap: leaf over a fault");
+        if (owned_state(faulted) != 2'd3) $fatal(1, "overlap: the leaf did not answer the fault");
+        look(faulted, 1'b0, answer, cause);
+        if (answer != 0 || lk_pa[95:48] != 48'h8080_1040) begin
+          $fatal(1, "overlap: faulted part answered %0d pa %h", answer, lk_pa[95:48]);
+        end
+        expect_table_empty("overlap: leaf over a fault");
+      end
+
+      // Restore the regions once the last lookup has left S3
+      repeat (2) @(posedge clk);
       for (int i = 0; i < 2; i++) begin
         rg_va[3+i] = saved_va[i];
         rg_level[3+i] = saved_level[i];
