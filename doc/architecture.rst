@@ -1004,7 +1004,12 @@ S2 and still leave the pipe with another result (the other part of a split load
 replays, or the lookup is squashed), and its next issue must find the same fault.
 The first part of a split keeps its DONE slot, and so its pinned entry, until the
 second part has a translation in the same issue. Otherwise each part's walk could
-evict the other part's entry while the core holds the access.
+evict the other part's entry while the core holds the access. Only a DONE slot is
+kept this way, and a first part that hits an entry never finds its own slot in
+WAIT or FAULT. Such a slot was taken by a lookup of its page that missed every
+entry, and the next install that covers the page turns it into DONE, while a
+flush or context change frees it, so the page cannot hit while the slot waits or
+holds a fault (``a_first_hit_answered`` checks this in every test).
 
 A FAULT slot of another requester answers every lookup of its page. RISC-V allows
 this because an implementation without Svvptc may keep an invalid translation
@@ -1061,8 +1066,11 @@ Reset                                         all
 ============================================= ===================================
 
 A FAULT slot is freed when the faulting access is squashed, which the fault raise
-at verification does. Lookups in S1 or S2 whose requester the rollback of the
-same cycle squashes take no slot, so a squashed access never leaves a slot
+at verification does. A rollback squashes the loads whose LQ pointer lies in
+[``rb_lq_ptr``, ``rb_old_lq_ptr``) and the stores whose SSN lies in
+(``rb_ssn``, ``rb_old_ssn``], the same ranges as the pipes, so the store at
+``rb_ssn`` keeps its slot. Lookups in S1 or S2 whose requester the rollback of
+the same cycle squashes take no slot, so a squashed access never leaves a slot
 behind. A slot that a part takes in the cycle of a rollback or a free stays
 taken.
 

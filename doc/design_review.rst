@@ -613,8 +613,8 @@ had only the requirements and that plan. Each answer was checked against
      - In the reply cycle every entry that the new leaf overlaps and that can
        hit under the same ASID is invalidated. The claim that the DTLB never
        holds two entries for one page was dropped from the plan.
-     - ``dtlb_unit`` (new ASID keeps the old one's entry, random traffic); no
-       test rewrites a page table without SFENCE.VMA
+     - ``dtlb_unit`` (new ASID keeps the old one's entry, random traffic,
+       overlapping leaves)
    * - TF-5
      - The interface said that the older of two ports takes the youngest slot
        and that equal keys walk in miss order, while the plan let only the
@@ -630,8 +630,59 @@ had only the requirements and that plan. Each answer was checked against
      - Minor
      - The interface now says so, and the install turns every FAULT slot that
        the new leaf covers into DONE.
-     - ``dtlb_unit`` (random traffic); no test rewrites a page table without
-       SFENCE.VMA
+     - ``dtlb_unit`` (random traffic, overlapping leaves)
+
+Open items of the DTLB wait table
+---------------------------------
+
+The two items that the TF rows left open were decided against ``bsk_dtlb_wait.v``,
+the squash rules of the load and store pipes and the rollback rule of the
+interface specification, and each was driven by a directed test. The rows below
+use the prefix TW.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - TW-1
+     - The wait table squashed stores over [``rb_ssn``, ``rb_old_ssn``)
+       instead of (``rb_ssn``, ``rb_old_ssn``]. A store at ``rb_ssn``, which
+       the rollback keeps, that missed in S1 or S2 of the rollback cycle took no
+       slot and set no starved flag, so with no other walk under way the store
+       pipe held it for a wake that never came. The youngest squashed store
+       kept its slot, and the unit testbench rolled stores back over the same
+       wrong range, which hid both.
+     - Hang
+     - The table uses the range of the store pipe. The unit testbench rolls
+       stores back over the range of the interface specification.
+     - ``dtlb_unit`` (rollback at both ends of a store range), which fails on
+       the RTL before the fix
+   * - TW-2
+     - A first part of a split that hits an entry keeps its own slot for the
+       second part to free, and the second part frees only a DONE slot. A first
+       part that found its own slot in WAIT or FAULT would leave it busy. Before
+       TW-1 this happened when a split store reused the SSN of a squashed store
+       whose slot had stayed in FAULT.
+     - Hang
+     - With TW-1 fixed the state cannot be reached, because a WAIT or FAULT
+       slot holds a page that missed every entry and any install that covers
+       the page turns it into DONE. The architecture document gives the reason,
+       and ``a_first_hit_answered`` asserts it.
+     - ``dtlb_unit`` (rollback at both ends of a store range, split with a
+       waiting or faulting first part), ``top_vm_cross_first``,
+       ``a_first_hit_answered`` in every test
+   * - TW-3
+     - No top-level test reset the unit while translated traffic waited for
+       walks.
+     - Risk
+     - ``top_vm_reset_mid`` runs page-crossing translated traffic with slow
+       walks and a reset in its middle.
+     - ``top_vm_reset_mid``
 
 Review of the pinned-way register
 ---------------------------------

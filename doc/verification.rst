@@ -87,6 +87,10 @@ Plusarg                    Effect
                            issues it again
 ``+issue_delay_max=<n>``   each operation is first issued up to ``n`` cycles after its
                            dispatch, in place of the test's own value
+``+cross_first``           one in three address draws of two or more bytes crosses out of a
+                           page whose walk succeeds, faults or finds no A bit
+                           (``0x1000_1000``, ``0x1000_5000``, ``0x1000_7000``,
+                           ``0x1000_9000``) into the page above it
 ``+fault_group=<n>``       ``n`` loads to unmapped pages of their own (from
                            ``0x1002_0000``) in each round of ``top_vm_fault_group*``
 ``+l2_sc_error``           the L2 answers with Error the ReadUnique or CleanUnique of the
@@ -920,6 +924,12 @@ Test                        Program and conditions
                             own, first issued up to 40 cycles after their dispatch, with every
                             woken load held for 150 cycles (``+wake_hold=150``)
 ``top_vm_fault_group6``     the same with six loads in each round
+``top_vm_cross_first``      500 operations of ``top_vm_faults`` with ``+cross_first``, 40%
+                            faulting accesses, walks of 40 to 120 cycles and every woken load
+                            held for 150 cycles. It fails unless a split load and a split store
+                            each had a first part that missed or faulted at the walk while
+                            their second part hit
+``top_vm_reset_mid``        the same traffic without the hold and with a reset in its middle
 =========================== ========================================================================
 
 ``top_s1_cross`` first owns six lines and reads a flag line. Each round then
@@ -1748,6 +1758,15 @@ waiting parts across a flush, a         ``dtlb_unit``                           
 ``satp`` change, a reset, a rollback                                                rounds, ``a_claim_busy``
 translation pinned for a waiting part   ``dtlb_unit``                               ``a_pin_kept``, hit after 63
                                                                                     other installs
+store at each end of a rollback's SSN   ``dtlb_unit``                               kept store walks and is woken,
+range, its SSN reused by a split store                                              no slot left busy
+split with a first part that waits for  ``dtlb_unit``, ``top_vm_cross_first``       ``a_first_hit_answered``, no
+a slow walk or faults at the walk while                                             slot left busy, split parts
+its second part hits                                                                counted
+leaf over entries or a faulted page of  ``dtlb_unit`` (overlapping leaves)          walks and PAs of the pages
+a page table changed without SFENCE.VMA                                             under each leaf, fault slot
+                                                                                    turned DONE
+reset while translated parts wait       ``top_vm_reset_mid``                        (reference model)
 FENCE and device stores, fence o,r      ``top_fence``                               held loads, device writes
 all MSHRs busy                          ``top_mshr_full``                           ``c_ldr_wake_mshr``
 device store and load with all MSHRs    ``top_mshr_full_device``                    ``c_mshr_full_uncached``
@@ -1899,6 +1918,10 @@ requirements are in the test plan above with their cover points.
    * - Progress of loads that fault at the walk on different pages while the
        core issues woken loads late
      - ``top_vm_fault_group3``, ``top_vm_fault_group6``
+   * - Page-crossing loads and stores whose first page walks slowly or faults
+       while the second page translates, woken loads issued late, and a reset
+       under that traffic
+     - ``top_vm_cross_first``, ``top_vm_reset_mid``
    * - PMA access fault between the I/O range and cacheable memory, misaligned
        device store
      - ``top_vm_pma_gap``

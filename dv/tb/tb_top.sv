@@ -691,6 +691,24 @@ module tb_top;
     end
   end
 
+`ifndef BSK_GLS
+  // Count split lookups whose first part misses or faults at the walk while the second hits
+  logic [2:0] first_unanswered;
+  longint split_first_waits[2] = '{0, 0};
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_unanswered <= '0;
+    end else begin
+      first_unanswered <= dut.u_dtlb.u_wait.s2_first_reg & dut.u_dtlb.s2_valid_reg &
+          (dut.u_dtlb.lk_miss | (dut.u_dtlb.wait_fault & ~dut.u_dtlb.lk_any_hit));
+      split_first_waits[0] <= split_first_waits[0] + longint'($countones(
+          first_unanswered[1:0] & dut.u_dtlb.u_wait.s2_part2_reg[1:0] & dut.u_dtlb.lk_hit[1:0]));
+      split_first_waits[1] <= split_first_waits[1] + longint'(
+          first_unanswered[2] && dut.u_dtlb.u_wait.s2_part2_reg[2] && dut.u_dtlb.lk_hit[2]);
+    end
+  end
+`endif
+
   // Figures against the targets of the specification
   task automatic report_measures(longint start_cycle, longint start_loads, longint start_stores,
                                  longint end_cycle, longint end_loads, longint end_stores);
@@ -1249,6 +1267,14 @@ module tb_top;
       if (core.source.extra_pages_drawn.size() <= `BSK_DTLB_N)
         tb_fail("the capacity test drew no more pages than the DTLB holds");
     end
+`ifndef BSK_GLS
+    if ($test$plusargs("cross_first")) begin
+      $display("[tb] covers: split loads with an unanswered first part and a hit %0d, stores %0d",
+               split_first_waits[0], split_first_waits[1]);
+      if (split_first_waits[0] == 0 || split_first_waits[1] == 0)
+        tb_fail("no split load or store met an unanswered first part and a second part hit");
+    end
+`endif
     if ($test$plusargs("vm_device_misalign")) begin
       $display("[tb] covers: misaligned device stores trapped %0d", core.device_misalign_traps);
       if (core.device_misalign_traps == 0) tb_fail("no misaligned device store trapped");

@@ -176,6 +176,18 @@ package bsk_core_pkg;
     function logic [63:0] vm_page_va(int bytes, bit store);
       bsk_vm_page page;
       logic [63:0] offset;
+      // Cross from a page that walks or faults into the page above it, on request
+      if (bytes > 1 && $test$plusargs("cross_first") && $urandom_range(2) == 0) begin
+        logic [63:0] first_pages[4] = '{
+            64'h1000_1000,
+            64'h1000_5000,
+            64'h1000_7000,
+            64'h1000_9000
+        };
+        int start = 4097 - bytes + int'($urandom_range(bytes - 2));
+        return first_pages[$urandom_range(3)] + 64'(start);
+      end
+
       page = space.pages[$urandom_range(space.pages.size()-1)];
       if (page.store_only && !store) page = space.pages[0];
       if (page.name == "extra") extra_pages_drawn[page.va] = 1'b1;
