@@ -1005,11 +1005,12 @@ replays, or the lookup is squashed), and its next issue must find the same fault
 The first part of a split keeps its DONE slot, and so its pinned entry, until the
 second part has a translation in the same issue. Otherwise each part's walk could
 evict the other part's entry while the core holds the access. Only a DONE slot is
-kept this way, and a first part that hits an entry never finds its own slot in
-WAIT or FAULT. Such a slot was taken by a lookup of its page that missed every
-entry, and the next install that covers the page turns it into DONE, while a
-flush or context change frees it, so the page cannot hit while the slot waits or
-holds a fault (``a_first_hit_answered`` checks this in every test).
+kept this way, and the second part frees only a DONE slot. A first part that hits
+an entry never finds its own slot in WAIT or FAULT, because such a slot was taken
+by a lookup of the same page that missed every entry, any install that covers the
+page turns the slot into DONE, and a flush or context change frees it. The slot
+is the part's own, because a rollback frees the slots of every access it
+squashes. ``a_first_hit_answered`` checks this in every test.
 
 A FAULT slot of another requester answers every lookup of its page. RISC-V allows
 this because an implementation without Svvptc may keep an invalid translation

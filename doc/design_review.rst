@@ -665,14 +665,15 @@ use the prefix TW.
    * - TW-2
      - A first part of a split that hits an entry keeps its own slot for the
        second part to free, and the second part frees only a DONE slot. A first
-       part that found its own slot in WAIT or FAULT would leave it busy. Before
-       TW-1 this happened when a split store reused the SSN of a squashed store
-       whose slot had stayed in FAULT.
+       part that found its own slot in WAIT or FAULT would leave it busy after
+       the access finished. Before TW-1 this happened when a split store reused
+       the SSN of a squashed store whose slot had stayed in FAULT.
      - Hang
-     - With TW-1 fixed the state cannot be reached, because a WAIT or FAULT
-       slot holds a page that missed every entry and any install that covers
-       the page turns it into DONE. The architecture document gives the reason,
-       and ``a_first_hit_answered`` asserts it.
+     - With TW-1 fixed the state cannot be reached. Every slot belongs to a
+       live access, a WAIT or FAULT slot holds a page that missed every entry,
+       and any install that covers the page turns the slot into DONE. The
+       architecture document gives the reason, and ``a_first_hit_answered``
+       asserts it.
      - ``dtlb_unit`` (rollback at both ends of a store range, split with a
        waiting or faulting first part), ``top_vm_cross_first``,
        ``a_first_hit_answered`` in every test
