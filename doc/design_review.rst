@@ -676,7 +676,9 @@ use the prefix TW.
        asserts it.
      - ``dtlb_unit`` (rollback at both ends of a store range, split with a
        waiting or faulting first part), ``top_vm_cross_first``,
-       ``a_first_hit_answered`` in every test
+       ``a_first_hit_answered`` in every test. With the RTL before TW-1,
+       ``top_vm_cross_first`` fails on the assertion for a split store, and so
+       does ``dtlb_unit`` when its kept-store case is left out
    * - TW-3
      - No top-level test reset the unit while translated traffic waited for
        walks.
