@@ -929,7 +929,8 @@ Test                        Program and conditions
                             held for 150 cycles. It fails unless a split load and a split store
                             each had a first part that missed or faulted at the walk while
                             their second part hit
-``top_vm_reset_mid``        the same traffic without the hold and with a reset in its middle
+``top_vm_reset_mid``        ``top_vm_faults`` on another seed with ``+cross_first`` and the same
+                            walks, without the hold, and with a reset in its middle
 =========================== ========================================================================
 
 ``top_s1_cross`` first owns six lines and reads a flag line. Each round then
