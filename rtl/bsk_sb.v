@@ -83,6 +83,17 @@ module bsk_sb (
   localparam [1:0] UC_SEND = 2'd1;
   localparam [1:0] UC_WAIT = 2'd2;
 
+  // Widen a count of up to two entries
+  // The pointers are only IW bits wide, so a step of two wraps to zero in a
+  // two-entry buffer, which is its place modulo N.
+  function automatic [IW:0] entry_count;
+    input [1:0] value;
+    begin
+      entry_count = {(IW + 1) {1'b0}};
+      entry_count[1:0] = value;
+    end
+  endfunction
+
   // Compare SSNs modulo their width
   function automatic younger;
     input [SSN-1:0] a;
@@ -144,13 +155,13 @@ module bsk_sb (
   wire [IW-1:0] head_next = head_reg + 1'b1;
   wire pop_first = count_reg != 0 && done_reg[head_reg];
   wire pop_second = pop_first && count_reg > 1 && done_reg[head_next];
-  wire [1:0] pop_count = {1'b0, pop_first} + {1'b0, pop_second};
+  wire [IW:0] pop_count = entry_count({1'b0, pop_first} + {1'b0, pop_second});
   wire [SSN-1:0] pop_ssn = pop_second ? cmp_ssn_reg[head_next] : cmp_ssn_reg[head_reg];
 
   // Count the entries that stay after this cycle's retirement
   // A store can then take an entry in the cycle the head leaves, so a full
   // buffer loses no read when it drains.
-  wire [IW:0] kept_count = count_reg - {{(IW - 1) {1'b0}}, pop_count};
+  wire [IW:0] kept_count = count_reg - pop_count;
 
   // Issue one SQ read per cycle while the next store is eligible
   wire rd_en = !younger(next_ssn_reg, elig_ssn) && kept_count != FULL_COUNT;
@@ -191,9 +202,9 @@ module bsk_sb (
   wire merge = start_exists && !uncached_reg[youngest] &&
       !m_sbf_uncached && !fill_cross && line_reg[youngest] == fill_line &&
       top_ssn_reg[youngest] == fill_ssn_reg - 1'b1;
-  wire [1:0] need = m_sbf_uncached ? 2'd1 : fill_cross ? 2'd2 : merge ? 2'd0 : 2'd1;
+  wire [IW:0] need = entry_count(m_sbf_uncached ? 2'd1 : fill_cross ? 2'd2 : merge ? 2'd0 : 2'd1);
   wire [IW:0] free_count = N[IW:0] - kept_count;
-  wire room = {{(IW - 1) {1'b0}}, need} <= free_count;
+  wire room = need <= free_count;
 
   // Skip an SC or AMO once ssn_complete has reached it and wait there until
   // then, because another unit performs and completes it.
@@ -201,7 +212,7 @@ module bsk_sb (
   wire fill_accept = fill_valid_reg && (fill_atomic ? atomic_done : room);
   wire fill_reject = fill_valid_reg && !fill_accept;
   wire fill_store = fill_accept && !fill_atomic;
-  wire [1:0] alloc_count = fill_store ? need : 2'd0;
+  wire [IW:0] alloc_count = fill_store ? need : {(IW + 1) {1'b0}};
   wire [IW-1:0] first_entry = merge ? youngest : tail_reg;
   wire [IW-1:0] second_entry = fill_cross ? tail_reg + 1'b1 : first_entry;
 
@@ -400,7 +411,7 @@ module bsk_sb (
   wire [IW-1:0] release_second = release_reg + 1'b1;
   wire pass_first = unreleased_reg != {(IW + 1) {1'b0}} && written_now[release_reg];
   wire pass_second = pass_first && unreleased_reg > 1 && written_now[release_second];
-  wire [1:0] pass_count = {1'b0, pass_first} + {1'b0, pass_second};
+  wire [IW:0] pass_count = entry_count({1'b0, pass_first} + {1'b0, pass_second});
   reg [2*SLOTS-1:0] release_now;
   reg [1:0] lane_releases[0:1];
   always @(*) begin : release_slots
@@ -540,17 +551,15 @@ module bsk_sb (
       written_reg <= {N{1'b0}};
       dropped_reg <= {N{1'b0}};
     end else begin
-      head_reg  <= head_reg + {{(IW - 2) {1'b0}}, pop_count};
-      tail_reg  <= tail_reg + {{(IW - 2) {1'b0}}, alloc_count};
-      count_reg <= count_reg - {{(IW - 1) {1'b0}}, pop_count} + {{(IW - 1) {1'b0}}, alloc_count};
+      head_reg  <= head_reg + pop_count[IW-1:0];
+      tail_reg  <= tail_reg + alloc_count[IW-1:0];
+      count_reg <= count_reg - pop_count + alloc_count;
       if (cached_start || uc_start) start_reg <= start_reg + 1'b1;
-      started_reg <= started_reg + {{IW{1'b0}}, cached_start || uc_start} -
-          {{(IW - 1) {1'b0}}, pop_count};
+      started_reg <= started_reg + {{IW{1'b0}}, cached_start || uc_start} - pop_count;
 
       // Pass an uncached entry at its start, when every older entry is done
-      release_reg <= release_reg + {{(IW - 2) {1'b0}}, pass_count} + {{(IW - 1) {1'b0}}, uc_start};
-      unreleased_reg <= unreleased_reg + {{IW{1'b0}}, cached_start} -
-          {{(IW - 1) {1'b0}}, pass_count};
+      release_reg <= release_reg + pass_count[IW-1:0] + {{(IW - 1) {1'b0}}, uc_start};
+      unreleased_reg <= unreleased_reg + {{IW{1'b0}}, cached_start} - pass_count;
       for (entry = 0; entry < N; entry = entry + 1) begin
         if (entry_new[entry] || entry_new2[entry]) begin
           done_reg[entry] <= 1'b0;
