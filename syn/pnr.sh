@@ -59,7 +59,8 @@ for unit in "${runs[@]}"; do
   cp -r "$root/rtl" "$root/syn" "$tree/"
   echo "$commit rtl $rtl_commit" >"$dir/commit"
 
-  echo "pnr: $name: starting the flow on $cores cores (limit $limit min, log in $dir/flow.log)"
+  size=$(sed -n 's/^export BSK_PNR_SIZE *= *//p' "$root/syn/pnr/$name.mk")
+  echo "pnr: $name: starting the flow at size '${size:-unknown}' on $cores cores (limit $limit min, log in $dir/flow.log)"
   start=$(date +%s)
   code=0
   TMPDIR=/tmp timeout "$((limit * 60))" make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$tree/syn/config.mk" \

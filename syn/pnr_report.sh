@@ -31,8 +31,8 @@ units=$(sed -n '/^default_units="/,/"$/p' "$root/syn/pnr.sh" | tr -d '"' | sed '
 
 failed=0
 count=0
-printf '%-28s %-18s %7s %6s %10s %5s %9s %9s %9s %9s %5s %8s %12s  %s\n' \
-  unit size cells macros area_um2 util wns_WC whs_WC wns_BC whs_BC drc unrouted rtl result
+printf '%-28s %-24s %7s %7s %6s %10s %5s %9s %9s %9s %9s %5s %8s %12s  %s\n' \
+  unit size synth cells macros area_um2 util wns_WC whs_WC wns_BC whs_BC drc unrouted rtl result
 for unit in $units; do
   count=$((count + 1))
   name=$unit
@@ -53,11 +53,17 @@ for unit in $units; do
   if [ "$code" = missing ]; then
     state="not laid out"
     [ ! -f "$dir/commit" ] || state="started, flow did not finish"
-    printf '%-28s %-18s %s\n' "$name" "${size:-unknown}" "FAIL $state"
+    printf '%-28s %-24s %s\n' "$name" "${size:-unknown}" "FAIL $state"
     failed=$((failed + 1))
     continue
   fi
   [ "$code" = 0 ] || problems="$problems flow-exit-$code"
+  [ -n "$size" ] || problems="$problems no-size"
+
+  # Read the cell count of the flow's own synthesis
+  synth=$(awk '/^ *[0-9]+( +[0-9.eE+-]+)? +cells$/ {print $1; exit}' "$reports/synth_stat.txt" 2>/dev/null || true)
+  [ -n "$synth" ] || problems="$problems no-synth-cells"
+  [ -z "$synth" ] || [ "$synth" -le 40000 ] || problems="$problems over-40000-cells"
 
   # Check that the layout was made from this tree
   # The unit's own files are those named in its elaborated design. The copy
@@ -133,8 +139,8 @@ for unit in $units; do
     result="FAIL$problems"
     failed=$((failed + 1))
   fi
-  printf '%-28s %-18s %7s %6s %10s %5s %9s %9s %9s %9s %5s %8s %12s  %s\n' "$name" "${size:-unknown}" \
-    "${figure[cells]:--}" "${figure[macros]:--}" "${figure[area_um2]:--}" "${figure[utilization_pct]:--}" \
+  printf '%-28s %-24s %7s %7s %6s %10s %5s %9s %9s %9s %9s %5s %8s %12s  %s\n' "$name" "${size:-unknown}" \
+    "${synth:--}" "${figure[cells]:--}" "${figure[macros]:--}" "${figure[area_um2]:--}" "${figure[utilization_pct]:--}" \
     "${figure[setup_ps_WC]:--}" "${figure[hold_ps_WC]:--}" "${figure[setup_ps_BC]:--}" "${figure[hold_ps_BC]:--}" \
     "$drc" "${figure[unrouted_nets]:--}" "$rtl" "$result"
   unset figure
