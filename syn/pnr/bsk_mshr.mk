@@ -1,0 +1,3 @@
+# bsk_mshr layout
+
+export BSK_PNR_SIZE = full

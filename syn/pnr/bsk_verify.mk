@@ -1,0 +1,3 @@
+# bsk_verify layout
+
+export BSK_PNR_SIZE = full
