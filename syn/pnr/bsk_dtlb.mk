@@ -1,8 +1,10 @@
 # bsk_dtlb layout
 
-# Reduce the entries and the PMP regions
-# At full size the unit has 52,387 cells. With 16 entries and 4 PMP regions it
-# still has 17,269 cells after synthesis, so it runs with 8 entries and 2
-# regions, which leave 9,735 cells.
-export BSK_PNR_SIZE = 8 entries, 2 PMP
-export VERILOG_DEFINES = -DBSK_DTLB_N=8 -DBSK_PMP_N=2
+# Reduce the entries and the wait table
+# At full size (48 entries, 8 wait slots) the unit has 74,371 cells, and with 24
+# entries it still has 54,689. Each wait slot pins at most one entry, so the
+# DTLB needs more entries than slots, and the unit test misses six parts at
+# once, which needs six slots. With 12 entries and 6 slots it has 38,446 cells
+# after synthesis of commit 68a5cb6. With 13 entries it has 40,023.
+export BSK_PNR_SIZE = 12 entries, 6 wait slots
+export VERILOG_DEFINES = -DBSK_DTLB_N=12 -DBSK_DTLB_WAIT_N=6
