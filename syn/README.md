@@ -219,11 +219,43 @@ runs with different `PNR_UNITS` can share the output folder.
 
 A settings file is included at the end of `config.mk` when the flow runs for
 that unit. It names the size that the unit is laid out at (`BSK_PNR_SIZE`) and
-may change the floorplan or set size defines through `VERILOG_DEFINES`. A unit
-that is too large for the machine is laid out at a reduced size, set by the
-size defines of `bsk_defines.vh` or by the unit's parameters. The flow also
-runs `pnr/signoff.tcl` after its final report, which writes the figures that
-the check reads into `6_signoff.rpt`.
+may change the floorplan or set size defines through `VERILOG_DEFINES`. The
+flow also runs `pnr/signoff.tcl` after its final report, which writes the
+figures that the check reads into `6_signoff.rpt`.
+
+A unit with up to 40,000 cells after synthesis is laid out at full size. A
+unit past 40,000 cells is laid out at the largest size under 40,000 cells that
+the size defines of `bsk_defines.vh` give. Only tables inside the unit are
+made smaller, so its ports keep their full widths and the unit budget applies
+unchanged. The settings file of such a unit gives the size, the defines, and
+the cell count of its synthesis with the commit that was synthesized.
+
+| Unit | Cells at full size | Layout size | Defines | Cells | Area (um^2) | Macros | Budget slack (ps) | Commit |
+|------|-------------------:|-------------|---------|------:|------------:|--------|------------------:|--------|
+| `bsk_fwd_pred` | 90,030 | 128 load and 32 store entries, 16 sets, stamps of a 64-entry SQ | `BSK_LDPRED_W=7` `BSK_STPRED_W=5` `BSK_SSID_W=4` `BSK_SQ_IDX_W=6` | 36,547 | 5,547.3 | 4 fakeregfile_128x64 | +743.5 | `8321066` |
+| `bsk_dtlb` | 74,371 | 12 entries, 6 wait slots | `BSK_DTLB_N=12` `BSK_DTLB_WAIT_N=6` | 38,446 | 5,110.9 | none | +236.9 | `68a5cb6` |
+| `bsk_ssbf` | 68,975 | 64 rows | `BSK_SSBF_ROW_W=6` | 38,208 | 7,871.6 | 12 fakeregfile_128x64 | +631.7 | `c703619` |
+| `bsk_sb` | 46,378 | 4 entries | `BSK_SB_W=2` | 28,496 | 3,469.1 | none | +658.4 | `271e81a` |
+
+The reduced sizes were measured with `synth_unit.sh` run on one unit at a
+time with `BSK_PNR_UNIT` set, so the flow read the settings file as it does in
+layout. Budget slack is that of the unit alone under `unit.sdc`. The full-size
+counts are those of the last `make synth` run of each unit.
+
+The predictor tables are scaled together, and halving them all still leaves
+49,042 cells. The stamp table follows the SQ, which cannot go below 64
+entries. A DTLB wait slot pins at most one entry, so the DTLB must have more
+entries than slots. Six slots are kept, because the DTLB unit test misses six
+parts at once, and 13 entries with six slots have 40,023 cells.
+
+`sb_unit`, `dtlb_unit` and `verify_random` (which contains the SSBF) pass at
+these sizes when they are built with the defines of the table, and the
+top-level tests `top_drain_race` and `top_random` pass with `BSK_SB_W=2`.
+You build a test at another size by giving its defines and an output folder of
+its own, for example
+`TEST_ROOT=build/sizes make run-dtlb_unit 'dtlb_unit_DEFINES=+define+BSK_DTLB_N=12 +define+BSK_DTLB_WAIT_N=6'`.
+`fwd_pred_random` fails at the reduced predictor size, because its model is
+written for the full tables, so that size is checked by synthesis only.
 
 ## Constraints
 
@@ -272,6 +304,8 @@ database after parasitic extraction.
 
 | Column | Meaning |
 |--------|---------|
+| size | Size named in the settings file (`BSK_PNR_SIZE`) |
+| synth | Cells after the flow's own synthesis |
 | cells | Standard cells, without fill and tap cells |
 | macros | RAM macros |
 | area | Area of the cells and macros (um^2) |
@@ -290,9 +324,10 @@ alone, while a changed file of the unit or a changed define that it uses marks
 it as changed. The unit's settings file, `unit.sdc` and `config.mk` must also
 be the same as the copies that the flow read.
 
-A unit fails the check when it has no settings file or no layout, when its
-flow did not finish, when its sources or settings have changed, when a report
-or a figure is missing or a line cannot be read, when the router's own last
+A unit fails the check when it has no settings file, no size or no layout,
+when its flow did not finish, when its sources or settings have changed, when
+its synthesis has no cell count or more than 40,000 cells, when a report or a
+figure is missing or a line cannot be read, when the router's own last
 violation count differs from its report, or when it has a negative slack, a
 DRC violation or an unrouted net. `make pnr` fails when any unit fails, so a
 unit that was never laid out is never counted as a pass.
@@ -318,15 +353,12 @@ in square micrometres.
 | `bsk_ssbf` | 16 rows, SSN 10, 3 `fakeregfile_128x64` | 8,183 after synthesis | | | +862.5 after global routing | | | | | | | | fail, not finished |
 
 The reduced-size units were laid out in an output folder of their own, and
-their figures come from `make pnr-report` on that folder (`PNR_OUT`). Their
-sizes are set by the size defines of `bsk_defines.vh` in the settings file of
-the unit. Cell counts after synthesis are those of the flow's
-own synthesis step. `bsk_dtlb` (8 entries, 2 PMP regions, 9,735 cells) and
-`bsk_fwd_pred` (32 load and 16 store predictor entries, SQ 16, SSN 10, 6,503
-cells) have settings but were not laid out. `bsk_sb` has no settings, because
-its smallest size that elaborates (`BSK_SB_W=2`, 4 entries, SSN 10) still has
-27,459 cells. `bsk_l1_banks` has no settings, because its size follows the L1
-geometry defines, which are tied to each other.
+their figures come from `make pnr-report` on that folder (`PNR_OUT`). Cell
+counts after synthesis are those of the flow's own synthesis step. These runs
+used earlier settings (`bsk_dsc` and `bsk_sq` reduced, `bsk_ssbf` at 16 rows
+with SSN 10), so they do not match the present settings files, and `make
+pnr-report` reports them as changed. No unit has been laid out at the sizes
+given under Unit settings.
 
 The other units were not laid out under this budget, and `make pnr`
 reports each of them as a failure. `bsk_csr` passed under the earlier budget.
