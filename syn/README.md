@@ -235,12 +235,13 @@ the cell count of its synthesis with the commit that was synthesized.
 | `bsk_fwd_pred` | 90,030 | 128 load and 32 store entries, 16 sets, stamps of a 64-entry SQ | `BSK_LDPRED_W=7` `BSK_STPRED_W=5` `BSK_SSID_W=4` `BSK_SQ_IDX_W=6` | 36,547 | 5,547.3 | 4 fakeregfile_128x64 | +743.5 | `8321066` |
 | `bsk_dtlb` | 74,371 | 12 entries, 6 wait slots | `BSK_DTLB_N=12` `BSK_DTLB_WAIT_N=6` | 38,446 | 5,110.9 | none | +236.9 | `68a5cb6` |
 | `bsk_ssbf` | 68,975 | 64 rows | `BSK_SSBF_ROW_W=6` | 38,208 | 7,871.6 | 12 fakeregfile_128x64 | +631.7 | `c703619` |
-| `bsk_sb` | 46,378 | 4 entries | `BSK_SB_W=2` | 28,496 | 3,469.1 | none | +658.4 | `271e81a` |
+| `bsk_sb` | 49,637 | 4 entries | `BSK_SB_W=2` | 28,496 | 3,469.1 | none | +658.4 | `271e81a` |
 
 The reduced sizes were measured with `synth_unit.sh` run on one unit at a
 time with `BSK_PNR_UNIT` set, so the flow read the settings file as it does in
 layout. Budget slack is that of the unit alone under `unit.sdc`. The full-size
-counts are those of the last `make synth` run of each unit.
+counts are those of the last `make synth` run of each unit (commit `c703619`,
+except `bsk_ssbf`, which is from commit `d3ac1de`).
 
 The predictor tables are scaled together, and halving them all still leaves
 49,042 cells. The stamp table follows the SQ, which cannot go below 64
