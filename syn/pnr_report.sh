@@ -31,7 +31,7 @@ units=$(sed -n '/^default_units="/,/"$/p' "$root/syn/pnr.sh" | tr -d '"' | sed '
 
 failed=0
 count=0
-printf '%-28s %-24s %7s %7s %6s %10s %5s %9s %9s %9s %9s %5s %8s %12s  %s\n' \
+printf '%-28s %-30s %7s %7s %6s %10s %5s %9s %9s %9s %9s %5s %8s %12s  %s\n' \
   unit size synth cells macros area_um2 util wns_WC whs_WC wns_BC whs_BC drc unrouted rtl result
 for unit in $units; do
   count=$((count + 1))
@@ -53,7 +53,7 @@ for unit in $units; do
   if [ "$code" = missing ]; then
     state="not laid out"
     [ ! -f "$dir/commit" ] || state="started, flow did not finish"
-    printf '%-28s %-24s %s\n' "$name" "${size:-unknown}" "FAIL $state"
+    printf '%-28s %-30s %s\n' "$name" "${size:-unknown}" "FAIL $state"
     failed=$((failed + 1))
     continue
   fi
@@ -139,7 +139,7 @@ for unit in $units; do
     result="FAIL$problems"
     failed=$((failed + 1))
   fi
-  printf '%-28s %-24s %7s %7s %6s %10s %5s %9s %9s %9s %9s %5s %8s %12s  %s\n' "$name" "${size:-unknown}" \
+  printf '%-28s %-30s %7s %7s %6s %10s %5s %9s %9s %9s %9s %5s %8s %12s  %s\n' "$name" "${size:-unknown}" \
     "${synth:--}" "${figure[cells]:--}" "${figure[macros]:--}" "${figure[area_um2]:--}" "${figure[utilization_pct]:--}" \
     "${figure[setup_ps_WC]:--}" "${figure[hold_ps_WC]:--}" "${figure[setup_ps_BC]:--}" "${figure[hold_ps_BC]:--}" \
     "$drc" "${figure[unrouted_nets]:--}" "$rtl" "$result"
