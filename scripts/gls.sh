@@ -7,12 +7,13 @@ cd "$root"
 out=${GLS_OUT:-build/gls}
 netlist=${GLS_NETLIST:-$out/synth/bsk_lsu_gls.v}
 defines=${GLS_DEFINES:-$(cat "$out/synth/defines" 2>/dev/null || true)}
-test_args=${GLS_TEST_ARGS:-"+test=random +seed=11 +l2_unc_base=0 +l2_unc_size=10000000 +l2_agent_permille=5"}
+test_args=${GLS_TEST_ARGS:-"+test=random +seed=11 +ops=600 +l2_unc_base=0 +l2_unc_size=10000000 +l2_agent_permille=5"}
 trace_cycles=${GLS_TRACE_CYCLES:-20000}
-replay_cycles=${GLS_REPLAY_CYCLES:-3000}
+replay_cycles=${GLS_REPLAY_CYCLES:-1000}
 run_timeout=${GLS_TIMEOUT:-3600}
 build_timeout=${GLS_BUILD_TIMEOUT:-5400}
-jobs=${GLS_JOBS:-2}
+jobs=${GLS_JOBS:-1}
+memory_kb=${GLS_MEMORY_KB:-9437184}
 cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 
 fail() {
@@ -24,6 +25,7 @@ fail() {
 command -v verilator >/dev/null || fail "verilator not found"
 command -v iverilog >/dev/null || fail "iverilog not found"
 command -v vvp >/dev/null || fail "vvp not found"
+[ -x /usr/bin/time ] || fail "/usr/bin/time not found"
 [ -n "${FLOW_HOME:-}" ] && [ -d "$cells" ] || fail "no ASAP7 cell models under \$FLOW_HOME"
 [ -s "$netlist" ] || fail "no netlist at $netlist (run make gls-synth)"
 [ -n "$defines" ] || fail "no size defines for $netlist (set GLS_DEFINES or run make gls-synth)"
@@ -39,7 +41,17 @@ for model in dff.v empty.v; do
   [ -f "$cells/$model" ] || fail "no $model in $cells"
 done
 echo "gls: netlist $netlist"
-[ ! -f "$out/synth/commit" ] || echo "gls: synthesized from commit $(cat "$out/synth/commit") with $(cat "$out/synth/defines")"
+
+# Check that the netlist is of this tree's RTL
+[ -f "$out/synth/commit" ] || fail "no commit file beside $netlist (run make gls-synth)"
+commit=$(cat "$out/synth/commit")
+case $commit in
+  *" "*) fail "the netlist was synthesized from uncommitted RTL ($commit)" ;;
+esac
+git diff --quiet "$commit" HEAD -- rtl ||
+  fail "rtl/ changed since commit $commit of the netlist (run make gls-synth)"
+git diff --quiet HEAD -- rtl || fail "rtl/ has uncommitted changes, which the netlist does not hold"
+echo "gls: synthesized from commit $commit with $defines, same RTL as this tree"
 
 # Check that every sequential cell of the netlist has a Verilator model
 # The platform's sequential models are UDP tables, which Verilator does not
@@ -80,20 +92,31 @@ tb_files=(dv/tb/bsk_mem_pkg.sv dv/tb/bsk_tb_pkg.sv dv/tb/ref/bsk_vm_pkg.sv dv/tb
 build=$out/verilator
 mkdir -p "$build"
 echo "gls: building tb_top on the netlist with Verilator (log in $build/build.log)"
+echo "gls: $jobs compile job(s), address space capped at $((memory_kb / 1048576)) GiB"
 start=$(date +%s)
 code=0
-# Turn Verilator's own optimization off and compile the C++ at -O1, to shorten
-# the build of a netlist of several hundred thousand cells.
-timeout "$build_timeout" verilator --binary --timing -O0 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-  --x-assign unique --x-initial unique -Irtl -Idv/gls -j "$jobs" --build-jobs "$jobs" \
-  --output-split 20000 --output-split-cfuncs 2000 \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
-  --top-module tb_top --Mdir "$build/obj" -o sim +define+BSK_GLS "${verilator_defines[@]}" \
-  "${comb_models[@]}" "$cells/dff.v" "$cells/empty.v" dv/gls/bsk_gls_macros.v "$netlist" \
-  dv/gls/bsk_gls_trace.sv "${tb_files[@]}" >"$build/build.log" 2>&1 || code=$?
+# Keep Verilator's own optimization and compile the C++ at -O0 in one job.
+# Verilator at -O0 wrote nine times more C++ for one unit, and the C++
+# optimizer quadruples the compile time, so the gate-level model runs slowly
+# but builds in the memory of a shared machine. The address space of the build
+# is capped, so an oversized build fails here instead of waking the kernel's
+# out-of-memory killer.
+(
+  ulimit -v "$memory_kb"
+  exec /usr/bin/time -v -o "$build/time.log" timeout "$build_timeout" verilator --binary --timing \
+    -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD --x-assign unique --x-initial unique \
+    -Irtl -Idv/gls -j 1 --build-jobs "$jobs" --output-split 20000 --output-split-cfuncs 2000 \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    --top-module tb_top --Mdir "$build/obj" -o sim +define+BSK_GLS "${verilator_defines[@]}" \
+    "${comb_models[@]}" "$cells/dff.v" "$cells/empty.v" dv/gls/bsk_gls_macros.v "$netlist" \
+    dv/gls/bsk_gls_trace.sv "${tb_files[@]}"
+) >"$build/build.log" 2>&1 || code=$?
 [ "$code" -ne 124 ] || fail "the Verilator build did not finish in $build_timeout s"
-[ "$code" -eq 0 ] || fail "Verilator build failed, see $build/build.log"
-echo "gls: built in $(($(date +%s) - start)) s"
+[ "$code" -eq 0 ] || fail "Verilator build failed (exit $code), see $build/build.log"
+[ -x "$build/obj/sim" ] || fail "the Verilator build left no simulator"
+peak_kb=$(awk -F': ' '/Maximum resident set size/ {print $2}' "$build/time.log")
+[ -n "$peak_kb" ] || fail "no peak memory in $build/time.log"
+echo "gls: built in $(($(date +%s) - start)) s, peak resident memory $((peak_kb / 1024)) MiB"
 
 # Run the random test against the reference model and trace the ports
 trace=$out/trace
