@@ -7,6 +7,7 @@ cd "$root"
 out=${GLS_OUT:-build/gls}/synth
 limit=${GLS_SYNTH_MINUTES:-60}
 defines=${GLS_DEFINES:-"BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4"}
+reset_gates=${GLS_RESET_GATES:-1}
 nldm=${FLOW_HOME:-}/platforms/asap7/lib/NLDM
 
 fail() {
@@ -44,11 +45,11 @@ done
 # Synthesize
 commit=$(git rev-parse --short HEAD)
 git diff --quiet HEAD -- rtl || commit="$commit with changes in rtl/"
-echo "gls-synth: bsk_lsu with $defines from commit $commit"
+echo "gls-synth: bsk_lsu with $defines from commit $commit, reset gates $reset_gates"
 echo "gls-synth: starting Yosys (limit $limit min, log in $out/yosys.log)"
 start=$(date +%s)
 code=0
-GLS_LIBS="${libs[*]}" GLS_DEFINES="$defines" GLS_NETLIST="$out/bsk_lsu_gls.v" \
+GLS_LIBS="${libs[*]}" GLS_DEFINES="$defines" GLS_NETLIST="$out/bsk_lsu_gls.v" GLS_RESET_GATES="$reset_gates" \
   timeout "$((limit * 60))" yosys -q -l "$out/yosys.log" -c syn/gls_synth.tcl || code=$?
 [ "$code" -ne 124 ] || fail "synthesis did not finish in $limit min"
 [ "$code" -eq 0 ] || fail "synthesis failed, see $out/yosys.log"
@@ -62,4 +63,5 @@ cells=$(awk '/^=== design hierarchy ===/ {top = 1} top && /^ *[0-9]+ +cells$/ {p
 echo "$commit" >"$out/commit"
 echo "$defines" >"$out/defines"
 echo "$cells" >"$out/cells"
+echo "$reset_gates" >"$out/reset_gates"
 echo "gls-synth: $cells cells, netlist in $out/bsk_lsu_gls.v"

@@ -29,9 +29,14 @@ yosys opt -purge
 # ABC drops a reset AND whose cone is already 0 in reset, and the cone that is
 # left can hold x & ~x of the flop's own output, which keeps the flop X from an
 # X start. The gate is placed outside ABC, as a sync-reset directive would.
-puts "gls-synth: keeping the synchronous reset gates"
-yosys techmap -map syn/gls_sync_reset.v
-yosys opt -purge
+# GLS_RESET_GATES=0 leaves them to ABC, to show what the reset check finds then.
+if {![info exists ::env(GLS_RESET_GATES)] || $::env(GLS_RESET_GATES) != 0} {
+  puts "gls-synth: keeping the synchronous reset gates"
+  yosys techmap -map syn/gls_sync_reset.v
+  yosys opt -purge
+} else {
+  puts "gls-synth: leaving the synchronous resets to ABC"
+}
 
 # Map flops and gates to the ASAP7 cells
 # Only the plain flops have a model that Verilator reads, so the others are
