@@ -2090,7 +2090,9 @@ it with ``make gls``, which stays outside CI. It synthesizes the netlist first
 when none is there, and ``make gls-synth`` synthesizes it again. The netlist
 does not follow later RTL changes, so you must run ``make gls-synth`` after
 one. The commit and the sizes that the netlist was synthesized from are
-written beside it, and the test reads the sizes from there.
+written beside it. The test reads the sizes from there, and it refuses a
+netlist whose commit holds other RTL than the tree or whose RTL was not
+committed.
 
 Netlist
 ~~~~~~~
@@ -2112,7 +2114,10 @@ rest of the cone is already 0 in reset, and it is free to rebuild that cone
 from shared nodes. In the AGU it rebuilds the next value of
 ``second_valid_reg`` as ``s1_valid & s1_split_first`` for either RTL form,
 which holds ``second_valid_reg & ~second_valid_reg``. That is 0 in silicon but
-stays X from an X start. The gates change no logic.
+stays X from an X start. The gates change no logic. You can leave them to
+ABC with ``GLS_RESET_GATES=0 make gls-synth`` to see what the reset check
+finds without them. The choice is written beside the netlist
+(``reset_gates``).
 
 The netlist is built at reduced sizes to make it smaller for Verilator. With
 only ``BSK_SSN_W`` reduced it had 383,054 cells, and the sizes below bring it
@@ -2147,24 +2152,43 @@ The test runs in three steps.
    starts at X. The testbench holds reset for 16 cycles with every input idle
    and then stays idle for 200 cycles. This step needs no trace, so it runs
    first.
-#. Verilator builds ``tb_top`` with the netlist in place of the RTL, the
-   platform's combinational cell models, the flow's ``dff.v`` and the same
-   macro models. The platform's sequential models are UDP tables, which
-   Verilator does not read, so the script first checks that every sequential
-   cell of the netlist has a model in ``dff.v``. The build defines
-   ``BSK_GLS``, which leaves out the two throughput counters that read inside
-   ``u_l1d``, and it leaves out the bound checkers, which bind to units by
-   their RTL names. Verilator runs at ``-O0`` with ``--output-split``, and the
-   C++ is compiled at ``-O1`` with ``GLS_JOBS`` jobs (2 unless set). The run
-   is ``+test=random +seed=11`` with other agents at 5 per mille, from random
-   initial state, and the reference model and the scoreboard check every
-   committed load and the final memory image as in ``top_random``. A tracer
-   bound to ``bsk_lsu`` (``dv/gls/bsk_gls_trace.sv``) writes every input and
-   output at each rising edge of the first 20,000 cycles into
-   ``build/gls/trace/``.
+#. Verilator builds ``tb_top`` with the netlist in place of the RTL and the
+   macro models. With one module instance per cell, Verilator's inlining
+   pass counts the instances of a cell again for each of them, and it was
+   still counting after 20 minutes on the 65,565 ``AO21x1`` cells. The
+   script therefore writes a copy of the netlist for Verilator
+   (``syn/gls_cell_assigns.py``) in which every combinational cell is one
+   continuous assignment of the ``function`` of its output pin in the
+   Liberty file that synthesis mapped to, and every ``DFFHQN`` flop is a
+   register that takes ``~D`` at the rising edge of ``CLK``, as the flow's
+   ``dff.v`` models it. The platform's sequential models are UDP tables,
+   which Verilator does not read, so the script first checks that every
+   sequential cell of the netlist has a model in ``dff.v``, and the copy
+   fails on any other cell. The build defines ``BSK_GLS``, which leaves out
+   the two throughput counters that read inside ``u_l1d``, and it leaves
+   out the bound checkers, which bind to units by their RTL names.
+   Verilator keeps its own optimization and splits its output
+   (``--output-split 20000 --output-split-cfuncs 2000 --output-groups 0``),
+   and each C++ file is compiled alone at ``-O0`` in ``GLS_JOBS`` jobs (2
+   unless set). On one unit of the netlist, Verilator at ``-O0`` wrote nine
+   times more C++, and ``-O1`` took four times longer to compile than
+   ``-O0``. Without ``--output-groups 0`` Verilator joins the C++ into one
+   file per job. The build runs under an address-space limit of
+   ``GLS_MEMORY_KB`` per process (9 GiB unless set), so a build that
+   outgrows it fails on its own instead of waking the kernel's
+   out-of-memory killer, and its peak resident memory is printed. The run
+   is ``+test=random +seed=11 +ops=600`` with other agents at 5 per mille,
+   from random initial state (``+verilator+rand+reset+2``), and the
+   reference model and the scoreboard check every committed load and the
+   final memory image as in ``top_random``. ``GLS_TEST_ARGS`` replaces
+   these arguments. A tracer bound to ``bsk_lsu``
+   (``dv/gls/bsk_gls_trace.sv``) writes every input and output at each
+   rising edge of the first 20,000 cycles into ``build/gls/trace/``.
 #. Icarus runs the testbench of step 1 again, and after the idle phase it
-   replays the first 3,000 traced cycles, which begin with the Verilator
-   run's own reset.
+   replays the first 1,000 traced cycles (``GLS_REPLAY_CYCLES``), which
+   begin with the Verilator run's own reset. Because the trace comes from
+   the copy of the netlist with assignments, the replay also compares that
+   copy with the platform's cell models in each replayed cycle.
 
 The macro models register the read and drive their output to X after a write
 or an idle cycle, because the macros define no output there. A read of the row
@@ -2202,7 +2226,8 @@ Field                                                  Qualifier
 ====================================================== ==========================================
 
 ``make gls`` fails on a missing tool, netlist, size file or cell model, a
-sequential cell without a Verilator model, a build error, an X found in the
+netlist of other RTL, a sequential cell without a Verilator model, a build
+error or a build over the memory limit, an X found in the
 reset check, a failed check or watchdog of ``tb_top``, an empty trace, an X or
 a difference found by the replay, and a time-out of a build (90 minutes for
 Verilator) or a run (60 minutes). Each step prints its progress, and the logs
