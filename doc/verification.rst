@@ -2225,8 +2225,9 @@ The test runs in three steps.
    ``GLS_MEMORY_KB`` per process (9 GiB unless set), so a build that
    outgrows it fails on its own instead of waking the kernel's
    out-of-memory killer, and its peak resident memory is printed. The run
-   is ``+test=random +seed=11 +ops=600`` with other agents at 5 per mille,
-   from random initial state (``+verilator+rand+reset+2``), and the
+   is ``+test=random +seed=11`` with other agents at 5 per mille (the
+   arguments of ``top_random``), from random initial state
+   (``+verilator+rand+reset+2``), and the
    reference model and the scoreboard check every committed load and the
    final memory image as in ``top_random``. ``GLS_TEST_ARGS`` replaces
    these arguments. A tracer bound to ``bsk_lsu``
@@ -2285,33 +2286,47 @@ in ``build/gls/``.
 Results
 ~~~~~~~
 
-The netlist was synthesized from the tree of commit ``a0ebbdb`` at the sizes
-above (``BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4``).
+The netlist was synthesized from commit ``c703619`` at the sizes above
+(``BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4``). ``top_random`` of the
+RTL passes at these sizes (15,324 cycles to the end of the program). The
+steps after synthesis were run one by one with the commands of
+``make gls``, not as one ``make gls`` call, on a machine whose 8 cores and
+23 GiB were shared with other builds and two layout runs. The C++ of the
+Verilator build was compiled by hand file by file, which is what
+``--output-groups 0`` now asks for, after the first compile had joined it
+into one file.
 
 =============================== ============================================== ==================
 Run                             Result                                         Make target
 =============================== ============================================== ==================
-Synthesis                       350,471 cells in 1,836 s                       ``make gls-synth``
-Icarus, reset from X and idle   passes in 180 s: every control output known    ``make gls``
+Synthesis                       364,080 cells in 2,004 s, 1.6 GiB peak         ``make gls-synth``
+Icarus, reset from X and idle   passes in 146 s: every control output known    ``make gls``
                                 in each of the 200 idle cycles (4,800 checked
                                 fields), no ready output high in reset
-Verilator, ``top_random``       not run: the Verilator build was killed by the ``make gls``
-                                kernel's out-of-memory handler after 36
-                                minutes at 5.3 GB, before its C++ compile
-Icarus, replay                  not reached by ``make gls``. Run by hand on    ``make gls``
-                                the RTL trace below: passes, 2,991 replayed    (by hand)
-                                cycles out of reset, 109,545 fields checked
-                                and equal, none X, in about 33 minutes
+Verilator build                 Verilator 591 s at 3.1 GiB peak, then 429 C++  ``make gls``
+                                files at ``-O0`` in 1,018 s with 2 jobs at
+                                1.5 GiB peak
+Verilator, ``top_random``       passes in 309 s: 15,324 cycles to the end of   ``make gls``
+                                the program, 2,089 loads and 911 stores
+                                committed, 202 rollbacks, final image of
+                                10,278 bytes equal, as on the RTL
+Icarus, replay                  fails at replayed cycle 124:                   ``make gls``
+                                ``m_walk_valid``, ``m_walk_vpn`` and
+                                ``m_walk_asid`` are X where the trace has 0
 =============================== ============================================== ==================
 
-The Verilator build was run with the command of ``make gls`` on the netlist
-of commit ``9cd60a3`` before the reset gates were added (338,978 cells), on a
-machine whose 24 GiB are shared with other builds. It was not repeated on the
-netlist above. Because the Verilator step did not finish, the replay was run by hand
-with the testbench and models of ``make gls`` on a trace of the RTL in
-Verilator at the same sizes (``top_random`` passes there, 11,608 cycles
-traced). That replay compares the netlist with the RTL rather than with its
-own Verilator run.
+The replay of a shorter run (``+ops=600``, which passes in Verilator in
+2,224 cycles) fails the same way at replayed cycle 60. The X comes from the
+DTLB wait table. A flop of ``bsk_dtlb_wait`` that has no reset and is only
+ever set or held in the netlist stays X from the start. It feeds the
+rollback squash match of a slot, so when ``rb_valid`` is high the next state
+of a free slot turns X, then ``walk_start`` and the walk state of
+``bsk_dtlb``. The slot data of the wait table is not reset, and ``load_reg``,
+which picks the load or the store form of the squash match, is the likely
+flop. In silicon the match of a free slot changes nothing, so this is a
+gate-level X that an RTL simulation does not show, but it stops the replay.
+Resetting ``load_reg``, or masking the match of a free slot, would remove
+it. Neither was done here.
 
 Two X sources were found and removed on the way.
 

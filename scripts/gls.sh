@@ -7,7 +7,7 @@ cd "$root"
 out=${GLS_OUT:-build/gls}
 netlist=${GLS_NETLIST:-$out/synth/bsk_lsu_gls.v}
 defines=${GLS_DEFINES:-$(cat "$out/synth/defines" 2>/dev/null || true)}
-test_args=${GLS_TEST_ARGS:-"+test=random +seed=11 +ops=600 +l2_unc_base=0 +l2_unc_size=10000000 +l2_agent_permille=5"}
+test_args=${GLS_TEST_ARGS:-"+test=random +seed=11 +l2_unc_base=0 +l2_unc_size=10000000 +l2_agent_permille=5"}
 trace_cycles=${GLS_TRACE_CYCLES:-20000}
 replay_cycles=${GLS_REPLAY_CYCLES:-1000}
 run_timeout=${GLS_TIMEOUT:-3600}
