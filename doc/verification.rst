@@ -2317,16 +2317,18 @@ Icarus, replay                  fails at replayed cycle 124:                   `
 
 The replay of a shorter run (``+ops=600``, which passes in Verilator in
 2,224 cycles) fails the same way at replayed cycle 60. The X comes from the
-DTLB wait table. A flop of ``bsk_dtlb_wait`` that has no reset and is only
-ever set or held in the netlist stays X from the start. It feeds the
-rollback squash match of a slot, so when ``rb_valid`` is high the next state
-of a free slot turns X, then ``walk_start`` and the walk state of
-``bsk_dtlb``. The slot data of the wait table is not reset, and ``load_reg``,
-which picks the load or the store form of the squash match, is the likely
-flop. In silicon the match of a free slot changes nothing, so this is a
-gate-level X that an RTL simulation does not show, but it stops the replay.
-Resetting ``load_reg``, or masking the match of a free slot, would remove
-it. Neither was done here.
+DTLB wait table. Traced back through the netlist, it starts at a flop of
+``bsk_dtlb_wait`` without reset that a pick by either load port sets and a
+pick by the store port clears, which is ``load_reg`` of a slot. It stays X
+until the slot is first claimed. ``load_reg`` picks the load or the store
+form of the slot's rollback squash match, so when ``rb_valid`` is high the
+next state of a free slot turns X, then ``walk_start`` and the walk state of
+``bsk_dtlb``. In silicon the match of a free slot changes nothing, so this is
+a gate-level X that an RTL simulation does not show, but it stops the
+replay. Resetting ``load_reg``, or masking the match of a free slot, should
+remove it. Neither was done here. The reset check ran on the netlist with
+the reset gates, and the netlist of ``c703619`` was not checked without
+them.
 
 Two X sources were found and removed on the way.
 
