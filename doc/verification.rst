@@ -2168,8 +2168,9 @@ finds without them. The choice is written beside the netlist
 (``reset_gates``).
 
 The netlist is built at reduced sizes to make it smaller for Verilator. With
-only ``BSK_SSN_W`` reduced it had 383,054 cells, and the sizes below bring it
-to 350,471 cells with the reset gates.
+only ``BSK_SSN_W`` reduced an earlier RTL had 383,054 cells, and at the sizes
+below the netlist of commit ``c703619`` has 364,080 cells with the reset
+gates.
 
 =================== ======= ======= ====================================================
 Define              Product Netlist Reason
