@@ -2138,7 +2138,9 @@ it with ``make gls``, which stays outside CI. It synthesizes the netlist first
 when none is there, and ``make gls-synth`` synthesizes it again. The netlist
 does not follow later RTL changes, so you must run ``make gls-synth`` after
 one. The commit and the sizes that the netlist was synthesized from are
-written beside it, and the test reads the sizes from there.
+written beside it. The test reads the sizes from there, and it refuses a
+netlist whose commit holds other RTL than the tree or whose RTL was not
+committed.
 
 Netlist
 ~~~~~~~
@@ -2160,11 +2162,15 @@ rest of the cone is already 0 in reset, and it is free to rebuild that cone
 from shared nodes. In the AGU it rebuilds the next value of
 ``second_valid_reg`` as ``s1_valid & s1_split_first`` for either RTL form,
 which holds ``second_valid_reg & ~second_valid_reg``. That is 0 in silicon but
-stays X from an X start. The gates change no logic.
+stays X from an X start. The gates change no logic. You can leave them to
+ABC with ``GLS_RESET_GATES=0 make gls-synth`` to see what the reset check
+finds without them. The choice is written beside the netlist
+(``reset_gates``).
 
 The netlist is built at reduced sizes to make it smaller for Verilator. With
-only ``BSK_SSN_W`` reduced it had 383,054 cells, and the sizes below bring it
-to 350,471 cells with the reset gates.
+only ``BSK_SSN_W`` reduced an earlier RTL had 383,054 cells, and at the sizes
+below the netlist of commit ``c703619`` has 364,080 cells with the reset
+gates.
 
 =================== ======= ======= ====================================================
 Define              Product Netlist Reason
@@ -2195,24 +2201,44 @@ The test runs in three steps.
    starts at X. The testbench holds reset for 16 cycles with every input idle
    and then stays idle for 200 cycles. This step needs no trace, so it runs
    first.
-#. Verilator builds ``tb_top`` with the netlist in place of the RTL, the
-   platform's combinational cell models, the flow's ``dff.v`` and the same
-   macro models. The platform's sequential models are UDP tables, which
-   Verilator does not read, so the script first checks that every sequential
-   cell of the netlist has a model in ``dff.v``. The build defines
-   ``BSK_GLS``, which leaves out the two throughput counters that read inside
-   ``u_l1d``, and it leaves out the bound checkers, which bind to units by
-   their RTL names. Verilator runs at ``-O0`` with ``--output-split``, and the
-   C++ is compiled at ``-O1`` with ``GLS_JOBS`` jobs (2 unless set). The run
-   is ``+test=random +seed=11`` with other agents at 5 per mille, from random
-   initial state, and the reference model and the scoreboard check every
-   committed load and the final memory image as in ``top_random``. A tracer
-   bound to ``bsk_lsu`` (``dv/gls/bsk_gls_trace.sv``) writes every input and
-   output at each rising edge of the first 20,000 cycles into
-   ``build/gls/trace/``.
+#. Verilator builds ``tb_top`` with the netlist in place of the RTL and the
+   macro models. With one module instance per cell, Verilator's inlining
+   pass counts the instances of a cell again for each of them, and it was
+   still counting after 20 minutes on the 65,565 ``AO21x1`` cells. The
+   script therefore writes a copy of the netlist for Verilator
+   (``syn/gls_cell_assigns.py``) in which every combinational cell is one
+   continuous assignment of the ``function`` of its output pin in the
+   Liberty file that synthesis mapped to, and every ``DFFHQN`` flop is a
+   register that takes ``~D`` at the rising edge of ``CLK``, as the flow's
+   ``dff.v`` models it. The platform's sequential models are UDP tables,
+   which Verilator does not read, so the script first checks that every
+   sequential cell of the netlist has a model in ``dff.v``, and the copy
+   fails on any other cell. The build defines ``BSK_GLS``, which leaves out
+   the two throughput counters that read inside ``u_l1d``, and it leaves
+   out the bound checkers, which bind to units by their RTL names.
+   Verilator keeps its own optimization and splits its output
+   (``--output-split 20000 --output-split-cfuncs 2000 --output-groups 0``),
+   and each C++ file is compiled alone at ``-O0`` in ``GLS_JOBS`` jobs (2
+   unless set). On one unit of the netlist, Verilator at ``-O0`` wrote nine
+   times more C++, and ``-O1`` took four times longer to compile than
+   ``-O0``. Without ``--output-groups 0`` Verilator joins the C++ into one
+   file per job. The build runs under an address-space limit of
+   ``GLS_MEMORY_KB`` per process (9 GiB unless set), so a build that
+   outgrows it fails on its own instead of waking the kernel's
+   out-of-memory killer, and its peak resident memory is printed. The run
+   is ``+test=random +seed=11`` with other agents at 5 per mille (the
+   arguments of ``top_random``), from random initial state
+   (``+verilator+rand+reset+2``), and the
+   reference model and the scoreboard check every committed load and the
+   final memory image as in ``top_random``. ``GLS_TEST_ARGS`` replaces
+   these arguments. A tracer bound to ``bsk_lsu``
+   (``dv/gls/bsk_gls_trace.sv``) writes every input and output at each
+   rising edge of the first 20,000 cycles into ``build/gls/trace/``.
 #. Icarus runs the testbench of step 1 again, and after the idle phase it
-   replays the first 3,000 traced cycles, which begin with the Verilator
-   run's own reset.
+   replays the first 1,000 traced cycles (``GLS_REPLAY_CYCLES``), which
+   begin with the Verilator run's own reset. Because the trace comes from
+   the copy of the netlist with assignments, the replay also compares that
+   copy with the platform's cell models in each replayed cycle.
 
 The macro models register the read and drive their output to X after a write
 or an idle cycle, because the macros define no output there. A read of the row
@@ -2250,7 +2276,8 @@ Field                                                  Qualifier
 ====================================================== ==========================================
 
 ``make gls`` fails on a missing tool, netlist, size file or cell model, a
-sequential cell without a Verilator model, a build error, an X found in the
+netlist of other RTL, a sequential cell without a Verilator model, a build
+error or a build over the memory limit, an X found in the
 reset check, a failed check or watchdog of ``tb_top``, an empty trace, an X or
 a difference found by the replay, and a time-out of a build (90 minutes for
 Verilator) or a run (60 minutes). Each step prints its progress, and the logs
@@ -2260,33 +2287,49 @@ in ``build/gls/``.
 Results
 ~~~~~~~
 
-The netlist was synthesized from the tree of commit ``a0ebbdb`` at the sizes
-above (``BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4``).
+The netlist was synthesized from commit ``c703619`` at the sizes above
+(``BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4``). ``top_random`` of the
+RTL passes at these sizes (15,324 cycles to the end of the program). The
+steps after synthesis were run one by one with the commands of
+``make gls``, not as one ``make gls`` call, on a machine whose 8 cores and
+23 GiB were shared with other builds and two layout runs. The C++ of the
+Verilator build was compiled by hand file by file, which is what
+``--output-groups 0`` now asks for, after the first compile had joined it
+into one file.
 
 =============================== ============================================== ==================
 Run                             Result                                         Make target
 =============================== ============================================== ==================
-Synthesis                       350,471 cells in 1,836 s                       ``make gls-synth``
-Icarus, reset from X and idle   passes in 180 s: every control output known    ``make gls``
+Synthesis                       364,080 cells in 2,004 s, 1.6 GiB peak         ``make gls-synth``
+Icarus, reset from X and idle   passes in 146 s: every control output known    ``make gls``
                                 in each of the 200 idle cycles (4,800 checked
                                 fields), no ready output high in reset
-Verilator, ``top_random``       not run: the Verilator build was killed by the ``make gls``
-                                kernel's out-of-memory handler after 36
-                                minutes at 5.3 GB, before its C++ compile
-Icarus, replay                  not reached by ``make gls``. Run by hand on    ``make gls``
-                                the RTL trace below: passes, 2,991 replayed    (by hand)
-                                cycles out of reset, 109,545 fields checked
-                                and equal, none X, in about 33 minutes
+Verilator build                 Verilator 591 s at 3.1 GiB peak, then 429 C++  ``make gls``
+                                files at ``-O0`` in 1,018 s with 2 jobs at
+                                1.5 GiB peak
+Verilator, ``top_random``       passes in 309 s: 15,324 cycles to the end of   ``make gls``
+                                the program, 2,089 loads and 911 stores
+                                committed, 202 rollbacks, final image of
+                                10,278 bytes equal, as on the RTL
+Icarus, replay                  fails at replayed cycle 124:                   ``make gls``
+                                ``m_walk_valid``, ``m_walk_vpn`` and
+                                ``m_walk_asid`` are X where the trace has 0
 =============================== ============================================== ==================
 
-The Verilator build was run with the command of ``make gls`` on the netlist
-of commit ``9cd60a3`` before the reset gates were added (338,978 cells), on a
-machine whose 24 GiB are shared with other builds. It was not repeated on the
-netlist above. Because the Verilator step did not finish, the replay was run by hand
-with the testbench and models of ``make gls`` on a trace of the RTL in
-Verilator at the same sizes (``top_random`` passes there, 11,608 cycles
-traced). That replay compares the netlist with the RTL rather than with its
-own Verilator run.
+The replay of a shorter run (``+ops=600``, which passes in Verilator in
+2,224 cycles) fails the same way at replayed cycle 60. The X comes from the
+DTLB wait table. Traced back through the netlist, it starts at a flop of
+``bsk_dtlb_wait`` without reset that a pick by either load port sets and a
+pick by the store port clears, which is ``load_reg`` of a slot. It stays X
+until the slot is first claimed. ``load_reg`` picks the load or the store
+form of the slot's rollback squash match, so when ``rb_valid`` is high the
+next state of a free slot turns X, then ``walk_start`` and the walk state of
+``bsk_dtlb``. In silicon the match of a free slot changes nothing, so this is
+a gate-level X that an RTL simulation does not show, but it stops the
+replay. Resetting ``load_reg``, or masking the match of a free slot, should
+remove it. Neither was done here. The reset check ran on the netlist with
+the reset gates, and the netlist of ``c703619`` was not checked without
+them.
 
 Two X sources were found and removed on the way.
 
