@@ -283,10 +283,21 @@ module bsk_load_pipe_fwd (
     end
   end
 
+  // Take the L1 path unless a check answer stops it
+  // This is the path choice above in flat form, so that the DTLB check answers
+  // reach the miss request and the wake select through a few gates.
+  wire s3_pred_off = ~s3_pred_live | ((s3_fw_op_reg == `BSK_OP_STORE) & ~s3_split_reg &
+      s3_fw_addr_valid_reg & s3_fw_data_valid_reg & ~s3_fw_split_reg & ~s3_overlap &
+      ~s3_covered & ~s3_wait);
+  wire s3_l1_unchecked = ~s3_result_reg & ~s3_tlb_miss_reg & ~s3_misaligned_reg &
+      ~s3_tlb_fault_reg & (s3_rx_reg | (s3_is_load & ~s3_l1_err_reg)) & ~s3_ssbd_hold &
+      s3_pred_off;
+  wire s3_l1_path = s3_l1_unchecked & ~s3_chk_fault & ~(s3_uncached & (s3_split_reg | ~s3_rx_reg));
+
   // Request the bank or an MSHR
   // The bank read leaves out the S3 access check answers to keep the DTLB off the
   // arbitration path. A read that the check turns into a fault or a DEFER is dropped.
-  wire s3_to_l1 = s3_valid_reg & (s3_path == PATH_L1);
+  wire s3_to_l1 = s3_valid_reg & s3_l1_path;
   assign m_l1_s3_rd_valid    = s3_valid_reg & s3_l1_early & s3_l1_hit_reg;
   assign m_l1_s3_set         = s3_paddr_reg[`BSK_ADDR_SET];
   assign m_l1_s3_way         = s3_way_reg;
@@ -298,13 +309,11 @@ module bsk_load_pipe_fwd (
 
   // Form the stage result
   reg [`BSK_RES_W-1:0] s3_status;
-  reg [WAKE-1:0] s3_wake;
   reg [SSN-1:0] s3_arg;
   reg s3_from_l1;
 
   always @(*) begin
     s3_status  = `BSK_RES_DATA;
-    s3_wake    = s3_path_wake;
     s3_arg     = s3_path_arg;
     s3_from_l1 = 1'b0;
     case (s3_path)
@@ -323,13 +332,9 @@ module bsk_load_pipe_fwd (
         end else begin
           s3_status = `BSK_RES_REPLAY;
           if (m_l1_s3_miss_ack) begin
-            s3_wake = `BSK_WAKE_FILL;
-            s3_arg  = {{(SSN - `BSK_MSHR_W) {1'b0}}, m_l1_s3_miss_id};
+            s3_arg = {{(SSN - `BSK_MSHR_W) {1'b0}}, m_l1_s3_miss_id};
           end else if (s3_mshr_hit_reg) begin
-            s3_wake = `BSK_WAKE_FILL;
-            s3_arg  = {{(SSN - `BSK_MSHR_W) {1'b0}}, s3_mshr_id_reg};
-          end else begin
-            s3_wake = `BSK_WAKE_MSHR;
+            s3_arg = {{(SSN - `BSK_MSHR_W) {1'b0}}, s3_mshr_id_reg};
           end
         end
       end
@@ -337,15 +342,26 @@ module bsk_load_pipe_fwd (
   end
 
   // Drop wake conditions already met since S2
+  // The miss answer of the MSHR comes last in S3, so the wake of each answer is
+  // formed apart and the answer only selects it. Only a path wake waits on a
+  // store or on completion, and only a miss waits on a fill.
   wire s3_store_woken = store_woken(wake_st_valid, wake_st_ssn, s3_pred_ssn_reg);
-  wire s3_fill_woken = wake_fill_valid & (wake_fill_mshr == s3_arg[`BSK_MSHR_W-1:0]);
   wire s3_store_now = s3_store_seen_reg | s3_store_woken;
-  wire s3_fill_now = s3_fill_seen_reg | s3_fill_woken;
   wire s3_tlb_now = s3_tlb_seen_reg | wake_tlb;
-  wire s3_complete_now = ~ssn_older(ssn_complete, s3_arg);
-  wire [WAKE-1:0] s3_wake_left = wake_after(
-      s3_wake, s3_store_now, s3_fill_now, s3_tlb_now, s3_complete_now
+  wire s3_path_complete = ~ssn_older(ssn_complete, s3_path_arg);
+  wire [WAKE-1:0] s3_path_left = wake_after(
+      s3_path_wake, s3_store_now, 1'b0, s3_tlb_now, s3_path_complete
   );
+
+  // Wake a miss on its fill
+  wire s3_hit_fill_now = s3_fill_seen_reg | (wake_fill_valid & (wake_fill_mshr == s3_mshr_id_reg));
+  wire s3_ack_fill_now = s3_fill_seen_reg | (wake_fill_valid & (wake_fill_mshr == m_l1_s3_miss_id));
+  wire [WAKE-1:0] s3_hit_left = s3_mshr_hit_reg ?
+      (s3_hit_fill_now ? `BSK_WAKE_NOW : `BSK_WAKE_FILL) : `BSK_WAKE_MSHR;
+  wire [WAKE-1:0] s3_ack_left = s3_ack_fill_now ? `BSK_WAKE_NOW : `BSK_WAKE_FILL;
+  wire s3_l1_miss = s3_l1_path & ~s3_l1_hit_reg;
+  wire [WAKE-1:0] s3_miss_left = m_l1_s3_miss_ack ? s3_ack_left : s3_hit_left;
+  wire [WAKE-1:0] s3_wake_left = s3_l1_miss ? s3_miss_left : s3_path_left;
 
   wire s3_forward = s3_path == PATH_FORWARD;
   wire [BYTE-1:0] s3_load_offset = s3_paddr_reg[`BSK_ADDR_BYTE];
