@@ -141,15 +141,19 @@ write_paths [file join $folder paths.tsv] $lines
 write_paths [file join $folder holds.tsv] [path_lines [find_timing_paths -path_delay min \
   -group_path_count 10 -endpoint_path_count 1 -sort_by_slack]]
 
-# Register and macro paths between units
+# Paths between units
 # A path that passes a pin of a unit instance leaves or enters that unit, and
 # in the stitched netlist it must keep BSK_CROSS_MARGIN picoseconds for the
-# wires it crosses. Each endpoint gives its worst such path, with the units
-# it passes in order ("wiring" for the cells of the wiring levels).
-# The pins of a path come endpoint first and begin at the clock port, which
-# is left out.
+# wires it crosses. Paths from input ports and to output ports are included,
+# because a port sits at the edge of the LSU and its wire to the unit is not
+# in the port delay. Each endpoint gives its worst such path, with the units
+# it passes in order ("wiring" for the cells of the wiring levels, "port" for
+# a top-level port at either end).
 proc path_units {path_end} {
   set units {}
+  if {[unit_name [get_property $path_end startpoint]] eq "port"} {
+    lappend units port
+  }
   foreach pin [lreverse [[$path_end path] pins]] {
     set unit [unit_name $pin]
     if {$unit eq "port"} {
@@ -162,6 +166,9 @@ proc path_units {path_end} {
       lappend units $unit
     }
   }
+  if {[unit_name [get_property $path_end endpoint]] eq "port"} {
+    lappend units port
+  }
   return [join $units >]
 }
 if {[info exists ::env(BSK_CROSS_MARGIN)]} {
@@ -172,18 +179,23 @@ if {[info exists ::env(BSK_CROSS_MARGIN)]} {
       lappend boundary {*}[get_pins -of_objects $cell]
     }
   }
-  set launch [concat [all_registers -clock_pins] $macro_clocks]
-  set capture [concat [all_registers -data_pins] $macro_inputs]
+  set launch [concat [all_registers -clock_pins] $macro_clocks [all_inputs -no_clocks]]
+  set capture [concat [all_registers -data_pins] $macro_inputs [all_outputs]]
+  puts "sta: [llength $boundary] unit pins, [llength $launch] startpoints, [llength $capture] endpoints"
+  if {[llength $boundary] == 0 || [llength $launch] == 0 || [llength $capture] == 0} {
+    error "no unit pin, startpoint or endpoint to search paths between units"
+  }
   set lines {}
-  if {[llength $boundary] > 0 && [llength $launch] > 0 && [llength $capture] > 0} {
-    foreach path_end [find_timing_paths -path_delay max -from $launch -through $boundary \
-        -to $capture -slack_max $margin -group_path_count 100000 -endpoint_path_count 1 \
-        -sort_by_slack] {
-      set from [get_property $path_end startpoint]
-      set to [get_property $path_end endpoint]
-      lappend lines [list [format %.1f [get_property $path_end slack]] [get_full_name $from] \
-        [get_full_name $to] [unit_name $from] [unit_name $to] [path_units $path_end]]
-    }
+  foreach path_end [find_timing_paths -path_delay max -from $launch -through $boundary \
+      -to $capture -slack_max $margin -group_path_count 100000 -endpoint_path_count 1 \
+      -sort_by_slack] {
+    set from [get_property $path_end startpoint]
+    set to [get_property $path_end endpoint]
+    lappend lines [list [format %.1f [get_property $path_end slack]] [get_full_name $from] \
+      [get_full_name $to] [unit_name $from] [unit_name $to] [path_units $path_end]]
+  }
+  if {[llength $lines] >= 100000} {
+    error "the search for paths between units stopped at 100000 paths"
   }
   write_paths [file join $folder crossing.tsv] $lines
   puts "sta: [llength $lines] paths between units under $margin ps"

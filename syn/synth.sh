@@ -315,7 +315,8 @@ done
   echo "Paths between units under $cross_margin ps:"
   echo
   crossing_code=0
-  "$tree/syn/cross_check.sh" "$stitch/crossing.tsv" "$cross_margin" || crossing_code=$?
+  "$tree/syn/cross_check.sh" "$stitch/crossing.tsv" "$cross_margin" "$stitch/paths.tsv" ||
+    crossing_code=$?
   echo
   echo "Worst hold paths:"
   echo
@@ -332,7 +333,8 @@ cat "$table"
 [ -z "$stale" ] || fail "units built from RTL other than this copy, run them again:$stale"
 [ "$failed" -eq 0 ] || fail "$failed of ${#units[@]} units did not finish or are not mapped:$missing"
 [ "$unchecked" -eq 0 ] || fail "constraint check of the stitched netlist failed, see $stitch/timing.rpt.check"
-[ "$crossing_code" -ne 2 ] || fail "the list of paths between units could not be read, see $stitch/crossing.tsv"
+[ "$crossing_code" -ne 2 ] ||
+  fail "the list of paths between units could not be read or misses a path, see $stitch/crossing.tsv"
 
 # Decide on setup only
 # Hold is reported but does not decide the run, because the clock is ideal and
