@@ -1360,6 +1360,23 @@ module bsk_lsu (
       .l1_miss_count      (l1_miss_count)
   );
 
+  // Register the PMP state for the access check
+  // The core keeps pmpcfg and pmpaddr constant while an access that depends on
+  // them is in flight, and the check runs two cycles after issue, so a copy one
+  // cycle old gives the same answers. It takes the port delay off the PMP
+  // compare, which feeds the S3 miss valids of both load pipes.
+  reg [`BSK_PMP_N*8-1:0] pmpcfg_reg;
+  reg [`BSK_PMP_N*`BSK_PMP_ADDR_W-1:0] pmpaddr_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pmpcfg_reg  <= {(`BSK_PMP_N * 8) {1'b0}};
+      pmpaddr_reg <= {(`BSK_PMP_N * `BSK_PMP_ADDR_W) {1'b0}};
+    end else begin
+      pmpcfg_reg  <= s_pmpcfg;
+      pmpaddr_reg <= s_pmpaddr;
+    end
+  end
+
   // DTLB, PMP and PMA
   bsk_dtlb u_dtlb (
       .clk           (clk),
@@ -1398,8 +1415,8 @@ module bsk_lsu (
       .mpp           (s_mpp),
       .sum           (s_sum),
       .mxr           (s_mxr),
-      .pmpcfg        (s_pmpcfg),
-      .pmpaddr       (s_pmpaddr),
+      .pmpcfg        (pmpcfg_reg),
+      .pmpaddr       (pmpaddr_reg),
       .m_walk_valid  (m_walk_valid),
       .m_walk_ready  (m_walk_ready),
       .m_walk_vpn    (m_walk_vpn),
