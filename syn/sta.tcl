@@ -69,10 +69,15 @@ puts $out "== end"
 close $out
 
 # Slack and worst paths for the summary
-# A pin is named after the unit instance it sits in, or "port" at the top.
+# A pin is named after the unit instance it sits in, or "port" at the top. In
+# the stitched netlist a cell of the wiring levels is named "wiring".
 set unit_of [dict create]
 foreach cell [get_cells *] {
-  dict set unit_of [get_full_name $cell] [get_property $cell ref_name]
+  set ref [get_property $cell ref_name]
+  if {[info exists ::env(BSK_PER_UNIT)] && ![string match bsk_* $ref]} {
+    set ref wiring
+  }
+  dict set unit_of [get_full_name $cell] $ref
 }
 proc unit_name {pin} {
   set name [get_full_name $pin]
