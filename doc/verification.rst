@@ -87,6 +87,10 @@ Plusarg                    Effect
                            issues it again
 ``+issue_delay_max=<n>``   each operation is first issued up to ``n`` cycles after its
                            dispatch, in place of the test's own value
+``+cross_first``           one in three address draws of two or more bytes crosses out of a
+                           page whose walk succeeds, faults or finds no A bit
+                           (``0x1000_1000``, ``0x1000_5000``, ``0x1000_7000``,
+                           ``0x1000_9000``) into the page above it
 ``+fault_group=<n>``       ``n`` loads to unmapped pages of their own (from
                            ``0x1002_0000``) in each round of ``top_vm_fault_group*``
 ``+l2_sc_error``           the L2 answers with Error the ReadUnique or CleanUnique of the
@@ -664,11 +668,31 @@ if each of those stores has left the store queue. The directed tests make that
 likely by sending 20 stores to missing lines, whose drain waits for the L2.
 ``top_ssbf_resize_replay`` and ``top_way_disable_replay`` fail unless at least
 one write arrives during replay with 8 or more such entries.
-``top_ssbf_resize_replay_first`` runs the program of ``top_ssbf_resize_replay``
-with the lines of the 20 stores answered after 1,500 cycles or more, as
-``top_ssbf_resize_replay_slow`` does. With the usual 20 to 400 cycles the drain
-kept up and no write found 8 entries, which the specification does not forbid.
-The check itself is unchanged.
+
+The write goes out only once every older operation has committed, and a
+rollback comes first. In the plain program the 20 stores are followed by 10 to
+19 random operations, and the write waits for those to commit as well. With the
+pipelined drain lanes the drain kept up with that program. No write of
+``top_ssbf_resize_replay`` found more than 5 entries, and in
+``top_way_disable_replay_first`` only the last write of the test found 8 or more
+during replay. You can get the full buffer in one of two ways:
+
+- ``top_ssbf_resize_replay_slow`` and ``top_ssbf_resize_replay_first`` have the
+  L2 answer the lines of the 20 stores after 1,500 cycles or more.
+- ``top_ssbf_resize_replay`` and ``top_way_disable_replay_first`` keep the L2
+  latencies of 200 to 400 cycles and set ``+replay_burst``. The random
+  operations of each round then come before the 20 stores, and a gate holds the
+  stores until every older operation has committed and the previous change is
+  complete. The stores then issue, commit and are followed by the rollback and
+  the write while their ownership requests are still open. In the two tests 17
+  of the 20 writes landed 43 to 82 cycles after their gate opened, 19 found all
+  20 stores still to drain, and 12 of those landed during replay. Slow answers
+  alone did not help ``top_way_disable_replay_first``. With the lines of the 20
+  stores answered after 1,500 cycles it found no such write during replay.
+
+``top_way_disable_replay`` and ``top_way_disable_replay_withhold`` run the plain
+program and reach the case without help. The check itself is the same for
+every variant.
 
 Every counter is read through the CSR port each 900 cycles (250 in
 ``top_counters``) and at the end of the test, and compared with the test's own
@@ -839,10 +863,12 @@ Test                        Program and conditions
 ``top_split``               stores issued 40 cycles late under DSC off, so that loads of a
                             checkpoint wait on its own stores, then SSBD on as well
 ``top_ssbf_resize_replay``  SSBF size or hash changes that land while the core dispatches
-                            silent operations again, behind 20 committed stores to missing lines.
-                            ``top_ssbf_resize_replay_slow`` runs it with the lines of those
-                            stores answered after 1,500 cycles or more, so that the ownership
-                            hints of the stores are still open when the changes land
+                            silent operations again, behind 20 committed stores to missing lines
+                            that a gate holds back until they can commit at once
+                            (``+replay_burst``). ``top_ssbf_resize_replay_slow`` runs the program
+                            without the gate and with the lines of those stores answered after
+                            1,500 cycles or more. In both the ownership hints of the stores are
+                            still open when the changes land
 ``top_way_disable_replay``  the same with way-enable changes
 ``top_way_dirty``           every way of four sets dirty, ways disabled under pending drains, the
                             sets written again under the smaller mask
@@ -920,6 +946,13 @@ Test                        Program and conditions
                             own, first issued up to 40 cycles after their dispatch, with every
                             woken load held for 150 cycles (``+wake_hold=150``)
 ``top_vm_fault_group6``     the same with six loads in each round
+``top_vm_cross_first``      500 operations of ``top_vm_faults`` with ``+cross_first``, 40%
+                            faulting accesses, walks of 40 to 120 cycles and every woken load
+                            held for 150 cycles. It fails unless a split load and a split store
+                            each had a first part that missed or faulted at the walk while
+                            their second part hit
+``top_vm_reset_mid``        ``top_vm_faults`` on another seed with ``+cross_first`` and the same
+                            walks, without the hold, and with a reset in its middle
 =========================== ========================================================================
 
 ``top_s1_cross`` first owns six lines and reads a flag line. Each round then
@@ -989,13 +1022,13 @@ The unit test ``fwd_pred_random`` binds ``bsk_fwd_pred_model``
 the load-PC, store-PC, last-store and slot tables, the wait marks and the decay
 count by the rules of the Forwarding predictor section of the interface
 specification, and it compares every prediction and both wait-mark reads in
-every cycle. Where the specification leaves an order open, the model takes these
-readings:
-
-- A flush also clears the slot-table entries that its own cycle writes.
-- An SSBF reset and a rollback invalidation act after the last-store writes of
-  their cycle.
-- A wait-mark read returns the mark as written up to the cycle before.
+every cycle. It applies the same-cycle orders of the specification: a flush
+keeps the slot-table entries of the group accepted in its cycle, an SSBF reset
+and a rollback invalidation act after the last-store writes of their cycle, and
+a wait-mark read sees the marks as written up to the cycle before. The model
+prints how often each of these meetings occurred. The reference tables of the
+testbench follow the same orders. Mutant M210, in which the flush no longer
+clears the slot table, is caught by this test.
 
 The test fails unless the stimulus reaches a hit, a wait mark, a new set and a
 merge of two valid entries.
@@ -1748,6 +1781,15 @@ waiting parts across a flush, a         ``dtlb_unit``                           
 ``satp`` change, a reset, a rollback                                                rounds, ``a_claim_busy``
 translation pinned for a waiting part   ``dtlb_unit``                               ``a_pin_kept``, hit after 63
                                                                                     other installs
+store at each end of a rollback's SSN   ``dtlb_unit``                               kept store walks and is woken,
+range, its SSN reused by a split store                                              no slot left busy
+split with a first part that waits for  ``dtlb_unit``, ``top_vm_cross_first``       ``a_first_hit_answered``, no
+a slow walk or faults at the walk while                                             slot left busy, split parts
+its second part hits                                                                counted
+leaf over entries or a faulted page of  ``dtlb_unit`` (overlapping leaves)          walks and PAs of the pages
+a page table changed without SFENCE.VMA                                             under each leaf, fault slot
+                                                                                    turned DONE
+reset while translated parts wait       ``top_vm_reset_mid``                        (reference model)
 FENCE and device stores, fence o,r      ``top_fence``                               held loads, device writes
 all MSHRs busy                          ``top_mshr_full``                           ``c_ldr_wake_mshr``
 device store and load with all MSHRs    ``top_mshr_full_device``                    ``c_mshr_full_uncached``
@@ -1772,8 +1814,8 @@ every kind of change during replay      ``top_mode_replay``                     
 SSBF resize or hash during replay with  ``top_ssbf_resize_replay``,                 changes during replay with 8
 a full store buffer                     ``top_ssbf_resize_replay_slow``,            or more store lines to drain
                                         ``top_ssbf_resize_replay_first``
-way disable during replay with a full   ``top_way_disable_replay``                  as above, way flushes
-store buffer
+way disable during replay with a full   ``top_way_disable_replay``,                 as above, way flushes
+store buffer                            ``top_way_disable_replay_first``
 way disable of dirty ways               ``top_way_dirty``, ``top_way_dirty_first``  lines written back per set,
                                                                                     dirty lines that way disables
                                                                                     had to write back
@@ -1899,6 +1941,10 @@ requirements are in the test plan above with their cover points.
    * - Progress of loads that fault at the walk on different pages while the
        core issues woken loads late
      - ``top_vm_fault_group3``, ``top_vm_fault_group6``
+   * - Page-crossing loads and stores whose first page walks slowly or faults
+       while the second page translates, woken loads issued late, and a reset
+       under that traffic
+     - ``top_vm_cross_first``, ``top_vm_reset_mid``
    * - PMA access fault between the I/O range and cacheable memory, misaligned
        device store
      - ``top_vm_pma_gap``
@@ -2074,8 +2120,10 @@ replay but none with the store buffer full. ``top_ssbf_resize_replay_slow``,
 added after the pass, hits it 3 times in a coverage build of that test alone
 (``make run-top_ssbf_resize_replay_slow`` with the ``TEST_ROOT`` and
 ``TEST_COVERAGE`` settings of ``make coverage``). The point has therefore left
-``dv/coverage/known_misses.txt``, which now lists none. No full ``make
-coverage`` pass has run since.
+``dv/coverage/known_misses.txt``, which now lists none. With ``+replay_burst``,
+``top_ssbf_resize_replay`` hits it 7 times and ``top_way_disable_replay_first``
+hits ``c_corner_way_replay_sb_full`` 3 times, in a coverage build of those two
+tests alone made the same way. No full ``make coverage`` pass has run since.
 
 The store-data port has no stall point. The store pipe's checker asserts
 ``a_data_always_ready`` in every test, so ``s_std_ready`` is high in every cycle
