@@ -1159,3 +1159,13 @@ requesters. The valids then only select one of the four answers, so the path
 from the PMP check to ``s4_wake_reg`` crosses a 4:1 select in the MSHR instead
 of the whole allocation choice. The store probe hint is part of each answer,
 because a valid miss on the probe's line drops the hint.
+
+The PMP registers (``s_pmpcfg``, ``s_pmpaddr``) are registered once in
+``bsk_lsu`` before the DTLB, so the check in S3 starts from a flop instead of
+the core's CSR file. The copy lags the port by one cycle. Rule 4 of the
+interface document applies a PMP change only when every older memory operation
+has committed and then rolls back and dispatches again every younger one, so an
+access that reaches S3 after a change was dispatched at least one cycle after
+it and sees the new value. The load pipe forms its S3 wake for each MSHR answer
+and for the L1 path from early signals, and the late miss answer only selects
+one of them.

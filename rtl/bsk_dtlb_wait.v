@@ -160,12 +160,14 @@ module bsk_dtlb_wait (
         s2_squash[port] = rb_valid && ssn_in_range(s2_ssn_reg[port], rb_ssn, rb_ssn_span);
       end
     end
+    // Match only busy slots, because the fields of a free slot are never reset
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       if (load_reg[slot]) begin
-        slot_squash[slot] = rb_valid &&
+        slot_squash[slot] = rb_valid && state_reg[slot] != FREE &&
             lq_in_range(lq_idx_reg[slot], rb_lq_ptr[LQI-1:0], rb_lq_span);
       end else begin
-        slot_squash[slot] = rb_valid && ssn_in_range(ssn_reg[slot], rb_ssn, rb_ssn_span);
+        slot_squash[slot] = rb_valid && state_reg[slot] != FREE &&
+            ssn_in_range(ssn_reg[slot], rb_ssn, rb_ssn_span);
       end
     end
   end
