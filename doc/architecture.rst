@@ -356,8 +356,10 @@ row's event stamp and the floor. A load that touches none of the bytes of the
 youngest store to its granule is therefore checked against the store before it,
 so a load next to a store in the same doubleword does not re-execute.
 
-A snoop invalidation or downgrade, and the L1's own eviction of a line, is an
-event. The event count increments and the row's event stamp takes the larger of
+A snoop invalidation or downgrade is an event, and so is the L1's own eviction
+of a line whose slot is marked (see Line marks under L1 data cache). An
+eviction of an unmarked line writes no row, because no uncommitted load can
+depend on that line. The event count increments and the row's event stamp takes the larger of
 itself and (``ssn_complete``, event count). The write is made before the snoop is
 answered and before an evicted line leaves. An event never lowers a store stamp,
 so a verified store that has not completed keeps its stamp. The event count clears
@@ -555,8 +557,9 @@ any other fill skips it.
      - taken, stage 1, fill-buffer read of beat 0
      - as for a clean victim
    * - t+1
-     - stage 2: victim chosen, SSBF event, victim set to I, pseudo-LRU
-       touched, beat 0 registered, read of beat 1
+     - stage 2: victim chosen, line event (an SSBF row write when the
+       victim's slot is marked), victim set to I, pseudo-LRU touched, beat 0
+       registered, read of beat 1
      - as for a clean victim, and a writeback-buffer entry allocated
    * - t+2
      - new tag written, whole line written into both copies (all 8 banks)
@@ -651,6 +654,70 @@ that its victim is never a pinned way.
 The mask serves fills only. A way-flush pass reads no mask. Its eviction pass
 looks the line up in the MSHR file and tries again later while an upgrade for
 the line is outstanding.
+
+Line marks
+``````````
+
+Another agent can write a line unseen once it has left the L1, so an uncommitted
+load that read the line, or that forwarded from a store whose bytes are in it,
+must meet an SSBF event when the line leaves. A line that no such load can
+depend on needs none. The L1 keeps a mark for every line slot (set and way) that
+says whether such a load may still exist, and a fill's or a way flush's
+eviction writes the SSBF row only when the victim's slot is marked. The line
+event on ``m_ev_valid``, which the reservation watches, is raised for every
+eviction as before, and every snoop of a held or received line writes the row
+as before.
+
+The marks sit in ``bsk_l1_state`` as two planes of 512 bits in flops. One plane
+belongs to the current generation and the other to the one before it. A
+generation starts with a register that takes ``lq_tail`` (the start pointer).
+
+======================================== ======================================================
+Event                                    Marks
+======================================== ======================================================
+Load bank read (S3 grant, either pipe,   sets the slot's bit in the current plane
+re-executions included)
+Store-data bank write (drain lanes and   sets the slot's bit in the current plane
+the atomic engine)
+Generation advance                       clears the other plane, which becomes the current
+                                         one, and registers ``lq_tail`` as the start pointer
+Reset                                    clears both planes and the start pointer
+======================================== ======================================================
+
+The generation advances in a cycle in which ``lq_commit`` has reached the start
+pointer, no store-data bank write is made and ``sb_l1_ssn_valid`` is low. The
+pointer is reached when ``lq_commit`` minus the pointer, modulo 512, is below 256.
+Before it is reached the pointer lies 1 to 256 entries ahead of ``lq_commit``, so
+the compare never advances early. It can miss a chance when the distance has
+grown past 255 while writes held the advance, which only delays the next one. A
+rollback that moves ``lq_tail`` below the pointer makes the generation wait
+for the loads dispatched again into those entries, which also only delays it.
+
+An eviction in control-pipe stage 2 writes the row when the slot's bit is set
+in either plane, or when a load bank read or a store-data bank write of the
+slot is made in the same cycle. The plane bits of the stage-2 set are selected by
+the registered set and then by the victim way (or the flush way), beside the
+tag selection that forms ``m_ev_line``.
+
+A load that reads a slot in a cycle of generation ``g`` was dispatched before
+that cycle. Its bit is cleared no earlier than the advance that starts
+generation ``g+2``, and that advance waits until every load dispatched before
+generation ``g+1`` started has committed. So the bit stays set until the load
+commits or is squashed. A load that forwards from a store depends on the store's
+line from the store's bank write on. It forwards only while ``ssn_complete`` is
+below the store's SSN, so it was dispatched before the store completed. No
+generation ends between the write and the completion, because the advance is
+refused in the write cycle and while ``sb_l1_ssn_valid`` is high, which holds from
+the next cycle until ``ssn_complete`` reaches the written entry. The same argument
+then holds from the write's generation. A load that reads in the eviction
+cycle itself is covered by the same-cycle term.
+
+A slot keeps its bit across a new install, which only costs an event when the
+new line leaves. Stores at one per cycle refuse the advance in almost every
+cycle, so under a store stream the marks stay set and every eviction writes the
+row, as before this change. In the dirty miss stream, the victims are lines
+that stores wrote long before and no uncommitted load read, so their evictions
+write no row.
 
 Snoop progress
 ``````````````
@@ -860,10 +927,10 @@ event from there on can end it. The value of an LR that passes its stamp check
 is the one the SSBF vouched for at its lookup. An event in the lookup cycle
 reaches the lookup, so it sends the LR to re-execution. The value of a
 re-executed LR comes from the L1 read of its last re-execution. A line event is
-any SSBF row write that the L1 raises (``m_ev_valid``): a snoop Invalidate or
-Downgrade, an eviction for a fill, and an eviction by the way-disable flush
-walk. A line that is evicted and fetched again therefore always leaves an event
-behind it.
+any of these, which the L1 raises on ``m_ev_valid`` whether or not it writes the
+SSBF row: a snoop Invalidate or Downgrade, an eviction for a fill, and an
+eviction by the way-disable flush walk. A line that is evicted and fetched
+again therefore always leaves an event behind it.
 
 The reservation is watched in two places, one after the other, with no gap
 between them:

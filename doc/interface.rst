@@ -840,8 +840,8 @@ When a change clears bits of ``WAY_EN``, the flush walker evicts every line of
 those ways. It walks the disabled ways one at a time, lowest first, and sends one
 eviction request for every set, set 0 first, at the lowest priority of the L1
 control pipe (see Way flush and L1 for what a fill or a drain waits). An
-eviction is made exactly as a victim's: the SSBF row event is written before the
-line leaves, a dirty line goes to the writeback buffer and out as a Writeback,
+eviction is made exactly as a victim's: the line event is raised, and the SSBF
+row written when the line's slot is marked, before the line leaves, a dirty line goes to the writeback buffer and out as a Writeback,
 and the line is invalidated. A request to an invalid line finishes at once.
 ``FLUSH_BUSY`` is set from ``t+1`` until every request of every disabled way has
 finished. A mode change does not wait for the flush, and a write to ``mode`` is
@@ -1022,7 +1022,9 @@ Snoop to a line in the writeback buffer         SnoopAck, after the line's Write
                                                 which are ahead of it on the channel.
 Snoop to a dirty line (M)                       SnoopData with the line, then I (Invalidate)
                                                 or S (Downgrade).
-Eviction of a line                              SSBF row write before the line leaves the L1.
+Eviction of a line                              Line event before the line leaves the L1, with
+                                                an SSBF row write when an uncommitted load
+                                                may depend on the line (see SSBF).
 Error on a ReadShared or ReadUnique             The MSHR ends. Loads that wait on it get an
                                                 access fault when they issue again and find
                                                 the error.
@@ -1643,7 +1645,8 @@ Signal                     Dir    Width      Meaning
 
 ``s_fl_ready`` is high only while no request is in progress, so one request is
 handled at a time. The L1 evicts the line in the given set and way exactly as it
-evicts a victim for a fill: it writes the SSBF row event in the eviction cycle,
+evicts a victim for a fill: it raises the line event in the eviction cycle, with
+the SSBF row write when the line's slot is marked,
 invalidates the way, and moves a dirty line into the writeback buffer, from which
 it leaves as a Writeback. ``m_fl_done_valid`` rises once the way is invalid and a
 dirty line's data is in the writeback buffer. The Writeback may still be on its
@@ -1734,8 +1737,15 @@ floor, an alias stamp or an event stamp. Only a re-execution decided by such a
 stamp trains the predictor. Every granule of a store is stamped
 before any of its bytes reach the L1, which holds because a store moves into the
 store buffer only after it has verified. The L1 raises a row write for every
-snoop to a line it holds, before the answer, and for every line that leaves the
-cache, before it leaves. ``evt_count`` is the current event count. The tracker's
+snoop to a line it holds, before the answer. For a line that leaves the cache it
+raises the line event (``m_ev_valid``) in every case and a row write
+(``m_ev_row``) when the line's slot is marked, before the line leaves. A slot is
+marked from a load's bank read of it, and from a store-data write into it,
+until every load dispatched before the generation after that access began has
+committed, and the generations do not advance between a store's bank write and
+its completion. A load that read a line, or forwarded from a store whose bytes
+are in it, and has not committed when the line leaves therefore always meets
+the row write. ``evt_count`` is the current event count. The tracker's
 wrap reset and the CSR block's size or hash change trigger a conservative reset.
 
 CSR block
