@@ -492,7 +492,7 @@ Tags                4 copies (load pipe 0, load pipe 1, store probe, control)
                     x 8 per-way 64 x 36 1R1W RAMs
 State, LRU          valid, MESI and pseudo-LRU bits in flops
 MSHRs               32 entries in flops: read, ownership and uncached kinds
-Writeback buffer    4 lines
+Writeback buffer    8 lines
 =================== ========================================================
 
 The cache is built from these modules.
@@ -577,8 +577,19 @@ kinds of victim.
 The next fill can be taken in t+2, so its bank cycles start in t+4 and never
 meet those of the fill ahead. This rate holds for clean victims. A dirty victim
 holds a writeback-buffer entry from its stage 2 to its WritebackAck, at least 5
-cycles plus the L2's acknowledgement latency W, so dirty victims stream at 4
-lines per 5 + W cycles. A fill that finds the buffer full is deferred. Both beats are kept in a 512-bit line register
+cycles plus the L2's acknowledgement latency W, so dirty victims stream at 8
+lines per 5 + W cycles. A fill that finds the buffer full is deferred.
+
+The buffer size comes from the dirty miss stream (``top_miss_stream_dirty``,
+20-to-24-cycle L2). There the response channel carries two Data beats and a
+WritebackAck per line, so it allows one dirty line per 3 cycles. With 4 entries
+an entry was held 18.6 cycles on average, so that rate needs about 6.2 entries in
+use, and the next power of two is 8. With 8 entries the mean holding time grows
+to 26.0 cycles, because more WritebackAcks wait behind Data beats, and the
+buffer allows 8 / 26.0 = 0.308 lines per cycle, just under the channel's 0.333.
+The data of 8 lines is 4,096 bits, which is still within the flop limit.
+
+Both beats are kept in a 512-bit line register
 for the second copy write of a dirty victim. The banks take one whole-line
 operation per copy and cycle, and the two copies can do different operations
 in one cycle. A snoop read uses copy 1 in the cycle after the snoop's stage 2.
@@ -774,10 +785,10 @@ Locks taken before the lookup: 20 drain words (10 per lane), 40
 or one atomic (12)
 Control-pipe slot and stage 2 after the release              13
 Line data from copy 1 or from the fill buffer                5
-Capture and Writeback of the same line, behind up to three   10
+Capture and Writeback of the same line, behind up to seven   18
 other writebacks
 Message in progress on the writeback channel                 2
-Total                                                        147
+Total                                                        155
 ============================================================ ==============
 
 Store drain

@@ -840,9 +840,10 @@ When a change clears bits of ``WAY_EN``, the flush walker evicts every line of
 those ways. It walks the disabled ways one at a time, lowest first, and sends one
 eviction request for every set, set 0 first, at the lowest priority of the L1
 control pipe (see Way flush and L1 for what a fill or a drain waits). An
-eviction is made exactly as a victim's: the line event is raised, and the SSBF
-row written when the line's slot is marked, before the line leaves, a dirty line goes to the writeback buffer and out as a Writeback,
-and the line is invalidated. A request to an invalid line finishes at once.
+eviction is made exactly as a victim's. The line event is raised before the line
+leaves, with the SSBF row write when the line's slot is marked (see SSBF). A
+dirty line goes to the writeback buffer and out as a Writeback, and the line is
+invalidated. A request to an invalid line finishes at once.
 ``FLUSH_BUSY`` is set from ``t+1`` until every request of every disabled way has
 finished. A mode change does not wait for the flush, and a write to ``mode`` is
 accepted while ``FLUSH_BUSY`` is set.
