@@ -577,8 +577,9 @@ kinds of victim.
 The next fill can be taken in t+2, so its bank cycles start in t+4 and never
 meet those of the fill ahead. This rate holds for clean victims. A dirty victim
 holds a writeback-buffer entry from its stage 2 to its WritebackAck, at least 5
-cycles plus the L2's acknowledgement latency W, so dirty victims stream at 8
-lines per 5 + W cycles. A fill that finds the buffer full is deferred.
+cycles in the L1 and on the writeback channel plus W, the cycles the L2 takes to
+acknowledge the Writeback (1 to 20 in the L2 model, ``l2_wb_lat_max``), so dirty
+victims stream at 8 lines per 5 + W cycles. A fill that finds the buffer full is deferred.
 
 The buffer size comes from the dirty miss stream (``top_miss_stream_dirty``,
 20-to-24-cycle L2). There the response channel carries two Data beats and a
@@ -679,56 +680,65 @@ event on ``m_ev_valid``, which the reservation watches, is raised for every
 eviction as before, and every snoop of a held or received line writes the row
 as before.
 
-The marks sit in ``bsk_l1_state`` as two planes of 512 bits in flops. One plane
-belongs to the current generation and the other to the one before it. A
-generation starts with a register that takes ``lq_tail`` (the start pointer).
+The marks sit in ``bsk_l1_state`` in flops, as two planes. One plane belongs to
+the current generation and the other to the one before it. A plane holds a bit
+for each of the 512 slots, a forward bit and a late-forward bit. A generation
+starts with a register that takes ``lq_tail`` (the start pointer).
 
 ======================================== ======================================================
 Event                                    Marks
 ======================================== ======================================================
 Load bank read (S3 grant, either pipe,   sets the slot's bit in the current plane
 re-executions included)
-Store-data bank write (drain lanes and   sets the slot's bit in the current plane
-the atomic engine)
+Load forward (S3 decision, either pipe)  sets the current plane's forward bit, and its
+                                         late-forward bit when ``sb_l1_ssn_valid`` is high
+Store-data bank write (drain lanes and   sets the slot's bit in the current plane when a
+the atomic engine)                       forward bit is set in either plane or a load
+                                         forwards in the same cycle
 Generation advance                       clears the other plane, which becomes the current
                                          one, and registers ``lq_tail`` as the start pointer
 Reset                                    clears both planes and the start pointer
 ======================================== ======================================================
 
-The generation advances in a cycle in which ``lq_commit`` has reached the start
-pointer, no store-data bank write is made and ``sb_l1_ssn_valid`` is low. The
-pointer is reached when ``lq_commit`` minus the pointer, modulo 512, is below 256.
-Before it is reached the pointer lies 1 to 256 entries ahead of ``lq_commit``, so
-the compare never advances early. It can miss a chance when the distance has
-grown past 255 while writes held the advance, which only delays the next one. A
-rollback that moves ``lq_tail`` below the pointer makes the generation wait
-for the loads dispatched again into those entries, which also only delays it.
+The generation advances in every cycle in which ``lq_commit`` has reached the
+start pointer. The pointer is reached when ``lq_commit`` minus the pointer,
+modulo 512, is below 256. Before it is reached the pointer lies 1 to 256 entries
+ahead of ``lq_commit``, so the compare never advances early. A rollback that
+moves ``lq_tail`` below the pointer makes the generation wait for the loads
+dispatched again into those entries, which only delays it.
 
 An eviction in control-pipe stage 2 writes the row when the slot's bit is set
-in either plane, or when a load bank read or a store-data bank write of the
-slot is made in the same cycle. The plane bits of the stage-2 set are selected by
-the registered set and then by the victim way (or the flush way), beside the
-tag selection that forms ``m_ev_line``.
+in either plane, when a load bank read or a marking store-data write of the slot
+is made in the same cycle, or when a late-forward bit is set in either plane.
+The plane bits of the stage-2 set are selected by the registered set and then by
+the victim way (or the flush way), beside the tag selection that forms
+``m_ev_line``.
 
-A load that reads a slot in a cycle of generation ``g`` was dispatched before
-that cycle. Its bit is cleared no earlier than the advance that starts
-generation ``g+2``, and that advance waits until every load dispatched before
-generation ``g+1`` started has committed. So the bit stays set until the load
-commits or is squashed. A load that forwards from a store depends on the store's
-line from the store's bank write on. It forwards only while ``ssn_complete`` is
-below the store's SSN, so it was dispatched before the store completed. No
-generation ends between the write and the completion, because the advance is
-refused in the write cycle and while ``sb_l1_ssn_valid`` is high, which holds from
-the next cycle until ``ssn_complete`` reaches the written entry. The same argument
-then holds from the write's generation. A load that reads in the eviction
-cycle itself is covered by the same-cycle term.
+A bit, a forward bit or a late-forward bit set in a cycle of generation ``g`` is
+cleared no earlier than the advance that starts generation ``g+2``, and that
+advance waits until every load dispatched before generation ``g+1`` started has
+committed. A load that reads, or forwards, in a cycle of generation ``g`` was
+dispatched before that cycle, so what it set stays until it commits or is
+squashed. A load that forwards from a store depends on the store's line from the
+store's bank write on, and it forwards only while ``ssn_complete`` is below the
+store's SSN:
 
-A slot keeps its bit across a new install, which only costs an event when the
-new line leaves. Stores at one per cycle refuse the advance in almost every
-cycle, so under a store stream the marks stay set and every eviction writes the
-row, as before this change. In the dirty miss stream, the victims are lines
-that stores wrote long before and no uncommitted load read, so their evictions
-write no row.
+- Forward before the write. The load's forward bit is still set at the write,
+  so the write marks the slot, and the mark stays while the load is live.
+- Forward in the write cycle. The write marks the slot by the same-cycle term.
+- Forward after the write. The store has bytes in the L1 and has not completed,
+  so ``sb_l1_ssn_valid`` is high and the late-forward bit is set. Every eviction
+  then writes its row until the load has committed.
+
+A load that reads in the eviction cycle itself is covered by the same-cycle
+term. A slot keeps its bit across a new install, which only costs an event when
+the new line leaves.
+
+A mark lasts up to two generations, so a load's read keeps its slot marked
+until up to two LQ turns after it. In the dirty miss stream the victims are
+lines that only stores wrote, while no load forwarded, so their evictions write
+no row. Under a forwarding load, every store write marks its slot until that
+load has committed, as every eviction did before this change.
 
 Snoop progress
 ``````````````

@@ -859,3 +859,61 @@ findings and their answers.
        now states the rule beside the release pointer.
      - ``sb_unit`` and ``sb_unit_wrap`` (uncached stores among cached ones,
        final memory compared with a reference)
+
+Review of the line marks and the writeback-buffer size
+------------------------------------------------------
+
+Fill evictions of lines that no uncommitted load depends on were made to write
+no SSBF row, through marks of the L1 line slots, and the writeback buffer was
+sized from the dirty miss stream. The change was written into the architecture
+and interface documents and reviewed before its RTL, by a reviewer who had only
+the requirements and the changed sections. The reviewer found the generation
+compare, the load-read and store-write arguments, refetched lines, snoops, the
+reservation and the buffer arithmetic sound. The rows below are the three
+findings and their answers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DV-1
+     - Every store-data write marked its slot, and the 512 setup stores of the
+       dirty miss stream wrote while the stream loads already filled the LQ.
+       The marks of the setup lines outlived two LQ turns, so the fills of the
+       measured window still wrote rows for them, and the figure stayed far
+       from the bounds. A probe build of that plan measured 0.165 lines per
+       cycle with 100 of 240 loads re-executed. The 8-entry figure of the plan
+       came from a build with no eviction row writes at all.
+     - Target miss
+     - A store write marks its slot only while a load that forwarded may be
+       uncommitted (a forward bit per plane). A load that forwards from a store
+       already in the L1 sets a late-forward bit, which makes every eviction
+       write its row until that load has committed. With both, the advance no
+       longer needs to wait for store writes. The buffer is sized from a run of
+       the mark logic itself.
+     - ``top_miss_stream_dirty`` (figure and re-executions in the window);
+       ``bsk_l1_marks_sva`` in every top-level test
+   * - DV-2
+     - The planned checker shadowed the line of every L1 read until commit. A
+       load read line A, A was evicted with a row write, refetched into a slot
+       that no read had marked and evicted again without one. That is legal,
+       because the first row write already fails the load's stamp check, but
+       the checker fired.
+     - Minor (checker)
+     - The checker ends an entry's watch of a line at the first row write for
+       that line.
+     - ``bsk_l1_marks_sva`` in every top-level test
+   * - DV-3
+     - The buffer text gave the holding time as at least 5 cycles plus the L2's
+       acknowledgement latency, which read as the 20-to-24-cycle response
+       latency of the test and contradicted the measured mean hold.
+     - Minor (plan text)
+     - W is defined as the time the L2 takes to acknowledge a Writeback (1 to
+       20 cycles in the L2 model), and the rule is given once, in the fill
+       pipeline text.
+     - ``top_miss_stream_dirty`` (mean holding time printed)

@@ -1741,12 +1741,13 @@ store buffer only after it has verified. The L1 raises a row write for every
 snoop to a line it holds, before the answer. For a line that leaves the cache it
 raises the line event (``m_ev_valid``) in every case and a row write
 (``m_ev_row``) when the line's slot is marked, before the line leaves. A slot is
-marked from a load's bank read of it, and from a store-data write into it,
-until every load dispatched before the generation after that access began has
-committed, and the generations do not advance between a store's bank write and
-its completion. A load that read a line, or forwarded from a store whose bytes
-are in it, and has not committed when the line leaves therefore always meets
-the row write. ``evt_count`` is the current event count. The tracker's
+marked from a load's bank read of it, and from a store-data write into it while
+a load that forwarded may be uncommitted, until every load dispatched before
+the generation after that access began has committed. While a load that
+forwarded from a store already in the L1 may be uncommitted, every line that
+leaves raises the row write. A load that read a line, or forwarded from a store
+whose bytes are in it, and has not committed when the line leaves therefore
+always meets the row write. ``evt_count`` is the current event count. The tracker's
 wrap reset and the CSR block's size or hash change trigger a conservative reset.
 
 CSR block
