@@ -32,7 +32,16 @@ module bsk_l1_ctrl (
     output wire [                        `BSK_L1_SET_W-1:0] inst_change_set,
     output wire [                        `BSK_L1_WAY_W-1:0] inst_change_way,
     output reg                                              m_ev_valid,
+    output reg                                              m_ev_row,
     output reg  [                          `BSK_LINE_W-1:0] m_ev_line,
+
+    // Line marks
+    input wire [                     1:0] store_wr_valid,
+    input wire [2*`BSK_L1_WORD_IDX_W-1:0] store_wr_slot,
+    input wire [       `BSK_LQ_PTR_W-1:0] lq_tail,
+    input wire [       `BSK_LQ_PTR_W-1:0] lq_commit,
+    input wire                            sb_l1_ahead,
+    input wire [                     1:0] ld_forward,
 
     // Snoop lookups
     input  wire                               snoop_req,
@@ -262,6 +271,7 @@ module bsk_l1_ctrl (
   wire [WAYS-1:0] way_match;
   wire [WAYS-1:0] way_valid;
   wire [WAYS-1:0] way_locked;
+  wire [WAYS-1:0] way_marked;
   wire [  WW-1:0] hit_way;
   wire            c2_hit;
   wire [  MW-1:0] hit_state;
@@ -274,39 +284,46 @@ module bsk_l1_ctrl (
   reg             plru_touch;
   wire [  MW-1:0] inst_state;
   bsk_l1_state u_state (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .mode_way_en (mode_way_en),
-      .line_state  (line_state),
-      .c2_line     (c2_line_reg),
-      .c2_tags     (c2_tags),
-      .lock_valid  (lock_valid),
-      .lock_set    (lock_set),
-      .lock_way    (lock_way),
-      .busy_valid  (busy_valid),
-      .busy_set    (busy_set),
-      .busy_way    (busy_way),
-      .pin_ways    (pin_ways),
-      .way_match   (way_match),
-      .way_valid   (way_valid),
-      .way_locked  (way_locked),
-      .hit_way     (hit_way),
-      .c2_hit      (c2_hit),
-      .hit_state   (hit_state),
-      .no_candidate(no_candidate),
-      .victim_way  (victim_way),
-      .victim_state(victim_state),
-      .state_we    (state_we),
-      .state_way   (state_way),
-      .state_value (state_value),
-      .plru_touch  (plru_touch),
-      .inst_valid  (inst_valid),
-      .inst_set    (inst_set),
-      .inst_way    (inst_way),
-      .inst_state  (inst_state),
-      .touch_valid (touch_valid),
-      .touch_set   (touch_set),
-      .touch_way   (touch_way)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .mode_way_en   (mode_way_en),
+      .line_state    (line_state),
+      .c2_line       (c2_line_reg),
+      .c2_tags       (c2_tags),
+      .lock_valid    (lock_valid),
+      .lock_set      (lock_set),
+      .lock_way      (lock_way),
+      .busy_valid    (busy_valid),
+      .busy_set      (busy_set),
+      .busy_way      (busy_way),
+      .pin_ways      (pin_ways),
+      .way_match     (way_match),
+      .way_valid     (way_valid),
+      .way_locked    (way_locked),
+      .hit_way       (hit_way),
+      .c2_hit        (c2_hit),
+      .hit_state     (hit_state),
+      .no_candidate  (no_candidate),
+      .victim_way    (victim_way),
+      .victim_state  (victim_state),
+      .state_we      (state_we),
+      .state_way     (state_way),
+      .state_value   (state_value),
+      .plru_touch    (plru_touch),
+      .inst_valid    (inst_valid),
+      .inst_set      (inst_set),
+      .inst_way      (inst_way),
+      .inst_state    (inst_state),
+      .touch_valid   (touch_valid),
+      .touch_set     (touch_set),
+      .touch_way     (touch_way),
+      .store_wr_valid(store_wr_valid),
+      .store_wr_slot (store_wr_slot),
+      .lq_tail       (lq_tail),
+      .lq_commit     (lq_commit),
+      .sb_l1_ahead   (sb_l1_ahead),
+      .ld_forward    (ld_forward),
+      .way_marked    (way_marked)
   );
   wire victim_valid = victim_state != `BSK_MESI_I;
   wire victim_dirty = victim_state == `BSK_MESI_M;
@@ -364,6 +381,7 @@ module bsk_l1_ctrl (
     plru_touch = 1'b0;
     change_valid = 1'b0;
     m_ev_valid = 1'b0;
+    m_ev_row = 1'b0;
     m_ev_line = c2_line_reg;
     snoop_ack = 1'b0;
     snoop_read_next = 1'b0;
@@ -378,12 +396,14 @@ module bsk_l1_ctrl (
         snoop_ack = 1'b1;
         if (c2_hit) begin
           m_ev_valid = 1'b1;
+          m_ev_row = 1'b1;
           state_we = 1'b1;
           state_value = c2_downgrade_reg ? `BSK_MESI_S : `BSK_MESI_I;
           change_valid = state_value != hit_state;
           snoop_read_next = hit_state == `BSK_MESI_M;
         end else if (snoop_received) begin
           m_ev_valid = 1'b1;
+          m_ev_row   = 1'b1;
         end
       end
     end
@@ -408,6 +428,7 @@ module bsk_l1_ctrl (
         state_value = `BSK_MESI_I;
         change_valid = 1'b1;
         m_ev_valid = 1'b1;
+        m_ev_row = way_marked[victim_way];
         m_ev_line = {c2_tags[victim_way*TW+:TW], c2_set};
         wbb_alloc_valid = victim_dirty && !c2_hit;
       end
@@ -420,6 +441,7 @@ module bsk_l1_ctrl (
       state_value = `BSK_MESI_I;
       change_valid = 1'b1;
       m_ev_valid = 1'b1;
+      m_ev_row = way_marked[flush_way];
       wbb_alloc_valid = victim_dirty;
     end
 

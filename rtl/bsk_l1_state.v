@@ -42,7 +42,16 @@ module bsk_l1_state (
     // Load hits
     input wire [                1:0] touch_valid,
     input wire [2*`BSK_L1_SET_W-1:0] touch_set,
-    input wire [2*`BSK_L1_WAY_W-1:0] touch_way
+    input wire [2*`BSK_L1_WAY_W-1:0] touch_way,
+
+    // Line marks
+    input  wire [                     1:0] store_wr_valid,
+    input  wire [2*`BSK_L1_WORD_IDX_W-1:0] store_wr_slot,
+    input  wire [       `BSK_LQ_PTR_W-1:0] lq_tail,
+    input  wire [       `BSK_LQ_PTR_W-1:0] lq_commit,
+    input  wire                            sb_l1_ahead,
+    input  wire [                     1:0] ld_forward,
+    output wire [        `BSK_L1_WAYS-1:0] way_marked
 );
 
   localparam WAYS = `BSK_L1_WAYS;
@@ -144,5 +153,22 @@ module bsk_l1_state (
       end
     end
   end
+
+  // Mark the slots that an uncommitted load may depend on
+  bsk_l1_marks u_marks (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .c2_set        (c2_set),
+      .touch_valid   (touch_valid),
+      .touch_set     (touch_set),
+      .touch_way     (touch_way),
+      .store_wr_valid(store_wr_valid),
+      .store_wr_slot (store_wr_slot),
+      .lq_tail       (lq_tail),
+      .lq_commit     (lq_commit),
+      .sb_l1_ahead   (sb_l1_ahead),
+      .ld_forward    (ld_forward),
+      .way_marked    (way_marked)
+  );
 
 endmodule

@@ -83,7 +83,14 @@ module bsk_l1d (
 
     // SSBF line events
     output wire                   m_ev_valid,
+    output wire                   m_ev_row,
     output wire [`BSK_LINE_W-1:0] m_ev_line,
+
+    // Commit state for the line marks
+    input wire [`BSK_LQ_PTR_W-1:0] lq_tail,
+    input wire [`BSK_LQ_PTR_W-1:0] lq_commit,
+    input wire                     sb_l1_ahead,
+    input wire [              1:0] ld_forward,
 
     // Wakes
     output wire                   m_wake_fill_valid,
@@ -456,7 +463,14 @@ module bsk_l1d (
       .inst_change_set   (inst_change_set),
       .inst_change_way   (inst_change_way),
       .m_ev_valid        (m_ev_valid),
+      .m_ev_row          (m_ev_row),
       .m_ev_line         (m_ev_line),
+      .store_wr_valid    (bank_wr_grant),
+      .store_wr_slot     (bank_addr),
+      .lq_tail           (lq_tail),
+      .lq_commit         (lq_commit),
+      .sb_l1_ahead       (sb_l1_ahead),
+      .ld_forward        (ld_forward),
       .snoop_req         (snoop_req),
       .snoop_line        (snoop_line),
       .snoop_downgrade   (snoop_downgrade),

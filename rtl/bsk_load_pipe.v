@@ -157,6 +157,7 @@ module bsk_load_pipe #(
 
     // Counter events
     output wire pred_miss,
+    output wire forward,
     output wire delay
 );
 
@@ -455,6 +456,7 @@ module bsk_load_pipe #(
       .wake_fill_mshr(wake_fill_mshr),
       .wake_tlb(wake_tlb),
       .pred_miss(pred_miss),
+      .forward(forward),
       .mode_dsc_off(mode_dsc_off),
       .s3_mark_reg(s3_mark_reg),
       .s4_delay_reg(s4_delay_reg),

@@ -41,6 +41,7 @@ module bsk_load_pipe_fwd (
     input wire                    wake_tlb,
 
     output wire pred_miss,
+    output wire forward,
 
     // Wait mark and delay
     input  wire mode_dsc_off,
@@ -348,6 +349,7 @@ module bsk_load_pipe_fwd (
   );
 
   wire s3_forward = s3_path == PATH_FORWARD;
+  assign forward = s3_valid_reg & s3_forward;
   wire [BYTE-1:0] s3_load_offset = s3_paddr_reg[`BSK_ADDR_BYTE];
   wire [BYTE-1:0] s3_store_offset = s3_fw_paddr_reg[`BSK_ADDR_BYTE];
   wire [BYTE-1:0] s3_shift = s3_forward ? s3_load_offset - s3_store_offset : s3_load_offset;

@@ -249,6 +249,7 @@ module bsk_lsu (
   // SSBF event count and row events
   wire [       `BSK_EVT_W-1:0] evt_count;
   wire                         l1_ev_valid;
+  wire                         l1_ev_row;
   wire [      `BSK_LINE_W-1:0] l1_ev_line;
   wire                         ssbf_reset_pulse;
 
@@ -458,6 +459,7 @@ module bsk_lsu (
 
   // Event counts
   wire [                  1:0] pred_miss;
+  wire [                  1:0] ld_forward;
   wire [                  1:0] delay;
   wire [  2*`BSK_LQ_IDX_W-1:0] mark_lq_idx;
   wire [                  1:0] mark;
@@ -891,6 +893,7 @@ module bsk_lsu (
           .m_mark_lq_idx      (mark_lq_idx[pipe*`BSK_LQ_IDX_W+:`BSK_LQ_IDX_W]),
           .s_mark             (mark[pipe]),
           .pred_miss          (pred_miss[pipe]),
+          .forward            (ld_forward[pipe]),
           .delay              (delay[pipe])
       );
     end
@@ -967,7 +970,7 @@ module bsk_lsu (
       .s_gw_gran      (ssbf_gw_gran),
       .s_gw_mask      (ssbf_gw_mask),
       .s_gw_ssn       (ssbf_gw_ssn),
-      .s_rw_valid     (l1_ev_valid),
+      .s_rw_valid     (l1_ev_row),
       .s_rw_line      (l1_ev_line),
       .ssn_complete   (ssn_complete),
       .ssn_verify     (ssn_verify),
@@ -1320,7 +1323,12 @@ module bsk_lsu (
       .s_resv_line        (resv_line),
       .s_resv_clear       (resv_clear),
       .m_ev_valid         (l1_ev_valid),
+      .m_ev_row           (l1_ev_row),
       .m_ev_line          (l1_ev_line),
+      .lq_tail            (lq_tail),
+      .lq_commit          (lq_commit),
+      .sb_l1_ahead        (sb_l1_ssn_valid),
+      .ld_forward         (ld_forward),
       .m_wake_fill_valid  (m_wake_fill_valid),
       .m_wake_fill_mshr   (m_wake_fill_mshr),
       .m_wake_mshr_free   (m_wake_mshr_free),

@@ -32,6 +32,7 @@ rtl/bsk_l1_probe.v
 rtl/bsk_l1_banks.v
 rtl/bsk_l1_ctrl.v
 rtl/bsk_l1_state.v
+rtl/bsk_l1_marks.v
 rtl/bsk_l1_fill.v
 rtl/bsk_l1_victim.v
 rtl/bsk_l1_data.v

@@ -717,8 +717,11 @@ module tb_top;
             real holding = window_writebacks == 0 ? 0.0 :
                 real'(window_wbb_busy) / real'(window_writebacks);
             real buffer_bound = holding == 0.0 ? 0.0 : real'(`BSK_WBB_N) / holding;
+            real bound = (buffer_bound > 0.0 && buffer_bound < 1.0 / 3.0) ? buffer_bound : 1.0 / 3.0;
             $display("MEASURE: %s lines_per_cycle %0.3f, bounds: response channel %0.3f, writeback buffer %0.3f (%0d entries held %0.1f cycles)",
                      knobs.name, loads_rate, 1.0 / 3.0, buffer_bound, `BSK_WBB_N, holding);
+            $display("MEASURE: target the smaller bound to within 10%%: %s", verdict(
+                     loads_rate >= 0.9 * bound));
           end
           $display("MEASURE: target 1 line per 2 response beats: %s", verdict(loads_rate >= 0.475));
           $display("MEASURE: Writebacks in the window %0d", window_writebacks);

@@ -7,6 +7,7 @@ module tb_bsk_l1d;
   localparam int LW = `BSK_LINE_W;
   localparam int TW = `BSK_L1_TAG_W;
   localparam int SW = `BSK_L1_SET_W;
+  localparam int WW = `BSK_L1_WAY_W;
   localparam int IW = `BSK_MSHR_W;
   localparam int BW = `BSK_BEAT_W;
   localparam int MAX_CYCLES = 400000;
@@ -72,6 +73,9 @@ module tb_bsk_l1d;
   logic uc_done_valid;
   logic uc_done_error;
   logic ev_valid;
+  logic ev_row;
+  logic sb_ahead = 1'b0;
+  logic [1:0] ld_forward = 2'b00;
   logic [LW-1:0] ev_line;
   logic wake_fill_valid;
   logic [IW-1:0] wake_fill_mshr;
@@ -171,7 +175,12 @@ module tb_bsk_l1d;
       .s_uc_done_valid    (uc_done_valid),
       .s_uc_done_error    (uc_done_error),
       .m_ev_valid         (ev_valid),
+      .m_ev_row           (ev_row),
       .m_ev_line          (ev_line),
+      .lq_tail            ('0),
+      .lq_commit          ('0),
+      .sb_l1_ahead        (sb_ahead),
+      .ld_forward         (ld_forward),
       .m_wake_fill_valid  (wake_fill_valid),
       .m_wake_fill_mshr   (wake_fill_mshr),
       .m_wake_mshr_free   (wake_mshr_free),
@@ -288,7 +297,7 @@ module tb_bsk_l1d;
   bit wb_pending[logic [LW-1:0]];
   bit ev_seen[logic [LW-1:0]];
   bit mshr_busy[32];
-  bit wbb_busy[4];
+  bit wbb_busy[`BSK_WBB_N];
   resp_t resp_queue[$];
   int cycle;
 
@@ -440,7 +449,7 @@ module tb_bsk_l1d;
       end else begin
         cresp_op = resp.op;
         if (resp.op == `BSK_CRSP_WB_ACK) begin
-          wbb_busy[resp.id[1:0]] = 0;
+          wbb_busy[resp.id[`BSK_WBB_W-1:0]] = 0;
           wb_pending[resp.line]  = 0;
         end else begin
           mshr_busy[resp.id] = 0;
@@ -517,10 +526,10 @@ module tb_bsk_l1d;
     wb_first_seen = 0;
     if (cwb_op == `BSK_CWB_WRITEBACK) begin
       resp_t resp;
-      if (cwb_id >= 4 || wbb_busy[cwb_id[1:0]]) $fatal(1, "writeback with busy id %0d", cwb_id);
+      if (cwb_id >= `BSK_WBB_N || wbb_busy[cwb_id[`BSK_WBB_W-1:0]]) $fatal(1, "writeback with busy id %0d", cwb_id);
       if (!ev_seen.exists(line) || !ev_seen[line])
         $fatal(1, "writeback of line %h without an SSBF event", line);
-      wbb_busy[cwb_id[1:0]] = 1;
+      wbb_busy[cwb_id[`BSK_WBB_W-1:0]] = 1;
       wb_pending[line] = 1;
       l2_mem[line] = {cwb_data, wb_first_data};
       dir_state[line] = 0;
@@ -1256,10 +1265,65 @@ module tb_bsk_l1d;
     $display("[%0d]   fills %0d, upgrades %0d, writebacks %0d, snoops %0d (%0d with data)", cycle,
              count_fills, count_upgrades, count_writebacks, count_snoops, count_snoop_data);
     $display("[%0d]   way flushes %0d", cycle, count_flushes);
+    $display("[%0d]   evictions with a marked slot %0d, unmarked %0d", cycle, count_rows_marked,
+             count_rows_unmarked);
     $display("[%0d]   snoops right after a fill %0d, answered before the install %0d", cycle,
              count_fill_snoops, count_early_answers);
     $display("[%0d]   answers with data from the fill buffer %0d", cycle, count_buffer_answers);
   endtask
+
+  // Drive load forwards and the store buffer's early-write flag at random
+  always @(posedge clk) begin
+    ld_forward <= {$urandom_range(15) == 0, $urandom_range(15) == 0};
+    sb_ahead   <= $urandom_range(7) == 0;
+  end
+
+  // Check the SSBF row write of every eviction against the marking accesses
+  // The LQ pointers are tied together, so a generation ends in every cycle and
+  // an access marks for its own cycle and the next. A forward keeps store
+  // writes marking for the same two cycles, and a forward while the store
+  // buffer has an early write marks every slot. A snoop event always writes
+  // the row.
+  bit [SW+WW-1:0] marked_now[$];
+  bit [SW+WW-1:0] marked_last[$];
+  bit forward_last;
+  bit late_last;
+  int count_rows_marked;
+  int count_rows_unmarked;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      marked_now.delete();
+      marked_last.delete();
+      forward_last = 0;
+      late_last = 0;
+    end else begin
+      automatic bit forward_now = |ld_forward;
+      automatic bit late_now = forward_now && sb_ahead;
+      marked_now.delete();
+      for (int pipe = 0; pipe < 2; pipe++) begin
+        if (lp_s3_grant[pipe]) marked_now.push_back({lp_s3_set[pipe*SW+:SW], lp_s3_way[pipe*WW+:WW]});
+        if (dut.bank_wr_grant[pipe] && (forward_now || forward_last))
+          marked_now.push_back(dut.bank_addr[pipe*(SW+WW)+:(SW+WW)]);
+      end
+      if (ev_valid && dut.u_ctrl.c2_snoop && !ev_row) $fatal(1, "snoop event without a row write");
+      if (ev_valid && !dut.u_ctrl.c2_snoop) begin
+        automatic bit [SW+WW-1:0] slot = {
+          dut.u_ctrl.c2_line_reg[SW-1:0], dut.u_ctrl.flush_ok ? dut.u_ctrl.flush_way : dut.u_ctrl.victim_way
+        };
+        automatic bit marked = late_now || late_last;
+        foreach (marked_now[k]) if (marked_now[k] == slot) marked = 1;
+        foreach (marked_last[k]) if (marked_last[k] == slot) marked = 1;
+        if (ev_row !== marked)
+          $fatal(1, "eviction of set %0d way %0d: row write %0b, expected %0b", slot[SW+WW-1:WW],
+                 slot[WW-1:0], ev_row, marked);
+        if (marked) count_rows_marked++;
+        else count_rows_unmarked++;
+      end
+      marked_last = marked_now;
+      forward_last = forward_now;
+      late_last = late_now;
+    end
+  end
 
   // Count snoops that the L1 answers from a received line
   always @(posedge clk) begin
@@ -1384,10 +1448,10 @@ module tb_bsk_l1d;
   end
 
   // Invalidate a fill while it waits for a victim, so that its retry takes the drop mark
-  // Every way of the set is made dirty, and the writeback channel is held so
-  // that four evictions fill the writeback buffer. The next fill with a dirty
-  // victim is deferred, a snoop invalidates its line, and its next victim pass
-  // must end it without writes.
+  // Every way of the set and of its neighbour is made dirty, and the writeback
+  // channel is held so that the evictions fill the writeback buffer. The next
+  // fill with a dirty victim is deferred, a snoop invalidates its line, and its
+  // next victim pass must end it without writes.
   task automatic victim_pass_drop_check(string name, logic [SW-1:0] set);
     int start;
     int drops_before;
@@ -1395,7 +1459,10 @@ module tb_bsk_l1d;
 
     // Dirty every way of the set
     hot_lines.delete();
-    for (int k = 0; k < 8; k++) hot_lines.push_back({36'h500 + 36'(k), set});
+    for (int k = 0; k < 8; k++) begin
+      hot_lines.push_back({36'h500 + 36'(k), set});
+      hot_lines.push_back({36'h500 + 36'(k), set ^ 6'd1});
+    end
     load_percent = 30;
     store_percent = 80;
     loads_enabled = 1;
@@ -1407,7 +1474,10 @@ module tb_bsk_l1d;
     drops_before = count_pass_drops;
     cwb_ready_percent = 0;
     hot_lines.delete();
-    for (int k = 0; k < 6; k++) hot_lines.push_back({36'h600 + 36'(k), set});
+    for (int k = 0; k < 6; k++) begin
+      hot_lines.push_back({36'h600 + 36'(k), set});
+      hot_lines.push_back({36'h600 + 36'(k), set ^ 6'd1});
+    end
     load_percent = 20;
     loads_enabled = 1;
     start = cycle;

@@ -324,6 +324,7 @@ module tb_bsk_load_pipe;
       .m_mark_lq_idx      (mark_lq_idx),
       .s_mark             (wait_marks[mark_lq_idx]),
       .pred_miss          (pred_miss),
+      .forward            (),
       .delay              ()
   );
 

@@ -179,6 +179,7 @@ module tb_bsk_load_pipe_result;
       .m_mark_lq_idx      (),
       .s_mark             (1'b0),
       .pred_miss          (),
+      .forward            (),
       .delay              ()
   );
 
