@@ -586,9 +586,10 @@ The buffer size comes from the dirty miss stream (``top_miss_stream_dirty``,
 WritebackAck per line, so it allows one dirty line per 3 cycles. With 4 entries
 an entry was held 18.6 cycles on average, so that rate needs about 6.2 entries in
 use, and the next power of two is 8. With 8 entries the mean holding time grows
-to 26.0 cycles, because more WritebackAcks wait behind Data beats, and the
-buffer allows 8 / 26.0 = 0.308 lines per cycle, just under the channel's 0.333.
-The data of 8 lines is 4,096 bits, which is still within the flop limit.
+to 26.1 cycles, because more WritebackAcks wait behind Data beats, and the
+buffer allows 8 / 26.1 = 0.306 lines per cycle, just under the channel's 0.333.
+The stream then measures 0.293 lines per cycle, 96% of that bound. The data of
+8 lines is 4,096 bits, which is still within the flop limit.
 
 Both beats are kept in a 512-bit line register
 for the second copy write of a dirty victim. The banks take one whole-line
@@ -709,7 +710,8 @@ dispatched again into those entries, which only delays it.
 
 An eviction in control-pipe stage 2 writes the row when the slot's bit is set
 in either plane, when a load bank read or a marking store-data write of the slot
-is made in the same cycle, or when a late-forward bit is set in either plane.
+is made in the same cycle, or when a late-forward bit is set in either plane or
+would be set in that cycle.
 The plane bits of the stage-2 set are selected by the registered set and then by
 the victim way (or the flush way), beside the tag selection that forms
 ``m_ev_line``.

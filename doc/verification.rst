@@ -436,6 +436,9 @@ every snoop answered within 160 cycles, on a     ``tb_top`` (``top_snoop_hold``)
 drain lock and at the end of the reservation     ``bsk_l1d_sva`` in every test
 hold
 LR/SC loop succeeds within 8 attempts            core model
+no eviction without an SSBF row write while a    ``bsk_l1_marks_sva`` in every test
+live LQ entry has read the line from the L1 and
+no row write for the line has followed
 ================================================ ==================================================
 
 At the end of a test the core model waits until every operation has committed
@@ -1635,7 +1638,8 @@ carries two Data beats and a WritebackAck for every line, so it allows 1 line
 per 3 cycles. The writeback buffer allows its entry count divided by the mean
 time an entry is held, which is the sum over the window of the entries held in
 each cycle divided by the Writebacks sent. The same line gives the loads that
-were re-executed in the window.
+were re-executed in the window. A second verdict compares the figure with the
+smaller of the two bounds, and passes at 90% of it or more.
 
 Store drain
 ~~~~~~~~~~~
@@ -1754,6 +1758,9 @@ device store and load with all MSHRs    ``top_mshr_full_device``                
 busy
 writeback buffer full with snoops       ``top_wbb_full``                            most open writebacks,
                                                                                     snoops with the buffer full
+line marks of evictions                 ``top_miss_stream_dirty``, ``top_random``,  ``c_evict_unmarked``,
+                                        ``top_resv_refetch``                        ``c_marks_advance``,
+                                                                                    ``c_marks_store``
 drain entry against fills and snoops    ``top_drain_race``                          own bytes shown early
 snoop right behind the last beat of a   ``top_fill_snoop``                          snoops right behind the last
 fill                                                                                beat
