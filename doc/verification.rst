@@ -1758,9 +1758,11 @@ device store and load with all MSHRs    ``top_mshr_full_device``                
 busy
 writeback buffer full with snoops       ``top_wbb_full``                            most open writebacks,
                                                                                     snoops with the buffer full
-line marks of evictions                 ``top_miss_stream_dirty``, ``top_random``,  ``c_evict_unmarked``,
-                                        ``top_resv_refetch``                        ``c_marks_advance``,
-                                                                                    ``c_marks_store``
+line marks of evictions                 ``l1d_unit`` (row write of every eviction   ``c_evict_unmarked``,
+                                        against its own model of reads, forwards    ``c_marks_advance``,
+                                        and store writes),                          ``c_marks_store``
+                                        ``top_miss_stream_dirty``, ``top_random``,
+                                        ``top_resv_refetch``
 drain entry against fills and snoops    ``top_drain_race``                          own bytes shown early
 snoop right behind the last beat of a   ``top_fill_snoop``                          snoops right behind the last
 fill                                                                                beat
