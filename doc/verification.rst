@@ -1821,7 +1821,7 @@ single-hart programs against Spike      ``top_spike_*``                         
 ``tb_top`` prints the cover counts of the directed tests in ``[tb] covers:``
 lines. A translation test fails when it traps nowhere or switches context fewer
 than twice, and each directed test fails when its own count stays at zero
-(most open writebacks below 4 for ``top_wbb_full``).
+(most open writebacks below the buffer size, 8, for ``top_wbb_full``).
 
 Cover points are collected with ``--coverage-user``. They are not read by the
 tests themselves.
