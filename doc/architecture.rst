@@ -506,6 +506,7 @@ Module                  Contents
 ``bsk_l1_banks``        bank arbiter and the two data copies
 ``bsk_l1_ctrl``         control tag copy, control pipe and its stage-2 actions
 ``bsk_l1_state``        line state, pseudo-LRU, stage-2 compare and victim choice
+``bsk_l1_marks``        line marks of the evictions, inside ``bsk_l1_state``
 ``bsk_l1_fill``         fill engine, way-flush requests, whole-line bank grant
 ``bsk_l1_victim``       victim choice among enabled, unlocked ways
 ``bsk_l1_lanes``        drain lane hand-over to the atomic engine
@@ -681,7 +682,7 @@ event on ``m_ev_valid``, which the reservation watches, is raised for every
 eviction as before, and every snoop of a held or received line writes the row
 as before.
 
-The marks sit in ``bsk_l1_state`` in flops, as two planes. One plane belongs to
+The marks sit in ``bsk_l1_marks`` in flops, as two planes. One plane belongs to
 the current generation and the other to the one before it. A plane holds a bit
 for each of the 512 slots, a forward bit and a late-forward bit. A generation
 starts with a register that takes ``lq_tail`` (the start pointer).
@@ -739,8 +740,8 @@ the new line leaves.
 A mark lasts up to two generations, so a load's read keeps its slot marked
 until up to two LQ turns after it. In the dirty miss stream the victims are
 lines that only stores wrote, while no load forwarded, so their evictions write
-no row. Under a forwarding load, every store write marks its slot until that
-load has committed, as every eviction did before this change.
+no row. While a load that forwarded is live, every store write marks its slot,
+so the evictions of written lines write their rows as before this change.
 
 Snoop progress
 ``````````````
