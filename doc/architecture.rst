@@ -356,8 +356,10 @@ row's event stamp and the floor. A load that touches none of the bytes of the
 youngest store to its granule is therefore checked against the store before it,
 so a load next to a store in the same doubleword does not re-execute.
 
-A snoop invalidation or downgrade, and the L1's own eviction of a line, is an
-event. The event count increments and the row's event stamp takes the larger of
+A snoop invalidation or downgrade is an event, and so is the L1's own eviction
+of a line whose slot is marked (see Line marks under L1 data cache). An
+eviction of an unmarked line writes no row, because no uncommitted load can
+depend on that line. The event count increments and the row's event stamp takes the larger of
 itself and (``ssn_complete``, event count). The write is made before the snoop is
 answered and before an evicted line leaves. An event never lowers a store stamp,
 so a verified store that has not completed keeps its stamp. The event count clears
@@ -490,7 +492,7 @@ Tags                4 copies (load pipe 0, load pipe 1, store probe, control)
                     x 8 per-way 64 x 36 1R1W RAMs
 State, LRU          valid, MESI and pseudo-LRU bits in flops
 MSHRs               32 entries in flops: read, ownership and uncached kinds
-Writeback buffer    4 lines
+Writeback buffer    8 lines
 =================== ========================================================
 
 The cache is built from these modules.
@@ -504,6 +506,7 @@ Module                  Contents
 ``bsk_l1_banks``        bank arbiter and the two data copies
 ``bsk_l1_ctrl``         control tag copy, control pipe and its stage-2 actions
 ``bsk_l1_state``        line state, pseudo-LRU, stage-2 compare and victim choice
+``bsk_l1_marks``        line marks of the evictions, inside ``bsk_l1_state``
 ``bsk_l1_fill``         fill engine, way-flush requests, whole-line bank grant
 ``bsk_l1_victim``       victim choice among enabled, unlocked ways
 ``bsk_l1_lanes``        drain lane hand-over to the atomic engine
@@ -555,8 +558,9 @@ any other fill skips it.
      - taken, stage 1, fill-buffer read of beat 0
      - as for a clean victim
    * - t+1
-     - stage 2: victim chosen, SSBF event, victim set to I, pseudo-LRU
-       touched, beat 0 registered, read of beat 1
+     - stage 2: victim chosen, line event (an SSBF row write when the
+       victim's slot is marked), victim set to I, pseudo-LRU touched, beat 0
+       registered, read of beat 1
      - as for a clean victim, and a writeback-buffer entry allocated
    * - t+2
      - new tag written, whole line written into both copies (all 8 banks)
@@ -574,8 +578,21 @@ kinds of victim.
 The next fill can be taken in t+2, so its bank cycles start in t+4 and never
 meet those of the fill ahead. This rate holds for clean victims. A dirty victim
 holds a writeback-buffer entry from its stage 2 to its WritebackAck, at least 5
-cycles plus the L2's acknowledgement latency W, so dirty victims stream at 4
-lines per 5 + W cycles. A fill that finds the buffer full is deferred. Both beats are kept in a 512-bit line register
+cycles in the L1 and on the writeback channel plus W, the cycles the L2 takes to
+acknowledge the Writeback (1 to 20 in the L2 model, ``l2_wb_lat_max``), so dirty
+victims stream at 8 lines per 5 + W cycles. A fill that finds the buffer full is deferred.
+
+The buffer size comes from the dirty miss stream (``top_miss_stream_dirty``,
+20-to-24-cycle L2). There the response channel carries two Data beats and a
+WritebackAck per line, so it allows one dirty line per 3 cycles. With 4 entries
+an entry was held 18.6 cycles on average, so that rate needs about 6.2 entries in
+use, and the next power of two is 8. With 8 entries the mean holding time grows
+to 26.1 cycles, because more WritebackAcks wait behind Data beats, and the
+buffer allows 8 / 26.1 = 0.306 lines per cycle, just under the channel's 0.333.
+The stream then measures 0.293 lines per cycle, 96% of that bound. The data of
+8 lines is 4,096 bits, which is still within the flop limit.
+
+Both beats are kept in a 512-bit line register
 for the second copy write of a dirty victim. The banks take one whole-line
 operation per copy and cycle, and the two copies can do different operations
 in one cycle. A snoop read uses copy 1 in the cycle after the snoop's stage 2.
@@ -652,6 +669,80 @@ The mask serves fills only. A way-flush pass reads no mask. Its eviction pass
 looks the line up in the MSHR file and tries again later while an upgrade for
 the line is outstanding.
 
+Line marks
+``````````
+
+Another agent can write a line unseen once it has left the L1, so an uncommitted
+load that read the line, or that forwarded from a store whose bytes are in it,
+must meet an SSBF event when the line leaves. A line that no such load can
+depend on needs none. The L1 keeps a mark for every line slot (set and way) that
+says whether such a load may still exist, and a fill's or a way flush's
+eviction writes the SSBF row only when the victim's slot is marked. The line
+event on ``m_ev_valid``, which the reservation watches, is raised for every
+eviction as before, and every snoop of a held or received line writes the row
+as before.
+
+The marks sit in ``bsk_l1_marks`` in flops, as two planes. One plane belongs to
+the current generation and the other to the one before it. A plane holds a bit
+for each of the 512 slots, a forward bit and a late-forward bit. A generation
+starts with a register that takes ``lq_tail`` (the start pointer).
+
+======================================== ======================================================
+Event                                    Marks
+======================================== ======================================================
+Load bank read (S3 grant, either pipe,   sets the slot's bit in the current plane
+re-executions included)
+Load forward (S3 decision, either pipe)  sets the current plane's forward bit, and its
+                                         late-forward bit when ``sb_l1_ssn_valid`` is high
+Store-data bank write (drain lanes and   sets the slot's bit in the current plane when a
+the atomic engine)                       forward bit is set in either plane or a load
+                                         forwards in the same cycle
+Generation advance                       clears the other plane, which becomes the current
+                                         one, and registers ``lq_tail`` as the start pointer
+Reset                                    clears both planes and the start pointer
+======================================== ======================================================
+
+The generation advances in every cycle in which ``lq_commit`` has reached the
+start pointer. The pointer is reached when ``lq_commit`` minus the pointer,
+modulo 512, is below 256. Before it is reached the pointer lies 1 to 256 entries
+ahead of ``lq_commit``, so the compare never advances early. A rollback that
+moves ``lq_tail`` below the pointer makes the generation wait for the loads
+dispatched again into those entries, which only delays it.
+
+An eviction in control-pipe stage 2 writes the row when the slot's bit is set
+in either plane, when a load bank read or a marking store-data write of the slot
+is made in the same cycle, or when a late-forward bit is set in either plane or
+would be set in that cycle.
+The plane bits of the stage-2 set are selected by the registered set and then by
+the victim way (or the flush way), beside the tag selection that forms
+``m_ev_line``.
+
+A bit, a forward bit or a late-forward bit set in a cycle of generation ``g`` is
+cleared no earlier than the advance that starts generation ``g+2``, and that
+advance waits until every load dispatched before generation ``g+1`` started has
+committed. A load that reads, or forwards, in a cycle of generation ``g`` was
+dispatched before that cycle, so what it set stays until it commits or is
+squashed. A load that forwards from a store depends on the store's line from the
+store's bank write on, and it forwards only while ``ssn_complete`` is below the
+store's SSN:
+
+- Forward before the write. The load's forward bit is still set at the write,
+  so the write marks the slot, and the mark stays while the load is live.
+- Forward in the write cycle. The write marks the slot by the same-cycle term.
+- Forward after the write. The store has bytes in the L1 and has not completed,
+  so ``sb_l1_ssn_valid`` is high and the late-forward bit is set. Every eviction
+  then writes its row until the load has committed.
+
+A load that reads in the eviction cycle itself is covered by the same-cycle
+term. A slot keeps its bit across a new install, which only costs an event when
+the new line leaves.
+
+A mark lasts up to two generations, so a load's read keeps its slot marked
+until up to two LQ turns after it. In the dirty miss stream the victims are
+lines that only stores wrote, while no load forwarded, so their evictions write
+no row. While a load that forwarded is live, every store write marks its slot,
+so the evictions of written lines write their rows as before this change.
+
 Snoop progress
 ``````````````
 
@@ -707,10 +798,10 @@ Locks taken before the lookup: 20 drain words (10 per lane), 40
 or one atomic (12)
 Control-pipe slot and stage 2 after the release              13
 Line data from copy 1 or from the fill buffer                5
-Capture and Writeback of the same line, behind up to three   10
+Capture and Writeback of the same line, behind up to seven   18
 other writebacks
 Message in progress on the writeback channel                 2
-Total                                                        147
+Total                                                        155
 ============================================================ ==============
 
 Store drain
@@ -860,10 +951,10 @@ event from there on can end it. The value of an LR that passes its stamp check
 is the one the SSBF vouched for at its lookup. An event in the lookup cycle
 reaches the lookup, so it sends the LR to re-execution. The value of a
 re-executed LR comes from the L1 read of its last re-execution. A line event is
-any SSBF row write that the L1 raises (``m_ev_valid``): a snoop Invalidate or
-Downgrade, an eviction for a fill, and an eviction by the way-disable flush
-walk. A line that is evicted and fetched again therefore always leaves an event
-behind it.
+any of these, which the L1 raises on ``m_ev_valid`` whether or not it writes the
+SSBF row: a snoop Invalidate or Downgrade, an eviction for a fill, and an
+eviction by the way-disable flush walk. A line that is evicted and fetched
+again therefore always leaves an event behind it.
 
 The reservation is watched in two places, one after the other, with no gap
 between them:
