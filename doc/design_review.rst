@@ -971,3 +971,49 @@ findings and their answers.
        20 cycles in the L2 model), and the rule is given once, in the fill
        pipeline text.
      - ``top_miss_stream_dirty`` (mean holding time printed)
+
+Review of the registered PMP copy
+---------------------------------
+
+The PMP registers are registered once before the DTLB to shorten the path from
+the ports through the PMP check into the S3 wake. This was reviewed after its
+RTL had been written and tested, by a reviewer who had only the requirements
+and the changed Timing text with the core rules. The reviewer found the copy
+current for every access that is not rolled back under rule 4, including split
+accesses, accesses woken from the DTLB wait table, silent replay and the first
+cycles after a reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - PM-1
+     - The bound checker required the copy to equal the ports whenever an S3
+       check was valid. A younger load that reaches S3 in the cycle a PMP
+       change is applied, before the rollback that rule 4 requires, is legal
+       and is checked against the old value, so the checker would fire on a
+       legal core.
+     - Minor (checker)
+     - The checker asserts that the copy equals the ports of the cycle before,
+       in every cycle after reset. The stricter compare stays as a second
+       assertion on the testbench's core model, which never had an S3 check
+       meet a PMP change in the tests run.
+     - ``bsk_lsu_pmp_sva`` in every top-level test
+   * - PM-2
+     - Rule 4 did not stop the horizon at a pending change of privilege,
+       ``satp``, ``mstatus`` or a PMP register, as rule 1 does for an LSU CSR
+       write. An AMO, an uncached access or a completing store younger than the
+       change could then be performed under the old state and rolled back
+       afterwards, leaving its effect in memory.
+     - Data corruption (specification text)
+     - Rule 4 now says that the horizon does not pass such a change until it
+       has been applied. The testbench's core model already held the horizon
+       at a pending context change. This was found in the rule, not in the copy,
+       and holds with or without it.
+     - Core model (``pick_horizon`` stops at a pending context switch); no
+       assertion checks the rule on the ports

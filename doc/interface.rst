@@ -498,7 +498,8 @@ checks them.
    applied only when every older memory operation has committed. The core then
    rolls back every younger memory operation and dispatches it again, as after
    SFENCE.VMA, because the translation state inputs are live and issued
-   operations carry no context.
+   operations carry no context. The horizon does not pass such a change until
+   it has been applied.
 5. An interrupt is never taken between a performed operation and its commit. The
    core takes it after ``lq_commit`` has passed the operation.
 6. Results of non-repeatable reads (``cycle``, ``time``, ``instret`` and other counter

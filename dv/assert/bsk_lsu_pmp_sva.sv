@@ -3,8 +3,8 @@
 `include "bsk_defines.vh"
 
 module bsk_lsu_pmp_sva (
-    input logic                                   clk,
-    input logic                                   rst_n,
+    input logic                                  clk,
+    input logic                                  rst_n,
     input logic [              `BSK_PMP_N*8-1:0] s_pmpcfg,
     input logic [`BSK_PMP_N*`BSK_PMP_ADDR_W-1:0] s_pmpaddr,
     input logic [              `BSK_PMP_N*8-1:0] pmpcfg_reg,
@@ -12,9 +12,15 @@ module bsk_lsu_pmp_sva (
     input logic [                           2:0] check_valid
 );
 
-  // Check every access against the live PMP levels
-  // The DTLB reads the copy and its NAPOT decode of the cycle before, so both
-  // must equal the ports whenever an S3 check is valid.
+  // Check the copy against the ports of the cycle before
+  a_pmp_copy_past :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> pmpcfg_reg == $past(s_pmpcfg) && pmpaddr_reg == $past(s_pmpaddr));
+
+  // Check every S3 access against the live levels
+  // A legal core can apply a PMP change while a younger access is in S3 and roll
+  // that access back afterwards, which fails this check with no fault in the
+  // unit. Leave it out for such a core.
   a_pmp_copy_live :
   assert property (@(posedge clk) disable iff (!rst_n)
       |check_valid |-> pmpcfg_reg == s_pmpcfg && pmpaddr_reg == s_pmpaddr &&
