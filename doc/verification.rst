@@ -92,6 +92,9 @@ Plusarg                    Effect
 ``+l2_sc_error``           the L2 answers with Error the ReadUnique or CleanUnique of the
                            line of an SC that is performed at the commit point, once per
                            line
+``+order_set=<name>``      kind of round of ``order_evict``: ``fill``, ``flush``, ``snoop``
+                           or ``resv`` (see Eviction ordering below)
+``+order_rounds=<n>``      number of rounds of ``order_evict``, at most 13
 ``+l2_*``, ``+walk_*``     other knobs of the L2 and walker models
 ========================== ============================================================
 
@@ -863,6 +866,14 @@ Test                        Program and conditions
                             rounds, a way disable in odd ones), written by another agent and
                             fetched again while an older load holds the LR's verify, then the SC
                             and a load of its address
+``top_order_fill``          twelve eviction ordering rounds, the line evicted by fills to its set
+                            with dirty and with clean victims, described below
+``top_order_flush``         eight rounds with the line flushed by a way disable, dirty and clean
+``top_order_wb_snoop``      ten rounds with the line evicted dirty and snooped by the other
+                            agent's write while its Writeback is on the way
+``top_order_resv``          ten rounds of an LR whose reserved line is evicted by fills or a way
+                            flush after the LR commits, written by another agent and fetched
+                            again before the SC
 ``top_*_first``             every mode test with ``+mode_first=200100``, so that only way 0 is
                             enabled before the first operation
 ``top_atomic_random``       3,000 operations with AMOs, LR/SC pairs and loops, device loads and
@@ -1045,6 +1056,77 @@ follow. The ports do not show the cycle in which the LR is verified, so the test
 can only place the eviction and the write between the LR's result and its
 commit, and it fails unless both kinds land there at least once. The SC
 outcome is checked by the reservation rule of the reference model.
+
+Eviction ordering
+-----------------
+
+The ``top_order_*`` tests check that a load cannot commit a value from a line
+that left the L1 and was then written by another agent, when an older load has
+seen that agent's write. Such a line raises no snoop, because a dirty victim
+leaves as a Writeback that the L2 takes before the write, and a clean victim is
+dropped without a message, so the snoop of the write finds the line absent. The
+SSBF row write of the eviction is the only event that reaches the load. The
+tests are mode tests of one program, ``order_evict``, and ``+order_set`` picks
+the kind of round.
+
+Each round uses a set of its own in the region at ``0x8080_0000``. A warm-up
+first brings the line in. In a fill round it stores to, or only loads, the line
+and seven other lines of the set, so that every way holds a dirty or a clean
+line. In a flush round a polled write leaves one way enabled, and a store or a
+load brings the line into it. A fill round that follows a flush round first
+enables every way again with a polled write. The testbench then waits until the stores have
+completed and every change and flush has ended. Gates release the rest of the
+round:
+
+#. An older load of a flag in the slow range of the L2 (800 cycles, or 1,500 in
+   a flush round) and a younger load of one doubleword of the line. Once the
+   younger load has its first value, twelve loads of new lines of the set
+   follow. A flush round places a slow load (600 cycles) and a write that
+   disables the line's way ahead of the flag instead.
+#. The line leaves the L1. For a dirty line the testbench waits until the
+   second beat of its Writeback has been taken. For a clean line it waits for
+   the SSBF row write of the line (``s_rw_valid`` of ``bsk_ssbf``), which is
+   the only sign of a clean eviction. In the snoop rounds it acts on the row
+   write or on the first beat of the Writeback, whichever comes first.
+#. The other agent writes the whole doubleword. In the message-passing shape
+   it then writes the flag, before the L2 decides the flag's request, so the
+   older load returns the new flag. In the load-load shape a third load of the
+   same doubleword, older than the younger load, is released only now and
+   fetches the new line.
+
+The scoreboard then requires the younger load to return the new doubleword,
+because its value must come from an instant no earlier than that of the older
+load. The test also checks this rule directly for every round and names the
+round and both values when it is broken.
+
+An LR/SC round (``+order_set=resv``) dirties the reserved line and seven others
+of its set, and the LR commits with the line in the L1. Twelve loads of new
+lines of the set, or a write that disables the line's way, then evict it, the
+other agent writes the reserved doubleword once the Writeback is in, and a load
+fetches the line again, so that the SC finds it present. The reservation ended
+at the eviction, so the SC must fail. The test checks each SC against that, and
+the reservation rule of the reference model also fails any SC that succeeds
+after the write.
+
+The tests fail unless each kind and shape below was reached at least once. The
+summary line ``covers: ordering`` gives the count for each.
+
+============================== =================================================================
+Kind and shape                 Reached when
+============================== =================================================================
+``fill_dirty``,                the younger load had its first value before the line left, the
+``fill_clean``,                write came after the line left and before the younger load
+``flush_dirty``,               committed, and the older load (flag or third load) committed the
+``flush_clean``,               new value. Each kind is run in the message-passing and the
+message passing or load-load   load-load shape
+``wb_snoop``                   as above, and the L1 took the snoop of the write no later than
+                               the second beat of the line's Writeback
+``resv_fill``, ``resv_flush``  the line left after the LR committed, was written after that,
+                               and was requested again before the SC committed
+============================== =================================================================
+
+Every test runs with the request, writeback and snoop channels and the walker
+stalled part of the time, and with the core model's random issue holds.
 
 Spike reference programs
 ------------------------
@@ -1914,6 +1996,10 @@ requirements are in the test plan above with their cover points.
    * - Reservation against an eviction, a way flush and a refetch before the LR
        commits
      - ``top_way_resv``, ``top_resv_refetch``
+   * - Load order across an eviction, a way flush or a snoop of the Writeback,
+       with another agent's write, and an SC after an eviction of its line
+     - ``top_order_fill``, ``top_order_flush``, ``top_order_wb_snoop``,
+       ``top_order_resv``
    * - Faulting atomics: misaligned, read-only PMP region, device page, page
        without W or with D clear
      - ``top_atomic_random``, ``top_atomic_random_sv48``

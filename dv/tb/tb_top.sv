@@ -270,6 +270,50 @@ module tb_top;
                               cycle_count);
   end
 
+  // Line events and cluster messages of the eviction ordering lines
+  // The log keeps the kind, the line and the cycle of each event in the
+  // ordering region, and the rounds search it.
+  localparam int OrderRowWrite = 0;
+  localparam int OrderWritebackShown = 1;
+  localparam int OrderWritebackDone = 2;
+  localparam int OrderSnoopTaken = 3;
+  localparam int OrderRequest = 4;
+  int order_log_kind[$];
+  logic [47:0] order_log_line[$];
+  longint order_log_cycle[$];
+
+  function automatic bit order_region(logic [47:0] addr);
+    return addr[47:20] == 28'h0000_808;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && knobs != null && knobs.name == "order_evict") begin
+      if (m_cwb_valid && m_cwb_op == `BSK_CWB_WRITEBACK && order_region(m_cwb_addr) &&
+          (m_cwb_ready || !m_cwb_beat)) begin
+        order_log_kind.push_back(m_cwb_beat ? OrderWritebackDone : OrderWritebackShown);
+        order_log_line.push_back({m_cwb_addr[47:6], 6'd0});
+        order_log_cycle.push_back(cycle_count);
+      end
+      if (s_csnp_valid && s_csnp_ready && order_region(s_csnp_addr)) begin
+        order_log_kind.push_back(OrderSnoopTaken);
+        order_log_line.push_back({s_csnp_addr[47:6], 6'd0});
+        order_log_cycle.push_back(cycle_count);
+      end
+      if (m_creq_valid && m_creq_ready && order_region(m_creq_addr)) begin
+        order_log_kind.push_back(OrderRequest);
+        order_log_line.push_back({m_creq_addr[47:6], 6'd0});
+        order_log_cycle.push_back(cycle_count);
+      end
+`ifndef BSK_GLS
+      if (dut.u_ssbf.s_rw_valid && order_region({dut.u_ssbf.s_rw_line, 6'd0})) begin
+        order_log_kind.push_back(OrderRowWrite);
+        order_log_line.push_back({dut.u_ssbf.s_rw_line, 6'd0});
+        order_log_cycle.push_back(cycle_count);
+      end
+`endif
+    end
+  end
+
   // Clock and cycle count
   initial begin
     clk = 1'b0;
@@ -1043,6 +1087,162 @@ module tb_top;
       tb_fail("no eviction and other-agent write landed before an LR committed, for one of the kinds");
   endfunction
 
+  // Eviction ordering rounds
+  localparam longint OrderRoundLimit = 20000;
+
+  function automatic longint order_event(int kind, logic [47:0] line, longint after);
+    foreach (order_log_kind[i]) begin
+      if (order_log_kind[i] == kind && order_log_line[i] == line && order_log_cycle[i] > after)
+        return order_log_cycle[i];
+    end
+    return -1;
+  endfunction
+
+  // Correct-path copy of an operation in the window
+  function automatic bsk_tb_op order_op(int prog);
+    foreach (core.window[i])
+    if (core.window[i].prog == prog && !core.window[i].wrong_path) return core.window[i];
+    return null;
+  endfunction
+
+  task automatic order_step(bsk_order_round round, longint start, string what);
+    step();
+    if (cycle_count - start > OrderRoundLimit)
+      tb_fail($sformatf("ordering round at line %h (%s, %s) stalled: %s", round.line, round.kind,
+                        round.shape(), what));
+  endtask
+
+  // The line has left the L1: its Writeback is in for a dirty line, its SSBF
+  // row write was seen for a clean one, and the snoop round acts on whichever
+  // comes first while the Writeback is still on its way
+  function automatic longint order_left(bsk_order_round round);
+    longint row = order_event(OrderRowWrite, round.line, round.read_at);
+    longint shown = order_event(OrderWritebackShown, round.line, round.read_at);
+    longint done = order_event(OrderWritebackDone, round.line, round.read_at);
+    if (round.kind == "wb_snoop") begin
+      if (row >= 0 && (shown < 0 || row <= shown)) return row;
+      return shown;
+    end
+    return round.dirty ? done : row;
+  endfunction
+
+  task automatic run_order_rounds();
+    bsk_mem_pkg::bsk_l2_config l2 = bsk_mem_pkg::l2_config();
+    foreach (modes.order_rounds[index]) begin
+      bsk_order_round round = modes.order_rounds[index];
+      longint start = cycle_count;
+      bsk_tb_op op;
+
+      // Let the warm-up stores complete and every mode change and flush end
+      while (!(prog_committed(round.warm_last) && core.ssn_complete == core.ssn_verify &&
+               modes.busy == null && modes.flushing.size() == 0))
+        order_step(round, start, "warm-up");
+      core.gate_open = round.gate + 1;
+      $display("[tb] cycle %0d: ordering round %0d, %s %s, line %h", cycle_count, index,
+               round.kind, round.shape(), round.line);
+
+      // The LR commits, or the younger load reads the line
+      if (round.resv) begin
+        while (!prog_committed(round.lr_prog)) order_step(round, start, "LR commit");
+      end else begin
+        do begin
+          order_step(round, start, "first value of the younger load");
+          op = order_op(round.load_prog);
+        end while (op == null || !op.have_value);
+        round.first_value = op.value;
+      end
+      round.read_at = cycle_count;
+      core.gate_open = round.gate + 2;
+
+      // The line leaves the L1
+      while (order_left(round) < 0) order_step(round, start, "the line never left the L1");
+      round.left_at = order_left(round);
+
+      // The other agent writes the line, then the flag
+      round.data_value = {$urandom(), $urandom()};
+      round.data_issued = cycle_count;
+      l2.agent_write(48'(round.va), round.data_value, 8'hFF);
+      wait_agents("write of the line that left");
+      round.data_written = cycle_count;
+      if (!round.resv && !round.corr) begin
+        round.flag_value = {$urandom(), $urandom()};
+        l2.agent_write(48'(round.flag_va), round.flag_value, 8'hFF);
+        wait_agents("write of the flag");
+        round.flag_written = cycle_count;
+      end
+      $display("[tb] cycle %0d: ordering round %0d, read at %0d, left at %0d, written at %0d",
+               cycle_count, index, round.read_at, round.left_at, round.data_written);
+
+      // Release the rest of the round and wait for its last operation
+      core.gate_open = round.gate + 3;
+      while (!prog_committed(round.resv ? round.sc_prog + 1 : round.load_prog))
+        order_step(round, start, "commit of the round");
+      round.done_at = cycle_count;
+      round.snoop_at = order_event(OrderSnoopTaken, round.line, round.data_issued);
+      round.wb_done_at = order_event(OrderWritebackDone, round.line, round.read_at);
+      round.request_at = order_event(OrderRequest, round.line, round.data_issued);
+    end
+  endtask
+
+  // Each round against the memory model, and each kind and shape reached
+  function automatic void order_checks();
+    int rounds[string];
+    int reached[string];
+    int resv_rounds = 0;
+    foreach (modes.order_rounds[index]) begin
+      bsk_order_round round = modes.order_rounds[index];
+      string name = {round.kind, " ", round.shape()};
+      bit hit;
+      if (!rounds.exists(name)) begin
+        rounds[name]  = 0;
+        reached[name] = 0;
+      end
+      rounds[name]++;
+      if (round.resv) begin
+        resv_rounds++;
+
+        // The LR committed, its line left, was written and was fetched again
+        // before the SC
+        hit = round.left_at > round.read_at && round.data_written > round.left_at &&
+            round.request_at > round.data_issued && round.request_at < round.done_at;
+        $display("[tb] ordering round %0d (%s): LR committed at %0d, line left at %0d, written at %0d, fetched again at %0d, SC committed by %0d",
+                 index, name, round.read_at, round.left_at, round.data_written, round.request_at,
+                 round.done_at);
+      end else begin
+        logic [63:0] value = core.committed_value[round.load_prog];
+        logic [63:0] newer;
+        bit newer_seen;
+        if (round.corr) newer = core.committed_value[round.older_prog];
+        else newer = core.committed_value[round.flag_prog];
+        newer_seen = round.corr ? newer == round.data_value : newer == round.flag_value;
+
+        // Memory ordering: an older load that saw the write binds the younger one
+        if (newer_seen && value != round.data_value)
+          tb_fail($sformatf(
+                  "ordering round %0d (%s): the older load committed %h, written after the line at %0d, but the younger load of %h committed the stale %h instead of %h",
+                  index, name, newer, round.data_written, round.va, value, round.data_value));
+        hit = newer_seen && round.first_value != round.data_value &&
+            round.left_at > round.read_at && round.data_written >= round.left_at;
+        if (round.kind == "wb_snoop")
+          hit = hit && round.snoop_at >= 0 && round.wb_done_at >= 0 &&
+              round.snoop_at <= round.wb_done_at;
+        $display("[tb] ordering round %0d (%s): first value %h at %0d, line left at %0d, written at %0d, older load %h, younger load committed %h, snoop %0d, Writeback in at %0d",
+                 index, name, round.first_value, round.read_at, round.left_at,
+                 round.data_written, newer, value, round.snoop_at, round.wb_done_at);
+      end
+      reached[name] += int'(hit);
+    end
+    foreach (rounds[name]) begin
+      $display("[tb] covers: ordering %s reached in %0d of %0d rounds", name, reached[name],
+               rounds[name]);
+      if (reached[name] == 0) tb_fail({"no ordering round reached ", name});
+    end
+    if (resv_rounds != 0 && (modes.sc_fail_expected.size() != 0 ||
+                             modes.sc_failed_as_expected != longint'(resv_rounds)))
+      tb_fail($sformatf("%0d of %0d SCs after an eviction of the reserved line failed",
+                        modes.sc_failed_as_expected, resv_rounds));
+  endfunction
+
   // Per-cycle traffic of the atomics tests
   int amo_snoop_due[int];
   longint contend_next;
@@ -1277,6 +1477,7 @@ module tb_top;
       tb_fail("no crossing store was shown by the L1 before it completed");
     if (core.atomics != null) atomic_checks();
     if (knobs.name == "resv_refetch") refetch_checks();
+    if (knobs.name == "order_evict") order_checks();
 
     // A dropped store sets BUS_ERROR, which holds m_err_irq until written with 1
     if (knobs.err_store_pct != 0) begin
@@ -1959,6 +2160,7 @@ module tb_top;
     if (knobs.name == "snoop_hold") run_hold_rounds();
     if (knobs.name == "sfence_stale") run_stale_rounds();
     if (knobs.name == "pred_sets") run_pred_sets();
+    if (knobs.name == "order_evict") run_order_rounds();
 
     total_loads = 0;
     for (int i = 0; i < knobs.ops; i++) total_loads += longint'(core.source.get(i).is_load());

@@ -22,6 +22,12 @@ package bsk_mode_pkg;
   localparam int CompleteCycles = 3;
   localparam int FlushSets = 64;
 
+  // Lines and slow loads of the eviction ordering test
+  localparam logic [63:0] OrderBase = 64'h8080_0000;
+  localparam logic [63:0] OrderSlowBase = 64'h80F0_0000;
+  localparam int OrderFills = 12;
+  localparam int OrderRoundsMax = 13;
+
   // Kinds of change that the replay test lands during replay, in order
   localparam int ReplayKindCount = 9;
 
@@ -45,7 +51,7 @@ package bsk_mode_pkg;
       "mode_random", "dsc_off_random", "counters": return "random";
       "split": return "fwd_hole";
       "ssbf_resize_replay", "way_disable_replay", "way_dirty", "mshr_cap", "mode_latency",
-          "way_resv", "way_overlap", "ssbd_miss", "resv_refetch", "mode_replay":
+          "way_resv", "way_overlap", "ssbd_miss", "resv_refetch", "mode_replay", "order_evict":
       return "random";
       default: return "";
     endcase
@@ -80,7 +86,7 @@ package bsk_mode_pkg;
         knobs.csr_poll = 0;
       end
       "way_dirty", "mshr_cap", "mode_latency", "way_resv", "way_overlap", "ssbd_miss",
-          "resv_refetch": begin
+          "resv_refetch", "order_evict": begin
         knobs.ops = 0;
         knobs.rollback_permille = 0;
         knobs.wrong_path_permille = 0;
@@ -89,7 +95,8 @@ package bsk_mode_pkg;
         knobs.csr_poll = 0;
 
         // Bring up the core model's atomics for the directed LR and SC
-        if (test == "way_resv" || test == "resv_refetch") knobs.lrsc_pct = 1;
+        if (test == "way_resv" || test == "resv_refetch" || test == "order_evict")
+          knobs.lrsc_pct = 1;
       end
       default: ;
     endcase
@@ -216,6 +223,42 @@ package bsk_mode_pkg;
     int misses;
   endclass
 
+  // One round of the eviction ordering test and what the testbench saw of it
+  class bsk_order_round;
+    string kind;
+    bit corr;
+    bit resv;
+    bit dirty;
+    logic [47:0] line;
+    logic [63:0] va;
+    logic [63:0] flag_va;
+    int gate;
+    int warm_last;
+    int flag_prog = -1;
+    int older_prog = -1;
+    int load_prog = -1;
+    int lr_prog = -1;
+    int sc_prog = -1;
+
+    longint read_at = -1;
+    logic [63:0] first_value;
+    longint left_at = -1;
+    longint data_issued = -1;
+    longint data_written = -1;
+    logic [63:0] data_value;
+    longint flag_written = -1;
+    logic [63:0] flag_value;
+    longint snoop_at = -1;
+    longint wb_done_at = -1;
+    longint request_at = -1;
+    longint done_at = -1;
+
+    function string shape();
+      if (resv) return "LR/SC";
+      return corr ? "load-load" : "message passing";
+    endfunction
+  endclass
+
   // Sends the planned writes under core rules 1 to 3 and polls status
   class bsk_mode_agent extends bsk_core_hooks;
     virtual bsk_core_if vif;
@@ -284,6 +327,9 @@ package bsk_mode_pkg;
     logic [63:0] refetch_va[$];
     int refetch_lr_prog[$];
     bit refetch_by_flush[$];
+
+    // Rounds of the eviction ordering test
+    bsk_order_round order_rounds[$];
     longint sc_fail_seen;
     longint sc_success_seen;
     longint sc_failed_as_expected;
@@ -372,7 +418,7 @@ package bsk_mode_pkg;
           l2.lat_short = 300;
           l2.lat_max   = 400;
         end
-        "resv_refetch": begin
+        "resv_refetch", "order_evict": begin
           l2.lat_min = 20;
           l2.lat_short = 40;
           l2.lat_long_pct = 0;
@@ -524,6 +570,7 @@ package bsk_mode_pkg;
         "way_dirty": build_way_dirty();
         "way_resv": build_way_resv();
         "resv_refetch": build_resv_refetch();
+        "order_evict": build_order_evict();
         "way_overlap": build_way_overlap();
         "ssbd_miss": build_ssbd_miss();
         "mshr_cap": build_mshr_cap();
@@ -710,6 +757,128 @@ package bsk_mode_pkg;
         atomics.add(atomics.atomic_op(`BSK_OP_SC, 3, va));
         atomics.add_plain(0, 3, va);
         atomics.commit_queue();
+      end
+      value[`BSK_MODE_WAY_EN] = 8'hFF;
+      write = add_write(source.ops.size(), value);
+      write.poll = 1;
+    endfunction
+
+    // Eviction ordering rounds. A younger load, or a committed LR, reads a line
+    // that then leaves the L1 by fills to its set or by a way flush, and
+    // another agent writes it. A load round keeps verification behind an older
+    // load to the slow range, whose flag the agent writes after the line in the
+    // message-passing shape. In the load-load shape an older load of the same
+    // doubleword is held back until the write and fetches the new line.
+    function void build_order_evict();
+      bsk_program source = core.source;
+      bsk_atomic_gen atomics = source.atomics;
+      logic [63:0] value = ModeReset;
+      bsk_mode_write write;
+      string set = "fill";
+      string kinds[$];
+      int rounds = 8;
+      if (atomics == null) begin
+        tb_fail("the eviction ordering test runs without the atomics model");
+        return;
+      end
+      void'($value$plusargs("order_set=%s", set));
+      void'($value$plusargs("order_rounds=%d", rounds));
+      case (set)
+        "fill": kinds = '{"fill_dirty", "fill_clean"};
+        "flush": kinds = '{"flush_dirty", "flush_clean"};
+        "snoop": kinds = '{"wb_snoop"};
+        "resv": kinds = '{"resv_fill", "resv_flush"};
+        default: tb_fail({"unknown eviction ordering set ", set});
+      endcase
+      if (rounds > OrderRoundsMax) tb_fail($sformatf("at most %0d ordering rounds", OrderRoundsMax));
+
+      for (int index = 0; index < rounds; index++) begin
+        bsk_order_round round = new();
+        int gate = 3 * index;
+        int way = (3 * index + 2) % 8;
+        logic [63:0] line = OrderBase + 64'(64 * (8 + 4 * index));
+        bit flush;
+        round.kind = kinds[index % kinds.size()];
+        round.resv = round.kind == "resv_fill" || round.kind == "resv_flush";
+        round.corr = !round.resv && (index / kinds.size()) % 2 == 1;
+        round.dirty = round.kind != "fill_clean" && round.kind != "flush_clean";
+        round.line = line[47:0];
+        round.va = line + 64'(8 * (index % 6));
+        round.gate = gate;
+        flush = round.kind == "flush_dirty" || round.kind == "flush_clean" ||
+            round.kind == "resv_flush";
+        checked_sets.push_back(line[47:0]);
+
+        // Enable every way again after a flush round, so that the warm-up of a
+        // fill round fits the set and leaves its line dirty
+        if (!flush && value[`BSK_MODE_WAY_EN] != 8'hFF) begin
+          value[`BSK_MODE_WAY_EN] = 8'hFF;
+          write = add_write(source.ops.size(), value);
+          write.poll = 1;
+          write.condition = "every way enabled for an ordering set";
+        end
+
+        // Bring the line in, into one known way for a flush round
+        if (flush) begin
+          value[`BSK_MODE_WAY_EN] = 8'd1 << way;
+          write = add_write(source.ops.size(), value);
+          write.poll = 1;
+          write.condition = "one way left for an ordering line";
+        end
+        atomics.add_plain(round.dirty, 3, line + 64'h38, gate);
+        if (!flush) begin
+          for (int k = 1; k < 8; k++)
+          atomics.add_plain(round.dirty, 3, line + 64'(4096 * k + 8 * k), gate);
+        end
+        atomics.commit_queue();
+        round.warm_last = source.ops.size() - 1;
+
+        // LR, eviction or flush, then a load that fetches the line again and the SC
+        if (round.resv) begin
+          round.lr_prog = source.ops.size();
+          atomics.add(atomics.atomic_op(`BSK_OP_LR, 3, round.va), gate + 1);
+          atomics.commit_queue();
+          if (flush) begin
+            value[`BSK_MODE_WAY_EN] = ~(8'd1 << way);
+            write = add_write(source.ops.size(), value);
+            write.condition = "reserved line flushed after its LR";
+          end else begin
+            for (int k = 8; k < 8 + OrderFills; k++)
+            atomics.add_plain(0, 3, line + 64'(4096 * k + 8 * (k % 8)), gate + 2);
+          end
+          atomics.add_plain(0, 3, round.va, gate + 3);
+          atomics.add(atomics.atomic_op(`BSK_OP_SC, 3, round.va), gate + 3);
+          atomics.add_plain(0, 3, round.va, gate + 3);
+          round.sc_prog = source.ops.size() + atomics.queue.size() - 2;
+          atomics.commit_queue();
+          sc_fail_expected.push_back(1);
+          order_rounds.push_back(round);
+          continue;
+        end
+
+        // Older slow load, then the flag, the held older load and the younger load
+        round.flag_va = OrderSlowBase + 64'(4096 * (flush ? 9 : 2) + 64 * (2 * index + 1));
+        if (flush) begin
+          atomics.add_plain(0, 3, OrderSlowBase + 64'(64 * (2 * index + 1)), gate + 1);
+          atomics.commit_queue();
+          value[`BSK_MODE_WAY_EN] = ~(8'd1 << way);
+          write = add_write(source.ops.size(), value);
+          write.condition = "ordering line flushed under an older load";
+        end
+        round.flag_prog = source.ops.size();
+        atomics.add_plain(0, 3, round.flag_va, gate + 1);
+        if (round.corr) begin
+          round.older_prog = round.flag_prog + 1;
+          atomics.add_plain(0, 3, round.va, gate + 3);
+        end
+        round.load_prog = round.flag_prog + 1 + int'(round.corr);
+        atomics.add_plain(0, 3, round.va, gate + 1);
+        if (!flush) begin
+          for (int k = 8; k < 8 + OrderFills; k++)
+          atomics.add_plain(0, 3, line + 64'(4096 * k + 8 * (k % 8)), gate + 2);
+        end
+        atomics.commit_queue();
+        order_rounds.push_back(round);
       end
       value[`BSK_MODE_WAY_EN] = 8'hFF;
       write = add_write(source.ops.size(), value);
