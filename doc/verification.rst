@@ -92,8 +92,8 @@ Plusarg                    Effect
 ``+l2_sc_error``           the L2 answers with Error the ReadUnique or CleanUnique of the
                            line of an SC that is performed at the commit point, once per
                            line
-``+order_set=<name>``      kind of round of ``order_evict``: ``fill``, ``flush``, ``snoop``
-                           or ``resv`` (see Eviction ordering below)
+``+order_set=<name>``      kind of round of ``order_evict``: ``fill``, ``flush``, ``snoop``,
+                           ``fwd`` or ``resv`` (see Eviction ordering below)
 ``+order_rounds=<n>``      number of rounds of ``order_evict``, at most 13
 ``+l2_*``, ``+walk_*``     other knobs of the L2 and walker models
 ========================== ============================================================
@@ -867,10 +867,14 @@ Test                        Program and conditions
                             fetched again while an older load holds the LR's verify, then the SC
                             and a load of its address
 ``top_order_fill``          twelve eviction ordering rounds, the line evicted by fills to its set
-                            with dirty and with clean victims, described below
-``top_order_flush``         eight rounds with the line flushed by a way disable, dirty and clean
+                            with dirty and with clean victims, or read from its own fill first,
+                            described below
+``top_order_flush``         twelve rounds with the line flushed by a way disable, dirty, clean
+                            or read from its own fill first
 ``top_order_wb_snoop``      ten rounds with the line evicted dirty and snooped by the other
                             agent's write while its Writeback is on the way
+``top_order_fwd``           ten rounds in which the younger load forwards from an older store to
+                            its doubleword, whose bytes reach the line before it is evicted
 ``top_order_resv``          ten rounds of an LR whose reserved line is evicted by fills or a way
                             flush after the LR commits, written by another agent and fetched
                             again before the SC
@@ -1069,14 +1073,17 @@ SSBF row write of the eviction is the only event that reaches the load. The
 tests are mode tests of one program, ``order_evict``, and ``+order_set`` picks
 the kind of round.
 
-Each round uses a set of its own in the region at ``0x8080_0000``. A warm-up
-first brings the line in. In a fill round it stores to, or only loads, the line
-and seven other lines of the set, so that every way holds a dirty or a clean
-line. In a flush round a polled write leaves one way enabled, and a store or a
-load brings the line into it. A fill round that follows a flush round first
-enables every way again with a polled write. The testbench then waits until the stores have
-completed and every change and flush has ended. Gates release the rest of the
-round:
+Each round uses a set of its own in the region at ``0x8080_0000`` and starts
+with a warm-up. A fill round stores to, or only loads, the line and seven other
+lines of the set, so that every way holds a dirty or a clean line. When a flush
+round came before, a polled write first enables every way again. A flush round
+leaves one way enabled with a polled write, and a store or a load brings the
+line into that way. A miss round (``fill_miss``, ``flush_miss``) leaves the line
+out of the warm-up, so that the younger load misses and takes its value from
+the fill. A quiet write of ``PRED_FLUSH`` (of the unchanged mode in a
+forwarding round) then holds dispatch until the warm-up stores have completed
+and 300 cycles more, so that only the round's own loads depend on the line. Once every change and flush has ended, gates release the
+rest of the round:
 
 #. An older load of a flag in the slow range of the L2 (800 cycles, or 1,500 in
    a flush round) and a younger load of one doubleword of the line. Once the
@@ -1085,19 +1092,34 @@ round:
    disables the line's way ahead of the flag instead.
 #. The line leaves the L1. For a dirty line the testbench waits until the
    second beat of its Writeback has been taken. For a clean line it waits for
-   the SSBF row write of the line (``s_rw_valid`` of ``bsk_ssbf``), which is
-   the only sign of a clean eviction. In the snoop rounds it acts on the row
-   write or on the first beat of the Writeback, whichever comes first.
+   the line event of the L1 (``m_ev_valid`` and ``m_ev_line`` of ``bsk_l1d``),
+   because a clean eviction shows nothing at the ports. In the snoop rounds it
+   acts on the line event or on the first beat of the Writeback, whichever
+   comes first.
 #. The other agent writes the whole doubleword. In the message-passing shape
    it then writes the flag, before the L2 decides the flag's request, so the
    older load returns the new flag. In the load-load shape a third load of the
    same doubleword, older than the younger load, is released only now and
    fetches the new line.
 
+In a forwarding round (``fill_fwd``) a slow load (600 cycles) and a store to
+the younger load's doubleword come first, and the flag takes 1,500 cycles. The
+slow load keeps the store from completing, and the store and the load have
+fixed PCs. The program starts with two such pairs on lines of their own and
+with no eviction, because only a re-execution decided by a store's stamp trains
+the predictor, and the eviction's event decides the re-execution in a round. The testbench notes whether the load's first value is the
+store's data while ``ssn_complete`` is still older than the store, and waits
+for the store to complete before the evicting loads are released, so that the
+line leaves with the store's bytes in it.
+
 The scoreboard then requires the younger load to return the new doubleword,
 because its value must come from an instant no earlier than that of the older
 load. The test also checks this rule directly for every round and names the
-round and both values when it is broken.
+round and both values when it is broken. It further checks, from the SSBF
+input (``s_rw_valid`` and ``s_rw_line`` of ``bsk_ssbf``), that the eviction of
+the line wrote its SSBF row within two cycles of the line event, as the SSBF
+rules of the interface specification ask for a line that an uncommitted load
+has read.
 
 An LR/SC round (``+order_set=resv``) dirties the reserved line and seven others
 of its set, and the LR commits with the line in the L1. Twelve loads of new
@@ -1116,11 +1138,15 @@ Kind and shape                 Reached when
 ============================== =================================================================
 ``fill_dirty``,                the younger load had its first value before the line left, the
 ``fill_clean``,                write came after the line left and before the younger load
-``flush_dirty``,               committed, and the older load (flag or third load) committed the
-``flush_clean``,               new value. Each kind is run in the message-passing and the
-message passing or load-load   load-load shape
+``fill_miss``,                 committed, and the older load (flag or third load) committed the
+``flush_dirty``,               new value. Each kind is run in the message-passing and the
+``flush_clean``,               load-load shape
+``flush_miss``,
+message passing or load-load
 ``wb_snoop``                   as above, and the L1 took the snoop of the write no later than
                                the second beat of the line's Writeback
+``fill_fwd``                   as above. The test also fails unless in some round the younger
+                               load forwarded from its store
 ``resv_fill``, ``resv_flush``  the line left after the LR committed, was written after that,
                                and was requested again before the SC committed
 ============================== =================================================================
@@ -1999,7 +2025,7 @@ requirements are in the test plan above with their cover points.
    * - Load order across an eviction, a way flush or a snoop of the Writeback,
        with another agent's write, and an SC after an eviction of its line
      - ``top_order_fill``, ``top_order_flush``, ``top_order_wb_snoop``,
-       ``top_order_resv``
+       ``top_order_fwd``, ``top_order_resv``
    * - Faulting atomics: misaligned, read-only PMP region, device page, page
        without W or with D clear
      - ``top_atomic_random``, ``top_atomic_random_sv48``

@@ -278,6 +278,7 @@ module tb_top;
   localparam int OrderWritebackDone = 2;
   localparam int OrderSnoopTaken = 3;
   localparam int OrderRequest = 4;
+  localparam int OrderLineEvent = 5;
   int order_log_kind[$];
   logic [47:0] order_log_line[$];
   longint order_log_cycle[$];
@@ -308,6 +309,11 @@ module tb_top;
       if (dut.u_ssbf.s_rw_valid && order_region({dut.u_ssbf.s_rw_line, 6'd0})) begin
         order_log_kind.push_back(OrderRowWrite);
         order_log_line.push_back({dut.u_ssbf.s_rw_line, 6'd0});
+        order_log_cycle.push_back(cycle_count);
+      end
+      if (dut.u_l1d.m_ev_valid && order_region({dut.u_l1d.m_ev_line, 6'd0})) begin
+        order_log_kind.push_back(OrderLineEvent);
+        order_log_line.push_back({dut.u_l1d.m_ev_line, 6'd0});
         order_log_cycle.push_back(cycle_count);
       end
 `endif
@@ -1112,11 +1118,13 @@ module tb_top;
                         round.shape(), what));
   endtask
 
-  // The line has left the L1: its Writeback is in for a dirty line, its SSBF
-  // row write was seen for a clean one, and the snoop round acts on whichever
-  // comes first while the Writeback is still on its way
+  // The line has left the L1: its Writeback is in for a dirty line, the L1's
+  // line event was seen for a clean one, and the snoop round acts on whichever
+  // comes first while the Writeback is still on its way. The line event is
+  // taken rather than the SSBF row write, so that a round goes on to the
+  // other agent's write when an eviction writes no row.
   function automatic longint order_left(bsk_order_round round);
-    longint row = order_event(OrderRowWrite, round.line, round.read_at);
+    longint row = order_event(OrderLineEvent, round.line, round.read_at);
     longint shown = order_event(OrderWritebackShown, round.line, round.read_at);
     longint done = order_event(OrderWritebackDone, round.line, round.read_at);
     if (round.kind == "wb_snoop") begin
@@ -1152,6 +1160,17 @@ module tb_top;
         round.first_value = op.value;
       end
       round.read_at = cycle_count;
+
+      // A forwarding round notes whether the value came before the store
+      // completed, then lets the store's bytes reach the line before it leaves
+      if (round.store_prog >= 0) begin
+        bsk_tb_op store = order_op(round.store_prog);
+        if (store == null) tb_fail($sformatf("ordering round %0d lost its store", index));
+        round.forwarded = round.first_value == round.store_value &&
+            ssn_before(core.ssn_complete, store.ssn);
+        while (ssn_before(core.ssn_complete, store.ssn))
+          order_step(round, start, "completion of the store");
+      end
       core.gate_open = round.gate + 2;
 
       // The line leaves the L1
@@ -1181,6 +1200,8 @@ module tb_top;
       round.snoop_at = order_event(OrderSnoopTaken, round.line, round.data_issued);
       round.wb_done_at = order_event(OrderWritebackDone, round.line, round.read_at);
       round.request_at = order_event(OrderRequest, round.line, round.data_issued);
+      round.event_at = order_event(OrderLineEvent, round.line, round.read_at);
+      round.row_at = order_event(OrderRowWrite, round.line, round.event_at - 2);
     end
   endtask
 
@@ -1189,6 +1210,8 @@ module tb_top;
     int rounds[string];
     int reached[string];
     int resv_rounds = 0;
+    int store_rounds = 0;
+    int forwarded = 0;
     foreach (modes.order_rounds[index]) begin
       bsk_order_round round = modes.order_rounds[index];
       string name = {round.kind, " ", round.shape()};
@@ -1223,6 +1246,10 @@ module tb_top;
                   index, name, newer, round.data_written, round.va, value, round.data_value));
         hit = newer_seen && round.first_value != round.data_value &&
             round.left_at > round.read_at && round.data_written >= round.left_at;
+        if (round.store_prog >= 0) begin
+          store_rounds++;
+          forwarded += int'(hit && round.forwarded);
+        end
         if (round.kind == "wb_snoop")
           hit = hit && round.snoop_at >= 0 && round.wb_done_at >= 0 &&
               round.snoop_at <= round.wb_done_at;
@@ -1231,11 +1258,23 @@ module tb_top;
                  round.data_written, newer, value, round.snoop_at, round.wb_done_at);
       end
       reached[name] += int'(hit);
+
+      // Every eviction of a line that an uncommitted load read writes its SSBF row
+      if (!round.resv && round.event_at >= 0 &&
+          (round.row_at < 0 || round.row_at > round.event_at + 2))
+        tb_fail($sformatf(
+                "ordering round %0d (%s): line %h left the L1 at %0d while the load that read it at %0d was uncommitted, and its SSBF row was not written",
+                index, name, round.line, round.event_at, round.read_at));
     end
     foreach (rounds[name]) begin
       $display("[tb] covers: ordering %s reached in %0d of %0d rounds", name, reached[name],
                rounds[name]);
       if (reached[name] == 0) tb_fail({"no ordering round reached ", name});
+    end
+    if (store_rounds != 0) begin
+      $display("[tb] covers: ordering loads forwarded from their store %0d of %0d rounds", forwarded,
+               store_rounds);
+      if (forwarded == 0) tb_fail("no younger load of an ordering round forwarded from its store");
     end
     if (resv_rounds != 0 && (modes.sc_fail_expected.size() != 0 ||
                              modes.sc_failed_as_expected != longint'(resv_rounds)))

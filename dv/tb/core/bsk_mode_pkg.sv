@@ -27,6 +27,8 @@ package bsk_mode_pkg;
   localparam logic [63:0] OrderSlowBase = 64'h80F0_0000;
   localparam int OrderFills = 12;
   localparam int OrderRoundsMax = 13;
+  localparam logic [63:0] OrderStorePc = 64'h4000;
+  localparam logic [63:0] OrderLoadPc = 64'h4100;
 
   // Kinds of change that the replay test lands during replay, in order
   localparam int ReplayKindCount = 9;
@@ -228,6 +230,8 @@ package bsk_mode_pkg;
     string kind;
     bit corr;
     bit resv;
+    bit miss;
+    bit fwd;
     bit dirty;
     logic [47:0] line;
     logic [63:0] va;
@@ -239,6 +243,9 @@ package bsk_mode_pkg;
     int load_prog = -1;
     int lr_prog = -1;
     int sc_prog = -1;
+    int store_prog = -1;
+    logic [63:0] store_value;
+    bit forwarded;
 
     longint read_at = -1;
     logic [63:0] first_value;
@@ -251,6 +258,8 @@ package bsk_mode_pkg;
     longint snoop_at = -1;
     longint wb_done_at = -1;
     longint request_at = -1;
+    longint event_at = -1;
+    longint row_at = -1;
     longint done_at = -1;
 
     function string shape();
@@ -784,13 +793,29 @@ package bsk_mode_pkg;
       void'($value$plusargs("order_set=%s", set));
       void'($value$plusargs("order_rounds=%d", rounds));
       case (set)
-        "fill": kinds = '{"fill_dirty", "fill_clean"};
-        "flush": kinds = '{"flush_dirty", "flush_clean"};
+        "fill": kinds = '{"fill_dirty", "fill_clean", "fill_miss"};
+        "flush": kinds = '{"flush_dirty", "flush_clean", "flush_miss"};
         "snoop": kinds = '{"wb_snoop"};
         "resv": kinds = '{"resv_fill", "resv_flush"};
+        "fwd": kinds = '{"fill_fwd"};
         default: tb_fail({"unknown eviction ordering set ", set});
       endcase
       if (rounds > OrderRoundsMax) tb_fail($sformatf("at most %0d ordering rounds", OrderRoundsMax));
+
+      // Train the predictor on the store and load PCs of the forwarding rounds.
+      // A load there is re-executed by the eviction's event, which does not
+      // train, so two pairs behind slow loads, with no eviction, teach it first.
+      if (set == "fwd") begin
+        for (int pair = 0; pair < 2; pair++) begin
+          logic [63:0] va = OrderBase + 64'(64 * (2 + pair));
+          atomics.add_plain(0, 3, OrderSlowBase + 64'(4096 + 64 * (2 * pair + 2)), 0);
+          atomics.add_plain(1, 3, va, 0);
+          atomics.queue[atomics.queue.size()-1].pc = OrderStorePc;
+          atomics.add_plain(0, 3, va, 0);
+          atomics.queue[atomics.queue.size()-1].pc = OrderLoadPc;
+        end
+        atomics.commit_queue();
+      end
 
       for (int index = 0; index < rounds; index++) begin
         bsk_order_round round = new();
@@ -798,15 +823,18 @@ package bsk_mode_pkg;
         int way = (3 * index + 2) % 8;
         logic [63:0] line = OrderBase + 64'(64 * (8 + 4 * index));
         bit flush;
+        int others;
         round.kind = kinds[index % kinds.size()];
         round.resv = round.kind == "resv_fill" || round.kind == "resv_flush";
         round.corr = !round.resv && (index / kinds.size()) % 2 == 1;
-        round.dirty = round.kind != "fill_clean" && round.kind != "flush_clean";
+        round.miss = round.kind == "fill_miss" || round.kind == "flush_miss";
+        round.fwd = round.kind == "fill_fwd";
+        round.dirty = !round.miss && round.kind != "fill_clean" && round.kind != "flush_clean";
         round.line = line[47:0];
         round.va = line + 64'(8 * (index % 6));
         round.gate = gate;
         flush = round.kind == "flush_dirty" || round.kind == "flush_clean" ||
-            round.kind == "resv_flush";
+            round.kind == "flush_miss" || round.kind == "resv_flush";
         checked_sets.push_back(line[47:0]);
 
         // Enable every way again after a flush round, so that the warm-up of a
@@ -825,13 +853,26 @@ package bsk_mode_pkg;
           write.poll = 1;
           write.condition = "one way left for an ordering line";
         end
-        atomics.add_plain(round.dirty, 3, line + 64'h38, gate);
-        if (!flush) begin
-          for (int k = 1; k < 8; k++)
-          atomics.add_plain(round.dirty, 3, line + 64'(4096 * k + 8 * k), gate);
-        end
+
+        // Fill the set. A miss round leaves the line out, so that the younger
+        // load reads it from its own fill.
+        if (!flush) others = round.miss ? 8 : 7;
+        else others = round.miss ? 1 : 0;
+        if (!round.miss) atomics.add_plain(round.dirty, 3, line + 64'h38, gate);
+        for (int k = 1; k <= others; k++)
+        atomics.add_plain(round.dirty, 3, line + 64'(4096 * k + 8 * (k % 8)), gate);
         atomics.commit_queue();
         round.warm_last = source.ops.size() - 1;
+
+        // Hold dispatch until the warm-up stores have completed and 300 cycles
+        // more, so that no uncommitted load or store of the warm-up is left on
+        // the set when the round's own loads read the line. A forwarding round
+        // writes the mode unchanged, to keep what the predictor has learnt.
+        value[`BSK_MODE_PRED_FLUSH] = !round.fwd;
+        write = add_write(source.ops.size(), value);
+        write.quiet = 1;
+        write.condition = "ordering warm-up settles";
+        value[`BSK_MODE_PRED_FLUSH] = 1'b0;
 
         // LR, eviction or flush, then a load that fetches the line again and the SC
         if (round.resv) begin
@@ -843,7 +884,7 @@ package bsk_mode_pkg;
             write = add_write(source.ops.size(), value);
             write.condition = "reserved line flushed after its LR";
           end else begin
-            for (int k = 8; k < 8 + OrderFills; k++)
+            for (int k = 9; k < 9 + OrderFills; k++)
             atomics.add_plain(0, 3, line + 64'(4096 * k + 8 * (k % 8)), gate + 2);
           end
           atomics.add_plain(0, 3, round.va, gate + 3);
@@ -856,8 +897,20 @@ package bsk_mode_pkg;
           continue;
         end
 
-        // Older slow load, then the flag, the held older load and the younger load
-        round.flag_va = OrderSlowBase + 64'(4096 * (flush ? 9 : 2) + 64 * (2 * index + 1));
+        // Older slow load, then the flag, the held older load and the younger load.
+        // A forwarding round puts a store to the younger load's doubleword first,
+        // behind a slow load that keeps it from completing, with fixed PCs, so
+        // that the predictor learns the pair.
+        if (round.fwd) begin
+          atomics.add_plain(0, 3, OrderSlowBase + 64'(64 * (2 * index + 1)), gate + 1);
+          atomics.commit_queue();
+          round.store_prog = source.ops.size();
+          atomics.add_plain(1, 3, round.va, gate + 1);
+          atomics.queue[atomics.queue.size()-1].pc = OrderStorePc;
+          round.store_value = atomics.queue[atomics.queue.size()-1].data;
+          atomics.commit_queue();
+        end
+        round.flag_va = OrderSlowBase + 64'(4096 * (flush || round.fwd ? 9 : 2) + 64 * (2 * index + 1));
         if (flush) begin
           atomics.add_plain(0, 3, OrderSlowBase + 64'(64 * (2 * index + 1)), gate + 1);
           atomics.commit_queue();
@@ -873,8 +926,9 @@ package bsk_mode_pkg;
         end
         round.load_prog = round.flag_prog + 1 + int'(round.corr);
         atomics.add_plain(0, 3, round.va, gate + 1);
+        if (round.fwd) atomics.queue[atomics.queue.size()-1].pc = OrderLoadPc;
         if (!flush) begin
-          for (int k = 8; k < 8 + OrderFills; k++)
+          for (int k = 9; k < 9 + OrderFills; k++)
           atomics.add_plain(0, 3, line + 64'(4096 * k + 8 * (k % 8)), gate + 2);
         end
         atomics.commit_queue();
