@@ -1131,7 +1131,12 @@ the reservation rule of the reference model also fails any SC that succeeds
 after the write.
 
 The tests fail unless each kind and shape below was reached at least once. The
-summary line ``covers: ordering`` gives the count for each.
+summary lines ``covers: ordering`` give the count for each, and the number of
+line events in the region that wrote no SSBF row. That number is not checked.
+It is zero when every eviction writes its row. A non-zero number shows that
+the L1 left out the row for lines that no uncommitted load depended on, so
+that the row of a round's line was not written only because every eviction
+writes one.
 
 ============================== =================================================================
 Kind and shape                 Reached when

@@ -1212,6 +1212,8 @@ module tb_top;
     int resv_rounds = 0;
     int store_rounds = 0;
     int forwarded = 0;
+    int line_events = 0;
+    int rowless_events = 0;
     foreach (modes.order_rounds[index]) begin
       bsk_order_round round = modes.order_rounds[index];
       string name = {round.kind, " ", round.shape()};
@@ -1266,6 +1268,18 @@ module tb_top;
                 "ordering round %0d (%s): line %h left the L1 at %0d while the load that read it at %0d was uncommitted, and its SSBF row was not written",
                 index, name, round.line, round.event_at, round.read_at));
     end
+    // Count the line events of the region that wrote no SSBF row
+    foreach (order_log_kind[i]) begin
+      if (order_log_kind[i] == OrderLineEvent) begin
+        line_events++;
+        if (order_event(OrderRowWrite, order_log_line[i], order_log_cycle[i] - 3) < 0 ||
+            order_event(OrderRowWrite, order_log_line[i], order_log_cycle[i] - 3) >
+            order_log_cycle[i] + 2)
+          rowless_events++;
+      end
+    end
+    $display("[tb] covers: ordering line events %0d, of them without an SSBF row write %0d",
+             line_events, rowless_events);
     foreach (rounds[name]) begin
       $display("[tb] covers: ordering %s reached in %0d of %0d rounds", name, reached[name],
                rounds[name]);
