@@ -96,6 +96,9 @@ Plusarg                    Effect
 ``+l2_sc_error``           the L2 answers with Error the ReadUnique or CleanUnique of the
                            line of an SC that is performed at the commit point, once per
                            line
+``+order_set=<name>``      kind of round of ``order_evict``: ``fill``, ``flush``, ``snoop``,
+                           ``fwd`` or ``resv`` (see Eviction ordering below)
+``+order_rounds=<n>``      number of rounds of ``order_evict``, at most 13
 ``+l2_*``, ``+walk_*``     other knobs of the L2 and walker models
 ========================== ============================================================
 
@@ -892,6 +895,18 @@ Test                        Program and conditions
                             rounds, a way disable in odd ones), written by another agent and
                             fetched again while an older load holds the LR's verify, then the SC
                             and a load of its address
+``top_order_fill``          twelve eviction ordering rounds, the line evicted by fills to its set
+                            with dirty and with clean victims, or read from its own fill first,
+                            described below
+``top_order_flush``         twelve rounds with the line flushed by a way disable, dirty, clean
+                            or read from its own fill first
+``top_order_wb_snoop``      ten rounds with the line evicted dirty and snooped by the other
+                            agent's write while its Writeback is on the way
+``top_order_fwd``           ten rounds in which the younger load forwards from an older store to
+                            its doubleword, whose bytes reach the line before it is evicted
+``top_order_resv``          ten rounds of an LR whose reserved line is evicted by fills or a way
+                            flush after the LR commits, written by another agent and fetched
+                            again before the SC
 ``top_*_first``             every mode test with ``+mode_first=200100``, so that only way 0 is
                             enabled before the first operation
 ``top_atomic_random``       3,000 operations with AMOs, LR/SC pairs and loops, device loads and
@@ -1081,6 +1096,104 @@ follow. The ports do not show the cycle in which the LR is verified, so the test
 can only place the eviction and the write between the LR's result and its
 commit, and it fails unless both kinds land there at least once. The SC
 outcome is checked by the reservation rule of the reference model.
+
+Eviction ordering
+-----------------
+
+The ``top_order_*`` tests check that a load cannot commit a value from a line
+that left the L1 and was then written by another agent, when an older load has
+seen that agent's write. Such a line raises no snoop, because a dirty victim
+leaves as a Writeback that the L2 takes before the write, and a clean victim is
+dropped without a message, so the snoop of the write finds the line absent. The
+SSBF row write of the eviction is the only event that reaches the load. The
+tests are mode tests of one program, ``order_evict``, and ``+order_set`` picks
+the kind of round.
+
+Each round uses a set of its own in the region at ``0x8080_0000`` and starts
+with a warm-up. A fill round stores to, or only loads, the line and seven other
+lines of the set, so that every way holds a dirty or a clean line. When a flush
+round came before, a polled write first enables every way again. A flush round
+leaves one way enabled with a polled write, and a store or a load brings the
+line into that way. A miss round (``fill_miss``, ``flush_miss``) leaves the line
+out of the warm-up, so that the younger load misses and takes its value from
+the fill. A quiet write of ``PRED_FLUSH`` (of the unchanged mode in a
+forwarding round) then holds dispatch until the warm-up stores have completed
+and 300 cycles more, so that only the round's own loads depend on the line. Once every change and flush has ended, gates release the
+rest of the round:
+
+#. An older load of a flag in the slow range of the L2 (800 cycles, or 1,500 in
+   a flush round) and a younger load of one doubleword of the line. Once the
+   younger load has its first value, twelve loads of new lines of the set
+   follow. A flush round places a slow load (600 cycles) and a write that
+   disables the line's way ahead of the flag instead.
+#. The line leaves the L1. For a dirty line the testbench waits until the
+   second beat of its Writeback has been taken. For a clean line it waits for
+   the line event of the L1 (``m_ev_valid`` and ``m_ev_line`` of ``bsk_l1d``),
+   because a clean eviction shows nothing at the ports. In the snoop rounds it
+   acts on the line event or on the first beat of the Writeback, whichever
+   comes first.
+#. The other agent writes the whole doubleword. In the message-passing shape
+   it then writes the flag, before the L2 decides the flag's request, so the
+   older load returns the new flag. In the load-load shape a third load of the
+   same doubleword, older than the younger load, is released only now and
+   fetches the new line.
+
+In a forwarding round (``fill_fwd``) a slow load (600 cycles) and a store to
+the younger load's doubleword come first, and the flag takes 1,500 cycles. The
+slow load keeps the store from completing, and the store and the load have
+fixed PCs. The program starts with two such pairs on lines of their own and
+with no eviction, because only a re-execution decided by a store's stamp trains
+the predictor, and the eviction's event decides the re-execution in a round. The testbench notes whether the load's first value is the
+store's data while ``ssn_complete`` is still older than the store, and waits
+for the store to complete before the evicting loads are released, so that the
+line leaves with the store's bytes in it.
+
+The scoreboard then requires the younger load to return the new doubleword,
+because its value must come from an instant no earlier than that of the older
+load. The test also checks this rule directly for every round and names the
+round and both values when it is broken. It further checks, from the SSBF
+input (``s_rw_valid`` and ``s_rw_line`` of ``bsk_ssbf``), that the eviction of
+the line wrote its SSBF row within two cycles of the line event, as the SSBF
+rules of the interface specification ask for a line that an uncommitted load
+has read.
+
+An LR/SC round (``+order_set=resv``) dirties the reserved line and seven others
+of its set, and the LR commits with the line in the L1. Twelve loads of new
+lines of the set, or a write that disables the line's way, then evict it, the
+other agent writes the reserved doubleword once the Writeback is in, and a load
+fetches the line again, so that the SC finds it present. The reservation ended
+at the eviction, so the SC must fail. The test checks each SC against that, and
+the reservation rule of the reference model also fails any SC that succeeds
+after the write.
+
+The tests fail unless each kind and shape below was reached at least once. The
+summary lines ``covers: ordering`` give the count for each, and the number of
+line events in the region that wrote no SSBF row. That number is not checked.
+It is zero when every eviction writes its row. A non-zero number shows that
+the L1 left out the row for lines that no uncommitted load depended on, so
+that the row of a round's line was not written only because every eviction
+writes one.
+
+============================== =================================================================
+Kind and shape                 Reached when
+============================== =================================================================
+``fill_dirty``,                the younger load had its first value before the line left, the
+``fill_clean``,                write came after the line left and before the younger load
+``fill_miss``,                 committed, and the older load (flag or third load) committed the
+``flush_dirty``,               new value. Each kind is run in the message-passing and the
+``flush_clean``,               load-load shape
+``flush_miss``,
+message passing or load-load
+``wb_snoop``                   as above, and the L1 took the snoop of the write no later than
+                               the second beat of the line's Writeback
+``fill_fwd``                   as above. The test also fails unless in some round the younger
+                               load forwarded from its store
+``resv_fill``, ``resv_flush``  the line left after the LR committed, was written after that,
+                               and was requested again before the SC committed
+============================== =================================================================
+
+Every test runs with the request, writeback and snoop channels and the walker
+stalled part of the time, and with the core model's random issue holds.
 
 Spike reference programs
 ------------------------
@@ -1969,6 +2082,10 @@ requirements are in the test plan above with their cover points.
    * - Reservation against an eviction, a way flush and a refetch before the LR
        commits
      - ``top_way_resv``, ``top_resv_refetch``
+   * - Load order across an eviction, a way flush or a snoop of the Writeback,
+       with another agent's write, and an SC after an eviction of its line
+     - ``top_order_fill``, ``top_order_flush``, ``top_order_wb_snoop``,
+       ``top_order_fwd``, ``top_order_resv``
    * - Faulting atomics: misaligned, read-only PMP region, device page, page
        without W or with D clear
      - ``top_atomic_random``, ``top_atomic_random_sv48``

@@ -22,6 +22,14 @@ package bsk_mode_pkg;
   localparam int CompleteCycles = 3;
   localparam int FlushSets = 64;
 
+  // Lines and slow loads of the eviction ordering test
+  localparam logic [63:0] OrderBase = 64'h8080_0000;
+  localparam logic [63:0] OrderSlowBase = 64'h80F0_0000;
+  localparam int OrderFills = 12;
+  localparam int OrderRoundsMax = 13;
+  localparam logic [63:0] OrderStorePc = 64'h4000;
+  localparam logic [63:0] OrderLoadPc = 64'h4100;
+
   // Kinds of change that the replay test lands during replay, in order
   localparam int ReplayKindCount = 9;
 
@@ -45,7 +53,7 @@ package bsk_mode_pkg;
       "mode_random", "dsc_off_random", "counters": return "random";
       "split": return "fwd_hole";
       "ssbf_resize_replay", "way_disable_replay", "way_dirty", "mshr_cap", "mode_latency",
-          "way_resv", "way_overlap", "ssbd_miss", "resv_refetch", "mode_replay":
+          "way_resv", "way_overlap", "ssbd_miss", "resv_refetch", "mode_replay", "order_evict":
       return "random";
       default: return "";
     endcase
@@ -80,7 +88,7 @@ package bsk_mode_pkg;
         knobs.csr_poll = 0;
       end
       "way_dirty", "mshr_cap", "mode_latency", "way_resv", "way_overlap", "ssbd_miss",
-          "resv_refetch": begin
+          "resv_refetch", "order_evict": begin
         knobs.ops = 0;
         knobs.rollback_permille = 0;
         knobs.wrong_path_permille = 0;
@@ -89,7 +97,8 @@ package bsk_mode_pkg;
         knobs.csr_poll = 0;
 
         // Bring up the core model's atomics for the directed LR and SC
-        if (test == "way_resv" || test == "resv_refetch") knobs.lrsc_pct = 1;
+        if (test == "way_resv" || test == "resv_refetch" || test == "order_evict")
+          knobs.lrsc_pct = 1;
       end
       default: ;
     endcase
@@ -218,6 +227,49 @@ package bsk_mode_pkg;
     int misses;
   endclass
 
+  // One round of the eviction ordering test and what the testbench saw of it
+  class bsk_order_round;
+    string kind;
+    bit corr;
+    bit resv;
+    bit miss;
+    bit fwd;
+    bit dirty;
+    logic [47:0] line;
+    logic [63:0] va;
+    logic [63:0] flag_va;
+    int gate;
+    int warm_last;
+    int flag_prog = -1;
+    int older_prog = -1;
+    int load_prog = -1;
+    int lr_prog = -1;
+    int sc_prog = -1;
+    int store_prog = -1;
+    logic [63:0] store_value;
+    bit forwarded;
+
+    longint read_at = -1;
+    logic [63:0] first_value;
+    longint left_at = -1;
+    longint data_issued = -1;
+    longint data_written = -1;
+    logic [63:0] data_value;
+    longint flag_written = -1;
+    logic [63:0] flag_value;
+    longint snoop_at = -1;
+    longint wb_done_at = -1;
+    longint request_at = -1;
+    longint event_at = -1;
+    longint row_at = -1;
+    longint done_at = -1;
+
+    function string shape();
+      if (resv) return "LR/SC";
+      return corr ? "load-load" : "message passing";
+    endfunction
+  endclass
+
   // Sends the planned writes under core rules 1 to 3 and polls status
   class bsk_mode_agent extends bsk_core_hooks;
     virtual bsk_core_if vif;
@@ -286,6 +338,9 @@ package bsk_mode_pkg;
     logic [63:0] refetch_va[$];
     int refetch_lr_prog[$];
     bit refetch_by_flush[$];
+
+    // Rounds of the eviction ordering test
+    bsk_order_round order_rounds[$];
     longint sc_fail_seen;
     longint sc_success_seen;
     longint sc_failed_as_expected;
@@ -374,7 +429,7 @@ package bsk_mode_pkg;
           l2.lat_short = 300;
           l2.lat_max   = 400;
         end
-        "resv_refetch": begin
+        "resv_refetch", "order_evict": begin
           l2.lat_min = 20;
           l2.lat_short = 40;
           l2.lat_long_pct = 0;
@@ -526,6 +581,7 @@ package bsk_mode_pkg;
         "way_dirty": build_way_dirty();
         "way_resv": build_way_resv();
         "resv_refetch": build_resv_refetch();
+        "order_evict": build_order_evict();
         "way_overlap": build_way_overlap();
         "ssbd_miss": build_ssbd_miss();
         "mshr_cap": build_mshr_cap();
@@ -725,6 +781,173 @@ package bsk_mode_pkg;
         atomics.add(atomics.atomic_op(`BSK_OP_SC, 3, va));
         atomics.add_plain(0, 3, va);
         atomics.commit_queue();
+      end
+      value[`BSK_MODE_WAY_EN] = 8'hFF;
+      write = add_write(source.ops.size(), value);
+      write.poll = 1;
+    endfunction
+
+    // Eviction ordering rounds. A younger load, or a committed LR, reads a line
+    // that then leaves the L1 by fills to its set or by a way flush, and
+    // another agent writes it. A load round keeps verification behind an older
+    // load to the slow range, whose flag the agent writes after the line in the
+    // message-passing shape. In the load-load shape an older load of the same
+    // doubleword is held back until the write and fetches the new line.
+    function void build_order_evict();
+      bsk_program source = core.source;
+      bsk_atomic_gen atomics = source.atomics;
+      logic [63:0] value = ModeReset;
+      bsk_mode_write write;
+      string set = "fill";
+      string kinds[$];
+      int rounds = 8;
+      if (atomics == null) begin
+        tb_fail("the eviction ordering test runs without the atomics model");
+        return;
+      end
+      void'($value$plusargs("order_set=%s", set));
+      void'($value$plusargs("order_rounds=%d", rounds));
+      case (set)
+        "fill": kinds = '{"fill_dirty", "fill_clean", "fill_miss"};
+        "flush": kinds = '{"flush_dirty", "flush_clean", "flush_miss"};
+        "snoop": kinds = '{"wb_snoop"};
+        "resv": kinds = '{"resv_fill", "resv_flush"};
+        "fwd": kinds = '{"fill_fwd"};
+        default: tb_fail({"unknown eviction ordering set ", set});
+      endcase
+      if (rounds > OrderRoundsMax) tb_fail($sformatf("at most %0d ordering rounds", OrderRoundsMax));
+
+      // Train the predictor on the store and load PCs of the forwarding rounds.
+      // A load there is re-executed by the eviction's event, which does not
+      // train, so two pairs behind slow loads, with no eviction, teach it first.
+      if (set == "fwd") begin
+        for (int pair = 0; pair < 2; pair++) begin
+          logic [63:0] va = OrderBase + 64'(64 * (2 + pair));
+          atomics.add_plain(0, 3, OrderSlowBase + 64'(4096 + 64 * (2 * pair + 2)), 0);
+          atomics.add_plain(1, 3, va, 0);
+          atomics.queue[atomics.queue.size()-1].pc = OrderStorePc;
+          atomics.add_plain(0, 3, va, 0);
+          atomics.queue[atomics.queue.size()-1].pc = OrderLoadPc;
+        end
+        atomics.commit_queue();
+      end
+
+      for (int index = 0; index < rounds; index++) begin
+        bsk_order_round round = new();
+        int gate = 3 * index;
+        int way = (3 * index + 2) % 8;
+        logic [63:0] line = OrderBase + 64'(64 * (8 + 4 * index));
+        bit flush;
+        int others;
+        round.kind = kinds[index % kinds.size()];
+        round.resv = round.kind == "resv_fill" || round.kind == "resv_flush";
+        round.corr = !round.resv && (index / kinds.size()) % 2 == 1;
+        round.miss = round.kind == "fill_miss" || round.kind == "flush_miss";
+        round.fwd = round.kind == "fill_fwd";
+        round.dirty = !round.miss && round.kind != "fill_clean" && round.kind != "flush_clean";
+        round.line = line[47:0];
+        round.va = line + 64'(8 * (index % 6));
+        round.gate = gate;
+        flush = round.kind == "flush_dirty" || round.kind == "flush_clean" ||
+            round.kind == "flush_miss" || round.kind == "resv_flush";
+        checked_sets.push_back(line[47:0]);
+
+        // Enable every way again after a flush round, so that the warm-up of a
+        // fill round fits the set and leaves its line dirty
+        if (!flush && value[`BSK_MODE_WAY_EN] != 8'hFF) begin
+          value[`BSK_MODE_WAY_EN] = 8'hFF;
+          write = add_write(source.ops.size(), value);
+          write.poll = 1;
+          write.condition = "every way enabled for an ordering set";
+        end
+
+        // Bring the line in, into one known way for a flush round
+        if (flush) begin
+          value[`BSK_MODE_WAY_EN] = 8'd1 << way;
+          write = add_write(source.ops.size(), value);
+          write.poll = 1;
+          write.condition = "one way left for an ordering line";
+        end
+
+        // Fill the set. A miss round leaves the line out, so that the younger
+        // load reads it from its own fill.
+        if (!flush) others = round.miss ? 8 : 7;
+        else others = round.miss ? 1 : 0;
+        if (!round.miss) atomics.add_plain(round.dirty, 3, line + 64'h38, gate);
+        for (int k = 1; k <= others; k++)
+        atomics.add_plain(round.dirty, 3, line + 64'(4096 * k + 8 * (k % 8)), gate);
+        atomics.commit_queue();
+        round.warm_last = source.ops.size() - 1;
+
+        // Hold dispatch until the warm-up stores have completed and 300 cycles
+        // more, so that no uncommitted load or store of the warm-up is left on
+        // the set when the round's own loads read the line. A forwarding round
+        // writes the mode unchanged, to keep what the predictor has learnt.
+        value[`BSK_MODE_PRED_FLUSH] = !round.fwd;
+        write = add_write(source.ops.size(), value);
+        write.quiet = 1;
+        write.condition = "ordering warm-up settles";
+        value[`BSK_MODE_PRED_FLUSH] = 1'b0;
+
+        // LR, eviction or flush, then a load that fetches the line again and the SC
+        if (round.resv) begin
+          round.lr_prog = source.ops.size();
+          atomics.add(atomics.atomic_op(`BSK_OP_LR, 3, round.va), gate + 1);
+          atomics.commit_queue();
+          if (flush) begin
+            value[`BSK_MODE_WAY_EN] = ~(8'd1 << way);
+            write = add_write(source.ops.size(), value);
+            write.condition = "reserved line flushed after its LR";
+          end else begin
+            for (int k = 9; k < 9 + OrderFills; k++)
+            atomics.add_plain(0, 3, line + 64'(4096 * k + 8 * (k % 8)), gate + 2);
+          end
+          atomics.add_plain(0, 3, round.va, gate + 3);
+          atomics.add(atomics.atomic_op(`BSK_OP_SC, 3, round.va), gate + 3);
+          atomics.add_plain(0, 3, round.va, gate + 3);
+          round.sc_prog = source.ops.size() + atomics.queue.size() - 2;
+          atomics.commit_queue();
+          sc_fail_expected.push_back(1);
+          order_rounds.push_back(round);
+          continue;
+        end
+
+        // Older slow load, then the flag, the held older load and the younger load.
+        // A forwarding round puts a store to the younger load's doubleword first,
+        // behind a slow load that keeps it from completing, with fixed PCs, so
+        // that the predictor learns the pair.
+        if (round.fwd) begin
+          atomics.add_plain(0, 3, OrderSlowBase + 64'(64 * (2 * index + 1)), gate + 1);
+          atomics.commit_queue();
+          round.store_prog = source.ops.size();
+          atomics.add_plain(1, 3, round.va, gate + 1);
+          atomics.queue[atomics.queue.size()-1].pc = OrderStorePc;
+          round.store_value = atomics.queue[atomics.queue.size()-1].data;
+          atomics.commit_queue();
+        end
+        round.flag_va = OrderSlowBase + 64'(4096 * (flush || round.fwd ? 9 : 2) + 64 * (2 * index + 1));
+        if (flush) begin
+          atomics.add_plain(0, 3, OrderSlowBase + 64'(64 * (2 * index + 1)), gate + 1);
+          atomics.commit_queue();
+          value[`BSK_MODE_WAY_EN] = ~(8'd1 << way);
+          write = add_write(source.ops.size(), value);
+          write.condition = "ordering line flushed under an older load";
+        end
+        round.flag_prog = source.ops.size();
+        atomics.add_plain(0, 3, round.flag_va, gate + 1);
+        if (round.corr) begin
+          round.older_prog = round.flag_prog + 1;
+          atomics.add_plain(0, 3, round.va, gate + 3);
+        end
+        round.load_prog = round.flag_prog + 1 + int'(round.corr);
+        atomics.add_plain(0, 3, round.va, gate + 1);
+        if (round.fwd) atomics.queue[atomics.queue.size()-1].pc = OrderLoadPc;
+        if (!flush) begin
+          for (int k = 9; k < 9 + OrderFills; k++)
+          atomics.add_plain(0, 3, line + 64'(4096 * k + 8 * (k % 8)), gate + 2);
+        end
+        atomics.commit_queue();
+        order_rounds.push_back(round);
       end
       value[`BSK_MODE_WAY_EN] = 8'hFF;
       write = add_write(source.ops.size(), value);
