@@ -46,10 +46,12 @@ release checks pass and which do not.
   that wait for their set's store when it does not cover them.
 - SSBF of 1,024 byte-masked stamps (run-time size and hash) in three 1R1W RAM
   copies, with row event stamps, and an in-order verify pipe with re-execution.
+  An eviction writes its SSBF row only when a mark of its line slot says that
+  an uncommitted load may depend on the line.
 - Decoupled store completion through an 8-entry store buffer with two drain
   lanes of four lock slots each, and silent replay of committed loads from the load queue.
 - 32 KiB 8-way VIPT write-back MESI L1 with two data copies, 32 MSHRs, a
-  4-line writeback buffer and a fill pipeline that installs a line every two
+  8-line writeback buffer and a fill pipeline that installs a line every two
   cycles, on a four-channel cluster protocol. Every snoop is answered within
   160 cycles whatever order the L2 answers in.
 - 48-entry DTLB for Sv39 and Sv48 with 4 KiB, 2 MiB and 1 GiB pages (and 512 GiB
@@ -120,7 +122,7 @@ specification.
 | Random-address all-hit stream with store-to-load aliases | reported beside the target | 0.754 loads and 0.377 stores per cycle | `make test`, `top_stream_random` |
 | Random-address store-only stream | 1 store per cycle | 1.000 store per cycle | `make test`, `top_stream_store` |
 | Miss stream, 480 new lines with a 20-to-24-cycle L2 | 1 line per 2 response beats (0.5 per cycle) | 0.506 lines per cycle | `make test`, `top_miss_stream` |
-| The same miss stream with dirty victims | 1 line per 2 response beats (0.5 per cycle) | 0.097 lines per cycle (miss), against bounds of 0.333 (response channel) and 0.195 (4 writeback-buffer entries held 20.5 cycles), 186 of the 241 loads committed in the window re-executed | `make test`, `top_miss_stream_dirty` |
+| The same miss stream with dirty victims | 1 line per 2 response beats (0.5 per cycle) | 0.293 lines per cycle (miss), against bounds of 0.333 (response channel) and 0.306 (8 writeback-buffer entries held 26.1 cycles), 96% of the smaller bound; 1 of the 239 loads committed in the window re-executed (175 of 240 before the line marks) | `make test`, `top_miss_stream_dirty` |
 | Re-executed loads on the aliasing-heavy random programs, `alias.c` family | under 3% | 0.41%, 0.36% and 0.27%, 0.35% over the family, in 95,609, 94,831 and 95,502 cycles (77,315, 64,693 and 57,216 without store sets and delayed loads) | `make test`, `top_spike_alias16`, `top_spike_alias32`, `top_spike_alias64` |
 | Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% | 1.73% over the family, 0.95% to 2.52% per program in 15,402 to 43,534 cycles (14,249 to 45,715 before), 1.36% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
 | Re-executed loads, stress program with a new operation at every PC visit | reported beside the target | 5.96% (143 of 2,401) | `make test`, `top_alias` |
@@ -135,6 +137,7 @@ specification.
 | Cover points of the test plan | every point hit | 84 of 84 | `make coverage` (in `.ci/run` on commit 2a953ac) |
 | Gate-level netlist | passes one top-level random test, and every control output is known after a reset from X | not run on this tree (miss). The last netlist, of the RTL of commit `a0ebbdb`, passed the reset from X in Icarus and a replay of an RTL port trace (2,991 cycles), and `top_random` did not run on it (see Known issues) | `make gls` |
 | Snoop answer | first beat within 160 cycles of acceptance, writeback-channel stalls not counted | longest 69 cycles (a reserved line), 9 cycles on a draining line, 32 cycles for the others | `make test`, `top_snoop_hold` |
+| Load order across an eviction, a way flush or a snoop of a line's Writeback, after another agent's write | a committed load's value is no older than that of the load before it, and an SC fails once its reserved line has left the L1 | every round passes: 24 load rounds of fills and way flushes (dirty, clean, or read from the line's own fill), 10 rounds with a snoop of the Writeback, 10 rounds in which every load forwarded, and 10 LR/SC rounds, each kind and shape reached | `make test`, `top_order_fill`, `top_order_flush`, `top_order_wb_snoop`, `top_order_fwd`, `top_order_resv` |
 | Single-hart programs against Spike | every committed load value and the final memory image equal Spike's | all 18 pass (10 programs from `dv/tests/cases/spike/` and 8 generated loop programs) | `make test`, `top_spike_*` |
 | Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 136 of the 140 registered tests (26 unit, 114 top-level) passed in `.ci/run` on commit 2a953ac and 4 failed, 1 of them listed. After that run the prediction-miss rule of the mode model was corrected and two tests listed, and `top_way_random`, `top_way_random_withhold`, `top_counters` and `top_mode_random` were run again and pass, so 138 are expected to pass and the 2 listed ones (`top_way_disable_replay_first`, `top_ssbf_resize_replay`) to fail. The whole suite was not run again on this tree | `make coverage` (in `.ci/run`), which judges every test as `make test` does |
 | Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` |
@@ -265,7 +268,7 @@ plan). The targets met and missed are in the results table.
 |---|---|
 | Re-execution rate | Meets its target on all eleven Spike aliasing programs with the store-set predictor and delayed loads (0.27% to 2.52%, per-program table in the test plan). The delay costs cycles: the `alias.c` programs run 24% to 67% longer and the loop programs between 5% shorter and 72% longer than without it, 28.7% more cycles over all eleven. The largest remaining cause on the loop family is SSBF row and tag aliasing (275 of the re-executions that the monitor saw start), then loads with an untrained PC and restart stamps (227), which no longer train the predictor but are still re-executed, because the filter keeps no older stamp for the bytes. A load that is rightly delayed is never trained again, so the decay costs about one re-execution per colliding load PC every 24,576 committed loads |
 | Random-address streams | `top_stream_table` meets two loads and one store per cycle with little margin (1.956 loads and 0.978 stores per cycle). Each store of the stream takes its own store-buffer entry, and every entry needs one control-pipe lookup, so the drain starts at most one entry per cycle, which is the demand. The store buffer also takes at most one store per cycle from the SQ. A cycle in which no lane can take its turn in the control pipe, or in which the buffer is full, is lost for good. No test measures a stream of stores to two alternating lines, which the drain now queues in one lane. `top_stream_random` keeps its aliases as a stress figure, where MISMATCH rollbacks and the replay behind them set the rate |
-| Fills with dirty victims | `top_miss_stream_dirty` misses 0.5 lines per cycle, and that rate cannot be reached when every fill evicts a dirty line. The response channel allows 1 line per 3 cycles (two Data beats and a WritebackAck per line), and the 4 writeback-buffer entries allow 4 divided by the mean holding time (0.195 at 20.5 cycles). The test prints both bounds beside its figure, and 0.097 is below both. A trace on a private build shows the limit. Every fill of the stream evicts a line, and every eviction is an SSBF line event on the row of the evicted line. Loads that read the L1 before such an event on their row are re-executed at commit, one at a time. During bursts the fills run at about one line per 7 cycles while WritebackAcks wait behind Data beats, so loads complete long before they commit and almost all of them meet an event before commit. Commit then advances by one re-executed load about every 11 cycles (186 of the 241 loads committed in the window re-executed, none of 240 in `top_miss_stream`), and the L1 is idle for most of the window. Lifting the limit needs a change in the verify pipe or in when an eviction counts as an event, which has not been designed. With the writeback buffer as the next limit, the response channel's rate at the measured holding time would take about 7 entries |
+| Fills with dirty victims | `top_miss_stream_dirty` measures 0.293 lines per cycle against the 0.5 of the specification, which a stream whose every fill evicts a dirty line cannot reach. The response channel carries two Data beats and a WritebackAck per line (0.333 per cycle), and the 8 writeback-buffer entries, held 26.1 cycles on average, allow 0.306, so the figure is 96% of the smaller bound. The limit before was that every fill eviction wrote an SSBF row, so loads that had waited long behind the setup stores met events of other lines on their row and were re-executed one at a time at commit. The line marks (design review DV-1 to DV-3) leave the rows alone for lines that no uncommitted load can depend on. A mark can outlive its load by up to two turns of the LQ, and while any load that forwarded from a store already in the L1 is uncommitted, every eviction writes its row. `bsk_l1_marks_sva` watches L1 reads only, and forwarded loads are checked by the model of `l1d_unit`. The proof script `dv/mutants/eqy/bsk_l1_ctrl_split.ys` of an earlier split no longer reads the current files |
 | Timing at 333 MHz | Not measured on this tree. The last stitched `make synth` (+33.4 ps, on an earlier RTL) found its worst path from `s_pmpaddr` through the PMP check, the load pipe's S3 miss valid and the MSHR's miss answer into `s4_wake_reg` of both load pipes. The MSHR now forms the miss answer of both S3 slots for each of the four pairs of miss valids from early signals, so the late valids only select (proved equal with `dv/mutants/eqy/bsk_mshr_answer.eqy`). The depth from `miss_valid` to `miss_ack` and `miss_id`, mapped to two-input gates, fell from 26 to 7 gates, and OpenSTA on the unit netlist times that port path at 262 ps, but the stitched slack of the path is not known. The DTLB wait table first left `bsk_dtlb` only +28.8 ps on its own under the unit budget, on a path from the input `lq_commit_idx` through the slot order into the wait table. The DTLB now registers that pointer, which leaves the order among waiting loads unchanged (see the architecture), and the unit has +252.0 ps on its own, on a path from the input `s_pmpaddr` into the PMP. The new drain lane choice and the compare of eight lock slots in stage 2 of the control pipe have not been timed |
 | Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. The macro asks for 50 ps of hold and an input arrives 40 ps after the edge at the earliest, so layout must add a delay cell on each of these inputs. |
 | Bounded proofs | Store-buffer order and MSHR no-loss are bounded (depths in the table above), because k-induction does not close on them without further helper invariants. The SSBF harness lets store stamps only grow, so the lowering of a squashed store's stamp by a later, lower one is not proved. |
@@ -276,14 +279,14 @@ plan). The targets met and missed are in the results table.
 | LR/SC at the top level | `top_resv_refetch` evicts the LR's line by set pressure and by a way disable, has another agent write it and lets it be fetched again between the LR's result and its commit. The ports do not show when the LR is verified, and the test does not reach the span between the LR's start cycle and its commit. Only `atomics_unit` drives events into that span and places two LRs in one verify group. The re-execution watch starts at the issue, a cycle or two before the L1 read, so an event in that gap fails the SC without need. |
 | Atomics without write permission | `top_atomic_random` (Sv39) and `top_atomic_random_sv48` run short translated phases in which AMO and SC go to the test page whose PTE has R without W, or to the page with D clear, and each trap is checked against the reference model. The locked read-only PMP region stays in machine mode. An LR to the read-only page is drawn with an SC behind it, but the test does not count how often that SC faults with the reservation still held. |
 | Event counters | `top_counters` compares every counter with the test's count at each mid-test read and at the end, with FAULT requests from faulting atomics and with cycles that carry two REPLAY results, two replay values, two commits and two prediction misses. Two counters cannot be predicted exactly from the ports. `cnt_rexe` is checked between the MISMATCH requests and the pipe cycles with `s_ld_ready` low outside the second part of a split issue, because a re-execution that matches shows only as such a cycle, which performed operations and operand reads can also take. `cnt_pmis` is exact up to the issues that a rollback squashed before their result, which its rule does not decide, and every mode test checks it. `cnt_miss` is compared with a 6-cycle window in mid-test reads and exactly at the end. `cnt_dlay` is checked exactly at the end of `top_counters` (1,468 delayed loads on its seed, 184 cycles with two), which fails unless its random program delays at least one load. |
-| Full-store-buffer replay premise | `top_way_disable_replay_first` and `top_ssbf_resize_replay` fail because their premise no longer holds, not on a data or counter check. Each expects a mode write to land during replay with eight or more store lines to drain, which the specification does not require. With the pipelined drain lanes (and, for `top_ssbf_resize_replay`, the delayed loads of the store-set predictor) the drain keeps up with their traffic. Their stimulus is unchanged. `top_ssbf_resize_replay_slow` and `top_ssbf_resize_replay_first`, whose store lines are answered after 1,500 cycles or more, reach the corner. The same late answers on `top_way_disable_replay_first` did not reach it and were taken back, because its stores do not go to that address range |
 | SPLIT with DSC off | A load that waits on wake COMPLETE for a store of an older checkpoint is split by the rule on `ssn_older`, although it would go on once that checkpoint retires. This costs a rollback and a silent replay, never a hang. Testing the wake target instead changes the specification's rule and has not been reviewed. |
+| Eviction ordering tests | The `top_order_*` tests read the L1's line event and the SSBF's row write through internal signals, which the gate-level builds leave out. A planted fault that turned the SSBF row writes off in the testbench failed `top_order_fill`, `top_order_flush` and `top_order_wb_snoop` in their first round, but the load-load shape was not shown failing on its own, and `top_order_resv` passed with it, because the reservation ends on the line event and not on the row write. Each test runs one seed, and the LQ pointer wraps about once per test, so the generations of the line marks are exercised lightly |
 | Snoop answer bound | `top_snoop_hold` times every snoop answer under `+l2_withhold`, on lines whose stores are draining and on reserved lines whose SC waits for the answer, against the 160 cycles of the specification. The ports do not show the drain lock, so the test counts snoops taken while a committed store of their line has not completed, and cannot tell how many of them met the lock itself. `l1d_unit` drives the answer from the fill buffer. |
-| Translation fault progress | Each part that misses the DTLB waits in an 8-slot wait table that keeps its own walk answer (a fault, or a pinned translation) until the core issues it again, and the walker serves the oldest waiting part first (design review F-1, TF-1 to TF-6). `top_vm_fault_group3` and `top_vm_fault_group6` issue three and six loads to faulting pages of their own up to 40 cycles apart while the core holds every woken load for 150 cycles. Both hang on the RTL before the wait table and pass with it. The progress argument is reasoned and tested up to 12 waiting parts, not proved. An extra wake pulse wakes every load waiting on the DTLB, which costs some replays. An install invalidates every entry that the new leaf overlaps, and a later covering leaf ends a recorded fault, but both need a page table changed without SFENCE.VMA, and no test does that |
-| Predictor training | `fwd_pred_random` binds an independent model of the set tables beside its own checks and finds no difference in 62,359 predictions and 80,000 wait-mark reads. Its stimulus reaches no reused slot-table entry, so that drop rule is not exercised. `top_pred_sets` checks set merges, a delayed load and its candidate, a covering candidate, prediction off, DSC off, speculative store bypass disable, a predictor flush and the decay after two and three periods. The other rules that drop a training request and the rollback invalidation of last-store instances are checked only at the unit's ports. The specification leaves three same-cycle orders of the set tables open, and the model's choices agreed with the design on the unit stimulus |
-| Predictor size | `bsk_fwd_pred` has 90,030 cells on its own in `make synth` (8,342 flops, 20 RAM macros), against the aim of well under 40,000 cells at which a unit is laid out at full size. Its set-id tables are in RAM, but the last-store table, the 256-entry stamp table, the confidences and the wait marks are flop arrays with several write ports, and which of them takes the logic was not broken down |
+| Translation fault progress | Each part that misses the DTLB waits in an 8-slot wait table that keeps its own walk answer (a fault, or a pinned translation) until the core issues it again, and the walker serves the oldest waiting part first (design review F-1, TF-1 to TF-6, TW-1 to TW-3). The wait table squashed stores over a range one SSN off the specification's, which left a store kept by a rollback waiting for a wake that never came and a split store's first part holding its slot (TW-1, a hang, fixed; `dtlb_unit` and `top_vm_cross_first` fail before the fix and pass after). `top_vm_fault_group3` and `top_vm_fault_group6` issue three and six loads to faulting pages of their own while the core holds every woken load for 150 cycles, `top_vm_cross_first` crosses out of pages that walk slowly or fault into pages that translate under the same hold, and `top_vm_reset_mid` resets the unit under that traffic. The progress argument is reasoned and tested up to 12 waiting parts, not proved. An extra wake pulse wakes every load waiting on the DTLB, which costs some replays. `dtlb_unit` rewrites a page table without SFENCE.VMA and checks the overlap invalidation (TF-4) and the answer to a part that holds a walk fault (TF-6). A walker answer with `s_walkr_fault` = 3, which the interface specification does not define, is installed as a leaf |
+| Predictor training | `fwd_pred_random` binds an independent model of the set tables beside its own checks and compares every prediction and wait-mark read. The interface specification now gives the three same-cycle orders of the set tables that it left open. The design dropped the slot-table entries of a group accepted in a predictor-flush cycle, which the rule keeps because that group lies after the flush, and now keeps them (the test failed before the change and passes after, and mutant M210 covers it). Its stimulus reaches no reused slot-table entry, so that drop rule is not exercised. `top_pred_sets` checks set merges, a delayed load and its candidate, a covering candidate, prediction off, DSC off, speculative store bypass disable, a predictor flush and the decay after two and three periods. The other rules that drop a training request and the rollback invalidation of last-store instances are checked only at the unit's ports |
+| Predictor size | `bsk_fwd_pred` has 90,030 cells on its own in `make synth` (8,342 flops, 20 RAM macros), past the 40,000 cells at which a unit is laid out at full size, so it is laid out at a quarter of its tables (36,547 cells, `syn/pnr/bsk_fwd_pred.mk`). Its set-id tables are in RAM, but the last-store table, the 256-entry stamp table, the confidences and the wait marks are flop arrays with several write ports, and which of them takes the logic was not broken down |
 | File sizes | `bsk_mshr.v` and `bsk_l1_ctrl.v` are split (`bsk_mshr_alloc.v` and `bsk_l1_state.v`), each proved equal to the file before with Yosys `equiv_*` (`dv/mutants/eqy/bsk_mshr_split.ys`, 1,685 of 1,685 cells, and `dv/mutants/eqy/bsk_l1_ctrl_split.ys`, 4,669 cells in three selections), because eqy's partitions did not finish within 20 minutes. `bsk_verify.v` gave the record decode, consume order and SSBF accesses to `bsk_verify_issue.v` (proved with `dv/mutants/eqy/verify_split.ys`) and has 695 lines, 180 of them ports, because the monitor and bound checkers refer to the signals left in it. `bsk_l1d.v` (702 lines, most of them ports and instance connections) is not split |
-| Size overrides | The size defines of `rtl/bsk_defines.vh` can be overridden for reduced builds, but not every value works. The open-load and open-store counters of `bsk_ssn_tracker` are 8 and 7 bits wide, which fits the default checkpoint limits of 128 loads and 64 stores and would overflow under larger overrides. `BSK_SB_W=1` does not elaborate (a negative replication in `bsk_sb`), and an SQ below 64 entries has a verify-address array too large for flops and too shallow for a macro. |
+| Size overrides | The size defines of `rtl/bsk_defines.vh` can be overridden for reduced builds, but not every value works. The open-load and open-store counters of `bsk_ssn_tracker` are 8 and 7 bits wide, which fits the default checkpoint limits of 128 loads and 64 stores and would overflow under larger overrides. An SQ below 64 entries has a verify-address array too large for flops and too shallow for a macro. `BSK_SB_W=1` and `BSK_SB_W=2` elaborate and pass `sb_unit` (`sb_unit_small` runs at `BSK_SB_W=1`). `fwd_pred_random` runs at the full predictor size only, because its model holds the full table sizes |
 | Port timing | The port timing rules of the interface specification are a contract on the core and the L2. Only the LSU's side is checked, by `make synth`. |
 | `tb_bsk_l1d.sv` | slang reports names used before their declaration. Verilator builds it. |
 | CI time | Each test simulator is now built once in the make job pool before its tests, with its C++ in eight groups and through ccache, the longest builds and tests go first, the proofs run in the same pool as the coverage tests, and the mutant rows run in one pool. On a clean clone of commit 2a953ac with an empty HOME, `.ci/run` reached the end of `make coverage` in 925 s and stopped there on three failing tests, and `make mutants` then ran alone in 810 s, so the whole run comes to about 1,765 s, under the half hour by little. Two layout runs shared the machine for both parts. The run was not repeated in one piece on the final tree, whose changes after 2a953ac are the mode model's prediction-miss rule, two listed tests and documents |
