@@ -4,12 +4,12 @@ The LSU is synthesized one unit at a time at full size and timed whole. Every
 leaf unit below the wiring levels `bsk_lsu` and `bsk_l1d` is run once through
 the OpenROAD flow's synthesis (slang front end, ASAP7, `config.mk`). The wiring
 levels are synthesized on their own with every unit as a black box, which
-leaves their few glue gates and the unit instances. The unit netlists are then
-stitched under that top, and OpenSTA times the whole netlist at the slow corner
-(`WC`) with a 3.0 ns clock and the top's port delays from `constraint.sdc`.
-Every path between units is timed as it is. The flattened design (525,746
-cells over the units in the last run) is not synthesized, because it does not
-get through ABC in useful time.
+leaves their glue gates, the copy of the PMP registers and the unit instances.
+The unit netlists are then stitched under that top, and OpenSTA times the whole
+netlist at the slow corner (`WC`) with a 3.0 ns clock and the top's port delays
+from `constraint.sdc`. Every path between units is timed as it is. The
+flattened design (546,460 cells in the last run) is not synthesized, because it
+does not get through ABC in useful time.
 
 ## Running it
 
@@ -27,7 +27,10 @@ tables in `summary.md`.
 | `SYNTH_OUT` | `build/synth` | Output folder |
 | `SYNTH_SUMMARY_ONLY` | 0 | Set to 1 to stitch, time and summarize the units already in the output folder, with the scripts and constraints of `syn/` |
 
-A unit runs Yosys with one core, so three jobs take about three cores.
+A unit runs Yosys with one core, so three jobs take about three cores. On a
+shared machine you should set `SYNTH_JOBS=1`. A whole run then takes about 1
+hour 50 minutes, most of it in `bsk_dtlb` (1,551 s), `bsk_fwd_pred` (1,139 s)
+and `bsk_ssbf` (765 s).
 
 Each unit records a digest of the source files that its netlist was built from
 (`units/<unit>/sources.digest`), taken over their text as preprocessed by
@@ -35,8 +38,9 @@ slang with blank lines dropped. A comment or an unused define therefore leaves
 it alone. A run of a few units checks every kept netlist against its own copy
 of the RTL. A unit whose sources differ is not stitched and fails the run, so
 you can list the changed units with `git diff --stat` and let the run catch any
-you missed. The digest does not cover `config.mk`, so a change of the synthesis
-settings needs a full run.
+you missed. The wiring levels are synthesized again in every run that is not
+`SYNTH_SUMMARY_ONLY`. The digest does not cover `config.mk`, so a change of the
+synthesis settings needs a full run.
 
 ## Units and parameters
 
@@ -65,13 +69,32 @@ Paths from `rst_n` into registers are left out before placement, because the
 reset net has no buffer tree yet. Both files set this false path only when
 `BSK_UNPLACED` is set, which the scripts do. Only data pins are timed.
 
+## Paths between units
+
+A path that passes a pin of a unit instance must keep 150 ps of setup slack
+(5% of the period) in the stitched netlist, for the wires between the units
+that it crosses. This covers paths from an input port and to an output port
+too, because a port sits at the edge of the LSU and its wire to the unit is not
+part of the port delay. OpenSTA lists the worst such path of every endpoint
+under the margin in `stitched/crossing.tsv`, with the units it passes in order
+(`wiring` for a cell of the wiring levels, `port` for a top-level port). Note
+that an endpoint gives only its worst path, so a path from a register can be
+hidden behind a worse port path into the same endpoint.
+
+`cross_check.sh` reads that list and prints it in `summary.md`. It also checks
+the list against the per-unit ranking in `stitched/paths.tsv`, where every
+path whose startpoint and endpoint lie in different units under the margin must
+appear in the list with no more slack. A list that misses such a path, or a
+line that cannot be read, fails the run.
+
 ## Results
 
 | File | Contents |
 |------|----------|
-| `summary.md` | Cells, area, macros and budget slack per unit and for the wiring levels, then for the stitched netlist the commit of the RTL, the worst setup and hold slack with their failing endpoint counts, the total cells and area, the macro count, the worst path of the 15 worst pairs of units, the worst path into each unit and the five worst hold paths |
+| `summary.md` | Cells, area, macros and budget slack per unit and for the wiring levels, then for the stitched netlist the commit of the RTL, the worst setup and hold slack with their failing endpoint counts, the total cells and area, the macro count, the worst path of the 15 worst pairs of units, the worst path into each unit, the paths between units under 150 ps and the five worst hold paths |
 | `stitched/timing.rpt` | Clock, slack summary, ten worst endpoints, full paths, every failing setup endpoint, the worst hold paths and every failing hold endpoint of the whole netlist |
-| `stitched/paths.tsv` | The 200 worst setup endpoints of each unit and of the output ports, with their startpoints |
+| `stitched/paths.tsv` | The 200 worst setup endpoints of each unit, of the wiring levels and of the output ports, with their startpoints |
+| `stitched/crossing.tsv` | The worst path between units of every endpoint under 150 ps, with the units it passes |
 | `stitched/sta.log` | OpenSTA output of the stitched run |
 | `units/<unit>/timing.rpt` | The same report for one unit under its budget |
 | `units/<unit>/flow.log` | Flow output, with the Yosys log under `work/logs/` |
@@ -90,9 +113,12 @@ any list taken over the whole design.
   run;
 - OpenSTA cannot link a cell, finds an unconstrained endpoint or stops before
   the end of its script;
-- a worst slack is not a number, a line of a failing-endpoint list cannot be
-  read, or the count of failing endpoints disagrees with the worst slack;
-- the stitched netlist has a negative setup slack.
+- a worst slack is not a number, a line of a failing-endpoint list or of the
+  list of paths between units cannot be read, the count of failing endpoints
+  disagrees with the worst slack, or the list of paths between units misses a
+  path of the ranking;
+- the stitched netlist has a negative setup slack;
+- a path between units keeps less than 150 ps of setup slack.
 
 A unit that did not finish is left as a black box in the stitched netlist, so
 the other paths are still timed and reported, and the run still fails. The
@@ -115,75 +141,101 @@ insert them.
 
 ## Last run
 
-`make synth` timed the RTL of commit d3ac1de, which is the RTL of this tree,
-with all 23 units mapped. The nine units whose sources had changed were
-synthesized again in that run with `SYNTH_UNITS` (the "Synthesis" column of
-`summary.md` gives each one's time, from 65 s for `bsk_atomics` to 1,736 s for
-`bsk_dtlb`). `bsk_l1_ctrl` and `bsk_l1_lookup` were kept from the two runs made
-for the pinned-way register and the lookup change, and the other units from the
-run before, because their source digests match. Budget slack is the unit alone
+A whole `make synth` with `SYNTH_JOBS=1` mapped all 23 units of commit
+c703619. A second run with `SYNTH_UNITS="bsk_load_pipe:PIPE=0
+bsk_load_pipe:PIPE=1"` then synthesized the two load pipes and the wiring
+levels of commit 7ffb4c5 again and kept the other 21 units, whose source
+digests match. The table gives that second run. Budget slack is the unit alone
 under `unit.sdc` and does not decide the run.
 
-| Unit | Cells | Area (um^2) | Macros | Budget slack (ps) |
-|------|------:|------------:|--------|------------------:|
-| `bsk_fwd_pred` | 96,869 | 11,983.1 | none | +1,068.5 |
-| `bsk_ssbf` | 68,975 | 14,859.7 | 24 fakeregfile_128x64 | +364.5 |
-| `bsk_dtlb` | 51,662 | 7,413.3 | none | -325.4 |
-| `bsk_sb` | 46,378 | 5,827.5 | none | -106.0 |
-| `bsk_mshr` | 36,200 | 5,618.3 | 4 fakeregfile_64x64 | -449.8 |
-| `bsk_sq` | 36,100 | 7,237.6 | 10 fakeregfile_128x64 | +1,134.4 |
-| `bsk_verify` | 31,433 | 4,130.8 | none | -462.0 |
-| `bsk_l1_ctrl` | 28,994 | 5,288.0 | 8 fakeregfile_64x64 | -640.6 |
-| `bsk_dsc` | 28,186 | 3,494.1 | none | -512.7 |
-| `bsk_l1_banks` | 22,508 | 24,593.1 | 32 fakeram_256x64 | -97.6 |
-| `bsk_wbb` | 11,607 | 1,761.0 | none | +532.7 |
-| `bsk_csr` | 8,880 | 1,181.3 | none | +307.4 |
-| `bsk_load_pipe` (`PIPE=0`) | 8,072 | 1,166.8 | none | -319.1 |
-| `bsk_load_pipe` (`PIPE=1`) | 8,072 | 1,166.8 | none | -319.1 |
-| `bsk_lq` | 8,038 | 3,831.1 | 10 fakeregfile_128x64 | +1,328.6 |
-| `bsk_ssn_tracker` | 6,301 | 763.2 | none | -289.5 |
-| `bsk_l1_lanes` | 6,015 | 751.2 | none | +315.3 |
-| `bsk_l1_lookup` | 5,672 | 4,407.2 | 16 fakeregfile_64x64 | +133.6 |
-| `bsk_store_pipe` | 5,359 | 785.1 | none | -292.9 |
-| `bsk_l1_probe` | 4,667 | 2,384.9 | 8 fakeregfile_64x64 | -266.8 |
-| `bsk_atomics` | 3,260 | 488.3 | none | +435.2 |
-| `bsk_snoop` | 2,293 | 373.1 | none | +355.0 |
-| `bsk_l1_flush` | 274 | 36.6 | none | +432.6 |
-| `bsk_lsu` wiring levels | 13 | 0.9 | none | |
-| Total | 525,828 | 109,543.0 | 32 fakeram_256x64, 44 fakeregfile_128x64, 36 fakeregfile_64x64 | |
+| Unit | Cells | Area (um^2) | Macros | Budget slack (ps) | Synthesis (s) |
+|------|------:|------------:|--------|------------------:|--------------:|
+| `bsk_fwd_pred` | 90,030 | 16,438.7 | 20 fakeregfile_128x64 | +557.3 | 1,139 |
+| `bsk_dtlb` | 74,371 | 10,128.0 | none | +252.0 | 1,551 |
+| `bsk_ssbf` | 68,975 | 14,859.7 | 24 fakeregfile_128x64 | +464.9 | 765 |
+| `bsk_sb` | 49,637 | 6,148.8 | none | +501.8 | 262 |
+| `bsk_sq` | 36,100 | 7,237.6 | 10 fakeregfile_128x64 | +1,134.4 | 111 |
+| `bsk_mshr` | 35,924 | 5,611.5 | 4 fakeregfile_64x64 | +470.5 | 270 |
+| `bsk_verify` | 31,628 | 4,152.2 | none | +679.8 | 144 |
+| `bsk_l1_ctrl` | 29,295 | 5,275.6 | 8 fakeregfile_64x64 | +181.6 | 566 |
+| `bsk_dsc` | 28,186 | 3,494.1 | none | +561.0 | 250 |
+| `bsk_l1_banks` | 22,508 | 24,593.1 | 32 fakeram_256x64 | +1,047.6 | 84 |
+| `bsk_wbb` | 11,607 | 1,761.0 | none | +1,412.5 | 53 |
+| `bsk_csr` | 8,403 | 1,190.1 | none | +1,331.9 | 101 |
+| `bsk_lq` | 8,038 | 3,831.1 | 10 fakeregfile_128x64 | +1,328.6 | 54 |
+| `bsk_load_pipe` (`PIPE=0`) | 7,755 | 1,134.5 | none | +840.7 | 91 |
+| `bsk_load_pipe` (`PIPE=1`) | 7,755 | 1,134.5 | none | +840.7 | 81 |
+| `bsk_ssn_tracker` | 6,301 | 763.2 | none | +825.4 | 59 |
+| `bsk_l1_lanes` | 6,263 | 792.0 | none | +1,262.8 | 68 |
+| `bsk_l1_lookup` | 5,672 | 4,407.2 | 16 fakeregfile_64x64 | +1,090.9 | 47 |
+| `bsk_store_pipe` | 5,411 | 785.5 | none | +706.9 | 49 |
+| `bsk_l1_probe` | 4,667 | 2,384.9 | 8 fakeregfile_64x64 | +719.9 | 63 |
+| `bsk_atomics` | 3,260 | 488.3 | none | +1,137.4 | 35 |
+| `bsk_snoop` | 2,293 | 373.1 | none | +1,404.4 | 29 |
+| `bsk_l1_flush` | 274 | 36.6 | none | +1,403.1 | 27 |
+| `bsk_lsu` wiring levels | 2,107 | 523.1 | none | | |
+| Total | 546,460 | 117,544.4 | 32 fakeram_256x64, 64 fakeregfile_128x64, 36 fakeregfile_64x64 | | |
 
-The stitched netlist meets 3.0 ns with a worst setup slack of +33.4 ps and no
-failing endpoint. The worst path into each unit follows.
+The stitched netlist of 7ffb4c5 meets 3.0 ns with a worst setup slack of +82.7
+ps and no failing endpoint, but `make synth` fails, because 435 endpoints in
+`bsk_mshr` keep less than 150 ps on paths between units. All of them start at
+`u_fill.w_line_reg` of the control pipe, spend about 1.7 ns in `bsk_l1_ctrl`
+(the register alone drives 36 loads and takes 364 ps), pass the same-cycle
+change compare of the store probe (`pf_s3_change` in `bsk_l1_probe`) and reach
+the MSHR allocation through the probe hint (`probe_valid`). The worst path
+into each unit follows.
 
-| Slack (ps) | From | To | Endpoint |
-|-----------:|------|----|----------|
-| +33.4 | port (`s_pmpaddr`) | load pipe 0 | `u_fwd.s4_wake_reg[0]` |
-| +55.7 | port (`s_pmpaddr`) | load pipe 1 | `u_fwd.s4_wake_reg[0]` |
-| +129.7 | `bsk_sb` | `bsk_l1_ctrl` | `lane_alloc_line[4]` |
-| +136.2 | port (`s_ckpt_rb_id`) | `bsk_sq` | `m_wake_st_valid[0]` |
-| +304.1 | port (`s_pmpaddr`) | `bsk_mshr` | `err_reg[1]` |
-| +307.4 | port (`s_csr_addr`) | port (`s_csr_ready`) | `s_csr_ready` |
-| +331.8 | `bsk_sb` | `bsk_sb` | `l1_ssn[11]` |
-| +464.9 | `bsk_ssbf` | `bsk_ssbf` | `last_entry_reg[19]` |
-| +595.5 | port (`s_ckpt_rb_id`) | `bsk_csr` | `u_counters.counter_reg[0][55]` |
-| +636.7 | port (`s_satp`) | `bsk_store_pipe` | `s3_pf_state_reg[0]` |
-| +651.6 | `bsk_ssn_tracker` | `bsk_verify` | `u_rx.m_rbq_ssn[1]` |
-| +663.3 | port (`s_satp`) | `bsk_l1_probe` | `pf_s3_state_reg[0]` |
-| +667.3 | port (`s_ckpt_rb_id`) | `bsk_atomics` | `m_resv_set` |
-| +725.7 | port (`s_ckpt_rb_id`) | `bsk_ssn_tracker` | `lq_commit[8]` |
-| +804.0 | port (`s_ckpt_rb_id`) | `bsk_dsc` | `count_reg[1]` |
-| +813.3 | `bsk_sb` | `bsk_l1_lanes` | `u_drain.lane_state_reg[1][1]` |
-| +931.9 | port (`s_ckpt_rb_id`) | `bsk_lq` | `value_valid_reg[255]` |
-| +965.5 | port (`s_satp`) | `bsk_l1_lookup` | `s3_way_reg[0]` |
-| +1,011.2 | port (`s_ckpt_rb_id`) | `bsk_fwd_pred` | `_172196_` |
-| +1,019.6 | `bsk_sb` | `bsk_l1_banks` | `addr_in[2]` |
-| +1,257.1 | `bsk_l1_ctrl` | `bsk_l1_flush` | `outstanding_reg[8]` |
-| +1,296.0 | `bsk_l1_ctrl` | `bsk_wbb` | `line_reg[3][10]` |
-| +1,320.7 | port (`s_pmpaddr`) | `bsk_dtlb` | `napot_free_reg[215]` |
-| +1,531.9 | `bsk_l1_ctrl` | `bsk_snoop` | `state_reg[1]` |
+| Slack (ps) | From | To | Startpoint | Endpoint |
+|-----------:|------|----|------------|----------|
+| +82.7 | `bsk_l1_ctrl` | `bsk_mshr` | `u_fill.w_line_reg[4]` | `wait_wb_reg[26]` |
+| +165.3 | port (`s_ckpt_rb_id`) | `bsk_sq` | `s_ckpt_rb_id[1]` | `m_wake_st_valid[0]` |
+| +340.9 | port (`s_satp`) | load pipe 0 | `s_satp[51]` | `u_tag.s3_fill_seen_reg` |
+| +345.0 | port (`s_ckpt_rb_valid`) | port (`s_disp_ready`) | `s_ckpt_rb_valid` | `s_disp_ready` |
+| +397.9 | port (`s_satp`) | load pipe 1 | `s_satp[55]` | `u_tag.s3_fill_seen_reg` |
+| +464.9 | `bsk_ssbf` | `bsk_ssbf` | `write_idx_reg[4]` | `last_entry_reg[19]` |
+| +504.8 | port (`s_ckpt_rb_id`) | `bsk_dtlb` | `s_ckpt_rb_id[1]` | `u_wait.page_reg[1][8]` |
+| +521.0 | port (`s_ckpt_rb_id`) | `bsk_csr` | `s_ckpt_rb_id[1]` | `u_counters.counter_reg[3][50]` |
+| +558.4 | `bsk_sb` | `bsk_sb` | `req_entry_reg[0][3]` | `l1_ssn[18]` |
+| +585.3 | port (`s_satp`) | `bsk_store_pipe` | `s_satp[55]` | `s3_pf_state_reg[0]` |
+| +611.9 | port (`s_satp`) | `bsk_l1_probe` | `s_satp[55]` | `pf_s3_state_reg[0]` |
+| +642.7 | port (`s_ckpt_rb_id`) | `bsk_atomics` | `s_ckpt_rb_id[1]` | `m_resv_set` |
+| +668.1 | port (`s_ckpt_rb_id`) | `bsk_fwd_pred` | `s_ckpt_rb_id[1]` | `decay_count_reg[12]` |
+| +676.1 | `bsk_ssn_tracker` | `bsk_verify` | `ssn_complete[1]` | `u_rx.m_rbq_ssn[1]` |
+| +764.0 | port (`s_ckpt_rb_id`) | `bsk_ssn_tracker` | `s_ckpt_rb_id[1]` | `lq_commit[8]` |
+| +799.8 | port (`s_ckpt_rb_id`) | `bsk_dsc` | `s_ckpt_rb_id[1]` | `count_reg[1]` |
+| +806.5 | `bsk_sb` | `bsk_l1_ctrl` | `req_entry_reg[0][3]` | `lane_alloc_line[1]` |
+| +873.1 | `bsk_sb` | `bsk_l1_lanes` | `req_entry_reg[0][3]` | `u_drain.lock_valid[0]` |
+| +879.7 | port (`s_satp`) | `bsk_l1_lookup` | `s_satp[55]` | `s3_way_reg[3]` |
+| +935.4 | port (`s_ckpt_rb_id`) | `bsk_lq` | `s_ckpt_rb_id[1]` | `value_valid_reg[255]` |
+| +1,042.4 | `bsk_l1_ctrl` | `bsk_wbb` | `u_fill.w_line_reg[4]` | `state_reg[3][0]` |
+| +1,220.7 | `bsk_sb` | `bsk_l1_banks` | `req_entry_reg[0][3]` | data macro `addr_in[2]` |
+| +1,229.6 | `bsk_l1_ctrl` | `bsk_l1_flush` | `u_fill.w_line_reg[4]` | `outstanding_reg[8]` |
+| +1,413.8 | `bsk_l1_ctrl` | `bsk_snoop` | `lane_alloc_line[0]` | `state_reg[1]` |
+| +2,357.8 | port (`s_pmpcfg`) | wiring levels | `s_pmpcfg[126]` | `pmpcfg_reg[126]` |
 
 The worst hold slack is -10.0 ps on 280 endpoints, all of them `s_cresp_*`
 inputs into the fill-buffer macro of `bsk_mshr` (see Hold).
+
+The whole run of c703619 missed 3.0 ns with -355.9 ps and 1,920 failing
+endpoints (544,814 cells, 117,071.0 um^2). Its worst paths ran from
+`s_pmpaddr` through the TOR compare of the PMP (about 1.36 ns), the S3 miss
+valid of load pipe 0 and the MSHR into `s4_wake_reg` of load pipe 0 (-355.9
+ps), into the MSHR allocation (`err_reg`, `wait_wb_reg`, -347.6 ps) and into
+`s4_wake_reg` of load pipe 1 (-241.5 ps). Two changes removed them. The LSU
+registers `s_pmpcfg` and `s_pmpaddr` before the DTLB, which the core keeps
+constant while an access that depends on them is in flight, so the compare
+starts from a register. The load pipe forms the S3 wake of each MSHR answer
+apart and its L1 path in flat form, so the check answers and the answer only
+select them.
+
+| Path | c703619 (ps) | 7ffb4c5 (ps) |
+|------|-------------:|-------------:|
+| `s_pmpaddr` (at 7ffb4c5 its copy `pmpaddr_reg`) to `s4_wake_reg` of load pipe 0 | -355.9 | +463.8 |
+| `s_pmpaddr` (at 7ffb4c5 its copy `pmpaddr_reg`) to `err_reg` and `wait_wb_reg` of `bsk_mshr` | -347.6 | over +150, not in the list |
+| `s_pmpaddr` (at 7ffb4c5 its copy `pmpaddr_reg`) to `s4_wake_reg` of load pipe 1 | -241.5 | +527.6 |
+| `u_fill.w_line_reg` through the probe and the MSHR to `s4_wake_reg` of load pipe 0 | +44.4 | +369.0 |
+| `u_fill.w_line_reg` through the probe and the MSHR to `s4_wake_reg` of load pipe 1 | not listed | +432.8 |
+| `s_pmpaddr` to the event counters of `bsk_csr` | +204.9 | over +521.0, the worst path into `bsk_csr` |
 
 # Layout on ASAP7
 
