@@ -1000,9 +1000,10 @@ cycles after a reset.
        legal core.
      - Minor (checker)
      - The checker asserts that the copy equals the ports of the cycle before,
-       in every cycle after reset. The stricter compare stays as a second
-       assertion on the testbench's core model, which never had an S3 check
-       meet a PMP change in the tests run.
+       in every cycle after reset. The stricter compare was removed, because
+       the context switches of ``top_atomic_random`` and its variants apply a
+       PMP change while a younger access is in S3, and the pre-flight run
+       failed on it.
      - ``bsk_lsu_pmp_sva`` in every top-level test
    * - PM-2
      - Rule 4 did not stop the horizon at a pending change of privilege,
