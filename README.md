@@ -86,7 +86,7 @@ installs Spike and calls the test command.
 |---|---|
 | `make ci` | the test command: `make lint` and `make elab` side by side, then `make coverage` (the tests of `make test`, run once) with the proofs of `make formal` in the same job pool, then `make mutants` |
 | `make lint` | Verilator -Wall and slang on the simulation and ASAP7 builds and on every bound checker |
-| `make test` | 26 unit tests and 114 top-level tests, fixed seeds, random initial state, assertions on |
+| `make test` | 27 unit tests and 121 top-level tests, fixed seeds, random initial state, assertions on |
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/table.csv`, each on a copy, against its test. It fails on a row not killed that `dv/mutants/known_survivors.txt` does not list |
 | `make spike-install` | Spike from the PyPI package `spike` (0.0.5.dev20) into `build/venv` |
@@ -96,7 +96,7 @@ installs Spike and calls the test command.
 | `make synth` | Yosys with the slang front end and OpenSTA on ASAP7 at 333 MHz (outside CI) |
 | `make gls-synth` | Yosys netlist of the whole unit on ASAP7 cells and macros, at the reduced size of the gate-level test (outside CI) |
 | `make gls` | gate-level test: reset from X in Icarus, then `top_random` on that netlist in Verilator and a replay of its ports in Icarus (outside CI) |
-| `make pnr` | the OpenROAD flow on ASAP7 unit by unit at 3.0 ns, slow and fast corners, with a check of every unit's reports (outside CI) |
+| `make pnr` | Fails. On this tree's sources `bsk_l1_flush`, `bsk_l1_probe`, `bsk_ssn_tracker` and `bsk_atomics` pass at full size. `bsk_snoop` and `bsk_wbb` passed, but their sources changed with the 8-line writeback buffer. `bsk_l1_lookup` (at 30% utilization) and `bsk_dsc` were in the detailed router at the stop, and the other 15 units were not laid out, among them every unit that changed (the predictor, DTLB, MSHR, control pipe, store buffer, load pipes and writeback buffer). Runs take one to two hours per unit on two cores with the machine shared, and at most two run at once. The budget takes the clock insertion delay of a neighbouring unit as one figure per side (150 ps for inputs, 60 ps for outputs), so the skew between two units is not modelled, and maximum port delays are still counted from the ideal clock edge |
 
 Tests listed in `dv/known_issues.txt` may fail without failing `make test` or
 `make coverage`.
@@ -132,18 +132,18 @@ specification.
 | Store-buffer order | proved | bounded, no failure to depth 10, 5-bit SSNs, 4 entries | `make formal` |
 | MSHR no-loss | proved | bounded, no failure to depth 15, 8 MSHRs | `make formal` |
 | Protocol and pipeline models | no error within 5 minutes each | both pass (protocol model 2,719,513 states in 174 s on an earlier tree; drain pipeline model brought to the lane slots, 2,172,639 states in 201 s on two threads) | `make model` |
-| RTL line coverage | 90% | 94.0% (2,037 of 2,167) | `make coverage` (in `.ci/run` on commit 2a953ac) |
-| RTL branch coverage | 90% | 93.4% (3,736 of 4,002) | `make coverage` (in `.ci/run` on commit 2a953ac) |
-| Cover points of the test plan | every point hit | 84 of 84 | `make coverage` (in `.ci/run` on commit 2a953ac) |
+| RTL line coverage | 90% | 94.1% (2,050 of 2,179) | `make coverage` (in `.ci/run` on commit f3daf27) |
+| RTL branch coverage | 90% | 93.1% (3,809 of 4,092) | `make coverage` (in `.ci/run` on commit f3daf27) |
+| Cover points of the test plan | every point hit | 87 of 87 | `make coverage` (in `.ci/run` on commit f3daf27) |
 | Gate-level netlist | passes one top-level random test, and every control output is known after a reset from X | not run on this tree (miss). The last netlist, of the RTL of commit `a0ebbdb`, passed the reset from X in Icarus and a replay of an RTL port trace (2,991 cycles), and `top_random` did not run on it (see Known issues) | `make gls` |
 | Snoop answer | first beat within 160 cycles of acceptance, writeback-channel stalls not counted | longest 69 cycles (a reserved line), 9 cycles on a draining line, 32 cycles for the others | `make test`, `top_snoop_hold` |
 | Load order across an eviction, a way flush or a snoop of a line's Writeback, after another agent's write | a committed load's value is no older than that of the load before it, and an SC fails once its reserved line has left the L1 | every round passes: 24 load rounds of fills and way flushes (dirty, clean, or read from the line's own fill), 10 rounds with a snoop of the Writeback, 10 rounds in which every load forwarded, and 10 LR/SC rounds, each kind and shape reached | `make test`, `top_order_fill`, `top_order_flush`, `top_order_wb_snoop`, `top_order_fwd`, `top_order_resv` |
 | Single-hart programs against Spike | every committed load value and the final memory image equal Spike's | all 18 pass (10 programs from `dv/tests/cases/spike/` and 8 generated loop programs) | `make test`, `top_spike_*` |
-| Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 136 of the 140 registered tests (26 unit, 114 top-level) passed in `.ci/run` on commit 2a953ac and 4 failed, 1 of them listed. After that run the prediction-miss rule of the mode model was corrected and two tests listed, and `top_way_random`, `top_way_random_withhold`, `top_counters` and `top_mode_random` were run again and pass, so 138 are expected to pass and the 2 listed ones (`top_way_disable_replay_first`, `top_ssbf_resize_replay`) to fail. The whole suite was not run again on this tree | `make coverage` (in `.ci/run`), which judges every test as `make test` does |
+| Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | all 148 registered tests (27 unit, 121 top-level) pass, and none is listed | `make coverage` (in `.ci/run` on commit f3daf27), which judges every test as `make test` does |
 | Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` |
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
-| Setup timing at 333 MHz | no negative setup slack, and 150 ps on every path between units | not measured on this tree (miss). The last stitched run (+33.4 ps, described below) timed an earlier RTL, and the predictor, DTLB, MSHR, control pipe, store buffer and drain have changed since | `make synth` |
-| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 4 of the 23 leaf units pass on this tree's sources at full size (`bsk_l1_flush`, `bsk_ssn_tracker`, `bsk_atomics`, `bsk_wbb`), 1 failed in clock tree synthesis, 2 passed in an earlier run without reports here, 16 were not laid out (miss, see below) | `make pnr` |
+| Setup timing at 333 MHz | no negative setup slack, and 150 ps on every path between units | +173.0 ps worst setup, no failing endpoint, and no path between units under 150 ps (met). The worst path runs from the fill's line register in the control pipe into the MSHR allocation | `make synth` (RTL of this tree, commit 5dd3309) |
+| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 4 of the 23 leaf units pass on this tree's sources (`bsk_l1_flush`, `bsk_l1_probe`, `bsk_ssn_tracker`, `bsk_atomics`), `bsk_snoop` and `bsk_wbb` passed on sources that the writeback buffer's new size has changed since, and 17 were not laid out or did not finish (miss, see below) | `make pnr` |
 | CI time | half an hour for lint, coverage, elab, formal and mutants | about 1,765 s, from two parts on a clean clone of commit 2a953ac with an empty HOME on this 8-core machine with two layout runs on it: installs, lint, elab, coverage and the proofs to the coverage failure in 925 s, then `make mutants` alone in 810 s. The whole `.ci/run` was not timed in one piece on this tree | `.ci/run` |
 
 The baseline of the re-execution figures, taken before the SSBF kept byte
@@ -155,68 +155,63 @@ front end through the OpenROAD flow, ASAP7 slow corner), synthesizes the wiring
 levels `bsk_lsu` and `bsk_l1d` with every unit as a black box, stitches the
 unit netlists under the top and times the whole netlist with OpenSTA at 3.0 ns.
 The port delays follow the port timing section of the interface specification,
-so every path between units is timed as it is. The synthesis README in `syn/`
-describes the run. It fails on a unit that does not finish, a unit netlist
-built from other RTL, a missing or unparsed report section, an unconstrained
-endpoint and negative setup slack.
+so every path between units is timed as it is, and a path that crosses a unit
+boundary must keep 150 ps for its wires. The synthesis README in `syn/`
+describes the run and gives the worst path of every pair of units.
 
-The last whole `make synth` timed an earlier RTL (commit d3ac1de, whose RTL is
-that of the freeze commit bf28b6c) with all 23 leaf units mapped, and its
-figures below are of that RTL, not of this tree. Since then the forwarding
-predictor, the DTLB, the MSHR, the control pipe, the store buffer, the drain
-lanes and the verify pipe have changed, and `make synth` now also fails on a
-path between units with less than 150 ps of setup slack. It has not been run on
-this tree. Three changed units were synthesized alone with `SYNTH_UNITS` on
-the branches that changed them, which gives their own figures but no stitched
-timing:
-
-| Unit | Cells | Area (um^2) | Slack on its own under the unit budget |
-|---|---:|---:|---:|
-| `bsk_fwd_pred` (store sets) | 90,030 | 16,438.7 | +557.3 ps (20 fakeregfile_128x64) |
-| `bsk_dtlb` (wait table, registered commit pointer) | 74,371 | 10,128.0 | +252.0 ps |
-| `bsk_mshr` (miss answer per pair of miss valids) | 35,924 | 5,611.5 | +470.5 ps (4 fakeregfile_64x64) |
-
-The figures of the earlier run:
+The figures below are of this tree's RTL (commit 5dd3309). They come from two
+runs: a whole run of commit c703619, whose netlists of the 14 units that have
+not changed since were kept, and a run of the 9 changed units with
+`SYNTH_UNITS`. Every kept netlist passed the source digest check.
 
 | Figure | Result |
 |---|---|
-| Worst stitched setup slack at 3.0 ns | +33.4 ps, no failing endpoint (`s_pmpaddr` through the PMP check, the S3 miss and the MSHR miss answer into the `s4_wake_reg` of load pipe 0) |
-| Next worst path between units | +129.7 ps (`bsk_sb` lane entry into the stage 2 line register of `bsk_l1_ctrl`) |
-| Worst stitched setup slack of `bsk_ssbf` | +464.9 ps (write index into the last-entry register) |
-| Worst path into `bsk_l1_lookup` (the S2 stage through the DTLB and tag compare) | +965.5 ps (from `s_satp` into the registered hit way) |
-| Worst setup slack into the output ports | +307.4 ps (`s_csr_addr` to `s_csr_ready`) |
+| Worst stitched setup slack at 3.0 ns | +173.0 ps, no failing endpoint (`u_fill.w_line_reg` of the control pipe into `wait_idx_reg` of the MSHR) |
+| Paths between units under 150 ps | none |
 | Worst hold slack (slow corner, ideal clock) | -10.0 ps, 280 endpoints, every one a `s_cresp_*` input into the MSHR fill-buffer macro |
-| Cells and area of the 23 units and the wiring levels | 525,828 cells, 109,543 um^2 |
-| RAM macros | 32 fakeram_256x64, 44 fakeregfile_128x64, 36 fakeregfile_64x64 |
+| Cells and area of the 23 units and the wiring levels | 571,938 cells, 120,918.3 um^2 |
+| RAM macros | 32 fakeram_256x64, 64 fakeregfile_128x64, 36 fakeregfile_64x64 |
 
-Cells and area per unit, from the same run:
+The whole run of commit c703619 missed 3.0 ns by 355.9 ps. Two changes removed
+its failing paths, and the control pipe's fill register is now the worst.
 
-| Unit | Cells | Area (um^2) | Macros |
-|---|---:|---:|---|
-| `bsk_fwd_pred` | 96,869 | 11,983.1 | none |
-| `bsk_ssbf` | 68,975 | 14,859.7 | 24 fakeregfile_128x64 |
-| `bsk_dtlb` | 51,662 | 7,413.3 | none |
-| `bsk_sb` | 46,378 | 5,827.5 | none |
-| `bsk_mshr` | 36,200 | 5,618.3 | 4 fakeregfile_64x64 |
-| `bsk_sq` | 36,100 | 7,237.6 | 10 fakeregfile_128x64 |
-| `bsk_verify` | 31,433 | 4,130.8 | none |
-| `bsk_l1_ctrl` | 28,994 | 5,288.0 | 8 fakeregfile_64x64 |
-| `bsk_dsc` | 28,186 | 3,494.1 | none |
-| `bsk_l1_banks` | 22,508 | 24,593.1 | 32 fakeram_256x64 |
-| `bsk_wbb` | 11,607 | 1,761.0 | none |
-| `bsk_csr` | 8,880 | 1,181.3 | none |
-| `bsk_load_pipe` (`PIPE=0`) | 8,072 | 1,166.8 | none |
-| `bsk_load_pipe` (`PIPE=1`) | 8,072 | 1,166.8 | none |
-| `bsk_lq` | 8,038 | 3,831.1 | 10 fakeregfile_128x64 |
-| `bsk_ssn_tracker` | 6,301 | 763.2 | none |
-| `bsk_l1_lanes` | 6,015 | 751.2 | none |
-| `bsk_l1_lookup` | 5,672 | 4,407.2 | 16 fakeregfile_64x64 |
-| `bsk_store_pipe` | 5,359 | 785.1 | none |
-| `bsk_l1_probe` | 4,667 | 2,384.9 | 8 fakeregfile_64x64 |
-| `bsk_atomics` | 3,260 | 488.3 | none |
-| `bsk_snoop` | 2,293 | 373.1 | none |
-| `bsk_l1_flush` | 274 | 36.6 | none |
-| `bsk_lsu` wiring levels | 13 | 0.9 | none |
+| Path | c703619 (ps) | This tree (ps) |
+|---|---:|---:|
+| `s_pmpaddr` (now its registered copy) through the PMP check and the S3 miss into `s4_wake_reg` of load pipe 0 | -355.9 | +339.2 or more (the worst path into load pipe 0) |
+| `s_pmpaddr` into the MSHR allocation (`err_reg`, `wait_wb_reg`) | -347.6 | +173.0 or more (the worst path into the MSHR) |
+| `s_pmpaddr` into `s4_wake_reg` of load pipe 1 | -241.5 | +393.0 or more (the worst path into load pipe 1) |
+| `u_fill.w_line_reg` through the store probe and the MSHR into `s4_wake_reg` of load pipe 0 | +44.4 | +339.2 |
+
+The LSU registers `s_pmpcfg` and `s_pmpaddr` before the DTLB, which rule 4 of
+the interface specification allows (design review PM-1 and PM-2), and the load
+pipe forms its S3 wake for each MSHR answer from early signals (proved equal
+with `dv/mutants/eqy/bsk_load_pipe_fwd_wake.ys`).
+
+| Unit | Cells | Area (um^2) | Macros | Slack on its own under the unit budget (ps) |
+|---|---:|---:|---|---:|
+| `bsk_fwd_pred` | 90,208 | 16,459.8 | 20 fakeregfile_128x64 | +574.4 |
+| `bsk_dtlb` | 75,086 | 10,212.7 | none | +226.5 |
+| `bsk_ssbf` | 68,975 | 14,859.7 | 24 fakeregfile_128x64 | +464.9 |
+| `bsk_sb` | 49,914 | 6,181.7 | none | +555.2 |
+| `bsk_mshr` | 39,060 | 5,919.3 | 4 fakeregfile_64x64 | +341.5 |
+| `bsk_l1_ctrl` | 36,683 | 6,291.3 | 8 fakeregfile_64x64 | +179.5 |
+| `bsk_sq` | 36,100 | 7,237.6 | 10 fakeregfile_128x64 | +1,134.4 |
+| `bsk_verify` | 31,628 | 4,152.2 | none | +679.8 |
+| `bsk_dsc` | 28,186 | 3,494.1 | none | +561.0 |
+| `bsk_wbb` | 24,720 | 3,585.0 | none | +1,252.3 |
+| `bsk_l1_banks` | 22,508 | 24,593.1 | 32 fakeram_256x64 | +1,047.6 |
+| `bsk_csr` | 8,403 | 1,190.1 | none | +1,331.9 |
+| `bsk_lq` | 8,038 | 3,831.1 | 10 fakeregfile_128x64 | +1,328.6 |
+| `bsk_load_pipe` (`PIPE=0`, `PIPE=1`) | 7,970 each | 1,160.7 each | none | +608.6 |
+| `bsk_ssn_tracker` | 6,301 | 763.2 | none | +825.4 |
+| `bsk_l1_lanes` | 6,263 | 792.0 | none | +1,262.8 |
+| `bsk_l1_lookup` | 5,672 | 4,407.2 | 16 fakeregfile_64x64 | +1,090.9 |
+| `bsk_store_pipe` | 5,411 | 785.5 | none | +706.9 |
+| `bsk_l1_probe` | 4,667 | 2,384.9 | 8 fakeregfile_64x64 | +719.9 |
+| `bsk_atomics` | 3,260 | 488.3 | none | +1,137.4 |
+| `bsk_snoop` | 2,534 | 408.4 | none | +1,444.6 |
+| `bsk_l1_flush` | 274 | 36.6 | none | +1,403.1 |
+| `bsk_lsu` wiring levels | 2,107 | 523.1 | none | |
 
 `make pnr` lays out the units one at a time through the OpenROAD flow on ASAP7
 at 3.0 ns with the slow (`WC`) and fast (`BC`) corners, each under the unit
@@ -231,18 +226,22 @@ square micrometres.
 | Unit | Size | Cells | Area | Utilization | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Unrouted | Source digest | `make pnr` |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---|
 | `bsk_l1_flush` | full | 285 | 37.0 | 41.2% | 1,340.5 | 111.4 | 1,591.4 | 16.0 | 0 | 0 | `6adfd151596f` | pass |
+| `bsk_l1_probe` | full, 8 macros | 6,170 | 2,531.5 | 42.0% | 9.7 | 41.1 | 902.0 | 42.6 | 0 | 0 | `0ab2f016cb06` | pass |
 | `bsk_ssn_tracker` | full | 6,240 | 777.8 | 41.0% | 510.2 | 108.6 | 1,198.5 | 41.9 | 0 | 0 | `bb7f0803d64c` | pass |
 | `bsk_atomics` | full | 4,192 | 566.5 | 46.6% | 941.3 | 53.0 | 1,397.9 | 31.9 | 0 | 0 | `bf05286cfc5e` | pass |
-| `bsk_wbb` | full | 12,639 | 1,905.7 | 43.4% | 1,013.4 | 53.4 | 1,408.0 | 50.7 | 0 | 0 | `be402e592728` | pass |
-| `bsk_l1_lookup` | full, 16 macros | | | | | | | | | | | fail, clock tree synthesis could not place a clock buffer between the macros at 40% utilization (DPL-0036); a run at 30% had not finished |
-| `bsk_snoop` | full | 3,508 | 472.2 | 31.9% | 1,227.3 | 86.9 | 1,528.3 | 44.3 | 0 | 0 | not recorded | passed in an earlier run whose reports are not on this machine, so `make pnr-report` fails on it |
-| `bsk_l1_probe` | full, 8 macros | 6,170 | 2,531.5 | 42.0% | 9.7 | 41.1 | 902.0 | 42.6 | 0 | 0 | not recorded | passed in an earlier run whose reports are not on this machine, so `make pnr-report` fails on it |
-| the other 16 units | | | | | | | | | | | | fail, not laid out on this tree |
+| `bsk_snoop` | full | 3,508 | 472.2 | 31.9% | 1,227.3 | 86.9 | 1,528.3 | 44.3 | 0 | 0 | `c4ef8631e717` | fail, its sources changed with the writeback buffer's size after the run |
+| `bsk_wbb` | full (4 entries then) | 12,639 | 1,905.7 | 43.4% | 1,013.4 | 53.4 | 1,408.0 | 50.7 | 0 | 0 | `be402e592728` | fail, the buffer now holds 8 lines (24,720 cells after synthesis) and was not laid out again |
+| `bsk_l1_lookup` | full, 16 macros, 30% utilization | | | | | | | | | | | fail, its run at 30% was in the detailed router at the stop (at 40% clock tree synthesis could not place a clock buffer between the macros, DPL-0036) |
+| `bsk_dsc` | full | | | | | | | | | | | fail, in the detailed router at the stop |
+| the other 15 units | | | | | | | | | | | | fail, not laid out on this tree |
 
-The passing rows were laid out on this tree's sources (the digest column is
-checked by `make pnr-report`, which `PNR_OUT` can point at another output
-folder). `bsk_dsc` now lays out at full size and `bsk_l1_banks` has its own
-settings, but neither was run.
+The rows were laid out two at a time with two flow cores each, in an output
+folder of their own, and checked by `make pnr-report` with `PNR_OUT` pointing
+at it. Every unit now has a settings file. The four units past 40,000 cells
+take reduced sizes, each under 40,000 cells after synthesis (`bsk_fwd_pred`
+36,547 at a quarter of its tables, `bsk_dtlb` 38,446 at 12 entries and 6 wait
+slots, `bsk_ssbf` 38,208 at 64 rows, `bsk_sb` 28,496 at 4 entries). None of
+them has been laid out.
 
 ## Release status
 
@@ -251,12 +250,14 @@ unit on the RTL that lands, the gate-level test to pass on a netlist of that
 RTL, and no known or undecided data corruption or hang.
 
 - `make pnr` fails. The layout table above lists the units that pass.
-- The gate-level test has not run on a netlist of this RTL.
-- No known issue is a data corruption or hang. The translation-fault progress
-  risk is fixed by the DTLB wait table, and the device-write count of
-  `top_atomic_reset_mid` was a testbench count (no write was lost). The DTLB's
-  answer to a page table changed without SFENCE.VMA (design review TF-4) has
-  no test.
+- The gate-level test: see the results table and Known issues.
+- No known issue is a data corruption or hang. The wait table of the DTLB
+  squashed stores over a range one SSN off the specification's, which could
+  leave a store waiting for a wake that never came (design review TW-1). It is
+  fixed, and `dtlb_unit` and `top_vm_cross_first` fail before the fix and pass
+  after. Rule 4 of the interface specification now stops the horizon at a
+  pending change of the translation state (PM-2), which the testbench's core
+  model already did.
 
 The RTL holds every feature of the specification, and every feature of the
 interface specification has a top-level test (the feature table of the test
@@ -269,7 +270,7 @@ plan). The targets met and missed are in the results table.
 | Re-execution rate | Meets its target on all eleven Spike aliasing programs with the store-set predictor and delayed loads (0.27% to 2.52%, per-program table in the test plan). The delay costs cycles: the `alias.c` programs run 24% to 67% longer and the loop programs between 5% shorter and 72% longer than without it, 28.7% more cycles over all eleven. The largest remaining cause on the loop family is SSBF row and tag aliasing (275 of the re-executions that the monitor saw start), then loads with an untrained PC and restart stamps (227), which no longer train the predictor but are still re-executed, because the filter keeps no older stamp for the bytes. A load that is rightly delayed is never trained again, so the decay costs about one re-execution per colliding load PC every 24,576 committed loads |
 | Random-address streams | `top_stream_table` meets two loads and one store per cycle with little margin (1.956 loads and 0.978 stores per cycle). Each store of the stream takes its own store-buffer entry, and every entry needs one control-pipe lookup, so the drain starts at most one entry per cycle, which is the demand. The store buffer also takes at most one store per cycle from the SQ. A cycle in which no lane can take its turn in the control pipe, or in which the buffer is full, is lost for good. No test measures a stream of stores to two alternating lines, which the drain now queues in one lane. `top_stream_random` keeps its aliases as a stress figure, where MISMATCH rollbacks and the replay behind them set the rate |
 | Fills with dirty victims | `top_miss_stream_dirty` measures 0.293 lines per cycle against the 0.5 of the specification, which a stream whose every fill evicts a dirty line cannot reach. The response channel carries two Data beats and a WritebackAck per line (0.333 per cycle), and the 8 writeback-buffer entries, held 26.1 cycles on average, allow 0.306, so the figure is 96% of the smaller bound. The limit before was that every fill eviction wrote an SSBF row, so loads that had waited long behind the setup stores met events of other lines on their row and were re-executed one at a time at commit. The line marks (design review DV-1 to DV-3) leave the rows alone for lines that no uncommitted load can depend on. A mark can outlive its load by up to two turns of the LQ, and while any load that forwarded from a store already in the L1 is uncommitted, every eviction writes its row. `bsk_l1_marks_sva` watches L1 reads only, and forwarded loads are checked by the model of `l1d_unit`. The proof script `dv/mutants/eqy/bsk_l1_ctrl_split.ys` of an earlier split no longer reads the current files |
-| Timing at 333 MHz | Not measured on this tree. The last stitched `make synth` (+33.4 ps, on an earlier RTL) found its worst path from `s_pmpaddr` through the PMP check, the load pipe's S3 miss valid and the MSHR's miss answer into `s4_wake_reg` of both load pipes. The MSHR now forms the miss answer of both S3 slots for each of the four pairs of miss valids from early signals, so the late valids only select (proved equal with `dv/mutants/eqy/bsk_mshr_answer.eqy`). The depth from `miss_valid` to `miss_ack` and `miss_id`, mapped to two-input gates, fell from 26 to 7 gates, and OpenSTA on the unit netlist times that port path at 262 ps, but the stitched slack of the path is not known. The DTLB wait table first left `bsk_dtlb` only +28.8 ps on its own under the unit budget, on a path from the input `lq_commit_idx` through the slot order into the wait table. The DTLB now registers that pointer, which leaves the order among waiting loads unchanged (see the architecture), and the unit has +252.0 ps on its own, on a path from the input `s_pmpaddr` into the PMP. The new drain lane choice and the compare of eight lock slots in stage 2 of the control pipe have not been timed |
+| Timing at 333 MHz | `make synth` passes on this tree's RTL (+173.0 ps, no path between units under 150 ps). The synthesis is not placed, so the slack has no wires and no buffering. The worst paths start at the fill's line register of the control pipe (`u_fill.w_line_reg`), which drives about 36 loads and passes the store probe's same-cycle change compare on its way into the MSHR allocation and the S3 wake. The registered PMP copy lags the ports by one cycle, which rule 4 of the interface specification covers, and its checker compares it with the ports of the cycle before. The new drain lane choice and the compare of eight lock slots in stage 2 of the control pipe are inside the `bsk_l1_ctrl` and `bsk_l1_lanes` figures above, but were not traced path by path |
 | Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. The macro asks for 50 ps of hold and an input arrives 40 ps after the edge at the earliest, so layout must add a delay cell on each of these inputs. |
 | Bounded proofs | Store-buffer order and MSHR no-loss are bounded (depths in the table above), because k-induction does not close on them without further helper invariants. The SSBF harness lets store stamps only grow, so the lowering of a squashed store's stamp by a later, lower one is not proved. |
 | `make coverage` | CI runs it in place of `make test`. Every cover point of the test plan was hit in the last `.ci/run`, and `dv/coverage/known_misses.txt` lists none. `c_corner_ssbf_replay_sb_full` is reached by `top_ssbf_resize_replay_slow` and `top_ssbf_resize_replay_first`. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset |

@@ -141,101 +141,56 @@ insert them.
 
 ## Last run
 
-A whole `make synth` with `SYNTH_JOBS=1` mapped all 23 units of commit
-c703619. A second run with `SYNTH_UNITS="bsk_load_pipe:PIPE=0
-bsk_load_pipe:PIPE=1"` then synthesized the two load pipes and the wiring
-levels of commit 7ffb4c5 again and kept the other 21 units, whose source
-digests match. The table gives that second run. Budget slack is the unit alone
-under `unit.sdc` and does not decide the run.
+The figures are of the RTL of commit 5dd3309. A whole `make synth` with
+`SYNTH_JOBS=1` mapped all 23 units of commit c703619 (about 1 hour 50 minutes).
+A run with `SYNTH_JOBS=2` and `SYNTH_UNITS` then synthesized the 9 units whose
+sources had changed since (`bsk_fwd_pred`, `bsk_dtlb`, `bsk_sb`, `bsk_mshr`,
+`bsk_l1_ctrl`, `bsk_wbb`, both load pipes and `bsk_snoop`) and the wiring
+levels again, and kept the other 14, whose source digests match. The run
+passed. The per-unit table is in the README.
 
-| Unit | Cells | Area (um^2) | Macros | Budget slack (ps) | Synthesis (s) |
-|------|------:|------------:|--------|------------------:|--------------:|
-| `bsk_fwd_pred` | 90,030 | 16,438.7 | 20 fakeregfile_128x64 | +557.3 | 1,139 |
-| `bsk_dtlb` | 74,371 | 10,128.0 | none | +252.0 | 1,551 |
-| `bsk_ssbf` | 68,975 | 14,859.7 | 24 fakeregfile_128x64 | +464.9 | 765 |
-| `bsk_sb` | 49,637 | 6,148.8 | none | +501.8 | 262 |
-| `bsk_sq` | 36,100 | 7,237.6 | 10 fakeregfile_128x64 | +1,134.4 | 111 |
-| `bsk_mshr` | 35,924 | 5,611.5 | 4 fakeregfile_64x64 | +470.5 | 270 |
-| `bsk_verify` | 31,628 | 4,152.2 | none | +679.8 | 144 |
-| `bsk_l1_ctrl` | 29,295 | 5,275.6 | 8 fakeregfile_64x64 | +181.6 | 566 |
-| `bsk_dsc` | 28,186 | 3,494.1 | none | +561.0 | 250 |
-| `bsk_l1_banks` | 22,508 | 24,593.1 | 32 fakeram_256x64 | +1,047.6 | 84 |
-| `bsk_wbb` | 11,607 | 1,761.0 | none | +1,412.5 | 53 |
-| `bsk_csr` | 8,403 | 1,190.1 | none | +1,331.9 | 101 |
-| `bsk_lq` | 8,038 | 3,831.1 | 10 fakeregfile_128x64 | +1,328.6 | 54 |
-| `bsk_load_pipe` (`PIPE=0`) | 7,755 | 1,134.5 | none | +840.7 | 91 |
-| `bsk_load_pipe` (`PIPE=1`) | 7,755 | 1,134.5 | none | +840.7 | 81 |
-| `bsk_ssn_tracker` | 6,301 | 763.2 | none | +825.4 | 59 |
-| `bsk_l1_lanes` | 6,263 | 792.0 | none | +1,262.8 | 68 |
-| `bsk_l1_lookup` | 5,672 | 4,407.2 | 16 fakeregfile_64x64 | +1,090.9 | 47 |
-| `bsk_store_pipe` | 5,411 | 785.5 | none | +706.9 | 49 |
-| `bsk_l1_probe` | 4,667 | 2,384.9 | 8 fakeregfile_64x64 | +719.9 | 63 |
-| `bsk_atomics` | 3,260 | 488.3 | none | +1,137.4 | 35 |
-| `bsk_snoop` | 2,293 | 373.1 | none | +1,404.4 | 29 |
-| `bsk_l1_flush` | 274 | 36.6 | none | +1,403.1 | 27 |
-| `bsk_lsu` wiring levels | 2,107 | 523.1 | none | | |
-| Total | 546,460 | 117,544.4 | 32 fakeram_256x64, 64 fakeregfile_128x64, 36 fakeregfile_64x64 | | |
-
-The stitched netlist of 7ffb4c5 meets 3.0 ns with a worst setup slack of +82.7
-ps and no failing endpoint, but `make synth` fails, because 435 endpoints in
-`bsk_mshr` keep less than 150 ps on paths between units. All of them start at
-`u_fill.w_line_reg` of the control pipe, spend about 1.7 ns in `bsk_l1_ctrl`
-(the register alone drives 36 loads and takes 364 ps), pass the same-cycle
-change compare of the store probe (`pf_s3_change` in `bsk_l1_probe`) and reach
-the MSHR allocation through the probe hint (`probe_valid`). The worst path
-into each unit follows.
+The stitched netlist meets 3.0 ns with a worst setup slack of +173.0 ps and no
+failing endpoint, and no path between units keeps less than 150 ps. It has
+571,938 cells and 120,918.3 um^2, with 32 fakeram_256x64, 64
+fakeregfile_128x64 and 36 fakeregfile_64x64 macros. The worst hold slack is
+-10.0 ps on 280 endpoints, all of them `s_cresp_*` inputs into the fill-buffer
+macro of `bsk_mshr` (see Hold). The worst path into each unit follows.
 
 | Slack (ps) | From | To | Startpoint | Endpoint |
 |-----------:|------|----|------------|----------|
-| +82.7 | `bsk_l1_ctrl` | `bsk_mshr` | `u_fill.w_line_reg[4]` | `wait_wb_reg[26]` |
-| +165.3 | port (`s_ckpt_rb_id`) | `bsk_sq` | `s_ckpt_rb_id[1]` | `m_wake_st_valid[0]` |
-| +340.9 | port (`s_satp`) | load pipe 0 | `s_satp[51]` | `u_tag.s3_fill_seen_reg` |
-| +345.0 | port (`s_ckpt_rb_valid`) | port (`s_disp_ready`) | `s_ckpt_rb_valid` | `s_disp_ready` |
-| +397.9 | port (`s_satp`) | load pipe 1 | `s_satp[55]` | `u_tag.s3_fill_seen_reg` |
-| +464.9 | `bsk_ssbf` | `bsk_ssbf` | `write_idx_reg[4]` | `last_entry_reg[19]` |
-| +504.8 | port (`s_ckpt_rb_id`) | `bsk_dtlb` | `s_ckpt_rb_id[1]` | `u_wait.page_reg[1][8]` |
-| +521.0 | port (`s_ckpt_rb_id`) | `bsk_csr` | `s_ckpt_rb_id[1]` | `u_counters.counter_reg[3][50]` |
-| +558.4 | `bsk_sb` | `bsk_sb` | `req_entry_reg[0][3]` | `l1_ssn[18]` |
-| +585.3 | port (`s_satp`) | `bsk_store_pipe` | `s_satp[55]` | `s3_pf_state_reg[0]` |
-| +611.9 | port (`s_satp`) | `bsk_l1_probe` | `s_satp[55]` | `pf_s3_state_reg[0]` |
-| +642.7 | port (`s_ckpt_rb_id`) | `bsk_atomics` | `s_ckpt_rb_id[1]` | `m_resv_set` |
-| +668.1 | port (`s_ckpt_rb_id`) | `bsk_fwd_pred` | `s_ckpt_rb_id[1]` | `decay_count_reg[12]` |
-| +676.1 | `bsk_ssn_tracker` | `bsk_verify` | `ssn_complete[1]` | `u_rx.m_rbq_ssn[1]` |
-| +764.0 | port (`s_ckpt_rb_id`) | `bsk_ssn_tracker` | `s_ckpt_rb_id[1]` | `lq_commit[8]` |
-| +799.8 | port (`s_ckpt_rb_id`) | `bsk_dsc` | `s_ckpt_rb_id[1]` | `count_reg[1]` |
-| +806.5 | `bsk_sb` | `bsk_l1_ctrl` | `req_entry_reg[0][3]` | `lane_alloc_line[1]` |
-| +873.1 | `bsk_sb` | `bsk_l1_lanes` | `req_entry_reg[0][3]` | `u_drain.lock_valid[0]` |
-| +879.7 | port (`s_satp`) | `bsk_l1_lookup` | `s_satp[55]` | `s3_way_reg[3]` |
-| +935.4 | port (`s_ckpt_rb_id`) | `bsk_lq` | `s_ckpt_rb_id[1]` | `value_valid_reg[255]` |
-| +1,042.4 | `bsk_l1_ctrl` | `bsk_wbb` | `u_fill.w_line_reg[4]` | `state_reg[3][0]` |
-| +1,220.7 | `bsk_sb` | `bsk_l1_banks` | `req_entry_reg[0][3]` | data macro `addr_in[2]` |
-| +1,229.6 | `bsk_l1_ctrl` | `bsk_l1_flush` | `u_fill.w_line_reg[4]` | `outstanding_reg[8]` |
-| +1,413.8 | `bsk_l1_ctrl` | `bsk_snoop` | `lane_alloc_line[0]` | `state_reg[1]` |
-| +2,357.8 | port (`s_pmpcfg`) | wiring levels | `s_pmpcfg[126]` | `pmpcfg_reg[126]` |
-
-The worst hold slack is -10.0 ps on 280 endpoints, all of them `s_cresp_*`
-inputs into the fill-buffer macro of `bsk_mshr` (see Hold).
+| 173.0 | bsk_l1_ctrl | bsk_mshr | `u_l1d.u_ctrl/u_fill.w_line_reg[1]$_DFF_P_/Q` | `u_l1d.u_mshr/wait_idx_reg[9][0]$_DFFE_PP_/D` |
+| 178.9 | port | bsk_sq | `s_ckpt_rb_id[1]` | `u_sq/m_wake_st_valid[0]$_SDFF_PN0_/D` |
+| 228.7 | wiring | bsk_ssbf | `pmpaddr_reg[271]$_SDFF_PN0_/Q` | `u_ssbf/count_reg[0]$_SDFF_PN0_/D` |
+| 339.2 | bsk_l1_ctrl | bsk_load_pipe__PIPE_0 | `u_l1d.u_ctrl/u_fill.w_line_reg[1]$_DFF_P_/Q` | `g_load_pipe[0].u_load_pipe/u_fwd.s4_wake_reg[1]$_DFF_P_/D` |
+| 345.0 | port | port | `s_ckpt_rb_valid` | `s_disp_ready` |
+| 393.0 | bsk_l1_ctrl | bsk_load_pipe__PIPE_1 | `u_l1d.u_ctrl/u_fill.w_line_reg[1]$_DFF_P_/Q` | `g_load_pipe[1].u_load_pipe/u_fwd.s4_wake_reg[1]$_DFF_P_/D` |
+| 512.6 | port | bsk_csr | `s_ckpt_rb_id[1]` | `u_csr/u_counters.counter_reg[3][50]$_SDFFCE_PN0P_/D` |
+| 542.1 | port | bsk_dtlb | `s_ckpt_rb_id[1]` | `u_dtlb/u_wait.state_reg[1][0]$_SDFFCE_PN0P_/D` |
+| 593.6 | bsk_sb | bsk_sb | `u_sb/mask_reg[6][32]$_DFF_P_/Q` | `u_sb/l1_ssn[17]$_DFFE_PP_/D` |
+| 618.1 | port | bsk_store_pipe | `s_satp[57]` | `u_store_pipe/s3_pf_state_reg[0]$_DFF_P_/D` |
+| 634.3 | port | bsk_atomics | `s_ckpt_rb_id[1]` | `u_atomics/m_resv_set$_SDFF_PN0_/D` |
+| 644.7 | port | bsk_l1_probe | `s_satp[57]` | `u_l1d.u_probe/pf_s3_state_reg[0]$_DFF_P_/D` |
+| 660.7 | bsk_ssn_tracker | bsk_verify | `u_tracker/ssn_complete[2]$_SDFFE_PN0P_/Q` | `u_verify/u_rx.m_rbq_ssn[1]$_DFFE_PP_/D` |
+| 660.9 | port | bsk_fwd_pred | `s_ckpt_rb_id[1]` | `u_pred/decay_count_reg[12]$_SDFF_PP0_/D` |
+| 755.5 | port | bsk_ssn_tracker | `s_ckpt_rb_id[1]` | `u_tracker/lq_commit[8]$_SDFF_PN0_/D` |
+| 756.3 | wiring | bsk_l1_ctrl | `pmpaddr_reg[55]$_SDFF_PN0_/Q` | `u_l1d.u_ctrl/u_state.u_marks.mark0_reg[434]$_SDFFE_PP0N_/D` |
+| 800.3 | port | bsk_dsc | `s_ckpt_rb_id[1]` | `u_dsc/count_reg[1]$_SDFF_PN0_/D` |
+| 867.7 | bsk_sb | bsk_l1_lanes | `u_sb/mask_reg[6][32]$_DFF_P_/Q` | `u_l1d.u_lanes/u_drain.lock_valid[0]$_SDFF_PN0_/D` |
+| 892.0 | port | bsk_l1_lookup | `s_satp[57]` | `u_l1d.u_lookup/s3_way_reg[0]$_DFF_P_/D` |
+| 926.9 | port | bsk_lq | `s_ckpt_rb_id[1]` | `u_lq/value_valid_reg[255]$_SDFF_PN0_/D` |
+| 1051.1 | bsk_l1_ctrl | bsk_wbb | `u_l1d.u_ctrl/u_fill.w_line_reg[1]$_DFF_P_/Q` | `u_l1d.u_wbb/line_reg[6][0]$_DFFE_PP_/D` |
+| 1166.4 | bsk_sb | bsk_l1_banks | `u_sb/mask_reg[6][32]$_DFF_P_/Q` | `u_l1d.u_banks/g_data[1].u_data.g_bank[4].u_high.g_macros.g_row[0].g_column[0].u_macro/addr_in[2]` |
+| 1180.0 | bsk_l1_ctrl | bsk_l1_flush | `u_l1d.u_ctrl/u_fill.w_line_reg[1]$_DFF_P_/Q` | `u_flush/outstanding_reg[8]$_SDFFE_PN0P_/D` |
+| 1401.4 | bsk_l1_ctrl | bsk_snoop | `u_l1d.u_ctrl/u_tags.g_way[2].u_ram.g_macros.g_row[0].g_column[0].g_64x64.u_macro/rdata_out[9]` | `u_l1d.u_snoop/state_reg[2]$_DFF_P_/D` |
+| 2357.8 | port | wiring | `s_pmpcfg[126]` | `pmpcfg_reg[126]$_SDFF_PN0_/D` |
 
 The whole run of c703619 missed 3.0 ns with -355.9 ps and 1,920 failing
-endpoints (544,814 cells, 117,071.0 um^2). Its worst paths ran from
-`s_pmpaddr` through the TOR compare of the PMP (about 1.36 ns), the S3 miss
-valid of load pipe 0 and the MSHR into `s4_wake_reg` of load pipe 0 (-355.9
-ps), into the MSHR allocation (`err_reg`, `wait_wb_reg`, -347.6 ps) and into
-`s4_wake_reg` of load pipe 1 (-241.5 ps). Two changes removed them. The LSU
-registers `s_pmpcfg` and `s_pmpaddr` before the DTLB, which the core keeps
-constant while an access that depends on them is in flight, so the compare
-starts from a register. The load pipe forms the S3 wake of each MSHR answer
-apart and its L1 path in flat form, so the check answers and the answer only
-select them.
-
-| Path | c703619 (ps) | 7ffb4c5 (ps) |
-|------|-------------:|-------------:|
-| `s_pmpaddr` (at 7ffb4c5 its copy `pmpaddr_reg`) to `s4_wake_reg` of load pipe 0 | -355.9 | +463.8 |
-| `s_pmpaddr` (at 7ffb4c5 its copy `pmpaddr_reg`) to `err_reg` and `wait_wb_reg` of `bsk_mshr` | -347.6 | over +150, not in the list |
-| `s_pmpaddr` (at 7ffb4c5 its copy `pmpaddr_reg`) to `s4_wake_reg` of load pipe 1 | -241.5 | +527.6 |
-| `u_fill.w_line_reg` through the probe and the MSHR to `s4_wake_reg` of load pipe 0 | +44.4 | +369.0 |
-| `u_fill.w_line_reg` through the probe and the MSHR to `s4_wake_reg` of load pipe 1 | not listed | +432.8 |
-| `s_pmpaddr` to the event counters of `bsk_csr` | +204.9 | over +521.0, the worst path into `bsk_csr` |
+endpoints (544,814 cells). Its worst paths ran from `s_pmpaddr` through the
+TOR compare of the PMP (about 1.36 ns), the S3 miss valid of load pipe 0 and
+the MSHR into `s4_wake_reg` of load pipe 0 (-355.9 ps), into the MSHR
+allocation (-347.6 ps) and into `s4_wake_reg` of load pipe 1 (-241.5 ps). The
+LSU now registers `s_pmpcfg` and `s_pmpaddr` before the DTLB, and the load pipe
+forms the S3 wake of each MSHR answer apart, so the late answer only selects.
 
 # Layout on ASAP7
 
@@ -387,51 +342,13 @@ unit that was never laid out is never counted as a pass.
 
 ## Runs on this tree
 
-The units below were laid out under the unit budget above, each with two flow
-cores and two flows at a time on a shared machine. The rtl column is the source
-digest that `make pnr-report` matched against this tree. The figures of a
-finished unit come from `make pnr-report`, and those of an unfinished one from
-the flow's report of its last finished step. Slack is in picoseconds and area
-in square micrometres.
+The layout table of the README gives every unit's state, as `make
+pnr-report` found it on an output folder of its own (`PNR_OUT`). The units
+were laid out two at a time, each with two flow cores, on a shared machine.
+`bsk_l1_probe` took 6,503 s and `bsk_snoop` 2,815 s. `bsk_l1_probe` meets the
+slow corner by 9.7 ps on a path from a register to the output
+`s_pf_s2_state`. `bsk_l1_lookup` stopped in clock tree synthesis at 40%
+utilization (DPL-0036, no place for a clock buffer between its 16 macros), so
+its settings lower the utilization to 30%. `bsk_snoop` runs at 25%, because its
+1,393 pins need more than the places on the die edge that 40% gives.
 
-| Unit | Size | Cells | Area | Util | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Unrouted | rtl | Run time | `make pnr` |
-|------|------|------:|-----:|-----:|-------:|-------:|-------:|-------:|----:|---------:|-----|---------:|------------|
-| `bsk_snoop` | full, 25% utilization | 3,508 | 472.2 | 31.9% | 1,227.3 | 86.9 | 1,528.3 | 44.3 | 0 | 0 | `c4ef8631e717` | 1,982 s | pass |
-| `bsk_l1_probe` | full, 8 `fakeregfile_64x64` | 6,170 | 2,531.5 | 42.0% | 9.7 | 41.1 | 902.0 | 42.6 | 0 | 0 | `0ab2f016cb06` | 7,438 s | pass |
-| `bsk_l1_flush` | full | 285 | 37.0 | 41.2% | 1,340.5 | 111.4 | 1,591.4 | 16.0 | 0 | 0 | `6adfd151596f` | 532 s | pass |
-| `bsk_atomics` | full | 4,192 | 566.5 | 46.6% | 941.3 | 53.0 | 1,397.9 | 31.9 | 0 | 0 | `bf05286cfc5e` | 1,838 s | pass |
-| `bsk_wbb` | full | 11,607 after synthesis | | | +1,010.9 after global routing | | | | | | `be402e592728` | 5,101 s | fail, ended by the out-of-memory killer |
-| `bsk_dsc` | LQ 64, SSN 10 | 8,478 | 1,065.8 | 40.8% | 376.7 | 104.5 | 1,142.6 | 49.0 | 0 | 0 | `c0be9b99ae97` | 7,260 s | pass |
-| `bsk_sq` | SQ 64, SSN 10, 10 `fakeregfile_64x64` | 13,989 after synthesis | | | +955.7 after global routing | | | | | | | 4,969 s | fail, ended by the out-of-memory killer |
-| `bsk_ssbf` | 16 rows, SSN 10, 3 `fakeregfile_128x64` | 8,183 after synthesis | | | +862.5 after global routing | | | | | | | | fail, not finished |
-
-The reduced-size units were laid out in an output folder of their own, and
-their figures come from `make pnr-report` on that folder (`PNR_OUT`). Cell
-counts after synthesis are those of the flow's own synthesis step. These runs
-used earlier settings (`bsk_dsc` and `bsk_sq` reduced, `bsk_ssbf` at 16 rows
-with SSN 10), so they do not match the present settings files, and `make
-pnr-report` reports them as changed. No unit has been laid out at the sizes
-given under Unit settings.
-
-The other units were not laid out under this budget, and `make pnr`
-reports each of them as a failure. `bsk_csr` passed under the earlier budget.
-
-`bsk_wbb` and `bsk_sq` were ended by the kernel's out-of-memory killer in the
-first pass of the detailed router, while the machine's memory was full. The
-router of `bsk_wbb` held 4.2 GB and that of `bsk_sq` 4.8 GB. Neither was run
-again, because a new run needs over an hour to reach the router.
-
-With the earlier budget `bsk_snoop` stopped in clock tree synthesis. Hold
-repair inserted 773 buffers, reached the flow's buffer limit (RSZ-0060) and
-left -57 ps, because every input arrived 50 ps after the ideal edge while the
-clock tree inside the unit was later than that. Under the present budget clock
-tree synthesis found no hold violation. Its settings file lowers the
-utilization to 25%, because its 1,393 pins need more than the 1,292 places on
-the 130 um die edge that 40% gives.
-
-With the earlier budget `bsk_l1_probe` missed setup by 464 ps on the path from
-the input `line_state` to the output `s_pf_s2_state`, which had 600 ps between
-the two 40% budgets. With 1.8 ns for that path its worst path is a register to
-the same output, which meets the slow corner by 9.7 ps. The first pass of its
-detailed router took 31 minutes and left 1,997 violations, of which 747 were
-end-of-line keep-out on M2, and the router took 1 hour 51 minutes in all.
