@@ -127,7 +127,7 @@ specification.
 | Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% | 1.73% over the family, 0.95% to 2.52% per program in 15,402 to 43,534 cycles (14,249 to 45,715 before), 1.36% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
 | Re-executed loads, stress program with a new operation at every PC visit | reported beside the target | 5.96% (143 of 2,401) | `make test`, `top_alias` |
 | Mode change latency | store-buffer drain time at arrival plus 64 cycles | 3 to 19 cycles against bounds of 64 to 10,284 cycles, none exceeded | `make test`, `top_mode_latency` and the other mode tests |
-| Mutants | every row killed, at most two waived | 107 of the 109 rows run killed, M107 and M130 survive (miss, both listed survivors), two rows proved equivalent with eqy and two waived, 113 rows in all | `make mutants` (810 s with 8 jobs, on a clean clone of commit 2a953ac with this tree's known-issues list) |
+| Mutants | every row killed, at most two waived | 116 of the 118 rows run killed, M107 and M130 survive (miss, both listed survivors), two rows proved equivalent with eqy and two waived, 122 rows in all | `make mutants` (on a clean clone of commit 8c17cb7 with an empty HOME, 326 s with 8 jobs and the simulators of an earlier run of the same clone in its compiler cache; the run inside `.ci/run` on commit f3daf27 took 1,018 s and failed on two rows whose lines had been rewritten, M015 and M121, which were then pointed at the new lines) |
 | SSBF invariant, per byte | proved | proved without a bound (k-induction, depth 1), 6-bit SSNs, 2 rows of 8 entries | `make formal` |
 | Store-buffer order | proved | bounded, no failure to depth 10, 5-bit SSNs, 4 entries | `make formal` |
 | MSHR no-loss | proved | bounded, no failure to depth 15, 8 MSHRs | `make formal` |
@@ -144,7 +144,7 @@ specification.
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
 | Setup timing at 333 MHz | no negative setup slack, and 150 ps on every path between units | +173.0 ps worst setup, no failing endpoint, and no path between units under 150 ps (met). The worst path runs from the fill's line register in the control pipe into the MSHR allocation | `make synth` (RTL of this tree, commit 5dd3309) |
 | Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 4 of the 23 leaf units pass on this tree's sources (`bsk_l1_flush`, `bsk_l1_probe`, `bsk_ssn_tracker`, `bsk_atomics`), `bsk_snoop` and `bsk_wbb` passed on sources that the writeback buffer's new size has changed since, and 17 were not laid out or did not finish (miss, see below) | `make pnr` |
-| CI time | half an hour for lint, coverage, elab, formal and mutants | about 1,765 s, from two parts on a clean clone of commit 2a953ac with an empty HOME on this 8-core machine with two layout runs on it: installs, lint, elab, coverage and the proofs to the coverage failure in 925 s, then `make mutants` alone in 810 s. The whole `.ci/run` was not timed in one piece on this tree | `.ci/run` |
+| CI time | half an hour for lint, coverage, elab, formal and mutants | 1,272 s for the CI run of the last landed tree. On this tree a `.ci/run` on a clean clone of commit f3daf27 with an empty HOME reached the end of `make mutants` in about 1,900 s, with two layout runs, a synthesis and a gate-level build sharing the machine, and failed there on the two rewritten mutant lines. It was not repeated in one piece after the fix | `.ci/run` |
 
 The baseline of the re-execution figures, taken before the SSBF kept byte
 masks, is in the test plan. The per-program table of both families is printed from the logs
@@ -290,4 +290,4 @@ plan). The targets met and missed are in the results table.
 | Size overrides | The size defines of `rtl/bsk_defines.vh` can be overridden for reduced builds, but not every value works. The open-load and open-store counters of `bsk_ssn_tracker` are 8 and 7 bits wide, which fits the default checkpoint limits of 128 loads and 64 stores and would overflow under larger overrides. An SQ below 64 entries has a verify-address array too large for flops and too shallow for a macro. `BSK_SB_W=1` and `BSK_SB_W=2` elaborate and pass `sb_unit` (`sb_unit_small` runs at `BSK_SB_W=1`). `fwd_pred_random` runs at the full predictor size only, because its model holds the full table sizes |
 | Port timing | The port timing rules of the interface specification are a contract on the core and the L2. Only the LSU's side is checked, by `make synth`. |
 | `tb_bsk_l1d.sv` | slang reports names used before their declaration. Verilator builds it. |
-| CI time | Each test simulator is now built once in the make job pool before its tests, with its C++ in eight groups and through ccache, the longest builds and tests go first, the proofs run in the same pool as the coverage tests, and the mutant rows run in one pool. On a clean clone of commit 2a953ac with an empty HOME, `.ci/run` reached the end of `make coverage` in 925 s and stopped there on three failing tests, and `make mutants` then ran alone in 810 s, so the whole run comes to about 1,765 s, under the half hour by little. Two layout runs shared the machine for both parts. The run was not repeated in one piece on the final tree, whose changes after 2a953ac are the mode model's prediction-miss rule, two listed tests and documents |
+| CI time | Each test simulator is built once in the make job pool before its tests, through ccache, longest first, with the proofs in the same pool and the mutant rows in one pool. The CI run of the last landed tree took 1,272 s. On this tree the pre-flight `.ci/run` on commit f3daf27 took 1,923 s to the end of `make mutants` on a machine that two layout runs, a synthesis and a gate-level build shared, so it says little about the CI time. This tree adds seven top-level tests of 5 to 25 s each |
