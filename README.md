@@ -95,7 +95,7 @@ installs Spike and calls the test command.
 | `make model` | rumur models of the cluster protocol and of the drain pipeline (outside CI, needs the Debian package rumur) |
 | `make synth` | Yosys with the slang front end and OpenSTA on ASAP7 at 333 MHz (outside CI) |
 | `make gls-synth` | Yosys netlist of the whole unit on ASAP7 cells and macros, at the reduced size of the gate-level test (outside CI) |
-| `make gls` | gate-level test: reset from X in Icarus, then `top_random` on that netlist in Verilator and a replay of its ports in Icarus (outside CI) |
+| `make gls` | gate-level test: reset from X in Icarus, then `top_random` on that netlist in Verilator (each cell written as an assignment of its Liberty function) and a replay of its ports in Icarus on the platform's cell models (outside CI). It refuses a netlist of other RTL |
 | `make pnr` | Fails. On this tree's sources `bsk_l1_flush`, `bsk_l1_probe`, `bsk_ssn_tracker` and `bsk_atomics` pass at full size. `bsk_snoop` and `bsk_wbb` passed, but their sources changed with the 8-line writeback buffer. `bsk_l1_lookup` (at 30% utilization) and `bsk_dsc` were in the detailed router at the stop, and the other 15 units were not laid out, among them every unit that changed (the predictor, DTLB, MSHR, control pipe, store buffer, load pipes and writeback buffer). Runs take one to two hours per unit on two cores with the machine shared, and at most two run at once. The budget takes the clock insertion delay of a neighbouring unit as one figure per side (150 ps for inputs, 60 ps for outputs), so the skew between two units is not modelled, and maximum port delays are still counted from the ideal clock edge |
 
 Tests listed in `dv/known_issues.txt` may fail without failing `make test` or
@@ -135,7 +135,7 @@ specification.
 | RTL line coverage | 90% | 94.1% (2,050 of 2,179) | `make coverage` (in `.ci/run` on commit f3daf27) |
 | RTL branch coverage | 90% | 93.1% (3,809 of 4,092) | `make coverage` (in `.ci/run` on commit f3daf27) |
 | Cover points of the test plan | every point hit | 87 of 87 | `make coverage` (in `.ci/run` on commit f3daf27) |
-| Gate-level netlist | passes one top-level random test, and every control output is known after a reset from X | not run on this tree (miss). The last netlist, of the RTL of commit `a0ebbdb`, passed the reset from X in Icarus and a replay of an RTL port trace (2,991 cycles), and `top_random` did not run on it (see Known issues) | `make gls` |
+| Gate-level netlist | passes one top-level random test, and every control output is known after a reset from X | met on a netlist of this tree's RTL (commit 9fb16ba, 387,926 cells at `BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4`, synchronous resets kept as library gates): every control output known in the 200 idle cycles after a reset from X in Icarus, `top_random` passes in Verilator (15,324 cycles, 2,089 loads, 911 stores and 202 rollbacks, as on the RTL) with a build peak of 3.4 GiB in 1,828 s, and the Icarus replay of 1,000 traced cycles of its ports on the platform's cell models finds no difference in 41,438 checked fields | `make gls` |
 | Snoop answer | first beat within 160 cycles of acceptance, writeback-channel stalls not counted | longest 69 cycles (a reserved line), 9 cycles on a draining line, 32 cycles for the others | `make test`, `top_snoop_hold` |
 | Load order across an eviction, a way flush or a snoop of a line's Writeback, after another agent's write | a committed load's value is no older than that of the load before it, and an SC fails once its reserved line has left the L1 | every round passes: 24 load rounds of fills and way flushes (dirty, clean, or read from the line's own fill), 10 rounds with a snoop of the Writeback, 10 rounds in which every load forwarded, and 10 LR/SC rounds, each kind and shape reached | `make test`, `top_order_fill`, `top_order_flush`, `top_order_wb_snoop`, `top_order_fwd`, `top_order_resv` |
 | Single-hart programs against Spike | every committed load value and the final memory image equal Spike's | all 18 pass (10 programs from `dv/tests/cases/spike/` and 8 generated loop programs) | `make test`, `top_spike_*` |
@@ -250,7 +250,7 @@ unit on the RTL that lands, the gate-level test to pass on a netlist of that
 RTL, and no known or undecided data corruption or hang.
 
 - `make pnr` fails. The layout table above lists the units that pass.
-- The gate-level test: see the results table and Known issues.
+- The gate-level test and the reset check pass on a netlist of this RTL.
 - No known issue is a data corruption or hang. The wait table of the DTLB
   squashed stores over a range one SSN off the specification's, which could
   leave a store waiting for a wake that never came (design review TW-1). It is
@@ -275,7 +275,7 @@ plan). The targets met and missed are in the results table.
 | Bounded proofs | Store-buffer order and MSHR no-loss are bounded (depths in the table above), because k-induction does not close on them without further helper invariants. The SSBF harness lets store stamps only grow, so the lowering of a squashed store's stamp by a later, lower one is not proved. |
 | `make coverage` | CI runs it in place of `make test`. Every cover point of the test plan was hit in the last `.ci/run`, and `dv/coverage/known_misses.txt` lists none. `c_corner_ssbf_replay_sb_full` is reached by `top_ssbf_resize_replay_slow` and `top_ssbf_resize_replay_first`. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset |
 | `make pnr` | Fails. On this tree's sources `bsk_l1_flush`, `bsk_ssn_tracker`, `bsk_atomics` and `bsk_wbb` pass at full size (laid out one or two at a time, so `bsk_wbb` no longer met the out-of-memory killer). `bsk_l1_lookup` stopped in clock tree synthesis at 40% utilization, and its run at 30% had not finished. `bsk_snoop` and `bsk_l1_probe` passed in an earlier run whose reports are not on this machine. The other 16 units were not laid out on this tree, among them every unit that changed in it (the predictor, DTLB, MSHR, control pipe, store buffer, drain lanes, load and store pipes, verify pipe and CSR block). `bsk_fwd_pred` (90,030 cells), `bsk_dtlb` (74,371), `bsk_ssbf` and `bsk_sb` are past 40,000 cells and need reduced sizes. `BSK_SB_W=1` still does not elaborate. The budget takes the clock insertion delay of a neighbouring unit as one figure per side (150 ps for inputs, 60 ps for outputs), so the skew between two units is not modelled, and maximum port delays are still counted from the ideal clock edge |
-| Gate-level test | `make gls` fails, because no top-level test has run on a netlist, and the last netlist (commit `a0ebbdb`) is of an RTL several changes older than this tree. It was not synthesized again, because the RTL changed until the end of this tree's work. The Verilator build of `tb_top` on a 338,978-cell netlist (`BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4`) was killed by the kernel's out-of-memory handler after 36 minutes at 5.3 GB, before its C++ compile, while other builds shared the machine. The reset check passed in Icarus on that netlist, but only because the gate-level synthesis keeps every synchronous reset as a library gate outside ABC. Without the gates, ABC rebuilds the next value of the AGU's `second_valid_reg` as `s1_valid & s1_split_first`, which holds the flop's own x & ~x, so load pipe 0's `s_ld_ready` stays X after reset. A replay of an RTL port trace on that netlist from X passed (2,991 cycles). Cells are simulated without delays, and the bound checkers are left out of the netlist builds |
+| Gate-level test | `make gls` passes on a netlist of this tree's RTL. Its first run on an earlier netlist failed the Icarus replay on an X from the DTLB wait table, where a rollback compared the never-reset fields of a free slot, and the match now takes only busy slots. The reset check passes with every synchronous reset kept as a library gate outside ABC, and may pass only because of that setting, because on an earlier netlist ABC without the gates rebuilt the AGU's `second_valid_reg` so that `s_ld_ready` stayed X after reset (`GLS_RESET_GATES=0 make gls-synth` makes such a netlist, not run on this tree). Verilator builds a copy of the netlist with each cell as an assignment of its Liberty function, because its inlining pass did not finish on one instance per cell, and the Icarus replay compares that copy with the platform's models. Cells are simulated without delays, and the bound checkers are left out of the netlist builds |
 | Mutant survivors | M107 (the reset value of the predictor's rollback-pending flag) survives `fwd_pred_random`. Every last-store valid bit is cleared in reset and no group reaches the last-store stage in the cycle after it, so the fault should change nothing, but no eqy proof was run. M130 (the lock and grant terms of the atomic engine's lane-idle test joined with `||`) survives `l1d_unit` and `top_atomic_random`, because the atomic engine starts only once every older store is complete, so the test never decides anything there. Both are listed in `dv/mutants/known_survivors.txt`, so `make mutants` reports them without failing, and they stay misses of the every-row-killed target. M065 left the table with the fill's drop-mark register, which could never be high beside the drop mark of the victim pass and was removed (proved equal with `dv/mutants/eqy/bsk_l1_fill_drop.eqy`). M062 is waived, which with M039 uses both waivers |
 | LR/SC at the top level | `top_resv_refetch` evicts the LR's line by set pressure and by a way disable, has another agent write it and lets it be fetched again between the LR's result and its commit. The ports do not show when the LR is verified, and the test does not reach the span between the LR's start cycle and its commit. Only `atomics_unit` drives events into that span and places two LRs in one verify group. The re-execution watch starts at the issue, a cycle or two before the L1 read, so an event in that gap fails the SC without need. |
 | Atomics without write permission | `top_atomic_random` (Sv39) and `top_atomic_random_sv48` run short translated phases in which AMO and SC go to the test page whose PTE has R without W, or to the page with D clear, and each trap is checked against the reference model. The locked read-only PMP region stays in machine mode. An LR to the read-only page is drawn with an SC behind it, but the test does not count how often that SC faults with the reservation still held. |
