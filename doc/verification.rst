@@ -2413,49 +2413,34 @@ in ``build/gls/``.
 Results
 ~~~~~~~
 
-The netlist was synthesized from commit ``c703619`` at the sizes above
-(``BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4``). ``top_random`` of the
-RTL passes at these sizes (15,324 cycles to the end of the program). The
-steps after synthesis were run one by one with the commands of
-``make gls``, not as one ``make gls`` call, on a machine whose 8 cores and
-23 GiB were shared with other builds and two layout runs. The C++ of the
-Verilator build was compiled by hand file by file, which is what
-``--output-groups 0`` now asks for, after the first compile had joined it
-into one file.
+The last run synthesized the netlist from commit ``9fb16ba``, whose RTL is
+that of this tree, at the sizes above (``BSK_SSN_W=10 BSK_SQ_IDX_W=6
+BSK_SSBF_ROW_W=4``), and ran ``make gls-synth`` and ``make gls`` as one call
+on a machine shared with two layout runs and a synthesis.
 
 =============================== ============================================== ==================
 Run                             Result                                         Make target
 =============================== ============================================== ==================
-Synthesis                       364,080 cells in 2,004 s, 1.6 GiB peak         ``make gls-synth``
-Icarus, reset from X and idle   passes in 146 s: every control output known    ``make gls``
-                                in each of the 200 idle cycles (4,800 checked
-                                fields), no ready output high in reset
-Verilator build                 Verilator 591 s at 3.1 GiB peak, then 429 C++  ``make gls``
-                                files at ``-O0`` in 1,018 s with 2 jobs at
-                                1.5 GiB peak
-Verilator, ``top_random``       passes in 309 s: 15,324 cycles to the end of   ``make gls``
+Synthesis                       387,926 cells, reset gates kept                ``make gls-synth``
+Icarus, reset from X and idle   passes in 110 s: every control output known    ``make gls``
+                                in each of the 200 idle cycles
+Verilator build                 1,828 s at 3.4 GiB peak                        ``make gls``
+Verilator, ``top_random``       passes in 159 s: 15,324 cycles to the end of   ``make gls``
                                 the program, 2,089 loads and 911 stores
-                                committed, 202 rollbacks, final image of
-                                10,278 bytes equal, as on the RTL
-Icarus, replay                  fails at replayed cycle 124:                   ``make gls``
-                                ``m_walk_valid``, ``m_walk_vpn`` and
-                                ``m_walk_asid`` are X where the trace has 0
+                                committed, 202 rollbacks, as on the RTL
+Icarus, replay                  passes in 477 s: 1,000 of 18,907 traced        ``make gls``
+                                cycles, 41,438 fields checked, no difference
 =============================== ============================================== ==================
 
-The replay of a shorter run (``+ops=600``, which passes in Verilator in
-2,224 cycles) fails the same way at replayed cycle 60. The X comes from the
-DTLB wait table. Traced back through the netlist, it starts at a flop of
-``bsk_dtlb_wait`` without reset that a pick by either load port sets and a
-pick by the store port clears, which is ``load_reg`` of a slot. It stays X
-until the slot is first claimed. ``load_reg`` picks the load or the store
-form of the slot's rollback squash match, so when ``rb_valid`` is high the
-next state of a free slot turns X, then ``walk_start`` and the walk state of
-``bsk_dtlb``. In silicon the match of a free slot changes nothing, so this is
-a gate-level X that an RTL simulation does not show, but it stops the
-replay. Resetting ``load_reg``, or masking the match of a free slot, should
-remove it. Neither was done here. The reset check ran on the netlist with
-the reset gates, and the netlist of ``c703619`` was not checked without
-them.
+An earlier run on the netlist of commit ``c703619`` passed every step but the
+replay, which found ``m_walk_valid``, ``m_walk_vpn`` and ``m_walk_asid`` X
+where the trace had 0 at replayed cycle 124. Traced back through the netlist,
+the X started at ``load_reg`` of a free slot of ``bsk_dtlb_wait``, a field
+without reset that picks the load or the store form of the slot's rollback
+squash match, so a rollback turned the next state of a free slot X. In
+silicon the match of a free slot changes nothing. The match now takes only
+busy slots, and the replay passes. The reset check runs on the netlist with
+the reset gates, and the netlist of this tree was not checked without them.
 
 Two X sources were found and removed on the way.
 
