@@ -135,9 +135,13 @@ elab:
 # Run the mutant share of every unit whose tests pass
 MUTANT_JOBS ?= $(JOBS)
 
-.PHONY: mutants
+.PHONY: mutants mutant-proofs
 mutants:
 	@MUTANT_JOBS=$(MUTANT_JOBS) scripts/mutants.sh run
+
+# Rerun the proofs of the equivalent mutant rows, outside CI
+mutant-proofs:
+	@scripts/mutants.sh prove
 
 # Prove the SymbiYosys properties at small sizes, the proofs side by side
 # Each proof leaves PASS or FAIL in build/formal/<proof>.status, and

@@ -3,6 +3,7 @@
 # Usage: mutants.sh draw [count] [seed]   add rows to dv/mutants/table.csv
 #        MUTANT_FILES='a.v b.v' limits a draw to a unit's own files
 #        mutants.sh run [id...]           run rows on copies of the tree
+#        mutants.sh prove [id...]         rerun the proofs of equivalent rows
 #        mutants.sh record                write the last results into the table
 set -euo pipefail
 
@@ -18,6 +19,7 @@ file_list=rtl/bsk_lsu.f
 work_dir=${MUTANT_DIR:-build/mutants}
 jobs=${MUTANT_JOBS:-4}
 run_timeout=${MUTANT_TIMEOUT:-300}
+proof_timeout=${MUTANT_PROOF_TIMEOUT:-3600}
 cxx_opt=${MUTANT_OPT:--O0}
 max_waived=2
 columns="id,file,line,kind,operator,old_text,new_text,test,status,note"
@@ -285,6 +287,30 @@ row_fields() {
     print join("\0", map { $row->{$_} } @columns);'
 }
 
+# Copy the tree without build/ and .git/ and apply one fault there
+# The copy is built from its own directory, so that -Irtl finds the copy of
+# every RTL file and never the original. Prints the line it changed, or
+# nothing when the old text is gone.
+apply_row() {
+  local copy=$1 file=$2 line=$3 old=$4 new=$5 at
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar -c --exclude=./build --exclude=./.git . | tar -x -C "$copy"
+
+  # Find the line again, nearest to where it was drawn
+  at=$(OLD="$old" LINE="$line" perl -ne '
+    chomp;
+    push @hits, $. if $_ eq $ENV{OLD};
+    END {
+      my ($best) = sort { abs($a - $ENV{LINE}) <=> abs($b - $ENV{LINE}) } @hits;
+      print $best // "";
+    }' "$copy/$file")
+  if [ -n "$at" ]; then
+    NEW="$new" AT="$at" perl -i -pe '$_ = "$ENV{NEW}\n" if $. == $ENV{AT}' "$copy/$file"
+  fi
+  echo "$at"
+}
+
 # Run one row on its own copy of the tree and leave the result in results/<id>
 run_one() {
   local id=$1
@@ -310,28 +336,14 @@ run_one() {
     return
   fi
 
-  # Copy the tree without build/ and .git/
-  # The copy is built from its own directory, so that -Irtl finds the copy of
-  # every RTL file and never the original.
+  # Copy the tree and apply the fault
   copy=$work_dir/$id
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  tar -c --exclude=./build --exclude=./.git . | tar -x -C "$copy"
-
-  # Find the line again, nearest to where it was drawn
-  at=$(OLD="$old" LINE="$line" perl -ne '
-    chomp;
-    push @hits, $. if $_ eq $ENV{OLD};
-    END {
-      my ($best) = sort { abs($a - $ENV{LINE}) <=> abs($b - $ENV{LINE}) } @hits;
-      print $best // "";
-    }' "$copy/$file")
+  at=$(apply_row "$copy" "$file" "$line" "$old" "$new")
   if [ -z "$at" ]; then
     echo "$id line-gone $test 0" >"$result"
     echo "mutants: $id line-gone ($file:$line)"
     return
   fi
-  NEW="$new" AT="$at" perl -i -pe '$_ = "$ENV{NEW}\n" if $. == $ENV{AT}' "$copy/$file"
 
   # Run the test on the copy
   # The C++ compiler runs without optimization by default, because the build
@@ -401,8 +413,9 @@ order_rows() {
 }
 
 run() {
-  local ids=("$@") id failed=0 listed=0 waived start result status test seconds
+  local ids=("$@") id failed=0 listed=0 waived equivalent start result status test seconds
   if [ "${#ids[@]}" -eq 0 ]; then
+    check_proofs || exit 1
     mapfile -t ids < <(active_rows | order_rows)
 
     # Check that ordering kept every active row
@@ -455,7 +468,8 @@ run() {
     fi
   done
   waived=$(grep -c -E ',waived,' "$table" || true)
-  echo "mutants: $((${#ids[@]} - failed - listed)) of ${#ids[@]} killed, $listed listed survivors, $waived waived, $((SECONDS - start)) s"
+  equivalent=$(grep -c -E ',equivalent,' "$table" || true)
+  echo "mutants: $((${#ids[@]} - failed - listed)) of ${#ids[@]} killed, $listed listed survivors, $equivalent proved equivalent, $waived waived, $((SECONDS - start)) s"
   if [ "$waived" -gt "$max_waived" ]; then
     echo "mutants: $waived rows are waived, at most $max_waived may be" >&2
     exit 1
@@ -464,6 +478,92 @@ run() {
     echo "mutants: $failed rows not killed" >&2
     exit 1
   fi
+}
+
+# List the equivalent rows with the proof that each note names
+equivalent_rows() {
+  COLUMNS_CSV=$columns perl -e "$table_perl"'
+    my (undef, $rows) = read_table($ENV{TABLE});
+    for my $row (@$rows) {
+      next unless $row->{status} eq "equivalent";
+      my ($proof) = $row->{note} =~ m{(dv/mutants/eqy/[\w.]+\.(?:eqy|sby))};
+      print "$row->{id}\t", $proof // "", "\n";
+    }'
+}
+
+# Check that every equivalent row names a committed proof
+# The proofs are not rerun here, because they take longer than all the rows
+# together. scripts/mutants.sh prove reruns them.
+check_proofs() {
+  local id proof missing=0
+  while IFS=$'\t' read -r id proof; do
+    if [ -z "$proof" ] || [ ! -f "$proof" ]; then
+      echo "mutants: $id is marked equivalent but names no committed proof (${proof:-none})" >&2
+      missing=$((missing + 1))
+    else
+      echo "mutants: $id equivalent, proved by $proof"
+    fi
+  done < <(equivalent_rows)
+  [ "$missing" -eq 0 ]
+}
+
+# Rerun the proofs of equivalent rows on copies of the tree
+# Every proof script reads the faulty file from build/mutants/<id>/, so the
+# copy goes there whatever MUTANT_DIR says. A proof passes only when the tool
+# ends with status 0 and every one of its tasks reports PASS.
+prove() {
+  local ids=("$@") id proof fields=() copy at log start verdict failed=0
+  local proofs
+  proofs=$(equivalent_rows)
+  if [ "${#ids[@]}" -eq 0 ]; then
+    mapfile -t ids < <(cut -f1 <<<"$proofs" | sed '/^$/d')
+  fi
+  if [ "${#ids[@]}" -eq 0 ]; then
+    echo "mutants: no equivalent row to prove" >&2
+    exit 1
+  fi
+  echo "mutants: ${#ids[@]} proofs, $proof_timeout s limit each"
+
+  for id in "${ids[@]}"; do
+    proof=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' <<<"$proofs")
+    if [ -z "$proof" ] || [ ! -f "$proof" ]; then
+      echo "mutants: $id FAIL, no committed proof (${proof:-none})"
+      failed=$((failed + 1))
+      continue
+    fi
+
+    # Apply the row
+    fields=()
+    mapfile -d '' -t fields < <(row_fields "$id") || true
+    copy=build/mutants/$id
+    at=$(apply_row "$copy" "${fields[1]}" "${fields[2]}" "${fields[5]}" "${fields[6]}")
+    if [ -z "$at" ]; then
+      echo "mutants: $id FAIL, line-gone (${fields[1]}:${fields[2]})"
+      failed=$((failed + 1))
+      continue
+    fi
+
+    # Run the proof from the repository root
+    log=$copy/proof.log
+    echo "mutants: $id start ${fields[1]}:$at with $proof"
+    start=$SECONDS
+    verdict=FAIL
+    case $proof in
+      *.eqy) timeout "$proof_timeout" eqy -f -d "$copy/eqy" "$proof" >"$log" 2>&1 && verdict=PASS ;;
+      *.sby) timeout "$proof_timeout" sby -f --prefix "$copy/sby" "$proof" >"$log" 2>&1 && verdict=PASS ;;
+    esac
+    if ! grep -q 'DONE (PASS' "$log" || grep -Eq 'DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)' "$log"; then
+      verdict=FAIL
+    fi
+    echo "mutants: $id $verdict ($proof, $((SECONDS - start)) s, $log)"
+    [ "$verdict" = PASS ] || failed=$((failed + 1))
+  done
+
+  if [ "$failed" -gt 0 ]; then
+    echo "mutants: $failed of ${#ids[@]} proofs did not pass" >&2
+    exit 1
+  fi
+  echo "mutants: ${#ids[@]} of ${#ids[@]} proofs passed"
 }
 
 # Write the last results into the table
@@ -503,9 +603,13 @@ case ${1:-} in
     run "$@"
     ;;
   run-one) run_one "${2:?mutant id}" ;;
+  prove)
+    shift
+    prove "$@"
+    ;;
   record) record ;;
   *)
-    echo "usage: $0 draw [count] [seed] | run [id...] | record" >&2
+    echo "usage: $0 draw [count] [seed] | run [id...] | prove [id...] | record" >&2
     exit 2
     ;;
 esac
