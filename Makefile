@@ -141,7 +141,7 @@ mutants:
 
 # Rerun the proofs of the equivalent mutant rows, outside CI
 mutant-proofs:
-	@scripts/mutants.sh prove
+	@MUTANT_JOBS=$(MUTANT_JOBS) scripts/mutants.sh prove
 
 # Prove the SymbiYosys properties at small sizes, the proofs side by side
 # Each proof leaves PASS or FAIL in build/formal/<proof>.status, and

@@ -492,8 +492,8 @@ equivalent_rows() {
 }
 
 # Check that every equivalent row names a committed proof
-# The proofs are not rerun here, because they take longer than all the rows
-# together. scripts/mutants.sh prove reruns them.
+# The proofs are not rerun here, because some of them run far longer than
+# all the rows together. scripts/mutants.sh prove reruns them.
 check_proofs() {
   local id proof missing=0
   while IFS=$'\t' read -r id proof; do
@@ -522,7 +522,7 @@ prove() {
     echo "mutants: no equivalent row to prove" >&2
     exit 1
   fi
-  echo "mutants: ${#ids[@]} proofs, $proof_timeout s limit each"
+  echo "mutants: ${#ids[@]} proofs, $jobs eqy jobs, $proof_timeout s limit each"
 
   for id in "${ids[@]}"; do
     proof=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' <<<"$proofs")
@@ -549,7 +549,7 @@ prove() {
     start=$SECONDS
     verdict=FAIL
     case $proof in
-      *.eqy) timeout "$proof_timeout" eqy -f -d "$copy/eqy" "$proof" >"$log" 2>&1 && verdict=PASS ;;
+      *.eqy) timeout "$proof_timeout" eqy -f -j "$jobs" -d "$copy/eqy" "$proof" >"$log" 2>&1 && verdict=PASS ;;
       *.sby) timeout "$proof_timeout" sby -f --prefix "$copy/sby" "$proof" >"$log" 2>&1 && verdict=PASS ;;
     esac
     if ! grep -q 'DONE (PASS' "$log" || grep -Eq 'DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)' "$log"; then

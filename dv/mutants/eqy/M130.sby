@@ -5,7 +5,8 @@
 # engine reads only while it waits to claim the lane. The harness drives the
 # mutant under the store-buffer rules of drain lane 0 and the atomic port rule,
 # and proves from reset that the mutant's test equals the original one in every
-# such cycle. The cover task shows an AMO through the lane after a lane-0 store.
+# such cycle. The cover task reaches an atomic that locked the lane after a
+# lane-0 store.
 
 [tasks]
 prove
