@@ -2477,6 +2477,44 @@ store-buffer order and MSHR no-loss) are bound into the top-level build, so
 every top-level test checks them. The proofs themselves, their sizes and
 results are described in the Formal proofs document under ``dv/formal``.
 
+Mutant rows proved equivalent
+-----------------------------
+
+Two rows of the mutant table passed their tests with the fault in place. Each
+is now proved equivalent to the original design instead of being killed, and
+the mutant guide under ``dv/mutants`` describes the proofs.
+
+M107 sets the forwarding predictor's rollback-pending flag (``rb_pending_reg``)
+in reset. The flag then invalidates last-store instances in the cycle after a
+reset, but reset has cleared every last-store valid bit, so nothing changes.
+``dv/mutants/eqy/M107.eqy`` proves the faulty ``bsk_fwd_pred`` equal to the
+original with eqy, starting from the original's reset. All 1,188 partitions
+were proved, in 1,681 s through ``scripts/mutants.sh prove M107`` with two eqy
+jobs on a loaded machine (940 s when eqy ran the same proof directly). As a
+check of the proof itself, a copy that keeps the flag set in every cycle fails
+the partition of slot 0's ``older_fits``, so the comparison does reach the
+invalidation.
+
+M130 joins the terms of the atomic engine's lane-idle test with ``||``. The test
+then holds whenever no grant is showing on drain lane 0, so the engine could
+claim the lane under a store request, lookup, wait or lock. No test can reach
+this. The atomics unit sends an AMO, SC or uncached load to the L1 only after
+every older store has completed. The L1 atomic port rule of the interface
+specification states that the store buffer is then empty, and nothing younger
+than the operation has verified, so no store drains before its done pulse. A
+directed case in ``l1d_unit`` or at ``bsk_l1_lanes`` would have to break that
+rule, so none was added. ``dv/mutants/eqy/M130.sby`` drives the faulty
+``bsk_l1_lanes`` under the rule and the drain-lane rules and proves from reset
+that the faulty test equals the original in every cycle in which the engine
+reads it (``abc pdr``, unbounded). Its cover task reaches the done pulse of an
+atomic that locked lane 0 after a released lane-0 store, at step 10. With the
+atomic rule left out, the check fails at step 2. ``scripts/mutants.sh prove
+M130`` ran both tasks in 9 s.
+
+Both rows are marked ``equivalent`` in the table and are no longer listed in
+``known_survivors.txt``. ``make mutants`` checks that every equivalent row
+names a committed proof, and ``make mutant-proofs`` reruns the proofs.
+
 Not covered at the top level
 ----------------------------
 

@@ -1,6 +1,6 @@
 # Equivalence of mutant M046
-# Run from the repository root after scripts/mutants.sh run M046 has made its copy:
-#   eqy -f dv/mutants/eqy/M046.eqy -d build/eqy/M046
+# scripts/mutants.sh prove M046 makes the copy and runs it from the repository root:
+#   eqy -f -d build/mutants/M046/eqy dv/mutants/eqy/M046.eqy
 # next_way is read only when some way is a candidate, so its default never reaches
 # a register. The signals between the two are left unmatched so that the proof
 # sees that condition.

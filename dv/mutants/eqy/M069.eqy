@@ -1,6 +1,6 @@
 # Equivalence of mutant M069
-# Run from the repository root after scripts/mutants.sh run M069 has made its copy:
-#   eqy -f dv/mutants/eqy/M069.eqy -d build/eqy/M069
+# scripts/mutants.sh prove M069 makes the copy and runs it from the repository root:
+#   eqy -f -d build/mutants/M069/eqy dv/mutants/eqy/M069.eqy
 # The hold counter is loaded by every reservation set, and the hold needs a
 # valid reservation, which only a set makes. So the counter's reset value never
 # reaches a snoop. The proof runs on a wrapper that keeps the valid bit and the
