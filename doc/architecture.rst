@@ -1114,8 +1114,27 @@ Walk
 When the walker is idle, the oldest WAIT slot is picked from the registered table
 and its page goes out on the walker port in the next cycle. A miss in S2 in cycle
 ``t`` can therefore be requested in ``t + 2`` at the earliest. WAIT slots with the
-same page stay WAIT during the walk. The reply is applied to every slot in the
-cycle it arrives, including slots that a lookup writes in that cycle:
+same page stay WAIT during the walk.
+
+``bsk_dtlb`` decodes the reply code in the cycle the reply arrives:
+
+============ ====================================== ===============================
+Code         Leaf                                   Outcome
+============ ====================================== ===============================
+0 none       V set, R or X set, no W without R,     installed
+             superpage PPN aligned
+0 none       any other                              page fault
+1 page       ignored                                page fault
+2 access     ignored                                access fault (``access`` set)
+3 reserved   ignored                                access fault (``access`` set)
+============ ====================================== ===============================
+
+A reserved code is taken as an access fault, so a faulty walker can never
+install an entry, pin a slot or invalidate overlapped entries. It goes through
+the same record as code 2, and its slots answer with the access-fault cause.
+
+The reply is applied to every slot in the cycle it arrives, including slots
+that a lookup writes in that cycle:
 
 - A faulting reply turns every WAIT slot with exactly the walked page into FAULT.
 - A leaf is installed into the victim entry, and every WAIT or FAULT slot whose

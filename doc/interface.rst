@@ -538,16 +538,23 @@ Signal                     Dir    Width      Meaning
 ``s_walkr_valid``          in     1          walk reply
 ``s_walkr_pte``            in     64         leaf PTE
 ``s_walkr_level``          in     2          leaf level: 0 4 KiB, 1 2 MiB, 2 1 GiB, 3 512 GiB
-``s_walkr_fault``          in     2          0 none, 1 page fault, 2 access fault
+``s_walkr_fault``          in     2          0 none, 1 page fault, 2 access fault,
+                                             3 reserved
 ========================== ====== ========== =========================================
 
 The unit sends one walk at a time and accepts every reply. The walker follows
 ``satp`` as it stands at the request. The unit checks the leaf's permissions, A
-and D bits and alignment itself. A reply is discarded without filling the DTLB or
-raising a fault when an SFENCE.VMA flush, or a change of ``s_satp`` or of the
+and D bits and alignment itself, and ignores ``s_walkr_pte`` and
+``s_walkr_level`` of a faulting reply. A reply is discarded without filling the
+DTLB or raising a fault when an SFENCE.VMA flush, or a change of ``s_satp`` or of the
 translation regime (privilege, MPRV and MPP deciding between Bare and paged),
 came in any cycle from the request to the reply, the request cycle included. The
 waiting accesses then walk again.
+
+The walker must not send code 3. The unit treats a reply with code 3 as an
+access fault (code 2). It installs nothing, and the waiting accesses fault with
+cause 5 for a load or 7 for a store or AMO, so a faulty walker can never
+produce a translation.
 
 Up to eight access parts can wait for a walk. The unit requests the page of the
 oldest waiting part first, in program order: a store by its SSN, a load right
