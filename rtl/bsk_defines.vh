@@ -257,6 +257,7 @@
 `define BSK_WALK_OK 2'd0
 `define BSK_WALK_PAGE_FAULT 2'd1
 `define BSK_WALK_ACCESS_FAULT 2'd2
+`define BSK_WALK_RESERVED 2'd3
 
 // Cluster request opcodes
 `define BSK_CREQ_W 3

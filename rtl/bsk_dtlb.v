@@ -425,7 +425,9 @@ module bsk_dtlb (
   wire reply_take = s_walkr_valid && walk_state_reg == WALK_WAIT && !walk_stale_reg && !walk_discard;
   wire reply_page_fault = s_walkr_fault == `BSK_WALK_PAGE_FAULT ||
       (s_walkr_fault == `BSK_WALK_OK && reply_bad_leaf);
-  wire reply_access_fault = s_walkr_fault == `BSK_WALK_ACCESS_FAULT;
+  // Take the reserved code as an access fault, so a faulty walker never installs a leaf
+  wire reply_access_fault = s_walkr_fault == `BSK_WALK_ACCESS_FAULT ||
+      s_walkr_fault == `BSK_WALK_RESERVED;
   wire reply_install = reply_take && !reply_page_fault && !reply_access_fault;
   wire reply_record = reply_take && (reply_page_fault || reply_access_fault);
 

@@ -17,6 +17,7 @@ module bsk_dtlb_sva (
     input logic [ `BSK_VPN_W-1:0] m_walk_vpn,
     input logic [`BSK_ASID_W-1:0] m_walk_asid,
     input logic                   s_walkr_valid,
+    input logic [            1:0] s_walkr_fault,
     input logic                   m_wake_tlb,
     input logic [            1:0] walk_state_reg,
     input logic                   reply_install,
@@ -52,6 +53,11 @@ module bsk_dtlb_sva (
   assert property (@(posedge clk) disable iff (!rst_n) s_walkr_valid |=> m_wake_tlb);
   a_wake_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) m_wake_tlb |=> !m_wake_tlb);
+
+  // A reserved walker answer installs nothing
+  a_reserved_no_install :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_walkr_valid && s_walkr_fault == `BSK_WALK_RESERVED |-> !reply_install);
 
   // A pinned translation is never replaced
   a_pin_kept :

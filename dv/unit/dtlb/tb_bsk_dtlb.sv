@@ -190,7 +190,7 @@ module tb_bsk_dtlb;
       cause = cause_of(store, 1'b1);
       return;
     end
-    if (rg_fault[r] == 2'd2) begin
+    if (rg_fault[r] == 2'd2 || rg_fault[r] == 2'd3) begin
       fault = 1'b1;
       cause = cause_of(store, 1'b0);
       return;
@@ -841,7 +841,7 @@ module tb_bsk_dtlb;
       if ($urandom_range(5) == 0) flags[6] = 1'b0;
       if ($urandom_range(3) == 0) flags[7] = 1'b0;
       rg_pte[r]   = {10'd0, pa[55:12], flags};
-      rg_fault[r] = $urandom_range(9) == 0 ? 2'($urandom_range(2, 1)) : 2'd0;
+      rg_fault[r] = $urandom_range(9) == 0 ? 2'($urandom_range(3, 1)) : 2'd0;
     end
     // A 512 GiB leaf, reachable under Sv48 only
     rg_level[RANDOM_REGIONS-1] = 2'd3;
@@ -1572,6 +1572,69 @@ module tb_bsk_dtlb;
       end
       flush(1'b0, 1'b0, '0, '0);
       $display("  overlapped entries of the same ASID or global went, others stayed");
+    end
+
+    // A reserved walker answer over a leaf that would translate faults like an access fault
+    $display("directed: reserved walker answer");
+    begin
+      access_t load;
+      access_t store;
+      int answer;
+      logic [3:0] cause;
+      int walks_before;
+      int page;
+      page = 40;
+      set_state(`BSK_PRIV_S, 1'b0, 2'd0, 1'b1, 1'b0, 4'd9, 16'h0005);
+      rg_fault[RANDOM_REGIONS+page] = 2'd3;
+      flush(1'b0, 1'b0, '0, '0);
+      load.port = 0;
+      load.va = BULK_VA + 64'(page) * 4096 + 64'h80;
+      load.ssn = 800;
+      load.lq_idx = 70;
+      load.part2 = 1'b0;
+      load.first = 1'b0;
+      store.port = 2;
+      store.va = BULK_VA + 64'(page) * 4096 + 64'h100;
+      store.ssn = 801;
+      store.lq_idx = 0;
+      store.part2 = 1'b0;
+      store.first = 1'b0;
+
+      // Walk once, then fault the load and a store from the recorded answer
+      walks_before = walks;
+      look(load, 1'b0, answer, cause);
+      if (answer != 1) $fatal(1, "reserved answer: first lookup answered %0d, not a miss", answer);
+      walks_settle();
+      look(load, 1'b0, answer, cause);
+      if (answer != 2 || cause != `BSK_CAUSE_LD_ACCESS || owned_state(load) != 2'd2) begin
+        $fatal(1, "reserved answer: load answered %0d cause %0d slot %0d", answer, cause,
+               owned_state(load));
+      end
+      look(store, 1'b0, answer, cause);
+      if (answer != 2 || cause != `BSK_CAUSE_ST_ACCESS || walks != walks_before + 1) begin
+        $fatal(1, "reserved answer: store answered %0d cause %0d after %0d walks", answer, cause,
+               walks - walks_before);
+      end
+
+      // Squash the load and expect a miss, because nothing was installed
+      rollback_part(load);
+      expect_table_empty("reserved answer: after the squash");
+      look(load, 1'b0, answer, cause);
+      if (answer != 1) $fatal(1, "reserved answer: page answered %0d after the squash", answer);
+      walks_settle();
+      look(load, 1'b0, answer, cause);
+      if (answer != 2 || cause != `BSK_CAUSE_LD_ACCESS || walks != walks_before + 2) begin
+        $fatal(1, "reserved answer: second walk gave answer %0d cause %0d", answer, cause);
+      end
+      rollback_part(load);
+      expect_table_empty("reserved answer: end");
+
+      // Translate the page once the walker answers it properly
+      rg_fault[RANDOM_REGIONS+page] = 2'd0;
+      expect_walks(load.va, 48'h8800_0000 + 48'(page) * 4096 + 48'h80, 1,
+                   "reserved answer: page after a good walk");
+      flush(1'b0, 1'b0, '0, '0);
+      $display("  load and store took access faults, nothing installed");
     end
 
     // Reset in mid-traffic, then a lookup in the first cycle after it
