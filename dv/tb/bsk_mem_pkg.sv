@@ -199,6 +199,7 @@ package bsk_mem_pkg;
     paddr_t pool_next;
     paddr_t fault_base[$];
     paddr_t fault_size[$];
+    bit [51:0] reserved_vpns[$];
 
     function new(bsk_mem mem_handle);
       mem = mem_handle;
@@ -245,6 +246,11 @@ package bsk_mem_pkg;
     function void add_access_fault(paddr_t base, paddr_t size);
       fault_base.push_back(base);
       fault_size.push_back(size);
+    endfunction
+
+    // Answer the walks of one page with the reserved code, as a faulty walker would
+    function void add_reserved_answer(bit [63:0] va);
+      reserved_vpns.push_back(va[63:12]);
     endfunction
 
     function bit in_fault_range(paddr_t addr);
@@ -320,6 +326,7 @@ package bsk_mem_pkg;
           pte   = entry;
           level = 2'(i);
           fault = `BSK_WALK_OK;
+          foreach (reserved_vpns[j]) if (reserved_vpns[j] == vpn) fault = `BSK_WALK_RESERVED;
           return;
         end
         table_addr = pte_target(entry);

@@ -1539,6 +1539,12 @@ module tb_top;
       $display("[tb] covers: access faults in the PMA gap %0d", core.pma_gap_traps);
       if (core.pma_gap_traps == 0) tb_fail("no access to the page outside the PMA table trapped");
     end
+    if ($test$plusargs("vm_walk_reserved")) begin
+      $display("[tb] covers: access faults on the page with the reserved walk answer %0d",
+               core.walk_reserved_traps);
+      if (core.walk_reserved_traps == 0)
+        tb_fail("no access to the page with the reserved walk answer trapped");
+    end
     if (knobs.fence_pct != 0 && (core.fence_held_loads == 0 || model.unc_seen == 0))
       tb_fail("fence test held no load behind a fence or sent no device write");
     if (knobs.check_mshr_wake && core.mshr_wakes == 0)

@@ -643,6 +643,7 @@ package bsk_core_pkg;
     longint atomic_page_traps;
     longint atomic_read_only_traps;
     longint pma_gap_traps;
+    longint walk_reserved_traps;
     longint device_misalign_traps;
     longint traps_second_part;
     longint tval_of_part;
@@ -1957,6 +1958,9 @@ package bsk_core_pkg;
         if (trap_op.va[63:12] == PmaGapVa[63:12] &&
             (trap_op.cause == `BSK_CAUSE_LD_ACCESS || trap_op.cause == `BSK_CAUSE_ST_ACCESS))
           pma_gap_traps++;
+        if (trap_op.va[63:12] == WalkReservedVa[63:12] &&
+            (trap_op.cause == `BSK_CAUSE_LD_ACCESS || trap_op.cause == `BSK_CAUSE_ST_ACCESS))
+          walk_reserved_traps++;
         $display("[core] cycle %0d: trap cause %0d at %s", cycle, trap_op.cause,
                  trap_op.describe());
         source.truncate(trap_op.prog, trap_op.ctx);

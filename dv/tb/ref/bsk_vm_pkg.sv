@@ -122,7 +122,7 @@ package bsk_vm_pkg;
         cause = page_cause;
         return 1;
       end
-      if (walk_fault == `BSK_WALK_ACCESS_FAULT) begin
+      if (walk_fault == `BSK_WALK_ACCESS_FAULT || walk_fault == `BSK_WALK_RESERVED) begin
         cause = access_cause;
         return 1;
       end
@@ -196,6 +196,9 @@ package bsk_vm_pkg;
 
   // Page whose target lies between the I/O range and cacheable memory
   localparam bit [63:0] PmaGapVa = 64'h1000_D000;
+
+  // Page whose walks the walker answers with the reserved code
+  localparam bit [63:0] WalkReservedVa = 64'h1003_0000;
 
   // Pages beyond the DTLB size, mapped for the capacity test
   localparam bit [63:0] ExtraPageVa = 64'h1100_0000;
@@ -297,6 +300,12 @@ package bsk_vm_pkg;
       // Map a page into the PMA gap below cacheable memory only on request, so
       // that the page draws of the other translation tests stay as they were
       if ($test$plusargs("vm_pma_gap")) add("outside PMA", PmaGapVa, 48'h4000_0000, 0, user_rw, 1);
+
+      // Map a good leaf whose walk the walker answers with the reserved code, on request
+      if ($test$plusargs("vm_walk_reserved")) begin
+        add("reserved walk answer", WalkReservedVa, 48'h8004_0000, 0, user_rw, 1);
+        page_tables().add_reserved_answer(WalkReservedVa);
+      end
 
       // Map more pages than the DTLB holds, also only on request
       if ($test$plusargs("vm_many_pages")) begin
