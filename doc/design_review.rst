@@ -687,6 +687,53 @@ use the prefix TW.
        walks and a reset in its middle.
      - ``top_vm_reset_mid``
 
+Review of the reserved walker code
+----------------------------------
+
+The walker answer code 3 was left undefined, and the DTLB installed such an
+answer as a leaf. The interface specification now reserves the code and has the
+unit take it as an access fault. The changed plan was reviewed before its RTL by
+a reviewer who had only the requirements and the plan, and who found the decode,
+the wait table and the progress argument sound. The rows below use the prefix
+WR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - WR-1
+     - A walker answer with code 3 over a PTE that would translate was
+       installed as a leaf, so a faulty walker could hand out a translation.
+     - Data corruption
+     - Code 3 is reserved. ``bsk_dtlb`` takes it as an access fault, which
+       installs nothing and records the access cause in the wait table.
+     - ``dtlb_unit`` (reserved walker answer, random regions with code 3),
+       which fails on the RTL before the fix, ``top_vm_walk_reserved``,
+       ``a_reserved_no_install``
+   * - WR-2
+     - The top test could be read as comparing a trap against a Spike trace
+       with no trap, or as retrying the access in a handler that meets code 3
+       again.
+     - None
+     - No change. The test draws its program in the testbench and checks every
+       trap against the testbench reference model. The core model drops the
+       faulting operation and goes on with a new path, so nothing retries it.
+     - ``top_vm_walk_reserved``
+   * - WR-3
+     - If a superpage covered the page with the reserved answer, the walk of a
+       neighbouring page could install a leaf over it, and the page would hit
+       without a walk or a trap.
+     - Minor
+     - The page at ``0x1003_0000`` is a 4 KiB leaf that no superpage of the
+       test space covers, and the page-table builder refuses a leaf in the way
+       of a smaller mapping. The test list says so.
+     - ``top_vm_walk_reserved``
+
 Review of the pinned-way register
 ---------------------------------
 

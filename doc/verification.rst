@@ -82,6 +82,8 @@ Plusarg                    Effect
 ``+vm_pma_gap``            a page at ``0x1000_D000`` mapped to ``0x4000_0000``, outside
                            every PMA region
 ``+vm_device_misalign``    every device store 1 to 6 bytes past a doubleword boundary
+``+vm_walk_reserved``      a page at ``0x1003_0000`` mapped to ``0x8004_0000``, whose walks
+                           the walker answers with the reserved code 3 and the good leaf
 ``+vm_many_pages``         64 more user pages at ``0x1100_0000``
 ``+wake_hold=<n>``         the core holds every woken load for ``n`` cycles before it
                            issues it again
@@ -841,6 +843,9 @@ Test                        Program and conditions
                             memory, and every device store placed 1 to 6 bytes past a
                             doubleword boundary. It fails unless an access to that page traps
                             with an access fault and a device store traps as misaligned
+``top_vm_walk_reserved``    ``top_vm_faults`` on another seed with ``+vm_walk_reserved``. Every
+                            access to that page must trap with an access fault, and the test
+                            fails unless one did
 ``top_vm_many_pages``       ``top_vm_sv39`` on another seed with 64 more user pages at
                             ``0x1100_0000``, so that more pages are in use than the DTLB holds.
                             It fails unless more than 48 of them are drawn
@@ -1906,6 +1911,9 @@ its second part hits                                                            
 leaf over entries or a faulted page of  ``dtlb_unit`` (overlapping leaves)          walks and PAs of the pages
 a page table changed without SFENCE.VMA                                             under each leaf, fault slot
                                                                                     turned DONE
+walker answer with the reserved code    ``dtlb_unit`` (reserved walker answer),     ``a_reserved_no_install``,
+3 over a leaf that would translate      ``top_vm_walk_reserved``                    traps with cause 5 and 7,
+                                                                                    a miss after the squash
 reset while translated parts wait       ``top_vm_reset_mid``                        (reference model)
 FENCE and device stores, fence o,r      ``top_fence``                               held loads, device writes
 all MSHRs busy                          ``top_mshr_full``                           ``c_ldr_wake_mshr``
@@ -2070,6 +2078,8 @@ requirements are in the test plan above with their cover points.
    * - PMA access fault between the I/O range and cacheable memory, misaligned
        device store
      - ``top_vm_pma_gap``
+   * - Walker answer with the reserved code, taken as an access fault
+     - ``dtlb_unit``, ``top_vm_walk_reserved``
    * - Walk reply discarded after a ``satp`` change or an SFENCE.VMA flush
      - ``top_vm_sv39_stale``, ``top_sfence_stale``
    * - SFENCE.VMA (all, by address, by ASID) with REFETCH, walk in flight at
