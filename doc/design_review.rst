@@ -712,9 +712,10 @@ WR.
      - Data corruption
      - Code 3 is reserved. ``bsk_dtlb`` takes it as an access fault, which
        installs nothing and records the access cause in the wait table.
-     - ``dtlb_unit`` (reserved walker answer, random regions with code 3),
-       which fails on the RTL before the fix, ``top_vm_walk_reserved``,
-       ``a_reserved_no_install``
+     - ``dtlb_unit`` (reserved walker answer, random regions with code 3)
+       and ``top_vm_walk_reserved``, which both fail on the RTL before the
+       fix. The top test fails there on ``a_reserved_no_install``, and without
+       that property on a load that the reference model expects to fault
    * - WR-2
      - The top test could be read as comparing a trap against a Spike trace
        with no trap, or as retrying the access in a handler that meets code 3
