@@ -143,6 +143,7 @@ module bsk_mshr (
   reg [             N-1:0] busy_reg;
   reg [             N-1:0] err_reg;
   reg [             N-1:0] wake_reg;
+  reg [             N-1:0] wake_error_reg;
   reg [             N-1:0] wait_wb_reg;
   reg [               1:0] kind_reg           [0:N-1];
   reg [               1:0] phase_reg          [0:N-1];
@@ -385,7 +386,7 @@ module bsk_mshr (
       end
     end
   end
-  assign wake_error = err_reg[m_wake_fill_mshr];
+  assign wake_error = wake_error_reg[m_wake_fill_mshr];
   assign wake_own = (kind_reg[m_wake_fill_mshr] == KIND_OWN) ||
       (kind_reg[m_wake_fill_mshr] == KIND_UPGRADE);
   assign m_wake_mshr_free = budget_one && slot_a_ok && rst_n;
@@ -465,6 +466,7 @@ module bsk_mshr (
       busy_reg <= {N{1'b0}};
       err_reg <= {N{1'b0}};
       wake_reg <= {N{1'b0}};
+      wake_error_reg <= {N{1'b0}};
       wait_wb_reg <= {N{1'b0}};
       upgrade_ack_reg <= {N{1'b0}};
       deferred_reg <= {N{1'b0}};
@@ -511,6 +513,7 @@ module bsk_mshr (
       if (alloc_a) begin
         busy_reg[slot_a] <= 1'b1;
         err_reg[slot_a] <= 1'b0;
+        wake_error_reg[slot_a] <= 1'b0;
         kind_reg[slot_a] <= alloc_a_kind;
         phase_reg[slot_a] <= PHASE_REQ;
         upgrade_ack_reg[slot_a] <= 1'b0;
@@ -522,6 +525,7 @@ module bsk_mshr (
       if (alloc_b) begin
         busy_reg[slot_b] <= 1'b1;
         err_reg[slot_b] <= 1'b0;
+        wake_error_reg[slot_b] <= 1'b0;
         kind_reg[slot_b] <= alloc_b_kind;
         phase_reg[slot_b] <= PHASE_REQ;
         upgrade_ack_reg[slot_b] <= 1'b0;
@@ -533,7 +537,8 @@ module bsk_mshr (
 
       // Drop error records of a line that is requested again
       // The line may come back through the new request, and a stale record
-      // would fault later loads that hit or miss on it.
+      // would fault later loads that hit or miss on it. An entry whose wake is
+      // still pending keeps its error in wake_error_reg, which is not dropped.
       for (i = 0; i < N; i = i + 1) begin
         if ((alloc_a && (alloc_a_kind != KIND_UNCACHED) && (line_reg[i] == alloc_a_line)) ||
             (alloc_b && (alloc_b_kind != KIND_UNCACHED) && (line_reg[i] == alloc_b_line))) begin
@@ -576,8 +581,9 @@ module bsk_mshr (
       end
       if (resp_error && busy_reg[resp_id] && !uncached_kind[resp_id]) begin
         busy_reg[resp_id] <= 1'b0;
-        err_reg[resp_id]  <= 1'b1;
+        err_reg[resp_id] <= 1'b1;
         wake_reg[resp_id] <= 1'b1;
+        wake_error_reg[resp_id] <= 1'b1;
       end
 
       // Mark a received line that a snoop has answered
