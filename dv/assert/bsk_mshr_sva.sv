@@ -22,7 +22,13 @@ module bsk_mshr_sva (
     input logic [`BSK_L1_WAY_W-1:0] way_reg           [`BSK_MSHR_N],
     input logic [  `BSK_MSHR_W-1:0] fill_id,
     input logic [`BSK_L1_SET_W-1:0] pin_set,
-    input logic [ `BSK_L1_WAYS-1:0] pin_ways
+    input logic [ `BSK_L1_WAYS-1:0] pin_ways,
+    input logic                     s_cresp_valid,
+    input logic [  `BSK_CRSP_W-1:0] s_cresp_op,
+    input logic [ `BSK_CL_ID_W-1:0] s_cresp_id,
+    input logic                     m_wake_fill_valid,
+    input logic [  `BSK_MSHR_W-1:0] m_wake_fill_mshr,
+    input logic                     wake_error
 );
 
   localparam int N = `BSK_MSHR_N;
@@ -92,6 +98,29 @@ module bsk_mshr_sva (
   // The registered pinned ways equal the collection in every cycle
   a_pin_ways :
   assert property (@(posedge clk) disable iff (!rst_n) pin_ways == collect_pins());
+
+  // Note which entries ended in Error
+  // An entry ends with either its fill or an Error, and it is not allocated
+  // again before its wake, so the flag holds what the wake must carry.
+  logic [N-1:0] failed_reg;
+  logic [`BSK_MSHR_W-1:0] error_id;
+  logic line_error;
+  assign error_id = s_cresp_id[`BSK_MSHR_W-1:0];
+  assign line_error = s_cresp_valid && s_cresp_op == `BSK_CRSP_ERROR && busy_reg[error_id] &&
+      !uncached_kind[error_id];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      failed_reg <= '0;
+    end else begin
+      if (fill_done) failed_reg[fill_done_id] <= 1'b0;
+      if (line_error) failed_reg[error_id] <= 1'b1;
+    end
+  end
+
+  // A wake carries the error of the entry's last Error response
+  a_wake_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_wake_fill_valid |-> wake_error == failed_reg[m_wake_fill_mshr]);
 
 endmodule
 
