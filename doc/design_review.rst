@@ -1018,3 +1018,38 @@ cycles after a reset.
        and holds with or without it.
      - Core model (``pick_horizon`` stops at a pending context switch); no
        assertion checks the rule on the ports
+
+Bounded proof of the MSHR harness
+---------------------------------
+
+A bounded proof of the MSHR harness found the case below in the RTL. The fix
+keeps two kinds of error apart: the error record, which loads look up when they
+issue again, and the error that a pending wake carries to a waiting drain lane.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - ME-1
+     - MSHR 7 held the line request of a load miss and MSHR 0 the ReadUnique
+       of a drain lane. The fill of MSHR 0 ended in the cycle in which MSHR 7
+       took an Error, and the lower id woke first. In the cycle between, the
+       store probe allocated MSHR 3 for the line of MSHR 7. The allocation
+       dropped every error record of the line, MSHR 7's too, and MSHR 7 woke
+       with ``wake_error`` low. A drain lane waiting on an ownership request
+       in that state looks the line up again instead of dropping its store
+       with ``BUS_ERROR``.
+     - Lost bus error
+     - Each MSHR has a wake-error bit (``wake_error_reg``), set with the Error
+       response and cleared when the entry is allocated, and ``wake_error``
+       reads it. A new request for the line still drops the error record. A
+       record kept past the wake would fault later loads of the line once the
+       new request has filled it.
+     - ``mshr_unit`` (five directed cases, one of them this one);
+       ``a_wake_error`` of ``bsk_mshr_sva`` in ``mshr_unit``, ``l1d_unit``
+       and every top-level test; mutants M215 and M216

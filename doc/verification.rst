@@ -1925,6 +1925,9 @@ rollback behind completed stores with   ``top_replay_snoop``                    
 snoops during replay                                                                stores, snoops during replay
 error on a read and on an ownership     ``top_bus_error``                           traps, dropped stores
 request
+error of an MSHR whose wake waits       ``mshr_unit`` (five directed cases)         ``a_wake_error``, error record
+behind another while its line is                                                    looked up after the refill
+requested again
 reset with MSHRs busy                   ``top_reset_busy``                          ``a_reset_outputs``
 second review S1                        ``top_s1_cross``                            own bytes shown early
 mode writes under core rules 1 to 3     every mode test                             ``[modes] covers:`` lines
@@ -2492,6 +2495,14 @@ The races of the cluster protocol table meet in the random traffic of the tests
 above, under the checks of the L2 model and ``bsk_cluster_sva``, but no
 top-level test counts how often each race occurs. The protocol model of ``make
 model`` checks them one by one.
+
+An Error that meets another wake and a new request of its line (design review
+ME-1) has no top-level test. The L2 model answers Error by address, so the new
+request of the line ends in Error as well, and the waiting lane drops its store
+in either case. The reference model expects the same result with and without
+the fix. The response latencies are drawn at random, so the collision cannot
+be placed from the core side either. ``mshr_unit`` drives it at the MSHR's
+ports, and ``a_wake_error`` checks every wake of the top-level tests.
 
 The ports do not show when an LR is verified, so ``top_resv_refetch`` cannot
 place a line event between the LR's start cycle and its commit (see the README
