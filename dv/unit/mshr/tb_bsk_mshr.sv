@@ -167,10 +167,10 @@ module tb_bsk_mshr;
       if (wake_error != expect_error[wake_mshr])
         $fatal(
             1,
-            "MSHR %0d woke with error %0d, its last response was %s",
+            "MSHR %0d woke with error %0d, expected %0d",
             wake_mshr,
             wake_error,
-            expect_error[wake_mshr] ? "Error" : "Data"
+            expect_error[wake_mshr]
         );
       woken[wake_mshr] = 1'b1;
       woken_error[wake_mshr] = wake_error;
