@@ -391,6 +391,128 @@ module bsk_mshr_formal (
     end
   end
 
+  // Strengthen the induction
+  // These look inside the MSHR file so that k-induction closes. They are
+  // asserted like the properties, so a wrong one fails the proof.
+  localparam logic [1:0] PHASE_REQ = 2'd0;
+  localparam logic [1:0] PHASE_SENT = 2'd1;
+  localparam logic [1:0] PHASE_RESP = 2'd2;
+  localparam logic [1:0] PHASE_FILL = 2'd3;
+  localparam logic [1:0] KIND_READ = 2'd0;
+  localparam logic [1:0] KIND_OWN = 2'd1;
+  localparam logic [1:0] KIND_UPGRADE = 2'd2;
+  localparam logic [1:0] KIND_UNCACHED = 2'd3;
+
+  wire [N-1:0] busy = u_mshr.busy_reg;
+  wire [N-1:0] wake = u_mshr.wake_reg;
+  wire [N-1:0] uncached = u_mshr.uncached_kind;
+  wire held_valid = u_mshr.creq_valid_reg;
+  wire [IW-1:0] held_id = creq_id[IW-1:0];
+
+  // Name the request a kind sends
+  function automatic logic [`BSK_CREQ_W-1:0] kind_request(input logic [1:0] kind,
+                                                          input logic read);
+    case (kind)
+      KIND_READ: return `BSK_CREQ_READ_SHARED;
+      KIND_OWN: return `BSK_CREQ_READ_UNIQUE;
+      KIND_UPGRADE: return `BSK_CREQ_CLEAN_UNIQUE;
+      default: return read ? `BSK_CREQ_READ_NOSNOOP : `BSK_CREQ_WRITE_NOSNOOP;
+    endcase
+  endfunction
+
+  // Count the occupied entries and the uncached ones
+  logic [IW:0] occupied;
+  logic [IW:0] uncached_busy;
+  always_comb begin
+    occupied = '0;
+    uncached_busy = '0;
+    for (int id = 0; id < N; id++) begin
+      occupied = occupied + (IW + 1)'(busy[id] || wake[id]);
+      uncached_busy = uncached_busy + (IW + 1)'(busy[id] && uncached[id]);
+    end
+  end
+
+  // Check the entries against the L2 and fill engine models
+  always_comb begin
+    if (rst_n && !first_cycle_reg) begin
+      assert (u_mshr.occupied_count_reg == occupied);
+      assert (occupied <= (IW + 1)'(2));
+      assert ((wake & busy) == '0);
+      assert ((u_mshr.err_reg & busy) == '0);
+      assert (u_mshr.wait_wb_reg == '0 && u_mshr.deferred_reg == '0);
+      assert (uncached_busy <= (IW + 1)'(1));
+      assert (u_mshr.uc_busy_reg == (uncached_busy != '0));
+      if (held_valid) begin
+        assert (busy[held_id] && u_mshr.phase_reg[held_id] == PHASE_SENT);
+        assert (creq_op == kind_request(u_mshr.kind_reg[held_id], u_mshr.uc_read_reg));
+      end
+      for (int id = 0; id < N; id++) begin
+        if (busy[id] && u_mshr.phase_reg[id] == PHASE_SENT &&
+            !(held_valid && held_id == IW'(id))) begin
+          assert (open_reg[id]);
+        end
+        if (open_reg[id]) begin
+          assert (busy[id] && u_mshr.phase_reg[id] == PHASE_SENT);
+          assert (!(held_valid && held_id == IW'(id)));
+          assert (open_op_reg[id] == kind_request(u_mshr.kind_reg[id], u_mshr.uc_read_reg));
+        end
+        if (busy[id] && uncached[id]) begin
+          assert (u_mshr.phase_reg[id] == PHASE_REQ || u_mshr.phase_reg[id] == PHASE_SENT);
+        end
+        if (busy[id] && u_mshr.phase_reg[id] == PHASE_FILL) begin
+          assert (fill_busy_reg && fill_id_reg == IW'(id));
+        end
+      end
+      if (fill_busy_reg) begin
+        assert (busy[fill_id_reg] && u_mshr.phase_reg[fill_id_reg] == PHASE_FILL);
+        assert (fill_age_reg < 2'(FILL_LIMIT));
+      end
+      if (beat_reg) begin
+        assert (open_reg[beat_id_reg] && !uncached[beat_id_reg]);
+      end
+      for (int port = 0; port < 2; port++) begin
+        if (u_mshr.last_valid_reg[port]) begin
+          assert (busy[u_mshr.last_id_reg[port*IW+:IW]] &&
+                  !uncached[u_mshr.last_id_reg[port*IW+:IW]]);
+        end
+      end
+      for (int port = 0; port < 3; port++) begin
+        if (u_mshr.s3_hit_reg[port] && busy[u_mshr.s3_id_reg[port*IW+:IW]]) begin
+          assert (!uncached[u_mshr.s3_id_reg[port*IW+:IW]]);
+        end
+      end
+    end
+  end
+
+  // Check the watched entry against its reference state
+  wire watch_held = held_valid && held_id == watch_id;
+  wire [1:0] watch_phase = u_mshr.phase_reg[watch_id];
+  wire watch_waiting = (watch_phase == PHASE_REQ && !watch_held) ||
+      (watch_phase == PHASE_SENT && watch_held);
+  always_comb begin
+    if (rst_n && !first_cycle_reg) begin
+      case (watch_state_reg)
+        WATCH_FREE: assert (!wake[watch_id] && (!busy[watch_id] || watch_waiting));
+        WATCH_ALLOCATED: assert (busy[watch_id] && !uncached[watch_id] && watch_waiting);
+        WATCH_SENT: begin
+          assert (busy[watch_id] && !uncached[watch_id] && watch_phase == PHASE_SENT);
+          assert (!watch_held);
+        end
+        WATCH_ANSWERED: begin
+          assert (busy[watch_id] && !uncached[watch_id]);
+          assert (watch_phase == PHASE_RESP || watch_phase == PHASE_FILL);
+        end
+        WATCH_FILLED: assert (wake[watch_id] && !u_mshr.err_reg[watch_id]);
+        WATCH_FAILED: assert (wake[watch_id] && u_mshr.err_reg[watch_id]);
+        WATCH_UNCACHED: begin
+          assert (busy[watch_id] && uncached[watch_id] && watch_phase == PHASE_SENT);
+          assert (!watch_held);
+        end
+        default: assert (1'b0);
+      endcase
+    end
+  end
+
   // Cover the main cases at the proof depth
   always_comb begin
     if (rst_n) cover (watch_wake && watch_state_reg == WATCH_FILLED);

@@ -1,10 +1,10 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 15
+prove: mode prove
+prove: depth 6
 cover: mode cover
 cover: depth 15
 
