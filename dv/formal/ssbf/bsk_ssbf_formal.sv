@@ -15,7 +15,8 @@ module bsk_ssbf_formal (
     input logic                   gw_valid,
     input logic [`BSK_GRAN_W-1:0] gw_gran,
     input logic [              7:0] gw_mask,
-    input logic                   gw_ahead,
+    input logic                   gw_second,
+    input logic                   squash,
 
     input logic                   rw_valid,
     input logic [`BSK_LINE_W-1:0] rw_line,
@@ -38,6 +39,10 @@ module bsk_ssbf_formal (
 
   // Limit the verified stores not yet completed, a reduced SQ
   localparam logic [SSN-1:0] SQ_DEPTH = SSN'(4);
+
+  // Let verify stamp stores up to three SSNs ahead of ssn_verify
+  localparam int AHEAD = 3;
+  localparam logic [SSN-1:0] STAMP_AHEAD = SSN'(AHEAD);
 
   // Trust comparisons only inside this distance of ssn_verify
   localparam logic [SSN-1:0] WINDOW = SSN'(1) << (SSN - 2);
@@ -89,7 +94,8 @@ module bsk_ssbf_formal (
   logic [SSN-1:0] ssn_verify_reg;
   logic [SSN-1:0] ssn_complete_reg;
   logic [SSN-1:0] last_stamp_reg;
-  logic stamped_reg;
+  logic [SSN-1:0] next_stamp_reg;
+  logic first_granule_reg;
   logic wrap_reset_reg;
   logic [1:0] mode_size_reg;
   logic mode_hash_reg;
@@ -104,11 +110,21 @@ module bsk_ssbf_formal (
     if (verify_step) assume (backlog < SQ_DEPTH);
   end
 
-  // Stamp the next store, or the second granule of the last one
-  wire [SSN-1:0] gw_ssn = gw_ahead ? ssn_verify_reg + ONE : ssn_verify_reg;
+  // Stamp the next store, or the second granule of the store stamped last cycle
+  // Stores are stamped in SSN order ahead of their commit. A squash drops the
+  // stores above ssn_verify, and stamping starts again at ssn_verify + 1, so a
+  // later stamp can lower the stamp of a squashed store.
+  wire [SSN-1:0] gw_ssn = gw_second ? last_stamp_reg : next_stamp_reg;
+  wire [SSN-1:0] stamp_offset = gw_ssn - ssn_verify_reg;
   always_comb begin
-    if (gw_valid && !gw_ahead) assume (stamped_reg && ssn_verify_reg == last_stamp_reg);
+    if (gw_valid && gw_second) assume (first_granule_reg);
+    if (gw_valid && !gw_second) assume (stamp_offset <= STAMP_AHEAD);
   end
+
+  wire [SSN-1:0] stamp_base = squash ? ssn_verify_next + ONE :
+      (gw_valid && !gw_second) ? next_stamp_reg + ONE : next_stamp_reg;
+  wire [SSN-1:0] next_stamp_next = ssn_after(stamp_base, ssn_verify_next) ? stamp_base :
+      ssn_verify_next + ONE;
 
   // Stamp every granule of a store before any of its bytes reach the L1
   logic [SSN-1:0] l1_top_reg;
@@ -132,7 +148,8 @@ module bsk_ssbf_formal (
       ssn_verify_reg <= '0;
       ssn_complete_reg <= '0;
       last_stamp_reg <= '0;
-      stamped_reg <= 1'b0;
+      next_stamp_reg <= ONE;
+      first_granule_reg <= 1'b0;
       l1_top_reg <= '0;
       wrap_reset_reg <= 1'b0;
       mode_size_reg <= 2'd0;
@@ -141,7 +158,8 @@ module bsk_ssbf_formal (
       ssn_verify_reg   <= ssn_verify_next;
       ssn_complete_reg <= ssn_complete_next;
       if (gw_valid) last_stamp_reg <= gw_ssn;
-      stamped_reg <= gw_valid;
+      next_stamp_reg <= next_stamp_next;
+      first_granule_reg <= gw_valid && !gw_second && !squash;
       l1_top_reg <= ssn_after(ssn_complete_next, l1_top) ? ssn_complete_next : l1_top;
 
       // Pulse the wrap reset after ssn_verify lands on a multiple of the window
@@ -218,9 +236,15 @@ module bsk_ssbf_formal (
     end
   end
 
-  // Track the youngest store to the watched byte and the largest event on its line
+  // Track the youngest store to the watched byte that no squash has dropped, and
+  // the largest event on its line
+  // A store above ssn_verify is pending, one bit per SSN ahead, and it counts
+  // once ssn_verify reaches it. A squash drops the pending stores.
   logic store_seen_reg;
   logic [SSN-1:0] store_ssn_reg;
+  logic committed_seen_reg;
+  logic [SSN-1:0] committed_ssn_reg;
+  logic [AHEAD:1] pending_reg;
   logic event_seen_reg;
   logic [SSN-1:0] event_ssn_reg;
   logic [EVT-1:0] event_evt_reg;
@@ -233,8 +257,29 @@ module bsk_ssbf_formal (
 
   // Forget stamps that have left the compare window
   wire [SSN-1:0] window_top = ssn_verify_reg + ONE;
-  wire store_seen_next = store_now || (store_seen_reg && (window_top - store_ssn_reg) < WINDOW);
-  wire [SSN-1:0] store_ssn_next = store_now ? gw_ssn : store_ssn_reg;
+  logic [AHEAD:1] pending_now;
+  logic [AHEAD:1] pending_next;
+  logic [SSN-1:0] pending_top;
+  always_comb begin
+    pending_now = pending_reg;
+    for (int offset = 1; offset <= AHEAD; offset++) begin
+      if (store_now && stamp_offset == SSN'(offset)) pending_now[offset] = 1'b1;
+    end
+    pending_next = squash ? '0 : verify_step ? pending_now >> 1 : pending_now;
+    pending_top = '0;
+    for (int offset = 1; offset <= AHEAD; offset++) begin
+      if (pending_next[offset]) pending_top = ssn_verify_next + SSN'(offset);
+    end
+  end
+
+  wire commit_now = verify_step && pending_now[1];
+  wire direct_now = store_now && stamp_offset == '0;
+  wire committed_seen_next = commit_now || direct_now ||
+      (committed_seen_reg && (window_top - committed_ssn_reg) < WINDOW);
+  wire [SSN-1:0] committed_ssn_next = commit_now ? ssn_verify_reg + ONE :
+      direct_now ? gw_ssn : committed_ssn_reg;
+  wire store_seen_next = pending_next != '0 || committed_seen_next;
+  wire [SSN-1:0] store_ssn_next = pending_next != '0 ? pending_top : committed_ssn_next;
   wire event_take = event_now && event_raises;
   wire event_seen_next = event_take || (event_seen_reg && (window_top - event_ssn_reg) < WINDOW);
   wire [SSN-1:0] event_ssn_next = event_take ? event_ssn : event_ssn_reg;
@@ -246,6 +291,9 @@ module bsk_ssbf_formal (
       ref_count_base_reg <= '0;
       store_seen_reg <= 1'b0;
       store_ssn_reg <= '0;
+      committed_seen_reg <= 1'b0;
+      committed_ssn_reg <= '0;
+      pending_reg <= '0;
       event_seen_reg <= 1'b0;
       event_ssn_reg <= '0;
       event_evt_reg <= '0;
@@ -255,6 +303,9 @@ module bsk_ssbf_formal (
       else ref_count_reg <= ref_count;
       store_seen_reg <= store_seen_next;
       store_ssn_reg  <= store_ssn_next;
+      committed_seen_reg <= committed_seen_next;
+      committed_ssn_reg <= committed_ssn_next;
+      pending_reg <= pending_next;
       event_seen_reg <= event_seen_next;
       event_ssn_reg  <= event_ssn_next;
       event_evt_reg  <= event_evt_next;
@@ -382,6 +433,7 @@ module bsk_ssbf_formal (
   wire hit_valid = watch_valid && (watch_line_match || alias_valid);
   wire [SSN-1:0] hit_ssn = !watch_line_match ? alias_ssn :
       watch_written ? watch_word[E_SSN+:SSN] : watch_word[E_PRIOR+:SSN];
+  wire [SSN-1:0] hit_top_ssn = !watch_line_match ? alias_ssn : watch_word[E_SSN+:SSN];
   wire row_event_valid = u_ssbf.event_valid_reg[watch_row_index];
   wire [SSN-1:0] row_event_ssn = u_ssbf.event_ssn_reg[watch_row_index];
   wire [EVT-1:0] row_event_evt = u_ssbf.event_evt_reg[watch_row_index];
@@ -411,6 +463,12 @@ module bsk_ssbf_formal (
   wire [SSN-1:0] effective_ssn = hit_over_base ? hit_ssn : base_ssn;
   wire [EVT-1:0] effective_evt = hit_over_base ? '0 : base_evt;
 
+  // Raise the entry's own store stamp the same way, which a lookup takes when
+  // its mask meets a byte of the youngest store but not the watched one
+  wire top_over_base = hit_valid && stamp_below(base_ssn, base_evt, hit_top_ssn, '0);
+  wire [SSN-1:0] top_effective_ssn = top_over_base ? hit_top_ssn : base_ssn;
+  wire [EVT-1:0] top_effective_evt = top_over_base ? '0 : base_evt;
+
   // Recognize a store to the watched byte still in the write pipeline
   // A store taken in a reset cycle may carry the row of the old size and hash,
   // and it raises the floor in the next cycle instead.
@@ -419,22 +477,16 @@ module bsk_ssbf_formal (
       u_ssbf.write_mask_reg[watch_byte]));
   wire [SSN-1:0] write_ssn = u_ssbf.write_ssn_reg;
 
-  // Bound every stamp by the previous wrap window, less the backlog, and ssn_verify + 1
+  // Bound every stamp by the previous wrap window, less the backlog, and by the
+  // largest SSN verify can stamp
+  wire [SSN-1:0] stamp_top = ssn_verify_reg + STAMP_AHEAD;
   wire [SSN-1:0] window_base = {ssn_verify_reg[SSN-1:SSN-2], {(SSN - 2) {1'b0}}} -
       (wrap_reset_reg ? WINDOW : '0) - SQ_DEPTH - SSN'(2);
   function automatic logic in_window(input logic [SSN-1:0] value);
-    return (value - window_base) <= (window_top - window_base);
+    return (value - window_base) <= (stamp_top - window_base);
   endfunction
 
-  // Find the smallest SSN the next store stamp can carry
-  wire second_granule = stamped_reg && last_stamp_reg == ssn_verify_reg && ssn_after(
-      ssn_verify_reg, ssn_complete_reg
-  ) && ssn_after(
-      ssn_verify_reg, l1_top_reg
-  );
-  wire [SSN-1:0] stamp_top = second_granule ? ssn_verify_reg : window_top;
-
-  // Bound one store stamp by the window, the next stamp, the maxima and a pending store
+  // Bound one store stamp by the window and the maxima
   function automatic logic store_stamp_ok(input logic [SSN-1:0] value);
     return in_window(
         value
@@ -444,10 +496,17 @@ module bsk_ssbf_formal (
         value, store_max
     ) || !stamp_below(
         evt_max_ssn, evt_max_evt, value, '0
-    )) && (!u_ssbf.write_valid_reg || !ssn_after(
-        value, write_ssn
     ));
   endfunction
+
+  // Find the youngest pending store
+  logic [SSN-1:0] pending_offset;
+  always_comb begin
+    pending_offset = '0;
+    for (int offset = 1; offset <= AHEAD; offset++) begin
+      if (pending_reg[offset]) pending_offset = SSN'(offset);
+    end
+  end
 
   always_comb begin
     if (rst_n && !first_cycle_reg) begin
@@ -474,7 +533,7 @@ module bsk_ssbf_formal (
         assert (in_window(write_ssn));
         assert (!ssn_after(write_ssn, stamp_top));
         assert (!ssn_after(write_ssn, store_max));
-        assert (!ssn_after(floor_ssn, write_ssn));
+        if (store_seen_reg) assert (!ssn_after(store_ssn_reg, write_ssn));
         if (!(u_ssbf.last_valid_reg && u_ssbf.last_idx_reg == u_ssbf.write_idx_reg)) begin
           assert (u_ssbf.u_store_copy.rd_data_reg == store_copy[u_ssbf.write_idx_reg]);
         end
@@ -520,7 +579,7 @@ module bsk_ssbf_formal (
           assert (lookup_copy_1[entry] == store_copy[entry]);
           assert (store_stamp_ok(store_copy[entry][E_SSN+:SSN]));
           assert (in_window(store_copy[entry][E_PRIOR+:SSN]));
-          assert (!ssn_after(store_copy[entry][E_PRIOR+:SSN], store_copy[entry][E_SSN+:SSN]));
+          assert (!ssn_after(store_copy[entry][E_PRIOR+:SSN], stamp_top));
         end
       end
       for (int row = 0; row < ROWS; row++) begin
@@ -538,12 +597,30 @@ module bsk_ssbf_formal (
         end
       end
 
+      // Reference stamps
+      assert ((next_stamp_reg - ssn_verify_reg) != '0);
+      assert ((next_stamp_reg - ssn_verify_reg) <= STAMP_AHEAD + ONE);
+      if (first_granule_reg) assert (last_stamp_reg == next_stamp_reg - ONE);
+      for (int offset = 1; offset <= AHEAD; offset++) begin
+        if (pending_reg[offset]) assert ((next_stamp_reg - ssn_verify_reg) > SSN'(offset));
+      end
+      if (committed_seen_reg) begin
+        assert (!ssn_after(committed_ssn_reg, ssn_verify_reg));
+        assert ((window_top - committed_ssn_reg) <= WINDOW);
+      end
+      assert (store_seen_reg == (pending_reg != '0 || committed_seen_reg));
+      if (pending_reg != '0) assert (store_ssn_reg == ssn_verify_reg + pending_offset);
+      if (pending_reg == '0 && committed_seen_reg) assert (store_ssn_reg == committed_ssn_reg);
+
       // Watched granule
       if (store_seen_reg) begin
-        assert ((window_top - store_ssn_reg) <= WINDOW);
-        assert (!ssn_after(store_ssn_reg, stamp_top));
+        assert ((stamp_top - store_ssn_reg) <= WINDOW + STAMP_AHEAD - ONE);
+        assert (ssn_after(next_stamp_reg, store_ssn_reg));
         assert (!stamp_below(
             effective_ssn, effective_evt, store_ssn_reg, '0
+        ) || (write_pending && write_ssn == store_ssn_reg));
+        assert (!stamp_below(
+            top_effective_ssn, top_effective_evt, store_ssn_reg, '0
         ) || (write_pending && write_ssn == store_ssn_reg));
       end
       if (store_seen_reg) assert (!ssn_after(store_ssn_reg, store_max));
@@ -594,7 +671,13 @@ module bsk_ssbf_formal (
 
   // Cover the main cases
   logic wrapped_reg;
-  always_ff @(posedge clk) wrapped_reg <= rst_n && (wrapped_reg || wrap_reset_reg);
+  logic lowered_reg;
+  wire lowering = u_ssbf.write_valid_reg && u_ssbf.write_idx_reg == watch_idx &&
+      u_ssbf.same_line && ssn_after(u_ssbf.old_ssn, write_ssn);
+  always_ff @(posedge clk) begin
+    wrapped_reg <= rst_n && (wrapped_reg || wrap_reset_reg);
+    lowered_reg <= rst_n && (lowered_reg || lowering);
+  end
 
   always_comb begin
     if (rst_n) cover (answer_event_reg != 2'b00 && answer_event_evt_reg != '0);
@@ -602,6 +685,7 @@ module bsk_ssbf_formal (
     if (rst_n) cover (answer_store_reg != 2'b00 && wrapped_reg);
     if (rst_n) cover (answer_store_reg != 2'b00);
     if (rst_n) cover (check_store_reg != 2'b00 && watch_line_match && !watch_written);
+    if (rst_n) cover (answer_store_reg != 2'b00 && lowered_reg);
   end
 
 endmodule
