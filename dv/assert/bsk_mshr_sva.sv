@@ -22,7 +22,16 @@ module bsk_mshr_sva (
     input logic [`BSK_L1_WAY_W-1:0] way_reg           [`BSK_MSHR_N],
     input logic [  `BSK_MSHR_W-1:0] fill_id,
     input logic [`BSK_L1_SET_W-1:0] pin_set,
-    input logic [ `BSK_L1_WAYS-1:0] pin_ways
+    input logic [ `BSK_L1_WAYS-1:0] pin_ways,
+    input logic [  `BSK_MSHR_N-1:0] err_reg,
+    input logic [              1:0] phase_reg         [`BSK_MSHR_N],
+    input logic                     uc_busy_reg,
+    input logic                     creq_valid_reg,
+    input logic [ `BSK_CL_ID_W-1:0] m_creq_id,
+    input logic [              1:0] last_valid_reg,
+    input logic [2*`BSK_MSHR_W-1:0] last_id_reg,
+    input logic [              2:0] s3_hit_reg,
+    input logic [3*`BSK_MSHR_W-1:0] s3_id_reg
 );
 
   localparam int N = `BSK_MSHR_N;
@@ -92,6 +101,53 @@ module bsk_mshr_sva (
   // The registered pinned ways equal the collection in every cycle
   a_pin_ways :
   assert property (@(posedge clk) disable iff (!rst_n) pin_ways == collect_pins());
+
+  // Entry phases
+  localparam logic [1:0] PHASE_REQ = 2'd0;
+  localparam logic [1:0] PHASE_SENT = 2'd1;
+  localparam int IW = `BSK_MSHR_W;
+
+  // Find a busy uncached entry outside the request or sent phase
+  function automatic logic uncached_phase_bad();
+    for (int i = 0; i < N; i++) begin
+      if (busy_reg[i] && uncached_kind[i] && phase_reg[i] != PHASE_REQ &&
+          phase_reg[i] != PHASE_SENT)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // An error record belongs to a finished entry
+  a_error_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (err_reg & busy_reg) == '0);
+
+  // One uncached access at a time, in one entry, which is never answered as a line
+  a_one_uncached_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $countones(busy_reg & uncached_kind) <= 1 &&
+                   uc_busy_reg == |(busy_reg & uncached_kind));
+  a_uncached_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) !uncached_phase_bad());
+
+  // A request in the channel belongs to a busy entry in the sent phase
+  a_request_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) creq_valid_reg |->
+      busy_reg[m_creq_id[IW-1:0]] && phase_reg[m_creq_id[IW-1:0]] == PHASE_SENT);
+
+  // Merge sources name busy line entries
+  a_last_alloc_0 :
+  assert property (@(posedge clk) disable iff (!rst_n) last_valid_reg[0] |->
+      busy_reg[last_id_reg[0+:IW]] && !uncached_kind[last_id_reg[0+:IW]]);
+  a_last_alloc_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) last_valid_reg[1] |->
+      busy_reg[last_id_reg[IW+:IW]] && !uncached_kind[last_id_reg[IW+:IW]]);
+  a_s3_hit_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(s3_hit_reg[0] && busy_reg[s3_id_reg[0+:IW]] && uncached_kind[s3_id_reg[0+:IW]]) &&
+                   !(s3_hit_reg[1] && busy_reg[s3_id_reg[IW+:IW]] &&
+                     uncached_kind[s3_id_reg[IW+:IW]]) &&
+                   !(s3_hit_reg[2] && busy_reg[s3_id_reg[2*IW+:IW]] &&
+                     uncached_kind[s3_id_reg[2*IW+:IW]]));
 
 endmodule
 

@@ -28,7 +28,13 @@ module bsk_mshr_noloss_sva (
     input logic                     s_cresp_beat,
     input logic                     m_wake_fill_valid,
     input logic [  `BSK_MSHR_W-1:0] m_wake_fill_mshr,
-    input logic                     wake_error
+    input logic                     wake_error,
+    input logic [  `BSK_MSHR_N-1:0] busy_reg,
+    input logic [  `BSK_MSHR_N-1:0] wake_reg,
+    input logic [  `BSK_MSHR_N-1:0] err_reg,
+    input logic [  `BSK_MSHR_N-1:0] uncached_kind,
+    input logic [              1:0] phase_reg       [`BSK_MSHR_N],
+    input logic                     creq_valid_reg
 );
 
   localparam int IW = `BSK_MSHR_W;
@@ -145,6 +151,42 @@ module bsk_mshr_noloss_sva (
   a_ucl_error :
   assert property (@(posedge clk) disable iff (!rst_n) m_ucl_done_valid |->
       m_ucl_done_error == uc_error_reg);
+
+  // Match every tracked state with the entry flops
+  localparam logic [1:0] PHASE_REQ = 2'd0;
+  localparam logic [1:0] PHASE_SENT = 2'd1;
+  localparam logic [1:0] PHASE_RESP = 2'd2;
+  localparam logic [1:0] PHASE_FILL = 2'd3;
+
+  function automatic logic entry_matches(logic [IW-1:0] id);
+    logic held;
+    logic waiting;
+    held = creq_valid_reg && m_creq_id[IW-1:0] == id;
+    waiting = (phase_reg[id] == PHASE_REQ && !held) || (phase_reg[id] == PHASE_SENT && held);
+    case (state_reg[id])
+      MSHR_FREE: return !wake_reg[id] && (!busy_reg[id] || waiting);
+      MSHR_ALLOCATED: return busy_reg[id] && !uncached_kind[id] && waiting;
+      MSHR_SENT: return busy_reg[id] && !uncached_kind[id] && phase_reg[id] == PHASE_SENT && !held;
+      MSHR_ANSWERED:
+      return busy_reg[id] && !uncached_kind[id] &&
+          (phase_reg[id] == PHASE_RESP || phase_reg[id] == PHASE_FILL);
+      MSHR_FILLED: return wake_reg[id] && !err_reg[id];
+      MSHR_FAILED: return wake_reg[id] && err_reg[id];
+      MSHR_UNCACHED:
+      return busy_reg[id] && uncached_kind[id] && phase_reg[id] == PHASE_SENT && !held;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic entries_match();
+    for (int id = 0; id < N; id++) begin
+      if (!entry_matches(IW'(id))) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_state_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> entries_match());
 
 endmodule
 
