@@ -30,6 +30,9 @@ module bsk_ssbf_inv_sva (
   localparam logic [SSN-1:0] ONE = SSN'(1);
   localparam logic [SSN-1:0] WINDOW = SSN'(1) << (SSN - 2);
 
+  // Follow stores stamped up to this many SSNs ahead of ssn_verify
+  localparam int AHEAD = 8;
+
   function automatic logic ssn_after(input logic [SSN-1:0] a, input logic [SSN-1:0] b);
     logic [SSN-1:0] distance;
     distance = a - b;
@@ -81,9 +84,17 @@ module bsk_ssbf_inv_sva (
     end
   end
 
-  // Track the youngest store to the watched byte and the largest event on its line
-  logic store_seen_reg;
-  logic [SSN-1:0] store_ssn_reg;
+  // Track the youngest store to the watched byte that no squash has dropped, and
+  // the largest event on its line
+  // Verify stamps a store before it commits. A store above ssn_verify is pending,
+  // one bit per SSN ahead, and counts once ssn_verify reaches it. A new store
+  // stamp not above the last one, other than a split store's second granule in
+  // the next cycle, shows that a squash restarted verify, and it drops the
+  // pending stores from its SSN on.
+  logic [AHEAD:1] pending_reg;
+  logic [SSN-1:0] pending_base_reg;
+  logic [SSN-1:0] last_stamp_reg;
+  logic stamped_reg;
   logic event_seen_reg;
   logic [SSN-1:0] event_ssn_reg;
   logic [EVT-1:0] event_evt_reg;
@@ -94,8 +105,58 @@ module bsk_ssbf_inv_sva (
   wire event_take = event_now && (!event_seen_reg || stamp_below(
       event_ssn_reg, event_evt_reg, event_ssn, event_evt
   ));
-  wire store_seen_next = store_now || (store_seen_reg && (window_top - store_ssn_reg) < WINDOW);
-  wire [SSN-1:0] store_ssn_next = store_now ? s_gw_ssn : store_ssn_reg;
+  wire second_granule = stamped_reg && s_gw_ssn == last_stamp_reg;
+  wire restart = s_gw_valid && !second_granule && ssn_after(last_stamp_reg, ssn_verify) &&
+      !ssn_after(s_gw_ssn, last_stamp_reg);
+  wire [SSN-1:0] verify_moved = ssn_verify - pending_base_reg;
+  wire [SSN-1:0] stamp_offset = s_gw_ssn - ssn_verify;
+
+  // Commit the pending stores that ssn_verify has passed, then take this cycle's stamp
+  logic [AHEAD:1] pending_next;
+  logic committed_now;
+  logic [SSN-1:0] committed_ssn;
+  logic pending_now;
+  logic [SSN-1:0] pending_ssn;
+  always_comb begin
+    committed_now = 1'b0;
+    committed_ssn = '0;
+    pending_next = '0;
+    for (int offset = 1; offset <= AHEAD; offset++) begin
+      if (pending_reg[offset]) begin
+        if (SSN'(offset) <= verify_moved) begin
+          committed_now = 1'b1;
+          committed_ssn = pending_base_reg + SSN'(offset);
+        end else begin
+          pending_next[offset-int'(verify_moved)] = 1'b1;
+        end
+      end
+    end
+    if (verify_moved > SSN'(AHEAD)) pending_next = '0;
+    for (int offset = 1; offset <= AHEAD; offset++) begin
+      if (restart && stamp_offset <= SSN'(offset)) pending_next[offset] = 1'b0;
+      if (store_now && stamp_offset == SSN'(offset)) pending_next[offset] = 1'b1;
+    end
+    if (store_now && !ssn_after(s_gw_ssn, ssn_verify)) begin
+      if (!committed_now || ssn_after(s_gw_ssn, committed_ssn)) committed_ssn = s_gw_ssn;
+      committed_now = 1'b1;
+    end
+    pending_now = pending_next != '0;
+    pending_ssn = '0;
+    for (int offset = 1; offset <= AHEAD; offset++) begin
+      if (pending_next[offset]) pending_ssn = ssn_verify + SSN'(offset);
+    end
+  end
+
+  // Keep the committed store while it lies in the compare window
+  logic committed_seen_reg;
+  logic [SSN-1:0] committed_ssn_reg;
+  wire committed_take = committed_now &&
+      (!committed_seen_reg || !ssn_after(committed_ssn_reg, committed_ssn));
+  wire committed_seen_next = committed_take ||
+      (committed_seen_reg && (window_top - committed_ssn_reg) < WINDOW);
+  wire [SSN-1:0] committed_ssn_next = committed_take ? committed_ssn : committed_ssn_reg;
+  wire store_seen_next = pending_now || committed_seen_next;
+  wire [SSN-1:0] store_ssn_next = pending_now ? pending_ssn : committed_ssn_next;
   wire event_seen_next = event_take || (event_seen_reg && (window_top - event_ssn_reg) < WINDOW);
   wire [SSN-1:0] event_ssn_next = event_take ? event_ssn : event_ssn_reg;
   wire [EVT-1:0] event_evt_next = event_take ? event_evt : event_evt_reg;
@@ -105,7 +166,11 @@ module bsk_ssbf_inv_sva (
       watching_reg <= 1'b0;
       count_reg <= '0;
       count_base_reg <= '0;
-      store_seen_reg <= 1'b0;
+      committed_seen_reg <= 1'b0;
+      pending_reg <= '0;
+      pending_base_reg <= ssn_verify;
+      stamped_reg <= 1'b0;
+      last_stamp_reg <= ssn_verify;
       event_seen_reg <= 1'b0;
     end else begin
       watching_reg   <= watching;
@@ -114,8 +179,12 @@ module bsk_ssbf_inv_sva (
       count_base_reg <= ssn_complete;
       if (s_rw_valid) count_reg <= count_top ? count : count + 1'b1;
       else count_reg <= count;
-      store_seen_reg <= store_seen_next;
-      store_ssn_reg  <= store_ssn_next;
+      committed_seen_reg <= committed_seen_next;
+      committed_ssn_reg <= committed_ssn_next;
+      pending_reg <= pending_next;
+      pending_base_reg <= ssn_verify;
+      stamped_reg <= s_gw_valid;
+      if (s_gw_valid) last_stamp_reg <= s_gw_ssn;
       event_seen_reg <= event_seen_next;
       event_ssn_reg  <= event_ssn_next;
       event_evt_reg  <= event_evt_next;

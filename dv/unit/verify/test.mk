@@ -1,12 +1,12 @@
 UNIT_TESTS += verify_random
 verify_random_TOP := tb_bsk_verify
-verify_random_FILES := rtl/bsk_ram_1r1w.v rtl/bsk_ssbf.v rtl/bsk_verify_order.v rtl/bsk_verify_issue.v rtl/bsk_verify_decide.v rtl/bsk_verify_rx.v rtl/bsk_verify_fetch.v rtl/bsk_verify_wait.v rtl/bsk_verify.v dv/assert/bsk_ssbf_sva.sv dv/assert/bsk_verify_sva.sv dv/unit/verify/tb_bsk_verify.sv
+verify_random_FILES := rtl/bsk_ram_1r1w.v rtl/bsk_ssbf.v rtl/bsk_verify_order.v rtl/bsk_verify_issue.v rtl/bsk_verify_decide.v rtl/bsk_verify_rx.v rtl/bsk_verify_fetch.v rtl/bsk_verify_wait.v rtl/bsk_verify.v dv/assert/bsk_ssbf_sva.sv dv/formal/ssbf/bsk_ssbf_inv_sva.sv dv/assert/bsk_verify_sva.sv dv/unit/verify/tb_bsk_verify.sv
 verify_random_DEFINES :=
 verify_random_PLUSARGS := +cycles=30000
 
 UNIT_TESTS += verify_wrap
 verify_wrap_TOP := tb_bsk_verify
-verify_wrap_FILES := rtl/bsk_ram_1r1w.v rtl/bsk_ssbf.v rtl/bsk_verify_order.v rtl/bsk_verify_issue.v rtl/bsk_verify_decide.v rtl/bsk_verify_rx.v rtl/bsk_verify_fetch.v rtl/bsk_verify_wait.v rtl/bsk_verify.v dv/assert/bsk_ssbf_sva.sv dv/assert/bsk_verify_sva.sv dv/unit/verify/tb_bsk_verify.sv
+verify_wrap_FILES := rtl/bsk_ram_1r1w.v rtl/bsk_ssbf.v rtl/bsk_verify_order.v rtl/bsk_verify_issue.v rtl/bsk_verify_decide.v rtl/bsk_verify_rx.v rtl/bsk_verify_fetch.v rtl/bsk_verify_wait.v rtl/bsk_verify.v dv/assert/bsk_ssbf_sva.sv dv/formal/ssbf/bsk_ssbf_inv_sva.sv dv/assert/bsk_verify_sva.sv dv/unit/verify/tb_bsk_verify.sv
 verify_wrap_DEFINES := +define+BSK_SSN_W=10
 verify_wrap_PLUSARGS := +cycles=30000 +ssbf_hash=1 +ssbf_size=2 +mode_changes
 
