@@ -107,7 +107,7 @@ module bsk_mshr_sva (
   localparam logic [1:0] PHASE_SENT = 2'd1;
   localparam int IW = `BSK_MSHR_W;
 
-  // Find a busy uncached entry outside the request or sent phase
+  // Find a misplaced uncached entry
   function automatic logic uncached_phase_bad();
     for (int i = 0; i < N; i++) begin
       if (busy_reg[i] && uncached_kind[i] && phase_reg[i] != PHASE_REQ &&
@@ -121,15 +121,15 @@ module bsk_mshr_sva (
   a_error_idle :
   assert property (@(posedge clk) disable iff (!rst_n) (err_reg & busy_reg) == '0);
 
-  // One uncached access at a time, in one entry, which is never answered as a line
+  // One uncached entry, never in a line phase
   a_one_uncached_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   $countones(busy_reg & uncached_kind) <= 1 &&
-                   uc_busy_reg == |(busy_reg & uncached_kind));
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      busy_reg & uncached_kind
+  ) <= 1 && uc_busy_reg == |(busy_reg & uncached_kind));
   a_uncached_phase :
   assert property (@(posedge clk) disable iff (!rst_n) !uncached_phase_bad());
 
-  // A request in the channel belongs to a busy entry in the sent phase
+  // A held request belongs to a sent entry
   a_request_entry :
   assert property (@(posedge clk) disable iff (!rst_n) creq_valid_reg |->
       busy_reg[m_creq_id[IW-1:0]] && phase_reg[m_creq_id[IW-1:0]] == PHASE_SENT);

@@ -410,8 +410,7 @@ module bsk_mshr_formal (
   wire [IW-1:0] held_id = creq_id[IW-1:0];
 
   // Name the request a kind sends
-  function automatic logic [`BSK_CREQ_W-1:0] kind_request(input logic [1:0] kind,
-                                                          input logic read);
+  function automatic logic [`BSK_CREQ_W-1:0] kind_request(input logic [1:0] kind, input logic read);
     case (kind)
       KIND_READ: return `BSK_CREQ_READ_SHARED;
       KIND_OWN: return `BSK_CREQ_READ_UNIQUE;
@@ -420,7 +419,7 @@ module bsk_mshr_formal (
     endcase
   endfunction
 
-  // Count the occupied entries and the uncached ones
+  // Count occupied and uncached entries
   logic [IW:0] occupied;
   logic [IW:0] uncached_busy;
   always_comb begin
@@ -432,7 +431,7 @@ module bsk_mshr_formal (
     end
   end
 
-  // Check the entries against the L2 and fill engine models
+  // Check entries against the models
   always_comb begin
     if (rst_n && !first_cycle_reg) begin
       assert (u_mshr.occupied_count_reg == occupied);
@@ -484,7 +483,7 @@ module bsk_mshr_formal (
     end
   end
 
-  // Check the watched entry against its reference state
+  // Check the watched entry
   wire watch_held = held_valid && held_id == watch_id;
   wire [1:0] watch_phase = u_mshr.phase_reg[watch_id];
   wire watch_waiting = (watch_phase == PHASE_REQ && !watch_held) ||

@@ -33,7 +33,7 @@ module bsk_mshr_noloss_sva (
     input logic [  `BSK_MSHR_N-1:0] wake_reg,
     input logic [  `BSK_MSHR_N-1:0] err_reg,
     input logic [  `BSK_MSHR_N-1:0] uncached_kind,
-    input logic [              1:0] phase_reg       [`BSK_MSHR_N],
+    input logic [              1:0] phase_reg        [`BSK_MSHR_N],
     input logic                     creq_valid_reg
 );
 
@@ -152,7 +152,7 @@ module bsk_mshr_noloss_sva (
   assert property (@(posedge clk) disable iff (!rst_n) m_ucl_done_valid |->
       m_ucl_done_error == uc_error_reg);
 
-  // Match every tracked state with the entry flops
+  // Match each tracked state with the flops
   localparam logic [1:0] PHASE_REQ = 2'd0;
   localparam logic [1:0] PHASE_SENT = 2'd1;
   localparam logic [1:0] PHASE_RESP = 2'd2;

@@ -123,8 +123,9 @@ module bsk_ssbf_formal (
 
   wire [SSN-1:0] stamp_base = squash ? ssn_verify_next + ONE :
       (gw_valid && !gw_second) ? next_stamp_reg + ONE : next_stamp_reg;
-  wire [SSN-1:0] next_stamp_next = ssn_after(stamp_base, ssn_verify_next) ? stamp_base :
-      ssn_verify_next + ONE;
+  wire [SSN-1:0] next_stamp_next = ssn_after(
+      stamp_base, ssn_verify_next
+  ) ? stamp_base : ssn_verify_next + ONE;
 
   // Stamp every granule of a store before any of its bytes reach the L1
   logic [SSN-1:0] l1_top_reg;
@@ -266,7 +267,7 @@ module bsk_ssbf_formal (
       if (store_now && stamp_offset == SSN'(offset)) pending_now[offset] = 1'b1;
     end
     pending_next = squash ? '0 : verify_step ? pending_now >> 1 : pending_now;
-    pending_top = '0;
+    pending_top  = '0;
     for (int offset = 1; offset <= AHEAD; offset++) begin
       if (pending_next[offset]) pending_top = ssn_verify_next + SSN'(offset);
     end
@@ -488,15 +489,8 @@ module bsk_ssbf_formal (
 
   // Bound one store stamp by the window and the maxima
   function automatic logic store_stamp_ok(input logic [SSN-1:0] value);
-    return in_window(
-        value
-    ) && !ssn_after(
-        value, stamp_top
-    ) && (!ssn_after(
-        value, store_max
-    ) || !stamp_below(
-        evt_max_ssn, evt_max_evt, value, '0
-    ));
+    return in_window(value) && !ssn_after(value, stamp_top) &&
+        (!ssn_after(value, store_max) || !stamp_below(evt_max_ssn, evt_max_evt, value, '0));
   endfunction
 
   // Find the youngest pending store
@@ -673,7 +667,9 @@ module bsk_ssbf_formal (
   logic wrapped_reg;
   logic lowered_reg;
   wire lowering = u_ssbf.write_valid_reg && u_ssbf.write_idx_reg == watch_idx &&
-      u_ssbf.same_line && ssn_after(u_ssbf.old_ssn, write_ssn);
+      u_ssbf.same_line && ssn_after(
+      u_ssbf.old_ssn, write_ssn
+  );
   always_ff @(posedge clk) begin
     wrapped_reg <= rst_n && (wrapped_reg || wrap_reset_reg);
     lowered_reg <= rst_n && (lowered_reg || lowering);

@@ -106,12 +106,15 @@ module bsk_ssbf_inv_sva (
       event_ssn_reg, event_evt_reg, event_ssn, event_evt
   ));
   wire second_granule = stamped_reg && s_gw_ssn == last_stamp_reg;
-  wire restart = s_gw_valid && !second_granule && ssn_after(last_stamp_reg, ssn_verify) &&
-      !ssn_after(s_gw_ssn, last_stamp_reg);
+  wire restart = s_gw_valid && !second_granule && ssn_after(
+      last_stamp_reg, ssn_verify
+  ) && !ssn_after(
+      s_gw_ssn, last_stamp_reg
+  );
   wire [SSN-1:0] verify_moved = ssn_verify - pending_base_reg;
   wire [SSN-1:0] stamp_offset = s_gw_ssn - ssn_verify;
 
-  // Commit the pending stores that ssn_verify has passed, then take this cycle's stamp
+  // Commit passed stores, then take the stamp
   logic [AHEAD:1] pending_next;
   logic committed_now;
   logic [SSN-1:0] committed_ssn;
@@ -120,7 +123,7 @@ module bsk_ssbf_inv_sva (
   always_comb begin
     committed_now = 1'b0;
     committed_ssn = '0;
-    pending_next = '0;
+    pending_next  = '0;
     for (int offset = 1; offset <= AHEAD; offset++) begin
       if (pending_reg[offset]) begin
         if (SSN'(offset) <= verify_moved) begin
@@ -147,11 +150,12 @@ module bsk_ssbf_inv_sva (
     end
   end
 
-  // Keep the committed store while it lies in the compare window
+  // Keep the committed store in the window
   logic committed_seen_reg;
   logic [SSN-1:0] committed_ssn_reg;
-  wire committed_take = committed_now &&
-      (!committed_seen_reg || !ssn_after(committed_ssn_reg, committed_ssn));
+  wire committed_take = committed_now && (!committed_seen_reg || !ssn_after(
+      committed_ssn_reg, committed_ssn
+  ));
   wire committed_seen_next = committed_take ||
       (committed_seen_reg && (window_top - committed_ssn_reg) < WINDOW);
   wire [SSN-1:0] committed_ssn_next = committed_take ? committed_ssn : committed_ssn_reg;
