@@ -2477,6 +2477,16 @@ store-buffer order and MSHR no-loss) are bound into the top-level build, so
 every top-level test checks them. The proofs themselves, their sizes and
 results are described in the Formal proofs document under ``dv/formal``.
 
+The SSBF checker follows store stamps made ahead of ``ssn_verify`` and the
+squashes that verify restarts show, as the SSBF proof does, and
+``verify_random`` and ``verify_wrap`` compile it as well. The helper
+invariants of the MSHR proof that name only the MSHR's flops are assertions of
+``bsk_mshr_sva`` (``a_error_idle``, ``a_one_uncached_entry``,
+``a_uncached_phase``, ``a_request_entry``, ``a_last_alloc_0``,
+``a_last_alloc_1`` and ``a_s3_hit_line``), so ``l1d_unit``, ``l1d_unit_stress``
+and ``l1_atomic_unit`` check them as well. The no-loss checker matches the state
+it keeps for every MSHR id with the entry flops (``a_state_entries``).
+
 Not covered at the top level
 ----------------------------
 
