@@ -2527,6 +2527,15 @@ M130`` ran both tasks in 9 s.
 Both rows are marked ``equivalent`` in the table and are no longer listed in
 ``known_survivors.txt``. ``make mutants`` checks that every equivalent row
 names a committed proof, and ``make mutant-proofs`` reruns the proofs.
+The SSBF checker follows store stamps made ahead of ``ssn_verify`` and the
+squashes that verify restarts show, as the SSBF proof does, and
+``verify_random`` and ``verify_wrap`` compile it as well. The helper
+invariants of the MSHR proof that name only the MSHR's flops are assertions of
+``bsk_mshr_sva`` (``a_error_idle``, ``a_one_uncached_entry``,
+``a_uncached_phase``, ``a_request_entry``, ``a_last_alloc_0``,
+``a_last_alloc_1`` and ``a_s3_hit_line``), so ``l1d_unit``, ``l1d_unit_stress``
+and ``l1_atomic_unit`` check them as well. The no-loss checker matches the state
+it keeps for every MSHR id with the entry flops (``a_state_entries``).
 
 Not covered at the top level
 ----------------------------
