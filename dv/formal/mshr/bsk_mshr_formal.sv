@@ -492,17 +492,25 @@ module bsk_mshr_formal (
     if (rst_n && !first_cycle_reg) begin
       case (watch_state_reg)
         WATCH_FREE: assert (!wake[watch_id] && (!busy[watch_id] || watch_waiting));
-        WATCH_ALLOCATED: assert (busy[watch_id] && !uncached[watch_id] && watch_waiting);
+        WATCH_ALLOCATED: begin
+          assert (busy[watch_id] && !uncached[watch_id] && watch_waiting);
+          assert (!u_mshr.wake_error_reg[watch_id]);
+        end
         WATCH_SENT: begin
           assert (busy[watch_id] && !uncached[watch_id] && watch_phase == PHASE_SENT);
           assert (!watch_held);
+          assert (!u_mshr.wake_error_reg[watch_id]);
         end
         WATCH_ANSWERED: begin
           assert (busy[watch_id] && !uncached[watch_id]);
+          assert (!u_mshr.wake_error_reg[watch_id]);
           assert (watch_phase == PHASE_RESP || watch_phase == PHASE_FILL);
         end
-        WATCH_FILLED: assert (wake[watch_id] && !u_mshr.err_reg[watch_id]);
-        WATCH_FAILED: assert (wake[watch_id] && u_mshr.err_reg[watch_id]);
+        WATCH_FILLED: begin
+          assert (wake[watch_id] && !u_mshr.err_reg[watch_id]);
+          assert (!u_mshr.wake_error_reg[watch_id]);
+        end
+        WATCH_FAILED: assert (wake[watch_id] && u_mshr.wake_error_reg[watch_id]);
         WATCH_UNCACHED: begin
           assert (busy[watch_id] && uncached[watch_id] && watch_phase == PHASE_SENT);
           assert (!watch_held);
