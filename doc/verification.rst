@@ -2528,6 +2528,82 @@ Both rows are marked ``equivalent`` in the table and are no longer listed in
 ``known_survivors.txt``. ``make mutants`` checks that every equivalent row
 names a committed proof, and ``make mutant-proofs`` reruns the proofs.
 
+Slot reuse audit
+----------------
+
+Several tables of the unit are indexed by a sequence number or a pointer, and a
+slot is written by a new owner as soon as the old one has freed it. A reader that
+still looks the slot up by the old index then sees the new owner. The store
+buffer fill was such a reader: with DSC off it reached the SQ slot of a completed
+AMO after dispatch had reused it. The tables below were checked for the same
+fault by reading the RTL, not by simulation, and no test was added with them.
+
+The files read were ``bsk_ssn_tracker.v``, ``bsk_sq.v``, ``bsk_store_pipe.v``,
+``bsk_sb.v``, ``bsk_dsc.v``, the operation, fetch and commit parts of
+``bsk_atomics.v``, the prediction and last-store parts of ``bsk_fwd_pred.v``,
+the store stream of ``bsk_verify_fetch.v``, ``bsk_verify_order.v``, the restart
+logic of ``bsk_verify.v``, the wake and free logic of ``bsk_mshr.v`` and
+``bsk_mshr_alloc.v``, and the flag logic of ``bsk_lq.v``. The load pipes,
+``bsk_ssbf.v`` and the body of ``bsk_dtlb_wait.v`` were not read, so the SSBF
+stamps and the DTLB wait slots are not covered here.
+
+===================== ============================ ================================ ==========================
+Table                 Freed when                   Readers that can reach it later  Verdict
+===================== ============================ ================================ ==========================
+SQ slot               ``ssn_complete`` reaches its  Store buffer fill, by slot bits  Fault with DSC off after
+                      SSN, so dispatch may write    only                             an AMO or SC commit (the
+                      the SSN 128 later in the                                       known case, fixed on its
+                      next cycle                                                     own branch)
+SQ slot               as above                      Load forwarding and the AMO or   Safe, because both compare
+                                                    SC operand fetch                 the slot SSN
+SQ slot               as above                      Verify store stream, by slot     Safe, because it reads no
+                                                    bits only                        SSN past ``ssn_dispatch``
+                                                                                     or the horizon and
+                                                                                     restarts at every rollback
+                                                                                     and performed commit
+SQ slot               rollback, which keeps the     Address and data writes of the   Safe, because every store
+                      squashed SSNs and flags       store pipe, by slot bits only    pipe stage, the write
+                                                                                     register and both hold
+                                                                                     entries drop squashed SSNs
+                                                                                     in the rollback cycle
+SQ verify-address     never cleared, written only   Verify, for the store at its     Safe, because an AMO or SC
+array                 by the address write          SSN                              slot keeps the address of
+                                                                                     the previous owner but
+                                                                                     verify takes the operation
+                                                                                     from the LQ and never uses
+                                                                                     the record
+Store buffer entry    popped at the head once       Drain lanes, release and         Safe, because an entry pops
+                      released or, if uncached,     ``l1_ssn`` by entry index        only after its lane slot is
+                      done                                                           released
+LQ entry              oldest checkpoint retires     Silent replay reads, by LQ       Open, see below
+                                                    index
+Checkpoint marks      retire, or rollback past      Rollback, retire, SPLIT          Safe while the core keeps
+(tracker and DSC)     the checkpoint                decision, replay tail marks      at most 16 checkpoints
+                                                                                     live, which no check in
+                                                                                     the tracker enforces
+Last-store instances  the cycle after a rollback    Prediction of the next group     Safe, because dispatch is
+                      over the squashed SSNs                                         held in that cycle and the
+                                                                                     SQ read compares the SSN
+MSHR                  not busy and its wake sent    Wake and wake error, by MSHR id  Safe
+===================== ============================ ================================ ==========================
+
+The case of DSC on needs no skip, because an AMO or SC is performed only once
+``ssn_complete`` has reached its ``ssn_older``. The store buffer has then read
+every older store and is empty, and it reads the AMO slot in the cycle after the
+commit. Dispatch writes the reused slot at the same clock edge, so the read still
+sees the AMO. A silent AMO keeps its slot, because its second dispatch is silent
+and allocates nothing.
+
+The LQ case is left open. The specification lets you retire the oldest
+checkpoint once ``lq_commit`` and ``ssn_verify`` reach the next mark, and silent
+loads lie behind ``lq_commit``. A core can therefore retire the checkpoint whose
+silent loads still wait on the replay port, and those entries are then free. A
+new load can take one only after 256 minus the number of silent loads further
+allocations, and the replay FIFO drains at the rate it is filled. Only a
+performed operation can hold the FIFO head, and ``lq_commit`` has not passed it,
+so its checkpoint cannot retire. The entries are protected by these rates, but
+no check in ``bsk_dsc`` or ``bsk_lq`` enforces it.
+
 Not covered at the top level
 ----------------------------
 
