@@ -2536,24 +2536,28 @@ slot is written by a new owner as soon as the old one has freed it. A reader tha
 still looks the slot up by the old index then sees the new owner. The store
 buffer fill was such a reader: with DSC off it reached the SQ slot of a completed
 AMO after dispatch had reused it. The tables below were checked for the same
-fault by reading the RTL, not by simulation, and no test was added with them.
+fault by reading the RTL. This was a reading audit, and no test was added for
+it.
 
-The files read were ``bsk_ssn_tracker.v``, ``bsk_sq.v``, ``bsk_store_pipe.v``,
-``bsk_sb.v``, ``bsk_dsc.v``, the operation, fetch and commit parts of
-``bsk_atomics.v``, the prediction and last-store parts of ``bsk_fwd_pred.v``,
-the store stream of ``bsk_verify_fetch.v``, ``bsk_verify_order.v``, the restart
-logic of ``bsk_verify.v``, the wake and free logic of ``bsk_mshr.v`` and
-``bsk_mshr_alloc.v``, and the flag logic of ``bsk_lq.v``. The load pipes,
-``bsk_ssbf.v`` and the body of ``bsk_dtlb_wait.v`` were not read, so the SSBF
-stamps and the DTLB wait slots are not covered here.
+These files were read in full: ``bsk_ssn_tracker.v``, ``bsk_sq.v``,
+``bsk_store_pipe.v``, ``bsk_sb.v``, ``bsk_dsc.v`` and ``bsk_dtlb_wait.v``. These
+were read in part: ``bsk_atomics.v`` (operation, operand fetch and commit),
+``bsk_fwd_pred.v`` (prediction, last-store table, stamp table),
+``bsk_verify_fetch.v`` (LQ and store streams), ``bsk_verify_order.v``,
+``bsk_verify.v`` (restart), ``bsk_load_pipe_fwd.v`` (S3 path choice),
+``bsk_ssbf.v`` (store write and lookup), ``bsk_mshr.v`` and
+``bsk_mshr_alloc.v`` (wake and free), and ``bsk_lq.v`` (done and value flags).
+The rollback squash of the load pipe stages was checked only by searching for
+it. The L1 drain, fill and atomic engine were not read.
 
 ===================== ============================ ================================ ==========================
 Table                 Freed when                   Readers that can reach it later  Verdict
 ===================== ============================ ================================ ==========================
-SQ slot               ``ssn_complete`` reaches its  Store buffer fill, by slot bits  Fault with DSC off after
-                      SSN, so dispatch may write    only                             an AMO or SC commit (the
-                      the SSN 128 later in the                                       known case, fixed on its
-                      next cycle                                                     own branch)
+SQ slot               ``ssn_complete`` reaches its  Store buffer fill, by slot bits  Reached with DSC off after
+                      SSN, so dispatch may write    only                             an AMO or SC commit, so
+                      the SSN 128 later in the                                       the fill must skip every
+                      next cycle                                                     SSN that ``ssn_complete``
+                                                                                     has reached
 SQ slot               as above                      Load forwarding and the AMO or   Safe, because both compare
                                                     SC operand fetch                 the slot SSN
 SQ slot               as above                      Verify store stream, by slot     Safe, because it reads no
@@ -2575,7 +2579,7 @@ array                 by the address write          SSN                         
 Store buffer entry    popped at the head once       Drain lanes, release and         Safe, because an entry pops
                       released or, if uncached,     ``l1_ssn`` by entry index        only after its lane slot is
                       done                                                           released
-LQ entry              oldest checkpoint retires     Silent replay reads, by LQ       Open, see below
+LQ entry              oldest checkpoint retires     Silent replay reads, by LQ       Safe by ordering, see below
                                                     index
 Checkpoint marks      retire, or rollback past      Rollback, retire, SPLIT          Safe while the core keeps
 (tracker and DSC)     the checkpoint                decision, replay tail marks      at most 16 checkpoints
@@ -2584,25 +2588,34 @@ Checkpoint marks      retire, or rollback past      Rollback, retire, SPLIT     
 Last-store instances  the cycle after a rollback    Prediction of the next group     Safe, because dispatch is
                       over the squashed SSNs                                         held in that cycle and the
                                                                                      SQ read compares the SSN
+DTLB wait slot        owner's next lookup that      S2 lookups, by SSN or LQ index   Safe, because a rollback
+                      does not miss, rollback,                                       frees the slots of every
+                      flush                                                          access it squashes before
+                                                                                     the SSN or index returns
+SSBF entry            a store of another line in    Lookups of either line           Safe, because the old stamp
+                      the same row and position                                      moves into the row's alias
+                                                                                     stamp and every answer is
+                                                                                     at least the floor
 MSHR                  not busy and its wake sent    Wake and wake error, by MSHR id  Safe
 ===================== ============================ ================================ ==========================
 
-The case of DSC on needs no skip, because an AMO or SC is performed only once
+With DSC on no skip is needed, because an AMO or SC is performed only once
 ``ssn_complete`` has reached its ``ssn_older``. The store buffer has then read
-every older store and is empty, and it reads the AMO slot in the cycle after the
-commit. Dispatch writes the reused slot at the same clock edge, so the read still
-sees the AMO. A silent AMO keeps its slot, because its second dispatch is silent
-and allocates nothing.
+and completed every older store, and it reads the AMO slot in the cycle after
+the commit. Dispatch writes the reused slot at the same clock edge, so the read
+still sees the AMO. A silent AMO keeps its slot, because its second dispatch is
+silent and allocates nothing.
 
-The LQ case is left open. The specification lets you retire the oldest
-checkpoint once ``lq_commit`` and ``ssn_verify`` reach the next mark, and silent
-loads lie behind ``lq_commit``. A core can therefore retire the checkpoint whose
-silent loads still wait on the replay port, and those entries are then free. A
-new load can take one only after 256 minus the number of silent loads further
-allocations, and the replay FIFO drains at the rate it is filled. Only a
-performed operation can hold the FIFO head, and ``lq_commit`` has not passed it,
-so its checkpoint cannot retire. The entries are protected by these rates, but
-no check in ``bsk_dsc`` or ``bsk_lq`` enforces it.
+The specification lets you retire the oldest checkpoint once ``lq_commit`` and
+``ssn_verify`` reach the next mark, and silent loads lie behind ``lq_commit``. A
+core can therefore retire the checkpoint whose silent loads still wait on the
+replay port, and their LQ entries are then free. A new load is dispatched after
+every silent load, and it needs at least 256 minus the number of silent loads
+behind it before it can take one of their entries. The replay FIFO drains in
+dispatch order at the rate it is filled, and only a performed operation at
+``lq_commit`` can hold its head, which keeps that checkpoint live. The entries
+are safe for this reason alone, because no check in ``bsk_dsc`` or ``bsk_lq``
+enforces it.
 
 Not covered at the top level
 ----------------------------
