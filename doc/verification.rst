@@ -2536,8 +2536,9 @@ slot is written by a new owner as soon as the old one has freed it. A reader tha
 still looks the slot up by the old index then sees the new owner. The store
 buffer fill was such a reader: with DSC off it reached the SQ slot of a completed
 AMO after dispatch had reused it. The tables below were checked for the same
-fault by reading the RTL. This was a reading audit, and no test was added for
-it.
+fault by reading the RTL. This was a reading audit. The one case it could
+show, the SC and device store variant of the store buffer fill, has the unit
+test ``sb_slot_reuse``.
 
 These files were read in full: ``bsk_ssn_tracker.v``, ``bsk_sq.v``,
 ``bsk_store_pipe.v``, ``bsk_sb.v``, ``bsk_dsc.v`` and ``bsk_dtlb_wait.v``. These
@@ -2598,6 +2599,14 @@ SSBF entry            a store of another line in    Lookups of either line      
                                                                                      at least the floor
 MSHR                  not busy and its wake sent    Wake and wake error, by MSHR id  Safe
 ===================== ============================ ================================ ==========================
+
+In ``sb_slot_reuse`` an SC at SSN 1 fails and completes while eligibility
+stays at 0, as with DSC off. The testbench then gives its SQ slot to a squashed
+store (SSN 129), first to a cacheable line and then to a device address, and
+raises eligibility to 2, where a cacheable store waits. The test expects no
+drain request for the squashed line, no uncached write and a drain request for
+store 2, because the specification frees the slot of a completed SC at once and
+a failed SC writes nothing.
 
 With DSC on no skip is needed, because an AMO or SC is performed only once
 ``ssn_complete`` has reached its ``ssn_older``. The store buffer has then read
