@@ -535,6 +535,11 @@ package bsk_ref_pkg;
       end
       pending.delete();
 
+      // Drop the AMO and SC bytes still open, because the reset took away
+      // their results
+      rmw_open.delete();
+      tentative.delete();
+
       // Keep the device writes that the L2 has performed. The reset drops the
       // others, committed or not, and the program does not run them again.
       unc_kept = unc_seen;
