@@ -80,6 +80,16 @@ package bsk_tb_pkg;
     bit [47:0] region_base = 48'h8000_0000;
     int unsigned region_lines = 256;
 
+    // Share of accesses crowded into the first pool_sets sets, crowd_lines
+    // lines 4 KiB apart in each
+    int unsigned pool_sets = 0;
+    int unsigned crowd_lines = 16;
+    int unsigned crowd_pct = 0;
+
+    // Resets under cluster traffic, and LR/SC pairs drawn as loops
+    int unsigned resets = 0;
+    bit lrsc_loops = 1;
+
     // Translation, ordering and error knobs
     bit [3:0] vm_mode = 0;
     int unsigned ctx_switch_permille = 0;
@@ -128,6 +138,20 @@ package bsk_tb_pkg;
       hzn_lag_max inside {[1 : 16]};
       retire_pct inside {[30 : 90]};
     }
+
+    // Take the shape of the crowded-set mix from plusargs
+    function void crowd_plusargs();
+      int value;
+      if ($value$plusargs("pool_sets=%d", value)) pool_sets = value;
+      if ($value$plusargs("pool_lines=%d", value)) pool_lines = value;
+      if ($value$plusargs("crowd_lines=%d", value)) crowd_lines = value;
+      if ($value$plusargs("crowd_pct=%d", value)) crowd_pct = value;
+      if ($value$plusargs("hot_pct=%d", value)) hot_pct = value;
+      if ($value$plusargs("rollback_permille=%d", value)) rollback_permille = value;
+      if ($value$plusargs("wrong_path_permille=%d", value)) wrong_path_permille = value;
+      if ($value$plusargs("lrsc_pct=%d", value)) lrsc_pct = value;
+      if ($value$plusargs("amo_pct=%d", value)) amo_pct = value;
+    endfunction
 
     // Set every knob for the named test
     function void setup(string test_name);
@@ -356,11 +380,28 @@ package bsk_tb_pkg;
             quiet_on_request = 1;
           end
         end
+        // Resets that land on fills, writebacks, snoops and Error answers of
+        // crowded sets, with loads and stores to the error range
+        "reset_error": begin
+          ops = 4000;
+          pool_sets = 4;
+          crowd_pct = 25;
+          rollback_permille = 2;
+          wrong_path_permille = 2;
+          err_load_pct = 2;
+          err_store_pct = 2;
+          lrsc_pct = 2;
+          lrsc_loops = 0;
+          quiet_on_request = 1;
+          resets = 9;
+        end
         default:  tb_fail({"unknown test ", name});
       endcase
 
       if ($value$plusargs("ops=%d", value)) ops = value;
       if ($test$plusargs("reset_mid")) reset_mid = 1;
+      if ($value$plusargs("resets=%d", value)) resets = value;
+      if (pool_sets != 0) crowd_plusargs();
       if ($test$plusargs("replay_burst")) replay_burst = 1;
       if ($value$plusargs("fault_pct=%d", value)) fault_pct = value;
       if ($value$plusargs("wake_hold=%d", value)) wake_hold = value;

@@ -253,6 +253,55 @@ module tb_top;
     end
   end
 
+  // Cluster traffic and LQ turnover counts
+  logic [`BSK_LQ_PTR_W-1:0] lq_commit_seen;
+  logic [`BSK_LQ_PTR_W-1:0] lq_commit_step;
+  longint lq_passed = 0;
+  longint snoops_taken = 0;
+  longint fills_taken = 0;
+  longint error_answers = 0;
+  longint writebacks_taken = 0;
+
+  assign lq_commit_step = core_if.m_cmt_lq_ptr - lq_commit_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lq_commit_seen <= '0;
+    end else begin
+      lq_passed <= lq_passed + longint'(lq_commit_step);
+      lq_commit_seen <= core_if.m_cmt_lq_ptr;
+      if (s_csnp_valid && s_csnp_ready) snoops_taken <= snoops_taken + 1;
+      if (s_cresp_valid && s_cresp_op == `BSK_CRSP_DATA && !s_cresp_beat)
+        fills_taken <= fills_taken + 1;
+      if (s_cresp_valid && s_cresp_op == `BSK_CRSP_ERROR) error_answers <= error_answers + 1;
+      if (m_cwb_valid && m_cwb_ready && m_cwb_op == `BSK_CWB_WRITEBACK && !m_cwb_beat)
+        writebacks_taken <= writebacks_taken + 1;
+    end
+  end
+
+  // Print every cluster transfer with +cluster_trace
+  bit cluster_trace;
+  initial cluster_trace = $test$plusargs("cluster_trace");
+
+  always @(posedge clk) begin
+    if (rst_n && cluster_trace) begin
+      if (m_creq_valid && m_creq_ready)
+        $display("[cl] %0d: request op %0d id %0d addr %012h", cycle_count, m_creq_op, m_creq_id,
+                 m_creq_addr);
+      if (s_cresp_valid)
+        $display("[cl] %0d: response op %0d id %0d beat %0d state %0d", cycle_count, s_cresp_op,
+                 s_cresp_id, s_cresp_beat, s_cresp_state);
+      if (s_csnp_valid && s_csnp_ready)
+        $display("[cl] %0d: snoop op %0d id %0d addr %012h", cycle_count, s_csnp_op, s_csnp_id,
+                 s_csnp_addr);
+      if (m_cwb_valid && m_cwb_ready)
+        $display("[cl] %0d: writeback op %0d id %0d addr %012h beat %0d", cycle_count, m_cwb_op,
+                 m_cwb_id, m_cwb_addr, m_cwb_beat);
+      if (core_if.m_wake_fill_valid)
+        $display("[cl] %0d: fill wake mshr %0d", cycle_count, core_if.m_wake_fill_mshr);
+    end
+  end
+
   bsk_tb_knobs knobs;
   bsk_ref_model model;
   bsk_scoreboard sb;
@@ -595,6 +644,101 @@ module tb_top;
     release_reset();
     $display("[tb] cycle %0d: out of reset", cycle_count);
   endtask
+
+  // Resets under cluster traffic
+  // Each reset waits for its own kind of moment on the cluster port and takes
+  // the next cycle after ResetWaitLimit cycles without one.
+  localparam int ResetKinds = 4;
+  localparam int ResetWaitLimit = 4000;
+  int resets_done;
+  int resets_late;
+  int reset_hits[ResetKinds];
+  int reset_after_prog = 300;
+  longint reset_armed_at = -1;
+  longint dropped_at_reset;
+
+  function automatic string reset_kind_name(int kind);
+    case (kind)
+      0: return "writeback open";
+      1: return "snoop open";
+      2: return "Error answer";
+      default: return "fill beat";
+    endcase
+  endfunction
+
+  function automatic bit reset_moment(int kind);
+    bsk_mem_pkg::bsk_l2_config l2 = bsk_mem_pkg::l2_config();
+    case (kind)
+      0: return wb_open > 0 && l2.in_flight > 0;
+      1: return l2.snoop_open_shown >= 0 && l2.in_flight > 0;
+      2: return s_cresp_valid && s_cresp_op == `BSK_CRSP_ERROR;
+      default: return s_cresp_valid && s_cresp_op == `BSK_CRSP_DATA && !s_cresp_beat;
+    endcase
+  endfunction
+
+  task automatic reset_under_traffic();
+    int kind = resets_done % ResetKinds;
+    bit hit;
+    string late;
+    if (core.next_prog < reset_after_prog) return;
+    if (reset_armed_at < 0) reset_armed_at = cycle_count;
+    hit = reset_moment(kind);
+    if (!hit && cycle_count - reset_armed_at < longint'(ResetWaitLimit)) return;
+
+    // Reset in the next cycle, while the transfer seen now is taken
+    if (hit) reset_hits[kind]++;
+    else resets_late++;
+    late = hit ? "" : " (not met, late)";
+    $display("[tb] cycle %0d: reset %0d on %s%s, %0d requests and %0d writebacks open", cycle_count,
+             resets_done + 1, reset_kind_name(kind), late, bsk_mem_pkg::l2_config().in_flight,
+             wb_open);
+    resets_done++;
+    dropped_at_reset = model.stores_dropped;
+    reset_mid_traffic();
+
+    // Drop the snoops that the reset took away, so that answer times pair up
+    snoop_taken.delete();
+    reset_after_prog = core.next_prog + 300 + $urandom_range(500);
+    reset_armed_at = -1;
+
+    // End the program 1,000 operations after the last reset
+    if (resets_done == int'(knobs.resets)) knobs.ops = core.next_prog + 1000;
+  endtask
+
+  function automatic void reset_checks();
+    $display("[tb] covers: resets %0d, on writeback open %0d, snoop open %0d, Error answer %0d, fill beat %0d, late %0d",
+             resets_done, reset_hits[0], reset_hits[1], reset_hits[2], reset_hits[3], resets_late);
+    $display("[tb] covers: fills %0d, writebacks %0d, snoops %0d, Error answers %0d", fills_taken,
+             writebacks_taken, snoops_taken, error_answers);
+    if (resets_done < int'(knobs.resets))
+      tb_fail($sformatf("%0d resets planned, %0d made", knobs.resets, resets_done));
+    for (int kind = 0; kind < ResetKinds; kind++)
+    if (reset_hits[kind] == 0)
+      tb_fail({"no reset landed on its moment: ", reset_kind_name(kind)});
+  endfunction
+
+  // LQ turnover, evictions, snoops and way flushes of the ordering test
+  // About two operations in three take an LQ entry, so the program must wrap
+  // lq_commit at least once per 500 operations.
+  function automatic void order_random_checks();
+    longint wraps = lq_passed / `BSK_LQ_N;
+    longint wraps_min = longint'(knobs.ops / 500);
+    $display("[tb] covers: LQ entries passed %0d (%0d wraps), fills %0d, writebacks %0d, snoops %0d, way flushes %0d",
+             lq_passed, wraps, fills_taken, writebacks_taken, snoops_taken, modes.flushes);
+    if (wraps < wraps_min)
+      tb_fail($sformatf("lq_commit wrapped %0d times, fewer than %0d", wraps, wraps_min));
+    if (writebacks_taken == 0 || snoops_taken == 0 || modes.flushes == 0)
+      tb_fail("no writeback, no snoop or no way flush in the ordering mix");
+
+    // Check the SC results when the mix has LR/SC pairs
+    if (core.atomics != null) begin
+      bsk_reservation reservation = core.atomics.reservation;
+      $display("[tb] covers: SCs succeeded %0d, failed %0d", reservation.sc_success,
+               reservation.sc_fail);
+      if (knobs.lrsc_pct != 0 && reservation.sc_success == 0)
+        tb_fail("no SC succeeded in the ordering mix");
+    end
+  endfunction
 
   // Pull dirty lines out of the L1 through other-agent reads
   task automatic flush_l1();
@@ -1560,6 +1704,8 @@ module tb_top;
     if (core.atomics != null) atomic_checks();
     if (knobs.name == "resv_refetch") refetch_checks();
     if (knobs.name == "order_evict") order_checks();
+    if (knobs.name == "order_random") order_random_checks();
+    if (knobs.resets != 0) reset_checks();
 
     // A dropped store sets BUS_ERROR, which holds m_err_irq until written with 1
     if (knobs.err_store_pct != 0) begin
@@ -1567,7 +1713,9 @@ module tb_top;
       $display("[tb] cycle %0d: status %h, m_err_irq %0d, %0d stores dropped", cycle_count, status,
                core_if.m_err_irq, model.stores_dropped);
       if (model.stores_dropped == 0) tb_fail("no store was dropped on an ownership error");
-      if (!status[34] || !core_if.m_err_irq)
+
+      // A reset clears BUS_ERROR, so only a store dropped after the last one must show
+      if (model.stores_dropped > dropped_at_reset && (!status[34] || !core_if.m_err_irq))
         tb_fail("BUS_ERROR or m_err_irq low after a dropped store");
       core.csr_write(`BSK_CSR_STATUS, 64'(status[31:0]) | (64'd1 << 34));
       wait_csr();
@@ -2225,7 +2373,8 @@ module tb_top;
       mode_check = new(core_if, core, modes, model, knobs, test_name);
 
       // Refuse a reset in mid-traffic, because the mode model does not follow one
-      if (knobs.reset_mid) tb_fail("+reset_mid is not supported by the mode tests");
+      if (knobs.reset_mid || knobs.resets != 0)
+        tb_fail("+reset_mid is not supported by the mode tests");
     end
 
     rst_n = 1'b0;
@@ -2273,6 +2422,7 @@ module tb_top;
         reset_done = 1;
         reset_mid_traffic();
       end
+      if (resets_done < int'(knobs.resets)) reset_under_traffic();
       // Measure by loads, or by stores in a store-only program
       progress = (total_loads > 0) ? core.loads_committed : core.stores_verified;
       if (start_cycle == 0 && progress >= total_progress * 4 / 10) begin
@@ -2305,7 +2455,7 @@ module tb_top;
     // Check against Spike's trace and image
     if (core.source.spike != null) core.source.spike.finish(core);
 
-    if (!knobs.reset_mid) begin
+    if (!knobs.reset_mid && knobs.resets == 0) begin
       // A committed FENCE may count as a load or not. The atomics tests count every
       // LQ operation that lq_commit passes.
       automatic longint others = core.fences_committed;

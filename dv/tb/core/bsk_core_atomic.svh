@@ -65,6 +65,7 @@
     function logic [63:0] atomic_va(int bytes);
       logic [47:0] line = prog.hot_lines[$urandom_range(prog.hot_lines.size()-1)];
       int offset = 8 * $urandom_range(3);
+      if (knobs.pool_sets != 0 && $urandom_range(1) == 0) line = prog.crowded_line();
       if (bytes == 4 && $urandom_range(1) != 0) offset += 4;
       if (in_vm_phase())
         line = 48'(UserPageVa) + 48'(4096 * $urandom_range(1) + 64 * $urandom_range(3));
@@ -232,7 +233,7 @@
         if (wrong) begin
           op = atomic_op($urandom_range(1) != 0 ? `BSK_OP_LR : `BSK_OP_SC, size, va);
         end else begin
-          lr_sc(va, size, $urandom_range(1) != 0);
+          lr_sc(va, size, knobs.lrsc_loops && $urandom_range(1) != 0);
           return take(index);
         end
       end else if ((pick -= int'(knobs.lrsc_pct)) < int'(knobs.unc_load_pct)) begin

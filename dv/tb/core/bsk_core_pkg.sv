@@ -247,10 +247,17 @@ package bsk_core_pkg;
       return count;
     endfunction
 
+    // Line of one of the crowded sets, 4 KiB apart within a set
+    function logic [47:0] crowded_line();
+      return knobs.region_base + 48'(64 * $urandom_range(knobs.pool_sets - 1)) +
+          48'(4096 * $urandom_range(knobs.crowd_lines - 1));
+    endfunction
+
     function logic [63:0] random_va(int bytes);
       logic [47:0] line;
       int offset;
-      if ($urandom_range(99) < knobs.hot_pct) line = hot_lines[$urandom_range(hot_lines.size()-1)];
+      if (knobs.pool_sets != 0 && $urandom_range(99) < knobs.crowd_pct) line = crowded_line();
+      else if ($urandom_range(99) < knobs.hot_pct) line = hot_lines[$urandom_range(hot_lines.size()-1)];
       else line = knobs.region_base + 48'(64 * $urandom_range(knobs.region_lines - 1));
 
       if (bytes > 1 && $urandom_range(99) < knobs.cross_page_pct) begin

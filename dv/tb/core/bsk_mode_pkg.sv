@@ -50,7 +50,7 @@ package bsk_mode_pkg;
   // Tests that this package drives, and the knob set each one starts from
   function automatic string base_test(string name);
     case (name)
-      "mode_random", "dsc_off_random", "counters": return "random";
+      "mode_random", "dsc_off_random", "counters", "order_random": return "random";
       "split": return "fwd_hole";
       "ssbf_resize_replay", "way_disable_replay", "way_dirty", "mshr_cap", "mode_latency",
           "way_resv", "way_overlap", "ssbd_miss", "resv_refetch", "mode_replay", "order_evict":
@@ -61,6 +61,7 @@ package bsk_mode_pkg;
 
   // Knobs of each test on top of its base set
   function automatic void tune_knobs(bsk_tb_knobs knobs, string test);
+    int value;
     knobs.name = test;
     case (test)
       "mode_random", "counters": begin
@@ -75,6 +76,25 @@ package bsk_mode_pkg;
         end
       end
       "dsc_off_random": knobs.ops = 3000;
+      "order_random": begin
+        knobs.ops = 2000;
+        knobs.pool_sets = 4;
+        knobs.crowd_pct = 25;
+
+        // Keep rollbacks rare, because with many accesses missing the L1 a
+        // rollback throws away hundreds of cycles of work
+        knobs.rollback_permille = 2;
+        knobs.wrong_path_permille = 2;
+        knobs.lrsc_pct = 3;
+        knobs.amo_pct = 1;
+        knobs.replay_rollback_pct = 20;
+
+        // A loop SC may fail for as long as older fills evict its line, and
+        // no attempt bound holds under set pressure
+        knobs.lrsc_loops = 0;
+        if ($value$plusargs("ops=%d", value)) knobs.ops = value;
+        knobs.crowd_plusargs();
+      end
       "split": begin
         knobs.ops = 600;
         knobs.ckpt_pct = 3;
@@ -527,7 +547,7 @@ package bsk_mode_pkg;
       bsk_program source = core.source;
       logic [63:0] value = ModeReset;
       case (test)
-        "mode_random", "counters": begin
+        "mode_random", "counters", "order_random": begin
           int prog = 100 + $urandom_range(100);
           logic [63:0] previous = ModeReset;
           string kinds[8] = '{
@@ -542,7 +562,12 @@ package bsk_mode_pkg;
           };
           while (prog < knobs.ops - 50) begin
             bsk_mode_write write;
-            if ($urandom_range(2) == 0) value = random_mode();
+            // Leave five ways or more to the crowded sets, so that their hot lines
+            // still mostly fit
+            if (test == "order_random" && $urandom_range(2) != 0) begin
+              value = toggle(value, "way_disable");
+              if (value[`BSK_MODE_WAY_EN] != 8'hFF) value[`BSK_MODE_WAY_EN] = random_ways(5, 7);
+            end else if ($urandom_range(2) == 0) value = random_mode();
             else value = toggle(value, kinds[$urandom_range(7)]);
             write = add_write(prog, value);
             write.poll = $urandom_range(4) == 0;
