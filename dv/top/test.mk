@@ -22,6 +22,9 @@ TOP_L2_ARGS := +l2_unc_base=0 +l2_unc_size=10000000
 TOP_AGENT_ARGS := $(TOP_L2_ARGS) +l2_agent_permille=5
 # The withhold rows add other agents, so that snoops meet the traffic
 TOP_WITHHOLD_ARGS := $(TOP_L2_ARGS) +l2_agent_permille=20 +l2_withhold
+# The crowded-set tests add busy other agents and stall every cluster channel
+TOP_ORDER_RANDOM_ARGS := $(TOP_L2_ARGS) +l2_agent_permille=15 +l2_fill_snoop_pct=20 \
+  +l2_creq_ready_pct=60 +l2_cwb_ready_pct=50 +l2_snoop_send_pct=60
 TOP_SPIKE_ARGS := $(TOP_L2_ARGS) +l2_agent_permille=5 +l2_agent_write_pct=0 +max_cycles=400000
 
 # Spike program sources
