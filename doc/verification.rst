@@ -99,6 +99,12 @@ Plusarg                    Effect
 ``+order_set=<name>``      kind of round of ``order_evict``: ``fill``, ``flush``, ``snoop``,
                            ``fwd`` or ``resv`` (see Eviction ordering below)
 ``+order_rounds=<n>``      number of rounds of ``order_evict``, at most 13
+``+resets=<n>``            resets under cluster traffic (see Crowded sets)
+``+<knob>=<n>``            in the crowded-set tests, sets that knob of the mix
+                           (``pool_sets``, ``crowd_lines``, ``crowd_pct``, ``pool_lines``,
+                           ``hot_pct``, ``rollback_permille``, ``wrong_path_permille``,
+                           ``lrsc_pct``, ``amo_pct``)
+``+cluster_trace``         one line per transfer on the cluster port and per fill wake
 ``+l2_*``, ``+walk_*``     other knobs of the L2 and walker models
 ========================== ============================================================
 
@@ -240,7 +246,9 @@ order, and every WriteNoSnoop that the L2 performs must be the next one.
 A reset in mid-traffic empties the store buffer and makes the L2 drop every
 transaction of the unit, and the program goes on after it with new operations.
 The reference model therefore keeps only the device writes that the L2 has
-performed before the reset, and drops the rest, committed or not. A FENCE after
+performed before the reset, and drops the rest, committed or not. It also drops
+the bytes of performed AMOs and SCs still waiting for their results, because
+the reset takes those results away. A FENCE after
 the reset needs those kept writes plus the device stores that lie ahead of it
 in the program since the reset. The count is taken when the FENCE gets its
 place in the program, because an operation requeued after a trap was drawn
@@ -907,6 +915,11 @@ Test                        Program and conditions
 ``top_order_resv``          ten rounds of an LR whose reserved line is evicted by fills or a way
                             flush after the LR commits, written by another agent and fetched
                             again before the SC
+``top_order_random_*``      2,000 operations, one access in four to four crowded L1 sets, with
+                            other agents, way flushes, LR/SC and AMOs, on four seeds (see
+                            Crowded sets)
+``top_reset_error_*``       4,000 operations over the crowded sets that hold the error range,
+                            nine resets on cluster traffic, on three seeds
 ``top_*_first``             every mode test with ``+mode_first=200100``, so that only way 0 is
                             enabled before the first operation
 ``top_atomic_random``       3,000 operations with AMOs, LR/SC pairs and loops, device loads and
@@ -1194,6 +1207,92 @@ message passing or load-load
 
 Every test runs with the request, writeback and snoop channels and the walker
 stalled part of the time, and with the core model's random issue holds.
+
+Crowded sets
+------------
+
+The ``top_order_random_*`` and ``top_reset_error_*`` tests use the ports only.
+Their program is the random mix, and one access in four goes to a line of the
+first four L1 sets of the region at ``0x8000_0000``, 16 lines per set and 4 KiB
+apart. These sets hold twice as many lines as they have ways, so their fills
+evict clean and dirty lines all the time, while the rest of the mix mostly hits.
+Half of the LR/SC pairs and AMOs use a crowded line. The L2 runs other agents
+at 15 per mille, which write the lines that the unit requested last. Such a
+write often lands on a line that has just left the L1, which the unit then sees
+only in its next fill, and otherwise reaches the L1 as a snoop. One line answer
+in five is followed by another agent's write of the same line, and the request,
+writeback and snoop channels are stalled part of the time. Rollbacks and wrong
+paths are kept at 2 per mille each, because a rollback over many misses throws
+away hundreds of cycles of work.
+
+The ordering tests (``+test=order_random``) are mode tests. Two mode writes in
+three toggle ``WAY_EN``, leaving five to seven ways enabled, so way flushes run
+under the traffic, and the others change the remaining fields as in
+``top_mode_random``. The mix adds LR/SC pairs (3 % of operations) and AMOs
+(1 %). The pairs are never loops, because an SC can fail for as long as older
+fills evict its line, and the attempt bound of the core model does not hold
+then. Each test runs 2,000 operations, so that ``lq_commit`` passes the 256 LQ
+entries about five times and the LQ pointers, and every state that turns over
+with them, wrap. Four seeds give about twenty turns of the LQ in all. The
+scoreboard checks every committed load against the ordering rule, and the
+memory image is compared at the end. A test fails unless ``lq_commit`` wrapped
+at least once per 500 operations and it saw a Writeback, a snoop, a way flush
+and an SC that succeeded. The number of failed SCs is printed but not checked,
+because an SC right behind its LR fails only when a snoop or an eviction meets
+the short window between them.
+
+The reset tests (``+test=reset_error``) are not mode tests, because the mode
+model does not follow a reset. Their crowded sets 0 to 3 also hold the lines of
+the L2's error range, so that Error answers meet the fills, writebacks and
+snoops of the same sets. Loads and stores to the error range each take 2 % of
+the operations, and LR/SC pairs 2 %. Nine resets are made. Each waits until 300
+to 800 operations have been drawn since the last one, then for its own kind of
+moment on the cluster port, in turn:
+
+#. a Writeback not yet acknowledged, with a line request open,
+#. a snoop shown and not yet answered, with a line request open,
+#. an Error answer on the response channel,
+#. the first beat of a line answer.
+
+Reset then starts in the next cycle, so that the transfer seen lands just
+before it. A reset whose moment has not come within 4,000 cycles is made anyway
+and counted as late. The test fails unless every kind of moment was met. The
+first cycle after every reset carries traffic, as in ``top_reset_mid``. Because
+a reset clears ``BUS_ERROR``, the test expects it set at the end only when a
+store was dropped after the last reset.
+
+The summary lines ``[tb] covers:`` give the LQ entries passed and the wraps,
+the line answers, Writebacks, snoops, Error answers and way flushes, the SC
+results and the resets by kind. You can change the shape of the mix with the
+plusargs of the knobs (``+crowd_pct=``, ``+crowd_lines=``, ``+pool_sets=`` and the
+others in the table above).
+
+The tests gave these results in ``make run-<test>`` on this tree (processor
+seconds from the test's ``cpu`` file). The three failing tests are listed in
+``dv/known_issues.txt``.
+
+======================== ============================================================ =======
+Test                     Result                                                       Seconds
+======================== ============================================================ =======
+``top_order_random_1``   fails, no commit for 20,000 cycles with ``DSC_OFF`` set, an  15
+                         LR at ``lq_commit`` behind a committed store of its own
+                         checkpoint and no SPLIT request
+``top_order_random_2``   passes, 5 wraps, 310 Writebacks, 1,002 snoops, 3 way         12
+                         flushes, 51 SCs succeeded
+``top_order_random_3``   fails like ``top_order_random_1``                            14
+``top_order_random_4``   fails, ``a_cmp_forward`` of ``bsk_ssn_tracker_sva`` after a  9
+                         SPLIT rollback behind a committed AMO and SC with
+                         ``DSC_OFF`` set
+``top_reset_error_1``    passes, nine resets, every kind of moment met, 342 Error     14
+                         answers
+``top_reset_error_2``    passes                                                       13
+``top_reset_error_3``    passes                                                       19
+======================== ============================================================ =======
+
+The first two tests run with ``+ops=4000`` fail earlier, each on a committed
+load value that the ordering rule does not allow. In both, a store squashed by
+a SPLIT rollback shared its SQ slot with a committed SC 128 SSNs older that the
+rollback had passed, and the load read the squashed store's bytes.
 
 Spike reference programs
 ------------------------
@@ -1926,6 +2025,11 @@ snoops during replay                                                            
 error on a read and on an ownership     ``top_bus_error``                           traps, dropped stores
 request
 reset with MSHRs busy                   ``top_reset_busy``                          ``a_reset_outputs``
+reset on an open Writeback or snoop,    ``top_reset_error_*``                       resets by kind of moment
+on an Error answer or a line answer
+ordering over crowded sets across LQ    ``top_order_random_*``                      LQ wraps, Writebacks, snoops,
+wraps, with fills, evictions, snoops,                                               way flushes, SC results
+way flushes and LR/SC
 second review S1                        ``top_s1_cross``                            own bytes shown early
 mode writes under core rules 1 to 3     every mode test                             ``[modes] covers:`` lines
 SSBD, prediction off and flush          ``top_mode_random``, ``top_split``,         SSBD loads checked and replayed,
@@ -2086,6 +2190,9 @@ requirements are in the test plan above with their cover points.
        with another agent's write, and an SC after an eviction of its line
      - ``top_order_fill``, ``top_order_flush``, ``top_order_wb_snoop``,
        ``top_order_fwd``, ``top_order_resv``
+   * - Load order over many LQ wraps with fill evictions under set pressure,
+       other agents' writes as snoops and fills, way flushes and LR/SC
+     - ``top_order_random_*``
    * - Faulting atomics: misaligned, read-only PMP region, device page, page
        without W or with D clear
      - ``top_atomic_random``, ``top_atomic_random_sv48``
@@ -2122,7 +2229,10 @@ requirements are in the test plan above with their cover points.
    * - Sixteen event counters, two events in one cycle, mid-test reads
      - ``top_counters``
    * - Reset in mid traffic and an access in the first cycle after it
-     - ``top_reset_mid``, ``top_reset_busy``
+     - ``top_reset_mid``, ``top_reset_busy``, ``top_reset_error_*``
+   * - Reset on an open Writeback, an open snoop, an Error answer or a line
+       answer
+     - ``top_reset_error_*``
    * - Single-hart programs against Spike
      - ``top_spike_*``
 
