@@ -562,8 +562,8 @@ package bsk_mode_pkg;
           };
           while (prog < knobs.ops - 50) begin
             bsk_mode_write write;
-            // Leave five ways or more to the crowded sets, so that their hot lines
-            // still mostly fit
+            // Leave five ways or more enabled, so that the crowded sets keep most
+            // of their lines
             if (test == "order_random" && $urandom_range(2) != 0) begin
               value = toggle(value, "way_disable");
               if (value[`BSK_MODE_WAY_EN] != 8'hFF) value[`BSK_MODE_WAY_EN] = random_ways(5, 7);
