@@ -1256,7 +1256,9 @@ moment on the cluster port, in turn:
 
 Reset then starts in the next cycle, so that the transfer seen lands just
 before it. A reset whose moment has not come within 4,000 cycles is made anyway
-and counted as late. The test fails unless every kind of moment was met. The
+and counted as late. The test fails unless every kind of moment was met and
+some Error answer came while a Writeback was open and some while a snoop was
+open. The
 first cycle after every reset carries traffic, as in ``top_reset_mid``. Because
 a reset clears ``BUS_ERROR``, the test expects it set at the end only when a
 store was dropped after the last reset.
@@ -1274,19 +1276,20 @@ seconds from the test's ``cpu`` file). The three failing tests are listed in
 ======================== ============================================================ =======
 Test                     Result                                                       Seconds
 ======================== ============================================================ =======
-``top_order_random_1``   fails, no commit for 20,000 cycles with ``DSC_OFF`` set, an  15
+``top_order_random_1``   fails, no commit for 20,000 cycles with ``DSC_OFF`` set, an  17
                          LR at ``lq_commit`` behind a committed store of its own
                          checkpoint and no SPLIT request
-``top_order_random_2``   passes, 5 wraps, 310 Writebacks, 1,002 snoops, 3 way         12
+``top_order_random_2``   passes, 5 wraps, 310 Writebacks, 1,002 snoops, 3 way         14
                          flushes, 51 SCs succeeded
-``top_order_random_3``   fails like ``top_order_random_1``                            14
+``top_order_random_3``   fails like ``top_order_random_1``                            16
 ``top_order_random_4``   fails, ``a_cmp_forward`` of ``bsk_ssn_tracker_sva`` after a  9
                          SPLIT rollback behind a committed AMO and SC with
                          ``DSC_OFF`` set
-``top_reset_error_1``    passes, nine resets, every kind of moment met, 342 Error     14
-                         answers
+``top_reset_error_1``    passes, nine resets, every kind of moment met, 342 Error     13
+                         answers, 40 of them with a Writeback open and 128 with a
+                         snoop open
 ``top_reset_error_2``    passes                                                       13
-``top_reset_error_3``    passes                                                       19
+``top_reset_error_3``    passes                                                       18
 ======================== ============================================================ =======
 
 The first two tests run with ``+ops=4000`` fail earlier, each on a committed
@@ -2602,6 +2605,11 @@ The races of the cluster protocol table meet in the random traffic of the tests
 above, under the checks of the L2 model and ``bsk_cluster_sva``, but no
 top-level test counts how often each race occurs. The protocol model of ``make
 model`` checks them one by one.
+
+The reset tests cannot be mode tests, because the mode model does not follow
+a reset, so no reset lands during a way flush or a mode change. The LR/SC pairs
+of the crowded-set tests are never loops, so the attempt bound of a loop is not
+checked under set pressure.
 
 The ports do not show when an LR is verified, so ``top_resv_refetch`` cannot
 place a line event between the LR's start cycle and its commit (see the README

@@ -261,6 +261,8 @@ module tb_top;
   longint fills_taken = 0;
   longint error_answers = 0;
   longint writebacks_taken = 0;
+  longint errors_with_writeback = 0;
+  longint errors_with_snoop = 0;
 
   assign lq_commit_step = core_if.m_cmt_lq_ptr - lq_commit_seen;
 
@@ -273,7 +275,12 @@ module tb_top;
       if (s_csnp_valid && s_csnp_ready) snoops_taken <= snoops_taken + 1;
       if (s_cresp_valid && s_cresp_op == `BSK_CRSP_DATA && !s_cresp_beat)
         fills_taken <= fills_taken + 1;
-      if (s_cresp_valid && s_cresp_op == `BSK_CRSP_ERROR) error_answers <= error_answers + 1;
+      if (s_cresp_valid && s_cresp_op == `BSK_CRSP_ERROR) begin
+        error_answers <= error_answers + 1;
+        if (wb_open > 0) errors_with_writeback <= errors_with_writeback + 1;
+        if (bsk_mem_pkg::l2_config().snoop_open_shown >= 0)
+          errors_with_snoop <= errors_with_snoop + 1;
+      end
       if (m_cwb_valid && m_cwb_ready && m_cwb_op == `BSK_CWB_WRITEBACK && !m_cwb_beat)
         writebacks_taken <= writebacks_taken + 1;
     end
@@ -710,6 +717,10 @@ module tb_top;
              resets_done, reset_hits[0], reset_hits[1], reset_hits[2], reset_hits[3], resets_late);
     $display("[tb] covers: fills %0d, writebacks %0d, snoops %0d, Error answers %0d", fills_taken,
              writebacks_taken, snoops_taken, error_answers);
+    $display("[tb] covers: Error answers with a Writeback open %0d, with a snoop open %0d",
+             errors_with_writeback, errors_with_snoop);
+    if (errors_with_writeback == 0 || errors_with_snoop == 0)
+      tb_fail("no Error answer came while a Writeback or a snoop was open");
     if (resets_done < int'(knobs.resets))
       tb_fail($sformatf("%0d resets planned, %0d made", knobs.resets, resets_done));
     for (int kind = 0; kind < ResetKinds; kind++)
