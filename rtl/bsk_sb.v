@@ -206,12 +206,15 @@ module bsk_sb (
   wire [IW:0] free_count = N[IW:0] - kept_count;
   wire room = need <= free_count;
 
-  // Skip an SC or AMO once ssn_complete has reached it and wait there until
-  // then, because another unit performs and completes it.
-  wire atomic_done = !younger(fill_ssn_reg, ssn_complete);
-  wire fill_accept = fill_valid_reg && (fill_atomic ? atomic_done : room);
+  // Skip every SSN that ssn_complete has reached, and wait at an SC or AMO
+  // until then, because the atomics unit performs and completes it. Decide the
+  // skip by SSN alone. The tracker frees the slot of a completed AMO or SC at
+  // once, and with DSC off the fill reaches it only after dispatch may have
+  // written a younger store there, or one that a rollback has since squashed.
+  wire fill_done = !younger(fill_ssn_reg, ssn_complete);
+  wire fill_accept = fill_valid_reg && (fill_done || (!fill_atomic && room));
   wire fill_reject = fill_valid_reg && !fill_accept;
-  wire fill_store = fill_accept && !fill_atomic;
+  wire fill_store = fill_accept && !fill_done;
   wire [IW:0] alloc_count = fill_store ? need : {(IW + 1) {1'b0}};
   wire [IW-1:0] first_entry = merge ? youngest : tail_reg;
   wire [IW-1:0] second_entry = fill_cross ? tail_reg + 1'b1 : first_entry;
