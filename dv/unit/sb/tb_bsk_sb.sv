@@ -33,6 +33,7 @@ module tb_bsk_sb;
   logic st_uncached[MAX_STORES];
   logic [63:0] st_data[MAX_STORES];
   logic st_dropped[MAX_STORES];
+  logic st_reused[MAX_STORES];
   int num_stores;
 
   // DUT ports
@@ -133,6 +134,8 @@ module tb_bsk_sb;
   int bus_errors;
   int atomic_delay;
   int elig_at_reset;
+  int elig_cap;
+  bit atomic_ahead;
 
   // Memory pool seen by the L1 and the device, and the reference image
   logic [7:0] mem[POOL];
@@ -187,6 +190,7 @@ module tb_bsk_sb;
     st_uncached[seq] = uncached;
     st_data[seq] = {$urandom, $urandom};
     st_dropped[seq] = 1'b0;
+    st_reused[seq] = 1'b0;
   endfunction
 
   function automatic void add_random_store();
@@ -222,7 +226,8 @@ module tb_bsk_sb;
       if (seq_of(sbf_rd_ssn) > elig_seq) begin
         $fatal(1, "SB read SSN %0d beyond eligibility %0d", seq_of(sbf_rd_ssn), elig_seq);
       end
-      if (seq_of(sbf_rd_ssn) == completed_seq && !is_atomic(completed_seq)) begin
+      if (seq_of(sbf_rd_ssn) == completed_seq && !is_atomic(completed_seq) &&
+          !st_reused[completed_seq]) begin
         $fatal(1, "SB read completed SSN %0d", completed_seq);
       end
     end
@@ -257,8 +262,10 @@ module tb_bsk_sb;
         completed_seq <= seq;
         ssn_complete  <= cmp_ssn;
         completed_now <= 1'b1;
-      end else if (completed_seq < elig_seq && is_atomic(completed_seq + 1)) begin
-        // Stand in for the atomics unit, which completes SC and AMO itself
+      end else if ((completed_seq < elig_seq || (atomic_ahead && completed_seq == elig_seq)) &&
+                   is_atomic(completed_seq + 1)) begin
+        // Stand in for the atomics unit, which completes SC and AMO itself.
+        // With DSC off it completes them while eligibility still lies below.
         if (atomic_delay == 0) begin
           completed_seq <= completed_seq + 1;
           ssn_complete  <= ssn_complete + 1'b1;
@@ -267,7 +274,8 @@ module tb_bsk_sb;
           atomic_delay <= atomic_delay - 1;
         end
       end
-      if (auto_elig && elig_seq < num_stores && elig_seq - completed_seq < WINDOW && $urandom_range(
+      if (auto_elig && elig_seq < num_stores && elig_seq < elig_cap &&
+          elig_seq - completed_seq < WINDOW && $urandom_range(
               99
           ) < elig_pct) begin
         elig_seq <= elig_seq + 1;
@@ -569,6 +577,61 @@ module tb_bsk_sb;
     if (completed_seq != start_seq + count) $fatal(1, "stream lost stores");
   endtask
 
+  // Complete an AMO while eligibility stays below it, as with DSC off, then
+  // hand its SQ slot to a younger store that a rollback squashes. The fill
+  // reaches the slot only after that, and must leave its bytes out.
+  task automatic atomic_ahead_phase();
+    int amo_seq;
+    int waited;
+    logic [PA-1:0] squashed_addr;
+    int squashed_index;
+    $display("phase atomic ahead");
+    for (int i = 0; i < 4; i++) begin
+      add_store(`BSK_OP_STORE, 2'd3, NEAR_BASE + PA'(256 + i * 8), '0, 1'b0);
+    end
+    add_store(`BSK_OP_AMO, 2'd3, NEAR_BASE + 48'd192, '0, 1'b0);
+    amo_seq = num_stores;
+    elig_cap = amo_seq - 1;
+    atomic_ahead = 1'b1;
+    waited = 0;
+    while (completed_seq != amo_seq) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 2000) $fatal(1, "atomic ahead: AMO %0d not completed", amo_seq);
+    end
+    repeat (10) @(posedge clk);
+    #1;
+
+    // Reuse the AMO slot for a store that never commits
+    squashed_addr = NEAR_BASE + 48'd328;
+    st_op[amo_seq] = `BSK_OP_STORE;
+    st_size[amo_seq] = 2'd1;
+    st_paddr[amo_seq] = squashed_addr;
+    st_paddr2[amo_seq] = squashed_addr;
+    st_split[amo_seq] = 1'b0;
+    st_uncached[amo_seq] = 1'b0;
+    squashed_index = pool_index(squashed_addr);
+    st_data[amo_seq] = {48'd0, ~ref_mem[squashed_index+1], ~ref_mem[squashed_index]};
+    st_dropped[amo_seq] = 1'b1;
+    st_reused[amo_seq] = 1'b1;
+    $display("atomic ahead: AMO %0d completed, its slot now holds a squashed store to %h",
+             amo_seq, squashed_addr);
+
+    // Release the fill past the slot
+    for (int i = 0; i < 4; i++) begin
+      add_store(`BSK_OP_STORE, 2'd3, NEAR_BASE + PA'(288 + i * 8), '0, 1'b0);
+    end
+    atomic_ahead = 1'b0;
+    elig_cap = MAX_STORES;
+    wait_drained(5000);
+    for (int k = 0; k < 2; k++) begin
+      if (mem[squashed_index+k] != ref_mem[squashed_index+k]) begin
+        $fatal(1, "atomic ahead: byte %h holds %h of the squashed store, expected %h",
+               squashed_addr + PA'(k), mem[squashed_index+k], ref_mem[squashed_index+k]);
+      end
+    end
+  endtask
+
   initial begin
     rst_n = 1'b0;
     auto_elig = 1'b1;
@@ -580,6 +643,8 @@ module tb_bsk_sb;
     uc_error_next = 1'b0;
     atomic_delay = 6;
     elig_at_reset = 0;
+    elig_cap = MAX_STORES;
+    atomic_ahead = 1'b0;
     $display("SSN width %0d", SSN);
     for (int i = 0; i < POOL; i++) begin
       mem[i] = 8'h00;
@@ -653,6 +718,9 @@ module tb_bsk_sb;
       end
     end
     wait_drained(5000);
+
+    // An AMO completed ahead of eligibility, its slot then taken by a squashed store
+    atomic_ahead_phase();
 
     // Throughput
     $display("phase stream");
