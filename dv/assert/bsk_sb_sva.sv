@@ -28,6 +28,8 @@ module bsk_sb_sva (
     input logic                     l1_ssn_valid,
     input logic [   `BSK_SSN_W-1:0] l1_ssn,
     input logic                     full,
+    input logic                     fill_store,
+    input logic [   `BSK_SSN_W-1:0] fill_ssn_reg,
     input logic [      `BSK_SB_W:0] count_reg,
     input logic [      `BSK_SB_W:0] started_reg,
     input logic [      `BSK_SB_W:0] unreleased_reg,
@@ -60,6 +62,14 @@ module bsk_sb_sva (
   a_read_eligible :
   assert property (@(posedge clk) disable iff (!rst_n) m_sbf_rd_en |-> !younger(
       m_sbf_rd_ssn, elig_ssn
+  ));
+
+  // Fill takes no store that ssn_complete has reached
+  // The slot of such an SSN is free, so dispatch may have written a younger
+  // store there, live or squashed.
+  a_fill_not_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_store |-> younger(
+      fill_ssn_reg, ssn_complete
   ));
 
   // Completion moves forward and never past eligibility
