@@ -1226,6 +1226,50 @@ module tb_top;
     end
   endtask
 
+  // AMO slot test: release the load behind the AMO once the store that shares
+  // the AMO's SQ slot holds its address and data, then the probe load once the
+  // AMO's checkpoint has retired and the store buffer has had time to drain
+  localparam longint SlotStepLimit = 20000;
+  localparam int SlotDrainCycles = 1000;
+  ssn_t slot_amo_ssn;
+  ssn_t slot_store_ssn;
+
+  task automatic slot_step(longint start, string what);
+    step();
+    if (cycle_count - start > SlotStepLimit) tb_fail({"AMO slot test stalled: ", what});
+  endtask
+
+  task automatic run_amo_slot();
+    longint start = cycle_count;
+    bsk_tb_op store;
+    while (!prog_committed(modes.slot_amo_prog)) slot_step(start, "commit of the AMO");
+    slot_amo_ssn = core.committed_ssn[modes.slot_amo_prog];
+    $display("[tb] cycle %0d: AMO slot, AMO prog %0d committed with SSN %h", cycle_count,
+             modes.slot_amo_prog, slot_amo_ssn);
+
+    // Wait for the store in the AMO's slot
+    do begin
+      slot_step(start, "address and data of the store in the AMO's slot");
+      store = order_op(modes.slot_store_prog);
+    end while (store == null || !store.sta_sent || !store.std_sent);
+    slot_store_ssn = store.ssn;
+    if (slot_store_ssn != slot_amo_ssn + ssn_t'(`BSK_SQ_N))
+      tb_fail($sformatf("AMO slot: store SSN %h does not share the slot of AMO SSN %h",
+                        slot_store_ssn, slot_amo_ssn));
+    repeat (20) step();
+    core.gate_open = 1;
+    $display("[tb] cycle %0d: AMO slot, store prog %0d SSN %h in the slot, load released",
+             cycle_count, modes.slot_store_prog, slot_store_ssn);
+
+    // Let the AMO's checkpoint retire, then probe the store's bytes
+    while (core.ckpts[0].mark_prog != modes.slot_probe_prog)
+      slot_step(start, "retirement of the AMO's checkpoint");
+    repeat (SlotDrainCycles) step();
+    core.gate_open = 2;
+    $display("[tb] cycle %0d: AMO slot, checkpoint retired, probe load released", cycle_count);
+    while (!prog_committed(modes.slot_probe_prog)) slot_step(start, "commit of the probe load");
+  endtask
+
   // Each round against the memory model, and each kind and shape reached
   function automatic void order_checks();
     int rounds[string];
@@ -2243,6 +2287,7 @@ module tb_top;
     if (knobs.name == "sfence_stale") run_stale_rounds();
     if (knobs.name == "pred_sets") run_pred_sets();
     if (knobs.name == "order_evict") run_order_rounds();
+    if (knobs.name == "amo_slot") run_amo_slot();
 
     total_loads = 0;
     for (int i = 0; i < knobs.ops; i++) total_loads += longint'(core.source.get(i).is_load());

@@ -53,7 +53,8 @@ package bsk_mode_pkg;
       "mode_random", "dsc_off_random", "counters": return "random";
       "split": return "fwd_hole";
       "ssbf_resize_replay", "way_disable_replay", "way_dirty", "mshr_cap", "mode_latency",
-          "way_resv", "way_overlap", "ssbd_miss", "resv_refetch", "mode_replay", "order_evict":
+          "way_resv", "way_overlap", "ssbd_miss", "resv_refetch", "mode_replay", "order_evict",
+          "amo_slot":
       return "random";
       default: return "";
     endcase
@@ -88,7 +89,7 @@ package bsk_mode_pkg;
         knobs.csr_poll = 0;
       end
       "way_dirty", "mshr_cap", "mode_latency", "way_resv", "way_overlap", "ssbd_miss",
-          "resv_refetch", "order_evict": begin
+          "resv_refetch", "order_evict", "amo_slot": begin
         knobs.ops = 0;
         knobs.rollback_permille = 0;
         knobs.wrong_path_permille = 0;
@@ -99,6 +100,12 @@ package bsk_mode_pkg;
         // Bring up the core model's atomics for the directed LR and SC
         if (test == "way_resv" || test == "resv_refetch" || test == "order_evict")
           knobs.lrsc_pct = 1;
+
+        // Keep every checkpoint where the AMO slot test places it
+        if (test == "amo_slot") begin
+          knobs.amo_pct  = 1;
+          knobs.ckpt_pct = 0;
+        end
       end
       default: ;
     endcase
@@ -346,6 +353,12 @@ package bsk_mode_pkg;
     longint sc_failed_as_expected;
     longint sc_succeeded_as_expected;
 
+    // Program points of the AMO slot test
+    int slot_amo_prog = -1;
+    int slot_load_prog = -1;
+    int slot_probe_prog = -1;
+    int slot_store_prog = -1;
+
     // Lines that no operation but one SSBD load touches
     bit probe_lines[longint];
 
@@ -586,6 +599,11 @@ package bsk_mode_pkg;
         "ssbd_miss": build_ssbd_miss();
         "mshr_cap": build_mshr_cap();
         "mode_latency": build_latency();
+        "amo_slot": begin
+          value[`BSK_MODE_DSC_OFF] = 1'b1;
+          void'(add_write(0, value));
+          build_amo_slot();
+        end
         default: tb_fail({"no mode plan for test ", test});
       endcase
       if (knobs.directed || knobs.ops == 0) begin
@@ -593,6 +611,50 @@ package bsk_mode_pkg;
         knobs.ops = source.ops.size();
       end
       $display("[modes] %0d mode writes planned over %0d operations", order.size(), knobs.ops);
+    endfunction
+
+    // An AMO opens its own checkpoint and commits, and a gated load right behind
+    // it keeps that checkpoint live. With DSC off the AMO's SSN is complete but
+    // no store behind it is, so dispatch runs 128 SQ operations ahead and the
+    // last store takes the AMO's SQ slot. A probe load older than that store, in
+    // the next checkpoint, reads the store's bytes once the AMO's checkpoint has
+    // retired, and must still see memory.
+    function void build_amo_slot();
+      bsk_program source = core.source;
+      bsk_atomic_gen atomics = source.atomics;
+      logic [63:0] amo_va = 64'h8001_5000;
+      logic [63:0] slot_va = 64'h8000_d008;
+      if (atomics == null) begin
+        tb_fail("the AMO slot test runs without the atomics model");
+        return;
+      end
+
+      // Warm up in the checkpoint before the AMO
+      for (int i = 0; i < 4; i++) source.add_op(1, 3, fresh_line());
+      source.add_op(0, 3, slot_va);
+
+      // Put the AMO and the first gated load in one checkpoint
+      slot_amo_prog = source.ops.size();
+      atomics.marker_at[slot_amo_prog] = 1;
+      atomics.add(atomics.amo(amo_va, 3, `BSK_AMO_ADD));
+      atomics.add_plain(0, 3, slot_va, 1);
+      atomics.commit_queue();
+      slot_load_prog = slot_amo_prog + 1;
+
+      // Open the next checkpoint at the probe load
+      slot_probe_prog = source.ops.size();
+      atomics.marker_at[slot_probe_prog] = 1;
+      atomics.add_plain(0, 3, slot_va, 2);
+      atomics.commit_queue();
+
+      // Fill the SQ up to the AMO's slot, the last store hitting the probed bytes
+      for (int i = 0; i < `BSK_SQ_N - 1; i++) source.add_op(1, 3, fresh_line());
+      slot_store_prog = source.ops.size();
+      source.add_op(1, 1, slot_va);
+      source.add_op(0, 3, slot_va);
+
+      // Count the stores behind the last queued atomic as program too
+      knobs.directed = 1;
     endfunction
 
     // Committed stores that fill the store buffer, then a rollback behind them
