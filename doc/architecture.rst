@@ -456,7 +456,11 @@ of every checkpoint mark and answers in the same cycle whether the store lies in
 the operation's own checkpoint and is still incomplete. Verify then raises a
 SPLIT request at the operation in the cycle after its conditions, and the core
 splits the checkpoint there. Eligible stores move in order from the SQ into the
-store buffer. A store merges into the youngest entry when that
+store buffer. The fill skips every SSN that ``ssn_complete`` has already reached,
+which can only be an AMO or SC completed by the atomics unit, without looking at
+its slot. The tracker frees an SQ slot once ``ssn_complete`` reaches its SSN, so
+with DSC off a younger store, possibly squashed since, can hold the slot by the
+time the fill gets there. A store merges into the youngest entry when that
 entry holds the same line, has not started to drain and holds the store's
 immediate predecessor. A store that spans two lines takes two entries, and the
 first completes to the SSN before the store, so ``ssn_complete`` passes the store

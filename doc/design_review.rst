@@ -1018,3 +1018,38 @@ cycles after a reset.
        and holds with or without it.
      - Core model (``pick_horizon`` stops at a pending context switch); no
        assertion checks the rule on the ports
+
+Store-queue slot of a completed AMO
+-----------------------------------
+
+Black-box verification found the case below at the ports of the top. The RTL
+broke the existing rule that an SQ slot is free once ``ssn_complete`` has
+reached its SSN, so the fix changes no rule and was not reviewed as an
+architecture change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - SQ-1
+     - With DSC off, the atomics unit completes an AMO's SSN at its commit,
+       which frees the AMO's SQ slot, while the AMO's checkpoint stays live and
+       holds the store-buffer fill at that SSN. Dispatch then gives the slot to
+       the store 128 SSNs younger. When the checkpoint retired, the fill read
+       the slot, found that store's STORE op, address and data, and wrote them
+       into the L1 under the AMO's SSN. In the failing run a SPLIT rollback had
+       squashed the store, and a load older than it returned its bytes. An SC,
+       failed or not, is exposed in the same way. A plain store is not, because
+       only the store buffer completes it. With DSC on the fill reads the slot
+       in the cycle after the commit, before any dispatch can reuse it.
+     - Data corruption
+     - The fill skips every SSN that ``ssn_complete`` has reached, whatever the
+       slot holds, and waits only at an SC or AMO that has not completed.
+     - ``sb_unit`` (phase ``atomic ahead``), ``top_amo_slot``;
+       ``a_fill_not_complete`` in ``bsk_sb_sva``, bound in the store-buffer
+       unit tests and every top-level test

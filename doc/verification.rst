@@ -939,6 +939,10 @@ Test                        Program and conditions
                             result outstanding
 ``top_amo_error``           AMOs to lines that the L2 answers with Error, each followed by a store
                             and a load, with good AMOs between them
+``top_amo_slot``            with DSC off, an AMO in a checkpoint of its own that a gated load keeps
+                            live while 128 SQ operations dispatch, the last of them a store in the
+                            AMO's SQ slot, then a load older than that store reading its bytes
+                            once the AMO's checkpoint has retired
 ``top_spike_*``             RV64 programs replayed from their Spike traces, described below
 ``top_*_withhold``          ``top_random``, ``top_atomic_random``, ``top_mode_random``,
                             ``top_way_random``, ``top_way_disable_replay``, ``top_way_dirty``,
@@ -1931,6 +1935,8 @@ mode writes under core rules 1 to 3     every mode test                         
 SSBD, prediction off and flush          ``top_mode_random``, ``top_split``,         SSBD loads checked and replayed,
                                         ``top_mode_latency``                        predictions checked off
 DSC off and SPLIT rollbacks             ``top_dsc_off_random``, ``top_split``       SPLIT requests
+SQ slot of a completed AMO taken by a   ``top_amo_slot``, ``sb_unit`` (phase        ``a_fill_not_complete``, probe
+younger store under DSC off (SQ-1)      ``atomic ahead``)                           load against the model
 every kind of change during replay      ``top_mode_replay``                         ``c_mode_<kind>_replay``, changes
                                                                                     during replay by kind
 SSBF resize or hash during replay with  ``top_ssbf_resize_replay``,                 changes during replay with 8
