@@ -206,11 +206,10 @@ module bsk_sb (
   wire [IW:0] free_count = N[IW:0] - kept_count;
   wire room = need <= free_count;
 
-  // Skip every SSN that ssn_complete has reached, and wait at an SC or AMO
-  // until then, because the atomics unit performs and completes it. Decide the
-  // skip by SSN alone. The tracker frees the slot of a completed AMO or SC at
-  // once, and with DSC off the fill reaches it only after dispatch may have
-  // written a younger store there, or one that a rollback has since squashed.
+  // Skip every SSN that ssn_complete has reached, by its SSN alone, and wait at
+  // an SC or AMO until the atomics unit completes it. The tracker frees the slot
+  // of a completed SSN at once, so with DSC off a younger store, possibly
+  // squashed since, can hold the slot by the time the fill gets there.
   wire fill_done = !younger(fill_ssn_reg, ssn_complete);
   wire fill_accept = fill_valid_reg && (fill_done || (!fill_atomic && room));
   wire fill_reject = fill_valid_reg && !fill_accept;
