@@ -114,6 +114,27 @@ module tb_bsk_l1d;
   logic cwb_beat;
   logic [BW-1:0] cwb_data;
   logic [1:0] l1_miss_count;
+  logic at_valid = 1'b0;
+  logic [1:0] at_kind = `BSK_AT_AMO;
+  logic [3:0] at_func = `BSK_AMO_SWAP;
+  logic [47:0] at_addr = 48'd0;
+  logic [1:0] at_size = `BSK_SIZE_D;
+  logic [63:0] at_data = 64'd0;
+  logic resv_set = 1'b0;
+  logic [LW-1:0] resv_line = '0;
+  logic resv_clear = 1'b0;
+
+  // Atomic traffic state
+  // +atomics hands AMOs and SCs to the L1 while the drain lanes release their
+  // last entries. at_window is set from the request until two cycles after its
+  // done pulse, while a load or writeback of the word may carry either value.
+  bit atomics = $test$plusargs("atomics");
+  bit at_enabled;
+  bit at_hold_stores;
+  int at_phase;
+  bit at_window;
+  logic [63:0] at_old_word;
+  logic [63:0] at_new_word;
   logic at_ready;
   logic at_done_valid;
   logic [63:0] at_done_data;
@@ -217,19 +238,19 @@ module tb_bsk_l1d;
       .m_cwb_addr         (cwb_addr),
       .m_cwb_beat         (cwb_beat),
       .m_cwb_data         (cwb_data),
-      .s_at_valid         (1'b0),
+      .s_at_valid         (at_valid),
       .s_at_ready         (at_ready),
-      .s_at_kind          (`BSK_AT_AMO),
-      .s_at_func          (`BSK_AMO_SWAP),
-      .s_at_addr          (48'd0),
-      .s_at_size          (`BSK_SIZE_D),
-      .s_at_data          (64'd0),
+      .s_at_kind          (at_kind),
+      .s_at_func          (at_func),
+      .s_at_addr          (at_addr),
+      .s_at_size          (at_size),
+      .s_at_data          (at_data),
       .m_at_done_valid    (at_done_valid),
       .m_at_done_data     (at_done_data),
       .m_at_done_error    (at_done_error),
-      .s_resv_set         (1'b0),
-      .s_resv_line        ({LW{1'b0}}),
-      .s_resv_clear       (1'b0),
+      .s_resv_set         (resv_set),
+      .s_resv_line        (resv_line),
+      .s_resv_clear       (resv_clear),
       .l1_miss_count      (l1_miss_count)
   );
 
@@ -486,7 +507,10 @@ module tb_bsk_l1d;
 
   // Check a line that has just left the L1 or been cleaned
   task automatic check_l2_line(logic [LW-1:0] line, string what);
-    if (l2_line(line) !== ref_line(line))
+    logic [511:0] after;
+    after = ref_line(line);
+    after[at_addr[5:3]*64+:64] = at_new_word;
+    if (l2_line(line) !== ref_line(line) && !(at_window && line == at_addr[47:6] && l2_line(line) === after))
       $fatal(
           1,
           "%s: L2 copy of line %h differs from the expected value\n  l2  %h\n  ref %h",
@@ -576,6 +600,7 @@ module tb_bsk_l1d;
 
   // Start a snoop on a line with no response still to be sent
   task automatic l2_start_snoop(logic [LW-1:0] line, logic downgrade);
+    if (at_phase >= 2 && line == at_addr[47:6]) return;
     foreach (resp_queue[k]) if (resp_queue[k].kind != 3 && resp_queue[k].line == line) return;
     if (resp_second_beat && resp_current.line == line) return;
     snoop_issued = 1;
@@ -599,6 +624,8 @@ module tb_bsk_l1d;
     bit acked;
     logic [IW-1:0] mshr;
     logic [63:0] expect_data;
+    bit alt_valid;
+    logic [63:0] alt_data;
     bit wake_seen;
   } load_t;
 
@@ -668,6 +695,10 @@ module tb_bsk_l1d;
           );
         st2[p].hit = lp_s2_hit[p];
         st2[p].way = lp_s2_way[p*3+:3];
+        if (lp_s2_hit[p]) begin
+          last_hit_line = line;
+          last_hit_way  = lp_s2_way[p*3+:3];
+        end
         st2[p].err = lp_s2_err[p] && !lp_s2_hit[p];
       end
       if (st3[p].valid) begin
@@ -675,6 +706,10 @@ module tb_bsk_l1d;
         st3[p].acked = lp_s3_miss_ack[p];
         st3[p].mshr = lp_s3_miss_id[p*IW+:IW];
         st3[p].expect_data = ref_word(st3[p].addr);
+        if (at_window && st3[p].addr[47:3] == at_addr[47:3]) begin
+          st3[p].alt_valid = 1;
+          st3[p].alt_data  = at_new_word;
+        end
         if (st3[p].hit && !lp_s3_rd_valid[p]) $fatal(1, "tb: hit without read");
         if (check_priority && !priority_broken && st3[p].hit) begin
           if (!lp_s3_grant[p] && !sb_full)
@@ -718,7 +753,8 @@ module tb_bsk_l1d;
       if (lp_s4_cancel[p]) begin
         requeue(p, st4[p].addr, st4[p].start);
       end else if (st4[p].hit && st4[p].granted) begin
-        if (lp_s4_data[p*64+:64] !== st4[p].expect_data)
+        if (lp_s4_data[p*64+:64] !== st4[p].expect_data &&
+            !(st4[p].alt_valid && lp_s4_data[p*64+:64] === st4[p].alt_data))
           $fatal(
               1,
               "pipe %0d load %h returned %h, expected %h",
@@ -797,6 +833,7 @@ module tb_bsk_l1d;
   logic [7:0] lane_mask[2];
   int lane_start[2];
   bit lane_fast[2];
+  int lane_hold[2];
   longint lane_entry[2];
   longint next_entry;
   bit stores_enabled;
@@ -828,7 +865,8 @@ module tb_bsk_l1d;
       dr_release[l] = 0;
     end
     for (int k = 0; k < 2; k++) begin
-      for (int l = 0; l < 2; l++) dr_release[l] = lane_phase[l] == LANE_RELEASE && lane_oldest(l);
+      for (int l = 0; l < 2; l++)
+        dr_release[l] = lane_phase[l] == LANE_RELEASE && lane_oldest(l) && lane_hold[l] == 0;
     end
   endtask
 
@@ -844,13 +882,13 @@ module tb_bsk_l1d;
   task automatic drive_early_release();
     for (int l = 0; l < 2; l++) begin
       if (lane_fast[l] && dr_wr_valid[l] && dr_wr_ready[l] && lane_words_left[l] == 1 &&
-          lane_oldest(l))
+          lane_oldest(l) && lane_hold[l] == 0)
         dr_release[l] = 1;
     end
 
     // Let a waiting younger lane go with the older one
     for (int l = 0; l < 2; l++) begin
-      if (lane_phase[l] == LANE_RELEASE && lane_oldest(l)) dr_release[l] = 1;
+      if (lane_phase[l] == LANE_RELEASE && lane_oldest(l) && lane_hold[l] == 0) dr_release[l] = 1;
     end
   endtask
 
@@ -874,7 +912,7 @@ module tb_bsk_l1d;
 
     // Draw new entries and start at most one of them per cycle
     for (int l = 0; l < 2; l++)
-      wanted[l] = lane_phase[l] == LANE_IDLE && stores_enabled &&
+      wanted[l] = lane_phase[l] == LANE_IDLE && stores_enabled && !at_hold_stores &&
           $urandom_range(99) < store_percent;
     chosen = (wanted[0] && wanted[1]) ? $urandom_range(1) : (wanted[1] ? 1 : 0);
 
@@ -890,6 +928,7 @@ module tb_bsk_l1d;
             lane_words_left[l] = $urandom_range(1, 4);
             lane_start[l] = cycle;
             lane_fast[l] = $urandom_range(99) < 50;
+            lane_hold[l] = atomics ? $urandom_range(6) : 0;
             lane_entry[l] = next_entry++;
             new_word(l);
             lane_phase[l] = LANE_REQ;
@@ -937,10 +976,230 @@ module tb_bsk_l1d;
           if (dr_release[l]) begin
             count_entries++;
             lane_phase[l] = LANE_IDLE;
+          end else if (lane_hold[l] > 0) begin
+            lane_hold[l]--;
           end
         end
       endcase
     end
+  endtask
+
+  // Atomic port
+
+  int at_wait;
+  int at_start;
+  int at_window_left;
+  bit at_is_sc;
+  bit at_error_line;
+  bit resv_present;
+  bit resv_lost;
+  bit line_held[logic [LW-1:0]];
+  int count_amos;
+  int count_sc_pass;
+  int count_sc_fail;
+  int count_at_errors;
+  int count_release_waits;
+
+  // Compute an AMO result apart from the RTL
+  function automatic logic [63:0] amo_result(logic [3:0] func, bit word, logic [63:0] old_value,
+                                             logic [63:0] operand);
+    longint signed a;
+    longint signed b;
+    longint unsigned ua;
+    longint unsigned ub;
+    logic [63:0] result;
+    if (word) begin
+      a  = longint'(signed'(old_value[31:0]));
+      b  = longint'(signed'(operand[31:0]));
+      ua = {32'd0, old_value[31:0]};
+      ub = {32'd0, operand[31:0]};
+    end else begin
+      a  = signed'(old_value);
+      b  = signed'(operand);
+      ua = old_value;
+      ub = operand;
+    end
+    case (func)
+      `BSK_AMO_SWAP: result = operand;
+      `BSK_AMO_ADD: result = a + b;
+      `BSK_AMO_XOR: result = old_value ^ operand;
+      `BSK_AMO_AND: result = old_value & operand;
+      `BSK_AMO_OR: result = old_value | operand;
+      `BSK_AMO_MIN: result = (a < b) ? a : b;
+      `BSK_AMO_MAX: result = (a > b) ? a : b;
+      `BSK_AMO_MINU: result = (ua < ub) ? ua : ub;
+      `BSK_AMO_MAXU: result = (ua > ub) ? ua : ub;
+      default: $fatal(1, "bad AMO function %0d", func);
+    endcase
+    return word ? {32'd0, result[31:0]} : result;
+  endfunction
+
+  // Every store handed to the L1 has been written
+  function automatic bit stores_written();
+    for (int l = 0; l < 2; l++)
+      if (lane_phase[l] != LANE_IDLE && lane_phase[l] != LANE_RELEASE) return 0;
+    return uc_phase == 0;
+  endfunction
+
+  // Start an AMO or an SC, the SC behind a reservation of its own
+  // About half of the requests go to the line that drain lane 0 still holds.
+  task automatic start_atomic();
+    logic [LW-1:0] line;
+    int choice;
+    choice = $urandom_range(99);
+    if (choice < 8) line = error_lines[$urandom_range(error_lines.size()-1)];
+    else if (choice < 55 && lane_phase[0] != LANE_IDLE) line = lane_line[0];
+    else line = pool[$urandom_range(pool.size()-1)];
+    at_error_line = is_error_line(line);
+    at_is_sc = !at_error_line && $urandom_range(99) < 30;
+    at_kind = at_is_sc ? `BSK_AT_SC : `BSK_AT_AMO;
+    at_func = 4'($urandom_range(8));
+    at_size = ($urandom_range(1) == 0) ? `BSK_SIZE_W4 : `BSK_SIZE_D;
+    at_addr = {line, 3'($urandom_range(7)), 3'b000};
+    if (at_size == `BSK_SIZE_W4) at_addr[2] = 1'($urandom_range(1));
+    at_data = {$urandom, $urandom};
+    at_wait = 0;
+    if (at_is_sc) begin
+      resv_set = 1;
+      resv_line = line;
+      resv_present = line_held.exists(line) && line_held[line];
+      resv_lost = 0;
+      at_wait = $urandom_range(1, 20);
+    end
+    at_hold_stores = 1;
+    at_start = cycle;
+    at_phase = 1;
+  endtask
+
+  // Compute the word the atomic leaves when it writes
+  task automatic predict_atomic();
+    logic [63:0] operand;
+    logic [63:0] result;
+    at_old_word = ref_word(at_addr);
+    if (at_size == `BSK_SIZE_W4) begin
+      operand = {32'd0, at_data[31:0]};
+      result = at_is_sc ? operand : amo_result(at_func, 1, {32'd0, at_old_word[at_addr[2]*32+:32]},
+                                                operand);
+      at_new_word = at_old_word;
+      at_new_word[at_addr[2]*32+:32] = result[31:0];
+    end else begin
+      at_new_word = at_is_sc ? at_data : amo_result(at_func, 0, at_old_word, at_data);
+    end
+  endtask
+
+  task automatic drive_atomics();
+    resv_set   = 0;
+    resv_clear = 0;
+    if (at_phase != 2) at_valid = 0;
+    if (at_window_left > 0 && --at_window_left == 0) at_window = 0;
+    case (at_phase)
+      0: if (at_enabled && !at_window && $urandom_range(99) < 20) start_atomic();
+      1: begin
+        if (at_wait > 0) begin
+          at_wait--;
+          if (at_is_sc && $urandom_range(99) < 2) begin
+            resv_clear = 1;
+            resv_lost  = 1;
+          end
+        end else if (stores_written() && !(snoop_issued && snoop_line == at_addr[47:6])) begin
+          if (lane_phase[0] == LANE_RELEASE) count_release_waits++;
+          predict_atomic();
+          at_window = 1;
+          at_window_left = 0;
+          at_valid = 1;
+          at_phase = 2;
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic write_atomic(logic [LW-1:0] line);
+    logic [511:0] value;
+    value = ref_line(line);
+    value[at_addr[5:3]*64+:64] = at_new_word;
+    ref_mem[line] = value;
+  endtask
+
+  // Check the done pulse against the model and apply the write
+  task automatic sample_atomics();
+    logic [LW-1:0] line;
+    logic [63:0] expect_data;
+    line = at_addr[47:6];
+
+    // Note the lines known present, from a grant or an atomic write to the next line event
+    for (int l = 0; l < 2; l++)
+      if (dr_grant_valid[l] && !dr_grant_error[l]) line_held[lane_line[l]] = 1;
+    if (ev_valid) begin
+      line_held[ev_line] = 0;
+      if (at_is_sc && at_phase >= 1 && ev_line == line) resv_lost = 1;
+    end
+    if (at_phase >= 2 && cycle - at_start > LOAD_TIMEOUT) begin
+      $display("[%0d] atomic kind %0d phase %0d, engine state %0d, lane 0 idle %0b, lanes %0d %0d",
+               cycle, at_kind, at_phase, dut.u_lanes.u_atomic.state_reg, dut.u_lanes.lane0_idle,
+               lane_phase[0], lane_phase[1]);
+      $fatal(1, "atomic to %h not done after %0d cycles", at_addr, LOAD_TIMEOUT);
+    end
+    if (trace && at_valid && at_ready) $display("[%0d] atomic kind %0d to %h", cycle, at_kind, at_addr);
+    if (trace && at_done_valid)
+      $display("[%0d] atomic done data %h error %0b", cycle, at_done_data, at_done_error);
+    if (at_phase == 2 && at_valid && at_ready) begin
+      at_phase = 3;
+      return;
+    end
+    if (!at_done_valid) return;
+    if (at_phase != 3) $fatal(1, "atomic done pulse without a request");
+    if (at_error_line) begin
+      if (!at_done_error) $fatal(1, "atomic to error line %h done without an error", at_addr);
+      count_at_errors++;
+    end else if (at_done_error) begin
+      $fatal(1, "atomic to %h done with an error", at_addr);
+    end else if (at_is_sc) begin
+      if (at_done_data > 1) $fatal(1, "SC to %h returned %h", at_addr, at_done_data);
+      if (at_done_data == 0 && resv_lost)
+        $fatal(1, "SC to %h succeeded after its reservation was ended", at_addr);
+      if (at_done_data != 0 && resv_present && !resv_lost)
+        $fatal(1, "SC to %h failed with a valid reservation on a held line", at_addr);
+      if (at_done_data == 0) begin
+        write_atomic(line);
+        line_held[line] = 1;
+        count_sc_pass++;
+      end else begin
+        count_sc_fail++;
+      end
+    end else begin
+      expect_data = at_size == `BSK_SIZE_W4 ? {32'd0, at_old_word[at_addr[2]*32+:32]} : at_old_word;
+      if (at_done_data !== expect_data)
+        $fatal(1, "AMO %0d to %h returned %h, expected %h", at_func, at_addr, at_done_data,
+               expect_data);
+      write_atomic(line);
+      line_held[line] = 1;
+      count_amos++;
+    end
+    at_phase = 0;
+    at_hold_stores = 0;
+    at_window_left = 2;
+  endtask
+
+  // Run AMOs and SCs beside loads, drains, snoops and way flushes
+  task automatic atomic_check(string name);
+    loads_enabled = 1;
+    stores_enabled = 1;
+    load_percent = 40;
+    store_percent = 40;
+    snoop_per_mille = 20;
+    flush_per_mille = 5;
+    at_enabled = 1;
+    run_phase(name, 30000);
+    at_enabled = 0;
+    quiesce(name);
+    flush_check(name);
+    $display("[%0d] %s: AMOs %0d, SCs passed %0d failed %0d, errors %0d, lane 0 releasing %0d",
+             cycle, name, count_amos, count_sc_pass, count_sc_fail, count_at_errors,
+             count_release_waits);
+    if (count_amos < 100 || count_sc_pass < 10 || count_sc_fail < 3 || count_at_errors < 3 ||
+        count_release_waits < 10)
+      $fatal(1, "%s: too few atomics of some kind", name);
   endtask
 
   // Store probe and uncached stores
@@ -988,7 +1247,7 @@ module tb_bsk_l1d;
 
     case (uc_phase)
       0: begin
-        if (stores_enabled && $urandom_range(999) < 3) begin
+        if (stores_enabled && !at_hold_stores && $urandom_range(999) < 3) begin
           uc_addr = UC_BASE + 48'($urandom_range(255) * 8);
           if ($urandom_range(99) < 10) uc_addr = 48'hE00_0000 + 48'($urandom_range(255) * 8);
           uc_size  = 2'd3;
@@ -1047,6 +1306,68 @@ module tb_bsk_l1d;
       fl_set = ($urandom_range(99) < 70) ? line[SW-1:0] : 6'($urandom_range(63));
       fl_way = 3'($urandom_range(7));
       fl_requesting = 1;
+    end
+  endtask
+
+  // Snoop a dirty line while a way flush of its way is between its two passes
+  // The line is written and loaded first, so that its way is known from the
+  // load's hit. The snoop follows the flush request by 0 to 8 cycles, and some
+  // snoops take the line between the flush's tag pass and its evict pass.
+  logic [LW-1:0] last_hit_line;
+  logic [2:0] last_hit_way;
+  int count_flush_repeats;
+  always @(posedge clk) begin
+    if (rst_n && dut.u_ctrl.flush_evict_pass && !dut.u_ctrl.flush_ok && !dut.u_ctrl.flush_retry)
+      count_flush_repeats <= count_flush_repeats + 1;
+  end
+
+  task automatic flush_race_check(string name, int rounds);
+    logic [LW-1:0] line;
+    int start;
+    for (int round = 0; round < rounds; round++) begin
+      line = pool[20+round%10];
+
+      // Dirty the line and find its way
+      hot_lines = '{line};
+      stores_enabled = 1;
+      store_percent = 50;
+      for (int k = 0; k < 20; k++) run_cycle();
+      quiesce_quiet(name);
+      hot_lines.delete();
+      last_hit_line = '0;
+      load_and_wait(line, name);
+      if (last_hit_line != line) continue;
+
+      // Flush its way and snoop it
+      fl_set = line[SW-1:0];
+      fl_way = last_hit_way;
+      fl_requesting = 1;
+      for (int k = $urandom_range(8); k > 0; k--) run_cycle();
+      while (snoop_issued) run_cycle();
+      l2_start_snoop(line, 1'($urandom_range(1)));
+      start = cycle;
+      while (fl_requesting || fl_outstanding > 0 || snoop_issued) begin
+        run_cycle();
+        if (cycle - start > LOAD_TIMEOUT) $fatal(1, "%s: flush and snoop of %h stalled", name, line);
+      end
+    end
+    quiesce(name);
+    flush_check(name);
+    $display("[%0d] %s: %0d rounds, %0d evict passes found another line and went back", cycle,
+             name, rounds, count_flush_repeats);
+    if (count_flush_repeats < 1) $fatal(1, "%s: no flush saw its line leave between passes", name);
+  endtask
+
+  // Wait for the lanes and the L2 without the final settling cycles
+  task automatic quiesce_quiet(string name);
+    int start;
+    start = cycle;
+    stores_enabled = 0;
+    while (!(loads_idle() && lane_phase[0] == LANE_IDLE && lane_phase[1] == LANE_IDLE &&
+             resp_queue.size() == 0 && !resp_second_beat && !snoop_issued && !creq_valid &&
+             !cwb_valid)) begin
+      run_cycle();
+      if (cycle - start > LOAD_TIMEOUT) $fatal(1, "%s: traffic did not drain", name);
     end
   endtask
 
@@ -1158,6 +1479,7 @@ module tb_bsk_l1d;
     drive_lanes();
     drive_probe_uc();
     drive_flush();
+    if (atomics) drive_atomics();
     l2_drive_response();
     creq_ready = $urandom_range(99) < creq_ready_percent;
     cwb_ready = $urandom_range(99) < cwb_ready_percent;
@@ -1223,6 +1545,7 @@ module tb_bsk_l1d;
     sample_lanes();
     sample_probe_uc();
     sample_flush();
+    if (atomics) sample_atomics();
     advance_loads();
   endtask
 
@@ -1511,7 +1834,7 @@ module tb_bsk_l1d;
     snoop_per_mille = 0;
     flush_per_mille = 0;
     while (!(loads_idle() && lane_phase[0] == LANE_IDLE && lane_phase[1] == LANE_IDLE &&
-             uc_phase == 0 && resp_queue.size() == 0 && !resp_second_beat && !snoop_issued &&
+             uc_phase == 0 && at_phase == 0 && resp_queue.size() == 0 && !resp_second_beat && !snoop_issued &&
              !fl_requesting && fl_outstanding == 0 &&
              !creq_valid && !cwb_valid && !pf1_valid && !pf2_valid && !pf3_valid)) begin
       run_cycle();
@@ -1647,6 +1970,12 @@ module tb_bsk_l1d;
 
     // Drop mark in the victim pass
     victim_pass_drop_check("victim pass drop", 6'd44);
+
+    // AMOs and SCs while the drain lanes release
+    if (atomics) atomic_check("atomics");
+
+    // Snoops racing way flushes
+    if ($test$plusargs("flush_race")) flush_race_check("flush race", 300);
 
     if (count_loads < 1000 || count_words < 500 || count_writebacks < 10 || count_snoop_data < 10 ||
         count_upgrades < 1 || count_grant_errors < 1 || count_load_faults < 1 || count_uncached < 1 ||

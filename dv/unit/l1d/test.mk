@@ -10,3 +10,17 @@ l1d_unit_stress_FILES := $(l1d_unit_FILES)
 l1d_unit_stress_DEFINES :=
 l1d_unit_stress_BUILD := l1d_unit
 l1d_unit_stress_PLUSARGS := +stress +seed=7
+
+UNIT_TESTS += l1d_unit_atomics
+l1d_unit_atomics_TOP := tb_bsk_l1d
+l1d_unit_atomics_FILES := $(l1d_unit_FILES)
+l1d_unit_atomics_DEFINES :=
+l1d_unit_atomics_BUILD := l1d_unit
+l1d_unit_atomics_PLUSARGS := +atomics +seed=11
+
+UNIT_TESTS += l1d_unit_flush_race
+l1d_unit_flush_race_TOP := tb_bsk_l1d
+l1d_unit_flush_race_FILES := $(l1d_unit_FILES)
+l1d_unit_flush_race_DEFINES :=
+l1d_unit_flush_race_BUILD := l1d_unit
+l1d_unit_flush_race_PLUSARGS := +flush_race +seed=5
