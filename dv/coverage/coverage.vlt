@@ -33,7 +33,8 @@ coverage_off -file "rtl/bsk_verify_decide.v" -lines 135
 
 // Guards behind a sizing rule
 // At most BSK_DTLB_WAIT_N (8) of the 48 DTLB entries are pinned, so a victim
-// candidate always exists and the fallback to entry 0 is never taken
+// candidate always exists and the fallback to entry 0 is never taken. Line 446
+// also carries the point of the else arm below it, which is reached.
 coverage_off -file "rtl/bsk_dtlb.v" -lines 446-447
 
 // Code with no caller
