@@ -1919,6 +1919,10 @@ line marks of evictions                 ``l1d_unit`` (row write of every evictio
                                         ``top_miss_stream_dirty``, ``top_random``,
                                         ``top_resv_refetch``
 drain entry against fills and snoops    ``top_drain_race``                          own bytes shown early
+AMO or SC while drain lane 0 releases   ``l1d_unit_atomics``                        AMOs, SCs passed and failed,
+its last entry                                                                      atomics with lane 0 releasing
+snoop between the two passes of a way   ``l1d_unit_flush_race``                     evict passes that found another
+flush                                                                               line
 snoop right behind the last beat of a   ``top_fill_snoop``                          snoops right behind the last
 fill                                                                                beat
 rollback behind completed stores with   ``top_replay_snoop``                        rollbacks behind completed
@@ -2223,33 +2227,104 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures come from the ``make coverage`` pass of one ``.ci/run`` on a clean
-clone, with ``JOBS=8`` on the 8-core machine. Every test registered then ran
-once on coverage builds in that pass. The pass came before ``top_fill_snoop``,
-``top_ssbf_resize_replay_slow``, ``top_vm_pma_gap``, ``top_vm_many_pages`` and
-``top_vm_many_pages_sv48`` were added.
+clone of commit f3daf27, read from its ``build/coverage/summary.txt``. All 148
+tests registered then ran once on coverage builds in that pass, every one
+passed and every one left its data. The pass came before the exclusions and the
+tests of the next section.
 
 =========================== ================== ====================================
 Figure                      Target             Measured
 =========================== ================== ====================================
-RTL lines                   90%                92.9% (1,924 of 2,072)
-RTL branches                90%                92.8% (3,427 of 3,694)
-cover points                every point hit    83 of 84 hit
+RTL lines                   90%                94.1% (2,050 of 2,179)
+RTL branches                90%                93.1% (3,809 of 4,092)
+cover points                every point hit    87 of 87 hit
 =========================== ================== ====================================
 
-No RTL is excluded. ``top_ssbf_resize_replay_first`` and ``top_way_dirty_first``
-stopped on their known failures and left no data. ``c_fwd_not_plain`` was hit
-once in that pass.
+``top_ssbf_resize_replay_slow`` and ``top_ssbf_resize_replay_first`` reach
+``c_corner_ssbf_replay_sb_full``, and ``dv/coverage/known_misses.txt`` lists no
+point.
 
-In that pass ``c_corner_ssbf_replay_sb_full`` had no hit, so the target
-failed, because ``top_ssbf_resize_replay`` lands 8 of its 10 changes during
-replay but none with the store buffer full. ``top_ssbf_resize_replay_slow``,
-added after the pass, hits it 3 times in a coverage build of that test alone
-(``make run-top_ssbf_resize_replay_slow`` with the ``TEST_ROOT`` and
-``TEST_COVERAGE`` settings of ``make coverage``). The point has therefore left
-``dv/coverage/known_misses.txt``, which now lists none. With ``+replay_burst``,
-``top_ssbf_resize_replay`` hits it 7 times and ``top_way_disable_replay_first``
-hits ``c_corner_way_replay_sb_full`` 3 times, in a coverage build of those two
-tests alone made the same way. No full ``make coverage`` pass has run since.
+Unhit code
+~~~~~~~~~~
+
+A line or branch is counted once for every testbench instance of its module,
+so a point that only the top-level tests reach stays unhit in the count of a
+unit testbench. Of the 412 points without a hit in the pass on f3daf27 (129
+lines and 283 branches), 389 lie in unit testbenches and 23 in ``tb_top``.
+Only 19 of the RTL points were reached by no test at all. They were ranked by
+the risk that a bug hides in them, as follows.
+
+=============================================== ======== =========================================
+Point                                           Risk     Action
+=============================================== ======== =========================================
+``bsk_l1_atomic`` claim of drain lane 0 while   high     ``l1d_unit_atomics``
+a drain entry still holds it (line 183)
+``bsk_l1_fill`` evict pass of a way flush that  high     ``l1d_unit_flush_race``
+finds another line in the way (line 322)
+``bsk_dsc`` DSC-off limit above ``ssn_verify``  low      not reached. The limit only caps the
+(line 123)                                               eligible SSN at ``ssn_verify``
+``bsk_l1_victim`` all-zero way enable (line 22) low      not reached. ``bsk_csr`` stores a written
+                                                         0 as ``0xFF``
+``bsk_load_pipe_fwd`` COMPLETE wake already     none     not excluded, because the line holds
+met in S3 (line 180) and SC or AMO cause of an           points that are reached. Every COMPLETE
+uncached split (line 249)                                path is taken while ``ssn_complete`` is
+                                                         behind its argument, and only a load is
+                                                         split
+case defaults, the uncalled ``ssn_older`` of    none     excluded in ``dv/coverage/coverage.vlt``
+``bsk_load_pipe_tag``, the FILL arm of
+``wake_after``, the DTLB victim fallback
+=============================================== ======== =========================================
+
+The other top-level misses are reached in unit tests: ``bsk_atomics`` with the
+L1 not ready (``atomics_unit``), an MSHR cap of 0 or over 32 (``l1d_unit``,
+while ``bsk_csr`` stores such a cap as 32), and the SSBF floor raised by a
+pending event (``verify_random``). An AMO function outside ``BSK_AMO_*``
+(``bsk_l1_atomic_alu`` line 39) is not sent by the atomics unit. The misses of
+the unit testbenches are mostly paths that a narrow unit test does not drive and
+the top-level tests reach with the scoreboard, such as atomics in
+``tb_bsk_l1d``, drain lane 1 in ``tb_bsk_l1_atomic`` and atomics in
+``tb_bsk_verify``.
+
+Each exclusion in ``dv/coverage/coverage.vlt`` names the lines and the reason.
+A state default is excluded only where the register is loaded with named
+states alone and reset, and a range default only where the case value is formed
+in range in the same module. The line numbers must follow any edit of the
+excluded files.
+
+The two new tests run in the ``l1d_unit`` build.
+
+``l1d_unit_atomics`` adds a phase of 30,000 cycles to ``l1d_unit`` in which
+AMOs and SCs go to the atomic port beside loads, drains, snoops and way
+flushes. An atomic is handed over only once every drain word has been written,
+as the atomics unit does at its commit point, and drain lanes hold their
+release for up to six cycles, so that about half of the atomics reach lane 0
+while its last entry still holds the line. Half of them go to that line. AMO
+results and the memory image come from the testbench's own AMO model, and an
+SC must fail after a line event or clear of its reservation and succeed when
+its line was present at the set and no event came. A load or writeback of the
+word in flight may carry either value.
+
+``l1d_unit_flush_race`` dirties a line, learns its way from a load hit, and
+requests a way flush of that way with a snoop of the line 0 to 8 cycles later,
+for 300 rounds. The memory image is then compared, and the test fails unless an
+evict pass found another line in the way at least once (43 of 300 rounds with
+``+seed=5``).
+
+The two tests were measured on coverage builds of their own, made with the
+``TEST_ROOT`` and ``TEST_COVERAGE`` settings of ``make coverage`` (``make
+run-l1d_unit_atomics`` and ``make run-l1d_unit_flush_race``). Their data hit 60
+points that the pass on f3daf27 left unhit, 21 lines and 39 branches.
+``l1d_unit_atomics`` hits 59 of them, all in ``tb_bsk_l1d``: 38 in
+``bsk_l1_atomic`` with the claim that waits for lane 0, 14 in
+``bsk_l1_atomic_alu``, 4 in ``bsk_l1_atomic_resv``, 2 in ``bsk_l1_banks`` and 1
+in ``bsk_l1_lanes``. 248 of its 542 atomics met lane 0 still releasing.
+``l1d_unit_flush_race`` hits the evict pass of ``bsk_l1_fill`` line 322, which no
+test had reached. Merged with the data of that pass by ``verilator_coverage``,
+the figures become 95.0% of lines (2,071 of 2,179) and 94.0% of branches (3,848
+of 4,092). The exclusions take out 33 line points (31 of them unhit) and 6
+unhit branch points, so with them the same data give 96.4% of lines (2,069 of
+2,146) and 94.2% of branches (3,848 of 4,086). These are figures computed from
+the data and not a ``make coverage`` pass, which has not run since.
 
 The store-data port has no stall point. The store pipe's checker asserts
 ``a_data_always_ready`` in every test, so ``s_std_ready`` is high in every cycle
