@@ -2302,7 +2302,10 @@ while its last entry still holds the line. Half of them go to that line. AMO
 results and the memory image come from the testbench's own AMO model, and an
 SC must fail after a line event or clear of its reservation and succeed when
 its line was present at the set and no event came. A load or writeback of the
-word in flight may carry either value.
+word in flight may carry either value. The test kills mutant M130, which
+joins the lock and grant terms of the lane-idle test with ``||``, through
+``a_grant_free`` of ``bsk_l1_drain_sva`` (``scripts/mutants.sh run-one M130``
+with ``MUTANT_TEST=l1d_unit_atomics``).
 
 ``l1d_unit_flush_race`` dirties a line, learns its way from a load hit, and
 requests a way flush of that way with a snoop of the line 0 to 8 cycles later,
