@@ -429,6 +429,12 @@ performed only at ``lq_commit`` with every older core model
 store complete, and seen performed before commit
 exactly one ReadNoSnoop per uncached load, only  core model and ``tb_top``
 at the commit point
+store buffer empty when a request reaches the    ``bsk_l1_lanes_sva`` in every test
+L1 atomic port, and no drain request until its
+done pulse
+drain lanes hold a request with its slot until   ``bsk_l1_lanes_sva`` in every test
+the answer, take a free slot and release only a
+held slot
 no store younger than a performed operation      core model
 commits before it
 REFETCH names the checkpoint and position right  core model
