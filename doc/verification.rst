@@ -2527,6 +2527,12 @@ atomic that locked lane 0 after a released lane-0 store, at step 10. With the
 atomic rule left out, the check fails at step 2. ``scripts/mutants.sh prove
 M130`` ran both tasks in 9 s.
 
+The proof holds only while the testbenches keep to the rules it assumes, so
+``bsk_l1_lanes_sva`` asserts each of them in simulation on both drain lanes.
+The checker is bound to ``bsk_l1_lanes`` in every top-level test and in
+``l1d_unit`` and ``l1_atomic_unit``. The mutant guide lists which assertion
+stands for which assumption of the harness.
+
 Both rows are marked ``equivalent`` in the table and are no longer listed in
 ``known_survivors.txt``. ``make mutants`` checks that every equivalent row
 names a committed proof, and ``make mutant-proofs`` reruns the proofs.
