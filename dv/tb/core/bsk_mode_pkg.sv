@@ -51,6 +51,7 @@ package bsk_mode_pkg;
   function automatic string base_test(string name);
     case (name)
       "mode_random", "dsc_off_random", "counters": return "random";
+      "atomic_modes", "atomic_dsc": return "atomic_random";
       "split": return "fwd_hole";
       "ssbf_resize_replay", "way_disable_replay", "way_dirty", "mshr_cap", "mode_latency",
           "way_resv", "way_overlap", "ssbd_miss", "resv_refetch", "mode_replay", "order_evict":
@@ -75,6 +76,20 @@ package bsk_mode_pkg;
         end
       end
       "dsc_off_random": knobs.ops = 3000;
+      "atomic_modes", "atomic_dsc": begin
+        knobs.ops = 6000;
+        knobs.replay_rollback_pct = 25;
+        knobs.double_rollback_pct = 30;
+        knobs.rollback_permille = 6;
+        knobs.wrong_path_permille = 6;
+        knobs.perf_rollback_pct = 25;
+        knobs.err_load_pct = 1;
+        knobs.err_store_pct = 1;
+
+        // Open a checkpoint in one group of a hundred, so that the open one
+        // reaches its LQ or SQ limit
+        if (test == "atomic_dsc") knobs.ckpt_pct = 1;
+      end
       "split": begin
         knobs.ops = 600;
         knobs.ckpt_pct = 3;
@@ -527,7 +542,7 @@ package bsk_mode_pkg;
       bsk_program source = core.source;
       logic [63:0] value = ModeReset;
       case (test)
-        "mode_random", "counters": begin
+        "mode_random", "counters", "atomic_modes": begin
           int prog = 100 + $urandom_range(100);
           logic [63:0] previous = ModeReset;
           string kinds[8] = '{
@@ -570,6 +585,7 @@ package bsk_mode_pkg;
           value[`BSK_MODE_DSC_OFF] = 1'b1;
           void'(add_write(0, value));
         end
+        "atomic_dsc": build_dsc_changes();
         "split": begin
           value[`BSK_MODE_DSC_OFF] = 1'b1;
           void'(add_write(0, value));
@@ -593,6 +609,38 @@ package bsk_mode_pkg;
         knobs.ops = source.ops.size();
       end
       $display("[modes] %0d mode writes planned over %0d operations", order.size(), knobs.ops);
+    endfunction
+
+    // DSC off from the first operation, with changes of every kind between
+    function void build_dsc_changes();
+      logic [63:0] value = ModeReset;
+      int prog = 150 + $urandom_range(150);
+      string kinds[8] = '{
+          "ssbd",
+          "pred_off",
+          "pred_flush",
+          "dsc_off",
+          "ssbf_size",
+          "ssbf_hash",
+          "way_disable",
+          "mshr_cap"
+      };
+      value[`BSK_MODE_DSC_OFF] = 1'b1;
+      void'(add_write(0, value));
+      while (prog < knobs.ops - 50) begin
+        bsk_mode_write write;
+        string kind = kinds[$urandom_range(7)];
+
+        // Turn DSC on seldom and off again at the next write or the one after
+        if (kind == "dsc_off" && value[`BSK_MODE_DSC_OFF] && $urandom_range(2) != 0)
+          kind = "ssbf_hash";
+        if (!value[`BSK_MODE_DSC_OFF] && $urandom_range(1) == 0) kind = "dsc_off";
+        value = toggle(value, kind);
+        write = add_write(prog, value);
+        write.poll = $urandom_range(4) == 0;
+        write.replay = $urandom_range(3) == 0;
+        prog += 200 + $urandom_range(400);
+      end
     endfunction
 
     // Committed stores that fill the store buffer, then a rollback behind them

@@ -93,6 +93,14 @@ package bsk_mode_ref_pkg;
     longint faults;
     longint refetches;
     longint rollbacks_taken;
+
+    // Rollback and limit events of the atomics mode tests
+    longint ckpt_full_cycles;
+    longint rollbacks_paired;
+    longint rollbacks_in_replay;
+    longint rollbacks_dsc_off;
+    longint last_rollback = -100;
+    longint last_silent = -100;
     longint loads_port;
     longint stores_port;
     longint pred_hit_issues;
@@ -897,6 +905,7 @@ package bsk_mode_ref_pkg;
       stores_port += longint'(ssn_t'(verify_now - verify_prev));
       commit_prev = commit_now;
       rollbacks_taken += longint'(vif.s_ckpt_rb_valid);
+      count_rollbacks();
       for (int port = 0; port < 2; port++) begin
         if (core.ld_hold[port] != null && vif.s_ld_ready[port] && core.ld_hold[port].pred_hit)
           pred_hit_issues++;
@@ -927,6 +936,43 @@ package bsk_mode_ref_pkg;
       schedule_reads();
       check_probes();
       check_flush_writebacks();
+    endfunction
+
+    // Count rollbacks behind rollbacks, during replay and under DSC off
+    function void count_rollbacks();
+      if (vif.s_disp_ckpt_full) ckpt_full_cycles++;
+      if ((vif.s_disp_valid & vif.s_disp_silent) != 0) last_silent = core.cycle;
+      if (!vif.s_ckpt_rb_valid) return;
+      if (core.cycle - last_rollback <= 2) rollbacks_paired++;
+      if (core.cycle - last_silent <= 4) rollbacks_in_replay++;
+      if (agent.active[`BSK_MODE_DSC_OFF]) rollbacks_dsc_off++;
+      last_rollback = core.cycle;
+    endfunction
+
+    // Events that the atomics mode tests must reach
+    function void atomic_mode_checks();
+      bsk_atomic_core atomics = core.atomics;
+      $display("[modes] covers: AMOs %0d, LRs %0d, SCs %0d (%0d failed), device loads %0d, SFENCE.VMA %0d, traps %0d, performed-operation rollbacks %0d",
+               atomics.amo_committed, atomics.lr_committed, atomics.sc_committed,
+               atomics.reservation.sc_fail, atomics.unc_loads_committed,
+               atomics.sfence_committed, core.traps, atomics.perf_rollbacks);
+      $display("[modes] covers: rollbacks %0d (%0d within two cycles of another, %0d during replay, %0d under DSC off), MISMATCH %0d, SPLIT %0d, FAULT %0d, REFETCH %0d",
+               rollbacks_taken, rollbacks_paired, rollbacks_in_replay, rollbacks_dsc_off,
+               mismatches, splits, faults, refetches);
+      $display("[modes] covers: %0d stores verified, %0d quarter crossings of the SSN space, %0d cycles with the open checkpoint full, %0d mode writes",
+               stores_port, wraps, ckpt_full_cycles, agent.order.size());
+      if (atomics.amo_committed == 0 || atomics.sc_committed == 0 ||
+          atomics.reservation.sc_fail == 0 || atomics.unc_loads_committed == 0 || core.traps == 0)
+        tb_fail("the atomics mode test committed no AMO, SC, failed SC or device load, or took no trap");
+      if (rollbacks_paired == 0 || rollbacks_in_replay == 0 || mismatches == 0)
+        tb_fail("no rollback behind a rollback, none during replay or no MISMATCH request");
+      if (stores_port < 8 * longint'(`BSK_SQ_N))
+        tb_fail($sformatf("%0d stores verified, too few to reuse every SQ slot eight times",
+                          stores_port));
+      if (SsnW <= 10 && wraps < 4)
+        tb_fail($sformatf("the SSN space was crossed %0d times in quarters, not once in full", wraps));
+      if (test == "atomic_dsc" && (splits == 0 || rollbacks_dsc_off == 0 || ckpt_full_cycles == 0))
+        tb_fail("the DSC-off atomics test raised no SPLIT request, rolled back never under DSC off or never filled a checkpoint");
     endfunction
 
     // Writebacks of one line from a cycle on
@@ -1188,6 +1234,7 @@ package bsk_mode_ref_pkg;
       if ((test == "split" || test == "dsc_off_random") && splits == 0)
         tb_fail("DSC off test raised no SPLIT request");
       if (test == "split" && ssbd_replays == 0) tb_fail("no load replayed under SSBD");
+      if (test == "atomic_modes" || test == "atomic_dsc") atomic_mode_checks();
       if (test == "mshr_cap" && cap_cycles == 0) tb_fail("no cycle ran under an MSHR cap");
       if (test == "ssbd_miss" && (probes_checked == 0 || ssbd_replays == 0))
         tb_fail("no SSBD load replayed, or no probe line was requested");
