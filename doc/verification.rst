@@ -939,6 +939,19 @@ Test                        Program and conditions
                             result outstanding
 ``top_amo_error``           AMOs to lines that the L2 answers with Error, each followed by a store
                             and a load, with good AMOs between them
+``top_atomic_modes``        6,000 operations of the atomics mix with loads and stores to lines
+                            that the L2 answers with Error, a mode write of a random kind every
+                            120 to 370 operations, a second rollback right behind three in ten
+                            rollbacks, rollbacks during silent replay and while an operation is
+                            performed, and the L2 and walker channels often not ready
+``top_atomic_dsc``          the same mix with DSC off from the first operation and turned on
+                            for one or two mode writes now and then, other kinds of change
+                            between, and a checkpoint opened in one dispatch group of a hundred,
+                            so that the open checkpoint reaches its LQ or SQ limit
+``top_atomic_dsc_pressure`` ``top_atomic_dsc`` on another seed with the L2 and walker channels
+                            often not ready, SPLIT request timing not checked
+``top_atomic_dsc_ssn10``    9,000 operations of ``top_atomic_dsc`` with 10-bit SSNs, so that
+                            the SSN space wraps
 ``top_spike_*``             RV64 programs replayed from their Spike traces, described below
 ``top_*_withhold``          ``top_random``, ``top_atomic_random``, ``top_mode_random``,
                             ``top_way_random``, ``top_way_disable_replay``, ``top_way_dirty``,
@@ -972,6 +985,28 @@ Test                        Program and conditions
 ``top_vm_reset_mid``        ``top_vm_faults`` on another seed with ``+cross_first`` and the same
                             walks, without the hold, and with a reset in its middle
 =========================== ========================================================================
+
+The atomics mode tests (``top_atomic_modes``, ``top_atomic_dsc`` and their
+variants) run the atomics mix of ``top_atomic_random`` under the mode agent, so
+that every mode write is placed by the same rules as in ``top_mode_random``. In
+machine mode one load or store in a hundred goes to the lines at
+``0x9000_0000``, which the L2 answers with Error, so that loads trap and stores
+are dropped with ``BUS_ERROR`` set. Committed load values, traps and the final
+memory image are checked against the reference model as in every other test.
+Each of these tests also fails unless its run reached the events below.
+
+===================================================== =====================================
+Event                                                 Least count
+===================================================== =====================================
+committed AMO, SC, failed SC and device load, trap    1 of each
+rollback within two cycles of another rollback        1
+rollback within four cycles of a silent dispatch      1
+MISMATCH request                                      1
+stores verified                                       8 times the SQ entries (1,024)
+SSN space crossed in full                             1, with SSNs of 10 bits or fewer
+SPLIT request, rollback with ``DSC_OFF`` set, cycle   1 of each (``top_atomic_dsc`` and its
+with ``s_disp_ckpt_full`` high                        variants)
+===================================================== =====================================
 
 ``top_s1_cross`` first owns six lines and reads a flag line. Each round then
 issues a store that crosses from one of those lines into a line that the L2
