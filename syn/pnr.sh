@@ -6,6 +6,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 out=${PNR_OUT:-$root/build/pnr}
 cores=${PNR_CORES:-3}
 limit=${PNR_UNIT_MINUTES:-240}
+target=${PNR_TARGET:-finish}
 
 # Leaf units of synth.sh, small ones first
 default_units="bsk_l1_flush bsk_snoop bsk_l1_probe bsk_csr bsk_wbb bsk_l1_lookup bsk_l1_lanes
@@ -59,14 +60,23 @@ for unit in "${runs[@]}"; do
   cp -r "$root/rtl" "$root/syn" "$tree/"
   echo "$commit rtl $rtl_commit" >"$dir/commit"
 
+  # Add the unit's own constraints to the budget
+  # The flow copies the constraint file into its results, so the two are
+  # joined into one file instead of sourcing one from the other.
+  sdc=$tree/syn/unit.sdc
+  if [ -f "$tree/syn/pnr/$name.sdc" ]; then
+    sdc=$dir/unit.sdc
+    cat "$tree/syn/unit.sdc" "$tree/syn/pnr/$name.sdc" >"$sdc"
+  fi
+
   size=$(sed -n 's/^export BSK_PNR_SIZE *= *//p' "$root/syn/pnr/$name.mk")
-  echo "pnr: $name: starting the flow at size '${size:-unknown}' on $cores cores (limit $limit min, log in $dir/flow.log)"
+  echo "pnr: $name: starting the flow to '$target' at size '${size:-unknown}' on $cores cores (limit $limit min, log in $dir/flow.log)"
   start=$(date +%s)
   code=0
   TMPDIR=/tmp timeout "$((limit * 60))" make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$tree/syn/config.mk" \
     WORK_HOME="$dir/work" BSK_PNR_UNIT="$name" DESIGN_NAME="$module" DESIGN_NICKNAME="$name" \
-    VERILOG_TOP_PARAMS="$params" SDC_FILE="$tree/syn/unit.sdc" NUM_CORES="$cores" \
-    finish >"$dir/flow.log" 2>&1 || code=$?
+    VERILOG_TOP_PARAMS="$params" SDC_FILE="$sdc" NUM_CORES="$cores" \
+    "$target" >"$dir/flow.log" 2>&1 || code=$?
   echo "$(($(date +%s) - start))" >"$dir/seconds"
   echo "$code" >"$dir/code"
   echo "pnr: $name: flow exit $code after $(cat "$dir/seconds") s"

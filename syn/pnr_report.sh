@@ -6,6 +6,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 out=${PNR_OUT:-$root/build/pnr}
 corners="WC BC"
 keys="cells macros area_um2 core_um2 utilization_pct unrouted_nets setup_ps_WC hold_ps_WC setup_ps_BC hold_ps_BC"
+port_keys="port_hold_ps_WC port_hold_ps_BC port_hold_endpoints"
 
 fail() {
   echo "pnr: FAIL: $*" >&2
@@ -43,9 +44,14 @@ for unit in $units; do
   reports=$dir/work/reports/asap7/$name/base
   logs=$dir/work/logs/asap7/$name/base
   size="no settings"
+  hold_ports=""
+  port_line=""
   if [ -f "$root/syn/pnr/$name.mk" ]; then
     size=$(sed -n 's/^export BSK_PNR_SIZE *= *//p' "$root/syn/pnr/$name.mk")
+    hold_ports=$(sed -n 's/^export BSK_PNR_HOLD_PORTS *= *//p' "$root/syn/pnr/$name.mk")
   fi
+  unit_keys=$keys
+  [ -z "$hold_ports" ] || unit_keys="$keys $port_keys"
   problems=""
 
   # Read the flow outcome
@@ -86,6 +92,9 @@ for unit in $units; do
   for file in syn/pnr/$name.mk syn/unit.sdc syn/config.mk; do
     cmp -s "$dir/tree/$file" "$root/$file" || problems="$problems changed-$(basename "$file")"
   done
+  if [ -f "$dir/tree/syn/pnr/$name.sdc" ] || [ -f "$root/syn/pnr/$name.sdc" ]; then
+    cmp -s "$dir/tree/syn/pnr/$name.sdc" "$root/syn/pnr/$name.sdc" || problems="$problems changed-$name.sdc"
+  fi
 
   # Parse the sign-off figures
   declare -A figure=()
@@ -95,14 +104,14 @@ for unit in $units; do
     while read -r key value extra; do
       if [ "$key" = end ] && [ -z "$value" ]; then
         ended=1
-      elif [[ " $keys " == *" $key "* ]] && [[ "$value" =~ ^-?[0-9]+(\.[0-9]+)?$ ]] && [ -z "$extra" ]; then
+      elif [[ " $unit_keys " == *" $key "* ]] && [[ "$value" =~ ^-?[0-9]+(\.[0-9]+)?$ ]] && [ -z "$extra" ]; then
         figure[$key]=$value
       else
         problems="$problems unparsed:'$key $value $extra'"
       fi
     done <"$signoff"
     [ "$ended" = 1 ] || problems="$problems signoff-truncated"
-    for key in $keys; do
+    for key in $unit_keys; do
       [ -n "${figure[$key]:-}" ] || problems="$problems no-$key"
     done
   else
@@ -134,6 +143,18 @@ for unit in $units; do
     done
   done
 
+  # Check the hold of the named input ports
+  # The ports must reach at least one endpoint, so a pattern that matches
+  # nothing fails instead of passing with no paths.
+  if [ -n "$hold_ports" ]; then
+    for corner in $corners; do
+      value=${figure[port_hold_ps_$corner]:-0}
+      awk -v slack="$value" 'BEGIN {exit !(slack < 0)}' && problems="$problems port-hold-$corner"
+    done
+    [ "${figure[port_hold_endpoints]:-0}" -gt 0 ] || problems="$problems no-port-hold-paths"
+    port_line="  hold from $hold_ports: ${figure[port_hold_ps_WC]:--} ps at WC, ${figure[port_hold_ps_BC]:--} ps at BC, ${figure[port_hold_endpoints]:--} endpoints"
+  fi
+
   result=pass
   if [ -n "$problems" ]; then
     result="FAIL$problems"
@@ -143,6 +164,7 @@ for unit in $units; do
     "${synth:--}" "${figure[cells]:--}" "${figure[macros]:--}" "${figure[area_um2]:--}" "${figure[utilization_pct]:--}" \
     "${figure[setup_ps_WC]:--}" "${figure[hold_ps_WC]:--}" "${figure[setup_ps_BC]:--}" "${figure[hold_ps_BC]:--}" \
     "$drc" "${figure[unrouted_nets]:--}" "$rtl" "$result"
+  [ -z "$port_line" ] || echo "$port_line"
   unset figure
 done
 

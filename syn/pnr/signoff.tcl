@@ -51,6 +51,37 @@ foreach corner $::env(CORNERS) {
   puts $out [format "hold_ps_%s %.1f" $corner [sta::time_sta_ui [sta::worst_slack_scene $scene min]]]
 }
 
+# Report hold from named input ports
+# A unit whose settings name input ports (BSK_PNR_HOLD_PORTS) gets the worst
+# hold slack of the paths from those ports at each corner, the count of their
+# endpoints, and the full worst path at each corner in 6_port_hold.rpt.
+if {[info exists ::env(BSK_PNR_HOLD_PORTS)] && $::env(BSK_PNR_HOLD_PORTS) ne ""} {
+  set ports [get_ports $::env(BSK_PNR_HOLD_PORTS)]
+  set paths_report [file join $::env(REPORTS_DIR) 6_port_hold.rpt]
+  file delete $paths_report
+  set endpoints {}
+  foreach corner $::env(CORNERS) {
+    set worst ""
+    foreach path [find_timing_paths -from $ports -path_delay min -scenes $corner \
+                    -group_path_count 100000 -endpoint_path_count 1] {
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+      dict set endpoints [get_full_name [get_property $path endpoint]] 1
+    }
+    if {$worst eq ""} {
+      set worst none
+    } else {
+      set worst [format %.1f $worst]
+    }
+    puts $out "port_hold_ps_$corner $worst"
+    report_checks -from $ports -path_delay min -scenes $corner -format full_clock_expanded \
+      >> $paths_report
+  }
+  puts $out [format "port_hold_endpoints %d" [dict size $endpoints]]
+}
+
 puts $out "end"
 close $out
 puts "Layout sign-off figures written to $report"

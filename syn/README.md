@@ -216,6 +216,7 @@ reports. `make pnr-report` runs the check alone on the layouts already in
 | `PNR_CORES` | 3 | Cores given to the flow (`NUM_CORES`) |
 | `PNR_UNIT_MINUTES` | 240 | Time limit of one unit's flow |
 | `PNR_OUT` | `build/pnr` | Output folder |
+| `PNR_TARGET` | `finish` | Flow target to stop at, for example `floorplan` or `place` to check a unit's floorplan, macro placement and pin placement before a full run. A unit stopped early fails the check, because it has no sign-off figures |
 
 Each unit gets a folder `units/<unit>/` with a copy of `rtl/` and `syn/`, the
 flow's work folder, the flow output (`flow.log`), its exit code and run time,
@@ -229,6 +230,11 @@ that unit. It names the size that the unit is laid out at (`BSK_PNR_SIZE`) and
 may change the floorplan or set size defines through `VERILOG_DEFINES`. The
 flow also runs `pnr/signoff.tcl` after its final report, which writes the
 figures that the check reads into `6_signoff.rpt`.
+
+A unit may also have its own constraint file `pnr/<unit>.sdc`. `pnr.sh`
+appends it to `unit.sdc` and gives the flow the joined file, because the flow
+copies the constraint file into its results and a `source` of the budget
+would not find it there.
 
 A unit with up to 40,000 cells after synthesis is laid out at full size. A
 unit past 40,000 cells is laid out at the largest size under 40,000 cells that
@@ -301,6 +307,21 @@ specification leaves between two far-side registers. The stitched run of
 that OpenSTA counts the input and the output delay inside a maximum delay
 from a port to a port, so the figure in `unit.sdc` is 4,200 ps.
 
+The `s_cresp_*` inputs of `bsk_mshr` reach the write pins of the fill-buffer
+macros with no logic between, and the macros ask for 50 ps of hold. Under the
+190 ps minimum of the budget they would keep 65 to 80 ps of hold slack at the
+fast corner, where the macro clock arrives 60 to 75 ps after the edge, and no
+delay would be added, while the stitched netlist misses hold on them by 10 ps.
+`pnr/bsk_mshr.sdc` therefore counts their input delays from the clock at a
+fill-buffer write clock pin (`set_input_delay -reference_pin`), so the 40 ps
+minimum follows the macro's own insertion delay at each corner and the flow's
+hold repair inserts the delay cells. OpenSTA keeps one reference pin per port,
+so their 1,200 ps maximum is counted from the macro clock as well, which takes
+the insertion delay out of their setup budget. The unit's settings repair hold
+with a margin of 20 ps (`HOLD_SLACK_MARGIN`), because the hold slack of the
+units routed so far fell by up to 11 ps between global routing, where the last
+repair runs, and sign-off.
+
 The reset is timed as a data input, because the flow builds its buffer tree
 during layout. The RAM macros come with one timing view, so the same macro
 timing is used at both corners.
@@ -323,14 +344,22 @@ database after parasitic extraction.
 | unrouted | Signal nets with two or more pins and no wire |
 | rtl | Digest of the unit's own sources as the flow read them |
 
+A unit whose settings name input ports in `BSK_PNR_HOLD_PORTS` (`s_cresp_*` in
+`bsk_mshr`) also gets the worst hold slack of the paths from those ports at
+each corner (`port_hold_ps_WC`, `port_hold_ps_BC`) and the number of their
+endpoints (`port_hold_endpoints`) in `6_signoff.rpt`, printed on a second line
+below the unit. The full worst path at each corner is written to
+`6_port_hold.rpt`. The unit fails when either slack is negative or when the
+ports reach no endpoint.
+
 A layout counts only when it was made from the RTL of the tree. The unit's own
 files are the ones named in its elaborated design. Each of them is
 preprocessed with the defines file (`slang -E`), and the digest of the copy
 that the flow read must equal the digest of the same files in the tree. A
 define that the unit does not use, a comment or a blank line leaves the digest
 alone, while a changed file of the unit or a changed define that it uses marks
-it as changed. The unit's settings file, `unit.sdc` and `config.mk` must also
-be the same as the copies that the flow read.
+it as changed. The unit's settings file, its own constraint file if it has one, `unit.sdc`
+and `config.mk` must also be the same as the copies that the flow read.
 
 A unit fails the check when it has no settings file, no size or no layout,
 when its flow did not finish, when its sources or settings have changed, when
