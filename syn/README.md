@@ -271,6 +271,21 @@ its own, for example
 `fwd_pred_random` fails at the reduced predictor size, because its model is
 written for the full tables, so that size is checked by synthesis only.
 
+The units over 20,000 cells that hold RAM macros (`bsk_l1_banks`, `bsk_mshr`,
+`bsk_l1_ctrl` and `bsk_sq`) keep one free site on each side of every cell
+through placement (`CELL_PAD_IN_SITES_GLOBAL_PLACEMENT` and
+`CELL_PAD_IN_SITES_DETAIL_PLACEMENT`). In the units routed before, about 80%
+of the violations after the first pass of the detailed router were M2
+end-of-line and spacing conflicts between the pins of abutting cells, while
+global routing had no overflow on any layer. The padding raises the lowest
+density at which the cells fit, so these units set their placement density a
+fifth of the way from that bound to full density (`PLACE_DENSITY_LB_ADDON`)
+instead of the fixed 0.55.
+
+`bsk_l1_banks` widens the side halo of its 32 macros to 4 um. With 2 um the
+macro placer set them in columns 4 um apart, which leaves no rows between them,
+and clock tree synthesis could not place a leaf buffer (DPL-0036).
+
 ## Constraints
 
 The clock is 3.0 ns. A unit laid out alone sees its neighbours inside
@@ -310,7 +325,7 @@ from a port to a port, so the figure in `unit.sdc` is 4,200 ps.
 The `s_cresp_*` inputs of `bsk_mshr` reach the write pins of the fill-buffer
 macros with no logic between, and the macros ask for 50 ps of hold. Under the
 190 ps minimum of the budget they would keep 65 to 80 ps of hold slack at the
-fast corner, where the macro clock arrives 60 to 75 ps after the edge, and no
+fast corner, where the clock trees laid out so far reach 60 to 75 ps, and no
 delay would be added, while the stitched netlist misses hold on them by 10 ps.
 `pnr/bsk_mshr.sdc` therefore counts their input delays from the clock at a
 fill-buffer write clock pin (`set_input_delay -reference_pin`), so the 40 ps
@@ -321,6 +336,16 @@ the insertion delay out of their setup budget. The unit's settings repair hold
 with a margin of 20 ps (`HOLD_SLACK_MARGIN`), because the hold slack of the
 units routed so far fell by up to 11 ps between global routing, where the last
 repair runs, and sign-off.
+
+The clock tree of `bsk_l1_banks` is far longer than the budget assumes
+(about 400 ps to the macros and 540 ps to the registers at the slow corner on
+its 252 um die). Under the budget 2,395 endpoints behind its inputs missed
+hold after clock tree synthesis, and the hold repair stopped at its buffer
+limit (RSZ-0060) after 8,149 buffers with -152.6 ps left. `pnr/bsk_l1_banks.sdc` counts the delays of all its inputs from
+the clock at a bank macro in the same way. A path from an input straight to an
+output then loses the insertion delay from its 1.8 ns, because OpenSTA does not
+add the output's clock latency to the required time of a maximum delay between
+two ports.
 
 The reset is timed as a data input, because the flow builds its buffer tree
 during layout. The RAM macros come with one timing view, so the same macro
@@ -358,8 +383,9 @@ preprocessed with the defines file (`slang -E`), and the digest of the copy
 that the flow read must equal the digest of the same files in the tree. A
 define that the unit does not use, a comment or a blank line leaves the digest
 alone, while a changed file of the unit or a changed define that it uses marks
-it as changed. The unit's settings file, its own constraint file if it has one, `unit.sdc`
-and `config.mk` must also be the same as the copies that the flow read.
+it as changed. The unit's settings file, its own constraint file if it has
+one, `unit.sdc` and `config.mk` must also be the same as the copies that the
+flow read.
 
 A unit fails the check when it has no settings file, no size or no layout,
 when its flow did not finish, when its sources or settings have changed, when
