@@ -1,18 +1,26 @@
 
-# bsk_mshr fill-buffer inputs
+# bsk_mshr ports
 
-# Time the fill-buffer inputs from the macro clock
+# Time the ports from the unit's own clock tree
+# After clock tree synthesis the unit's own insertion delay is far above the
+# 150 ps that the budget assumes for a neighbour. Under the budget the register
+# outputs (fill_way, fill_line) then missed setup by up to 332 ps, and inputs
+# would miss hold at the registers behind them. A neighbour hangs off the same
+# tree, so every port delay is counted from the clock at a fill-buffer write
+# clock pin instead, which follows the insertion delay at each corner.
+#
 # The s_cresp_* ports reach the write pins of the fill-buffer macros with no
 # logic between, and the macros ask for 50 ps of hold, 10 ps more than the
-# earliest input arrival after the launching clock edge. The budget's 190 ps
-# minimum assumes the slow-corner insertion delay, which hides this at the
-# fast corner. These ports are timed from the clock at a fill-buffer write
-# clock pin instead, which follows the corner, so the flow's hold repair sees
-# the same -10 ps as the stitched netlist at both corners and adds the delay.
-# OpenSTA keeps one reference pin per port for both delays, so the maximum
-# delay moves to the macro clock too.
-set fill_clock [lindex [get_pins {u_fill_buffer.g_macros.*u_macro/wclk}] 0]
-set fill_ports [get_ports s_cresp_*]
-set_input_delay -max $io_max_delay -clock core_clock -reference_pin $fill_clock $fill_ports
+# earliest input arrival. Counted from the macro clock they show the same
+# -10 ps as the stitched netlist at both corners, so the flow's hold repair
+# adds the delay cells. Note that a path from an input straight to an output
+# loses the insertion delay from its 1.8 ns, because the required time of a
+# port-to-port maximum delay does not follow the output's clock.
+set unit_clock [lindex [get_pins {u_fill_buffer.g_macros.*u_macro/wclk}] 0]
+set unit_inputs [all_inputs -no_clocks]
+set_input_delay -max $io_max_delay -clock core_clock -reference_pin $unit_clock $unit_inputs
 set_input_delay -min [expr {$io_min_input - $insertion_slow}] -clock core_clock \
-  -reference_pin $fill_clock $fill_ports
+  -reference_pin $unit_clock $unit_inputs
+set_output_delay -max $io_max_delay -clock core_clock -reference_pin $unit_clock [all_outputs]
+set_output_delay -min [expr {$io_min_output + $insertion_fast}] -clock core_clock \
+  -reference_pin $unit_clock [all_outputs]

@@ -322,30 +322,32 @@ specification leaves between two far-side registers. The stitched run of
 that OpenSTA counts the input and the output delay inside a maximum delay
 from a port to a port, so the figure in `unit.sdc` is 4,200 ps.
 
-The `s_cresp_*` inputs of `bsk_mshr` reach the write pins of the fill-buffer
-macros with no logic between, and the macros ask for 50 ps of hold. Under the
-190 ps minimum of the budget they would keep 65 to 80 ps of hold slack at the
-fast corner, where the clock trees laid out so far reach 60 to 75 ps, and no
-delay would be added, while the stitched netlist misses hold on them by 10 ps.
-`pnr/bsk_mshr.sdc` therefore counts their input delays from the clock at a
-fill-buffer write clock pin (`set_input_delay -reference_pin`), so the 40 ps
-minimum follows the macro's own insertion delay at each corner and the flow's
-hold repair inserts the delay cells. OpenSTA keeps one reference pin per port,
-so their 1,200 ps maximum is counted from the macro clock as well, which takes
-the insertion delay out of their setup budget. The unit's settings repair hold
-with a margin of 20 ps (`HOLD_SLACK_MARGIN`), because the hold slack of the
-units routed so far fell by up to 11 ps between global routing, where the last
-repair runs, and sign-off.
+The budget's fixed insertion delays do not hold for the large units, whose own
+clock trees are much longer. `pnr/<unit>.sdc` then counts the port delays from
+the clock at one of the unit's macros instead (`set_input_delay` and
+`set_output_delay` with `-reference_pin`), which follows the unit's insertion
+delay at each corner, as a neighbour on the same tree would. OpenSTA keeps one
+reference pin per port, so the maximum and the minimum delay of a port move
+together. A path from an input straight to an output then loses the insertion
+delay from its 1.8 ns, because OpenSTA does not add the output's clock latency
+to the required time of a maximum delay between two ports.
 
-The clock tree of `bsk_l1_banks` is far longer than the budget assumes
-(about 400 ps to the macros and 540 ps to the registers at the slow corner on
-its 252 um die). Under the budget 2,395 endpoints behind its inputs missed
-hold after clock tree synthesis, and the hold repair stopped at its buffer
-limit (RSZ-0060) after 8,149 buffers with -152.6 ps left. `pnr/bsk_l1_banks.sdc` counts the delays of all its inputs from
-the clock at a bank macro in the same way. A path from an input straight to an
-output then loses the insertion delay from its 1.8 ns, because OpenSTA does not
-add the output's clock latency to the required time of a maximum delay between
-two ports.
+| Unit | Ports counted from the macro clock | Found without it |
+|------|------------------------------------|------------------|
+| `bsk_l1_banks` | inputs | About 400 ps of insertion to the macros and 540 ps to the registers at the slow corner on its 252 um die. 2,395 endpoints behind the inputs missed hold after clock tree synthesis, and the hold repair stopped at its buffer limit (RSZ-0060) after 8,149 buffers with -152.6 ps left |
+| `bsk_mshr` | inputs and outputs | The register outputs `fill_way` and `fill_line` missed setup by up to 331.5 ps after clock tree synthesis |
+
+In `bsk_mshr` this also times the `s_cresp_*` inputs, which reach the write
+pins of the fill-buffer macros with no logic between. The macros ask for 50 ps
+of hold, and under the 190 ps minimum of the budget these paths would keep 65
+to 80 ps of hold slack at the fast corner, where the clock trees laid out so
+far reach 60 to 75 ps, so no delay would be added, while the stitched netlist
+misses hold on them by 10 ps. Counted from a fill-buffer write clock pin they
+show the same -10 ps at both corners, and the flow's hold repair inserts the
+delay cells. The unit's settings repair hold with a margin of 20 ps
+(`HOLD_SLACK_MARGIN`), because the hold slack of the units routed so far fell
+by up to 11 ps between global routing, where the last repair runs, and
+sign-off.
 
 The reset is timed as a data input, because the flow builds its buffer tree
 during layout. The RAM macros come with one timing view, so the same macro
