@@ -339,12 +339,13 @@ to the required time of a maximum delay between two ports.
 
 In `bsk_mshr` this also times the `s_cresp_*` inputs, which reach the write
 pins of the fill-buffer macros with no logic between. The macros ask for 50 ps
-of hold, and under the 190 ps minimum of the budget these paths would keep 65
-to 80 ps of hold slack at the fast corner, where the clock trees laid out so
-far reach 60 to 75 ps, so no delay would be added, while the stitched netlist
-misses hold on them by 10 ps. Counted from a fill-buffer write clock pin they
-show the same -10 ps at both corners, and the flow's hold repair inserts the
-delay cells. The unit's settings repair hold with a margin of 20 ps
+of hold, 10 ps more than the earliest arrival after the launching edge, so the
+stitched netlist misses hold on them by 10 ps. Under the fixed 190 ps minimum
+of the budget their hold slack would only show how far the unit's tree is from
+150 ps, with no delay added under a short tree and far too much under the
+280 ps that the fill buffer's clock reaches at the slow corner. Counted from a
+fill-buffer write clock pin they show the same -10 ps at both corners, and the
+flow's hold repair inserts the delay cells. The unit's settings repair hold with a margin of 20 ps
 (`HOLD_SLACK_MARGIN`), because the hold slack of the units routed so far fell
 by up to 11 ps between global routing, where the last repair runs, and
 sign-off.
