@@ -216,6 +216,7 @@ reports. `make pnr-report` runs the check alone on the layouts already in
 | `PNR_CORES` | 3 | Cores given to the flow (`NUM_CORES`) |
 | `PNR_UNIT_MINUTES` | 240 | Time limit of one unit's flow |
 | `PNR_OUT` | `build/pnr` | Output folder |
+| `PNR_TARGET` | `finish` | Flow target to stop at, for example `floorplan` or `place` to check a unit's floorplan, macro placement and pin placement before a full run. A unit stopped early fails the check, because it has no sign-off figures |
 
 Each unit gets a folder `units/<unit>/` with a copy of `rtl/` and `syn/`, the
 flow's work folder, the flow output (`flow.log`), its exit code and run time,
@@ -229,6 +230,11 @@ that unit. It names the size that the unit is laid out at (`BSK_PNR_SIZE`) and
 may change the floorplan or set size defines through `VERILOG_DEFINES`. The
 flow also runs `pnr/signoff.tcl` after its final report, which writes the
 figures that the check reads into `6_signoff.rpt`.
+
+A unit may also have its own constraint file `pnr/<unit>.sdc`. `pnr.sh`
+appends it to `unit.sdc` and gives the flow the joined file, because the flow
+copies the constraint file into its results and a `source` of the budget
+would not find it there.
 
 A unit with up to 40,000 cells after synthesis is laid out at full size. A
 unit past 40,000 cells is laid out at the largest size under 40,000 cells that
@@ -264,6 +270,21 @@ its own, for example
 `TEST_ROOT=build/sizes make run-dtlb_unit 'dtlb_unit_DEFINES=+define+BSK_DTLB_N=12 +define+BSK_DTLB_WAIT_N=6'`.
 `fwd_pred_random` fails at the reduced predictor size, because its model is
 written for the full tables, so that size is checked by synthesis only.
+
+The units over 20,000 cells that hold RAM macros (`bsk_l1_banks`, `bsk_mshr`,
+`bsk_l1_ctrl` and `bsk_sq`) keep one free site on each side of every cell
+through placement (`CELL_PAD_IN_SITES_GLOBAL_PLACEMENT` and
+`CELL_PAD_IN_SITES_DETAIL_PLACEMENT`). In the units routed before, about 80%
+of the violations after the first pass of the detailed router were M2
+end-of-line and spacing conflicts between the pins of abutting cells, while
+global routing had no overflow on any layer. The padding raises the lowest
+density at which the cells fit, so these units set their placement density a
+fifth of the way from that bound to full density (`PLACE_DENSITY_LB_ADDON`)
+instead of the fixed 0.55.
+
+`bsk_l1_banks` widens the side halo of its 32 macros to 4 um. With 2 um the
+macro placer set them in columns 4 um apart, which leaves no rows between them,
+and clock tree synthesis could not place a leaf buffer (DPL-0036).
 
 ## Constraints
 
@@ -301,6 +322,34 @@ specification leaves between two far-side registers. The stitched run of
 that OpenSTA counts the input and the output delay inside a maximum delay
 from a port to a port, so the figure in `unit.sdc` is 4,200 ps.
 
+The budget's fixed insertion delays do not hold for the large units, whose own
+clock trees are much longer. `pnr/<unit>.sdc` then counts the port delays from
+the clock at one of the unit's macros instead (`set_input_delay` and
+`set_output_delay` with `-reference_pin`), which follows the unit's insertion
+delay at each corner, as a neighbour on the same tree would. OpenSTA keeps one
+reference pin per port, so the maximum and the minimum delay of a port move
+together. A path from an input straight to an output then loses the insertion
+delay from its 1.8 ns, because OpenSTA does not add the output's clock latency
+to the required time of a maximum delay between two ports.
+
+| Unit | Ports counted from the macro clock | Found without it |
+|------|------------------------------------|------------------|
+| `bsk_l1_banks` | inputs | About 400 ps of insertion to the macros and 540 ps to the registers at the slow corner on its 252 um die. 2,395 endpoints behind the inputs missed hold after clock tree synthesis, and the hold repair stopped at its buffer limit (RSZ-0060) after 8,149 buffers with -152.6 ps left |
+| `bsk_mshr` | inputs and outputs | The register outputs `fill_way` and `fill_line` missed setup by up to 331.5 ps after clock tree synthesis |
+
+In `bsk_mshr` this also times the `s_cresp_*` inputs, which reach the write
+pins of the fill-buffer macros with no logic between. The macros ask for 50 ps
+of hold, 10 ps more than the earliest arrival after the launching edge, so the
+stitched netlist misses hold on them by 10 ps. Under the fixed 190 ps minimum
+of the budget their hold slack would only show how far the unit's tree is from
+150 ps, with no delay added under a short tree and far too much under the
+280 ps that the fill buffer's clock reaches at the slow corner. Counted from a
+fill-buffer write clock pin they show the same -10 ps at both corners, and the
+flow's hold repair inserts the delay cells. The unit's settings repair hold with a margin of 20 ps
+(`HOLD_SLACK_MARGIN`), because the hold slack of the units routed so far fell
+by up to 11 ps between global routing, where the last repair runs, and
+sign-off.
+
 The reset is timed as a data input, because the flow builds its buffer tree
 during layout. The RAM macros come with one timing view, so the same macro
 timing is used at both corners.
@@ -323,14 +372,23 @@ database after parasitic extraction.
 | unrouted | Signal nets with two or more pins and no wire |
 | rtl | Digest of the unit's own sources as the flow read them |
 
+A unit whose settings name input ports in `BSK_PNR_HOLD_PORTS` (`s_cresp_*` in
+`bsk_mshr`) also gets the worst hold slack of the paths from those ports at
+each corner (`port_hold_ps_WC`, `port_hold_ps_BC`) and the number of their
+endpoints (`port_hold_endpoints`) in `6_signoff.rpt`, printed on a second line
+below the unit. The full worst path at each corner is written to
+`6_port_hold.rpt`. The unit fails when either slack is negative or when the
+ports reach no endpoint.
+
 A layout counts only when it was made from the RTL of the tree. The unit's own
 files are the ones named in its elaborated design. Each of them is
 preprocessed with the defines file (`slang -E`), and the digest of the copy
 that the flow read must equal the digest of the same files in the tree. A
 define that the unit does not use, a comment or a blank line leaves the digest
 alone, while a changed file of the unit or a changed define that it uses marks
-it as changed. The unit's settings file, `unit.sdc` and `config.mk` must also
-be the same as the copies that the flow read.
+it as changed. The unit's settings file, its own constraint file if it has
+one, `unit.sdc` and `config.mk` must also be the same as the copies that the
+flow read.
 
 A unit fails the check when it has no settings file, no size or no layout,
 when its flow did not finish, when its sources or settings have changed, when
