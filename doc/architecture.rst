@@ -445,7 +445,9 @@ checkpoint releases its stores one cycle later.
 DSC off brings back the checkpoint/store deadlock of the reference slides: an
 operation that needs ``ssn_complete`` to reach its ``ssn_older`` waits for a store
 of its own checkpoint, which retires only after the operation commits. Verify
-reports where it waits, with the operation's checkpoint and ``ssn_older``. It
+reports where it waits, with the operation's checkpoint and ``ssn_older``. An LR
+with rl that holds its DATA result waits at the commit point for ``ssn_complete``
+like a FENCE W,R, so it is reported as a wait for ``ssn_complete`` too. Verify
 keeps the dispatch fields of the next operation to verify in a register, so the
 wait shows in every cycle, also while the LQ entry is read again for a new
 result. An operation dispatched right at that point, as after a rollback, is

@@ -811,6 +811,7 @@ before X commits (the reference slides, Decoupled Store Completion,
   predicted store that overlaps it in part, an atomic or a split store, or a
   delay issued before ``DSC_OFF`` was set),
 - a FENCE that orders older stores before younger loads,
+- an LR with rl that has received its DATA result (see Fences and atomics),
 - an operation performed at the commit point,
 - with ``SSBD`` set, an operation that has not received its DATA or FAULT
   result.
