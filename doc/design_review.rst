@@ -1101,3 +1101,50 @@ issue again, and the error that a pending wake carries to a waiting drain lane.
      - ``mshr_unit`` (five directed cases, one of them this one);
        ``a_wake_error`` of ``bsk_mshr_sva`` in ``mshr_unit``, ``l1d_unit``
        and every top-level test; mutants M215 and M216
+
+Review of SPLIT for an LR with rl
+---------------------------------
+
+With DSC off, an LR with rl that holds its DATA result waited at the commit
+point for stores of its own checkpoint and raised no SPLIT, because the wait
+report counted it as a plain load wait. The rule gained the LR with rl, and the
+wait report records such an LR like a FENCE W,R. This was reviewed from the plan
+and the changed rule, before the RTL had been tested.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - LS-1
+     - An LR with rl that reaches the consume point before its result, from
+       the dispatch slot or after a rollback, would be recorded once as a
+       plain load and still hang after its DATA result.
+     - Hang (not reproduced)
+     - No change. The record is written again every time the LQ entry is
+       presented and not taken, and an LR without a result is presented
+       again when its result arrives, so the record then carries class CHECK
+       and the rl bit. The unit test checks both the dispatch path and the
+       read-back with DATA.
+     - ``verify_wait``
+   * - LS-2
+     - The reviewer read the changed list as naming only the FENCE W,R and
+       the LR with rl, so a model written from it would not split at a
+       re-executed load or at an SC or AMO waiting in the atomics unit.
+     - Hang (specification)
+     - The list already names a re-executed load and an operation performed
+       at the commit point. The first item now says that an LR counts as a
+       load there.
+     - ``verify_wait`` (re-executed LR, SC or AMO cases)
+   * - LS-3
+     - Only one of the three failing seeds was to be rerun.
+     - Minor
+     - Not done. A top-level build takes over an hour on the shared machine,
+       so none of ``top_order_random_1``, ``_3`` and ``_4`` was rerun with the
+       fix. They must be rerun before the fix is counted as proven at the
+       top level.
+     - Not run

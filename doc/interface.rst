@@ -806,7 +806,7 @@ and the store at that SSN belongs to X's own checkpoint, which cannot retire
 before X commits (the reference slides, Decoupled Store Completion,
 "Store-Load Serialization: CPR"). Verification waits for ``ssn_complete`` at:
 
-- a load that is re-executed,
+- a load or LR that is re-executed,
 - a load whose last issue ended in a REPLAY result with wake COMPLETE (a
   predicted store that overlaps it in part, an atomic or a split store, or a
   delay issued before ``DSC_OFF`` was set),
