@@ -658,6 +658,14 @@ specification raises the request in the next cycle. The test allows one more
 cycle, because the ports do not show which cycle the unit takes as the first
 one of a waiting load.
 
+An LR with rl that holds its DATA result and waits for ``ssn_complete`` is not
+timed at the ports either. The unit test ``verify_wait`` drives
+``bsk_verify_wait`` directly. It checks that such an LR (on either consume port,
+and after it was first recorded from the dispatch slot without a result), a
+FENCE W,R, a re-executed LR and an SC or AMO in the atomics unit are reported as
+waits for ``ssn_complete``, that an LR without rl or without a result is
+reported as a load wait, and that ``split_now`` follows ``split_req`` there.
+
 The checker used to start the conditions four cycles after any rollback. After
 a rollback to a checkpoint younger than the load, the horizon is back at the
 commit point, so the unit cannot wait at the load before the core sends a

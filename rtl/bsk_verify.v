@@ -345,6 +345,8 @@ module bsk_verify (
 
   wire [VLDW-1:0] l0_class = l0_rec[R_CLASS+:VLDW];
   wire [VLDW-1:0] l1_class = l1_rec[R_CLASS+:VLDW];
+  wire l0_release = (l0_rec[R_OP+:OPW] == `BSK_OP_LR) && l0_rec[R_AUX+`BSK_AUX_RL];
+  wire l1_release = (l1_rec[R_OP+:OPW] == `BSK_OP_LR) && l1_rec[R_AUX+`BSK_AUX_RL];
 
   // Pick what goes this cycle and issue its SSBF accesses
   wire halt_taken;
@@ -476,12 +478,14 @@ module bsk_verify (
       .l0_present(l0_present),
       .take_l0(take_l0),
       .l0_class(l0_class),
+      .l0_release(l0_release),
       .l0_ptr(l0_rec[R_PTR+:LQP]),
       .l0_ssn_older(l0_rec[R_OLDER+:SSN]),
       .l0_ckpt(l0_rec[R_CKPT+:CKW]),
       .l1_present(l1_present),
       .take_l1(take_l1),
       .l1_class(l1_class),
+      .l1_release(l1_release),
       .l1_ptr(l1_rec[R_PTR+:LQP]),
       .l1_ssn_older(l1_rec[R_OLDER+:SSN]),
       .l1_ckpt(l1_rec[R_CKPT+:CKW]),

@@ -30,12 +30,14 @@ module bsk_verify_wait (
     input wire                     l0_present,
     input wire                     take_l0,
     input wire [   `BSK_VLD_W-1:0] l0_class,
+    input wire                     l0_release,
     input wire [`BSK_LQ_PTR_W-1:0] l0_ptr,
     input wire [   `BSK_SSN_W-1:0] l0_ssn_older,
     input wire [  `BSK_CKPT_W-1:0] l0_ckpt,
     input wire                     l1_present,
     input wire                     take_l1,
     input wire [   `BSK_VLD_W-1:0] l1_class,
+    input wire                     l1_release,
     input wire [`BSK_LQ_PTR_W-1:0] l1_ptr,
     input wire [   `BSK_SSN_W-1:0] l1_ssn_older,
     input wire [  `BSK_CKPT_W-1:0] l1_ckpt,
@@ -102,6 +104,12 @@ module bsk_verify_wait (
   wire [SSN-1:0] next_rec_ssn_older = next_from_l0 ? l0_ssn_older : l1_ssn_older;
   wire [CKW-1:0] next_rec_ckpt = next_from_l0 ? l0_ckpt : l1_ckpt;
   wire [VLDW-1:0] next_rec_class = next_from_l0 ? l0_class : l1_class;
+  wire next_rec_release = next_from_l0 ? l0_release : l1_release;
+
+  // Record an LR with rl that holds its result as a fence, because the order
+  // stage holds it for ssn_complete like a FENCE W,R.
+  wire next_rec_fence = (next_rec_class == `BSK_VLD_FENCE_WAIT) ||
+      (next_rec_release && next_rec_class == `BSK_VLD_CHECK);
 
   // Find a dispatch slot at the consume point
   wire [`BSK_DISP_SLOTS-1:0] disp_fence_orders;
@@ -153,7 +161,7 @@ module bsk_verify_wait (
       next_ptr_reg       <= next_rec_ptr;
       next_ssn_older_reg <= next_rec_ssn_older;
       next_ckpt_reg      <= next_rec_ckpt;
-      next_fence_reg     <= next_rec_class == `BSK_VLD_FENCE_WAIT;
+      next_fence_reg     <= next_rec_fence;
       next_pass_reg      <= next_rec_class == `BSK_VLD_PASS;
     end else if (next_from_disp) begin
       next_ptr_reg       <= cons_lq;

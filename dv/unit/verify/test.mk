@@ -28,3 +28,9 @@ verify_atomic_TOP := tb_bsk_verify_atomic
 verify_atomic_FILES := rtl/bsk_verify_order.v rtl/bsk_verify_issue.v rtl/bsk_verify_decide.v rtl/bsk_verify_rx.v rtl/bsk_verify_fetch.v rtl/bsk_verify_wait.v rtl/bsk_verify.v dv/assert/bsk_verify_sva.sv dv/unit/verify/tb_bsk_verify_atomic.sv
 verify_atomic_DEFINES :=
 verify_atomic_PLUSARGS :=
+
+UNIT_TESTS += verify_wait
+verify_wait_TOP := tb_bsk_verify_wait
+verify_wait_FILES := rtl/bsk_verify_wait.v dv/unit/verify/tb_bsk_verify_wait.sv
+verify_wait_DEFINES :=
+verify_wait_PLUSARGS :=
