@@ -437,12 +437,6 @@ performed only at ``lq_commit`` with every older core model
 store complete, and seen performed before commit
 exactly one ReadNoSnoop per uncached load, only  core model and ``tb_top``
 at the commit point
-store buffer empty when a request reaches the    ``bsk_l1_lanes_sva`` in every test
-L1 atomic port, and no drain request until its
-done pulse
-drain lanes hold a request with its slot until   ``bsk_l1_lanes_sva`` in every test
-the answer, take a free slot and release only a
-held slot
 no store younger than a performed operation      core model
 commits before it
 REFETCH names the checkpoint and position right  core model
@@ -2769,12 +2763,6 @@ reads it (``abc pdr``, unbounded). Its cover task reaches the done pulse of an
 atomic that locked lane 0 after a released lane-0 store, at step 10. With the
 atomic rule left out, the check fails at step 2. ``scripts/mutants.sh prove
 M130`` ran both tasks in 9 s.
-
-The proof holds only while the testbenches keep to the rules it assumes, so
-``bsk_l1_lanes_sva`` asserts each of them in simulation on both drain lanes.
-The checker is bound to ``bsk_l1_lanes`` in every top-level test and in
-``l1d_unit`` and ``l1_atomic_unit``. The mutant guide lists which assertion
-stands for which assumption of the harness.
 
 Both rows are marked ``equivalent`` in the table and are no longer listed in
 ``known_survivors.txt``. ``make mutants`` checks that every equivalent row
