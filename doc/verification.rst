@@ -2764,7 +2764,10 @@ atomic that locked lane 0 after a released lane-0 store, at step 10. With the
 atomic rule left out, the check fails at step 2. ``scripts/mutants.sh prove
 M130`` ran both tasks in 9 s.
 
-Both rows are marked ``equivalent`` in the table and are no longer listed in
+M107 is marked ``equivalent`` in the table. M130 is marked ``killed`` by
+``l1d_unit_atomics`` (section Unhit code), whose atomics arrive while lane 0
+still holds slots whose words are written, which the proof's harness rules out,
+so the proof above does not decide the row. Neither row is listed in
 ``known_survivors.txt``. ``make mutants`` checks that every equivalent row
 names a committed proof, and ``make mutant-proofs`` reruns the proofs.
 The SSBF checker follows store stamps made ahead of ``ssn_verify`` and the

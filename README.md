@@ -96,7 +96,7 @@ installs Spike and calls the test command.
 | `make synth` | Yosys with the slang front end and OpenSTA on ASAP7 at 333 MHz (outside CI) |
 | `make gls-synth` | Yosys netlist of the whole unit on ASAP7 cells and macros, at the reduced size of the gate-level test (outside CI) |
 | `make gls` | gate-level test: reset from X in Icarus, then `top_random` on that netlist in Verilator (each cell written as an assignment of its Liberty function) and a replay of its ports in Icarus on the platform's cell models (outside CI). It refuses a netlist of other RTL |
-| `make pnr` | Fails. On this tree's sources `bsk_l1_flush`, `bsk_l1_probe`, `bsk_ssn_tracker` and `bsk_atomics` pass at full size. `bsk_snoop` and `bsk_wbb` passed, but their sources changed with the 8-line writeback buffer. `bsk_l1_lookup` (at 30% utilization) and `bsk_dsc` were in the detailed router at the stop, and the other 15 units were not laid out, among them every unit that changed (the predictor, DTLB, MSHR, control pipe, store buffer, load pipes and writeback buffer). Runs take one to two hours per unit on two cores with the machine shared, and at most two run at once. The budget takes the clock insertion delay of a neighbouring unit as one figure per side (150 ps for inputs, 60 ps for outputs), so the skew between two units is not modelled, and maximum port delays are still counted from the ideal clock edge |
+| `make pnr` | Fails. On this tree's sources 11 of the 23 leaf units pass at full size (the layout table below). `bsk_wbb` passed before its buffer grew to 8 lines, `bsk_l1_lookup` and `bsk_dsc` were stopped part-way, and the other 10 units were not laid out, among them every unit whose RTL changed in this tree (the DTLB, MSHR, store buffer and verify pipe). `PNR_TARGET` stops the flow at an earlier target for a cheap check of a unit's floorplan or clock tree, which `make pnr` never counts as a pass. The budget takes the clock insertion delay of a neighbouring unit as one figure per side (150 ps for inputs, 60 ps for outputs), so the skew between two units is not modelled, and maximum port delays are still counted from the ideal clock edge, except in `bsk_mshr` and `bsk_l1_banks`, whose own constraint files time the ports from a macro clock pin |
 
 Tests listed in `dv/known_issues.txt` may fail without failing `make test` or
 `make coverage`.
@@ -128,22 +128,22 @@ specification.
 | Re-executed loads, stress program with a new operation at every PC visit | reported beside the target | 5.96% (143 of 2,401) | `make test`, `top_alias` |
 | Mode change latency | store-buffer drain time at arrival plus 64 cycles | 3 to 19 cycles against bounds of 64 to 10,284 cycles, none exceeded | `make test`, `top_mode_latency` and the other mode tests |
 | Mutants | every row killed, at most two waived | 116 of the 118 rows run killed, M107 and M130 survive (miss, both listed survivors), two rows proved equivalent with eqy and two waived, 122 rows in all | `make mutants` (on a clean clone of commit 8c17cb7 with an empty HOME, 326 s with 8 jobs and the simulators of an earlier run of the same clone in its compiler cache; the run inside `.ci/run` on commit f3daf27 took 1,018 s and failed on two rows whose lines had been rewritten, M015 and M121, which were then pointed at the new lines) |
-| SSBF invariant, per byte | proved | proved without a bound (k-induction, depth 1), 6-bit SSNs, 2 rows of 8 entries | `make formal` |
+| SSBF invariant, per byte | proved | proved without a bound (k-induction, depth 1), 6-bit SSNs, 2 rows of 8 entries, with stores stamped up to 3 SSNs ahead of `ssn_verify` and squashed, so that a later stamp can lower a squashed store's stamp | `make formal` |
 | Store-buffer order | proved | bounded, no failure to depth 10, 5-bit SSNs, 4 entries | `make formal` |
-| MSHR no-loss | proved | bounded, no failure to depth 15, 8 MSHRs | `make formal` |
+| MSHR no-loss | proved | proved without a bound (k-induction, depth 6, with helper invariants on the entries, the L2 model and the fill engine), 8 MSHRs at an MSHR cap of 2 | `make formal` |
 | Protocol and pipeline models | no error within 5 minutes each | both pass (protocol model 2,719,513 states in 174 s on an earlier tree; drain pipeline model brought to the lane slots, 2,172,639 states in 201 s on two threads) | `make model` |
 | RTL line coverage | 90% | 94.1% (2,050 of 2,179) | `make coverage` (in `.ci/run` on commit f3daf27) |
 | RTL branch coverage | 90% | 93.1% (3,809 of 4,092) | `make coverage` (in `.ci/run` on commit f3daf27) |
 | Cover points of the test plan | every point hit | 87 of 87 | `make coverage` (in `.ci/run` on commit f3daf27) |
-| Gate-level netlist | passes one top-level random test, and every control output is known after a reset from X | met on a netlist of this tree's RTL (commit 9fb16ba, 387,926 cells at `BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4`, synchronous resets kept as library gates): every control output known in the 200 idle cycles after a reset from X in Icarus, `top_random` passes in Verilator (15,324 cycles, 2,089 loads, 911 stores and 202 rollbacks, as on the RTL) with a build peak of 3.4 GiB in 1,828 s, and the Icarus replay of 1,000 traced cycles of its ports on the platform's cell models finds no difference in 41,438 checked fields | `make gls` |
+| Gate-level netlist | passes one top-level random test, and every control output is known after a reset from X | not run on this tree's RTL (miss). It passed on a netlist of commit 9fb16ba (387,926 cells at `BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4`, synchronous resets kept as library gates): every control output known in the 200 idle cycles after a reset from X in Icarus, `top_random` in Verilator (15,324 cycles, as on the RTL) and an Icarus replay of 1,000 traced cycles of its ports with no difference in 41,438 fields. The DTLB, MSHR, store buffer and verify pipe have changed since, and `make gls` refuses a netlist of other RTL | `make gls` (commit 9fb16ba) |
 | Snoop answer | first beat within 160 cycles of acceptance, writeback-channel stalls not counted | longest 69 cycles (a reserved line), 9 cycles on a draining line, 32 cycles for the others | `make test`, `top_snoop_hold` |
 | Load order across an eviction, a way flush or a snoop of a line's Writeback, after another agent's write | a committed load's value is no older than that of the load before it, and an SC fails once its reserved line has left the L1 | every round passes: 24 load rounds of fills and way flushes (dirty, clean, or read from the line's own fill), 10 rounds with a snoop of the Writeback, 10 rounds in which every load forwarded, and 10 LR/SC rounds, each kind and shape reached | `make test`, `top_order_fill`, `top_order_flush`, `top_order_wb_snoop`, `top_order_fwd`, `top_order_resv` |
 | Single-hart programs against Spike | every committed load value and the final memory image equal Spike's | all 18 pass (10 programs from `dv/tests/cases/spike/` and 8 generated loop programs) | `make test`, `top_spike_*` |
 | Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | all 148 registered tests (27 unit, 121 top-level) pass, and none is listed | `make coverage` (in `.ci/run` on commit f3daf27), which judges every test as `make test` does |
 | Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` |
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
-| Setup timing at 333 MHz | no negative setup slack, and 150 ps on every path between units | +173.0 ps worst setup, no failing endpoint, and no path between units under 150 ps (met). The worst path runs from the fill's line register in the control pipe into the MSHR allocation | `make synth` (RTL of this tree, commit 5dd3309) |
-| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 4 of the 23 leaf units pass on this tree's sources (`bsk_l1_flush`, `bsk_l1_probe`, `bsk_ssn_tracker`, `bsk_atomics`), `bsk_snoop` and `bsk_wbb` passed on sources that the writeback buffer's new size has changed since, and 17 were not laid out or did not finish (miss, see below) | `make pnr` |
+| Setup timing at 333 MHz | no negative setup slack, and 150 ps on every path between units | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps before this tree's MSHR fix | `make synth` (RTL of this tree, commit d4de3ed) |
+| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 11 of the 23 leaf units pass on this tree's sources, and 12 were not laid out or did not finish (miss, see below) | `make pnr` |
 | CI time | half an hour for lint, coverage, elab, formal and mutants | 1,272 s for the CI run of the last landed tree. On this tree a `.ci/run` on a clean clone of commit f3daf27 with an empty HOME reached the end of `make mutants` in about 1,900 s, with two layout runs, a synthesis and a gate-level build sharing the machine, and failed there on the two rewritten mutant lines. It was not repeated in one piece after the fix | `.ci/run` |
 
 The baseline of the re-execution figures, taken before the SSBF kept byte
@@ -159,28 +159,35 @@ so every path between units is timed as it is, and a path that crosses a unit
 boundary must keep 150 ps for its wires. The synthesis README in `syn/`
 describes the run and gives the worst path of every pair of units.
 
-The figures below are of this tree's RTL (commit 5dd3309). They come from two
-runs: a whole run of commit c703619, whose netlists of the 14 units that have
-not changed since were kept, and a run of the 9 changed units with
-`SYNTH_UNITS`. Every kept netlist passed the source digest check.
+The figures below are of this tree's RTL (commit d4de3ed). They come from a
+whole run of commit c703619 and later runs of the changed units with
+`SYNTH_UNITS` (the last four: `bsk_dtlb`, `bsk_mshr`, `bsk_sb` and
+`bsk_verify`). Every kept netlist passed the source digest check. `make synth`
+fails on this tree, because 239 paths between units keep less than 150 ps.
 
 | Figure | Result |
 |---|---|
-| Worst stitched setup slack at 3.0 ns | +173.0 ps, no failing endpoint (`u_fill.w_line_reg` of the control pipe into `wait_idx_reg` of the MSHR) |
-| Paths between units under 150 ps | none |
+| Worst stitched setup slack at 3.0 ns | +55.3 ps, no failing endpoint (`u_fill.w_line_reg` of the control pipe through the store probe into `wait_idx_reg` of the MSHR) |
+| Paths between units under 150 ps | 239, every one from `u_fill.w_line_reg` through the store probe into the MSHR allocation (`wait_idx_reg`), worst +55.3 ps |
 | Worst hold slack (slow corner, ideal clock) | -10.0 ps, 280 endpoints, every one a `s_cresp_*` input into the MSHR fill-buffer macro |
-| Cells and area of the 23 units and the wiring levels | 571,938 cells, 120,918.3 um^2 |
+| Cells and area of the 23 units and the wiring levels | 571,149 cells, 120,774.6 um^2 |
 | RAM macros | 32 fakeram_256x64, 64 fakeregfile_128x64, 36 fakeregfile_64x64 |
 
 The whole run of commit c703619 missed 3.0 ns by 355.9 ps. Two changes removed
-its failing paths, and the control pipe's fill register is now the worst.
+its failing paths, and the control pipe's fill register is now the worst. The
+same path kept +173.0 ps before this tree's MSHR fix (design review ME-1), which
+adds one flop per entry beside `err_reg` and no logic to this path in the RTL.
+The path now spends 363 ps in the fill register, which drives 36 loads, and
+1,097 ps in the MSHR from its input to `wait_idx_reg`. It was not compared gate
+by gate with the earlier netlist, so how the 117.7 ps were lost is not known.
+The miss is listed under known issues.
 
 | Path | c703619 (ps) | This tree (ps) |
 |---|---:|---:|
-| `s_pmpaddr` (now its registered copy) through the PMP check and the S3 miss into `s4_wake_reg` of load pipe 0 | -355.9 | +339.2 or more (the worst path into load pipe 0) |
-| `s_pmpaddr` into the MSHR allocation (`err_reg`, `wait_wb_reg`) | -347.6 | +173.0 or more (the worst path into the MSHR) |
-| `s_pmpaddr` into `s4_wake_reg` of load pipe 1 | -241.5 | +393.0 or more (the worst path into load pipe 1) |
-| `u_fill.w_line_reg` through the store probe and the MSHR into `s4_wake_reg` of load pipe 0 | +44.4 | +339.2 |
+| `s_pmpaddr` (now its registered copy) through the PMP check and the S3 miss into `s4_wake_reg` of load pipe 0 | -355.9 | +218.6 or more (the worst path into load pipe 0) |
+| `s_pmpaddr` into the MSHR allocation (`err_reg`, `wait_wb_reg`) | -347.6 | +55.3 or more (the worst path into the MSHR) |
+| `s_pmpaddr` into `s4_wake_reg` of load pipe 1 | -241.5 | +333.5 or more (the worst path into load pipe 1) |
+| `u_fill.w_line_reg` through the store probe and the MSHR into `s4_wake_reg` of load pipe 0 | +44.4 | +218.6 |
 
 The LSU registers `s_pmpcfg` and `s_pmpaddr` before the DTLB, which rule 4 of
 the interface specification allows (design review PM-1 and PM-2), and the load
@@ -190,13 +197,13 @@ with `dv/mutants/eqy/bsk_load_pipe_fwd_wake.ys`).
 | Unit | Cells | Area (um^2) | Macros | Slack on its own under the unit budget (ps) |
 |---|---:|---:|---|---:|
 | `bsk_fwd_pred` | 90,208 | 16,459.8 | 20 fakeregfile_128x64 | +574.4 |
-| `bsk_dtlb` | 75,086 | 10,212.7 | none | +226.5 |
+| `bsk_dtlb` | 74,720 | 10,159.2 | none | +255.7 |
 | `bsk_ssbf` | 68,975 | 14,859.7 | 24 fakeregfile_128x64 | +464.9 |
-| `bsk_sb` | 49,914 | 6,181.7 | none | +555.2 |
-| `bsk_mshr` | 39,060 | 5,919.3 | 4 fakeregfile_64x64 | +341.5 |
+| `bsk_sb` | 50,072 | 6,171.0 | none | +523.9 |
+| `bsk_mshr` | 38,308 | 5,828.3 | 4 fakeregfile_64x64 | +391.9 |
 | `bsk_l1_ctrl` | 36,683 | 6,291.3 | 8 fakeregfile_64x64 | +179.5 |
 | `bsk_sq` | 36,100 | 7,237.6 | 10 fakeregfile_128x64 | +1,134.4 |
-| `bsk_verify` | 31,628 | 4,152.2 | none | +679.8 |
+| `bsk_verify` | 31,799 | 4,163.7 | none | +659.5 |
 | `bsk_dsc` | 28,186 | 3,494.1 | none | +561.0 |
 | `bsk_wbb` | 24,720 | 3,585.0 | none | +1,252.3 |
 | `bsk_l1_banks` | 22,508 | 24,593.1 | 32 fakeram_256x64 | +1,047.6 |
@@ -226,18 +233,36 @@ square micrometres.
 | Unit | Size | Cells | Area | Utilization | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Unrouted | Source digest | `make pnr` |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|---|
 | `bsk_l1_flush` | full | 285 | 37.0 | 41.2% | 1,340.5 | 111.4 | 1,591.4 | 16.0 | 0 | 0 | `6adfd151596f` | pass |
+| `bsk_snoop` | full | 3,926 | 518.8 | 32.0% | 1,185.7 | 89.3 | 1,509.9 | 43.6 | 0 | 0 | `515b4fbed06b` | pass |
 | `bsk_l1_probe` | full, 8 macros | 6,170 | 2,531.5 | 42.0% | 9.7 | 41.1 | 902.0 | 42.6 | 0 | 0 | `0ab2f016cb06` | pass |
+| `bsk_csr` | full | 8,058 | 1,198.0 | 40.5% | 1,010.6 | 90.4 | 1,432.0 | 49.5 | 0 | 0 | `abd18b92d66b` | pass |
+| `bsk_l1_lanes` | full | 7,166 | 880.4 | 44.7% | 897.1 | 88.7 | 1,384.2 | 43.2 | 0 | 0 | `f841862f277e` | pass |
 | `bsk_ssn_tracker` | full | 6,240 | 777.8 | 41.0% | 510.2 | 108.6 | 1,198.5 | 41.9 | 0 | 0 | `bb7f0803d64c` | pass |
 | `bsk_atomics` | full | 4,192 | 566.5 | 46.6% | 941.3 | 53.0 | 1,397.9 | 31.9 | 0 | 0 | `bf05286cfc5e` | pass |
-| `bsk_snoop` | full | 3,508 | 472.2 | 31.9% | 1,227.3 | 86.9 | 1,528.3 | 44.3 | 0 | 0 | `c4ef8631e717` | fail, its sources changed with the writeback buffer's size after the run |
+| `bsk_store_pipe` | full | 5,860 | 842.7 | 43.2% | 438.9 | 51.1 | 1,147.6 | 29.5 | 0 | 0 | `44b6a378a286` | pass |
+| `bsk_load_pipe` `PIPE=0` | full | 8,886 | 1,264.8 | 43.7% | 344.0 | 25.4 | 1,110.7 | 26.8 | 0 | 0 | `e6d1540c5bee` | pass |
+| `bsk_load_pipe` `PIPE=1` | full | 8,886 | 1,264.8 | 43.7% | 344.0 | 25.4 | 1,110.7 | 26.8 | 0 | 0 | `e6d1540c5bee` | pass |
+| `bsk_lq` | full, 10 macros | 11,182 | 4,156.2 | 42.9% | 1,026.0 | 44.9 | 1,365.5 | 51.8 | 0 | 0 | `f01d90ffc06f` | pass |
 | `bsk_wbb` | full (4 entries then) | 12,639 | 1,905.7 | 43.4% | 1,013.4 | 53.4 | 1,408.0 | 50.7 | 0 | 0 | `be402e592728` | fail, the buffer now holds 8 lines (24,720 cells after synthesis) and was not laid out again |
-| `bsk_l1_lookup` | full, 16 macros, 30% utilization | | | | | | | | | | | fail, its run at 30% was in the detailed router at the stop (at 40% clock tree synthesis could not place a clock buffer between the macros, DPL-0036) |
-| `bsk_dsc` | full | | | | | | | | | | | fail, in the detailed router at the stop |
-| the other 15 units | | | | | | | | | | | | fail, not laid out on this tree |
+| `bsk_l1_lookup` | full, 16 macros, 30% utilization | | | | | | | | | | | fail, stopped in global routing at the end of the session's layout time (its earlier run at 40% failed clock tree synthesis with DPL-0036, macros placed with no rows between them) |
+| `bsk_dsc` | full | | | | | | | | | | | fail, stopped in floorplanning at the end of the session's layout time |
+| the other 10 units | | | | | | | | | | | | fail, not laid out on this tree |
 
-The rows were laid out two at a time with two flow cores each, in an output
-folder of their own, and checked by `make pnr-report` with `PNR_OUT` pointing
-at it. Every unit now has a settings file. The four units past 40,000 cells
+The rows were laid out two at a time with two or three flow cores each, in an
+output folder of their own, and checked by `make pnr-report` with `PNR_OUT`
+pointing at it. The `PIPE` parameter of `bsk_load_pipe` changes no logic, so its
+two rows are the same netlist and the same layout. The unit that runs longest so
+far, `bsk_lq`, took 4,123 s on three cores. The big units still to come
+(`bsk_l1_banks`, `bsk_dsc`, `bsk_verify`, `bsk_sq`, `bsk_l1_ctrl`, `bsk_mshr` and
+the four at reduced sizes) are estimated at three to six hours each from the CPU
+time of the finished runs, and a one-core check of `bsk_l1_banks` and
+`bsk_mshr` up to clock tree synthesis found two failures that the settings now
+avoid: macros placed with no rows between them (DPL-0036, fixed by a 4 um halo in
+`bsk_l1_banks`) and ports timed from the ideal clock while the unit's own clock
+tree reaches 310 to 540 ps (fixed by a unit constraint file that times the ports
+from a macro clock pin). The four big macro units pad their cells by one site to
+relieve the M2 pin access, where 64% to 83% of the router's first-pass
+violations lie; what the padding saves was not measured. Every unit now has a settings file. The four units past 40,000 cells
 take reduced sizes, each under 40,000 cells after synthesis (`bsk_fwd_pred`
 36,547 at a quarter of its tables, `bsk_dtlb` 38,446 at 12 entries and 6 wait
 slots, `bsk_ssbf` 38,208 at 64 rows, `bsk_sb` 28,496 at 4 entries). None of
@@ -249,15 +274,24 @@ This tree makes no release claim. A release needs `make pnr` to pass for every
 unit on the RTL that lands, the gate-level test to pass on a netlist of that
 RTL, and no known or undecided data corruption or hang.
 
-- `make pnr` fails. The layout table above lists the units that pass.
-- The gate-level test and the reset check pass on a netlist of this RTL.
-- No known issue is a data corruption or hang. The wait table of the DTLB
-  squashed stores over a range one SSN off the specification's, which could
-  leave a store waiting for a wake that never came (design review TW-1). It is
-  fixed, and `dtlb_unit` and `top_vm_cross_first` fail before the fix and pass
-  after. Rule 4 of the interface specification now stops the horizon at a
-  pending change of the translation state (PM-2), which the testbench's core
-  model already did.
+- `make pnr` fails. 11 of the 23 leaf units pass (the layout table above).
+- The gate-level test has not run on this tree's RTL.
+- `make synth` fails the 150 ps margin between units (the control pipe's fill
+  register into the MSHR allocation).
+- Three faults found in this tree are fixed in the RTL. With DSC off, the
+  store buffer took the contents of a freed SQ slot as a store when an AMO or SC
+  had completed ahead of its checkpoint and dispatch had given the slot to a
+  younger store, so the bytes of a squashed store reached the L1 (data
+  corruption, design review SQ-1; `sb_unit`, `sb_slot_reuse` and `top_amo_slot`
+  fail before the fix and pass after). With DSC off, an LR with rl that held its
+  result waited for stores of its own checkpoint and no SPLIT came (a hang, LS-1
+  to LS-3; the specification's SPLIT list now names it, and `verify_wait` fails
+  before the fix and passes after). An MSHR whose Error answer met another wake
+  and a new request of its line woke without its error (ME-1, `mshr_unit`).
+  The walker answer code 3, which the specification left undefined and the DTLB
+  installed as a leaf, is now reserved and taken as an access fault (WR-1 to
+  WR-3). The results of the random tests that found the first two are in the
+  known issues.
 
 The RTL holds every feature of the specification, and every feature of the
 interface specification has a top-level test (the feature table of the test
@@ -270,20 +304,20 @@ plan). The targets met and missed are in the results table.
 | Re-execution rate | Meets its target on all eleven Spike aliasing programs with the store-set predictor and delayed loads (0.27% to 2.52%, per-program table in the test plan). The delay costs cycles: the `alias.c` programs run 24% to 67% longer and the loop programs between 5% shorter and 72% longer than without it, 28.7% more cycles over all eleven. The largest remaining cause on the loop family is SSBF row and tag aliasing (275 of the re-executions that the monitor saw start), then loads with an untrained PC and restart stamps (227), which no longer train the predictor but are still re-executed, because the filter keeps no older stamp for the bytes. A load that is rightly delayed is never trained again, so the decay costs about one re-execution per colliding load PC every 24,576 committed loads |
 | Random-address streams | `top_stream_table` meets two loads and one store per cycle with little margin (1.956 loads and 0.978 stores per cycle). Each store of the stream takes its own store-buffer entry, and every entry needs one control-pipe lookup, so the drain starts at most one entry per cycle, which is the demand. The store buffer also takes at most one store per cycle from the SQ. A cycle in which no lane can take its turn in the control pipe, or in which the buffer is full, is lost for good. No test measures a stream of stores to two alternating lines, which the drain now queues in one lane. `top_stream_random` keeps its aliases as a stress figure, where MISMATCH rollbacks and the replay behind them set the rate |
 | Fills with dirty victims | `top_miss_stream_dirty` measures 0.293 lines per cycle against the 0.5 of the specification, which a stream whose every fill evicts a dirty line cannot reach. The response channel carries two Data beats and a WritebackAck per line (0.333 per cycle), and the 8 writeback-buffer entries, held 26.1 cycles on average, allow 0.306, so the figure is 96% of the smaller bound. The limit before was that every fill eviction wrote an SSBF row, so loads that had waited long behind the setup stores met events of other lines on their row and were re-executed one at a time at commit. The line marks (design review DV-1 to DV-3) leave the rows alone for lines that no uncommitted load can depend on. A mark can outlive its load by up to two turns of the LQ, and while any load that forwarded from a store already in the L1 is uncommitted, every eviction writes its row. `bsk_l1_marks_sva` watches L1 reads only, and forwarded loads are checked by the model of `l1d_unit`. The proof script `dv/mutants/eqy/bsk_l1_ctrl_split.ys` of an earlier split no longer reads the current files |
-| Timing at 333 MHz | `make synth` passes on this tree's RTL (+173.0 ps, no path between units under 150 ps). The synthesis is not placed, so the slack has no wires and no buffering. The worst paths start at the fill's line register of the control pipe (`u_fill.w_line_reg`), which drives about 36 loads and passes the store probe's same-cycle change compare on its way into the MSHR allocation and the S3 wake. The registered PMP copy lags the ports by one cycle, which rule 4 of the interface specification covers, and its checker compares it with the ports of the cycle before. The new drain lane choice and the compare of eight lock slots in stage 2 of the control pipe are inside the `bsk_l1_ctrl` and `bsk_l1_lanes` figures above, but were not traced path by path |
-| Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. The macro asks for 50 ps of hold and an input arrives 40 ps after the edge at the earliest, so layout must add a delay cell on each of these inputs. |
-| Bounded proofs | Store-buffer order and MSHR no-loss are bounded (depths in the table above), because k-induction does not close on them without further helper invariants. The SSBF harness lets store stamps only grow, so the lowering of a squashed store's stamp by a later, lower one is not proved. |
+| Timing at 333 MHz | `make synth` fails on this tree's RTL: +55.3 ps worst setup and no failing endpoint, but 239 paths between units keep less than the 150 ps of the specification. Every one runs from the fill's line register of the control pipe (`u_fill.w_line_reg`, 36 loads) through the store probe's same-cycle change compare into the MSHR allocation (`wait_idx_reg`). The same path kept +173.0 ps before the MSHR's wake-error bit (ME-1) was added, and the cause of the loss was not traced. A copy of the fill register for the probe, or a register stage on the probe's allocation, would take the path apart; neither was tried. The synthesis is not placed, so the slack has no wires and no buffering. The registered PMP copy lags the ports by one cycle, which rule 4 of the interface specification covers |
+| Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. `bsk_mshr`'s layout now times its ports from a fill-buffer clock pin with a hold margin of 20 ps, and a one-core run to clock tree synthesis repaired those paths to +49.9 ps (WC) and +18.7 ps (BC) before routing. The sign-off report lists their hold slack at both corners and `make pnr-report` fails on a negative one, but `bsk_mshr` has not been routed |
+| Bounded proofs | Store-buffer order is bounded (depth 10), because k-induction does not close on it without helper invariants for the entries, the drain lanes and the watched byte's data, and a bounded check of 14 cycles had not passed cycle 11 after 10 minutes. The MSHR proof is unbounded at an MSHR cap of 2. At a cap of 4 its bounded run found the lost wake error (ME-1, now fixed), and after the fix a bounded run at that cap holds through 8 steps and then fails on a progress bound of the harness that was sized for a cap of 2, so no proof at a larger cap exists. The SSBF harness now stamps stores ahead of `ssn_verify` and squashes them, but lets stamps run at most 3 SSNs ahead |
 | `make coverage` | CI runs it in place of `make test`. Every cover point of the test plan was hit in the last `.ci/run`, and `dv/coverage/known_misses.txt` lists none. `c_corner_ssbf_replay_sb_full` is reached by `top_ssbf_resize_replay_slow` and `top_ssbf_resize_replay_first`. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset |
-| `make pnr` | Fails. On this tree's sources `bsk_l1_flush`, `bsk_ssn_tracker`, `bsk_atomics` and `bsk_wbb` pass at full size (laid out one or two at a time, so `bsk_wbb` no longer met the out-of-memory killer). `bsk_l1_lookup` stopped in clock tree synthesis at 40% utilization, and its run at 30% had not finished. `bsk_snoop` and `bsk_l1_probe` passed in an earlier run whose reports are not on this machine. The other 16 units were not laid out on this tree, among them every unit that changed in it (the predictor, DTLB, MSHR, control pipe, store buffer, drain lanes, load and store pipes, verify pipe and CSR block). `bsk_fwd_pred` (90,030 cells), `bsk_dtlb` (74,371), `bsk_ssbf` and `bsk_sb` are past 40,000 cells and need reduced sizes. `BSK_SB_W=1` still does not elaborate. The budget takes the clock insertion delay of a neighbouring unit as one figure per side (150 ps for inputs, 60 ps for outputs), so the skew between two units is not modelled, and maximum port delays are still counted from the ideal clock edge |
-| Gate-level test | `make gls` passes on a netlist of this tree's RTL. Its first run on an earlier netlist failed the Icarus replay on an X from the DTLB wait table, where a rollback compared the never-reset fields of a free slot, and the match now takes only busy slots. The reset check passes with every synchronous reset kept as a library gate outside ABC, and may pass only because of that setting, because on an earlier netlist ABC without the gates rebuilt the AGU's `second_valid_reg` so that `s_ld_ready` stayed X after reset (`GLS_RESET_GATES=0 make gls-synth` makes such a netlist, not run on this tree). Verilator builds a copy of the netlist with each cell as an assignment of its Liberty function, because its inlining pass did not finish on one instance per cell, and the Icarus replay compares that copy with the platform's models. Cells are simulated without delays, and the bound checkers are left out of the netlist builds |
-| Mutant survivors | M107 (the reset value of the predictor's rollback-pending flag) survives `fwd_pred_random`. Every last-store valid bit is cleared in reset and no group reaches the last-store stage in the cycle after it, so the fault should change nothing, but no eqy proof was run. M130 (the lock and grant terms of the atomic engine's lane-idle test joined with `||`) survives `l1d_unit` and `top_atomic_random`, because the atomic engine starts only once every older store is complete, so the test never decides anything there. Both are listed in `dv/mutants/known_survivors.txt`, so `make mutants` reports them without failing, and they stay misses of the every-row-killed target. M065 left the table with the fill's drop-mark register, which could never be high beside the drop mark of the victim pass and was removed (proved equal with `dv/mutants/eqy/bsk_l1_fill_drop.eqy`). M062 is waived, which with M039 uses both waivers |
+| `make pnr` | Fails. 11 of the 23 leaf units pass on this tree's sources (the layout table). The flow needs 25 to 70 minutes for each of those on two or three cores, and the ten big units still to come are estimated at three to six hours each, so they need runs with the machine to themselves. `bsk_wbb` passed before it grew to 8 lines. `bsk_l1_lookup` and `bsk_dsc` were stopped at the end of the session's layout time. The four units past 40,000 cells take reduced sizes, each under 40,000 cells after synthesis (`bsk_fwd_pred` 36,547, `bsk_dtlb` 38,446, `bsk_ssbf` 38,208, `bsk_sb` 28,496), and none of them has been laid out |
+| Gate-level test | `make gls` passed on a netlist of commit 9fb16ba and was not run on this tree's RTL, in which the DTLB, MSHR, store buffer and verify pipe changed. Its first run on an earlier netlist failed the Icarus replay on an X from the DTLB wait table, where a rollback compared the never-reset fields of a free slot, and the match now takes only busy slots. The reset check passes with every synchronous reset kept as a library gate outside ABC, and may pass only because of that setting (an earlier netlist without the gates kept `s_ld_ready` X after reset; `GLS_RESET_GATES=0 make gls-synth` makes such a netlist). Verilator builds a copy of the netlist with each cell as an assignment of its Liberty function, and the Icarus replay compares that copy with the platform's models. Cells are simulated without delays, and the bound checkers are left out of the netlist builds |
+| Mutant survivors | None are listed in `dv/mutants/known_survivors.txt`. M107 (the reset value of the predictor's rollback-pending flag) is proved equivalent with eqy (`dv/mutants/eqy/M107.eqy`, 1,188 of 1,188 partitions, 1,681 s), and `make mutants` checks that every row marked `equivalent` names a committed proof, which `make mutant-proofs` reruns. M130 (the lock and grant terms of the atomic engine's lane-idle test joined with `||`) is killed by the new `l1d_unit_atomics`, in which atomics arrive while drain lane 0 still holds slots whose words are written but not yet released. An sby proof (`dv/mutants/eqy/M130.sby`) had shown the row equivalent under a reading of the L1 atomic port rule in which the store buffer has released every slot when an atomic arrives; that stimulus breaks it, so the proof is kept but does not decide the row. The sentence "The store buffer is then empty" of that rule does not say whether held slots count, and a bound checker of the rule was written and left out of this tree, because it fired on `l1d_unit_atomics` and, through its request-hold property, on a top-level test in a cycle where the port values met the rule, which points at the checker rather than the RTL. M065 left the table with the fill's drop-mark register (proved equal with `dv/mutants/eqy/bsk_l1_fill_drop.eqy`). M062 is waived, which with M039 uses both waivers |
 | LR/SC at the top level | `top_resv_refetch` evicts the LR's line by set pressure and by a way disable, has another agent write it and lets it be fetched again between the LR's result and its commit. The ports do not show when the LR is verified, and the test does not reach the span between the LR's start cycle and its commit. Only `atomics_unit` drives events into that span and places two LRs in one verify group. The re-execution watch starts at the issue, a cycle or two before the L1 read, so an event in that gap fails the SC without need. |
 | Atomics without write permission | `top_atomic_random` (Sv39) and `top_atomic_random_sv48` run short translated phases in which AMO and SC go to the test page whose PTE has R without W, or to the page with D clear, and each trap is checked against the reference model. The locked read-only PMP region stays in machine mode. An LR to the read-only page is drawn with an SC behind it, but the test does not count how often that SC faults with the reservation still held. |
 | Event counters | `top_counters` compares every counter with the test's count at each mid-test read and at the end, with FAULT requests from faulting atomics and with cycles that carry two REPLAY results, two replay values, two commits and two prediction misses. Two counters cannot be predicted exactly from the ports. `cnt_rexe` is checked between the MISMATCH requests and the pipe cycles with `s_ld_ready` low outside the second part of a split issue, because a re-execution that matches shows only as such a cycle, which performed operations and operand reads can also take. `cnt_pmis` is exact up to the issues that a rollback squashed before their result, which its rule does not decide, and every mode test checks it. `cnt_miss` is compared with a 6-cycle window in mid-test reads and exactly at the end. `cnt_dlay` is checked exactly at the end of `top_counters` (1,468 delayed loads on its seed, 184 cycles with two), which fails unless its random program delays at least one load. |
 | SPLIT with DSC off | A load that waits on wake COMPLETE for a store of an older checkpoint is split by the rule on `ssn_older`, although it would go on once that checkpoint retires. This costs a rollback and a silent replay, never a hang. Testing the wake target instead changes the specification's rule and has not been reviewed. |
 | Eviction ordering tests | The `top_order_*` tests read the L1's line event and the SSBF's row write through internal signals, which the gate-level builds leave out. A planted fault that turned the SSBF row writes off in the testbench failed `top_order_fill`, `top_order_flush` and `top_order_wb_snoop` in their first round, but the load-load shape was not shown failing on its own, and `top_order_resv` passed with it, because the reservation ends on the line event and not on the row write. Each test runs one seed, and the LQ pointer wraps about once per test, so the generations of the line marks are exercised lightly |
 | Snoop answer bound | `top_snoop_hold` times every snoop answer under `+l2_withhold`, on lines whose stores are draining and on reserved lines whose SC waits for the answer, against the 160 cycles of the specification. The ports do not show the drain lock, so the test counts snoops taken while a committed store of their line has not completed, and cannot tell how many of them met the lock itself. `l1d_unit` drives the answer from the fill buffer. |
-| Translation fault progress | Each part that misses the DTLB waits in an 8-slot wait table that keeps its own walk answer (a fault, or a pinned translation) until the core issues it again, and the walker serves the oldest waiting part first (design review F-1, TF-1 to TF-6, TW-1 to TW-3). The wait table squashed stores over a range one SSN off the specification's, which left a store kept by a rollback waiting for a wake that never came and a split store's first part holding its slot (TW-1, a hang, fixed; `dtlb_unit` and `top_vm_cross_first` fail before the fix and pass after). `top_vm_fault_group3` and `top_vm_fault_group6` issue three and six loads to faulting pages of their own while the core holds every woken load for 150 cycles, `top_vm_cross_first` crosses out of pages that walk slowly or fault into pages that translate under the same hold, and `top_vm_reset_mid` resets the unit under that traffic. The progress argument is reasoned and tested up to 12 waiting parts, not proved. An extra wake pulse wakes every load waiting on the DTLB, which costs some replays. `dtlb_unit` rewrites a page table without SFENCE.VMA and checks the overlap invalidation (TF-4) and the answer to a part that holds a walk fault (TF-6). A walker answer with `s_walkr_fault` = 3, which the interface specification does not define, is installed as a leaf |
+| Translation fault progress | Each part that misses the DTLB waits in an 8-slot wait table that keeps its own walk answer (a fault, or a pinned translation) until the core issues it again, and the walker serves the oldest waiting part first (design review F-1, TF-1 to TF-6, TW-1 to TW-3). The wait table squashed stores over a range one SSN off the specification's, which left a store kept by a rollback waiting for a wake that never came and a split store's first part holding its slot (TW-1, a hang, fixed; `dtlb_unit` and `top_vm_cross_first` fail before the fix and pass after). `top_vm_fault_group3` and `top_vm_fault_group6` issue three and six loads to faulting pages of their own while the core holds every woken load for 150 cycles, `top_vm_cross_first` crosses out of pages that walk slowly or fault into pages that translate under the same hold, and `top_vm_reset_mid` resets the unit under that traffic. The progress argument is reasoned and tested up to 12 waiting parts, not proved. An extra wake pulse wakes every load waiting on the DTLB, which costs some replays. `dtlb_unit` rewrites a page table without SFENCE.VMA and checks the overlap invalidation (TF-4) and the answer to a part that holds a walk fault (TF-6). The interface specification now reserves the walker answer `s_walkr_fault` = 3, which the walker must not send, and the DTLB takes it as an access fault, so it installs nothing (design review WR-1 to WR-3). `dtlb_unit` fails on the RTL before the change, where such an answer over a good PTE was installed as a leaf, and passes after it. `top_vm_walk_reserved` answers every walk of one 4 KiB page with code 3 and checks each trap against the reference model (18 access faults on that page), and it fails on the RTL before the change as well |
 | Predictor training | `fwd_pred_random` binds an independent model of the set tables beside its own checks and compares every prediction and wait-mark read. The interface specification now gives the three same-cycle orders of the set tables that it left open. The design dropped the slot-table entries of a group accepted in a predictor-flush cycle, which the rule keeps because that group lies after the flush, and now keeps them (the test failed before the change and passes after, and mutant M210 covers it). Its stimulus reaches no reused slot-table entry, so that drop rule is not exercised. `top_pred_sets` checks set merges, a delayed load and its candidate, a covering candidate, prediction off, DSC off, speculative store bypass disable, a predictor flush and the decay after two and three periods. The other rules that drop a training request and the rollback invalidation of last-store instances are checked only at the unit's ports |
 | Predictor size | `bsk_fwd_pred` has 90,030 cells on its own in `make synth` (8,342 flops, 20 RAM macros), past the 40,000 cells at which a unit is laid out at full size, so it is laid out at a quarter of its tables (36,547 cells, `syn/pnr/bsk_fwd_pred.mk`). Its set-id tables are in RAM, but the last-store table, the 256-entry stamp table, the confidences and the wait marks are flop arrays with several write ports, and which of them takes the logic was not broken down |
 | File sizes | `bsk_mshr.v` and `bsk_l1_ctrl.v` are split (`bsk_mshr_alloc.v` and `bsk_l1_state.v`), each proved equal to the file before with Yosys `equiv_*` (`dv/mutants/eqy/bsk_mshr_split.ys`, 1,685 of 1,685 cells, and `dv/mutants/eqy/bsk_l1_ctrl_split.ys`, 4,669 cells in three selections), because eqy's partitions did not finish within 20 minutes. `bsk_verify.v` gave the record decode, consume order and SSBF accesses to `bsk_verify_issue.v` (proved with `dv/mutants/eqy/verify_split.ys`) and has 695 lines, 180 of them ports, because the monitor and bound checkers refer to the signals left in it. `bsk_l1d.v` (702 lines, most of them ports and instance connections) is not split |
