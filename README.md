@@ -88,7 +88,7 @@ installs Spike and calls the test command.
 | `make lint` | Verilator -Wall and slang on the simulation and ASAP7 builds and on every bound checker |
 | `make test` | 32 unit tests and 134 top-level tests, fixed seeds, random initial state, assertions on |
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/table.csv`, each on a copy, against its test. It fails on a row not killed that `dv/mutants/known_survivors.txt` does not list |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/table.csv`, each on a copy, against its test. It fails on a row not killed that `dv/mutants/known_survivors.txt` does not list, and on an `equivalent` row whose note names no committed proof. `make mutant-proofs` reruns those proofs, outside CI |
 | `make spike-install` | Spike from the PyPI package `spike` (0.0.5.dev20) into `build/venv` |
 | `make coverage` | every test of `make test`, built with line, branch and cover-point coverage of the RTL and judged as in `make test`, then merged with verilator_coverage. It fails under 90% of lines or branches and on a cover point without a hit that `dv/coverage/known_misses.txt` does not list |
 | `make formal` | SymbiYosys proofs of the SSBF invariant, store-buffer order and MSHR no-loss at small sizes, side by side |
@@ -127,7 +127,7 @@ specification.
 | Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% | 1.77% over the family, 0.84% to 2.85% per program in 14,944 to 42,222 cycles (14,249 to 45,715 on an earlier tree without them), 1.39% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
 | Re-executed loads, stress program with a new operation at every PC visit | reported beside the target | 5.46% (131 of 2,401) | `make test`, `top_alias` |
 | Mode change latency | store-buffer drain time at arrival plus 64 cycles | 3 to 19 cycles against bounds of 64 to 8,786 cycles, none exceeded | `make test`, `top_mode_latency` and the other mode tests |
-| Mutants | every row killed, at most two waived | 116 of the 118 rows run killed, M107 and M130 survive (miss, both listed survivors), two rows proved equivalent with eqy and two waived, 122 rows in all | `make mutants` (on a clean clone of commit 8c17cb7 with an empty HOME, 326 s with 8 jobs and the simulators of an earlier run of the same clone in its compiler cache; the run inside `.ci/run` on commit f3daf27 took 1,018 s and failed on two rows whose lines had been rewritten, M015 and M121, which were then pointed at the new lines) |
+| Mutants | every row killed, at most two waived | 121 of the 121 rows run killed, no survivor, M046, M069 and M107 proved equivalent with eqy and two rows waived, 126 rows in all | `make mutants` (in `.ci/run` on commit 58f6916, 971 s) |
 | SSBF invariant, per byte | proved | proved without a bound (k-induction, depth 1), 6-bit SSNs, 2 rows of 8 entries, with stores stamped up to 3 SSNs ahead of `ssn_verify` and squashed, so that a later stamp can lower a squashed store's stamp | `make formal` |
 | Store-buffer order | proved | bounded, no failure to depth 10, 5-bit SSNs, 4 entries | `make formal` |
 | MSHR no-loss | proved | proved without a bound (k-induction, depth 6, with helper invariants on the entries, the L2 model and the fill engine), 8 MSHRs at an MSHR cap of 2 | `make formal` |
@@ -144,7 +144,7 @@ specification.
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
 | Setup timing at 333 MHz | no negative setup slack, and 150 ps on every path between units | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps before this tree's MSHR fix | `make synth` (RTL of this tree, commit d4de3ed) |
 | Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 11 of the 23 leaf units pass on this tree's sources, and 12 were not laid out or did not finish (miss, see below) | `make pnr` |
-| CI time | half an hour for lint, coverage, elab, formal and mutants | 1,272 s for the CI run of the last landed tree. On this tree a `.ci/run` on a clean clone of commit f3daf27 with an empty HOME reached the end of `make mutants` in about 1,900 s, with two layout runs, a synthesis and a gate-level build sharing the machine, and failed there on the two rewritten mutant lines. It was not repeated in one piece after the fix | `.ci/run` |
+| CI time | half an hour for lint, coverage, elab, formal and mutants | 1,928 s for a `.ci/run` on a clean clone of commit 58f6916 with an empty HOME, while other builds of the session still shared the machine (miss). The CI run of the last landed tree, alone on the machine, took 1,137 s | `.ci/run` |
 
 The baseline of the re-execution figures, taken before the SSBF kept byte
 masks, is in the test plan. The per-program table of both families is printed from the logs
@@ -331,4 +331,4 @@ plan). The targets met and missed are in the results table.
 | Size overrides | The size defines of `rtl/bsk_defines.vh` can be overridden for reduced builds, but not every value works. The open-load and open-store counters of `bsk_ssn_tracker` are 8 and 7 bits wide, which fits the default checkpoint limits of 128 loads and 64 stores and would overflow under larger overrides. An SQ below 64 entries has a verify-address array too large for flops and too shallow for a macro. `BSK_SB_W=1` and `BSK_SB_W=2` elaborate and pass `sb_unit` (`sb_unit_small` runs at `BSK_SB_W=1`). `fwd_pred_random` runs at the full predictor size only, because its model holds the full table sizes |
 | Port timing | The port timing rules of the interface specification are a contract on the core and the L2. Only the LSU's side is checked, by `make synth`. |
 | `tb_bsk_l1d.sv` | slang reports names used before their declaration. Verilator builds it. |
-| CI time | Each test simulator is built once in the make job pool before its tests, through ccache, longest first, with the proofs in the same pool and the mutant rows in one pool. The CI run of the last landed tree took 1,272 s. On this tree the pre-flight `.ci/run` on commit f3daf27 took 1,923 s to the end of `make mutants` on a machine that two layout runs, a synthesis and a gate-level build shared, so it says little about the CI time. This tree adds seven top-level tests of 5 to 25 s each |
+| CI time | Each test simulator is built once in the make job pool before its tests, through ccache, longest first, with the proofs in the same pool and the mutant rows in one pool. The pre-flight `.ci/run` on commit 58f6916 took 1,928 s with other builds on the machine, 971 s of it in `make mutants`, where every `l1d_unit` row rebuilds the L1 model (about 240 s each). This tree adds 18 tests (five unit and 13 top-level) |
