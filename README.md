@@ -119,7 +119,7 @@ specification.
 | Load-to-use on an aligned hit | 4 cycles | 4 cycles | `make test`, `top_load_to_use` |
 | Throughput stream (two unit-stride load streams, one store stream, L1-resident) | 2 loads and 1 store per cycle | 2.000 loads and 1.000 store per cycle | `make test`, `top_stream` |
 | Random-address all-hit stream, loads from a table and stores to a separate buffer | 2 loads and 1 store per cycle | 1.956 loads and 0.978 stores per cycle, 20 loads replayed for a bank, the store stream held 17 cycles at dispatch (the test passes at 1.95 and 0.95 or more) | `make test`, `top_stream_table` |
-| Random-address all-hit stream with store-to-load aliases | reported beside the target | 0.104 loads and 0.052 stores per cycle, with 2,913 replays for wake COMPLETE and 409 for wake NOW in the window. An earlier tree measured 0.754 and 0.377, and the session-start tree of this one (with only the DTLB change) already gives 0.104, so the drop came with an earlier change that was not traced | `make test`, `top_stream_random` |
+| Random-address all-hit stream with store-to-load aliases | reported beside the target | 0.104 loads and 0.052 stores per cycle, with 2,913 replays for wake COMPLETE and 409 for wake NOW in the window. An earlier tree measured 0.754 and 0.377, and this tree before its MSHR, store-buffer and verify-pipe changes (with only the DTLB change) already gives 0.104, so the drop came with an earlier change that was not traced | `make test`, `top_stream_random` |
 | Random-address store-only stream | 1 store per cycle | 1.000 store per cycle | `make test`, `top_stream_store` |
 | Miss stream, 480 new lines with a 20-to-24-cycle L2 | 1 line per 2 response beats (0.5 per cycle) | 0.506 lines per cycle | `make test`, `top_miss_stream` |
 | The same miss stream with dirty victims | 1 line per 2 response beats (0.5 per cycle) | 0.293 lines per cycle (miss), against bounds of 0.333 (response channel) and 0.306 (8 writeback-buffer entries held 26.1 cycles), 96% of the smaller bound; 1 of the 239 loads committed in the window re-executed (175 of 240 before the line marks) | `make test`, `top_miss_stream_dirty` |
@@ -144,7 +144,7 @@ specification.
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
 | Setup timing at 333 MHz | no negative setup slack, and 150 ps on every path between units | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps before this tree's MSHR fix | `make synth` (RTL of this tree, commit d4de3ed) |
 | Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 11 of the 23 leaf units pass on this tree's sources, and 12 were not laid out or did not finish (miss, see below) | `make pnr` |
-| CI time | half an hour for lint, coverage, elab, formal and mutants | 1,928 s for a `.ci/run` on a clean clone of commit 58f6916 with an empty HOME, while other builds of the session still shared the machine (miss). The CI run of the last landed tree, alone on the machine, took 1,137 s | `.ci/run` |
+| CI time | half an hour for lint, coverage, elab, formal and mutants | 1,928 s for a `.ci/run` on a clean clone of commit 58f6916 with an empty HOME, while other builds still shared the machine (miss). The CI run of the last landed tree, alone on the machine, took 1,137 s | `.ci/run` |
 
 The baseline of the re-execution figures, taken before the SSBF kept byte
 masks, is in the test plan. The per-program table of both families is printed from the logs
@@ -244,8 +244,8 @@ square micrometres.
 | `bsk_load_pipe` `PIPE=1` | full | 8,886 | 1,264.8 | 43.7% | 344.0 | 25.4 | 1,110.7 | 26.8 | 0 | 0 | `e6d1540c5bee` | pass |
 | `bsk_lq` | full, 10 macros | 11,182 | 4,156.2 | 42.9% | 1,026.0 | 44.9 | 1,365.5 | 51.8 | 0 | 0 | `f01d90ffc06f` | pass |
 | `bsk_wbb` | full (4 entries then) | 12,639 | 1,905.7 | 43.4% | 1,013.4 | 53.4 | 1,408.0 | 50.7 | 0 | 0 | `be402e592728` | fail, the buffer now holds 8 lines (24,720 cells after synthesis) and was not laid out again |
-| `bsk_l1_lookup` | full, 16 macros, 30% utilization | | | | | | | | | | | fail, stopped in global routing at the end of the session's layout time (its earlier run at 40% failed clock tree synthesis with DPL-0036, macros placed with no rows between them) |
-| `bsk_dsc` | full | | | | | | | | | | | fail, stopped in floorplanning at the end of the session's layout time |
+| `bsk_l1_lookup` | full, 16 macros, 30% utilization | | | | | | | | | | | fail, stopped in global routing when the layout runs were stopped to free the machine for the CI run (its earlier run at 40% failed clock tree synthesis with DPL-0036, macros placed with no rows between them) |
+| `bsk_dsc` | full | | | | | | | | | | | fail, stopped in floorplanning when the layout runs were stopped to free the machine for the CI run |
 | the other 10 units | | | | | | | | | | | | fail, not laid out on this tree |
 
 The rows were laid out two at a time with two or three flow cores each, in an
@@ -311,7 +311,7 @@ plan). The targets met and missed are in the results table.
 | Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. `bsk_mshr`'s layout now times its ports from a fill-buffer clock pin with a hold margin of 20 ps, and a one-core run to clock tree synthesis repaired those paths to +49.9 ps (WC) and +18.7 ps (BC) before routing. The sign-off report lists their hold slack at both corners and `make pnr-report` fails on a negative one, but `bsk_mshr` has not been routed |
 | Bounded proofs | Store-buffer order is bounded (depth 10), because k-induction does not close on it without helper invariants for the entries, the drain lanes and the watched byte's data, and a bounded check of 14 cycles had not passed cycle 11 after 10 minutes. The MSHR proof is unbounded at an MSHR cap of 2. At a cap of 4 its bounded run found the lost wake error (ME-1, now fixed), and after the fix a bounded run at that cap holds through 8 steps and then fails on a progress bound of the harness that was sized for a cap of 2, so no proof at a larger cap exists. The SSBF harness now stamps stores ahead of `ssn_verify` and squashes them, but lets stamps run at most 3 SSNs ahead |
 | `make coverage` | CI runs it in place of `make test`. Every cover point of the test plan was hit in the last `.ci/run`, and `dv/coverage/known_misses.txt` lists none. `c_corner_ssbf_replay_sb_full` is reached by `top_ssbf_resize_replay_slow` and `top_ssbf_resize_replay_first`. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset. `dv/coverage/coverage.vlt` excludes the lines that no legal stimulus reaches (state-machine defaults, a function that is never called, the DTLB victim fallback), each with a reason. The exclusions are by line number, so an edit of `bsk_atomics.v`, `bsk_dtlb.v`, `bsk_l1_atomic.v`, `bsk_sb.v`, `bsk_snoop.v`, `bsk_verify_rx.v`, `bsk_l1_ctrl.v`, `bsk_verify_decide.v`, `bsk_load_pipe_tag.v` or `bsk_load_pipe_fwd.v` must move them. Nothing checks that an exclusion still points at its line: the DTLB and store-buffer changes of this tree moved three of them by two lines, so the pre-flight figures in the results table were taken with those three on the wrong lines, which were then moved back onto the default arms and the victim fallback. `bsk_dsc.v` line 123 (`ssn_verify` behind the DSC head) and the all-zero way enable of `bsk_l1_victim` stay unreached |
-| `make pnr` | Fails. 11 of the 23 leaf units pass on this tree's sources (the layout table). The flow took 6 to 108 minutes for each of those on two or three cores (`bsk_l1_flush` 356 s, `bsk_l1_probe` 6,503 s), and the ten big units still to come are estimated at three to six hours each, so they need runs with the machine to themselves. `bsk_wbb` passed before it grew to 8 lines. `bsk_l1_lookup` and `bsk_dsc` were stopped at the end of the session's layout time. The four units past 40,000 cells take reduced sizes, each under 40,000 cells after synthesis (`bsk_fwd_pred` 36,547, `bsk_dtlb` 38,446, `bsk_ssbf` 38,208, `bsk_sb` 28,496), and none of them has been laid out |
+| `make pnr` | Fails. 11 of the 23 leaf units pass on this tree's sources (the layout table). The flow took 6 to 108 minutes for each of those on two or three cores (`bsk_l1_flush` 356 s, `bsk_l1_probe` 6,503 s), and the ten big units still to come are estimated at three to six hours each, so they need runs with the machine to themselves. `bsk_wbb` passed before it grew to 8 lines. `bsk_l1_lookup` and `bsk_dsc` were stopped when the layout runs were stopped to free the machine for the CI run. The four units past 40,000 cells take reduced sizes, each under 40,000 cells after synthesis (`bsk_fwd_pred` 36,547, `bsk_dtlb` 38,446, `bsk_ssbf` 38,208, `bsk_sb` 28,496), and none of them has been laid out |
 | Gate-level test | `make gls` passed on a netlist of commit 9fb16ba and was not run on this tree's RTL, in which the DTLB, MSHR, store buffer and verify pipe changed. Its first run on an earlier netlist failed the Icarus replay on an X from the DTLB wait table, where a rollback compared the never-reset fields of a free slot, and the match now takes only busy slots. The reset check passes with every synchronous reset kept as a library gate outside ABC, and may pass only because of that setting (an earlier netlist without the gates kept `s_ld_ready` X after reset; `GLS_RESET_GATES=0 make gls-synth` makes such a netlist). Verilator builds a copy of the netlist with each cell as an assignment of its Liberty function, and the Icarus replay compares that copy with the platform's models. Cells are simulated without delays, and the bound checkers are left out of the netlist builds |
 | Mutant survivors | None are listed in `dv/mutants/known_survivors.txt`. M107 (the reset value of the predictor's rollback-pending flag) is proved equivalent with eqy (`dv/mutants/eqy/M107.eqy`, 1,188 of 1,188 partitions, 1,681 s), and `make mutants` checks that every row marked `equivalent` names a committed proof, which `make mutant-proofs` reruns. M130 (the lock and grant terms of the atomic engine's lane-idle test joined with `||`) is killed by the new `l1d_unit_atomics`, in which atomics arrive while drain lane 0 still holds slots whose words are written but not yet released. An sby proof (`dv/mutants/eqy/M130.sby`) had shown the row equivalent under a reading of the L1 atomic port rule in which the store buffer has released every slot when an atomic arrives; that stimulus breaks it, so the proof is kept but does not decide the row. The sentence "The store buffer is then empty" of that rule does not say whether held slots count, and a bound checker of the rule was written and left out of this tree, because it fired on `l1d_unit_atomics` and, through its request-hold property, on a top-level test in a cycle where the port values met the rule, which points at the checker rather than the RTL. M065 left the table with the fill's drop-mark register (proved equal with `dv/mutants/eqy/bsk_l1_fill_drop.eqy`). M062 is waived, which with M039 uses both waivers |
 | LR/SC at the top level | `top_resv_refetch` evicts the LR's line by set pressure and by a way disable, has another agent write it and lets it be fetched again between the LR's result and its commit. The ports do not show when the LR is verified, and the test does not reach the span between the LR's start cycle and its commit. Only `atomics_unit` drives events into that span and places two LRs in one verify group. The re-execution watch starts at the issue, a cycle or two before the L1 read, so an event in that gap fails the SC without need. |
