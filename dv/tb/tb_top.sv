@@ -2546,6 +2546,9 @@ module tb_top;
     sb.report();
     $display("[tb] issues %0d, replays %0d, silent loads %0d, rollback requests %0d", core.issues,
              core.replays, core.silent_loads, core.rbq_seen);
+    if (core.now_reissue >= 0)
+      $display("MEASURE: longest run of NOW replays of one load %0d (%s)", core.now_run_max,
+               core.now_run_op);
     report_measures(start_cycle, start_loads, start_stores, end_cycle, end_loads, end_stores);
     $display("TEST PASSED");
     $finish;

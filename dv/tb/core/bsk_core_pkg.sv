@@ -678,6 +678,13 @@ package bsk_core_pkg;
     longint silent_loads;
     longint hit_latency[$];
 
+    // Issue again right after a REPLAY with wake NOW, within now_reissue cycles
+    int now_reissue = -1;
+    bsk_tb_op ld_now[2];
+    longint now_run[longint];
+    longint now_run_max;
+    string now_run_op = "none";
+
     function new(virtual bsk_core_if vif_in, bsk_tb_knobs knobs_in, bsk_ref_model model_in,
                  bsk_scoreboard sb_in);
       vif = vif_in;
@@ -687,6 +694,7 @@ package bsk_core_pkg;
       source = new(knobs);
       if (source.atomics != null) atomics = new(this, source.atomics);
       trace = $test$plusargs("trace");
+      if (!$value$plusargs("now_reissue=%d", now_reissue)) now_reissue = -1;
       clear();
     endfunction
 
@@ -722,6 +730,9 @@ package bsk_core_pkg;
       ssn_complete = '0;
       ld_hold[0] = null;
       ld_hold[1] = null;
+      ld_now[0] = null;
+      ld_now[1] = null;
+      now_run.delete();
       sta_hold = null;
       std_hold = null;
       hzn_dseq = -1;
@@ -1079,6 +1090,12 @@ package bsk_core_pkg;
       for (int port = 0; port < 2; port++) begin
         bsk_tb_op op = ld_hold[port];
         if (op != null && op.state != OP_READY) op = null;
+
+        // Put a load replayed with wake NOW ahead of the other ready loads
+        if (ld_now[port] != null && ld_now[port].state != OP_READY) ld_now[port] = null;
+        if (op == null && !rollback_now && ld_now[port] != null &&
+            ld_now[port].ready_at <= cycle)
+          op = ld_now[port];
         if (op == null && !rollback_now && $urandom_range(99) >= knobs.issue_hold_pct)
           op = pick_load(port);
         ld_hold[port] = op;
@@ -1523,6 +1540,16 @@ package bsk_core_pkg;
                   ));
       end
 
+      // Count the NOW replays of one load in a row
+      if (status == `BSK_RES_REPLAY && vif.m_ldr_wake[3*pipe+:3] == `BSK_WAKE_NOW) begin
+        if (!now_run.exists(op.dseq)) now_run[op.dseq] = 0;
+        now_run[op.dseq]++;
+        if (now_run[op.dseq] > now_run_max) begin
+          now_run_max = now_run[op.dseq];
+          now_run_op  = $sformatf("%s, last at cycle %0d", op.describe(), cycle);
+        end
+      end else if (now_run.exists(op.dseq)) now_run.delete(op.dseq);
+
       case (status)
         `BSK_RES_DATA: begin
           if (!op.is_split() && op.state == OP_ISSUED) hit_latency.push_back(cycle - op.issue_at);
@@ -1543,6 +1570,10 @@ package bsk_core_pkg;
           if (wake_satisfied(op)) begin
             op.state = OP_READY;
             op.ready_at = cycle + 1 + longint'($urandom_range(knobs.issue_delay_max / 2));
+          end
+          if (op.wake == `BSK_WAKE_NOW && now_reissue >= 0) begin
+            op.ready_at = cycle + 1 + longint'($urandom_range(now_reissue));
+            ld_now[pipe] = op;
           end
         end
         `BSK_RES_FAULT: begin
@@ -2142,6 +2173,7 @@ package bsk_core_pkg;
           op.issues++;
           issues++;
           note($sformatf("issue port %0d %s", port, op.describe()));
+          if (ld_now[port] == op) ld_now[port] = null;
           ld_hold[port] = null;
         end
       end
