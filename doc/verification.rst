@@ -831,11 +831,12 @@ Test                        Program and conditions
 ``top_miss_stream_dirty``   512 stores that make every line of the L1 dirty, then the miss stream
                             of ``top_miss_stream``, so that every fill evicts a dirty line
 ``top_miss_stream_now``     the miss stream of ``top_miss_stream`` with a core that issues a
-                            load again in the cycle after each REPLAY with wake NOW, ahead of
-                            the other ready loads of its pipe (``+now_reissue=0``). It reports
-                            the longest run of NOW replays of one load
-``top_miss_stream_skew``    the same on another seed, each such load issued again 0 to 3 cycles
-                            after its REPLAY (``+now_reissue=3``)
+                            load again two cycles after each REPLAY with wake NOW, ahead of the
+                            other ready loads of its pipe (``+now_reissue=2``), so that a load
+                            refused again and again returns every six cycles. It reports the
+                            longest run of NOW replays of one load
+``top_miss_stream_skew``    the same on another seed, each such load issued again one to four
+                            cycles after its REPLAY (``+now_reissue=1 +now_reissue_skew=3``)
 ``top_load_to_use``         aligned loads of one line, issue to result of the hits
 ``top_reset_mid``           reset after a third of the loads, traffic in the first cycle after it
 ``top_backpressure``        L2 request, writeback, snoop and walker channels mostly stalled,

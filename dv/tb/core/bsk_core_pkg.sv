@@ -678,8 +678,10 @@ package bsk_core_pkg;
     longint silent_loads;
     longint hit_latency[$];
 
-    // Issue again right after a REPLAY with wake NOW, within now_reissue cycles
+    // Issue again now_reissue cycles after a REPLAY with wake NOW, plus up to
+    // now_reissue_skew
     int now_reissue = -1;
+    int now_reissue_skew;
     bsk_tb_op ld_now[2];
     longint now_run[longint];
     longint now_run_max;
@@ -695,6 +697,7 @@ package bsk_core_pkg;
       if (source.atomics != null) atomics = new(this, source.atomics);
       trace = $test$plusargs("trace");
       if (!$value$plusargs("now_reissue=%d", now_reissue)) now_reissue = -1;
+      if (!$value$plusargs("now_reissue_skew=%d", now_reissue_skew)) now_reissue_skew = 0;
       clear();
     endfunction
 
@@ -1572,7 +1575,7 @@ package bsk_core_pkg;
             op.ready_at = cycle + 1 + longint'($urandom_range(knobs.issue_delay_max / 2));
           end
           if (op.wake == `BSK_WAKE_NOW && now_reissue >= 0) begin
-            op.ready_at = cycle + 1 + longint'($urandom_range(now_reissue));
+            op.ready_at = cycle + longint'(now_reissue) + longint'($urandom_range(now_reissue_skew));
             ld_now[pipe] = op;
           end
         end
