@@ -472,9 +472,11 @@ reading below.
 - The memory-ordering window starts at the instant chosen for the previous
   committed load. A load can therefore return an old value as long as no earlier
   load has seen a newer one. The own stores of the unit are tracked exactly.
-- A squashed load that the core was holding on an issue port is withdrawn in the
-  cycle after the rollback. The stability assertions of the issue ports skip the
-  cycle of a rollback and the cycle after it.
+- A squashed load or store-address issue that the core was holding on its port
+  is withdrawn in the cycle after the rollback. With ``+keep_squashed`` it is
+  kept with its payload until the unit takes it instead. The stability
+  assertions of the issue ports skip the cycle of a rollback and the cycle after
+  it.
 - A result in the cycle of a rollback is allowed for a load that ``lq_commit``
   already passes in that cycle.
 - Replay values still owed for dispatches that a later rollback discarded may
@@ -493,8 +495,6 @@ reading below.
 - A rollback request counts as answered by a rollback to its checkpoint or an
   older one, also in the cycle in which the request first appears.
 - Checkpoint ids continue in ring order from the checkpoint a rollback goes to.
-- The tval of a split access whose second part faults may be the address of the
-  access or the address of the second part.
 - The SSN part of a FAULT request for a store may be its ``ssn_older`` or its
   own SSN.
 - A committed FENCE may count in ``cnt_load`` or not.
@@ -1021,6 +1021,32 @@ Test                        Program and conditions
                             their second part hit
 ``top_vm_reset_mid``        ``top_vm_faults`` on another seed with ``+cross_first`` and the same
                             walks, without the hold, and with a reset in its middle
+``top_kept_random``         ``top_random`` with ``+keep_squashed=30``. A load or store-address
+                            issue that a rollback squashes while it waits for ready is kept
+                            with its payload until the unit takes it, and three times in ten a
+                            refused issue is squashed on purpose. The core dispatches no
+                            operation at a kept LQ index or SSN, and issues the one dispatched
+                            there again 16 cycles after the kept issue was taken. The test
+                            fails on a result for a kept issue, a load committed without an
+                            issue of its own, a store committed or broadcast on
+                            ``m_wake_st_*`` before its own address and data were issued, and
+                            on any checker. It also fails unless a kept issue was taken
+``top_kept_drain``          ``top_drain_race`` with ``+keep_squashed=50``
+``top_kept_vm``             ``top_vm_faults`` with ``+keep_squashed=30``
+``top_sta_hang``            Sv39 in S mode with 4-cycle walks. A store to a mapped page whose
+                            address the core sends 150 cycles late, six younger loads to
+                            unmapped pages, a second late store, 31 stores to unmapped pages
+                            and two loads of the stored bytes. Every faulting access must trap
+                            in turn, and the test fails if the store-address port holds an
+                            offer for 1,000 cycles (``+sta_wait_limit=1000``)
+``top_sta_hang_random``     ``top_vm_faults`` on another seed with 40% faulting accesses,
+                            4-cycle walks and one store address in ten sent 150 cycles late
+                            (``+sta_late_pct=10``), under the same limit
+``top_split_tval``          loads and stores of 2 and 8 bytes across the six boundaries of
+                            seven pages (good, A clear, good, unmapped, good, outside PMP,
+                            good) in U mode and again in S mode. Every access must trap with
+                            the virtual address of its faulting part as tval, in its FAULT
+                            result and in the FAULT request
 =========================== ========================================================================
 
 The atomics mode tests (``top_atomic_modes``, ``top_atomic_dsc`` and their

@@ -1608,11 +1608,15 @@ module tb_top;
       end
       "vm_fault_group": begin
         int expected = bsk_core_pkg::FaultGroupRounds * int'(knobs.fault_group);
-        $display("[tb] covers: %0d traps of %0d faulting loads, woken loads held %0d cycles",
+        if (core.source.atomics.traps_expected >= 0) expected = core.source.atomics.traps_expected;
+        $display("[tb] covers: %0d traps of %0d faulting accesses, woken loads held %0d cycles",
                  core.traps, expected, knobs.wake_hold);
         if (core.traps != expected)
-          tb_fail($sformatf("%0d traps, every one of the %0d faulting loads must trap", core.traps,
-                            expected));
+          tb_fail($sformatf("%0d traps, every one of the %0d faulting accesses must trap",
+                            core.traps, expected));
+        if (core.traps_second_part != core.source.atomics.second_part_expected)
+          tb_fail($sformatf("%0d traps in a second part, %0d expected", core.traps_second_part,
+                            core.source.atomics.second_part_expected));
       end
       "sc_error": begin
         bsk_mem_pkg::bsk_l2_config l2 = bsk_mem_pkg::l2_config();
@@ -1692,6 +1696,12 @@ module tb_top;
         core.fence_held_loads);
     $display("[tb] covers: second-part faults %0d, with the tval of the part %0d",
              core.traps_second_part, core.tval_of_part);
+    if (core.keep_squashed_pct != 0) begin
+      $display("[tb] covers: rollbacks over a refused issue %0d, squashed issues taken after their rollback: loads %0d, store addresses %0d",
+               core.kept_rollbacks, core.kept_loads_taken, core.kept_stas_taken);
+      if (core.kept_loads_taken + core.kept_stas_taken == 0)
+        tb_fail("no squashed issue was taken after its rollback");
+    end
     $display(
         "[tb] covers: MSHR wakes %0d, writebacks %0d, most open %0d, snoops with the buffer full %0d",
         core.mshr_wakes, writebacks, wb_open_max, snoops_wbb_full);

@@ -23,6 +23,13 @@
   localparam logic [63:0] FaultGroupVa = 64'h1002_0000;
   localparam logic [63:0] SuperPageVa = 64'h1000_0000;
 
+  // Unmapped pages and late store addresses of the store-address hang test
+  localparam logic [63:0] StaHangVa = 64'h1006_0000;
+  localparam int StaHangLoads = 6;
+  localparam int StaHangStores = 31;
+  localparam int StaLateCycles = 150;
+  localparam logic [63:0] StaLatePc = 64'h0002_0000;
+
   // Drain rounds of the snoop hold test and their stores
   localparam int HoldDrainRounds = 8;
   localparam int HoldBurst = 16;
@@ -49,6 +56,12 @@
     logic [47:0] sc_error_lines[$];
     logic [47:0] steal_lines[$];
     logic [47:0] contend_line;
+
+    // Traps a directed translation program must take, and store addresses
+    // held back by the core, as cycles after dispatch by PC
+    int traps_expected = -1;
+    int second_part_expected;
+    int sta_late[logic [63:0]];
 
     function new(bsk_program prog_in);
       prog  = prog_in;
@@ -621,6 +634,58 @@
         for (int i = 0; i < int'(knobs.fault_group); i++)
         add_plain(0, 3, FaultGroupVa + 64'(4096 * i + 64 * round + 8 * (i % 4)));
         add_plain(1, 3, SuperPageVa + 64'(64 * round + 8));
+      end
+      commit_queue();
+    endfunction
+
+    // A mapped store whose address comes late, younger loads and stores that
+    // fault at the walk on pages of their own, a second late store among them
+    function void build_sta_hang();
+      prog.gen_ctx = 1;
+      prog.active_ctx = 1;
+      add_plain(1, 3, SuperPageVa + 64'h100);
+      queue[0].ctx_switch = 1;
+      queue[0].pc = StaLatePc;
+      for (int i = 0; i < StaHangLoads; i++)
+      add_plain(0, 3, StaHangVa + 64'(4096 * i + 8 * (i % 8)));
+      add_plain(1, 3, SuperPageVa + 64'h108);
+      queue[queue.size()-1].pc = StaLatePc + 64'h4;
+      for (int i = 0; i < StaHangStores; i++)
+      add_plain(1, 3, StaHangVa + 64'(4096 * (StaHangLoads + i) + 8 * (i % 8)));
+      add_plain(0, 3, SuperPageVa + 64'h100);
+      add_plain(0, 3, SuperPageVa + 64'h108);
+      sta_late[StaLatePc] = StaLateCycles;
+      sta_late[StaLatePc+64'h4] = StaLateCycles;
+      traps_expected = StaHangLoads + StaHangStores;
+      second_part_expected = 0;
+      commit_queue();
+    endfunction
+
+    // Loads and stores of 2 and 8 bytes across each boundary of the split-fault
+    // pages, in U mode and then in S mode
+    // The pages alternate between good and faulting, so that the second part
+    // faults at the odd boundaries and the first part at the even ones.
+    function void build_split_tval();
+      int contexts[2] = '{2, 1};
+      logic [63:0] bases[2] = '{SplitUserVa, SplitSuperVa};
+      traps_expected = 0;
+      second_part_expected = 0;
+      for (int mode = 0; mode < 2; mode++) begin
+        int first = queue.size();
+        prog.gen_ctx = contexts[mode];
+        prog.active_ctx = contexts[mode];
+        for (int boundary = 1; boundary < SplitPages; boundary++) begin
+          logic [63:0] page = bases[mode] + 64'(4096 * boundary);
+          for (int store = 0; store < 2; store++) begin
+            add_plain(store[0], 1, page - 64'd1);
+            add_plain(store[0], 3, page - 64'd3);
+          end
+        end
+        queue[first].ctx_switch = 1;
+        for (int i = first; i < queue.size(); i++) begin
+          traps_expected += int'(queue[i].fault);
+          second_part_expected += int'(queue[i].fault && queue[i].tval != queue[i].va);
+        end
       end
       commit_queue();
     endfunction

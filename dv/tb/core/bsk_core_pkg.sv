@@ -124,7 +124,10 @@ package bsk_core_pkg;
           "snoop_hold": atomics.build_snoop_hold();
           "mshr_full_device": atomics.build_mshr_full_device();
           "sc_error": atomics.build_sc_error();
-          "vm_fault_group": atomics.build_fault_group();
+          "vm_fault_group":
+          if ($test$plusargs("sta_hang")) atomics.build_sta_hang();
+          else if ($test$plusargs("split_tval")) atomics.build_split_tval();
+          else atomics.build_fault_group();
           default: ;
         endcase
       end
@@ -687,6 +690,23 @@ package bsk_core_pkg;
     longint now_run_max;
     string now_run_op = "none";
 
+    // Squashed issues kept on the ports until taken, and when they were taken
+    int keep_squashed_pct;
+    int keep_squashed_hold = 16;
+    bsk_tb_op ld_kept[2];
+    bsk_tb_op sta_kept;
+    longint lq_kept_taken[int];
+    longint ssn_kept_taken[ssn_t];
+    longint kept_rollbacks;
+    longint kept_loads_taken;
+    longint kept_stas_taken;
+
+    // Late store addresses of the random mix, and the longest wait on the port
+    int sta_late_pct;
+    int sta_late_cycles = 150;
+    int sta_wait_limit;
+    longint sta_offer_at;
+
     function new(virtual bsk_core_if vif_in, bsk_tb_knobs knobs_in, bsk_ref_model model_in,
                  bsk_scoreboard sb_in);
       vif = vif_in;
@@ -698,6 +718,11 @@ package bsk_core_pkg;
       trace = $test$plusargs("trace");
       if (!$value$plusargs("now_reissue=%d", now_reissue)) now_reissue = -1;
       if (!$value$plusargs("now_reissue_skew=%d", now_reissue_skew)) now_reissue_skew = 0;
+      if (!$value$plusargs("keep_squashed=%d", keep_squashed_pct)) keep_squashed_pct = 0;
+      void'($value$plusargs("keep_squashed_hold=%d", keep_squashed_hold));
+      if (!$value$plusargs("sta_late_pct=%d", sta_late_pct)) sta_late_pct = 0;
+      void'($value$plusargs("sta_late=%d", sta_late_cycles));
+      if (!$value$plusargs("sta_wait_limit=%d", sta_wait_limit)) sta_wait_limit = 0;
       clear();
     endfunction
 
@@ -736,6 +761,11 @@ package bsk_core_pkg;
       ld_now[0] = null;
       ld_now[1] = null;
       now_run.delete();
+      ld_kept[0] = null;
+      ld_kept[1] = null;
+      sta_kept = null;
+      lq_kept_taken.delete();
+      ssn_kept_taken.delete();
       sta_hold = null;
       std_hold = null;
       hzn_dseq = -1;
@@ -883,6 +913,7 @@ package bsk_core_pkg;
         rollback_id  = wrong_ckpt;
         return;
       end
+      if (kept_rollback_planned()) return;
       if (knobs.rollback_permille != 0 && $urandom_range(999) < knobs.rollback_permille) begin
         int candidates[$];
         foreach (ckpts[i]) begin
@@ -898,6 +929,49 @@ package bsk_core_pkg;
           end
         end
       end
+    endfunction
+
+    // Roll back over an issue that the unit refuses in this cycle
+    // The ready outputs are read before this cycle's drive, which leaves the
+    // held payload as it was, so that the issue is squashed while it waits.
+    function bit kept_rollback_planned();
+      bsk_tb_op held[$];
+      bsk_tb_op target;
+      int candidates[$];
+      if (keep_squashed_pct == 0 || $urandom_range(99) >= keep_squashed_pct) return 0;
+      foreach (ld_hold[port])
+        if (ld_hold[port] != null && !vif.s_ld_ready[port]) held.push_back(ld_hold[port]);
+      if (sta_hold != null && !vif.s_sta_ready) held.push_back(sta_hold);
+      if (held.size() == 0) return 0;
+      target = held[$urandom_range(held.size()-1)];
+      foreach (ckpts[i]) begin
+        if (!ckpts[i].wrong_path && ckpts[i].mark_prog >= 0 && ckpts[i].mark_dseq <= target.dseq)
+          candidates.push_back(i);
+      end
+      if (candidates.size() == 0) return 0;
+      rollback_now = 1;
+      rollback_id = ckpts[candidates[$urandom_range(candidates.size()-1)]].id;
+      kept_rollbacks++;
+      note({"rollback over the refused issue of ", target.describe()});
+      return 1;
+    endfunction
+
+    // A kept issue holds its LQ index or SSN, and the operation dispatched
+    // there again issues only some cycles after the kept one was taken
+    function bit lq_index_kept(lqp_t ptr);
+      foreach (ld_kept[port])
+        if (ld_kept[port] != null && ld_kept[port].lq_ptr[7:0] == ptr[7:0]) return 1;
+      return 0;
+    endfunction
+
+    function bit lq_issue_held(bsk_tb_op op);
+      int idx = int'(op.lq_ptr[7:0]);
+      return lq_kept_taken.exists(idx) && lq_kept_taken[idx] + longint'(keep_squashed_hold) > cycle;
+    endfunction
+
+    function bit sta_issue_held(bsk_tb_op op);
+      return ssn_kept_taken.exists(op.ssn) &&
+          ssn_kept_taken[op.ssn] + longint'(keep_squashed_hold) > cycle;
     endfunction
 
     function bit program_done();
@@ -1016,6 +1090,8 @@ package bsk_core_pkg;
         end
         if (op.takes_lq() && lq_slots == 2) break;
         if (op.takes_sq() && sq_slots == 1) break;
+        if (op.takes_lq() && lq_index_kept(lq_tail + lqp_t'(lq_slots))) break;
+        if (op.takes_sq() && sta_kept != null && sta_kept.ssn == ssn_disp + ssn_t'(1)) break;
         lq_slots += int'(op.takes_lq());
         sq_slots += int'(op.takes_sq());
         group.push_back(op);
@@ -1054,7 +1130,7 @@ package bsk_core_pkg;
       foreach (window[i]) begin
         bsk_tb_op op = window[i];
         if (op.on_load_port() && !op.silent && op.state == OP_READY && op.ready_at <= cycle &&
-            op.lq_ptr[0] == port[0] && op.gate <= gate_open)
+            op.lq_ptr[0] == port[0] && op.gate <= gate_open && !lq_issue_held(op))
           choice.push_back(op);
         if (choice.size() >= 6) break;
       end
@@ -1067,7 +1143,8 @@ package bsk_core_pkg;
       foreach (window[i]) begin
         bsk_tb_op op = window[i];
         if (op.takes_sq() && !op.silent && op.gate <= gate_open) begin
-          if (!data_port && op.is_store() && !op.sta_sent && op.sta_ready_at <= cycle)
+          if (!data_port && op.is_store() && !op.sta_sent && op.sta_ready_at <= cycle &&
+              !sta_issue_held(op))
             choice.push_back(op);
           if (data_port && !op.std_sent && op.std_ready_at <= cycle) choice.push_back(op);
         end
@@ -1099,9 +1176,14 @@ package bsk_core_pkg;
         if (op == null && !rollback_now && ld_now[port] != null &&
             ld_now[port].ready_at <= cycle)
           op = ld_now[port];
-        if (op == null && !rollback_now && $urandom_range(99) >= knobs.issue_hold_pct)
-          op = pick_load(port);
-        ld_hold[port] = op;
+
+        // Send a kept squashed issue with its old payload until it is taken
+        if (ld_kept[port] != null) op = ld_kept[port];
+        else begin
+          if (op == null && !rollback_now && $urandom_range(99) >= knobs.issue_hold_pct)
+            op = pick_load(port);
+          ld_hold[port] = op;
+        end
         if (op != null) begin
           valid[port] = 1'b1;
           idx[8*port+:8] = op.lq_ptr[7:0];
@@ -1128,14 +1210,20 @@ package bsk_core_pkg;
       vif.s_ld_imm <= imms;
       vif.s_ld_asid <= asids;
 
-      if (sta_hold == null && !rollback_now && $urandom_range(99) >= knobs.issue_hold_pct)
+      if (sta_kept == null && sta_hold == null && !rollback_now &&
+          $urandom_range(99) >= knobs.issue_hold_pct) begin
         sta_hold = pick_store(0);
-      vif.s_sta_valid <= sta_hold != null;
-      if (sta_hold != null) begin
-        vif.s_sta_ssn  <= sta_hold.ssn;
-        vif.s_sta_size <= sta_hold.size;
-        vif.s_sta_base <= sta_hold.base;
-        vif.s_sta_imm  <= sta_hold.imm;
+        sta_offer_at = cycle;
+      end
+      begin
+        bsk_tb_op sta = sta_kept != null ? sta_kept : sta_hold;
+        vif.s_sta_valid <= sta != null;
+        if (sta != null) begin
+          vif.s_sta_ssn  <= sta.ssn;
+          vif.s_sta_size <= sta.size;
+          vif.s_sta_base <= sta.base;
+          vif.s_sta_imm  <= sta.imm;
+        end
       end
 
       if (std_hold == null && !rollback_now && $urandom_range(99) >= knobs.issue_hold_pct)
@@ -1366,6 +1454,12 @@ package bsk_core_pkg;
                 longint'($urandom_range(knobs.issue_delay_max));
             op.std_ready_at = cycle + 1 + longint'(knobs.store_delay) +
                 longint'($urandom_range(knobs.issue_delay_max));
+
+            // Hold some store addresses back, as a late base register would
+            if (source.atomics != null && source.atomics.sta_late.exists(op.pc))
+              op.sta_ready_at = cycle + longint'(source.atomics.sta_late[op.pc]);
+            if (sta_late_pct != 0 && op.is_store() && $urandom_range(99) < sta_late_pct)
+              op.sta_ready_at += longint'(sta_late_cycles);
           end
           window.push_back(op);
           if (atomics != null) atomics.dispatched(op);
@@ -1486,6 +1580,15 @@ package bsk_core_pkg;
       int idx = int'(vif.m_ldr_lq_idx[8*pipe+:8]);
       logic [1:0] status = vif.m_ldr_status[2*pipe+:2];
       bsk_tb_op op = find_issued(idx);
+      if (lq_kept_taken.exists(idx) && lq_kept_taken[idx] + longint'(keep_squashed_hold) > cycle &&
+          (op == null || op.issue_at < lq_kept_taken[idx]))
+        tb_fail($sformatf(
+                "pipe %0d result status %0d for LQ index %h, whose squashed issue was taken at cycle %0d",
+                pipe,
+                status,
+                idx,
+                lq_kept_taken[idx]
+                ));
       if (op == null)
         tb_fail($sformatf("pipe %0d result for LQ index %h with no issue outstanding", pipe, idx));
       if (idx % 2 != pipe) tb_fail($sformatf("LQ index %h returned on pipe %0d", idx, pipe));
@@ -1532,7 +1635,7 @@ package bsk_core_pkg;
                   op.describe()
                   ));
         if (status == `BSK_RES_FAULT && (vif.m_ldr_cause[4*pipe+:4] != op.cause ||
-            (vif.m_ldr_data[64*pipe+:64] != op.tval && vif.m_ldr_data[64*pipe+:64] != op.tval_alt)))
+            vif.m_ldr_data[64*pipe+:64] != op.tval))
           tb_fail($sformatf(
                   "FAULT result cause %0d tval %h, the model expects cause %0d tval %h: %s",
                   vif.m_ldr_cause[4*pipe+:4],
@@ -1626,6 +1729,17 @@ package bsk_core_pkg;
     function void take_wakes();
       for (int slot = 0; slot < 2; slot++) begin
         if (vif.m_wake_st_valid[slot]) st_bcast[vif.m_wake_st_ssn[SsnW*slot+:SsnW]] = cycle;
+      end
+
+      // A store is broadcast only once its own address and data are in
+      for (int slot = 0; slot < 2; slot++) begin
+        bsk_tb_op store;
+        if (keep_squashed_pct == 0 || !vif.m_wake_st_valid[slot]) continue;
+        store = find_ssn(vif.m_wake_st_ssn[SsnW*slot+:SsnW]);
+        if (store != null && store.is_store() && !store.silent && store.disp_cycle < cycle &&
+            !(store.sta_sent && store.std_sent))
+          tb_fail({"store broadcast on m_wake_st before its address and data were issued: ",
+                   store.describe()});
       end
       if (vif.m_wake_fill_valid) fill_bcast[int'(vif.m_wake_fill_mshr)] = cycle;
       if (vif.m_wake_tlb) tlb_bcast = cycle;
@@ -1809,6 +1923,8 @@ package bsk_core_pkg;
                       ));
             fence_held_loads++;
           end
+          if (keep_squashed_pct != 0 && !op.silent && op.issues == 0)
+            tb_fail({"load committed without an issue of its own: ", op.describe()});
           check_commit_translation(op);
           loads_committed++;
           final_wait.push_back(op);
@@ -1835,6 +1951,8 @@ package bsk_core_pkg;
           continue;
         end
         if (op.committed) continue;
+        if (keep_squashed_pct != 0 && !op.silent && !(op.sta_sent && op.std_sent))
+          tb_fail({"store committed before its address and data were issued: ", op.describe()});
         if (atomics != null) atomics.check_store_order(op);
         op.committed = 1;
         op.commit_cycle = cycle;
@@ -1942,8 +2060,7 @@ package bsk_core_pkg;
                 vif.m_rbq_ssn,
                 op.describe()
                 ));
-      if (vif.m_rbq_cause != op.cause ||
-          (vif.m_rbq_tval != op.tval && vif.m_rbq_tval != op.tval_alt))
+      if (vif.m_rbq_cause != op.cause || vif.m_rbq_tval != op.tval)
         tb_fail($sformatf(
                 "FAULT request cause %0d tval %h for %s, model expects cause %0d tval %h",
                 vif.m_rbq_cause,
@@ -1962,7 +2079,7 @@ package bsk_core_pkg;
                 ));
       if (op.tval_alt != op.tval) begin
         traps_second_part++;
-        tval_of_part += longint'(vif.m_rbq_tval == op.tval_alt);
+        tval_of_part += longint'(vif.m_rbq_tval == op.tval);
       end
       trap_pending = 1;
       trap_op = op;
@@ -2053,9 +2170,15 @@ package bsk_core_pkg;
         rpl_expect = still;
       end
       foreach (ld_hold[port]) begin
-        if (ld_hold[port] != null && ld_hold[port].dseq >= target.mark_dseq) ld_hold[port] = null;
+        if (ld_hold[port] != null && ld_hold[port].dseq >= target.mark_dseq) begin
+          if (keep_squashed_pct != 0) ld_kept[port] = ld_hold[port];
+          ld_hold[port] = null;
+        end
       end
-      if (sta_hold != null && sta_hold.dseq >= target.mark_dseq) sta_hold = null;
+      if (sta_hold != null && sta_hold.dseq >= target.mark_dseq) begin
+        if (keep_squashed_pct != 0) sta_kept = sta_hold;
+        sta_hold = null;
+      end
       if (std_hold != null && std_hold.dseq >= target.mark_dseq) std_hold = null;
       foreach (pred_wait[i]) begin
         for (int slot = 0; slot < 3; slot++)
@@ -2165,7 +2288,12 @@ package bsk_core_pkg;
 
       // Issue handshakes
       for (int port = 0; port < 2; port++) begin
-        if (ld_hold[port] != null && vif.s_ld_ready[port]) begin
+        if (ld_kept[port] != null && vif.s_ld_ready[port]) begin
+          lq_kept_taken[int'(ld_kept[port].lq_ptr[7:0])] = cycle;
+          kept_loads_taken++;
+          note($sformatf("squashed issue taken on port %0d: %s", port, ld_kept[port].describe()));
+          ld_kept[port] = null;
+        end else if (ld_hold[port] != null && vif.s_ld_ready[port]) begin
           bsk_tb_op op = ld_hold[port];
           op.state = OP_ISSUED;
           op.issue_at = cycle;
@@ -2180,10 +2308,23 @@ package bsk_core_pkg;
           ld_hold[port] = null;
         end
       end
-      if (sta_hold != null && vif.s_sta_ready) begin
+      if (sta_kept != null && vif.s_sta_ready) begin
+        ssn_kept_taken[sta_kept.ssn] = cycle;
+        kept_stas_taken++;
+        note({"squashed store address taken: ", sta_kept.describe()});
+        sta_kept = null;
+      end else if (sta_hold != null && vif.s_sta_ready) begin
         sta_hold.sta_sent = 1;
         sta_hold = null;
       end
+      if (sta_wait_limit != 0 && sta_hold != null &&
+          cycle - sta_offer_at >= longint'(sta_wait_limit))
+        tb_fail($sformatf(
+                "store address offered from cycle %0d not taken in %0d cycles: %s",
+                sta_offer_at,
+                sta_wait_limit,
+                sta_hold.describe()
+                ));
       if (std_hold != null && vif.s_std_ready) begin
         std_hold.std_sent = 1;
         std_hold = null;

@@ -56,6 +56,7 @@ package bsk_vm_pkg;
   class bsk_access;
     bit fault;
     bit [3:0] cause;
+    // tval is the address of the faulting part, tval_alt that of the access
     bit [63:0] tval;
     bit [63:0] tval_alt;
     bit uncached;
@@ -179,7 +180,7 @@ package bsk_vm_pkg;
       if (check_part(ctx, starts[part], lens[part], store, pa, cause)) begin
         result.fault = 1;
         result.cause = cause;
-        result.tval_alt = starts[part];
+        result.tval = starts[part];
         return result;
       end
       for (int i = 0; i < lens[part]; i++) result.byte_pa[base+i] = 48'(pa + 64'(i));
@@ -204,6 +205,11 @@ package bsk_vm_pkg;
   localparam bit [63:0] ExtraPageVa = 64'h1100_0000;
   localparam bit [63:0] FaultGroupPageVa = 64'h1002_0000;
   localparam int FaultGroupPages = 8;
+
+  // Pages of the split-fault test, good and faulting in turn, for U and S mode
+  localparam bit [63:0] SplitUserVa = 64'h1004_0000;
+  localparam bit [63:0] SplitSuperVa = 64'h1005_0000;
+  localparam int SplitPages = 7;
   localparam int ExtraPages = 64;
 
   // One page of the test address space
@@ -256,6 +262,17 @@ package bsk_vm_pkg;
       pages.push_back(page);
     endfunction
 
+    // Good pages around a page with A clear, a hole and a page outside PMP
+    function void add_split_pages(bit [63:0] va, bit [47:0] pa, bit [7:0] flags);
+      add("split good", va, pa, 0, flags);
+      add("split no A", va + 64'h1000, pa + 48'h1000, 0, flags & ~8'h40, 1);
+      add("split good", va + 64'h2000, pa + 48'h2000, 0, flags);
+      add_hole("split unmapped", va + 64'h3000);
+      add("split good", va + 64'h4000, pa + 48'h4000, 0, flags);
+      add("split outside PMP", va + 64'h5000, 48'h2_0000_0000 + 48'(pa[19:0]), 0, flags, 1);
+      add("split good", va + 64'h6000, pa + 48'h6000, 0, flags);
+    endfunction
+
     function void build(bit [3:0] mode_in);
       bit [7:0] user_rw = 8'hD6;  // D A U W R
       bit [7:0] super_rw = 8'hC6;
@@ -288,6 +305,12 @@ package bsk_vm_pkg;
         add_hole("unmapped pair low", 64'h1000_D000);
         add_hole("unmapped pair high", 64'h1000_E000);
       end
+      // Add the pages of the split-fault test only in that test
+      if ($test$plusargs("split_tval")) begin
+        add_split_pages(SplitUserVa, 48'h807C_0000, user_rw);
+        add_split_pages(SplitSuperVa, 48'h807D_0000, super_rw);
+      end
+
       // Add unmapped pages for the fault groups only in that test
       if ($test$plusargs("fault_group")) begin
         for (int page = 0; page < FaultGroupPages; page++)
