@@ -1728,7 +1728,9 @@ package bsk_core_pkg;
 
     function void take_wakes();
       for (int slot = 0; slot < 2; slot++) begin
-        if (vif.m_wake_st_valid[slot]) st_bcast[vif.m_wake_st_ssn[SsnW*slot+:SsnW]] = cycle;
+        if (!vif.m_wake_st_valid[slot]) continue;
+        st_bcast[vif.m_wake_st_ssn[SsnW*slot+:SsnW]] = cycle;
+        note($sformatf("store broadcast SSN %h", vif.m_wake_st_ssn[SsnW*slot+:SsnW]));
       end
 
       // A store is broadcast only once its own address and data are in
@@ -2314,6 +2316,7 @@ package bsk_core_pkg;
         note({"squashed store address taken: ", sta_kept.describe()});
         sta_kept = null;
       end else if (sta_hold != null && vif.s_sta_ready) begin
+        note({"store address issued: ", sta_hold.describe()});
         sta_hold.sta_sent = 1;
         sta_hold = null;
       end
@@ -2326,6 +2329,7 @@ package bsk_core_pkg;
                 sta_hold.describe()
                 ));
       if (std_hold != null && vif.s_std_ready) begin
+        note({"store data issued: ", std_hold.describe()});
         std_hold.std_sent = 1;
         std_hold = null;
       end
