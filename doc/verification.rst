@@ -1028,9 +1028,10 @@ Test                        Program and conditions
                             operation at a kept LQ index or SSN, and issues the one dispatched
                             there again 16 cycles after the kept issue was taken. The test
                             fails on a result for a kept issue, a load committed without an
-                            issue of its own, a store committed or broadcast on
-                            ``m_wake_st_*`` before its own address and data were issued, and
-                            on any checker. It also fails unless a kept issue was taken
+                            issue of its own, a store committed before its own address and
+                            data were issued or broadcast on ``m_wake_st_*`` before them (before
+                            its address alone if that faults), and on any checker. It also
+                            fails unless a kept issue was taken
 ``top_kept_drain``          ``top_drain_race`` with ``+keep_squashed=50``
 ``top_kept_vm``             ``top_vm_faults`` with ``+keep_squashed=30``
 ``top_sta_hang``            Sv39 in S mode with 4-cycle walks. A store to a mapped page whose

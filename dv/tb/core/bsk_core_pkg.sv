@@ -1733,13 +1733,13 @@ package bsk_core_pkg;
         note($sformatf("store broadcast SSN %h", vif.m_wake_st_ssn[SsnW*slot+:SsnW]));
       end
 
-      // A store is broadcast only once its own address and data are in
+      // A store is broadcast only once its own address and data are in, or its address faults
       for (int slot = 0; slot < 2; slot++) begin
         bsk_tb_op store;
         if (keep_squashed_pct == 0 || !vif.m_wake_st_valid[slot]) continue;
         store = find_ssn(vif.m_wake_st_ssn[SsnW*slot+:SsnW]);
         if (store != null && store.is_store() && !store.silent && store.disp_cycle < cycle &&
-            !(store.sta_sent && store.std_sent))
+            !(store.sta_sent && (store.std_sent || store.fault)))
           tb_fail({"store broadcast on m_wake_st before its address and data were issued: ",
                    store.describe()});
       end
