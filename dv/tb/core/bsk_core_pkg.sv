@@ -700,6 +700,7 @@ package bsk_core_pkg;
     longint kept_rollbacks;
     longint kept_loads_taken;
     longint kept_stas_taken;
+    int sta_issue_ctx[longint];
 
     // Late store addresses of the random mix, and the longest wait on the port
     int sta_late_pct;
@@ -766,6 +767,7 @@ package bsk_core_pkg;
       sta_kept = null;
       lq_kept_taken.delete();
       ssn_kept_taken.delete();
+      sta_issue_ctx.delete();
       sta_hold = null;
       std_hold = null;
       hzn_dseq = -1;
@@ -1734,12 +1736,17 @@ package bsk_core_pkg;
       end
 
       // A store is broadcast only once its own address and data are in, or its address faults
+      // An address issued under an older context, which its switch will squash, may fault
+      // where the model expects none, so that store is left out.
       for (int slot = 0; slot < 2; slot++) begin
         bsk_tb_op store;
         if (keep_squashed_pct == 0 || !vif.m_wake_st_valid[slot]) continue;
         store = find_ssn(vif.m_wake_st_ssn[SsnW*slot+:SsnW]);
-        if (store != null && store.is_store() && !store.silent && store.disp_cycle < cycle &&
-            !(store.sta_sent && (store.std_sent || store.fault)))
+        if (store == null || !store.is_store() || store.silent || store.disp_cycle >= cycle) continue;
+        if (store.sta_sent && sta_issue_ctx.exists(store.dseq) &&
+            sta_issue_ctx[store.dseq] != store.ctx)
+          continue;
+        if (!(store.sta_sent && (store.std_sent || store.fault)))
           tb_fail({"store broadcast on m_wake_st before its address and data were issued: ",
                    store.describe()});
       end
@@ -2317,6 +2324,7 @@ package bsk_core_pkg;
         sta_kept = null;
       end else if (sta_hold != null && vif.s_sta_ready) begin
         note({"store address issued: ", sta_hold.describe()});
+        if (keep_squashed_pct != 0) sta_issue_ctx[sta_hold.dseq] = ctx_live;
         sta_hold.sta_sent = 1;
         sta_hold = null;
       end
