@@ -105,6 +105,63 @@ no overlap, a load whose prediction carries a wait mark replays with wake
 COMPLETE on ``p`` (a delayed load), and any other load reads the L1 and counts a
 prediction miss.
 
+Split loads
+```````````
+
+A load that crosses an 8-byte boundary goes through the pipe as two parts in
+consecutive cycles. S1 keeps the second part in a register and gives it the stage
+in the next cycle, so ``s_ld_ready`` is low for that cycle. Each part is
+translated and checked on its own. S4 holds the first part for one cycle and
+merges it with the second. The first part decides the result when it misses the
+DTLB or faults. Otherwise the part with the higher outcome in the order DTLB
+miss, fault, DEFER, REPLAY decides, and the first part wins a tie.
+
+Each part carries its own virtual address: the first part the address of the
+load, the second part the first byte of the next 8-byte word. The tval of a FAULT
+result, which is also the value written into the LQ and later sent with the FAULT
+request, is the address of the part that decides the result. A page fault or an
+access fault (PMP, PMA or a bus-error record) of the second part therefore gives
+the second part's address. For example, a 2-byte load at ``0x50000FFF`` whose
+second byte lies on a page with A clear reports ``0x50001000``. An uncached split
+is an address-misaligned fault of the whole load, so it reports the load's
+address whichever part finds it. S4 keeps the first part's address next to its
+outcome for these cases.
+
+Rollback
+````````
+
+A rollback squashes, in its own cycle, every pipe occupant whose LQ index lies in
+[``rb_lq_ptr``, ``rb_old_lq_ptr``): the access in S1 (a held second part too), in
+S2, S3 and S4, the first part held in S4, and the result registers, whose valid
+is withheld in that cycle. A squashed access sends no result and writes nothing
+into the LQ. A final result of a performed operation is the exception. It always
+writes the LQ, and the rollback only keeps it from the core.
+
+You can also keep an issue that was waiting for ``s_ld_ready`` when the rollback
+came and send it later, so a load issue can belong to a squashed load although no
+rollback is in progress. S1 therefore also drops every load issue and
+re-execution whose LQ index is not allocated when S1 takes it, that is, lies
+outside [``lq_head``, ``lq_tail``). The rollback has restored ``lq_tail`` to its
+mark, and you do not dispatch that index again while you still hold the issue,
+so the index stays outside the range until the issue has gone. A load is
+allocated from the cycle after its dispatch, which is also the earliest cycle in
+which it can be issued. A dropped issue sends no DTLB lookup, takes no wait-table
+slot, keeps no second part and leaves the pipe in S1, so it gives no result, no
+wake and no LQ write. Its tag-copy and SQ slot reads still go out, because they
+change no state, and gating them would put the compare on the RAM enables.
+
+The range is compared on the 8-bit index with a 9-bit length
+(``lq_tail - lq_head``), so a full LQ covers every index. Both pointers are
+tracker flops. The compare has the form of the S1 rollback compare (the index
+minus the range start, against the range length), but its start and length come
+straight from flops, whereas the rollback range comes through the mark-table read
+on ``s_ckpt_rb_id``. The new term is therefore shorter than the rollback term
+beside it and adds one input to the drop gate in front of the S2 valid, the
+second-part valid and ``m_tlb_valid``. All three end in flops, since the DTLB
+registers its lookup valid before it uses it. Later stages need no such check,
+because an access that S1 has taken is allocated and only a rollback can squash
+it, which the stage it is in sees in the rollback cycle.
+
 Forwarding prediction
 `````````````````````
 
