@@ -53,6 +53,7 @@ module tb_bsk_load_pipe;
     logic [2:0] wake;
     logic [SSN-1:0] arg;
     logic [3:0] cause;
+    logic [63:0] tval;
     logic tlb_replay;
     logic forward;
     logic [63:0] raw;
@@ -200,6 +201,8 @@ module tb_bsk_load_pipe;
   logic rb_valid;
   logic [LQP-1:0] rb_lq_ptr;
   logic [LQP-1:0] rb_old_lq_ptr;
+  logic [LQP-1:0] lq_head;
+  logic [LQP-1:0] lq_tail;
   logic [1:0] wake_st_valid;
   logic [2*SSN-1:0] wake_st_ssn;
   logic wake_fill_valid;
@@ -552,6 +555,7 @@ module tb_bsk_load_pipe;
   logic [2:0] expect_wake;
   logic [SSN-1:0] expect_arg;
   logic [3:0] expect_cause;
+  logic [63:0] expect_tval;
   logic [63:0] expect_value;
   logic [SSN-1:0] expect_nvul_ssn;
   logic [2:0] expect_nvul_evt;
@@ -569,6 +573,8 @@ module tb_bsk_load_pipe;
   int count_mismatch;
   int count_retry;
   int count_squash;
+  int count_unallocated;
+  int count_part_tval;
   int count_pred_miss;
   int count_delay;
   int next_id;
@@ -628,6 +634,7 @@ module tb_bsk_load_pipe;
     part.wake = `BSK_WAKE_NOW;
     part.arg = '0;
     part.cause = '0;
+    part.tval = part.va;
     part.tlb_replay = 0;
     part.forward = 0;
     part.nvul_ssn = part.complete_s3;
@@ -639,12 +646,14 @@ module tb_bsk_load_pipe;
     end else if (misaligned) begin
       part.status = ST_FAULT;
       part.cause  = is_sc_amo ? `BSK_CAUSE_ST_MISALIGN : `BSK_CAUSE_LD_MISALIGN;
+      part.tval   = ld.va;
     end else if (part.lookup && part.tlb_fault) begin
       part.status = ST_FAULT;
       part.cause  = `BSK_CAUSE_LD_PAGE;
     end else if (part.lookup && part.uncached && ld.split) begin
       part.status = ST_FAULT;
       part.cause  = is_sc_amo ? `BSK_CAUSE_ST_MISALIGN : `BSK_CAUSE_LD_MISALIGN;
+      part.tval   = ld.va;
     end else if (part.lookup && part.chk_fault) begin
       part.status = ST_FAULT;
       part.cause  = `BSK_CAUSE_LD_ACCESS;
@@ -747,6 +756,7 @@ module tb_bsk_load_pipe;
     expect_wake   = wake_left(chosen, result_cycle);
     expect_arg    = chosen.arg;
     expect_cause  = chosen.cause;
+    expect_tval   = chosen.tval;
     if (ld.nparts == 2) begin
       raw = (first.raw >> (8 * first.pa[2:0])) | (last.raw << (8 * (8 - first.pa[2:0])));
       if (first.nvul_ssn != last.nvul_ssn ? model_older(first.nvul_ssn, last.nvul_ssn) :
@@ -780,6 +790,13 @@ module tb_bsk_load_pipe;
     logic [LQI-1:0] distance = idx - rb_lq_ptr[LQI-1:0];
     logic [LQP-1:0] span = rb_old_lq_ptr - rb_lq_ptr;
     return rb_valid && {1'b0, distance} < span;
+  endfunction
+
+  // The tracker allocates [lq_head, lq_tail)
+  function automatic bit lq_allocated(input logic [LQI-1:0] idx);
+    logic [LQI-1:0] distance = idx - lq_head[LQI-1:0];
+    logic [LQP-1:0] used = lq_tail - lq_head;
+    return {1'b0, distance} < used;
   endfunction
 
   task automatic check_result();
@@ -840,9 +857,10 @@ module tb_bsk_load_pipe;
         end
         ST_FAULT: begin
           count_fault++;
-          if (m_ldr_cause != expect_cause || m_ldr_data != expect_load.va)
+          if (expect_tval != expect_load.va) count_part_tval++;
+          if (m_ldr_cause != expect_cause || m_ldr_data != expect_tval)
             fail($sformatf("load %0d fault %0d tval %h, expected %0d %h", expect_load.idx,
-                           m_ldr_cause, m_ldr_data, expect_cause, expect_load.va));
+                           m_ldr_cause, m_ldr_data, expect_cause, expect_tval));
         end
         default: count_defer++;
       endcase
@@ -864,8 +882,9 @@ module tb_bsk_load_pipe;
                        m_exe_nvul_ssn, m_exe_nvul_evt, expect_nvul_ssn, expect_nvul_evt));
     end else if (expect_status == ST_FAULT) begin
       if (m_exe_status != `BSK_RES_FAULT || m_exe_cause != expect_cause ||
-          m_exe_value != expect_load.va)
-        fail("LQ write of a fault");
+          m_exe_value != expect_tval)
+        fail($sformatf("LQ write %0d of a fault, cause %0d tval %h, expected %0d %h", m_exe_lq_idx,
+                       m_exe_cause, m_exe_value, expect_cause, expect_tval));
     end else begin
       if (m_exe_status != `BSK_RES_DEFER || m_exe_uncached != expect_uncached)
         fail("LQ write of a deferred operation");
@@ -959,6 +978,13 @@ module tb_bsk_load_pipe;
     start_part(ld, part_index);
     stage_s1 = ld;
     part_s1  = part_index;
+
+    // Drop an access whose LQ entry is not allocated, such as an issue kept over its rollback
+    if (part_index == 0 && !lq_allocated(ld.idx)) begin
+      ld.squashed = 1;
+      ld.parts[0].lookup = 0;
+      count_unallocated++;
+    end
 
     // Check the requests of this part
     want_pred = part_index == 0 && !ld.rx && ld.pred;
@@ -1502,6 +1528,82 @@ module tb_bsk_load_pipe;
     wait_cycles(8);
   endtask
 
+  // Keep squashed issues over their rollback and send them later
+  task automatic held_over_rollback();
+    logic [47:0] pa;
+
+    $display("rollback: squashed issue kept over the rollback, taken in the next cycle");
+    lq_tail = 9'd96;
+    issue(8'd80, `BSK_OP_LOAD, 2'd3, 1'b0, page_va(0, 'hc3d), 0, '0);
+    drive_load(8'd84, `BSK_OP_LOAD, 2'd3, 1'b0, page_va(0, 'hc48), 0, '0);
+    #1;
+    if (s_ld_ready) fail("issue taken while the second part holds S1");
+    rollback(9'd82, 9'd96);
+    lq_tail = 9'd82;
+    wait_load_taken();
+    s_ld_valid = 1'b0;
+    wait_cycles(8);
+
+    $display("rollback: squashed issue kept over the rollback, taken three cycles later");
+    lq_tail = 9'd96;
+    pa = translate(page_va(0, 'hd00));
+    drive_load(8'd90, `BSK_OP_LOAD, 2'd2, 1'b0, page_va(0, 'hd10), 0, '0);
+    s_rx_valid = 1'b1;
+    s_rx_size = 2'd3;
+    s_rx_signed = 1'b0;
+    s_rx_paddr = pa;
+    s_rx_paddr2 = pa;
+    s_rx_split = 1'b0;
+    s_rx_value = mem_word(pa);
+    for (int step = 0; step < 3; step++) begin
+      s_rx_lq_idx = 8'(71 + 2 * step);
+      rb_valid = step == 0;
+      rb_lq_ptr = 9'd86;
+      rb_old_lq_ptr = 9'd96;
+      @(negedge clk);
+      rb_valid = 1'b0;
+      lq_tail = 9'd86;
+      if (s_ld_ready) fail("issue taken during a re-execution");
+    end
+    s_rx_valid = 1'b0;
+    wait_load_taken();
+    s_ld_valid = 1'b0;
+    wait_cycles(8);
+
+    $display("rollback: re-execution of an entry that is not allocated");
+    reexecute(8'd87, 2'd3, pa, pa, 1'b0, mem_word(pa));
+    wait_cycles(8);
+    lq_tail = 9'h100;
+  endtask
+
+  // Faults of the second part of a split report that part's address
+  task automatic second_part_faults();
+    logic [47:0] pa;
+
+    $display("split: page fault of the second part");
+    page_fault[3] = 1;
+    run_load(8'd100, `BSK_OP_LOAD, 2'd1, 1'b0, page_va(2, 'hfff), 0, '0, ST_FAULT);
+    page_fault[3] = 0;
+
+    $display("split: access fault of the second part");
+    page_chk_fault[3] = 1;
+    run_load(8'd102, `BSK_OP_LOAD, 2'd2, 1'b1, page_va(2, 'hffd), 0, '0, ST_FAULT);
+    page_chk_fault[3] = 0;
+
+    $display("split: uncached second part, misaligned fault of the whole load");
+    page_uncached[3] = 1;
+    run_load(8'd104, `BSK_OP_LOAD, 2'd3, 1'b0, page_va(2, 'hffa), 0, '0, ST_FAULT);
+    page_uncached[3] = 0;
+
+    $display("split: bus-error record on the second line");
+    pa = translate(page_va(3, 'h9c0));
+    err_line = pa[47:6];
+    err_line_valid = 1;
+    run_load(8'd106, `BSK_OP_LOAD, 2'd2, 1'b0, page_va(3, 'h9be), 0, '0, ST_FAULT);
+    err_line_valid = 0;
+    wait_cycles(8);
+  endtask
+
   // Random traffic with replays, stores, fills, walks and rollbacks
   task automatic random_traffic(input int loads);
     int issued = 0;
@@ -1583,16 +1685,29 @@ module tb_bsk_load_pipe;
                   $urandom_range(0, 1) != 0 ? 64'(mem_word(pa) >> (8 * pa[2:0])) & ((64'd1 << (8 << size)) - 1)
                                        : {$urandom, $urandom});
       end else begin
+        bit held = 0;
         drive_load(idx, op, size, 1'($urandom_range(0, 1)), va, pred_hit, pred_ssn);
         s_ld_asid = 16'(issued);
         #1;
         while (!s_ld_ready) begin
+          // Roll back over the waiting issue now and then, and keep it
+          if (!held && $urandom_range(0, 3) == 0) begin
+            held = 1;
+            rb_valid = 1'b1;
+            rb_lq_ptr = 9'(idx) - 9'($urandom_range(0, idx < 8'd4 ? idx : 4));
+            rb_old_lq_ptr = lq_tail;
+          end
           @(negedge clk);
           wake_st_valid = 2'b00;
+          if (rb_valid) begin
+            rb_valid = 1'b0;
+            lq_tail  = rb_lq_ptr;
+          end
           #1;
         end
         @(negedge clk);
         s_ld_valid = 1'b0;
+        lq_tail = 9'h100;
         issued++;
       end
       wake_st_valid = 2'b00;
@@ -1647,6 +1762,8 @@ module tb_bsk_load_pipe;
     mode_ssbd = 0;
     rb_lq_ptr = '0;
     rb_old_lq_ptr = '0;
+    lq_head = '0;
+    lq_tail = 9'h100;
     wake_st_valid = '0;
     wake_st_ssn = '0;
     s_ld_valid = 0;
@@ -1682,6 +1799,8 @@ module tb_bsk_load_pipe;
     wait_cycles(1);
 
     directed();
+    held_over_rollback();
+    second_part_faults();
 
     $display("random: grant 85%%, cancel 5%%, MSHR cap 2, walks on pages 3 and 4");
     grant_percent = 85;
@@ -1702,9 +1821,11 @@ module tb_bsk_load_pipe;
     $display("re-execution: match %0d, mismatch %0d, retry %0d; squashed %0d; pred miss %0d",
              count_match, count_mismatch, count_retry, count_squash, count_pred_miss);
     $display("delayed on a marked prediction %0d", count_delay);
+    $display("dropped as not allocated %0d; faults with the tval of the second part %0d",
+             count_unallocated, count_part_tval);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     if (count_forward == 0 || count_split == 0 || count_mismatch == 0 || count_squash == 0 ||
-        count_delay == 0)
+        count_delay == 0 || count_unallocated == 0 || count_part_tval == 0)
       $fatal(1, "a case was not reached");
     $display("TEST PASSED");
     $finish;
