@@ -1172,3 +1172,47 @@ and the changed rule, before the RTL had been tested.
        fix. They must be rerun before the fix is counted as proven at the
        top level.
      - Not run
+
+Review of issues kept over a rollback and of split-load tval
+------------------------------------------------------------
+
+The load pipes drop every load issue and re-execution whose LQ index is not
+allocated when S1 takes it, and each part of a split load carries its own
+address for tval. Both changes were reviewed from the plan and the changed
+Load path section, before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - LR-1
+     - The core keeps a squashed issue of LQ index 0x40 while re-executions
+       hold ``s_ld_ready`` low, and dispatches the new path from the cycle
+       after the rollback plus one, so a new load takes index 0x40. The held
+       issue is then taken with its index allocated, writes the old load's
+       value and address into the entry and gives a second result for 0x40.
+     - Data corruption (specification)
+     - No RTL change. The interface gains the core rule that the drop relies
+       on: the core dispatches no LQ index again while it still holds a
+       squashed issue of it. The rule is written by the specification, and
+       the architecture states it where the drop is described.
+     - ``pipe_load`` (issue kept over the rollback and taken one and three
+       cycles later, and in random traffic); the core rule itself is checked
+       only by the top-level core model, which is not part of this change
+   * - LR-2
+     - An 8-byte load at ``0x8000_1004`` whose second word is denied by PMP
+       reported tval ``0x8000_1008``, while the reference ISA simulator
+       splits only at a page boundary and reports ``0x8000_1004``. A bus-error
+       record on the second line of a split inside one page did the same.
+     - Minor
+     - A second part gives its own address only when it starts a new page
+       (bits 11 to 3 of its address are zero). Every other FAULT result of a
+       split gives the load's address.
+     - ``pipe_load`` (second-part page fault and access fault across a page,
+       bus-error record on the second line in the same page, uncached second
+       part)

@@ -139,10 +139,12 @@ module bsk_load_pipe #(
     input wire                  mode_ssbd,
     input wire                  mode_dsc_off,
 
-    // Rollback
+    // Rollback and LQ allocation
     input wire                     rb_valid,
     input wire [`BSK_LQ_PTR_W-1:0] rb_lq_ptr,
     input wire [`BSK_LQ_PTR_W-1:0] rb_old_lq_ptr,
+    input wire [`BSK_LQ_PTR_W-1:0] lq_head,
+    input wire [`BSK_LQ_PTR_W-1:0] lq_tail,
 
     // Wake broadcasts
     input wire [             1:0] wake_st_valid,
@@ -312,6 +314,8 @@ module bsk_load_pipe #(
       .rb_valid(rb_valid),
       .rb_lq_idx(rb_lq_ptr[`BSK_LQ_IDX_W-1:0]),
       .rb_span(rb_span),
+      .lq_head(lq_head),
+      .lq_tail(lq_tail),
       .s2_valid_reg(s2_valid_reg),
       .s2_rx_reg(s2_rx_reg),
       .s2_part2_reg(s2_part2_reg),

@@ -63,10 +63,12 @@ module bsk_load_pipe_agu (
 
     input wire [`BSK_SSN_W-1:0] ssn_complete,
 
-    // Rollback
+    // Rollback and LQ allocation
     input wire                     rb_valid,
     input wire [`BSK_LQ_IDX_W-1:0] rb_lq_idx,
     input wire [`BSK_LQ_PTR_W-1:0] rb_span,
+    input wire [`BSK_LQ_PTR_W-1:0] lq_head,
+    input wire [`BSK_LQ_PTR_W-1:0] lq_tail,
 
     // S2 registers
     output reg s2_valid_reg,
@@ -170,8 +172,8 @@ module bsk_load_pipe_agu (
       s1_size      = second_size_reg;
       s1_signed    = second_signed_reg;
       s1_ssn_older = second_ssn_older_reg;
-      s1_word      = second_word_reg;
       s1_va        = {second_word_reg[VA-1:BYTE] + 1'b1, {BYTE{1'b0}}};
+      s1_word      = second_rx_reg ? second_word_reg : s1_va;
       s1_paddr     = second_paddr_reg;
     end else if (rx_take) begin
       s1_rx        = 1'b1;
@@ -237,11 +239,17 @@ module bsk_load_pipe_agu (
   // Squash by LQ index in the rollback cycle
   // A final result is never dropped, a rollback only keeps it from the core.
   wire s1_squash = rb_valid & lq_in_range(s1_lq_idx, rb_lq_idx, rb_span);
-  wire s1_drop = s1_squash & ~s1_result;
+
+  // Drop an access whose LQ entry is not allocated
+  // The core may keep a squashed issue over its rollback and send it later. Both
+  // pointers are flops, so this compare is shorter than the rollback compare above.
+  wire [LQP-1:0] lq_used = lq_tail - lq_head;
+  wire s1_allocated = lq_in_range(s1_lq_idx, lq_head[LQI-1:0], lq_used);
+  wire s1_drop = (s1_squash | ~s1_allocated) & ~s1_result;
 
   // Look up the DTLB
   wire s1_lookup = ~s1_rx & ~s1_result & ~s1_is_sfence;
-  assign m_tlb_valid  = s1_valid & s1_lookup;
+  assign m_tlb_valid  = s1_valid & s1_lookup & s1_allocated;
   assign m_tlb_va     = s1_va;
   assign m_tlb_store  = s1_is_sc_amo;
   assign m_tlb_atomic = s1_is_atomic;
@@ -272,7 +280,7 @@ module bsk_load_pipe_agu (
     if (!rst_n) begin
       second_valid_reg <= 1'b0;
     end else begin
-      second_valid_reg <= (rx_take | pr_take | issue_take) & s1_split_first & ~s1_squash;
+      second_valid_reg <= (rx_take | pr_take | issue_take) & s1_split_first & ~s1_drop;
     end
   end
 

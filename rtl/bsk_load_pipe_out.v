@@ -86,6 +86,7 @@ module bsk_load_pipe_out (
   localparam integer WAKE = `BSK_WAKE_W;
   localparam integer CAUSE = `BSK_CAUSE_W;
   localparam integer BYTE = `BSK_ADDR_WORD_LSB;
+  localparam integer PAGE = `BSK_PAGE_OFF_W;
   localparam [`BSK_ACCESS_LEN_W-1:0] WORD_BYTES = `BSK_WORD_BYTES;
   localparam integer BITS_B = `BSK_BITS_B;
   localparam integer BITS_H = `BSK_BITS_H;
@@ -165,6 +166,7 @@ module bsk_load_pipe_out (
   reg [SSN-1:0] hold_arg_reg;
   reg [CAUSE-1:0] hold_cause_reg;
   reg [XLEN-1:0] hold_raw_reg;
+  reg [XLEN-1:0] hold_word_reg;
   reg [PA-1:0] hold_paddr_reg;
   reg [SSN-1:0] hold_nvul_ssn_reg;
   reg [EVT-1:0] hold_nvul_evt_reg;
@@ -235,6 +237,7 @@ module bsk_load_pipe_out (
       hold_arg_reg        <= s4_arg_reg;
       hold_cause_reg      <= s4_cause_reg;
       hold_raw_reg        <= s4_raw;
+      hold_word_reg       <= s4_word_reg;
       hold_paddr_reg      <= s4_paddr_reg;
       hold_nvul_ssn_reg   <= s4_nvul_ssn_reg;
       hold_nvul_evt_reg   <= s4_nvul_evt_reg;
@@ -280,6 +283,15 @@ module bsk_load_pipe_out (
   wire [PA-1:0] final_paddr = s4_merge ? hold_paddr_reg : s4_paddr_reg;
   wire final_uncached = s4_uncached_reg | (s4_merge & hold_uncached_reg);
 
+  // Pick the tval of a split
+  // A second part reports its own address only for a fault on the next page,
+  // because the reference ISA simulator splits an access only at a page boundary.
+  // A misaligned fault belongs to the whole access.
+  wire s4_next_page = s4_word_reg[PAGE-1:BYTE] == {(PAGE - BYTE) {1'b0}};
+  wire s4_misaligned = s4_cause_reg == `BSK_CAUSE_LD_MISALIGN;
+  wire tval_from_hold = s4_merge & (hold_is_fault | s4_misaligned | ~s4_next_page);
+  wire [XLEN-1:0] final_tval = tval_from_hold ? hold_word_reg : s4_word_reg;
+
   // Register the result
   // A final result always writes the LQ and reaches the core only if no rollback has passed it
   wire s4_done = s4_valid_reg & ~s4_first_part & (~s4_squash | s4_result_reg);
@@ -317,10 +329,10 @@ module bsk_load_pipe_out (
     out_uncached_reg   <= final_uncached;
     case (final_status)
       `BSK_RES_DATA:  out_data_reg <= final_value;
-      `BSK_RES_FAULT: out_data_reg <= s4_word_reg;
+      `BSK_RES_FAULT: out_data_reg <= final_tval;
       default:        out_data_reg <= {XLEN{1'b0}};
     endcase
-    out_exe_value_reg <= final_data ? final_value : s4_word_reg;
+    out_exe_value_reg <= final_data ? final_value : final_tval;
     if (!final_data) begin
       out_rx_status_reg <= `BSK_RX_RETRY;
     end else if (rx_differs) begin

@@ -885,6 +885,8 @@ module bsk_lsu (
           .rb_valid           (rb_valid),
           .rb_lq_ptr          (rb_lq_ptr),
           .rb_old_lq_ptr      (rb_old_lq_ptr),
+          .lq_head            (lq_head),
+          .lq_tail            (lq_tail),
           .wake_st_valid      (m_wake_st_valid),
           .wake_st_ssn        (m_wake_st_ssn),
           .wake_fill_valid    (m_wake_fill_valid),

@@ -24,11 +24,15 @@ module bsk_load_pipe_sva (
     input logic                     m_l1_s3_rd_valid,
     input logic                     m_l1_s3_miss_valid,
     input logic                     m_fw_rd_en,
+    input logic                     m_tlb_valid,
+    input logic [`BSK_LQ_PTR_W-1:0] lq_head,
+    input logic [`BSK_LQ_PTR_W-1:0] lq_tail,
     input logic                     pred_miss,
     input logic                     s1_valid,
     input logic [`BSK_LQ_IDX_W-1:0] s1_lq_idx,
     input logic                     s1_split_first,
     input logic                     s1_squash,
+    input logic                     s1_allocated,
     input logic                     s1_result,
     input logic                     out_result,
     input logic                     s2_squash,
@@ -36,6 +40,7 @@ module bsk_load_pipe_sva (
     input logic                     s4_squash,
     input logic                     out_squash,
     input logic                     second_valid_reg,
+    input logic                     s2_valid_reg,
     input logic                     s3_valid_reg,
     input logic                     s4_valid_reg,
     input logic                     s4_part2_reg,
@@ -60,7 +65,7 @@ module bsk_load_pipe_sva (
   // Split bookkeeping
   a_split_second_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s1_valid && s1_split_first && !s1_squash |=> second_valid_reg);
+      s1_valid && s1_split_first && !s1_squash && s1_allocated |=> second_valid_reg);
   a_hold_matches_second :
   assert property (@(posedge clk) disable iff (!rst_n)
       hold_valid_reg == (s4_valid_reg && s4_part2_reg));
@@ -77,12 +82,13 @@ module bsk_load_pipe_sva (
 
   a_result_after_four :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s1_valid && !second_valid_reg && !s1_split_first && !s1_squash && !(s1_result && !s_pr_report)
+      s1_valid && !second_valid_reg && !s1_split_first && !s1_squash &&
+      (s1_allocated || s1_result) && !(s1_result && !s_pr_report)
       ##1 !s2_squash ##1 !s3_squash ##1 !s4_squash ##1 !out_squash
       |-> result_valid && result_idx == idx_delay[4]);
   a_split_result_after_five :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s1_valid && s1_split_first && !s1_squash
+      s1_valid && s1_split_first && !s1_squash && s1_allocated
       ##1 !s2_squash ##1 !s3_squash ##1 !s4_squash ##1 !s4_squash ##1 !out_squash
       |-> result_valid && result_idx == idx_delay[5]);
 
@@ -102,6 +108,20 @@ module bsk_load_pipe_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_exe_valid |-> m_exe_status != `BSK_RES_REPLAY);
 
+  // Accesses outside [lq_head, lq_tail)
+  function automatic logic allocated(input logic [`BSK_LQ_IDX_W-1:0] idx);
+    logic [`BSK_LQ_IDX_W-1:0] distance = idx - lq_head[`BSK_LQ_IDX_W-1:0];
+    logic [`BSK_LQ_PTR_W-1:0] used = lq_tail - lq_head;
+    return {1'b0, distance} < used;
+  endfunction
+
+  a_unallocated_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid && !s1_allocated && !s1_result |-> !m_tlb_valid ##1 !s2_valid_reg && !second_valid_reg);
+  a_exe_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_exe_valid && !out_result |-> allocated(m_exe_lq_idx));
+
   // Requests
   a_read_or_miss :
   assert property (@(posedge clk) disable iff (!rst_n) !(m_l1_s3_rd_valid && m_l1_s3_miss_valid));
@@ -119,9 +139,11 @@ bind bsk_load_pipe bsk_load_pipe_sva u_sva (
     .s1_lq_idx(u_agu.s1_lq_idx),
     .s1_split_first(u_agu.s1_split_first),
     .s1_squash(u_agu.s1_squash),
+    .s1_allocated(u_agu.s1_allocated),
     .s1_result(u_agu.s1_result),
     .out_result(u_out.out_result_reg),
     .second_valid_reg(u_agu.second_valid_reg),
+    .s2_valid_reg(u_agu.s2_valid_reg),
     .s2_squash(u_tag.s2_squash),
     .s3_squash(u_fwd.s3_squash),
     .s4_squash(u_out.s4_squash),

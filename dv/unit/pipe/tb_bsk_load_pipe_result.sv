@@ -171,6 +171,8 @@ module tb_bsk_load_pipe_result;
       .rb_valid           (rb_valid),
       .rb_lq_ptr          (rb_lq_ptr),
       .rb_old_lq_ptr      (rb_old_lq_ptr),
+      .lq_head            ('0),
+      .lq_tail            (LQP'(1 << LQI)),
       .wake_st_valid      (2'b00),
       .wake_st_ssn        ('0),
       .wake_fill_valid    (1'b0),
