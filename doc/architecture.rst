@@ -119,15 +119,14 @@ miss, fault, DEFER, REPLAY decides, and the first part wins a tie.
 Each part carries its own virtual address: the first part the address of the
 load, the second part the first byte of the next 8-byte word. The tval of a FAULT
 result, which is also the value written into the LQ and later sent with the FAULT
-request, follows the reference ISA simulator, which splits an access only at a
-page boundary. A page fault or an access fault (PMP, PMA or a bus-error record)
-of a second part that starts a new page gives the second part's address. For
-example, a 2-byte load at ``0x50000FFF`` whose second byte lies on a page with A
-clear reports ``0x50001000``. Every other FAULT result gives the load's address:
-a fault of the first part, a fault of a second part in the same page, and an
-uncached split, whose address-misaligned fault belongs to the whole load. S4
-keeps the first part's address next to its outcome for these cases, and a second
-part starts a new page when bits 11 to 3 of its address are zero.
+request, is the address of the part that decides the result. A page fault or an
+access fault (PMP, PMA or a bus-error record) of the second part therefore gives
+the second part's address, whether or not the split crosses a page. For example,
+a 2-byte load at ``0x50000FFF`` whose second byte lies on a page with A clear
+reports ``0x50001000``. An uncached split is an address-misaligned fault of the
+whole load, so it reports the load's address whichever part finds it. S4 keeps
+the first part's address next to its outcome for this case and for a fault of
+the first part.
 
 Rollback
 ````````

@@ -1210,9 +1210,13 @@ Load path section, before the RTL was written.
        splits only at a page boundary and reports ``0x8000_1004``. A bus-error
        record on the second line of a split inside one page did the same.
      - Minor
-     - A second part gives its own address only when it starts a new page
-       (bits 11 to 3 of its address are zero). Every other FAULT result of a
-       split gives the load's address.
+     - No change. The interface gives the first byte of the faulting part as
+       tval for every page or access fault of a split, across a page or not,
+       which is the rule of the privileged specification for the portion of
+       a misaligned access that faults. The reference ISA simulator differs
+       only for a split inside one page, and the test programs run on it take
+       no traps. An uncached split keeps the load's address, because its
+       misaligned fault is of the whole access.
      - ``pipe_load`` (second-part page fault and access fault across a page,
        bus-error record on the second line in the same page, uncached second
-       part)
+       part); ``top_vm_faults``

@@ -86,7 +86,6 @@ module bsk_load_pipe_out (
   localparam integer WAKE = `BSK_WAKE_W;
   localparam integer CAUSE = `BSK_CAUSE_W;
   localparam integer BYTE = `BSK_ADDR_WORD_LSB;
-  localparam integer PAGE = `BSK_PAGE_OFF_W;
   localparam [`BSK_ACCESS_LEN_W-1:0] WORD_BYTES = `BSK_WORD_BYTES;
   localparam integer BITS_B = `BSK_BITS_B;
   localparam integer BITS_H = `BSK_BITS_H;
@@ -284,12 +283,9 @@ module bsk_load_pipe_out (
   wire final_uncached = s4_uncached_reg | (s4_merge & hold_uncached_reg);
 
   // Pick the tval of a split
-  // A second part reports its own address only for a fault on the next page,
-  // because the reference ISA simulator splits an access only at a page boundary.
-  // A misaligned fault belongs to the whole access.
-  wire s4_next_page = s4_word_reg[PAGE-1:BYTE] == {(PAGE - BYTE) {1'b0}};
+  // A misaligned fault belongs to the whole access, so it reports the first part's address.
   wire s4_misaligned = s4_cause_reg == `BSK_CAUSE_LD_MISALIGN;
-  wire tval_from_hold = s4_merge & (hold_is_fault | s4_misaligned | ~s4_next_page);
+  wire tval_from_hold = s4_merge & (hold_is_fault | s4_misaligned);
   wire [XLEN-1:0] final_tval = tval_from_hold ? hold_word_reg : s4_word_reg;
 
   // Register the result

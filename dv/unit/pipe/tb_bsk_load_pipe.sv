@@ -636,7 +636,7 @@ module tb_bsk_load_pipe;
     part.wake = `BSK_WAKE_NOW;
     part.arg = '0;
     part.cause = '0;
-    part.tval = part.va[11:0] == 12'h000 ? part.va : ld.va;
+    part.tval = part.va;
     part.tlb_replay = 0;
     part.forward = 0;
     part.nvul_ssn = part.complete_s3;
@@ -1597,7 +1597,7 @@ module tb_bsk_load_pipe;
     run_load(8'd104, `BSK_OP_LOAD, 2'd3, 1'b0, page_va(2, 'hffa), 0, '0, ST_FAULT);
     page_uncached[3] = 0;
 
-    $display("split: bus-error record on the second line, same page");
+    $display("split: bus-error record on the second line, in the same page");
     pa = translate(page_va(3, 'h9c0));
     err_line = pa[47:6];
     err_line_valid = 1;
