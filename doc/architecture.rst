@@ -156,12 +156,12 @@ The range is compared on the 8-bit index with a 9-bit length
 tracker flops. The compare has the form of the S1 rollback compare (the index
 minus the range start, against the range length), but its start and length come
 straight from flops, whereas the rollback range comes through the mark-table read
-on ``s_ckpt_rb_id``. The new term is therefore shorter than the rollback term
-beside it and adds one input to the drop gate in front of the S2 valid, the
-second-part valid and ``m_tlb_valid``. All three end in flops, since the DTLB
-registers its lookup valid before it uses it. Later stages need no such check,
-because an access that S1 has taken is allocated and only a rollback can squash
-it, which the stage it is in sees in the rollback cycle.
+on ``s_ckpt_rb_id``. The allocation term is therefore shorter than the rollback
+term beside it, and it is one more input of the drop gate in front of the S2
+valid, the second-part valid and ``m_tlb_valid``. All three end in flops, since
+the DTLB registers its lookup valid before it uses it. Later stages need no such
+check, because an access that S1 has taken is allocated and only a rollback can
+squash it, which the stage it is in sees in the rollback cycle.
 
 Forwarding prediction
 `````````````````````
