@@ -165,6 +165,7 @@ module bsk_load_pipe_out (
   reg [SSN-1:0] hold_arg_reg;
   reg [CAUSE-1:0] hold_cause_reg;
   reg [XLEN-1:0] hold_raw_reg;
+  reg [XLEN-1:0] hold_word_reg;
   reg [PA-1:0] hold_paddr_reg;
   reg [SSN-1:0] hold_nvul_ssn_reg;
   reg [EVT-1:0] hold_nvul_evt_reg;
@@ -235,6 +236,7 @@ module bsk_load_pipe_out (
       hold_arg_reg        <= s4_arg_reg;
       hold_cause_reg      <= s4_cause_reg;
       hold_raw_reg        <= s4_raw;
+      hold_word_reg       <= s4_word_reg;
       hold_paddr_reg      <= s4_paddr_reg;
       hold_nvul_ssn_reg   <= s4_nvul_ssn_reg;
       hold_nvul_evt_reg   <= s4_nvul_evt_reg;
@@ -280,6 +282,12 @@ module bsk_load_pipe_out (
   wire [PA-1:0] final_paddr = s4_merge ? hold_paddr_reg : s4_paddr_reg;
   wire final_uncached = s4_uncached_reg | (s4_merge & hold_uncached_reg);
 
+  // Pick the tval of a split
+  // A misaligned fault belongs to the whole access, so it reports the first part's address.
+  wire s4_misaligned = s4_cause_reg == `BSK_CAUSE_LD_MISALIGN;
+  wire tval_from_hold = s4_merge & (hold_is_fault | s4_misaligned);
+  wire [XLEN-1:0] final_tval = tval_from_hold ? hold_word_reg : s4_word_reg;
+
   // Register the result
   // A final result always writes the LQ and reaches the core only if no rollback has passed it
   wire s4_done = s4_valid_reg & ~s4_first_part & (~s4_squash | s4_result_reg);
@@ -317,10 +325,10 @@ module bsk_load_pipe_out (
     out_uncached_reg   <= final_uncached;
     case (final_status)
       `BSK_RES_DATA:  out_data_reg <= final_value;
-      `BSK_RES_FAULT: out_data_reg <= s4_word_reg;
+      `BSK_RES_FAULT: out_data_reg <= final_tval;
       default:        out_data_reg <= {XLEN{1'b0}};
     endcase
-    out_exe_value_reg <= final_data ? final_value : s4_word_reg;
+    out_exe_value_reg <= final_data ? final_value : final_tval;
     if (!final_data) begin
       out_rx_status_reg <= `BSK_RX_RETRY;
     end else if (rx_differs) begin
