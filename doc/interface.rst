@@ -7,11 +7,6 @@ document gives every port of ``bsk_lsu``, the cycle rules of each port group, th
 rules that the core must follow, the cluster protocol, the CSRs and the reset
 behaviour. You can build a reference model of the unit from it.
 
-Widths and encodings are defined in ``rtl/bsk_defines.vh``. In the tables, ``SSN``
-stands for ``BSK_SSN_W`` (20 bits by default), ``LQP`` for the 9-bit LQ pointer
-(index plus wrap bit) and ``LQI`` for the 8-bit LQ index. Per-slot and per-pipe
-signals are packed vectors with slot or pipe 0 in the least significant bits.
-
 Conventions
 -----------
 
@@ -22,8 +17,17 @@ sends it, so a ``ready`` carries the prefix of its channel (``s_ld_ready`` is an
 output). A channel with a ``ready`` transfers in every cycle in which ``valid`` and
 ``ready`` are both high. The unit never makes a ``ready`` depend on the ``valid`` of
 the same channel. A sender must hold a channel's payload stable while ``valid`` is
-high and ``ready`` is low, and must not drop ``valid`` before the transfer. Ports
-without a ``ready`` must be accepted in the cycle they are valid.
+high and ``ready`` is low, and must not drop ``valid`` before the transfer, except
+for a squashed issue (see Load result). Ports without a ``ready`` must be accepted
+in the cycle they are valid.
+
+Widths and encodings are defined in ``rtl/bsk_defines.vh``. In the tables, ``SSN``
+stands for ``BSK_SSN_W`` (20 bits by default), ``LQP`` for the 9-bit LQ pointer
+(index plus wrap bit) and ``LQI`` for the 8-bit LQ index. ``BSK_SQ_IDX_W`` sets
+the SQ to 2^``BSK_SQ_IDX_W`` entries (128 by default), and ``BSK_SSBF_ROW_W`` the
+SSBF to 2^``BSK_SSBF_ROW_W`` rows of 8 entries (1,024 entries by default).
+Per-slot and per-pipe signals are packed vectors with slot or pipe 0 in the
+least significant bits.
 
 Sequence numbers and positions
 ------------------------------
@@ -32,7 +36,9 @@ Every store-queue operation (store, SC, AMO) receives a store sequence number
 (SSN) at dispatch. SSNs count up by one per SQ operation and wrap modulo
 2^SSN. They are compared modulo 2^SSN: ``a`` is older than ``b`` when
 ``(b - a) mod 2^SSN`` lies in ``[1, 2^(SSN-1))``. The unit guarantees that any two
-SSNs it compares lie within 2^(SSN-2) of each other.
+SSNs it compares lie within 2^(SSN-2) of each other. The SSBF also takes a
+conservative reset, counted in ``cnt_srst``, each time ``ssn_verify`` reaches a
+multiple of 2^(SSN-2).
 
 Every load-queue operation (load, LR, SC, AMO, FENCE, SFENCE.VMA) receives an LQ
 pointer. The low 8 bits are the LQ index and the top bit flips each time the index
@@ -83,7 +89,8 @@ Bits that are not listed must be zero.
 Class            Bits         Contents
 ================ ============ ==========================================================
 ``LR``, ``SC``   5, 4         aq, rl
-``AMO``          5, 4, 3:0    aq, rl, function (``BSK_AMO_*``)
+``AMO``          5, 4, 3:0    aq, rl, function (``BSK_AMO_*``): swap 0, add 1, xor 2, and 3,
+                              or 4, min 5, max 6, minu 7, maxu 8. Other codes are not used.
 ``FENCE``        7:4, 3:0     predecessor and successor sets, I O R W from the high bit
 ``SFENCE``       1, 0         rs2 is not ``x0``, rs1 is not ``x0``
 ================ ============ ==========================================================
@@ -202,7 +209,7 @@ Signal                     Dir    Width      Meaning
 ========================== ====== ========== =========================================
 ``m_ldr_valid``            out    2          result valid
 ``m_ldr_lq_idx``           out    2 x LQI    LQ index
-``m_ldr_status``           out    2 x 2      DATA, REPLAY, FAULT or DEFER
+``m_ldr_status``           out    2 x 2      DATA 0, REPLAY 1, FAULT 2, DEFER 3
 ``m_ldr_data``             out    2 x 64     load data, or tval for FAULT
 ``m_ldr_cause``            out    2 x 4      exception cause for FAULT
 ``m_ldr_wake``             out    2 x 3      wake condition for REPLAY
@@ -229,13 +236,17 @@ Wake             Code  The load may be issued again when
 The unit never reports a wake condition that was already satisfied by a broadcast
 made before the result cycle. For FILL this counts broadcasts from the third cycle
 after the issue on, because an MSHR that fills earlier can be allocated again by
-the same load. A rollback wakes every waiting load, and an issue of a squashed
-load that is still waiting for ``s_ld_ready`` may be withdrawn in the cycle after
-the rollback.
+the same load. A rollback wakes every waiting load.
 
-A FAULT result carries the cause and tval (the faulting virtual address). The
-fault is recorded in the LQ and raised when verification reaches the load. The
-core must not trap at the result.
+An issue of a squashed load or store that is still waiting for ``ready`` may be
+withdrawn in the cycle after the rollback. An issue of a squashed operation that
+the unit takes after the rollback has no effect and no result. The core does not
+dispatch an LQ index or SSN again while it still holds such an issue.
+
+A FAULT result carries the cause and tval (the faulting virtual address). For a
+split access, tval is the virtual address of the first byte of the part that
+faults. The fault is recorded in the LQ and raised when verification reaches the
+load. The core must not trap at the result.
 
 A DEFER result says that the operation is performed at the commit point: AMO,
 SC, an uncached load, and SFENCE.VMA. The final DATA or FAULT result for it comes
@@ -274,10 +285,11 @@ Signal                    Dir    Width      Meaning
 ``s_std_data``            in     64         data, in the low bytes
 ========================= ====== ========== ==========================================
 
-Each store is issued once on each port, in any order. SC and AMO send only their
-data on the store-data port and their address on the load-issue port. A store
-whose address faults is recorded in the SQ and raises a fault rollback when
-verification reaches it.
+Each store is issued once on each port, in any order, also among stores. SC and
+AMO send only their data on the store-data port and their address on the
+load-issue port. A store whose address faults is recorded in the SQ and raises a
+fault rollback when verification reaches it. Its ``m_rbq_tval`` is the virtual
+address of the first byte of the part that faults, as for a load.
 
 Wake
 ----
@@ -338,7 +350,8 @@ the cycle of a rollback. ``s_disp_ready`` is low in the cycle after it.
 
 The oldest checkpoint may be retired once every operation before the next
 checkpoint's mark has committed, that is when ``lq_commit`` and ``ssn_verify`` have
-reached that mark. At least one checkpoint stays live. Retiring frees the LQ
+reached that mark. At least one checkpoint stays live. While ``m_rbq_valid`` is
+high, the core does not retire ``m_rbq_ckpt``. Retiring frees the LQ
 entries of the oldest checkpoint and, with DSC off, makes its stores eligible to
 complete (see DSC off and SPLIT).
 
@@ -380,8 +393,9 @@ Signal                     Dir    Width      Meaning
 The commit outputs are registered and move forward only. A load commits when
 ``lq_commit`` passes it. An SQ operation commits when ``ssn_verify`` reaches it.
 
-A rollback request is held until the core rolls back to ``m_rbq_ckpt`` or an older
-checkpoint, and verification stops while it is held. The kinds are:
+A rollback request is held until the core rolls back to ``m_rbq_ckpt``, an older
+checkpoint, or a checkpoint with the same mark, and verification stops while it
+is held. The kinds are:
 
 ============== ==== ========================================================================
 Kind           Code Raised when
@@ -523,7 +537,7 @@ Signal                     Dir    Width      Meaning
 ========================== ====== ========== =========================================
 
 These are live levels. Rule 4 keeps them constant while operations that depend
-on them are in flight.
+on them are in flight. The PMP grain is 4 bytes (G = 0), so NA4 is available.
 
 Walker
 ------
@@ -549,7 +563,9 @@ and D bits and alignment itself, and ignores ``s_walkr_pte`` and
 DTLB or raising a fault when an SFENCE.VMA flush, or a change of ``s_satp`` or of the
 translation regime (privilege, MPRV and MPP deciding between Bare and paged),
 came in any cycle from the request to the reply, the request cycle included. The
-waiting accesses then walk again.
+waiting accesses then walk again. A discard frees every place of the wait table
+and wakes the parts that wait, which walk again in the order in which they miss
+again.
 
 The walker must not send code 3. The unit treats a reply with code 3 as an
 access fault (code 2). It installs nothing, and the waiting accesses fault with
@@ -652,7 +668,8 @@ rollback request is counted in the cycle ``m_rbq_valid`` rises. A read accepted
 in cycle ``t`` returns the count of the events up to cycle ``t-1``, each event
 taken in the cycle it shows on the ports (for commits, the cycle before
 ``m_cmt_lq_ptr`` or ``m_cmt_ssn_verify`` moves). An L1 miss is counted in the cycle its
-line request is taken on the request channel.
+line request is taken on the request channel. A mode change accepted in cycle
+``t`` is counted in ``t+2``, so a read accepted in ``t+3`` includes it.
 
 Four counters count events that the ports show only in part:
 
@@ -671,14 +688,16 @@ Four counters count events that the ports show only in part:
   ``t + 2``, store ``p`` is a STORE whose SSN was broadcast on the wake port in
   ``t`` or earlier, whose address has no fault and lies in one 8-byte word, the
   load is not split, no byte of the load lies under store ``p``, the result
-  is neither FAULT nor DEFER nor a REPLAY with wake TLB, STORE or COMPLETE, and
-  the issue is not counted in ``cnt_dlay``.
+  is neither FAULT nor DEFER, the load was not held by a DTLB miss, ``SSBD`` or
+  store ``p`` (a REPLAY with wake TLB, STORE or COMPLETE, also when reported as
+  NOW), and the issue is not counted in ``cnt_dlay``.
 - ``cnt_dlay`` counts delayed loads in the cycle of their REPLAY result on the
   load-result port. For an issue accepted in cycle ``t`` with
   ``s_ld_pred_hit`` set and predicted SSN ``p``, it counts one when every
-  condition of ``cnt_pmis`` holds except the last, ``SSBD`` and ``DSC_OFF`` are
-  clear in ``t + 2``, and the result is a REPLAY with wake COMPLETE and argument
-  ``p``, or with wake NOW when ``ssn_complete`` reached ``p`` in ``t + 3``. Such a
+  condition of ``cnt_pmis`` holds except the result condition and the last,
+  ``SSBD`` and ``DSC_OFF`` are clear in ``t + 2``, and the result is a REPLAY
+  with wake COMPLETE and argument ``p``, or with wake NOW when ``ssn_complete``
+  reached ``p`` in ``t + 3``. Such a
   load would otherwise have counted in ``cnt_pmis``, and whether it is delayed
   depends on its wait mark, which the ports do not show.
 
@@ -730,6 +749,7 @@ Cycle    Action
 ``t+1``  Every mode output switches to the new value and ``CHANGE_BUSY`` is set.
          The SSBF conservative reset, the predictor flush and the start of the
          way-disable flush take place in this cycle. ``mode`` reads the new value.
+         ``status`` still shows the old mode until ``t+3``.
 ``t+3``  The change is complete. ``status`` shows the new mode, ``CHANGE_BUSY``
          is clear, ``cnt_mode`` includes the change and verification resumes.
 ======== ==========================================================================
@@ -780,12 +800,14 @@ Speculative store bypass disable
 With ``SSBD`` set, a LOAD or LR executes only once ``ssn_complete`` is not older
 than its ``ssn_older``, that is, once every older store has been written into the
 L1 or performed on the cluster. Until then each issue ends in a REPLAY result
-with wake COMPLETE and argument ``ssn_older``. The translation and access checks
-still run and can give a FAULT result, but the load neither forwards, nor reads
-the L1, nor allocates an MSHR. A load therefore never executes ahead of an older
-store, whether that store's address is known or not, and verification never
-overturns a load value because of an own older store. A value can still be
-overturned by another agent's write, which gives a MISMATCH rollback as usual.
+with wake COMPLETE and argument ``ssn_older``, or with wake TLB when the access
+misses the DTLB. An uncached load gets DEFER and is performed at the commit
+point. The translation and access checks still run and can give a FAULT result,
+but the load neither forwards, nor reads the L1, nor allocates an MSHR. A load
+therefore never executes ahead of an older store, whether that store's address
+is known or not, and verification never overturns a load value because of an own
+older store. A value can still be overturned by another agent's write, which
+gives a MISMATCH rollback as usual.
 Re-executions are not affected, because they start only once ``ssn_complete`` has
 reached the load's ``ssn_older``.
 
@@ -950,29 +972,29 @@ Signal                     Dir    Width      Meaning
 
 Messages:
 
-==================== ========== ==============================================================
-Message              Channel    Meaning and answer
-==================== ========== ==============================================================
-``ReadShared``       request    read a line for loading; answered by two Data beats
-                                granting S or E
-``ReadUnique``       request    read a line with ownership; two Data beats granting E or M
-``CleanUnique``      request    upgrade a Shared line; answered by UpgradeAck, or by two
-                                Data beats granting E when the line was lost meanwhile
-``ReadNoSnoop``      request    uncached read of up to 8 bytes; answered by UncachedData
-``WriteNoSnoop``     request    uncached write of up to 8 bytes; answered by WriteAck
-``Data``             response   one 256-bit beat of a line with the granted state
-``UpgradeAck``       response   the CleanUnique succeeded and the line is now E
-``UncachedData``     response   read data in the low 64 bits, byte lanes by address
-``WriteAck``         response   the uncached write is performed
-``WritebackAck``     response   the writeback with this buffer index is absorbed
-``Error``            response   ends the request with this id with a bus error
-``Invalidate``       snoop      give up the line; answered by SnoopData when the line is
-                                dirty, else SnoopAck
-``Downgrade``        snoop      keep at most a Shared copy; answered as Invalidate
-``Writeback``        writeback  two beats of a dirty victim; the L2 answers WritebackAck
-``SnoopData``        writeback  two beats of dirty data answering a snoop
-``SnoopAck``         writeback  one beat without data answering a snoop
-==================== ========== ==============================================================
+==================== ========== ==== ==============================================================
+Message              Channel    Code Meaning and answer
+==================== ========== ==== ==============================================================
+``ReadShared``       request    0    read a line for loading; answered by two Data beats
+                                     granting S or E
+``ReadUnique``       request    1    read a line with ownership; two Data beats granting E or M
+``CleanUnique``      request    2    upgrade a Shared line; answered by UpgradeAck, or by two
+                                     Data beats granting E when the line was lost meanwhile
+``ReadNoSnoop``      request    3    uncached read of up to 8 bytes; answered by UncachedData
+``WriteNoSnoop``     request    4    uncached write of up to 8 bytes; answered by WriteAck
+``Data``             response   0    one 256-bit beat of a line with the granted state
+``UpgradeAck``       response   1    the CleanUnique succeeded and the line is now E
+``UncachedData``     response   2    read data in the low 64 bits, byte lanes by address
+``WriteAck``         response   3    the uncached write is performed
+``WritebackAck``     response   4    the writeback with this buffer index is absorbed
+``Error``            response   5    ends the request with this id with a bus error
+``Invalidate``       snoop      0    give up the line; answered by SnoopData when the line is
+                                     dirty, else SnoopAck
+``Downgrade``        snoop      1    keep at most a Shared copy; answered as Invalidate
+``Writeback``        writeback  0    two beats of a dirty victim; the L2 answers WritebackAck
+``SnoopData``        writeback  1    two beats of dirty data answering a snoop
+``SnoopAck``         writeback  2    one beat without data answering a snoop
+==================== ========== ==== ==============================================================
 
 Ordering and flow control:
 
@@ -1037,9 +1059,21 @@ Eviction of a line                              Line event before the line leave
                                                 may depend on the line (see SSBF).
 Error on a ReadShared or ReadUnique             The MSHR ends. Loads that wait on it get an
                                                 access fault when they issue again and find
-                                                the error.
+                                                the error. Any load of the line that looks
+                                                it up before the line is requested again
+                                                gets the access fault. After a new request
+                                                of the line, loads wait for that request.
 Error on the ownership request of a             The store is dropped, ``BUS_ERROR`` is set and
 committed store                                 ``m_err_irq`` rises. ``ssn_complete`` moves past it.
+                                                This includes an ownership request sent for
+                                                the store's line before the store committed,
+                                                when the store's drain waits on it.
+                                                After an Error answer in cycle ``c``,
+                                                ``BUS_ERROR`` is set in cycle ``c+3``, or in
+                                                ``c+2`` when the answer is to the WriteNoSnoop
+                                                of an uncached store, and reads as set from
+                                                the next cycle. A set wins over a clear
+                                                written in the same cycle.
 Snoop after the last Data beat of a fill, but   Answered at once, without waiting for the
 before the line is installed                    install. SnoopData with the received line when
                                                 it was granted M, else SnoopAck. After an
