@@ -842,9 +842,11 @@ The unit raises a SPLIT rollback request when, in one cycle, ``DSC_OFF`` is set,
 X is the oldest operation that has not committed and verification waits at X for
 one of these reasons, ``ssn_complete`` is older than X's ``ssn_older``, and X's
 ``ssn_older`` is younger than both the mark of X's checkpoint and the last store
-committed when ``DSC_OFF`` was set. ``m_rbq_valid`` rises in the cycle after
-these conditions first hold. The request carries X's checkpoint in
-``m_rbq_ckpt`` and X's position in ``m_rbq_lq_ptr`` and ``m_rbq_ssn``.
+committed when ``DSC_OFF`` was set. Once that last store has completed, every
+later ``ssn_older`` counts as younger than it, however far the SSNs have wrapped
+since. ``m_rbq_valid`` rises in the cycle after these conditions first hold.
+The request carries X's checkpoint in ``m_rbq_ckpt`` and X's position in
+``m_rbq_lq_ptr`` and ``m_rbq_ssn``.
 
 A rollback puts the held horizon back at the commit point, also when it goes to
 a checkpoint younger than X. Verification then waits at X for the horizon,

@@ -96,6 +96,9 @@ package bsk_mode_ref_pkg;
 
     // Rollback and limit events of the atomics mode tests
     longint ckpt_full_cycles;
+
+    // DSC-off writes, by arrival cycle, whose stores committed before them have completed
+    bit dsc_floor_done[longint];
     longint rollbacks_paired;
     longint rollbacks_in_replay;
     longint rollbacks_dsc_off;
@@ -347,6 +350,22 @@ package bsk_mode_ref_pkg;
       return found;
     endfunction
 
+    // Whether an SSN lies after the stores that had committed when DSC went off.
+    // Once those have completed every later SSN does, also after the SSN space
+    // has turned further than a modulo compare can follow.
+    function bit after_dsc_floor(bsk_mode_write write, ssn_t ssn);
+      if (dsc_floor_done.exists(write.arrival)) return 1;
+      return ssn_before(write.verify_at_arrival, ssn);
+    endfunction
+
+    // Note when the stores committed before the DSC-off write have completed
+    function void follow_dsc_floor();
+      bsk_mode_write write = dsc_off_write(core.cycle);
+      if (write == null || dsc_floor_done.exists(write.arrival)) return;
+      if (!ssn_before(vif.m_cmt_ssn_complete, write.verify_at_arrival))
+        dsc_floor_done[write.arrival] = 1;
+    endfunction
+
     // The cap holds once the misses from before it have fallen under it
     function void follow_cap();
       if (agent.busy != null || agent.active != agent.requested) begin
@@ -364,7 +383,21 @@ package bsk_mode_ref_pkg;
       end
     endfunction
 
-    // SSBD: a load executes only once every older store has completed
+    // Whether an access went through the DTLB. The context is the one live at its
+    // issue, because a load issued ahead of a context switch runs under the old one.
+    function bit translated(bsk_tb_op op);
+      if (op.issue_ctx < 0 || op.issue_ctx >= core.source.contexts.size()) return 0;
+      return core.source.contexts[op.issue_ctx].data_priv() != `BSK_PRIV_M &&
+          core.source.contexts[op.issue_ctx].satp[63:60] != 4'd0;
+    endfunction
+
+    // A walk that ends while a load is in the pipe turns its wake TLB into NOW
+    function bit walk_ended_since(longint issued);
+      return core.tlb_bcast >= issued;
+    endfunction
+
+    // SSBD: a load executes only once every older store has completed. Until
+    // then it replays on its ssn_older, or on a walk when it misses the DTLB.
     function void check_result(int pipe);
       int idx = int'(vif.m_ldr_lq_idx[8*pipe+:8]);
       logic [1:0] status = vif.m_ldr_status[2*pipe+:2];
@@ -379,15 +412,22 @@ package bsk_mode_ref_pkg;
         return;
       late = ssn_before(vif.m_cmt_ssn_complete, op.ssn_older);
       if (status == `BSK_RES_REPLAY) begin
+        logic [2:0] wake = vif.m_ldr_wake[3*pipe+:3];
+        bit waits_complete = wake == `BSK_WAKE_COMPLETE &&
+            vif.m_ldr_wake_arg[SsnW*pipe+:SsnW] == op.ssn_older;
+        bit waits_walk = translated(op) &&
+            (wake == `BSK_WAKE_TLB || (wake == `BSK_WAKE_NOW && walk_ended_since(op.issue_at)));
         if (late) ssbd_replays++;
-        if (late && (vif.m_ldr_wake[3*pipe+:3] != `BSK_WAKE_COMPLETE ||
-                     vif.m_ldr_wake_arg[SsnW*pipe+:SsnW] != op.ssn_older))
+        if (late && !waits_complete && !waits_walk)
           tb_fail($sformatf(
-                  "SSBD: %s replayed with wake %0d arg %h, expected COMPLETE %h",
+                  "SSBD: %s replayed with wake %0d arg %h, expected COMPLETE %h or a DTLB miss (issued in context %0d of %0d, %s)",
                   op.describe(),
-                  vif.m_ldr_wake[3*pipe+:3],
+                  wake,
                   vif.m_ldr_wake_arg[SsnW*pipe+:SsnW],
-                  op.ssn_older
+                  op.ssn_older,
+                  op.issue_ctx,
+                  core.source.contexts.size(),
+                  translated(op) ? "translated" : "not translated"
                   ));
         return;
       end
@@ -399,7 +439,7 @@ package bsk_mode_ref_pkg;
                 op.describe(),
                 vif.m_cmt_ssn_complete
                 ));
-      if (op.prog >= 0 && !op.wrong_path && model.check_load(
+      if (op.prog >= 0 && !op.wrong_path && op.issue_ctx == op.ctx && model.check_load(
               op, data, op.issue_at - 2, core.cycle
           ) < 0)
         tb_fail($sformatf(
@@ -479,11 +519,7 @@ package bsk_mode_ref_pkg;
                 op.describe(),
                 home == null ? -1 : int'(home.id)
                 ));
-      if (!ssn_before(
-              home.mark_ssn, op.ssn_older
-          ) || !ssn_before(
-              write.verify_at_arrival, op.ssn_older
-          ))
+      if (!ssn_before(home.mark_ssn, op.ssn_older) || !after_dsc_floor(write, op.ssn_older))
         tb_fail($sformatf(
                 "SPLIT request at %s, checkpoint %0d mark SSN %h, %h committed when DSC went off",
                 op.describe(),
@@ -554,8 +590,8 @@ package bsk_mode_ref_pkg;
               vif.m_cmt_ssn_complete, op.ssn_older
           ) || !ssn_before(
               home.mark_ssn, op.ssn_older
-          ) || !ssn_before(
-              write.verify_at_arrival, op.ssn_older
+          ) || !after_dsc_floor(
+              write, op.ssn_older
           ))
         return null;
 
@@ -680,7 +716,14 @@ package bsk_mode_ref_pkg;
         end
         if (core.cycle == issue.issued + 2) begin
           logic [21:0] mode = mode_at(core.cycle);
-          issue.mode_clear = !mode[`BSK_MODE_SSBD] && !mode[`BSK_MODE_DSC_OFF];
+          // Drop an issue that SSBD holds, because its store is not complete in t+2
+          if (mode[`BSK_MODE_SSBD]) begin
+            if (pmis_trace)
+              $display("[pmis] cycle %0d: issue of cycle %0d not counted, held by SSBD",
+                       core.cycle, issue.issued);
+            continue;
+          end
+          issue.mode_clear = !mode[`BSK_MODE_DSC_OFF];
         end
         if (core.cycle == issue.issued + 3)
           issue.complete_reached = !ssn_before(complete_now, issue.pred);
@@ -694,7 +737,14 @@ package bsk_mode_ref_pkg;
           // Leave out a delayed load whose store completed in t+3, which cnt_dlay counts
           bit delayed = issue.mode_clear && issue.complete_reached &&
               status == `BSK_RES_REPLAY && wake == `BSK_WAKE_NOW;
-          if (!delayed && (status == `BSK_RES_DATA ||
+          // A NOW may stand for a DTLB walk or a store wait that ended in the pipe,
+          // which is not counted, so bound it only from above
+          bit unsure = !delayed && status == `BSK_RES_REPLAY && wake == `BSK_WAKE_NOW &&
+              ((translated(issue.op) && walk_ended_since(issue.issued)) ||
+               issue.complete_reached);
+          if (unsure) begin
+            pred_misses_open++;
+          end else if (!delayed && (status == `BSK_RES_DATA ||
               (status == `BSK_RES_REPLAY && !(wake inside {`BSK_WAKE_TLB, `BSK_WAKE_STORE,
                                                             `BSK_WAKE_COMPLETE})))) begin
             pred_misses++;
@@ -892,6 +942,7 @@ package bsk_mode_ref_pkg;
         commit_prev = commit_now;
       end
       follow_cap();
+      follow_dsc_floor();
 
       // Port events of this cycle
       for (int pipe = 0; pipe < 2; pipe++) if (vif.m_ldr_valid[pipe]) check_result(pipe);
