@@ -96,9 +96,6 @@ package bsk_mode_ref_pkg;
 
     // Rollback and limit events of the atomics mode tests
     longint ckpt_full_cycles;
-
-    // DSC-off writes, by arrival cycle, whose stores committed before them have completed
-    bit dsc_floor_done[longint];
     longint rollbacks_paired;
     longint rollbacks_in_replay;
     longint rollbacks_dsc_off;
@@ -108,10 +105,14 @@ package bsk_mode_ref_pkg;
     longint stores_port;
     longint pred_hit_issues;
 
+    // DSC-off writes, by arrival cycle, whose stores committed before them have completed
+    bit dsc_floor_done[longint];
+
     // Prediction misses by the rule of the CSR map, and issues whose result a
     // rollback took away, which the rule does not decide
     longint pred_misses;
     longint pred_misses_open;
+    longint pred_misses_walk;
     bsk_pmis_issue pmis_pending[$];
     bit pmis_trace;
     longint wake_cycle[int];
@@ -737,13 +738,13 @@ package bsk_mode_ref_pkg;
           // Leave out a delayed load whose store completed in t+3, which cnt_dlay counts
           bit delayed = issue.mode_clear && issue.complete_reached &&
               status == `BSK_RES_REPLAY && wake == `BSK_WAKE_NOW;
-          // A NOW may stand for a DTLB walk or a store wait that ended in the pipe,
-          // which is not counted, so bound it only from above
+          // A NOW may stand for a DTLB walk that ended in the pipe, which is not
+          // counted, so bound it only from above
           bit unsure = !delayed && status == `BSK_RES_REPLAY && wake == `BSK_WAKE_NOW &&
-              ((translated(issue.op) && walk_ended_since(issue.issued)) ||
-               issue.complete_reached);
+              translated(issue.op) && walk_ended_since(issue.issued);
           if (unsure) begin
             pred_misses_open++;
+            pred_misses_walk++;
           end else if (!delayed && (status == `BSK_RES_DATA ||
               (status == `BSK_RES_REPLAY && !(wake inside {`BSK_WAKE_TLB, `BSK_WAKE_STORE,
                                                             `BSK_WAKE_COMPLETE})))) begin
@@ -1224,9 +1225,9 @@ package bsk_mode_ref_pkg;
       // Prediction misses, with the issues whose result a rollback took away
       if (counter(CntPmis) > core.issues)
         tb_fail($sformatf("cnt_pmis %0d above the %0d issues", counter(CntPmis), core.issues));
-      $display("[modes] counter %h: %0d prediction misses, test counts %0d and %0d issues without a result, %0d issues with a prediction hit",
+      $display("[modes] counter %h: %0d prediction misses, test counts %0d and %0d issues without a result or with NOW after a walk (%0d of these), %0d issues with a prediction hit",
                `BSK_CSR_CNT_BASE + 12'(CntPmis), counter(CntPmis), pred_misses,
-               pred_misses_open, pred_hit_issues);
+               pred_misses_open, pred_misses_walk, pred_hit_issues);
       if (counter(CntPmis) < pred_misses || counter(CntPmis) > pred_misses + pred_misses_open)
         counter_error($sformatf(
                       "cnt_pmis reads %0d, the test counts %0d to %0d prediction misses",

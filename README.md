@@ -292,9 +292,10 @@ RTL, and no known or undecided data corruption or hang.
   installed as a leaf, is now reserved and taken as an access fault (WR-1 to
   WR-3). The results of the random tests that found the first two are in the
   known issues.
-- Four atomics mode tests stop on checks of the mode model that have not been
-  traced (the known issues), so whether they show a fault of the unit is
-  undecided.
+- `top_atomic_modes` passes. `top_atomic_dsc`, `top_atomic_dsc_pressure` and
+  `top_atomic_dsc_ssn10` run to their end without a failed check of the unit or
+  of the models, and then fail their own checks of what the stimulus reached
+  (the known issues), so no fault of the unit is known from them.
 
 The RTL holds every feature of the specification, and every feature of the
 interface specification has a top-level test (the feature table of the test
@@ -324,7 +325,7 @@ plan). The targets met and missed are in the results table.
 | Squashed store written with DSC off | Fixed in this tree (design review SQ-1). The store buffer's fill walks the SQ by SSN and looked at a slot's operation to skip an AMO or SC, but the tracker frees a slot once `ssn_complete` reaches it, and an AMO or SC completes its SSN at commit. With DSC off the fill waited at that SSN while its checkpoint was live, dispatch gave the slot to a store 128 SSNs later, and once a SPLIT rollback had squashed that store the fill took its bytes into the L1. The fill now skips every SSN that `ssn_complete` has reached. The port-only `top_order_random_*` tests found it (wrong load values, Writebacks carrying bytes no committed store wrote, and `a_cmp_forward`); `sb_unit`, `sb_slot_reuse` (a failed SC and a squashed device store) and `top_amo_slot` fail before the fix and pass after, and the new check `a_fill_not_complete` fires on the old RTL. A reading audit of every table freed by one unit and read by another by index or sequence number (test plan, Slot reuse audit) found no other fault of this kind, and left the LQ entries of silent loads, which are protected only by ordering |
 | Hang with DSC off at an LR | Fixed in this tree (LS-1 to LS-3). With DSC off an LR with rl that held its DATA result waited for stores of its own checkpoint, which cannot complete before it commits, and the verify pipe reported it as a plain load wait, so no SPLIT came. The SPLIT list of the interface specification now names such an LR, and the verify pipe records it like a FENCE W,R. `verify_wait` fails before the fix and passes after, and `top_order_random_1` and `_3`, which hung, pass. No directed top-level test of the case was written |
 | MSHR error wake | Fixed in this tree (ME-1). An Error answer that met the wake of a lower MSHR and, in the cycle between, a new request of its line woke without its error, so a drain lane waiting on that ownership request would look the line up again instead of dropping its store. Each MSHR now keeps the error of its wake apart from the error record that loads look up. `mshr_unit` and the checker property `a_wake_error` cover it, and a bounded run of the MSHR harness at an MSHR cap of 4, where the fault first showed, holds through 8 steps on the fixed RTL. No top-level test reaches the case, because the L2 model answers Error by address, so the new request also ends in Error. Before the fix, `a_wake_filled` of the MSHR no-loss checker had failed once in an earlier, heavier form of `top_reset_error` (seed 311) with Error answers running, which is the signature of this fault, but that run was not repeated on the fixed RTL |
-| Atomics mode tests | `top_atomic_modes`, `top_atomic_dsc`, `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` run the atomics mix with L2 Error lines under mode writes of every kind, paired rollbacks, rollbacks during replay and stalled channels, and all four are listed in `dv/known_issues.txt`. They first stopped on the LR hang above. With the fix they run on: the first three stop on the mode model's SSBD check (a load replayed with wake 4 where the model expects wake COMPLETE on its `ssn_older`), and the 10-bit SSN run stops on the model's check of a SPLIT request at an SC under DSC off. Neither has been traced to the unit or to the model, so whether either is a fault of the unit is undecided |
+| Atomics mode tests | `top_atomic_modes`, `top_atomic_dsc`, `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` run the atomics mix with L2 Error lines under mode writes of every kind, paired rollbacks, rollbacks during replay and stalled channels. `top_atomic_modes` passes. The three DSC-off runs reach their end with every check of the unit and of the models met, and fail their own end checks: no cycle had the open checkpoint full in any of them (640 SPLIT requests, 183 traps and 3,671 rollbacks in `top_atomic_dsc`, not traced further), and `top_atomic_dsc_pressure` committed no failed SC. Under SSBD the mode model takes a REPLAY with wake TLB, or NOW after a walk, for a load that went through the DTLB, as the specification allows |
 | Predictor training | `fwd_pred_random` binds an independent model of the set tables beside its own checks and compares every prediction and wait-mark read. The interface specification now gives the three same-cycle orders of the set tables that it left open. The design dropped the slot-table entries of a group accepted in a predictor-flush cycle, which the rule keeps because that group lies after the flush, and now keeps them (the test failed before the change and passes after, and mutant M210 covers it). Its stimulus reaches no reused slot-table entry, so that drop rule is not exercised. `top_pred_sets` checks set merges, a delayed load and its candidate, a covering candidate, prediction off, DSC off, speculative store bypass disable, a predictor flush and the decay after two and three periods. The other rules that drop a training request and the rollback invalidation of last-store instances are checked only at the unit's ports |
 | Predictor size | `bsk_fwd_pred` has 90,030 cells on its own in `make synth` (8,342 flops, 20 RAM macros), past the 40,000 cells at which a unit is laid out at full size, so it is laid out at a quarter of its tables (36,547 cells, `syn/pnr/bsk_fwd_pred.mk`). Its set-id tables are in RAM, but the last-store table, the 256-entry stamp table, the confidences and the wait marks are flop arrays with several write ports, and which of them takes the logic was not broken down |
 | File sizes | `bsk_mshr.v` and `bsk_l1_ctrl.v` are split (`bsk_mshr_alloc.v` and `bsk_l1_state.v`), each proved equal to the file before with Yosys `equiv_*` (`dv/mutants/eqy/bsk_mshr_split.ys`, 1,685 of 1,685 cells, and `dv/mutants/eqy/bsk_l1_ctrl_split.ys`, 4,669 cells in three selections), because eqy's partitions did not finish within 20 minutes. `bsk_verify.v` gave the record decode, consume order and SSBF accesses to `bsk_verify_issue.v` (proved with `dv/mutants/eqy/verify_split.ys`) and has 695 lines, 180 of them ports, because the monitor and bound checkers refer to the signals left in it. `bsk_l1d.v` (702 lines, most of them ports and instance connections) is not split |
