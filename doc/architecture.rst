@@ -276,6 +276,38 @@ Shared it sends an ownership hint so that the drain usually finds the line
 writable. Store data goes straight into the SQ. When a store has both halves its
 SSN is broadcast on the wake port.
 
+======= =========================================================================
+Stage   Work
+======= =========================================================================
+S1      pick the second part, a held store or the new issue, AGU, split
+        detection, DTLB request, tag-copy read
+S2      DTLB answer, tag compare, hold on a miss
+S3      PMP and PMA answer, ownership hint, first part kept
+S4      SQ address write
+======= =========================================================================
+
+A store that misses the DTLB goes into one of two hold entries and is looked up
+again from its first part after the next ``m_wake_tlb`` pulse. While a hold
+entry or a second part is valid, ``s_sta_ready`` is low. A held store never
+waits for verification, because its wait-table slot is never held by an access
+that has already been answered (see Freeing slots).
+
+An issue is taken only for a store that is dispatched. The pipe compares the
+issued SSN with ``ssn_dispatch`` in S1 and drops an issue whose SSN is younger,
+unless that SSN is dispatched in the same cycle. A squashed store issue that the
+core still holds after the rollback is taken this way. It then makes no DTLB
+lookup, takes no hold entry or wait-table slot, writes no SQ entry and is never
+broadcast. The core dispatches that SSN again only after the issue is taken or
+withdrawn, so the check never drops the store that is dispatched again. Work
+that was already in the pipe at the rollback is squashed by SSN in the rollback
+cycle. The store-data port is always ready, so a store-data issue is never held
+across a rollback.
+
+A fault is written into the SQ with the cause and tval of the part that
+faulted. The tval is the virtual address of that part, which for the second part
+of a split store is the start of its 8-byte word. A split store to I/O faults as
+misaligned with the store's own address.
+
 Verification and commit
 -----------------------
 
@@ -1176,14 +1208,24 @@ Freeing slots
 Event                                         Slots freed
 ============================================= ===================================
 Lookup of the requester                       as in the table above
+LQ write of a load result (DATA, FAULT or     every slot of the load
+DEFER, on ``m_exe_*``)
+SQ address write of a store                   every slot of the store
 Rollback                                      slots of squashed loads (LQ range)
                                               and stores (SSN range)
 SFENCE.VMA flush, ``satp`` or regime change   all, and the walk is discarded
 Reset                                         all
 ============================================= ===================================
 
-A FAULT slot is freed when the faulting access is squashed, which the fault raise
-at verification does. A rollback squashes the loads whose LQ pointer lies in
+A FAULT slot is freed once its access has its final answer. For a load this is
+the result written into the LQ, after which the core does not issue the load
+again. For a store it is the SQ address write, and a store is issued only once.
+The same write frees a slot that the second part of a split access took while
+the first part faulted. A slot therefore never waits for verification or for a
+rollback, so the parts that hold the slots always finish without help from the
+store-address port, and a store held for lack of a slot gets one.
+
+A rollback squashes the loads whose LQ pointer lies in
 [``rb_lq_ptr``, ``rb_old_lq_ptr``) and the stores whose SSN lies in
 (``rb_ssn``, ``rb_old_ssn``], the same ranges as the pipes, so the store at
 ``rb_ssn`` keeps its slot. Lookups in S1 or S2 whose requester the rollback of
@@ -1209,7 +1251,8 @@ the second part misses. The store-address pipe does the same for a split store. 
 second part that misses while its first part faulted in S3 is not held for a walk
 but goes on to write the first part's fault into the SQ, and it sends no
 ownership request. A page-crossing access whose two pages both fault has one slot
-per part, and each slot keeps its fault until the access is squashed.
+per part, and each slot keeps its fault until the access has its result or SQ
+write.
 
 RAMs
 ----

@@ -567,9 +567,10 @@ The answer of a walk is kept for each part that waited for it until that part is
 issued again, however late that is:
 
 - After a faulting reply, every issue of the load or store gives FAULT with the
-  reply's cause until a rollback squashes it, an SFENCE.VMA flushes the DTLB, or
-  ``s_satp`` or the translation regime changes. Any other access to the same page
-  in that time faults as well. A leaf installed later by the walk of another page
+  reply's cause until the access has its final answer (a DATA, FAULT or DEFER
+  result for a load, the address written into the SQ for a store), a rollback
+  squashes it, an SFENCE.VMA flushes the DTLB, or ``s_satp`` or the translation
+  regime changes. Any other access to the same page in that time faults as well. A leaf installed later by the walk of another page
   that covers the page (a superpage leaf written without SFENCE.VMA) ends the
   fault, and the access then translates.
 - After a leaf, the translation stays in the DTLB until the part has hit on it.
@@ -581,7 +582,10 @@ youngest waiting part if it is older. At most one part does so in a cycle, the
 lowest port first, and the part that lost its place walks again. A part that
 missed without a place is woken by the next ``m_wake_tlb`` pulse, which the unit
 sends for it once no walk is left. The oldest part is never displaced, so every
-access ends with its own fault or translation.
+access ends with its own fault or translation. A part gives up its place when
+its access has its final answer, so no place waits for verification. A store
+whose part has no place can keep ``s_sta_ready`` low, but only until older parts
+are answered, which never needs a younger store's address.
 
 The walker sees the unit's reset. A walk requested before reset gets no reply
 after reset.
