@@ -63,11 +63,16 @@ module tb_bsk_dtlb;
   logic [1:0] walkr_level;
   logic [1:0] walkr_fault;
   logic wake_tlb;
+  logic [1:0] exe_valid;
+  logic [`BSK_LQ_IDX_W-1:0] exe_lq_idx[2];
+  logic sta_wr_valid;
+  logic [`BSK_SSN_W-1:0] sta_wr_ssn;
 
   logic [PORTS*64-1:0] lk_va_flat;
   logic [PORTS*4-1:0] lk_len_flat;
   logic [PORTS*`BSK_SSN_W-1:0] lk_ssn_flat;
   logic [2*`BSK_LQ_IDX_W-1:0] lk_lq_idx_flat;
+  logic [2*`BSK_LQ_IDX_W-1:0] exe_lq_idx_flat;
   logic [16*8-1:0] pmpcfg_flat;
   logic [16*54-1:0] pmpaddr_flat;
   always_comb begin
@@ -76,6 +81,7 @@ module tb_bsk_dtlb;
       lk_len_flat[p*4+:4] = lk_len[p];
       lk_ssn_flat[p*`BSK_SSN_W+:`BSK_SSN_W] = lk_ssn[p];
       if (p < 2) lk_lq_idx_flat[p*`BSK_LQ_IDX_W+:`BSK_LQ_IDX_W] = lk_lq_idx[p];
+      if (p < 2) exe_lq_idx_flat[p*`BSK_LQ_IDX_W+:`BSK_LQ_IDX_W] = exe_lq_idx[p];
     end
     for (int i = 0; i < 16; i++) begin
       pmpcfg_flat[i*8+:8] = pmpcfg[i];
@@ -96,6 +102,10 @@ module tb_bsk_dtlb;
       .s_lk_part2    (lk_part2),
       .s_lk_first    (lk_first),
       .lq_commit_idx (lq_commit),
+      .exe_valid     (exe_valid),
+      .exe_lq_idx    (exe_lq_idx_flat),
+      .sta_wr_valid  (sta_wr_valid),
+      .sta_wr_ssn    (sta_wr_ssn),
       .s_lk_hit      (lk_hit),
       .s_lk_miss     (lk_miss),
       .s_lk_pa       (lk_pa),
@@ -626,6 +636,23 @@ module tb_bsk_dtlb;
     cause = lk_cause[a.port*CW+:CW];
   endtask
 
+  // Final answer of one access: the LQ write of a load result or the SQ write of a store address
+  task automatic give_answer(access_t a);
+    @(posedge clk);
+    #1;
+    if (a.port < 2) begin
+      exe_valid[a.port] = 1'b1;
+      exe_lq_idx[a.port] = `BSK_LQ_IDX_W'(a.lq_idx);
+    end else begin
+      sta_wr_valid = 1'b1;
+      sta_wr_ssn = `BSK_SSN_W'(a.ssn);
+    end
+    @(posedge clk);
+    #1;
+    exe_valid = '0;
+    sta_wr_valid = 1'b0;
+  endtask
+
   // Wait until the walker has been idle for a while
   task automatic walks_settle();
     int quiet;
@@ -919,6 +946,10 @@ module tb_bsk_dtlb;
     lk_part2 = '0;
     lk_first = '0;
     lq_commit = '0;
+    exe_valid = '0;
+    exe_lq_idx = '{'0, '0};
+    sta_wr_valid = 1'b0;
+    sta_wr_ssn = '0;
     for (int p = 0; p < PORTS; p++) begin
       lk_va[p]  = '0;
       lk_len[p] = 4'd1;
@@ -1470,6 +1501,105 @@ module tb_bsk_dtlb;
         if (kind == 1) $display("  page fault of the first page kept, freed by the squash");
         else $display("  access fault of the first page kept, freed by the squash");
       end
+    end
+
+    // Faulting loads and stores younger than an unsent store fill every slot, then get their
+    // answers while verification still waits at that store
+    $display("directed: answered parts give up their slots");
+    begin
+      access_t parts[$];
+      access_t younger;
+      access_t older;
+      access_t first;
+      access_t second;
+      int answer;
+      int answer_second;
+      logic [3:0] cause;
+      int walks_before;
+      set_state(`BSK_PRIV_S, 1'b0, 2'd0, 1'b1, 1'b0, 4'd8, 16'h0007);
+      pmp_open();
+      flush(1'b0, 1'b0, '0, '0);
+      rollback_all();
+      walks_settle();
+
+      // Fill the table with loads LQ 0 to 5 after store 1, and stores 3 and 4
+      for (int i = 0; i < `BSK_DTLB_WAIT_N; i++) begin
+        access_t a;
+        a.port = i < 6 ? i % 2 : 2;
+        a.va = HOLE_VA + 64'(70 + i) * 4096 + 64'h40;
+        a.ssn = i < 6 ? 1 : i - 3;
+        a.lq_idx = i < 6 ? i : 0;
+        a.part2 = 1'b0;
+        a.first = 1'b0;
+        parts.push_back(a);
+        look(a, 1'b0, answer, cause);
+        if (answer != 1) $fatal(1, "answered parts: part %0d answered %0d, not a miss", i, answer);
+      end
+      walks_settle();
+      foreach (parts[i]) begin
+        if (owned_state(parts[i]) != 2'd2) $fatal(1, "answered parts: part %0d has no FAULT slot", i);
+      end
+
+      // Issue every part again, the first load twice as if its result were a replay
+      walks_before = walks;
+      foreach (parts[i]) begin
+        look(parts[i], 1'b0, answer, cause);
+        if (answer != 2) $fatal(1, "answered parts: part %0d answered %0d, not its fault", i, answer);
+      end
+      look(parts[0], 1'b0, answer, cause);
+      if (answer != 2 || walks != walks_before) begin
+        $fatal(1, "answered parts: load issued again answered %0d after %0d walks", answer,
+               walks - walks_before);
+      end
+
+      // Give the load results and the SQ writes
+      foreach (parts[i]) give_answer(parts[i]);
+
+      // A younger store takes a slot, walks and faults
+      younger = parts[7];
+      younger.ssn = 5;
+      younger.va = HOLE_VA + 64'(78) * 4096 + 64'h40;
+      look(younger, 1'b0, answer, cause);
+      @(posedge clk);
+      #1;
+      if (answer != 1 || owned_state(younger) == 2'd0) begin
+        $fatal(1, "answered parts: younger store answered %0d with slot state %0d", answer,
+               owned_state(younger));
+      end
+      walks_settle();
+      look(younger, 1'b0, answer, cause);
+      if (answer != 2) $fatal(1, "answered parts: younger store answered %0d, not a fault", answer);
+      give_answer(younger);
+
+      // The older store translates
+      older = parts[7];
+      older.ssn = 1;
+      older.va = BULK_VA + 64'(44) * 4096 + 64'h48;
+      look(older, 1'b0, answer, cause);
+      if (answer != 1) $fatal(1, "answered parts: older store answered %0d, not a miss", answer);
+      walks_settle();
+      look(older, 1'b0, answer, cause);
+      if (answer != 0) $fatal(1, "answered parts: older store answered %0d, not a hit", answer);
+      give_answer(older);
+      expect_table_empty("answered parts");
+      $display("  eight answered parts freed their slots, a younger store faulted, an older one hit");
+
+      // A split store whose second part misses after its first part faulted
+      rg_fault[RANDOM_REGIONS+46] = 2'd1;
+      flush(1'b0, 1'b0, '0, '0);
+      build_split(first, second, 2, BULK_VA + 64'(46) * 4096, 7, 0);
+      look(first, 1'b0, answer, cause);
+      walks_settle();
+      look_split(first, second, answer, answer_second);
+      if (answer != 2 || answer_second != 1) begin
+        $fatal(1, "answered parts: split parts answered %0d and %0d", answer, answer_second);
+      end
+      walks_settle();
+      give_answer(first);
+      expect_table_empty("answered parts: split store");
+      rg_fault[RANDOM_REGIONS+46] = 2'd0;
+      flush(1'b0, 1'b0, '0, '0);
+      $display("  SQ write of a split store freed the slots of both parts");
     end
 
     // A leaf from a page table changed without SFENCE.VMA invalidates the entries it overlaps

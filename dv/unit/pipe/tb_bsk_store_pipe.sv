@@ -33,6 +33,7 @@ module tb_bsk_store_pipe;
   logic m_tlb_store;
   logic m_tlb_atomic;
   logic [3:0] m_tlb_len;
+  logic [SSN-1:0] m_tlb_ssn;
   logic m_tlb_hit;
   logic m_tlb_miss;
   logic [47:0] m_tlb_pa;
@@ -66,6 +67,8 @@ module tb_bsk_store_pipe;
   logic rb_valid;
   logic [SSN-1:0] rb_ssn;
   logic [SSN-1:0] rb_old_ssn;
+  logic [SSN-1:0] ssn_dispatch;
+  logic disp_sq;
 
   bsk_store_pipe u_dut (
       .clk              (clk),
@@ -85,6 +88,7 @@ module tb_bsk_store_pipe;
       .m_tlb_store      (m_tlb_store),
       .m_tlb_atomic     (m_tlb_atomic),
       .m_tlb_len        (m_tlb_len),
+      .m_tlb_ssn        (m_tlb_ssn),
       .m_tlb_hit        (m_tlb_hit),
       .m_tlb_miss       (m_tlb_miss),
       .m_tlb_pa         (m_tlb_pa),
@@ -117,7 +121,9 @@ module tb_bsk_store_pipe;
       .wake_tlb         (wake_tlb),
       .rb_valid         (rb_valid),
       .rb_ssn           (rb_ssn),
-      .rb_old_ssn       (rb_old_ssn)
+      .rb_old_ssn       (rb_old_ssn),
+      .ssn_dispatch     (ssn_dispatch),
+      .disp_sq          (disp_sq)
   );
 
   // ---------------------------------------------------------------------
@@ -157,6 +163,12 @@ module tb_bsk_store_pipe;
                                       input logic [SSN-1:0] to);
     logic [SSN-1:0] distance = ssn - from;
     return distance != 0 && distance <= SSN'(to - from);
+  endfunction
+
+  // SSN already dispatched, or dispatched in this cycle
+  function automatic bit ssn_dispatched(input logic [SSN-1:0] ssn);
+    logic [SSN-1:0] distance = ssn - ssn_dispatch;
+    return distance == 0 || distance[SSN-1] || (disp_sq && distance == 1);
   endfunction
 
   // ---------------------------------------------------------------------
@@ -206,6 +218,7 @@ module tb_bsk_store_pipe;
     logic fault;
     logic [3:0] cause;
     logic [63:0] tval;
+    bit tval_part2;
     int issue_cycle;
   } sq_write_t;
 
@@ -218,6 +231,8 @@ module tb_bsk_store_pipe;
   int count_hint;
   int count_upgrade;
   int count_squashed;
+  int count_part2_tval;
+  int count_undispatched;
   int count_data;
   int max_latency;
   int min_latency;
@@ -236,6 +251,8 @@ module tb_bsk_store_pipe;
     entry.uncached = (page1 >= 0 && page_uncached[page1]) ||
         (entry.split && page2 >= 0 && page_uncached[page2]);
     entry.fault = fault1 || (entry.split && fault2);
+    entry.tval = va;
+    entry.tval_part2 = 0;
     // A split store to I/O is misaligned, below a page fault of the same part
     if (entry.split && page1 >= 0 && !page_fault[page1] && page_uncached[page1]) begin
       entry.fault = 1;
@@ -247,8 +264,9 @@ module tb_bsk_store_pipe;
       entry.cause = `BSK_CAUSE_ST_MISALIGN;
     end else begin
       entry.cause = (page2 < 0 || page_fault[page2]) ? `BSK_CAUSE_ST_PAGE : `BSK_CAUSE_ST_ACCESS;
+      entry.tval = va2;
+      entry.tval_part2 = entry.fault;
     end
-    entry.tval = va;
     return entry;
   endfunction
 
@@ -340,18 +358,21 @@ module tb_bsk_store_pipe;
           latency = cycle - entry.issue_cycle;
           if (m_sta_wr_paddr != entry.paddr || m_sta_wr_paddr2 != entry.paddr2 ||
               m_sta_wr_split !== entry.split || m_sta_wr_uncached !== entry.uncached ||
-              m_sta_wr_fault !== entry.fault || m_sta_wr_tval != entry.tval ||
-              (entry.fault && m_sta_wr_cause != entry.cause))
+              m_sta_wr_fault !== entry.fault ||
+              (entry.fault && (m_sta_wr_cause != entry.cause || m_sta_wr_tval != entry.tval)))
             fail($sformatf(
-                "SSN %0d: paddr %h/%h split %0b uc %0b fault %0b/%0d, expected %h/%h %0b %0b %0b/%0d",
+                {"SSN %0d: paddr %h/%h split %0b uc %0b fault %0b/%0d tval %h, ",
+                 "expected %h/%h %0b %0b %0b/%0d tval %h"},
                 m_sta_wr_ssn, m_sta_wr_paddr, m_sta_wr_paddr2, m_sta_wr_split, m_sta_wr_uncached,
-                m_sta_wr_fault, m_sta_wr_cause, entry.paddr, entry.paddr2, entry.split,
-                entry.uncached, entry.fault, entry.cause));
+                m_sta_wr_fault, m_sta_wr_cause, m_sta_wr_tval, entry.paddr, entry.paddr2,
+                entry.split, entry.uncached, entry.fault, entry.cause, entry.tval));
+
           if (latency > max_latency) max_latency = latency;
           if (latency < min_latency) min_latency = latency;
           count_written++;
           if (entry.split) count_split++;
           if (entry.fault) count_fault++;
+          if (entry.fault && entry.tval_part2) count_part2_tval++;
           if (entry.uncached) count_uncached++;
           expected.delete(m_sta_wr_ssn);
         end
@@ -379,9 +400,12 @@ module tb_bsk_store_pipe;
         foreach (dropped[i]) expected_data.delete(dropped[i]);
       end
 
-      // Accepted store addresses
-      if (s_sta_valid && s_sta_ready && !(rb_valid && ssn_in_range(s_sta_ssn, rb_ssn, rb_old_ssn)))
-      begin
+      // Accepted store addresses, an issue of a squashed store taken after the rollback does nothing
+      if (m_tlb_valid && !ssn_dispatched(m_tlb_ssn))
+        fail($sformatf("lookup for SSN %0d, dispatched up to %0d", m_tlb_ssn, ssn_dispatch));
+      if (s_sta_valid && s_sta_ready && !ssn_dispatched(s_sta_ssn)) count_undispatched++;
+      if (s_sta_valid && s_sta_ready && !(rb_valid && ssn_in_range(s_sta_ssn, rb_ssn, rb_old_ssn)) &&
+          ssn_dispatched(s_sta_ssn)) begin
         sq_write_t entry;
         entry = expect_store(s_sta_base + {{52{s_sta_imm[11]}}, s_sta_imm}, s_sta_size);
         entry.issue_cycle = cycle;
@@ -408,20 +432,49 @@ module tb_bsk_store_pipe;
     repeat (count) @(negedge clk);
   endtask
 
+  // Dispatch the store a cycle ahead, or in the issue cycle when it is the next SSN
   task automatic store_address(input logic [SSN-1:0] ssn, input logic [1:0] size,
                                input logic [63:0] va);
+    logic [SSN-1:0] ahead = ssn - ssn_dispatch;
+    bit same_cycle = ahead == 1 && $urandom_range(0, 1) == 0;
+    if (!same_cycle && ahead != 0 && !ahead[SSN-1]) begin
+      ssn_dispatch = ssn;
+      @(negedge clk);
+    end
+    issue_address(ssn, size, va, same_cycle);
+  endtask
+
+  task automatic issue_address(input logic [SSN-1:0] ssn, input logic [1:0] size,
+                               input logic [63:0] va, input bit same_cycle);
     s_sta_valid = 1'b1;
     s_sta_ssn = ssn;
     s_sta_size = size;
     s_sta_base = va - 64'(100);
     s_sta_imm = 12'd100;
+    disp_sq = same_cycle;
     #1;
     while (!s_sta_ready) begin
       @(negedge clk);
+      if (same_cycle) ssn_dispatch = ssn;
+      same_cycle = 0;
+      disp_sq = 1'b0;
       #1;
     end
     @(negedge clk);
+    if (same_cycle) ssn_dispatch = ssn;
+    disp_sq = 1'b0;
     s_sta_valid = 1'b0;
+  endtask
+
+  // Roll back to the mark at SSN mark, the next store dispatched again is mark + 1
+  task automatic rollback(input logic [SSN-1:0] mark);
+    rb_valid = 1'b1;
+    rb_ssn = mark;
+    rb_old_ssn = ssn_dispatch;
+    @(negedge clk);
+    rb_valid = 1'b0;
+    ssn_dispatch = mark;
+    next_ssn = mark + 1;
   endtask
 
   task automatic store_data(input logic [SSN-1:0] ssn, input logic [63:0] data);
@@ -443,6 +496,7 @@ module tb_bsk_store_pipe;
 
   task automatic directed();
     int start;
+    int part2_before;
     $display("directed: aligned store, SQ write three cycles after issue");
     store_address(next_ssn, 2'd3, page_va(0, 'h100));
     start = cycle;
@@ -487,12 +541,84 @@ module tb_bsk_store_pipe;
     page_present[2] = 0;
     store_address(next_ssn++, 2'd3, page_va(2, 'h400));
     wait_cycles(2);
+    rollback(next_ssn - 2);
+    wait_cycles(20);
+    drain();
+
+    $display("directed: split stores whose second part faults");
+    part2_before = count_part2_tval;
+    page_fault[1] = 1;
+    store_address(next_ssn++, 2'd3, page_va(0, 'hffc));
+    store_address(next_ssn++, 2'd1, page_va(0, 'hfff));
+    drain();
+    page_fault[1] = 0;
+    page_chk_fault[1] = 1;
+    store_address(next_ssn++, 2'd2, page_va(0, 'hffe));
+    drain();
+    page_chk_fault[1] = 0;
+    store_address(next_ssn++, 2'd3, page_va(3, 'hffa));
+    store_address(next_ssn++, 2'd3, page_va(5, 'hffc));
+    drain();
+    $display("  %0d faults with the second part's address", count_part2_tval - part2_before);
+    if (count_part2_tval - part2_before != 3) fail("second-part faults not all seen");
+
+    for (int kind = 0; kind < 3; kind++) begin
+      held_squashed_issue(kind);
+    end
+  endtask
+
+  // An issue that the core keeps over the rollback that squashes its store
+  // Kind 0 is taken in the cycle after the rollback, kind 1 some cycles later, and kind 2 is
+  // withdrawn in the cycle after it. The SSN is then dispatched again with another address.
+  task automatic held_squashed_issue(input int kind);
+    logic [SSN-1:0] mark;
+    int undispatched_before = count_undispatched;
+    $display("directed: squashed store issue kept over the rollback, case %0d", kind);
+
+    // Close the port for a cycle with a second part, or for a walk with a held store
+    if (kind == 0) begin
+      store_address(next_ssn++, 2'd3, page_va(0, 'h1fc));
+    end else begin
+      page_present[2] = 0;
+      store_address(next_ssn++, 2'd3, page_va(2, 'h500));
+      wait_cycles(1);
+    end
+    mark = next_ssn - 1;
+    ssn_dispatch = next_ssn;
+    s_sta_valid = 1'b1;
+    s_sta_ssn = next_ssn;
+    s_sta_size = 2'd3;
+    s_sta_base = page_va(1, 'h700) - 64'(100);
+    s_sta_imm = 12'd100;
+    #1;
+    if (s_sta_ready) fail("port open with a store held");
+
+    // Roll back while the issue waits, then keep it or withdraw it
     rb_valid = 1'b1;
-    rb_ssn = next_ssn - 2;
-    rb_old_ssn = next_ssn - 1;
+    rb_ssn = mark;
+    rb_old_ssn = ssn_dispatch;
     @(negedge clk);
     rb_valid = 1'b0;
-    wait_cycles(20);
+    ssn_dispatch = mark;
+    if (kind == 2) begin
+      s_sta_valid = 1'b0;
+    end else begin
+      #1;
+      while (!s_sta_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      @(negedge clk);
+      s_sta_valid = 1'b0;
+    end
+    wait_cycles(30);
+    if (kind != 2 && count_undispatched != undispatched_before + 1)
+      fail("squashed issue was not taken");
+
+    // Dispatch the SSN again and issue it late to another address
+    next_ssn = mark + 1;
+    wait_cycles(8);
+    store_address(next_ssn++, 2'd3, page_va(0, 'h7f0));
     drain();
   endtask
 
@@ -506,13 +632,7 @@ module tb_bsk_store_pipe;
         if ($urandom_range(0, 1) == 0) store_data(next_ssn, {$urandom, $urandom});
       join
       next_ssn++;
-      if ($urandom_range(0, 39) == 0) begin
-        rb_valid = 1'b1;
-        rb_ssn = next_ssn - SSN'($urandom_range(1, 6));
-        rb_old_ssn = next_ssn - 1;
-        @(negedge clk);
-        rb_valid = 1'b0;
-      end
+      if ($urandom_range(0, 39) == 0) rollback(next_ssn - SSN'($urandom_range(1, 6)));
       if ($urandom_range(0, 3) == 0) wait_cycles($urandom_range(1, 4));
       if (i % 500 == 499) $display("random: %0d stores issued", i + 1);
     end
@@ -549,6 +669,8 @@ module tb_bsk_store_pipe;
     rb_valid = 0;
     rb_ssn = '0;
     rb_old_ssn = '0;
+    ssn_dispatch = next_ssn - 1;
+    disp_sq = 1'b0;
     s_sta_ssn = '0;
     s_sta_size = '0;
     s_sta_base = '0;
@@ -581,11 +703,13 @@ module tb_bsk_store_pipe;
 
     $display("written %0d (split %0d, fault %0d, uncached %0d), squashed %0d, data %0d",
              count_written, count_split, count_fault, count_uncached, count_squashed, count_data);
+    $display("squashed issues taken after a rollback %0d", count_undispatched);
     $display("last SSN %0d", next_ssn - 1);
     $display("hints %0d (upgrades %0d), latency %0d to %0d cycles", count_hint, count_upgrade,
              min_latency, max_latency);
     if (errors != 0) $fatal(1, "%0d errors", errors);
-    if (count_split == 0 || count_squashed == 0 || count_upgrade == 0 || max_latency < 10)
+    if (count_split == 0 || count_squashed == 0 || count_upgrade == 0 || max_latency < 10 ||
+        count_undispatched < 2)
       $fatal(1, "a case was not reached");
     $display("TEST PASSED");
     $finish;
