@@ -303,10 +303,12 @@ that was already in the pipe at the rollback is squashed by SSN in the rollback
 cycle. The store-data port is always ready, so a store-data issue is never held
 across a rollback.
 
-A fault is written into the SQ with the cause and tval of the part that
-faulted. The tval is the virtual address of that part, which for the second part
-of a split store is the start of its 8-byte word. A split store to I/O faults as
-misaligned with the store's own address.
+A fault is written into the SQ with its cause and tval. The tval is the store's
+own address, except when the second part of a store that crosses a page faults.
+Then it is the first address of the second page. The reference simulator checks
+the part of a store inside one page as a whole, so a fault of the second 8-byte
+word inside a page reports the store's address there too. A split store to I/O
+faults as misaligned with the store's own address.
 
 Verification and commit
 -----------------------
@@ -1220,6 +1222,7 @@ Reset                                         all
 A FAULT slot is freed once its access has its final answer. For a load this is
 the result written into the LQ, after which the core does not issue the load
 again. For a store it is the SQ address write, and a store is issued only once.
+The DTLB registers both writes and frees the slots in the next cycle.
 The same write frees a slot that the second part of a split access took while
 the first part faulted. A slot therefore never waits for verification or for a
 rollback, so the parts that hold the slots always finish without help from the

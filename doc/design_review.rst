@@ -1172,3 +1172,56 @@ and the changed rule, before the RTL had been tested.
        fix. They must be rerun before the fix is counted as proven at the
        top level.
      - Not run
+
+Review of the store-address issue check and wait-table answers
+--------------------------------------------------------------
+
+The store-address pipe drops an issue whose SSN is not dispatched, the DTLB
+wait table frees the slots of an access once the access has its final answer,
+and a split store reports the address of its second page when that page
+faults. This was reviewed from the requirements and the changed Store path,
+Freeing slots and Walker texts, before the RTL had been tested. The reviewer
+worked through the rollback cycle, SSN wrap, the hold entries, a walk reply
+during a held store's lookup, split stores and loads, and the deadlock of a
+younger store without a slot, and found no fault there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - SR-1
+     - The check relied on a core rule that the interface did not contain. A
+       core that keeps a squashed store-address issue (the port had no
+       withdrawal) and dispatches its SSN again two cycles after the rollback
+       would have the kept issue pass the check once the SSN is dispatched
+       again. The squashed store's address would then be written into the
+       new store's SQ slot.
+     - Data corruption (specification)
+     - No RTL change. The interface is amended for the store-address port: a
+       squashed store's issue may be withdrawn in the cycle after the
+       rollback, an issue that is kept is held until it is taken, and the core
+       does not dispatch that SSN again while it holds the issue. Under that
+       rule the SSN dispatched in the issue cycle is never the kept one, so
+       the same-cycle term of the check stays. The store-data port takes an
+       issue in every cycle outside reset (``a_data_always_ready``), so no
+       store-data issue is kept over a rollback.
+     - ``pipe_store`` (issue taken in the cycle after the rollback, taken
+       after a walk, and withdrawn, each followed by the SSN dispatched again
+       to another address)
+   * - SR-2
+     - PMP denied the second 8-byte word of a page, and an 8-byte store at
+       ``0x8000_2006`` would fault with tval ``0x8000_2008``. The reference
+       simulator checks the part inside one page as a whole and reports
+       ``0x8000_2006``.
+     - Minor
+     - The second part reports its own address only when it starts a new
+       page, which S2 sees from VA[11:3] of the store. Otherwise the store's
+       address is reported, as for a first-part fault and a misaligned I/O
+       split.
+     - ``pipe_store`` (denied word inside a page, and faults of the second
+       page)

@@ -17,6 +17,10 @@ module bsk_dtlb (
     input  wire [                    2:0] s_lk_part2,
     input  wire [                    2:0] s_lk_first,
     input  wire [      `BSK_LQ_IDX_W-1:0] lq_commit_idx,
+    input  wire [                    1:0] exe_valid,
+    input  wire [    2*`BSK_LQ_IDX_W-1:0] exe_lq_idx,
+    input  wire                           sta_wr_valid,
+    input  wire [         `BSK_SSN_W-1:0] sta_wr_ssn,
     output wire [                    2:0] s_lk_hit,
     output wire [                    2:0] s_lk_miss,
     output wire [        3*`BSK_PA_W-1:0] s_lk_pa,
@@ -546,6 +550,26 @@ module bsk_dtlb (
     else lq_commit_idx_reg <= lq_commit_idx;
   end
 
+  // Register the final answers of accesses, to keep the SQ write's squash off the slot update
+  reg [                1:0] exe_valid_reg;
+  reg [2*`BSK_LQ_IDX_W-1:0] exe_lq_idx_reg;
+  reg                       sta_wr_valid_reg;
+  reg [     `BSK_SSN_W-1:0] sta_wr_ssn_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      exe_valid_reg    <= 2'b00;
+      sta_wr_valid_reg <= 1'b0;
+    end else begin
+      exe_valid_reg    <= exe_valid;
+      sta_wr_valid_reg <= sta_wr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    exe_lq_idx_reg <= exe_lq_idx;
+    sta_wr_ssn_reg <= sta_wr_ssn;
+  end
+
   // Keep each walk answer for its requester
   wire walk_start;
   wire wake_starved;
@@ -569,6 +593,10 @@ module bsk_dtlb (
       .s1_part2       (s_lk_part2),
       .s1_first       (s_lk_first),
       .lq_commit_idx  (lq_commit_idx_reg),
+      .exe_valid      (exe_valid_reg),
+      .exe_lq_idx     (exe_lq_idx_reg),
+      .sta_wr_valid   (sta_wr_valid_reg),
+      .sta_wr_ssn     (sta_wr_ssn_reg),
       .s2_valid       (s2_valid_reg),
       .s2_page        (s2_page),
       .s2_entry_hit   (s2_entry_hit),

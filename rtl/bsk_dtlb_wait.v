@@ -14,6 +14,12 @@ module bsk_dtlb_wait (
     input wire [                2:0] s1_first,
     input wire [  `BSK_LQ_IDX_W-1:0] lq_commit_idx,
 
+    // Final answers: load results written into the LQ, store addresses written into the SQ
+    input wire [                1:0] exe_valid,
+    input wire [2*`BSK_LQ_IDX_W-1:0] exe_lq_idx,
+    input wire                       sta_wr_valid,
+    input wire [     `BSK_SSN_W-1:0] sta_wr_ssn,
+
     // S2 lookups
     input  wire [                              2:0] s2_valid,
     input  wire [3*(`BSK_PA_W-`BSK_PAGE_OFF_W)-1:0] s2_page,
@@ -168,6 +174,22 @@ module bsk_dtlb_wait (
       end else begin
         slot_squash[slot] = rb_valid && state_reg[slot] != FREE &&
             ssn_in_range(ssn_reg[slot], rb_ssn, rb_ssn_span);
+      end
+    end
+  end
+
+  // Find the slots of accesses that have their final answer
+  // A load is not issued again after a result, and a store is issued once, so such a slot
+  // will never be read again. Freeing it here keeps slots from waiting on verification.
+  reg [SLOTS-1:0] slot_answered;
+  always @(*) begin : answer_match
+    integer slot;
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (load_reg[slot]) begin
+        slot_answered[slot] = (exe_valid[0] && lq_idx_reg[slot] == exe_lq_idx[0+:LQI]) ||
+            (exe_valid[1] && lq_idx_reg[slot] == exe_lq_idx[LQI+:LQI]);
+      end else begin
+        slot_answered[slot] = sta_wr_valid && ssn_reg[slot] == sta_wr_ssn;
       end
     end
   end
@@ -413,7 +435,7 @@ module bsk_dtlb_wait (
           if (port_pick[port][slot] && port_reply_fault[port]) state_reg[slot] <= FAULT;
           if (port_pick[port][slot] && port_reply_done[port]) state_reg[slot] <= DONE;
         end
-      end else if (slot_squash[slot] || slot_free[slot]) begin
+      end else if (slot_squash[slot] || slot_free[slot] || slot_answered[slot]) begin
         state_reg[slot] <= FREE;
       end else if (slot_reply_fault[slot]) begin
         state_reg[slot] <= FAULT;

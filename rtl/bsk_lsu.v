@@ -953,7 +953,9 @@ module bsk_lsu (
       .wake_tlb         (m_wake_tlb),
       .rb_valid         (rb_valid),
       .rb_ssn           (rb_ssn),
-      .rb_old_ssn       (rb_old_ssn)
+      .rb_old_ssn       (rb_old_ssn),
+      .ssn_dispatch     (ssn_dispatch),
+      .disp_sq          (|disp_sq_alloc)
   );
 
   // SSN Bloom filter
@@ -1399,6 +1401,10 @@ module bsk_lsu (
       .s_lk_part2    (lk_part2),
       .s_lk_first    (lk_first),
       .lq_commit_idx (lq_commit[LQI-1:0]),
+      .exe_valid     (exe_valid),
+      .exe_lq_idx    (exe_lq_idx),
+      .sta_wr_valid  (sq_sta_wr_valid),
+      .sta_wr_ssn    (sq_sta_wr_ssn),
       .s_lk_hit      (lk_hit),
       .s_lk_miss     (lk_miss),
       .s_lk_pa       (lk_pa),

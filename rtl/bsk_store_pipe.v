@@ -72,7 +72,11 @@ module bsk_store_pipe (
     // Rollback
     input wire                  rb_valid,
     input wire [`BSK_SSN_W-1:0] rb_ssn,
-    input wire [`BSK_SSN_W-1:0] rb_old_ssn
+    input wire [`BSK_SSN_W-1:0] rb_old_ssn,
+
+    // Dispatch point
+    input wire [`BSK_SSN_W-1:0] ssn_dispatch,
+    input wire                  disp_sq
 );
 
   localparam integer SSN = `BSK_SSN_W;
@@ -82,6 +86,7 @@ module bsk_store_pipe (
   localparam integer CAUSE = `BSK_CAUSE_W;
   localparam integer LEN = `BSK_ACCESS_LEN_W;
   localparam integer BYTE = `BSK_ADDR_WORD_LSB;
+  localparam integer PAGE = `BSK_PAGE_OFF_W;
   localparam [LEN-1:0] WORD_BYTES = `BSK_WORD_BYTES;
 
   // SSN inside (rb_ssn, rb_old_ssn]
@@ -166,7 +171,15 @@ module bsk_store_pipe (
   wire retry_take = ~second_valid_reg & (|hold_go);
   wire retry_index = ~hold_go[0];
 
-  wire s1_valid = second_valid_reg | retry_take | issue_take;
+  // Drop an issue whose store is not dispatched
+  // Such an issue belongs to a squashed store that the core kept over the rollback. Its SSN
+  // is dispatched again later for another store, so it must leave nothing behind.
+  wire [SSN-1:0] issue_ahead = s_sta_ssn - ssn_dispatch;
+  wire issue_dispatched = (issue_ahead == {SSN{1'b0}}) | issue_ahead[SSN-1] |
+      (disp_sq & (issue_ahead == {{(SSN - 1) {1'b0}}, 1'b1}));
+  wire issue_go = issue_take & issue_dispatched;
+
+  wire s1_valid = second_valid_reg | retry_take | issue_go;
 
   wire [VA-1:0] agu_va = s_sta_base + {{(VA - `BSK_IMM_W) {s_sta_imm[`BSK_IMM_W-1]}}, s_sta_imm};
 
@@ -322,11 +335,18 @@ module bsk_store_pipe (
     end
   end
 
+  // Carry the address that a fault of this part reports
+  // The second part reports its own address only when it starts a new page. A fault inside
+  // one page reports the store's address, as the reference simulator checks a page at once.
+  wire s2_page_cross = s2_part2_reg & (&s2_va_reg[PAGE-1:BYTE]);
+  wire [VA-1:0] s2_fault_va = s2_page_cross ?
+      {s2_va_reg[VA-1:PAGE] + 1'b1, {PAGE{1'b0}}} : s2_va_reg;
+
   always @(posedge clk) begin
     s3_part2_reg     <= s2_part2_reg;
     s3_split_reg     <= s2_split_reg;
     s3_ssn_reg       <= s2_ssn_reg;
-    s3_va_reg        <= s2_va_reg;
+    s3_va_reg        <= s2_fault_va;
     s3_paddr_reg     <= m_tlb_pa;
     s3_tlb_fault_reg <= m_tlb_fault;
     s3_missed_reg    <= m_tlb_miss;
@@ -366,6 +386,9 @@ module bsk_store_pipe (
   // Write the SQ once per store, after its last part
   wire first_faulted = s3_split_reg & first_fault_reg;
 
+  // Report the store's own address for a first-part fault or a misaligned I/O split
+  wire tval_first = first_faulted | (s3_io_split & ~s3_tlb_fault_reg);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       sta_valid_reg <= 1'b0;
@@ -382,7 +405,7 @@ module bsk_store_pipe (
     sta_uncached_reg <= m_tlb_uncached | (s3_split_reg & first_uncached_reg);
     sta_fault_reg    <= first_faulted | s3_fault;
     sta_cause_reg    <= first_faulted ? first_cause_reg : s3_cause;
-    sta_tval_reg     <= s3_split_reg ? first_va_reg : s3_va_reg;
+    sta_tval_reg     <= tval_first ? first_va_reg : s3_va_reg;
   end
 
   // Withhold a write whose store is squashed in this cycle

@@ -11,7 +11,8 @@ module bsk_dtlb_wait_sva (
     input logic [`BSK_DTLB_WAIT_N-1:0] oldest_wait,
     input logic [`BSK_DTLB_WAIT_N-1:0] youngest,
     input logic [`BSK_DTLB_WAIT_N-1:0] claimed,
-    input logic [`BSK_DTLB_WAIT_N-1:0] owner_match [0:2],
+    input logic [`BSK_DTLB_WAIT_N-1:0] slot_answered,
+    input logic [`BSK_DTLB_WAIT_N-1:0] owner_match  [0:2],
     input logic [                 2:0] s2_first_reg,
     input logic [                 2:0] s2_entry_hit,
     input logic                        walk_start,
@@ -35,6 +36,12 @@ module bsk_dtlb_wait_sva (
   assert property (@(posedge clk) disable iff (!rst_n) (|claimed) && !discard |=> (($past(
       claimed
   ) & ~slot_busy) == '0));
+
+  // A slot of an answered access is free in the next cycle unless a new part takes it
+  a_answer_frees :
+  assert property (@(posedge clk) disable iff (!rst_n) (|(slot_answered & ~claimed)) |=> (($past(
+      slot_answered & ~claimed
+  ) & slot_busy) == '0));
 
   // A first part that hits an entry finds its own slot answered or has none
   // The table keeps such a slot for the second part to free, and only a DONE

@@ -18,7 +18,9 @@ module bsk_store_pipe_sva (
     input logic       s1_valid,
     input logic       s1_split_first,
     input logic       s1_squash,
-    input logic       s1_killed
+    input logic       s1_killed,
+    input logic       issue_take,
+    input logic       issue_dispatched
 );
 
   // Ready outputs
@@ -47,6 +49,9 @@ module bsk_store_pipe_sva (
   assert property (@(posedge clk) disable iff (!rst_n) m_tlb_valid == s1_valid);
   a_hint_needs_access :
   assert property (@(posedge clk) disable iff (!rst_n) m_pf_s3_valid |-> s3_valid_reg);
+  a_undispatched_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_take && !issue_dispatched |-> !s1_valid);
   a_kill_only_second :
   assert property (@(posedge clk) disable iff (!rst_n) s1_killed |-> second_valid_reg);
 

@@ -15,7 +15,7 @@ coverage_off -file "*verilated_std.sv"
 // bsk_atomics state_reg names all 8 codes of its 3 bits
 coverage_off -file "rtl/bsk_atomics.v" -lines 258
 // walk_state_reg takes WALK_IDLE, WALK_REQ and WALK_WAIT only
-coverage_off -file "rtl/bsk_dtlb.v" -lines 619
+coverage_off -file "rtl/bsk_dtlb.v" -lines 647
 // state_reg takes the 10 AT_* codes only
 coverage_off -file "rtl/bsk_l1_atomic.v" -lines 239
 // uc_state_reg takes UC_IDLE, UC_SEND and UC_WAIT only
@@ -33,9 +33,9 @@ coverage_off -file "rtl/bsk_verify_decide.v" -lines 135
 
 // Guards behind a sizing rule
 // At most BSK_DTLB_WAIT_N (8) of the 48 DTLB entries are pinned, so a victim
-// candidate always exists and the fallback to entry 0 is never taken. Line 448
+// candidate always exists and the fallback to entry 0 is never taken. Line 452
 // also carries the point of the else arm below it, which is reached.
-coverage_off -file "rtl/bsk_dtlb.v" -lines 448-449
+coverage_off -file "rtl/bsk_dtlb.v" -lines 452-453
 
 // Code with no caller
 // ssn_older is declared in bsk_load_pipe_tag but never called there

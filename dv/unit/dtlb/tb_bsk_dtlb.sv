@@ -641,11 +641,11 @@ module tb_bsk_dtlb;
     @(posedge clk);
     #1;
     if (a.port < 2) begin
-      exe_valid[a.port] = 1'b1;
+      exe_valid[a.port]  = 1'b1;
       exe_lq_idx[a.port] = `BSK_LQ_IDX_W'(a.lq_idx);
     end else begin
       sta_wr_valid = 1'b1;
-      sta_wr_ssn = `BSK_SSN_W'(a.ssn);
+      sta_wr_ssn   = `BSK_SSN_W'(a.ssn);
     end
     @(posedge clk);
     #1;
@@ -1537,14 +1537,16 @@ module tb_bsk_dtlb;
       end
       walks_settle();
       foreach (parts[i]) begin
-        if (owned_state(parts[i]) != 2'd2) $fatal(1, "answered parts: part %0d has no FAULT slot", i);
+        if (owned_state(parts[i]) != 2'd2)
+          $fatal(1, "answered parts: part %0d has no FAULT slot", i);
       end
 
       // Issue every part again, the first load twice as if its result were a replay
       walks_before = walks;
       foreach (parts[i]) begin
         look(parts[i], 1'b0, answer, cause);
-        if (answer != 2) $fatal(1, "answered parts: part %0d answered %0d, not its fault", i, answer);
+        if (answer != 2)
+          $fatal(1, "answered parts: part %0d answered %0d, not its fault", i, answer);
       end
       look(parts[0], 1'b0, answer, cause);
       if (answer != 2 || walks != walks_before) begin
@@ -1582,7 +1584,7 @@ module tb_bsk_dtlb;
       if (answer != 0) $fatal(1, "answered parts: older store answered %0d, not a hit", answer);
       give_answer(older);
       expect_table_empty("answered parts");
-      $display("  eight answered parts freed their slots, a younger store faulted, an older one hit");
+      $display("  answered parts freed their slots, a younger store faulted, an older one hit");
 
       // A split store whose second part misses after its first part faulted
       rg_fault[RANDOM_REGIONS+46] = 2'd1;

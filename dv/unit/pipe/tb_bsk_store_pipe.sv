@@ -134,6 +134,8 @@ module tb_bsk_store_pipe;
   bit page_fault[PAGES];
   bit page_chk_fault[PAGES];
   bit page_uncached[PAGES];
+  bit denied_valid;
+  logic [63:0] denied_word;
 
   function automatic int page_of(input logic [63:0] va);
     logic [51:0] vpn = va[63:12];
@@ -153,6 +155,11 @@ module tb_bsk_store_pipe;
   // Line state in the probe copy: 0 absent, else the MESI state
   function automatic logic [1:0] line_state(input logic [41:0] line);
     return line[1:0] ^ line[7:6];
+  endfunction
+
+  // One 8-byte word that the access check denies, to split a fault inside a page
+  function automatic bit word_denied(input logic [63:0] va);
+    return denied_valid && va[63:3] == denied_word[63:3];
   endfunction
 
   function automatic bit crosses(input logic [2:0] offset, input logic [1:0] size);
@@ -199,7 +206,7 @@ module tb_bsk_store_pipe;
   assign m_tlb_pa = translate(tlb_s2_va);
   assign m_tlb_cause = `BSK_CAUSE_ST_PAGE;
   assign m_tlb_chk_fault = tlb_s3_valid && page_of(tlb_s3_va) >= 0 &&
-      page_chk_fault[page_of(tlb_s3_va)];
+      (page_chk_fault[page_of(tlb_s3_va)] || word_denied(tlb_s3_va));
   assign m_tlb_chk_cause = `BSK_CAUSE_ST_ACCESS;
   assign m_tlb_uncached = tlb_s3_valid && page_of(tlb_s3_va) >= 0 &&
       page_uncached[page_of(tlb_s3_va)];
@@ -243,8 +250,8 @@ module tb_bsk_store_pipe;
     logic [63:0] va2 = {va[63:3] + 61'd1, 3'b000};
     int page1 = page_of(va);
     int page2 = page_of(va2);
-    bit fault1 = page1 < 0 || page_fault[page1] || page_chk_fault[page1];
-    bit fault2 = page2 < 0 || page_fault[page2] || page_chk_fault[page2];
+    bit fault1 = page1 < 0 || page_fault[page1] || page_chk_fault[page1] || word_denied(va);
+    bit fault2 = page2 < 0 || page_fault[page2] || page_chk_fault[page2] || word_denied(va2);
     entry.split = crosses(va[2:0], size);
     entry.paddr = translate(va);
     entry.paddr2 = entry.split ? translate(va2) : entry.paddr;
@@ -263,9 +270,10 @@ module tb_bsk_store_pipe;
       entry.fault = 1;
       entry.cause = `BSK_CAUSE_ST_MISALIGN;
     end else begin
+      // The second part reports its own address only when it starts a new page
       entry.cause = (page2 < 0 || page_fault[page2]) ? `BSK_CAUSE_ST_PAGE : `BSK_CAUSE_ST_ACCESS;
-      entry.tval = va2;
-      entry.tval_part2 = entry.fault;
+      if (va2[11:0] == 0) entry.tval = va2;
+      entry.tval_part2 = entry.fault && va2[11:0] == 0;
     end
     return entry;
   endfunction
@@ -341,7 +349,8 @@ module tb_bsk_store_pipe;
           fail("hint line");
       end
       hint_due <= m_pf_s2_valid && page_of(tlb_s2_va) >= 0 &&
-          !page_chk_fault[page_of(tlb_s2_va)] && !page_uncached[page_of(tlb_s2_va)] &&
+          !page_chk_fault[page_of(tlb_s2_va)] && !word_denied(tlb_s2_va) &&
+          !page_uncached[page_of(tlb_s2_va)] &&
           (line_state(m_tlb_pa[47:6]) == `BSK_MESI_I || line_state(m_tlb_pa[47:6]) == `BSK_MESI_S);
       hint_line <= m_tlb_pa[47:6];
       rb_last <= rb_valid;
@@ -400,12 +409,13 @@ module tb_bsk_store_pipe;
         foreach (dropped[i]) expected_data.delete(dropped[i]);
       end
 
-      // Accepted store addresses, an issue of a squashed store taken after the rollback does nothing
+      // Accepted store addresses
+      // An issue of a squashed store taken after the rollback must do nothing at all.
       if (m_tlb_valid && !ssn_dispatched(m_tlb_ssn))
         fail($sformatf("lookup for SSN %0d, dispatched up to %0d", m_tlb_ssn, ssn_dispatch));
       if (s_sta_valid && s_sta_ready && !ssn_dispatched(s_sta_ssn)) count_undispatched++;
-      if (s_sta_valid && s_sta_ready && !(rb_valid && ssn_in_range(s_sta_ssn, rb_ssn, rb_old_ssn)) &&
-          ssn_dispatched(s_sta_ssn)) begin
+      if (s_sta_valid && s_sta_ready && ssn_dispatched(s_sta_ssn) &&
+          !(rb_valid && ssn_in_range(s_sta_ssn, rb_ssn, rb_old_ssn))) begin
         sq_write_t entry;
         entry = expect_store(s_sta_base + {{52{s_sta_imm[11]}}, s_sta_imm}, s_sta_size);
         entry.issue_cycle = cycle;
@@ -562,6 +572,15 @@ module tb_bsk_store_pipe;
     $display("  %0d faults with the second part's address", count_part2_tval - part2_before);
     if (count_part2_tval - part2_before != 3) fail("second-part faults not all seen");
 
+    // A denied second word inside a page reports the store's own address
+    denied_word = page_va(0, 'h808);
+    denied_valid = 1;
+    store_address(next_ssn++, 2'd3, page_va(0, 'h804));
+    store_address(next_ssn++, 2'd2, page_va(0, 'h806));
+    drain();
+    denied_valid = 0;
+    if (count_part2_tval - part2_before != 3) fail("fault inside a page gave the second address");
+
     for (int kind = 0; kind < 3; kind++) begin
       held_squashed_issue(kind);
     end
@@ -683,6 +702,8 @@ module tb_bsk_store_pipe;
       page_chk_fault[page] = 0;
       page_uncached[page] = 0;
     end
+    denied_valid = 0;
+    denied_word = '0;
     page_uncached[4] = 1;
     page_fault[5] = 1;
     page_chk_fault[6] = 1;
