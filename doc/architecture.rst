@@ -289,8 +289,8 @@ S4      SQ address write
 A store that misses the DTLB goes into one of two hold entries and is looked up
 again from its first part after the next ``m_wake_tlb`` pulse. While a hold
 entry or a second part is valid, ``s_sta_ready`` is low. A held store never
-waits for verification, because its wait-table slot is never held by an access
-that has already been answered (see Freeing slots).
+waits for verification, because no wait-table slot stays with an access that
+already has its answer (see Freeing slots).
 
 An issue is taken only for a store that is dispatched. The pipe compares the
 issued SSN with ``ssn_dispatch`` in S1 and drops an issue whose SSN is younger,
@@ -1222,11 +1222,11 @@ Reset                                         all
 A FAULT slot is freed once its access has its final answer. For a load this is
 the result written into the LQ, after which the core does not issue the load
 again. For a store it is the SQ address write, and a store is issued only once.
-The DTLB registers both writes and frees the slots in the next cycle.
-The same write frees a slot that the second part of a split access took while
-the first part faulted. A slot therefore never waits for verification or for a
-rollback, so the parts that hold the slots always finish without help from the
-store-address port, and a store held for lack of a slot gets one.
+The DTLB registers both writes and frees the slots in the next cycle. The same
+write frees a slot that the second part of a split access took while the first
+part faulted. A slot therefore never waits for verification or for a rollback.
+The parts that hold the slots finish without help from the store-address port,
+and a store held for lack of a slot gets one.
 
 A rollback squashes the loads whose LQ pointer lies in
 [``rb_lq_ptr``, ``rb_old_lq_ptr``) and the stores whose SSN lies in

@@ -570,9 +570,10 @@ issued again, however late that is:
   reply's cause until the access has its final answer (a DATA, FAULT or DEFER
   result for a load, the address written into the SQ for a store), a rollback
   squashes it, an SFENCE.VMA flushes the DTLB, or ``s_satp`` or the translation
-  regime changes. Any other access to the same page in that time faults as well. A leaf installed later by the walk of another page
-  that covers the page (a superpage leaf written without SFENCE.VMA) ends the
-  fault, and the access then translates.
+  regime changes. Any other access to the same page in that time faults as well.
+  A leaf installed later by the walk of another page that covers the page (a
+  superpage leaf written without SFENCE.VMA) ends the fault, and the access then
+  translates.
 - After a leaf, the translation stays in the DTLB until the part has hit on it.
   The first part of a split access keeps its translation until the second part
   has one in the same issue.
