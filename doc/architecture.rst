@@ -303,12 +303,11 @@ that was already in the pipe at the rollback is squashed by SSN in the rollback
 cycle. The store-data port is always ready, so a store-data issue is never held
 across a rollback.
 
-A fault is written into the SQ with its cause and tval. The tval is the store's
-own address, except when the second part of a store that crosses a page faults.
-Then it is the first address of the second page. The reference simulator checks
-the part of a store inside one page as a whole, so a fault of the second 8-byte
-word inside a page reports the store's address there too. A split store to I/O
-faults as misaligned with the store's own address.
+A fault is written into the SQ with its cause and tval. The tval is the virtual
+address of the first byte of the part that faults, so a fault of the second part
+of a split store reports the start of its 8-byte word, whether or not that word
+lies on the next page. A split store to I/O faults as misaligned as a whole and
+reports the store's own address.
 
 Verification and commit
 -----------------------

@@ -1178,7 +1178,7 @@ Review of the store-address issue check and wait-table answers
 
 The store-address pipe drops an issue whose SSN is not dispatched, the DTLB
 wait table frees the slots of an access once the access has its final answer,
-and a split store reports the address of its second page when that page
+and a split store reports the address of its second part when that part
 faults. This was reviewed from the requirements and the changed Store path,
 Freeing slots and Walker texts, before the RTL had been tested. The reviewer
 worked through the rollback cycle, SSN wrap, the hold entries, a walk reply
@@ -1219,9 +1219,13 @@ younger store without a slot, and found no fault there.
        simulator checks the part inside one page as a whole and reports
        ``0x8000_2006``.
      - Minor
-     - The second part reports its own address only when it starts a new
-       page, which S2 sees from VA[11:3] of the store. Otherwise the store's
-       address is reported, as for a first-part fault and a misaligned I/O
-       split.
+     - No change. The interface specification gives the first byte of the
+       part that faults as the tval of every split access, as the stval rule
+       of the privileged specification reads, and the reference model follows
+       it. A denial of the second word inside a page therefore reports that
+       word, where the reference ISA simulator reports the store's address.
+       The Spike test programs take no traps, so they do not meet the
+       difference. A split store to I/O still reports its own address,
+       because its misaligned fault is of the whole store.
      - ``pipe_store`` (denied word inside a page, and faults of the second
        page)

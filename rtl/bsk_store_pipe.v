@@ -86,7 +86,6 @@ module bsk_store_pipe (
   localparam integer CAUSE = `BSK_CAUSE_W;
   localparam integer LEN = `BSK_ACCESS_LEN_W;
   localparam integer BYTE = `BSK_ADDR_WORD_LSB;
-  localparam integer PAGE = `BSK_PAGE_OFF_W;
   localparam [LEN-1:0] WORD_BYTES = `BSK_WORD_BYTES;
 
   // SSN inside (rb_ssn, rb_old_ssn]
@@ -335,18 +334,15 @@ module bsk_store_pipe (
     end
   end
 
-  // Carry the address that a fault of this part reports
-  // The second part reports its own address only when it starts a new page. A fault inside
-  // one page reports the store's address, as the reference simulator checks a page at once.
-  wire s2_page_cross = s2_part2_reg & (&s2_va_reg[PAGE-1:BYTE]);
-  wire [VA-1:0] s2_fault_va = s2_page_cross ?
-      {s2_va_reg[VA-1:PAGE] + 1'b1, {PAGE{1'b0}}} : s2_va_reg;
+  // Carry the address of the part, which a fault of the part reports
+  wire [VA-1:0] s2_part_va = s2_part2_reg ?
+      {s2_va_reg[VA-1:BYTE] + 1'b1, {BYTE{1'b0}}} : s2_va_reg;
 
   always @(posedge clk) begin
     s3_part2_reg     <= s2_part2_reg;
     s3_split_reg     <= s2_split_reg;
     s3_ssn_reg       <= s2_ssn_reg;
-    s3_va_reg        <= s2_fault_va;
+    s3_va_reg        <= s2_part_va;
     s3_paddr_reg     <= m_tlb_pa;
     s3_tlb_fault_reg <= m_tlb_fault;
     s3_missed_reg    <= m_tlb_miss;

@@ -270,10 +270,9 @@ module tb_bsk_store_pipe;
       entry.fault = 1;
       entry.cause = `BSK_CAUSE_ST_MISALIGN;
     end else begin
-      // The second part reports its own address only when it starts a new page
       entry.cause = (page2 < 0 || page_fault[page2]) ? `BSK_CAUSE_ST_PAGE : `BSK_CAUSE_ST_ACCESS;
-      if (va2[11:0] == 0) entry.tval = va2;
-      entry.tval_part2 = entry.fault && va2[11:0] == 0;
+      entry.tval = va2;
+      entry.tval_part2 = entry.fault;
     end
     return entry;
   endfunction
@@ -569,17 +568,16 @@ module tb_bsk_store_pipe;
     store_address(next_ssn++, 2'd3, page_va(3, 'hffa));
     store_address(next_ssn++, 2'd3, page_va(5, 'hffc));
     drain();
-    $display("  %0d faults with the second part's address", count_part2_tval - part2_before);
-    if (count_part2_tval - part2_before != 3) fail("second-part faults not all seen");
 
-    // A denied second word inside a page reports the store's own address
+    // A denied second word inside a page reports that word too
     denied_word = page_va(0, 'h808);
     denied_valid = 1;
     store_address(next_ssn++, 2'd3, page_va(0, 'h804));
     store_address(next_ssn++, 2'd2, page_va(0, 'h806));
     drain();
     denied_valid = 0;
-    if (count_part2_tval - part2_before != 3) fail("fault inside a page gave the second address");
+    $display("  %0d faults with the second part's address", count_part2_tval - part2_before);
+    if (count_part2_tval - part2_before != 5) fail("second-part faults not all seen");
 
     for (int kind = 0; kind < 3; kind++) begin
       held_squashed_issue(kind);
