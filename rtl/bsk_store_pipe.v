@@ -335,8 +335,7 @@ module bsk_store_pipe (
   end
 
   // Carry the address of the part, which a fault of the part reports
-  wire [VA-1:0] s2_part_va = s2_part2_reg ?
-      {s2_va_reg[VA-1:BYTE] + 1'b1, {BYTE{1'b0}}} : s2_va_reg;
+  wire [VA-1:0] s2_part_va = s2_part2_reg ? {s2_va_reg[VA-1:BYTE] + 1'b1, {BYTE{1'b0}}} : s2_va_reg;
 
   always @(posedge clk) begin
     s3_part2_reg     <= s2_part2_reg;
