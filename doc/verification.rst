@@ -61,6 +61,9 @@ Plusarg                    Effect
                            memory write
 ``+reset_mid``             a reset in mid-traffic, as in ``top_reset_mid``, on top of any
                            test other than the mode tests
+``+reset_one_cycle``       every reset in mid-traffic lasts one cycle, and the one of
+                           ``+reset_mid`` waits for a rollback request that the core has
+                           not yet answered while a line request is open
 ``+fault_pct=<n>``         share of translated accesses drawn to fault, in the tests with
                            translation
 ``+cross_holes``           two neighbouring unmapped pages (``0x1000_D000`` and
@@ -933,6 +936,11 @@ Test                        Program and conditions
                             Crowded sets)
 ``top_reset_error_*``       4,000 operations over the crowded sets that hold the error range,
                             nine resets on cluster traffic, on three seeds
+``top_reset_rbq_short``     the program of ``top_reset_mid`` with other agents writing, and a
+                            one-cycle reset while ``m_rbq_valid`` is held and line requests
+                            are open
+``top_reset_error_short``   the program of ``top_reset_error_1`` with every reset one cycle
+                            long
 ``top_*_first``             every mode test with ``+mode_first=200100``, so that only way 0 is
                             enabled before the first operation
 ``top_atomic_random``       3,000 operations with AMOs, LR/SC pairs and loops, device loads and
@@ -2086,12 +2094,14 @@ rollback behind completed stores with   ``top_replay_snoop``                    
 snoops during replay                                                                stores, snoops during replay
 error on a read and on an ownership     ``top_bus_error``                           traps, dropped stores
 request
-error of an MSHR whose wake waits       ``mshr_unit`` (five directed cases)         ``a_wake_error``, error record
+error of an MSHR whose wake waits       ``mshr_unit`` (six directed cases)          ``a_wake_error``, error record
 behind another while its line is                                                    looked up after the refill
 requested again
 reset with MSHRs busy                   ``top_reset_busy``                          ``a_reset_outputs``
 reset on an open Writeback or snoop,    ``top_reset_error_*``                       resets by kind of moment
 on an Error answer or a line answer
+one-cycle reset on a held rollback      ``top_reset_rbq_short``,                    ``a_rbq_hold``, resets by kind
+request or on cluster traffic           ``top_reset_error_short``                   of moment
 ordering over crowded sets across LQ    ``top_order_random_*``                      LQ wraps, Writebacks, snoops,
 wraps, with fills, evictions, snoops,                                               way flushes, SC results
 way flushes and LR/SC

@@ -128,18 +128,23 @@ module bsk_cover_lsu (
 
   // Wrap the SSN with stores in flight
   c_corner_wrap_verify :
-  cover property (ssn_verify == '0 && $past(ssn_verify) != '0 && ssn_complete != ssn_verify);
+  cover property ($past(rst_n) && ssn_verify == '0 && $past(ssn_verify) != '0 &&
+                  ssn_complete != ssn_verify);
   c_corner_wrap_complete :
-  cover property (ssn_complete == '0 && $past(ssn_complete) != '0 && ssn_verify != ssn_complete);
+  cover property ($past(rst_n) && ssn_complete == '0 && $past(ssn_complete) != '0 &&
+                  ssn_verify != ssn_complete);
 
   // Find each kind of mode change as it lands
-  wire ssbd_change = mode_ssbd != $past(mode_ssbd);
-  wire pred_off_change = mode_pred_off != $past(mode_pred_off);
-  wire dsc_off_change = mode_dsc_off != $past(mode_dsc_off);
+  // A reset of one cycle also moves the mode to its reset value, which is not a
+  // change, so the cycle before must be out of reset.
+  wire out_of_reset = $past(rst_n);
+  wire ssbd_change = out_of_reset && mode_ssbd != $past(mode_ssbd);
+  wire pred_off_change = out_of_reset && mode_pred_off != $past(mode_pred_off);
+  wire dsc_off_change = out_of_reset && mode_dsc_off != $past(mode_dsc_off);
   wire ssbf_change = mode_ssbf_reset;
-  wire way_disable = ($past(mode_way_en) & ~mode_way_en) != '0;
-  wire way_enable = (~$past(mode_way_en) & mode_way_en) != '0;
-  wire cap_change = mode_mshr_cap != $past(mode_mshr_cap);
+  wire way_disable = out_of_reset && ($past(mode_way_en) & ~mode_way_en) != '0;
+  wire way_enable = out_of_reset && (~$past(mode_way_en) & mode_way_en) != '0;
+  wire cap_change = out_of_reset && mode_mshr_cap != $past(mode_mshr_cap);
 
   c_mode_ssbd_replay :
   cover property (ssbd_change && in_replay);

@@ -86,9 +86,11 @@ module bsk_lsu_ports_sva (
   wire disp_any = |s_disp_valid || s_disp_ckpt_valid;
 
   // Hold a stalled dispatch group
+  // Each hold counts only a handshake shown out of reset, because a reset of
+  // one cycle clears it at its own edge.
   a_disp_hold :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      disp_any && !s_disp_ready
+      rst_n && disp_any && !s_disp_ready
   ) && !s_ckpt_rb_valid |-> disp_any && $stable(
       s_disp_valid
   ) && $stable(
@@ -113,7 +115,9 @@ module bsk_lsu_ports_sva (
     s_disp_valid == 3'b111);
 
   a_disp_after_rollback :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(s_ckpt_rb_valid) |-> !s_disp_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n && s_ckpt_rb_valid
+  ) |-> !s_disp_ready);
 
   a_rollback_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -125,7 +129,7 @@ module bsk_lsu_ports_sva (
   for (genvar port = 0; port < 2; port++) begin : g_ld
     a_ld_hold :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
-        s_ld_valid[port] && !s_ld_ready[port]
+        rst_n && s_ld_valid[port] && !s_ld_ready[port]
     ) && !s_ckpt_rb_valid && !$past(
         s_ckpt_rb_valid
     ) |-> s_ld_valid[port] && $stable(
@@ -165,7 +169,7 @@ module bsk_lsu_ports_sva (
   // Hold stalled store issues
   a_sta_hold :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      s_sta_valid && !s_sta_ready
+      rst_n && s_sta_valid && !s_sta_ready
   ) && !s_ckpt_rb_valid && !$past(
       s_ckpt_rb_valid
   ) |-> s_sta_valid && $stable(
@@ -180,7 +184,7 @@ module bsk_lsu_ports_sva (
 
   a_std_hold :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      s_std_valid && !s_std_ready
+      rst_n && s_std_valid && !s_std_ready
   ) && !s_ckpt_rb_valid && !$past(
       s_ckpt_rb_valid
   ) |-> s_std_valid && $stable(
@@ -192,7 +196,7 @@ module bsk_lsu_ports_sva (
   // CSR access and response
   a_csr_hold :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      s_csr_valid && !s_csr_ready
+      rst_n && s_csr_valid && !s_csr_ready
   ) |-> s_csr_valid && $stable(
       s_csr_write
   ) && $stable(
@@ -202,7 +206,9 @@ module bsk_lsu_ports_sva (
   ));
 
   a_csr_response :
-  assert property (@(posedge clk) disable iff (!rst_n) s_csr_rvalid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> s_csr_rvalid == $past(
       s_csr_valid && s_csr_ready
   ));
 
@@ -231,7 +237,7 @@ module bsk_lsu_ports_sva (
   // Rollback request held until the core rolls back
   a_rbq_hold :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      m_rbq_valid && !s_ckpt_rb_valid
+      rst_n && m_rbq_valid && !s_ckpt_rb_valid
   ) |-> m_rbq_valid && $stable(
       m_rbq_kind
   ) && $stable(
@@ -295,13 +301,17 @@ module bsk_lsu_ports_sva (
   cover property (@(posedge clk) disable iff (!rst_n) s_ckpt_rb_valid);
 
   c_rollback_twice :
-  cover property (@(posedge clk) disable iff (!rst_n) s_ckpt_rb_valid && $past(s_ckpt_rb_valid));
+  cover property (@(posedge clk) disable iff (!rst_n) s_ckpt_rb_valid && $past(
+      rst_n && s_ckpt_rb_valid
+  ));
 
   c_rollback_in_replay :
   cover property (@(posedge clk) disable iff (!rst_n) s_ckpt_rb_valid && |m_rpl_valid);
 
   c_ssn_wrap :
-  cover property (@(posedge clk) disable iff (!rst_n) m_cmt_ssn_verify == '0 && $past(
+  cover property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && m_cmt_ssn_verify == '0 && $past(
       m_cmt_ssn_verify
   ) != '0);
 

@@ -644,7 +644,8 @@ module tb_top;
   task automatic reset_mid_traffic();
     $display("[tb] cycle %0d: reset with %0d loads committed", cycle_count, core.loads_committed);
     core.flush_final(1);
-    hold_reset(4 + $urandom_range(8));
+    if (core.reset_one_cycle) hold_reset(1);
+    else hold_reset(4 + $urandom_range(8));
     model.restart();
     sb.last_instant = cycle_count;
     core.restart();
@@ -2480,8 +2481,13 @@ module tb_top;
       if (knobs.check_wbb) wbb_agents();
       atomic_traffic();
       refetch_traffic();
-      if (knobs.reset_mid && !reset_done && core.loads_committed > total_loads / 3) begin
+      if (knobs.reset_mid && !reset_done && core.loads_committed > total_loads / 3 &&
+          (!core.reset_one_cycle || (core.request_held() &&
+                                     bsk_mem_pkg::l2_config().in_flight > 0))) begin
         reset_done = 1;
+        if (core.reset_one_cycle)
+          $display("[tb] cycle %0d: one-cycle reset on rollback request kind %0d, %0d requests and %0d writebacks open",
+                   cycle_count, core_if.m_rbq_kind, bsk_mem_pkg::l2_config().in_flight, wb_open);
         reset_mid_traffic();
       end
       if (resets_done < int'(knobs.resets)) reset_under_traffic();
@@ -2546,6 +2552,7 @@ module tb_top;
     sb.report();
     $display("[tb] issues %0d, replays %0d, silent loads %0d, rollback requests %0d", core.issues,
              core.replays, core.silent_loads, core.rbq_seen);
+    if (knobs.reset_mid && !reset_done) tb_fail("the reset in mid-traffic never came");
     report_measures(start_cycle, start_loads, start_stores, end_cycle, end_loads, end_stores);
     $display("TEST PASSED");
     $finish;

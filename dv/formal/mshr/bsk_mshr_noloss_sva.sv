@@ -32,6 +32,7 @@ module bsk_mshr_noloss_sva (
     input logic [  `BSK_MSHR_N-1:0] busy_reg,
     input logic [  `BSK_MSHR_N-1:0] wake_reg,
     input logic [  `BSK_MSHR_N-1:0] err_reg,
+    input logic [  `BSK_MSHR_N-1:0] wake_error_reg,
     input logic [  `BSK_MSHR_N-1:0] uncached_kind,
     input logic [              1:0] phase_reg        [`BSK_MSHR_N],
     input logic                     creq_valid_reg
@@ -153,6 +154,8 @@ module bsk_mshr_noloss_sva (
       m_ucl_done_error == uc_error_reg);
 
   // Match each tracked state with the flops
+  // A failed entry keeps its error in wake_error_reg until the wake. Its
+  // err_reg is cleared when the same line is requested again before then.
   localparam logic [1:0] PHASE_REQ = 2'd0;
   localparam logic [1:0] PHASE_SENT = 2'd1;
   localparam logic [1:0] PHASE_RESP = 2'd2;
@@ -170,8 +173,8 @@ module bsk_mshr_noloss_sva (
       MSHR_ANSWERED:
       return busy_reg[id] && !uncached_kind[id] &&
           (phase_reg[id] == PHASE_RESP || phase_reg[id] == PHASE_FILL);
-      MSHR_FILLED: return wake_reg[id] && !err_reg[id];
-      MSHR_FAILED: return wake_reg[id] && err_reg[id];
+      MSHR_FILLED: return wake_reg[id] && !err_reg[id] && !wake_error_reg[id];
+      MSHR_FAILED: return wake_reg[id] && wake_error_reg[id];
       MSHR_UNCACHED:
       return busy_reg[id] && uncached_kind[id] && phase_reg[id] == PHASE_SENT && !held;
       default: return 1'b0;

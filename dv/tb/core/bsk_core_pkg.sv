@@ -556,6 +556,9 @@ package bsk_core_pkg;
     bit in_reset;
     bit trace;
 
+    // Resets of one cycle, each taken while a rollback request is held
+    bit reset_one_cycle;
+
     // Dispatch state
     int next_prog;
     longint next_dseq;
@@ -687,7 +690,13 @@ package bsk_core_pkg;
       source = new(knobs);
       if (source.atomics != null) atomics = new(this, source.atomics);
       trace = $test$plusargs("trace");
+      reset_one_cycle = $test$plusargs("reset_one_cycle");
       clear();
+    endfunction
+
+    // Find a rollback request that stays unanswered over the next edge
+    function bit request_held();
+      return vif.m_rbq_valid && !vif.s_ckpt_rb_valid;
     endfunction
 
     // Forget all unit state, as after reset

@@ -484,6 +484,28 @@ module tb_bsk_mshr;
     check_lookup(LINE_RESET, 1'b0, 1'b0, "line failed before reset");
   endtask
 
+  // Miss again on a failed line in the cycle after its Error answer
+  task automatic case_miss_after_error();
+    logic [IW-1:0] lane_id;
+    logic [IW-1:0] load_id;
+    logic [IW-1:0] id;
+    $display("[%0d] case 6: load miss of a failed line in the cycle after its Error", cycle);
+    setup_collision(LINE_FAILED, lane_id, load_id);
+    collide(lane_id, load_id);
+    load_miss(LINE_FAILED, 1'b0, id);
+    if (dut.err_reg[load_id] !== 1'b0)
+      $fatal(1, "error record of MSHR %0d kept after the new request", load_id);
+    #1;
+    if (!(wake_valid && wake_mshr == load_id && wake_error))
+      $fatal(1, "MSHR %0d not waking with its error after the new request", load_id);
+    step();
+    if (!woken_error[load_id]) $fatal(1, "MSHR %0d woke without its error", load_id);
+    woken[load_id] = 1'b0;
+    complete(id);
+    check_lookup(LINE_FAILED, 1'b0, 1'b0, "refilled line");
+    drain_fillers();
+  endtask
+
   initial begin
     cycle = 0;
     reset(4);
@@ -493,8 +515,9 @@ module tb_bsk_mshr;
     case_probe_at_wake();
     case_record_kept();
     case_reset_pending();
+    case_miss_after_error();
     repeat (4) step();
-    $display("[%0d] five cases done", cycle);
+    $display("[%0d] six cases done", cycle);
     $display("TEST PASSED");
     $finish;
   end
