@@ -1559,13 +1559,13 @@ varying distances. Inline assembly fixes the width and sign of every access.
 Measurements of the aliasing programs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The aliasing tests add ``+spike_measure`` and print two ``MEASURE:`` lines,
-neither of which fails the test:
+The aliasing tests add ``+spike_measure`` and print two ``MEASURE:`` lines and
+the verdict of the re-execution target, which fails the test at 3% or more:
 
 - ``loads behind a store not complete at issue: <k> of <m> (<p>%)`` counts the
   committed loads that read at least one byte whose youngest older store had an
   SSN above ``m_cmt_ssn_complete`` in the cycle the load last issued;
-- ``re-execution: <n> of <m> committed loads (<p>%), target < 3%`` divides
+- ``re-execution: <n> of <m> committed loads (<p>%)`` divides
   ``cnt_rexe`` by ``cnt_load``, both read through the CSR port at the end.
 
 The re-execution target of the specification is defined on these programs.
@@ -1911,28 +1911,41 @@ binds the separate model ``bsk_fwd_pred_model``, described with
 Measurements
 ------------
 
-Figures are printed as ``MEASURE:`` lines with PASS or MISS against the target. A
-miss does not fail the test.
+Figures are printed as ``MEASURE:`` lines. A figure measured against a target
+gets a ``MEASURE: target`` line with PASS or MISS, and a miss fails the test
+after every figure has been printed. A test whose target is missed stays in the
+suite and is listed in ``dv/known_issues.txt``. A figure reported beside the
+target gets no verdict.
 
 ====================== ========================== ==============================================
 Line                   Test                       Target
 ====================== ========================== ==============================================
 ``throughput_stream``  ``top_stream``             2 loads and 1 store per cycle
-``throughput_random``  ``top_stream_random``      2 loads and 1 store per cycle
+``throughput_random``  ``top_stream_random``      reported beside the target
 ``throughput_table``   ``top_stream_table``       2 loads and 1 store per cycle
 ``throughput_store``   ``top_stream_store``       1 store per cycle
 ``miss_stream``        ``top_miss_stream``        1 line per 2 response beats (0.5 per cycle)
 ``miss_stream_dirty``  ``top_miss_stream_dirty``  1 line per 2 response beats (0.5 per cycle)
 ``load_to_use_cycles`` ``top_load_to_use``        4 cycles
-``reexec_rate``        ``top_alias``              under 3% of committed loads
-``re-execution``       ``top_spike_alias*``,      under 3% of committed loads
+``reexec_rate``        ``top_alias``              reported beside the target
+``re-execution``       ``top_spike_alias*``,      under 3% of committed loads, on each program
                        ``top_spike_loop*``
 ``mode change``        every mode test            store-buffer drain time at arrival plus 64 cycles
 ====================== ========================== ==============================================
 
 The mode change line is printed for each kind of change, with the longest
-latency and the bound of that change. Unlike the other figures, a change over
-its bound fails the test.
+latency and the bound of that change. A change over its bound fails the test.
+
+The throughput and miss-stream verdicts compare the counts of the window, so a
+stream passes only at exactly the target rate or above it (for example, 3,000
+loads and 1,500 stores in a window of 1,500 cycles). The load-to-use verdict
+passes at 4 cycles or fewer.
+
+The re-execution target is judged on each aliasing program on its own, not over
+its family. The requirements name the programs, and a figure over a family could
+hide a program above 3% behind the others. A program under the target is also
+under it in any family sum, so this reading never passes what the family reading
+would fail.
 
 Throughput is counted from commits between 40% and 90% of the committed loads
 (of the committed stores in a program without loads), after the warm-up misses.
@@ -1941,13 +1954,13 @@ bank to the drain, the L1 misses and the load replays by wake condition. The
 re-execution rate is ``cnt_rexe`` over ``cnt_load``,
 both read through the CSR port.
 
-The dirty miss stream prints two bounds beside its figure. The response channel
-carries two Data beats and a WritebackAck for every line, so it allows 1 line
-per 3 cycles. The writeback buffer allows its entry count divided by the mean
-time an entry is held, which is the sum over the window of the entries held in
-each cycle divided by the Writebacks sent. The same line gives the loads that
-were re-executed in the window. A second verdict compares the figure with the
-smaller of the two bounds, and passes at 90% of it or more.
+The dirty miss stream is held to the same target as the clean one and prints
+two bounds beside its figure, without a verdict. The response channel carries
+two Data beats and a WritebackAck for every line, so it allows 1 line per 3
+cycles. The writeback buffer allows its entry count divided by the mean time an
+entry is held, which is the sum over the window of the entries held in each
+cycle divided by the Writebacks sent. The miss streams also print the loads
+that were re-executed in the window.
 
 Store drain
 ~~~~~~~~~~~

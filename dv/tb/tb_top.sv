@@ -862,8 +862,11 @@ module tb_top;
     return longint'(core.csr_value[addr]);
   endfunction
 
-  function automatic string verdict(bit pass);
-    return pass ? "PASS" : "MISS";
+  // Print the verdict of a target and remember a miss
+  string missed_targets[$];
+  function automatic void judge_target(string target, bit met);
+    $display("MEASURE: target %s: %s", target, met ? "PASS" : "MISS");
+    if (!met) missed_targets.push_back(target);
   endfunction
 
   // Count loads that lose their data bank, and L1 misses, while the
@@ -918,56 +921,60 @@ module tb_top;
   // Figures against the targets of the specification
   task automatic report_measures(longint start_cycle, longint start_loads, longint start_stores,
                                  longint end_cycle, longint end_loads, longint end_stores);
+    longint cycles = end_cycle - start_cycle;
+    longint loads = end_loads - start_loads;
+    longint stores = end_stores - start_stores;
     real loads_rate;
     real stores_rate;
     longint reexec;
     real percent;
 
     if (knobs.stream && end_cycle > start_cycle) begin
-      loads_rate  = real'(end_loads - start_loads) / real'(end_cycle - start_cycle);
-      stores_rate = real'(end_stores - start_stores) / real'(end_cycle - start_cycle);
+      loads_rate  = real'(loads) / real'(cycles);
+      stores_rate = real'(stores) / real'(cycles);
+      $display("MEASURE: window of %0d cycles, %0d loads and %0d stores committed", cycles, loads,
+               stores);
       case (knobs.name)
         "stream_store": begin
           $display("MEASURE: throughput_store stores_per_cycle %0.3f", stores_rate);
-          $display("MEASURE: target 1 store per cycle: %s", verdict(stores_rate >= 0.95));
+          judge_target("1 store per cycle", stores >= cycles);
         end
         "miss_stream", "miss_stream_dirty": begin
-          if (knobs.name == "miss_stream") begin
-            $display("MEASURE: %s lines_per_cycle %0.3f", knobs.name, loads_rate);
-          end else begin
+          $display("MEASURE: %s lines_per_cycle %0.3f", knobs.name, loads_rate);
+          if (knobs.name == "miss_stream_dirty") begin
             // Bound the dirty stream by the response channel and the buffer
             // Each line takes two Data beats and a WritebackAck on the response
             // channel, and holds a buffer entry for the mean holding time.
             real holding = window_writebacks == 0 ? 0.0 :
                 real'(window_wbb_busy) / real'(window_writebacks);
             real buffer_bound = holding == 0.0 ? 0.0 : real'(`BSK_WBB_N) / holding;
-            real bound = (buffer_bound > 0.0 && buffer_bound < 1.0 / 3.0) ? buffer_bound : 1.0 / 3.0;
-            $display("MEASURE: %s lines_per_cycle %0.3f, bounds: response channel %0.3f, writeback buffer %0.3f (%0d entries held %0.1f cycles)",
-                     knobs.name, loads_rate, 1.0 / 3.0, buffer_bound, `BSK_WBB_N, holding);
-            $display("MEASURE: target the smaller bound to within 10%%: %s", verdict(
-                     loads_rate >= 0.9 * bound));
+            $display("MEASURE: bounds beside the target: response channel %0.3f, writeback buffer %0.3f (%0d entries held %0.1f cycles)",
+                     1.0 / 3.0, buffer_bound, `BSK_WBB_N, holding);
           end
-          $display("MEASURE: target 1 line per 2 response beats: %s", verdict(loads_rate >= 0.475));
+          judge_target("1 line per 2 response beats", 2 * loads >= cycles);
           $display("MEASURE: Writebacks in the window %0d", window_writebacks);
           $display("MEASURE: loads re-executed in the window %0d of %0d committed", window_reexec,
-                   end_loads - start_loads);
+                   loads);
         end
         "stream_table": begin
           $display("MEASURE: throughput_table loads_per_cycle %0.3f stores_per_cycle %0.3f",
                    loads_rate, stores_rate);
-          $display("MEASURE: target 2 loads and 1 store per cycle: %s", verdict(
-                   loads_rate >= 1.95 && stores_rate >= 0.95));
+          judge_target("2 loads and 1 store per cycle", loads >= 2 * cycles && stores >= cycles);
           $display("MEASURE: loads replayed for a bank or set change %0d, for an MSHR %0d",
                    window_replays[`BSK_WAKE_NOW], window_replays[`BSK_WAKE_MSHR]);
           $display("MEASURE: store stream waited %0d cycles on store address, %0d on store data, %0d on dispatch",
                    window_sta_waits, window_std_waits, window_disp_waits);
         end
         default: begin
-          $display("MEASURE: %s loads_per_cycle %0.3f stores_per_cycle %0.3f",
-                   knobs.random_lines ? "throughput_random" : "throughput_stream", loads_rate,
-                   stores_rate);
-          $display("MEASURE: target 2 loads and 1 store per cycle: %s", verdict(
-                   loads_rate >= 1.95 && stores_rate >= 0.95));
+          if (knobs.random_lines) begin
+            // The aliasing stream is not held to the all-hit target
+            $display("MEASURE: throughput_random loads_per_cycle %0.3f stores_per_cycle %0.3f, reported beside the target",
+                     loads_rate, stores_rate);
+          end else begin
+            $display("MEASURE: throughput_stream loads_per_cycle %0.3f stores_per_cycle %0.3f",
+                     loads_rate, stores_rate);
+            judge_target("2 loads and 1 store per cycle", loads >= 2 * cycles && stores >= cycles);
+          end
         end
       endcase
       $display("MEASURE: loads that lost their data bank in the window %0d", bank_conflicts);
@@ -975,6 +982,8 @@ module tb_top;
                window_misses, window_replays[`BSK_WAKE_NOW], window_replays[`BSK_WAKE_STORE],
                window_replays[`BSK_WAKE_COMPLETE], window_replays[`BSK_WAKE_FILL],
                window_replays[`BSK_WAKE_MSHR]);
+    end else if (knobs.stream) begin
+      tb_fail("the throughput window of the stream never closed");
     end
 
     if (knobs.name == "load_to_use") begin
@@ -983,15 +992,16 @@ module tb_top;
         if (best < 0 || core.hit_latency[i] < best) best = core.hit_latency[i];
       end
       $display("MEASURE: load_to_use_cycles %0d", best);
-      $display("MEASURE: target 4 cycles: %s", verdict(best == 4));
+      judge_target("4 cycles", best > 0 && best <= 4);
     end
 
+    // The stress program is not one of the aliasing-heavy programs of the target
     reexec = counter(2);
     if (knobs.name == "alias") begin
-      longint loads = counter(0);
-      percent = loads <= 0 ? 0.0 : 100.0 * real'(reexec) / real'(loads);
-      $display("MEASURE: reexec_rate cnt_load %0d cnt_rexe %0d %0.2f%%", loads, reexec, percent);
-      $display("MEASURE: target under 3%%: %s", verdict(percent < 3.0));
+      longint committed = counter(0);
+      percent = committed <= 0 ? 0.0 : 100.0 * real'(reexec) / real'(committed);
+      $display("MEASURE: reexec_rate cnt_load %0d cnt_rexe %0d %0.2f%%, reported beside the target",
+               committed, reexec, percent);
     end
   endtask
 
@@ -2554,6 +2564,15 @@ module tb_top;
              core.replays, core.silent_loads, core.rbq_seen);
     if (knobs.reset_mid && !reset_done) tb_fail("the reset in mid-traffic never came");
     report_measures(start_cycle, start_loads, start_stores, end_cycle, end_loads, end_stores);
+
+    // Hold each aliasing program to the re-execution target on its own
+    if (core.source.spike != null && core.source.spike.measure)
+      judge_target("under 3% of committed loads re-executed",
+                   core.source.spike.reexec_percent < 3.0);
+
+    // Fail on a missed target
+    if (missed_targets.size() != 0)
+      tb_fail($sformatf("%0d targets missed, first: %s", missed_targets.size(), missed_targets[0]));
     $display("TEST PASSED");
     $finish;
   end

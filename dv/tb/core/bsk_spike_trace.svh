@@ -63,6 +63,7 @@
 
     string dir;
     bit measure;
+    real reexec_percent;
     bsk_spike_access accesses[$];
     logic [7:0] image[logic [47:0]];
     logic [7:0] final_image[logic [47:0]];
@@ -742,8 +743,9 @@
       reexec = longint'(core.csr_value[rexe_key]);
       $display("MEASURE: loads behind a store not complete at issue: %0d of %0d (%0.2f%%)",
                loads_behind_store, loads_checked, percent(loads_behind_store, loads_checked));
-      $display("MEASURE: re-execution: %0d of %0d committed loads (%0.2f%%), target < 3%%", reexec,
-               loads, percent(reexec, loads));
+      reexec_percent = percent(reexec, loads);
+      $display("MEASURE: re-execution: %0d of %0d committed loads (%0.2f%%)", reexec, loads,
+               reexec_percent);
     endfunction
 
     static function real percent(longint part, longint whole);
