@@ -123,8 +123,8 @@ specification.
 | Random-address store-only stream | 1 store per cycle | 1.000 store per cycle | `make test`, `top_stream_store` |
 | Miss stream, 480 new lines with a 20-to-24-cycle L2 | 1 line per 2 response beats (0.5 per cycle) | 0.506 lines per cycle | `make test`, `top_miss_stream` |
 | The same miss stream with dirty victims | 1 line per 2 response beats (0.5 per cycle) | 0.293 lines per cycle (miss, the test fails and is listed in the known issues). The bounds printed beside it are 0.333 (response channel) and 0.306 (8 writeback-buffer entries held 26.1 cycles). 1 of the 239 loads committed in the window re-executed (175 of 240 before the line marks) | `make test`, `top_miss_stream_dirty` |
-| Re-executed loads on the aliasing-heavy random programs, `alias.c` family | under 3% on each program | 0.32%, 0.36% and 0.38%, 0.35% over the family, in 94,542, 94,157 and 95,620 cycles (77,315, 64,693 and 57,216 on an earlier tree without store sets and delayed loads) | `make test`, `top_spike_alias16`, `top_spike_alias32`, `top_spike_alias64` |
-| Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% on each program | 1.77% over the family, 0.84% to 2.85% per program in 14,944 to 42,222 cycles (14,249 to 45,715 on an earlier tree without them), 1.39% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
+| Re-executed loads on the aliasing-heavy random programs, `alias.c` family | under 3% | 0.32%, 0.36% and 0.38%, 0.35% over the family, in 94,542, 94,157 and 95,620 cycles (77,315, 64,693 and 57,216 on an earlier tree without store sets and delayed loads) | `make test`, `top_spike_alias16`, `top_spike_alias32`, `top_spike_alias64` |
+| Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% | 1.77% over the family, 0.84% to 2.85% per program in 14,944 to 42,222 cycles (14,249 to 45,715 on an earlier tree without them), 1.39% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
 | Re-executed loads, stress program with a new operation at every PC visit | reported beside the target | 5.46% (131 of 2,401) | `make test`, `top_alias` |
 | Mode change latency | store-buffer drain time at arrival plus 64 cycles | 3 to 19 cycles against bounds of 64 to 8,786 cycles, none exceeded | `make test`, `top_mode_latency` and the other mode tests |
 | Mutants | every row killed, at most two waived | 121 of the 121 rows run killed, no survivor, M046, M069 and M107 proved equivalent with eqy and two rows waived, 126 rows in all | `make mutants` (in `.ci/run` on commit 58f6916, 971 s) |
