@@ -1172,3 +1172,108 @@ and the changed rule, before the RTL had been tested.
        fix. They must be rerun before the fix is counted as proven at the
        top level.
      - Not run
+
+Review of issues kept over a rollback and of split-load tval
+------------------------------------------------------------
+
+The load pipes drop every load issue and re-execution whose LQ index is not
+allocated when S1 takes it, and each part of a split load carries its own
+address for tval. Both changes were reviewed from the plan and the changed
+Load path section, before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - LR-1
+     - The core keeps a squashed issue of LQ index 0x40 while re-executions
+       hold ``s_ld_ready`` low, and dispatches the new path from the cycle
+       after the rollback plus one, so a new load takes index 0x40. The held
+       issue is then taken with its index allocated, writes the old load's
+       value and address into the entry and gives a second result for 0x40.
+     - Data corruption (specification)
+     - No RTL change. The interface gains the core rule that the drop relies
+       on: the core dispatches no LQ index again while it still holds a
+       squashed issue of it. The rule is written by the specification, and
+       the architecture states it where the drop is described.
+     - ``pipe_load`` (issue kept over the rollback and taken one and three
+       cycles later, and in random traffic); the core rule itself is checked
+       only by the top-level core model, which is not part of this change
+   * - LR-2
+     - An 8-byte load at ``0x8000_1004`` whose second word is denied by PMP
+       reported tval ``0x8000_1008``, while the reference ISA simulator
+       splits only at a page boundary and reports ``0x8000_1004``. A bus-error
+       record on the second line of a split inside one page did the same.
+     - Minor
+     - No change. The interface gives the first byte of the faulting part as
+       tval for every page or access fault of a split, across a page or not,
+       which is the rule of the privileged specification for the portion of
+       a misaligned access that faults. The reference ISA simulator differs
+       only for a split inside one page, and the test programs run on it take
+       no traps. An uncached split keeps the load's address, because its
+       misaligned fault is of the whole access.
+     - ``pipe_load`` (second-part page fault and access fault across a page,
+       bus-error record on the second line in the same page, uncached second
+       part); ``top_vm_faults``
+
+Review of the store-address issue check and wait-table answers
+--------------------------------------------------------------
+
+The store-address pipe drops an issue whose SSN is not dispatched, the DTLB
+wait table frees the slots of an access once the access has its final answer,
+and a split store reports the address of its second part when that part
+faults. This was reviewed from the requirements and the changed Store path,
+Freeing slots and Walker texts, before the RTL had been tested. The reviewer
+worked through the rollback cycle, SSN wrap, the hold entries, a walk reply
+during a held store's lookup, split stores and loads, and the deadlock of a
+younger store without a slot, and found no fault there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - SR-1
+     - The check relied on a core rule that the interface did not contain. A
+       core that keeps a squashed store-address issue (the port had no
+       withdrawal) and dispatches its SSN again two cycles after the rollback
+       would have the kept issue pass the check once the SSN is dispatched
+       again. The squashed store's address would then be written into the
+       new store's SQ slot.
+     - Data corruption (specification)
+     - No RTL change. The interface is amended for the store-address port: a
+       squashed store's issue may be withdrawn in the cycle after the
+       rollback, an issue that is kept is held until it is taken, and the core
+       does not dispatch that SSN again while it holds the issue. Under that
+       rule the SSN dispatched in the issue cycle is never the kept one, so
+       the same-cycle term of the check stays. The store-data port takes an
+       issue in every cycle outside reset (``a_data_always_ready``), so no
+       store-data issue is kept over a rollback.
+     - ``pipe_store`` (issue taken in the cycle after the rollback, taken
+       after a walk, and withdrawn, each followed by the SSN dispatched again
+       to another address)
+   * - SR-2
+     - PMP denied the second 8-byte word of a page, and an 8-byte store at
+       ``0x8000_2006`` would fault with tval ``0x8000_2008``. The reference
+       simulator checks the part inside one page as a whole and reports
+       ``0x8000_2006``.
+     - Minor
+     - No change. The interface specification gives the first byte of the
+       part that faults as the tval of every split access, as the stval rule
+       of the privileged specification reads, and the reference model follows
+       it. A denial of the second word inside a page therefore reports that
+       word, where the reference ISA simulator reports the store's address.
+       The Spike test programs take no traps, so they do not meet the
+       difference. A split store to I/O still reports its own address,
+       because its misaligned fault is of the whole store.
+     - ``pipe_store`` (denied word inside a page, and faults of the second
+       page)

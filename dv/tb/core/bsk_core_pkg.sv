@@ -559,6 +559,9 @@ package bsk_core_pkg;
     bit in_reset;
     bit trace;
 
+    // Resets of one cycle, each taken while a rollback request is held
+    bit reset_one_cycle;
+
     // Dispatch state
     int next_prog;
     longint next_dseq;
@@ -724,7 +727,13 @@ package bsk_core_pkg;
       if (!$value$plusargs("sta_late_pct=%d", sta_late_pct)) sta_late_pct = 0;
       void'($value$plusargs("sta_late=%d", sta_late_cycles));
       if (!$value$plusargs("sta_wait_limit=%d", sta_wait_limit)) sta_wait_limit = 0;
+      reset_one_cycle = $test$plusargs("reset_one_cycle");
       clear();
+    endfunction
+
+    // Find a rollback request that stays unanswered over the next edge
+    function bit request_held();
+      return vif.m_rbq_valid && !vif.s_ckpt_rb_valid;
     endfunction
 
     // Forget all unit state, as after reset
