@@ -240,9 +240,14 @@ with translation, ``bsk_vm_pkg`` splits the access at the 8-byte boundary,
 walks the page tables in the shared memory for each part and checks the leaf
 (U against the privilege, SUM, R or MXR with X for loads, W for stores, A, and D
 for stores), then PMP and the PMA table. The first part that fails gives the
-cause. A device access that is not naturally aligned faults as misaligned, and
-a load of a line in the L2's error range faults as an access fault. The
-scoreboard and the byte histories use the physical addresses.
+cause, and the tval is the virtual address of the first byte of that part. A
+split part that translates to I/O makes the whole access fault as misaligned
+before its own PMP and PMA checks, and that fault carries the access's own
+address. Any other device access that is not naturally aligned also faults as
+misaligned, and a load of a line in the L2's error range faults as an access
+fault. The tval of a FAULT result and of a FAULT request must equal the
+model's exactly. The scoreboard and the byte histories use the physical
+addresses.
 
 A committed store to the L2's error range is expected to be dropped. It
 completes without a memory version. Device stores are also kept in program

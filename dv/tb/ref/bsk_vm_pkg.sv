@@ -105,12 +105,14 @@ package bsk_vm_pkg;
 
   // Translate and check one part of an access
   function automatic bit check_part(bsk_ctx ctx, bit [63:0] va, int len, bit store,
-                                    output bit [63:0] pa, output bit [3:0] cause);
+                                    output bit [63:0] pa, output bit [3:0] cause,
+                                    output bit translated);
     bit [1:0] priv = ctx.data_priv();
     bit [3:0] page_cause = store ? `BSK_CAUSE_ST_PAGE : `BSK_CAUSE_LD_PAGE;
     bit [3:0] access_cause = store ? `BSK_CAUSE_ST_ACCESS : `BSK_CAUSE_LD_ACCESS;
     pa = va;
     cause = 0;
+    translated = 0;
 
     // Walk and leaf checks
     if (priv != `BSK_PRIV_M && ctx.satp[63:60] != 0) begin
@@ -137,6 +139,8 @@ package bsk_vm_pkg;
       offset_mask = (64'd1 << (12 + 9 * int'(level))) - 1;
       pa = (({20'd0, pte[53:10]} << 12) & ~offset_mask) | (va & offset_mask);
     end
+
+    translated = 1;
 
     // PMP, then the PMA table
     if (!pmp_allows(ctx, priv, pa, len, store)) begin
@@ -176,8 +180,20 @@ package bsk_vm_pkg;
     for (int part = 0; part < parts; part++) begin
       bit [63:0] pa;
       bit [3:0] cause;
+      bit translated;
+      bit part_fault;
       int base = part == 0 ? 0 : lens[0];
-      if (check_part(ctx, starts[part], lens[part], store, pa, cause)) begin
+      part_fault = check_part(ctx, starts[part], lens[part], store, pa, cause, translated);
+
+      // Fault a split part that reaches I/O as misaligned, ahead of its PMP and PMA checks
+      // The misaligned fault belongs to the whole access, so its tval is the access address.
+      if (parts == 2 && translated && is_io(pa)) begin
+        result.fault = 1;
+        result.cause = store ? `BSK_CAUSE_ST_MISALIGN : `BSK_CAUSE_LD_MISALIGN;
+        return result;
+      end
+
+      if (part_fault) begin
         result.fault = 1;
         result.cause = cause;
         result.tval = starts[part];
