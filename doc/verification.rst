@@ -1963,7 +1963,9 @@ Line                   Test                       Target
 ``throughput_random``  ``top_stream_random``      reported beside the target
 ``throughput_table``   ``top_stream_table``       2 loads and 1 store per cycle
 ``throughput_store``   ``top_stream_store``       1 store per cycle
-``miss_stream``        ``top_miss_stream``        1 line per 2 response beats (0.5 per cycle)
+``miss_stream``        ``top_miss_stream``,       1 line per 2 response beats (0.5 per cycle)
+                       ``top_miss_stream_now``,
+                       ``top_miss_stream_skew``
 ``miss_stream_dirty``  ``top_miss_stream_dirty``  1 line per 2 response beats (0.5 per cycle)
 ``load_to_use_cycles`` ``top_load_to_use``        4 cycles
 ``reexec_rate``        ``top_alias``              reported beside the target
@@ -2061,6 +2063,10 @@ Test                             Figure                             Target
 ``top_stream_store``             1.000 store per cycle              1 store per cycle
 ``top_load_to_use``              4 cycles                           4 cycles
 ``top_miss_stream``              0.506 lines per cycle              0.5 lines per cycle
+``top_miss_stream_now``          0.470 lines per cycle, 84 NOW      0.5 lines per cycle
+                                 replays of one load in a row
+``top_miss_stream_skew``         0.476 lines per cycle, 8 NOW       0.5 lines per cycle
+                                 replays of one load in a row
 ``top_stream_random``            0.754 loads and 0.377 stores per   reported beside the target
                                  cycle
 ================================ ================================== ================================
@@ -2154,6 +2160,16 @@ reset on an open Writeback or snoop,    ``top_reset_error_*``                   
 on an Error answer or a line answer
 one-cycle reset on a held rollback      ``top_reset_rbq_short``,                    ``a_rbq_hold``, resets by kind
 request or on cluster traffic           ``top_reset_error_short``                   of moment
+squashed load and store-address issue   ``top_kept_random``, ``top_kept_drain``,    rollbacks over a refused issue,
+kept over its rollback and taken after  ``top_kept_vm``                             squashed issues taken after the
+it                                                                                  rollback (``tb_top`` covers)
+late older store address while younger  ``top_sta_hang``, ``top_sta_hang_random``   store-address offers held no
+faulting parts hold every DTLB wait                                                 longer than ``+sta_wait_limit``,
+place                                                                               traps of every faulting access
+tval of a fault in either part of a     ``top_split_tval``, ``top_vm_cross_first``  second-part faults with the tval
+split load or store                                                                 of the part (``tb_top`` covers)
+hit load issued again at once after a   ``top_miss_stream_now``,                    longest run of NOW replays of
+NOW replay during a fill stream         ``top_miss_stream_skew``                    one load
 ordering over crowded sets across LQ    ``top_order_random_*``                      LQ wraps, Writebacks, snoops,
 wraps, with fills, evictions, snoops,                                               way flushes, SC results
 way flushes and LR/SC
