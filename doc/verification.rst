@@ -1061,6 +1061,21 @@ Test                        Program and conditions
                             good) in U mode and again in S mode. Every access must trap with
                             the virtual address of its faulting part as tval, in its FAULT
                             result and in the FAULT request
+``top_split_io``            misaligned loads and stores of 2, 4 and 8 bytes into device pages,
+                            within a word, across a word and across each boundary of twelve
+                            pages where device meets memory, a PMP-denied device or memory
+                            page, an unmapped page or the PMA gap. They run under Sv39 in U,
+                            S and M with MPRV and without translation in M, S and U. The I/O
+                            range borders only the PMA gap, so no access crosses between
+                            device and memory without translation, and a locked entry denies
+                            the device page in M. Aligned loads of the neighbouring words
+                            check the values before and after. Every misaligned access must
+                            trap with the reference model's cause and the access's own
+                            address as tval,
+                            and the test fails unless every shape and context is reached in
+                            full. An access within one word of the denied page is left out,
+                            because the order of its misaligned and access faults is not
+                            specified
 =========================== ========================================================================
 
 The atomics mode tests (``top_atomic_modes``, ``top_atomic_dsc`` and their
@@ -2168,6 +2183,8 @@ faulting parts hold every DTLB wait                                             
 place                                                                               traps of every faulting access
 tval of a fault in either part of a     ``top_split_tval``, ``top_vm_cross_first``  second-part faults with the tval
 split load or store                                                                 of the part (``tb_top`` covers)
+split access that reaches I/O, with     ``top_split_io``                            traps and load values by shape
+the other part good or faulting                                                     and by context (``split io``)
 hit load issued again at once after a   ``top_miss_stream_now``,                    longest run of NOW replays of
 NOW replay during a fill stream         ``top_miss_stream_skew``                    one load
 ordering over crowded sets across LQ    ``top_order_random_*``                      LQ wraps, Writebacks, snoops,

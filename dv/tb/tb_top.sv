@@ -1628,6 +1628,12 @@ module tb_top;
         if (core.traps_second_part != core.source.atomics.second_part_expected)
           tb_fail($sformatf("%0d traps in a second part, %0d expected", core.traps_second_part,
                             core.source.atomics.second_part_expected));
+        if ($test$plusargs("split_io")) begin
+          int missed = core.source.atomics.io_report();
+          if (missed != 0)
+            tb_fail($sformatf("%0d shapes or contexts of the split I/O test not reached in full",
+                              missed));
+        end
       end
       "sc_error": begin
         bsk_mem_pkg::bsk_l2_config l2 = bsk_mem_pkg::l2_config();

@@ -30,6 +30,12 @@
   localparam int StaLateCycles = 150;
   localparam logic [63:0] StaLatePc = 64'h0002_0000;
 
+  // PCs of the split I/O test, one per access, and the outcome kinds of its shapes
+  localparam logic [63:0] SplitIoPc = 64'h0003_0000;
+  localparam int IoNoFault = 0;
+  localparam int IoMisaligned = 1;
+  localparam int IoFirstPart = 2;
+
   // Drain rounds of the snoop hold test and their stores
   localparam int HoldDrainRounds = 8;
   localparam int HoldBurst = 16;
@@ -62,6 +68,17 @@
     int traps_expected = -1;
     int second_part_expected;
     int sta_late[logic [63:0]];
+
+    // Shapes of the split I/O test: accesses built and reached, by shape and
+    // by context, and the shape and context of each PC
+    int io_built[string];
+    int io_reached[string];
+    int io_ctx_built[string];
+    int io_ctx_reached[string];
+    string io_shape_of[logic [63:0]];
+    string io_ctx_of[logic [63:0]];
+    string io_errors[$];
+    bit io_switch_next;
 
     function new(bsk_program prog_in);
       prog  = prog_in;
@@ -690,6 +707,170 @@
       commit_queue();
     endfunction
 
+    // Split I/O test
+
+    function int context_named(string name);
+      foreach (prog.contexts[i]) if (prog.contexts[i].name == name) return i;
+      tb_fail({"no context named ", name});
+      return 0;
+    endfunction
+
+    // Offset below a boundary at which an access of 2, 4 or 8 bytes starts
+    function int io_below(bit store, int size);
+      int loads[4] = '{0, 1, 3, 5};
+      int stores[4] = '{0, 1, 1, 7};
+      return store ? stores[size] : loads[size];
+    endfunction
+
+    // Queue one access of a shape under the context being built
+    // The model gives the outcome. The shape only says whether that outcome is
+    // the misaligned fault or the first part's own fault, so that a page table
+    // or PMP setup that misses the shape is caught before the run.
+    function void add_io(string shape, int kind, bit store, int size, logic [63:0] va);
+      bsk_tb_op op = new();
+      string ctx_name = prog.contexts[prog.active_ctx].name;
+      bit [3:0] misalign_cause = store ? `BSK_CAUSE_ST_MISALIGN : `BSK_CAUSE_LD_MISALIGN;
+      prog.fill(op, store, size, va);
+      op.pc = SplitIoPc + 64'(4 * (prog.ops.size() + queue.size()));
+      op.ctx_switch = io_switch_next;
+      io_switch_next = 0;
+
+      // Check the model's outcome against the shape
+      if (kind == IoMisaligned && !(op.fault && op.cause == misalign_cause && op.tval == va) ||
+          kind == IoFirstPart && !(op.fault && op.cause != misalign_cause && op.tval == va) ||
+          kind == IoNoFault && op.fault)
+        io_errors.push_back($sformatf("%s in %s: the model gives fault %0d cause %0d tval %h for %s",
+                                      shape, ctx_name, op.fault, op.cause, op.tval,
+                                      op.describe()));
+      add(op);
+      traps_expected += int'(op.fault);
+      second_part_expected += int'(op.fault && op.tval != op.va);
+
+      // Track every access but the value stores
+      if (kind == IoNoFault && store) return;
+      if (kind == IoNoFault) shape = op.uncached ? "device load value" : "memory load value";
+      io_shape_of[op.pc] = shape;
+      io_ctx_of[op.pc] = ctx_name;
+      if (!io_built.exists(shape)) io_reached[shape] = 0;
+      if (!io_ctx_built.exists(ctx_name)) io_ctx_reached[ctx_name] = 0;
+      io_built[shape]++;
+      io_ctx_built[ctx_name]++;
+    endfunction
+
+    // Every size across one boundary, loads then stores
+    function void io_cross(string shape, int kind, logic [63:0] boundary);
+      for (int store = 0; store < 2; store++)
+      for (int size = 1; size < 4; size++)
+      add_io(shape, kind, store[0], size, boundary - 64'(io_below(store[0], size)));
+    endfunction
+
+    // Misaligned accesses inside one device page: across a word, and within one
+    function void io_in_page(string word_shape, string within_shape, logic [63:0] page);
+      io_cross(word_shape, IoMisaligned, page + 64'h48);
+      if (within_shape == "") return;
+      for (int store = 0; store < 2; store++) begin
+        add_io(within_shape, IoMisaligned, store[0], 1, page + 64'h81 + 64'(2 * store));
+        add_io(within_shape, IoMisaligned, store[0], 2, page + 64'h91 + 64'(store));
+      end
+    endfunction
+
+    // Aligned stores and loads of the words next to the boundaries, which must
+    // not fault and whose loads are checked like any other
+    function void io_values(logic [63:0] words[$], bit stores);
+      foreach (words[i]) begin
+        if (stores) add_io("", IoNoFault, 1, 3, words[i]);
+        for (int size = 0; size < 4; size++)
+        add_io("", IoNoFault, 0, size, words[i] + 64'((i % (8 >> size)) << size));
+      end
+    endfunction
+
+    // Start the accesses of one context
+    function void io_context(string name);
+      prog.gen_ctx = context_named(name);
+      prog.active_ctx = prog.gen_ctx;
+      io_switch_next = 1;
+    endfunction
+
+    // Page-crossing and word-crossing accesses of the translated pages
+    function void io_sv39(string ctx_name, logic [63:0] base);
+      logic [63:0] words[$] = '{base + 64'h0FF8, base + 64'h1000, base + 64'h1FF8, base + 64'h2000,
+                                base + 64'h5000, base + 64'h8000, base + 64'hB000};
+      io_context(ctx_name);
+      io_values(words, 1);
+      io_cross("memory to device", IoMisaligned, base + 64'h1000);
+      io_cross("device to memory", IoMisaligned, base + 64'h2000);
+      io_cross("memory to denied device", IoMisaligned, base + 64'h3000);
+      io_cross("denied device to denied memory", IoMisaligned, base + 64'h4000);
+      io_cross("denied memory to device", IoFirstPart, base + 64'h5000);
+      io_cross("device to unmapped", IoMisaligned, base + 64'h6000);
+      io_cross("unmapped to device", IoFirstPart, base + 64'h7000);
+      io_cross("device to device", IoMisaligned, base + 64'h8000);
+      io_cross("device to outside PMA", IoMisaligned, base + 64'h9000);
+      io_cross("outside PMA to denied device", IoFirstPart, base + 64'hA000);
+      io_cross("denied device to memory", IoMisaligned, base + 64'hB000);
+      io_in_page("word in device", "within a device word", base + 64'h1000);
+      io_in_page("word in denied device", "", base + 64'h3000);
+      io_values(words, 0);
+    endfunction
+
+    // The same without translation, where the I/O range borders only the PMA gap
+    function void io_bare(string ctx_name);
+      logic [63:0] device = {16'd0, IoDeniedPa};
+      logic [63:0] words[$] = '{device - 64'h1008, device - 64'h1000, device - 64'h8,
+                                device + 64'h1000, 64'h0FFF_FFF8};
+      io_context(ctx_name);
+      io_values(words, 1);
+      io_cross("device to device", IoMisaligned, device - 64'h1000);
+      io_cross("device to denied device", IoMisaligned, device);
+      io_cross("denied device to device", IoMisaligned, device + 64'h1000);
+      io_cross("device to outside PMA", IoMisaligned, 64'h1000_0000);
+      io_in_page("word in device", "within a device word", device - 64'h1000);
+      io_in_page("word in denied device", "", device);
+      io_values(words, 0);
+    endfunction
+
+    // Misaligned loads and stores of every size into device regions, under
+    // Sv39 in U, S and M with MPRV, and bare in M, S and U
+    function void build_split_io();
+      traps_expected = 0;
+      second_part_expected = 0;
+      io_sv39("U asid 1", SplitIoUserVa);
+      io_sv39("S asid 1", SplitIoSuperVa);
+      io_sv39("M mprv to S asid 1", SplitIoSuperVa);
+      io_bare("M bare split io");
+      io_bare("S bare split io");
+      io_bare("U bare split io");
+      foreach (io_errors[i]) $display("[split io] %s", io_errors[i]);
+      if (io_errors.size() != 0)
+        tb_fail($sformatf("%0d accesses of the split I/O test miss their shape", io_errors.size()));
+      $display("[split io] %0d accesses in %0d shapes, %0d must trap", io_shape_of.size(),
+               io_built.num(), traps_expected);
+      commit_queue();
+    endfunction
+
+    // Count a trap or a committed load of the split I/O test
+    function void io_note(bsk_tb_op op);
+      if (!io_shape_of.exists(op.pc)) return;
+      io_reached[io_shape_of[op.pc]]++;
+      io_ctx_reached[io_ctx_of[op.pc]]++;
+    endfunction
+
+    // Print the shape counts and return the number of shapes not reached in full
+    function int io_report();
+      int missed = 0;
+      foreach (io_built[shape]) begin
+        $display("[split io] shape %-32s built %3d reached %3d", shape, io_built[shape],
+                 io_reached[shape]);
+        missed += int'(io_reached[shape] != io_built[shape]);
+      end
+      foreach (io_ctx_built[name]) begin
+        $display("[split io] context %-30s built %3d reached %3d", name, io_ctx_built[name],
+                 io_ctx_reached[name]);
+        missed += int'(io_ctx_reached[name] != io_ctx_built[name]);
+      end
+      return missed;
+    endfunction
+
     // Rollbacks while device loads, AMOs and SCs are performed
     function void build_uc_rollback();
       for (int round = 0; round < 10; round++) begin
@@ -1113,6 +1294,7 @@
     // value of an operation that a rollback passed may still be owed to the replay
     // port.
     function bit commit_lq(bsk_tb_op op, bit kept = 0);
+      if (op.is_load()) gen.io_note(op);
       if (op.deferred() && !op.performed)
         tb_fail({"committed without m_cmt_performed first: ", op.describe()});
       for (int i = squashed.size() - 1; i >= 0; i--) if (squashed[i].prog == op.prog) squashed.delete(i);

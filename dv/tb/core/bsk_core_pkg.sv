@@ -127,6 +127,7 @@ package bsk_core_pkg;
           "vm_fault_group":
           if ($test$plusargs("sta_hang")) atomics.build_sta_hang();
           else if ($test$plusargs("split_tval")) atomics.build_split_tval();
+          else if ($test$plusargs("split_io")) atomics.build_split_io();
           else atomics.build_fault_group();
           default: ;
         endcase
@@ -2139,6 +2140,7 @@ package bsk_core_pkg;
           walk_reserved_traps++;
         $display("[core] cycle %0d: trap cause %0d at %s", cycle, trap_op.cause,
                  trap_op.describe());
+        if (source.atomics != null) source.atomics.io_note(trap_op);
         source.truncate(trap_op.prog, trap_op.ctx);
         if (atomics != null) atomics.forget_after(trap_op.prog - 1);
 

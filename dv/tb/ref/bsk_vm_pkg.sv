@@ -226,6 +226,13 @@ package bsk_vm_pkg;
   localparam bit [63:0] SplitUserVa = 64'h1004_0000;
   localparam bit [63:0] SplitSuperVa = 64'h1005_0000;
   localparam int SplitPages = 7;
+
+  // Pages of the split I/O test for U and S mode, and the device page that the
+  // PMP of its contexts denies
+  localparam bit [63:0] SplitIoUserVa = 64'h100A_0000;
+  localparam bit [63:0] SplitIoSuperVa = 64'h100B_0000;
+  localparam int SplitIoPages = 12;
+  localparam bit [47:0] IoDeniedPa = 48'h0210_3000;
   localparam int ExtraPages = 64;
 
   // One page of the test address space
@@ -289,6 +296,25 @@ package bsk_vm_pkg;
       add("split good", va + 64'h6000, pa + 48'h6000, 0, flags);
     endfunction
 
+    // Memory, device, denied, unmapped and PMA-gap pages side by side
+    function void add_split_io_pages(bit [63:0] va, bit [47:0] memory, bit [47:0] device,
+                                     bit [7:0] flags);
+      add("io memory", va, memory, 0, flags);
+      add("io device", va + 64'h1000, device + 48'h1000, 0, flags);
+      add("io memory", va + 64'h2000, memory + 48'h2000, 0, flags);
+      add("io denied device", va + 64'h3000, IoDeniedPa, 0, flags, 1);
+      add("io denied memory", va + 64'h4000, 48'h2_0000_4000 + 48'(memory[19:16]) * 48'h1_0000,
+          0, flags, 1);
+      add("io device", va + 64'h5000, device + 48'h5000, 0, flags);
+      add_hole("io unmapped", va + 64'h6000);
+      add("io device", va + 64'h7000, device + 48'h7000, 0, flags);
+      add("io device", va + 64'h8000, device + 48'h8000, 0, flags);
+      add("io outside PMA", va + 64'h9000, 48'h4000_9000 + 48'(memory[19:16]) * 48'h1_0000, 0,
+          flags, 1);
+      add("io denied device", va + 64'hA000, IoDeniedPa, 0, flags, 1);
+      add("io memory", va + 64'hB000, memory + 48'hB000, 0, flags);
+    endfunction
+
     function void build(bit [3:0] mode_in);
       bit [7:0] user_rw = 8'hD6;  // D A U W R
       bit [7:0] super_rw = 8'hC6;
@@ -325,6 +351,10 @@ package bsk_vm_pkg;
       if ($test$plusargs("split_tval")) begin
         add_split_pages(SplitUserVa, 48'h807C_0000, user_rw);
         add_split_pages(SplitSuperVa, 48'h807D_0000, super_rw);
+      end
+      if ($test$plusargs("split_io")) begin
+        add_split_io_pages(SplitIoUserVa, 48'h807E_0000, 48'h0210_0000, user_rw);
+        add_split_io_pages(SplitIoSuperVa, 48'h807F_0000, 48'h0211_0000, super_rw);
       end
 
       // Add unmapped pages for the fault groups only in that test
@@ -377,6 +407,12 @@ package bsk_vm_pkg;
       ctx.pmpcfg[3] = PmpTor | PmpX;
       ctx.pmpaddr[15] = 54'(48'h2_0000_0000 >> 2);
       ctx.pmpcfg[15] = PmpTor | PmpR | PmpW | PmpX;
+
+      // Deny one device page in the split I/O test
+      if ($test$plusargs("split_io")) begin
+        ctx.pmpaddr[4] = 54'(IoDeniedPa >> 2) | 54'h1FF;
+        ctx.pmpcfg[4]  = PmpNapot;
+      end
       return ctx;
     endfunction
 
@@ -399,6 +435,21 @@ package bsk_vm_pkg;
       ctx.sum = 1;
       ctx.mxr = 1;
       contexts.push_back(ctx);
+
+      // Add contexts without translation for the split I/O test
+      // Machine mode sees the denied device page only through a locked entry.
+      if ($test$plusargs("split_io")) begin
+        ctx = new_ctx("M bare split io", `BSK_PRIV_M, 0);
+        ctx.satp = 0;
+        ctx.pmpcfg[4] = 8'h80 | PmpNapot;
+        contexts.push_back(ctx);
+        ctx = new_ctx("S bare split io", `BSK_PRIV_S, 0);
+        ctx.satp = 0;
+        contexts.push_back(ctx);
+        ctx = new_ctx("U bare split io", `BSK_PRIV_U, 0);
+        ctx.satp = 0;
+        contexts.push_back(ctx);
+      end
     endfunction
   endclass
 
