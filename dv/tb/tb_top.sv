@@ -286,6 +286,22 @@ module tb_top;
     end
   end
 
+  // Record the cycle of every completed ReadShared fill
+  // The response carries only the MSHR index, so the opcode is kept per index
+  // from the accepted request.
+  logic [`BSK_CREQ_W-1:0] request_op_by_id[1 << `BSK_CL_ID_W];
+  longint load_fill_cycles[$];
+  longint total_loads_measured;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m_creq_valid && m_creq_ready) request_op_by_id[m_creq_id] <= m_creq_op;
+      if (s_cresp_valid && s_cresp_op == `BSK_CRSP_DATA && s_cresp_beat &&
+          request_op_by_id[s_cresp_id] == `BSK_CREQ_READ_SHARED)
+        load_fill_cycles.push_back(cycle_count);
+    end
+  end
+
   // Print every cluster transfer with +cluster_trace
   bit cluster_trace;
   initial cluster_trace = $test$plusargs("cluster_trace");
@@ -940,7 +956,27 @@ module tb_top;
           judge_target("1 store per cycle", stores >= cycles);
         end
         "miss_stream", "miss_stream_dirty": begin
-          $display("MEASURE: %s lines_per_cycle %0.3f", knobs.name, loads_rate);
+          int fills = load_fill_cycles.size();
+          int first_line = fills * 4 / 10;
+          int last_line = fills * 9 / 10;
+          longint lines = longint'(last_line) - longint'(first_line);
+          longint fill_cycles = 0;
+          real lines_rate = 0.0;
+
+          // Rate the stream by line fills between its 40% and 90% lines
+          // Committed loads overstate the stream when commit catches up on a
+          // backlog of loads that already hold their data, so they are only
+          // printed beside it.
+          if (fills > 0) fill_cycles = load_fill_cycles[last_line] - load_fill_cycles[first_line];
+          if (fill_cycles > 0) lines_rate = real'(lines) / real'(fill_cycles);
+          $display("MEASURE: fill window of %0d cycles, %0d lines filled from line %0d to line %0d of %0d ReadShared lines (%0d loads)",
+                   fill_cycles, lines, first_line, last_line, fills, total_loads_measured);
+          $display("MEASURE: %s lines_per_cycle %0.3f", knobs.name, lines_rate);
+          $display("MEASURE: %s committed_loads_per_cycle %0.3f", knobs.name, loads_rate);
+          if (longint'(fills) < total_loads_measured)
+            tb_fail($sformatf("%0d ReadShared lines filled for %0d loads that each open a line",
+                              fills, total_loads_measured));
+          if (fill_cycles <= 0) tb_fail("the fill window of the miss stream never opened");
           if (knobs.name == "miss_stream_dirty") begin
             // Bound the dirty stream by the response channel and the buffer
             // Each line takes two Data beats and a WritebackAck on the response
@@ -951,7 +987,7 @@ module tb_top;
             $display("MEASURE: bounds beside the target: response channel %0.3f, writeback buffer %0.3f (%0d entries held %0.1f cycles)",
                      1.0 / 3.0, buffer_bound, `BSK_WBB_N, holding);
           end
-          judge_target("1 line per 2 response beats", 2 * loads >= cycles);
+          judge_target("1 line per 2 response beats", 2 * lines >= fill_cycles);
           $display("MEASURE: Writebacks in the window %0d", window_writebacks);
           $display("MEASURE: loads re-executed in the window %0d of %0d committed", window_reexec,
                    loads);
@@ -2480,6 +2516,7 @@ module tb_top;
     for (int i = 0; i < knobs.ops; i++) total_loads += longint'(core.source.get(i).is_load());
     for (int i = 0; i < knobs.ops; i++) total_stores += longint'(core.source.get(i).is_store());
     total_progress = (total_loads > 0) ? total_loads : total_stores;
+    total_loads_measured = total_loads;
 
     // Main traffic
     while (!core.idle() || (modes != null && !modes.idle())) begin
