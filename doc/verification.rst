@@ -1990,6 +1990,18 @@ would fail.
 
 Throughput is counted from commits between 40% and 90% of the committed loads
 (of the committed stores in a program without loads), after the warm-up misses.
+
+The miss streams are rated by line fills instead. The testbench notes the cycle
+of every Data beat that completes a line of a ReadShared request on the
+response channel, and the fill window runs from the fill of the line at 40% of
+those lines to the fill of the line at 90%. Every line takes two Data beats, so
+this figure can never exceed 0.5 lines per cycle. The committed loads of the
+commit window are printed beside it as ``committed_loads_per_cycle``, without a
+verdict, because commit can catch up on a backlog of loads that already hold
+their data and then runs faster than the channel. The test fails when fewer
+ReadShared lines are filled than the program has loads. The other counts of
+the miss streams (bank losses, misses, replays, Writebacks, re-executions and
+the buffer holding time) are still taken over the commit window.
 The stream tests also print, for that window, the loads that lost their data
 bank to the drain, the L1 misses and the load replays by wake condition. The
 re-execution rate is ``cnt_rexe`` over ``cnt_load``,
@@ -2062,14 +2074,26 @@ Test                             Figure                             Target
                                  cycle
 ``top_stream_store``             1.000 store per cycle              1 store per cycle
 ``top_load_to_use``              4 cycles                           4 cycles
-``top_miss_stream``              0.506 lines per cycle              0.5 lines per cycle
-``top_miss_stream_now``          0.470 lines per cycle, 84 NOW      0.5 lines per cycle
+``top_miss_stream``              0.500 lines per cycle, 0.506       0.5 lines per cycle
+                                 committed loads per cycle
+``top_miss_stream_dirty``        0.281 lines per cycle, 0.293       0.5 lines per cycle
+                                 committed loads per cycle, bounds
+                                 0.333 (response channel) and 0.306
+                                 (writeback buffer)
+``top_miss_stream_now``          0.433 lines per cycle, 0.470       0.5 lines per cycle
+                                 committed loads per cycle, 84 NOW
                                  replays of one load in a row
-``top_miss_stream_skew``         0.476 lines per cycle, 8 NOW       0.5 lines per cycle
+``top_miss_stream_skew``         0.500 lines per cycle, 0.476       0.5 lines per cycle
+                                 committed loads per cycle, 8 NOW
                                  replays of one load in a row
 ``top_stream_random``            0.754 loads and 0.377 stores per   reported beside the target
                                  cycle
 ================================ ================================== ================================
+
+``top_miss_stream_skew`` meets the target by its fills, but its commit runs at
+0.476 loads per cycle, and 188 loads of its commit window lost their data bank
+to the fill stream (183 in ``top_miss_stream``). The cause of the slower commit
+was not traced further.
 
 Test plan
 ---------
