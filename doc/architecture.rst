@@ -492,8 +492,9 @@ PA[11:6], which equals VA[11:6], so the tag read starts before translation.
 Array               Organization
 =================== ========================================================
 Data                2 copies x 8 banks (PA[5:3]) x two 256 x 64 single-port
-                    RAMs; copy ``p`` is read by load pipe ``p``, fills and the
-                    drain write both
+                    RAMs; copy ``p`` is read by load pipe ``p`` (by the other
+                    pipe when a whole-line access holds the bank), fills and
+                    the drain write both
 Tags                4 copies (load pipe 0, load pipe 1, store probe, control)
                     x 8 per-way 64 x 36 1R1W RAMs
 State, LRU          valid, MESI and pseudo-LRU bits in flops
@@ -524,10 +525,47 @@ Module                  Contents
 ``bsk_snoop``           snoop channel and answers
 ======================= =============================================================
 
-Loads take priority in the banks. The drain writes in slots that loads leave
-free and takes priority when the store buffer is full or when a snoop, victim or
-way flush waits for a locked line. A tag or state change to a set cancels loads
-in flight to that set, and they replay.
+Each bank of each copy takes one access per cycle. Whole-line accesses go first,
+then the drain, then the atomic word read, and loads take what is left. A tag or
+state change to a set cancels loads in flight to that set, and they replay.
+
+============================== ================================== ==========================================
+Requester                      Banks                              Order
+============================== ================================== ==========================================
+Whole-line access (fill write, all 8 banks of one copy            first, except that the copy 0 write of a
+victim read, snoop read,                                          clean victim in t+2 gives up every bank
+way-flush read)                                                   that a load reads (see Fill pipeline)
+Drain word                     one bank, both copies for a write, ahead of loads only while the store buffer
+                               either copy for a partial-word     is full or a snoop, victim or way flush
+                               read                               waits for a locked line
+Atomic word read               one bank, either copy              ahead of loads
+Load S3 read                   one bank, its own copy, else the   last
+                               other copy
+============================== ================================== ==========================================
+
+A load reads its own copy when its bank is free there, and otherwise the same
+bank of the other copy, so the data of S4 can come from either copy. When a load
+of the other pipe needs that bank of its own copy in the same cycle, the load of
+the copy's own pipe goes first, unless the last read request of the other pipe
+was refused. A pipe's flag of a refused read is set by every refusal and cleared
+by its next grant. The drain leaves a bank free for a load that has to read the
+other copy, as it does for a load that reads its own copy. A load that gets
+neither copy replays with wake NOW.
+
+A load is refused by whole-line accesses only when they hold its bank in both
+copies in one cycle. In a stream of clean fills that never happens, because
+every cycle has at most one copy held whole (copy 1 in t+2, and copy 1 for a
+snoop read in other cycles) and the copy 0 banks written in t+3 are only those
+that loads took in t+2. While no snoop, atomic word read or drain goes ahead of
+the loads, a load is then refused only by the other pipe's load on the same
+bank. Every such refusal sets the flag of one pipe and clears that of the other,
+so the next read request of the refused pipe is granted and no pipe gets two
+refusals in a row. The two copies are both held
+while a dirty victim is read from copy 0 in t+2, and while a snoop read of
+copy 1 meets a copy 0 write in t+3. After such a refusal the fill engine leaves
+the next cycle in which it could take a fill unused. The bank cycles of the
+fills behind it then move by one cycle, so a load that is issued again after an
+even number of cycles meets a cycle with a free copy.
 
 The control pipe has two stages. Stage 1 picks one requester and reads the
 control tag copy, and stage 2 compares the tags and acts. The order is fill
@@ -569,10 +607,11 @@ any other fill skips it.
        registered, read of beat 1
      - as for a clean victim, and a writeback-buffer entry allocated
    * - t+2
-     - new tag written, whole line written into both copies (all 8 banks)
+     - new tag written, new line written into copy 1, and into the banks of
+       copy 0 that no load reads in this cycle
      - new tag written, victim read from copy 0, new line written into copy 1
    * - t+3
-     - install
+     - install, the copy 0 banks that loads took in t+2 written
      - copy 0 written, victim data into the writeback buffer, install
 
 The tag is written one cycle after stage 2, from a registered way, to keep the
@@ -598,12 +637,18 @@ buffer allows 8 / 26.1 = 0.306 lines per cycle, just under the channel's 0.333.
 The stream then measures 0.293 lines per cycle, 96% of that bound. The data of
 8 lines is 4,096 bits, which is still within the flop limit.
 
-Both beats are kept in a 512-bit line register
-for the second copy write of a dirty victim. The banks take one whole-line
-operation per copy and cycle, and the two copies can do different operations
-in one cycle. A snoop read uses copy 1 in the cycle after the snoop's stage 2.
-That cycle is never t+2 of a fill, whose t+1 is the fill's own stage 2, so it
-can only meet the copy 0 write of t+3.
+Both beats are kept in a 512-bit line register for the copy 0 write of t+3.
+The banks take one whole-line operation per copy and cycle, and the two copies
+can do different operations in one cycle. A snoop read uses copy 1 in the cycle
+after the snoop's stage 2. That cycle is never t+2 of a fill, whose t+1 is the
+fill's own stage 2, so it can only meet the copy 0 write of t+3.
+
+The copy 0 banks that a clean victim leaves to loads in t+2 are written in t+3,
+when copy 0 is otherwise free, from the line register and the registered way.
+Copy 0 then holds the new line one cycle after copy 1. No read of the new line
+can fall between the two writes, because the line is installed in t+3 and the
+first load that can hit it reads a bank in t+5. The next fill's bank cycles
+start in t+4, so the copies are equal again before they begin.
 
 The install sets the line's state from the grant (S, E, or M when a drain lane
 waits on the MSHR and takes the line at once), gives the waiting lane its
@@ -616,7 +661,10 @@ probe compare their set with both changes.
 Back-to-back dirty fills would hold every bank in every cycle. A fill is
 therefore not taken in the cycle after a drain word lost its bank to a fill
 write. A fill taken before the loss still has its two bank cycles, so a drain
-lane writes at least one word in every five cycles while fills stream.
+lane writes at least one word in every five cycles while fills stream. A load
+refused by whole-line accesses in both copies holds back the fill engine's next
+take in the same way (see the bank order above), and a fill is delayed by at
+most one cycle for each such refusal.
 
 A victim pass that finds no candidate, or a dirty victim with the writeback
 buffer full, defers the fill and writes nothing. An UpgradeAck takes the fill

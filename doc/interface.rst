@@ -1261,9 +1261,19 @@ Requests that meet
 Case                                             Outcome
 ================================================ ============================================
 Two loads of one cycle to the same line or bank  Both served, each pipe reads its own copy.
-Load and store drain to the same bank            The load goes first unless the store buffer
-                                                 is full. A load that loses the bank replays
-                                                 with wake NOW.
+Load and store drain, fill or snoop to the       The load goes before the drain unless the
+same bank                                        store buffer is full or a snoop waits for a
+                                                 line that the drain holds. A fill or snoop
+                                                 can hold the bank in one data copy, and the
+                                                 load then reads the other copy. When both
+                                                 loads of a cycle need the same bank of one
+                                                 copy, the load of the pipe that owns the
+                                                 copy goes first, unless the other pipe's
+                                                 previous read was refused. A load also
+                                                 loses the bank when fills and snoops hold
+                                                 it in both copies (a dirty victim, or a
+                                                 snoop read beside a fill write). A load that
+                                                 loses the bank replays with wake NOW.
 Load while its line is being filled              The load misses and merges into the MSHR,
                                                  or replays with wake NOW if the fill changed
                                                  its set after the tag read.
