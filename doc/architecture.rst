@@ -534,38 +534,50 @@ Requester                      Banks                              Order
 ============================== ================================== ==========================================
 Whole-line access (fill write, all 8 banks of one copy            first, except that the copy 0 write of a
 victim read, snoop read,                                          clean victim in t+2 gives up every bank
-way-flush read)                                                   that a load reads (see Fill pipeline)
-Drain word                     one bank, both copies for a write, ahead of loads only while the store buffer
-                               either copy for a partial-word     is full or a snoop, victim or way flush
-                               read                               waits for a locked line
+way-flush read)                                                   that a load or the atomic word read asks
+                                                                  for (see Fill pipeline)
+Drain word, and the atomic     one bank, both copies for a write, ahead of loads only while the store buffer
+engine's word write on drain   either copy for a partial-word     is full, the atomic engine holds drain
+lane 0                         read                               lane 0, or a snoop, victim or way flush
+                                                                  waits for a locked line
 Atomic word read               one bank, either copy              ahead of loads
 Load S3 read                   one bank, its own copy, else the   last
                                other copy
 ============================== ================================== ==========================================
 
 A load reads its own copy when its bank is free there, and otherwise the same
-bank of the other copy, so the data of S4 can come from either copy. When a load
-of the other pipe needs that bank of its own copy in the same cycle, the load of
-the copy's own pipe goes first, unless the last read request of the other pipe
-was refused. A pipe's flag of a refused read is set by every refusal and cleared
-by its next grant. The drain leaves a bank free for a load that has to read the
-other copy, as it does for a load that reads its own copy. A load that gets
-neither copy replays with wake NOW.
+bank of the other copy, so the data of S4 can come from either copy. The drain
+leaves a bank free for a load that has to read the other copy, as it does for a
+load that reads its own copy. A load that gets neither copy replays with wake
+NOW.
+
+When a load must read the other copy and the load of that copy's own pipe asks
+for the same bank, one of them is refused. Each pipe keeps a refused-read mark,
+the word (set, way and bank) of a load of that pipe that was refused. The mark
+is taken by the next refused load of the pipe while it is free, and freed when
+a load of that word is granted on the pipe or when no load of that word has
+been refused for 15 cycles. A load whose word is its pipe's mark goes first, the
+one with the older mark when both are marked, and otherwise the load of the
+copy's own pipe goes first.
 
 A load is refused by whole-line accesses only when they hold its bank in both
 copies in one cycle. In a stream of clean fills that never happens, because
 every cycle has at most one copy held whole (copy 1 in t+2, and copy 1 for a
 snoop read in other cycles) and the copy 0 banks written in t+3 are only those
-that loads took in t+2. While no snoop, atomic word read or drain goes ahead of
-the loads, a load is then refused only by the other pipe's load on the same
-bank. Every such refusal sets the flag of one pipe and clears that of the other,
-so the next read request of the refused pipe is granted and no pipe gets two
-refusals in a row. The two copies are both held
-while a dirty victim is read from copy 0 in t+2, and while a snoop read of
-copy 1 meets a copy 0 write in t+3. After such a refusal the fill engine leaves
-the next cycle in which it could take a fill unused. The bank cycles of the
-fills behind it then move by one cycle, so a load that is issued again after an
-even number of cycles meets a cycle with a free copy.
+that were asked for in t+2. While no snoop, atomic word read or drain goes ahead
+of the loads, a load is then refused only by the other pipe's load on the same
+bank. A load that is refused while its pipe's mark is free, and that is issued
+again within 15 cycles, is refused at most once more, by a load of the older
+mark of the other pipe, whose mark is then freed. It is granted at its third
+try at the latest.
+
+The two copies are both held while a dirty victim is read from copy 0 in t+2,
+and while a snoop read of copy 1 meets a copy 0 write in t+3. After a load is
+refused in such a cycle, the fill engine takes no fill in the next cycle in
+which it could take one, that is the next cycle without a fill in control-pipe
+stage 2 (a take in the cycle of the refusal itself still goes ahead). The bank
+cycles of the fills behind it then move by one cycle, so a load that is issued
+again after an even number of cycles meets a cycle with a free copy.
 
 The control pipe has two stages. Stage 1 picks one requester and reads the
 control tag copy, and stage 2 compares the tags and acts. The order is fill
@@ -608,10 +620,10 @@ any other fill skips it.
      - as for a clean victim, and a writeback-buffer entry allocated
    * - t+2
      - new tag written, new line written into copy 1, and into the banks of
-       copy 0 that no load reads in this cycle
+       copy 0 that no load or atomic word read asks for in this cycle
      - new tag written, victim read from copy 0, new line written into copy 1
    * - t+3
-     - install, the copy 0 banks that loads took in t+2 written
+     - install, the copy 0 banks given up in t+2 written
      - copy 0 written, victim data into the writeback buffer, install
 
 The tag is written one cycle after stage 2, from a registered way, to keep the
@@ -643,7 +655,7 @@ can do different operations in one cycle. A snoop read uses copy 1 in the cycle
 after the snoop's stage 2. That cycle is never t+2 of a fill, whose t+1 is the
 fill's own stage 2, so it can only meet the copy 0 write of t+3.
 
-The copy 0 banks that a clean victim leaves to loads in t+2 are written in t+3,
+The copy 0 banks that a clean victim gives up in t+2 are written in t+3,
 when copy 0 is otherwise free, from the line register and the registered way.
 Copy 0 then holds the new line one cycle after copy 1. No read of the new line
 can fall between the two writes, because the line is installed in t+3 and the
@@ -659,12 +671,13 @@ being installed is invalid and skipped by every other pass. Loads and the store
 probe compare their set with both changes.
 
 Back-to-back dirty fills would hold every bank in every cycle. A fill is
-therefore not taken in the cycle after a drain word lost its bank to a fill
-write. A fill taken before the loss still has its two bank cycles, so a drain
-lane writes at least one word in every five cycles while fills stream. A load
-refused by whole-line accesses in both copies holds back the fill engine's next
-take in the same way (see the bank order above), and a fill is delayed by at
-most one cycle for each such refusal.
+therefore not taken in the cycle after a drain word that goes ahead of loads
+lost its bank to a whole-line access. A fill taken before the loss still has its
+two bank cycles, so such a drain word is written within five cycles while fills
+stream. A word behind loads holds nothing back, because a load would take its
+bank anyway, and it goes ahead of loads once the store buffer is full. The take
+that a load refusal holds back is described with the bank order above. Each
+refusal delays the fills by one cycle at most.
 
 A victim pass that finds no candidate, or a dirty victim with the writeback
 buffer full, defers the fill and writes nothing. An UpgradeAck takes the fill
@@ -1323,6 +1336,17 @@ requesters. The valids then only select one of the four answers, so the path
 from the PMP check to ``s4_wake_reg`` crosses a 4:1 select in the MSHR instead
 of the whole allocation choice. The store probe hint is part of each answer,
 because a valid miss on the probe's line drops the hint.
+
+The L1 bank grant of S3 goes back to the load pipe in the same cycle and now
+also settles which copy a load reads and which load goes first on a borrowed
+bank, from the S3 bank requests, the refused-read marks (flops), the whole-line
+holds (flops of the fill engine and the snoop read) and the drain and atomic
+grants. The copy 0 write enables of a clean fill's t+2 do not wait for that
+result. The banks that the fill gives up are decoded from the S3 read requests
+and the atomic read request alone, so a bank given up to a load that is refused
+in the end costs one more bank write in t+3 and nothing else. The copy that each
+load read is registered into S4, where it adds a 2:1 select in front of the
+bank select of the load data.
 
 The PMP registers (``s_pmpcfg``, ``s_pmpaddr``) are registered once in
 ``bsk_lsu`` before the DTLB, so the check in S3 starts from a flop instead of

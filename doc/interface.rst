@@ -1265,15 +1265,18 @@ Load and store drain, fill or snoop to the       The load goes before the drain 
 same bank                                        store buffer is full or a snoop waits for a
                                                  line that the drain holds. A fill or snoop
                                                  can hold the bank in one data copy, and the
-                                                 load then reads the other copy. When both
-                                                 loads of a cycle need the same bank of one
-                                                 copy, the load of the pipe that owns the
-                                                 copy goes first, unless the other pipe's
-                                                 previous read was refused. A load also
-                                                 loses the bank when fills and snoops hold
-                                                 it in both copies (a dirty victim, or a
-                                                 snoop read beside a fill write). A load that
-                                                 loses the bank replays with wake NOW.
+                                                 load then reads the other copy. When the two
+                                                 loads of a cycle then need the same bank of
+                                                 one copy, one is refused. A load also loses
+                                                 the bank when fills and snoops hold it in
+                                                 both copies (a dirty victim, or a snoop read
+                                                 beside a fill write). A load that loses the
+                                                 bank replays with wake NOW. While no victim
+                                                 is dirty, no snoop or atomic operation reads
+                                                 a line and the drain is behind the loads, a
+                                                 load that is issued again within 15 cycles
+                                                 of each refusal gets its bank by its third
+                                                 issue.
 Load while its line is being filled              The load misses and merges into the MSHR,
                                                  or replays with wake NOW if the fill changed
                                                  its set after the tag read.
