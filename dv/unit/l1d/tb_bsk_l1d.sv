@@ -362,6 +362,8 @@ module tb_bsk_l1d;
   int creq_ready_percent;
   int cwb_ready_percent;
   int snoop_per_mille;
+  int resp_latency_min = 4;
+  int resp_latency_max = 40;
 
   // Snoops sent in the cycle after the last beat of a fill
   int fill_snoop_percent = 30;
@@ -382,7 +384,7 @@ module tb_bsk_l1d;
     line = creq_addr[47:6];
     if (mshr_busy[creq_id]) $fatal(1, "request with busy id %0d", creq_id);
     mshr_busy[creq_id] = 1;
-    resp.due = cycle + $urandom_range(4, 40);
+    resp.due = cycle + $urandom_range(resp_latency_min, resp_latency_max);
     resp.id = creq_id;
     resp.line = line;
     if (creq_op == `BSK_CREQ_WRITE_NOSNOOP) begin
@@ -636,6 +638,7 @@ module tb_bsk_l1d;
   } waiter_t;
 
   load_t st1[2], st2[2], st3[2], st4[2];
+  int wake_pipe = -1;
   logic [47:0] replay_queue[2][$];
   int replay_start[2][$];
   waiter_t waiters[$];
@@ -727,7 +730,8 @@ module tb_bsk_l1d;
       end
       for (int k = waiters.size() - 1; k >= 0; k--) begin
         if (waiters[k].mshr == wake_fill_mshr) begin
-          requeue(int'(waiters[k].addr[3]), waiters[k].addr, waiters[k].start);
+          requeue(wake_pipe >= 0 ? wake_pipe : int'(waiters[k].addr[3]), waiters[k].addr,
+                  waiters[k].start);
           waiters.delete(k);
         end
       end
@@ -1825,6 +1829,102 @@ module tb_bsk_l1d;
     flush_check(name);
   endtask
 
+  // Issue a hit load again every six cycles while a line stream fills
+  // The stream runs on the other pipe and in sets other than the watched
+  // line's, so every victim is empty and no snoop, atomic or drain goes ahead
+  // of the loads. The watched load is alone on its pipe, so its pipe's
+  // refused-read mark is free at its first refusal, and it is granted by its
+  // third try.
+  localparam int WATCH_PERIOD = 6;
+  localparam int WATCH_REFUSALS = 2;
+
+  task automatic fill_stream_check(string name, int pipe, int phase, int lines);
+    logic [47:0] watched;
+    logic [LW-1:0] line;
+    int start;
+    int fills_before;
+    int requests_before;
+    int last_fill;
+    int tries;
+    int refused;
+    int in_row;
+    int longest;
+
+    // Make the watched line resident
+    watched = {36'h7F0 + 36'(2 * pipe + phase), 6'd0, 3'(2 + pipe), 3'b000};
+    load_and_wait(watched[47:6], name);
+
+    // Queue the stream on the other pipe, over every bank
+    loads_enabled = 0;
+    stores_enabled = 0;
+    snoop_per_mille = 0;
+    flush_per_mille = 0;
+    sb_full_percent = 0;
+    creq_ready_percent = 100;
+    resp_latency_min = 20;
+    resp_latency_max = 24;
+    wake_pipe = 1 - pipe;
+    for (int k = 0; k < lines; k++) begin
+      line = {36'h900 + 36'(lines * (2 * pipe + phase) + k), 6'(1 + k % 63)};
+      replay_queue[1-pipe].push_back({line, 3'(k % 8), 3'b000});
+      replay_start[1-pipe].push_back(cycle);
+    end
+
+    // Run the stream and issue the watched load on its period
+    start = cycle;
+    fills_before = count_fills;
+    requests_before = count_line_requests;
+    last_fill = cycle;
+    tries = 0;
+    refused = 0;
+    in_row = 0;
+    longest = 0;
+    while (count_fills - fills_before < lines || !loads_idle()) begin
+      int fills_seen;
+      fills_seen = count_fills;
+      run_cycle();
+      if (count_fills != fills_seen) last_fill = cycle;
+      if (cycle - start > LOAD_TIMEOUT) $fatal(1, "%s: stream did not finish", name);
+
+      // Score the watched load that left S3 in this cycle
+      if (st4[pipe].valid && st4[pipe].addr == watched) begin
+        tries++;
+        if (st4[pipe].granted) begin
+          in_row = 0;
+        end else begin
+          refused++;
+          in_row++;
+          if (in_row > longest) longest = in_row;
+          if (in_row > WATCH_REFUSALS)
+            $fatal(1, "%s: load %h on pipe %0d refused its bank %0d times in a row (cycle %0d)",
+                   name, watched, pipe, in_row, cycle);
+        end
+      end
+
+      // Keep the pipe for the watched load alone
+      replay_queue[pipe].delete();
+      replay_start[pipe].delete();
+      st1[pipe] = '{default: 0};
+      if (count_fills - fills_before < lines && (cycle - start) % WATCH_PERIOD == phase) begin
+        st1[pipe].valid = 1;
+        st1[pipe].addr  = watched;
+        st1[pipe].start = cycle;
+      end
+    end
+    $display("[%0d] %s: %0d lines in %0d cycles (%0d requests), %0d.%03d lines per cycle", cycle,
+             name, count_fills - fills_before, last_fill - start,
+             count_line_requests - requests_before,
+             (count_fills - fills_before) / (last_fill - start),
+             (1000 * (count_fills - fills_before) / (last_fill - start)) % 1000);
+    $display("[%0d] %s: watched load %0d tries, %0d refused, at most %0d in a row", cycle, name,
+             tries, refused, longest);
+    wake_pipe = -1;
+    resp_latency_min = 4;
+    resp_latency_max = 40;
+    creq_ready_percent = 80;
+    quiesce(name);
+  endtask
+
   // Stop new traffic and let everything in flight finish
   task automatic quiesce(string name);
     int start;
@@ -1899,6 +1999,20 @@ module tb_bsk_l1d;
     flush_per_mille = 20;
     if (stress) next_way_en = 8'h81;
     $display("[%0d] seed %0d, stress %0d", cycle, seed, stress);
+
+    // Watch hit loads behind a fill stream, in both pipes and both phases
+    if ($test$plusargs("fill_stream")) begin
+      quiesce("reset traffic");
+      for (int pipe = 0; pipe < 2; pipe++) begin
+        for (int phase = 0; phase < 2; phase++) begin
+          fill_stream_check($sformatf("fill stream pipe %0d phase %0d", pipe, phase), pipe, phase,
+                            96);
+        end
+      end
+      $display("TEST PASSED");
+      $finish;
+    end
+
     run_phase("mixed", 20000);
     next_way_en = 8'hFF;
 

@@ -24,3 +24,10 @@ l1d_unit_flush_race_FILES := $(l1d_unit_FILES)
 l1d_unit_flush_race_DEFINES :=
 l1d_unit_flush_race_BUILD := l1d_unit
 l1d_unit_flush_race_PLUSARGS := +flush_race +seed=5
+
+UNIT_TESTS += l1d_unit_fill_stream
+l1d_unit_fill_stream_TOP := tb_bsk_l1d
+l1d_unit_fill_stream_FILES := $(l1d_unit_FILES)
+l1d_unit_fill_stream_DEFINES :=
+l1d_unit_fill_stream_BUILD := l1d_unit
+l1d_unit_fill_stream_PLUSARGS := +fill_stream +seed=3
