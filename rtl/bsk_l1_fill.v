@@ -92,6 +92,10 @@ module bsk_l1_fill (
     input  wire                            snoop_read,
     input  wire [  `BSK_L1_WORD_IDX_W-1:0] snoop_addr,
     input  wire                            drain_lost,
+    input  wire                            load_blocked,
+    input  wire [       `BSK_L1_BANKS-1:0] maint_taken,
+    output reg  [       `BSK_L1_BANKS-1:0] maint_banks,
+    output wire                            maint_yield,
     output reg  [                     1:0] maint_valid,
     output reg  [                     1:0] maint_write,
     output reg  [2*`BSK_L1_WORD_IDX_W-1:0] maint_addr,
@@ -122,6 +126,7 @@ module bsk_l1_fill (
   reg [2:0] flush_state_reg;
   reg flush_turn_reg;
   reg drain_lost_reg;
+  reg skip_take_reg;
 
   // Victim pass
   reg v_valid_reg;
@@ -147,6 +152,7 @@ module bsk_l1_fill (
   reg [SW-1:0] i_set_reg;
   reg [GW-1:0] i_grant_reg;
   reg [WW-1:0] i_way_reg;
+  reg [`BSK_L1_BANKS-1:0] i_taken_reg;
 
   // Both beats of the line in flight
   reg [BW-1:0] beat0_reg;
@@ -158,7 +164,7 @@ module bsk_l1_fill (
   wire pipe_empty = !v_valid_reg && !w_valid_reg && !i_valid_reg;
   wire flush_waits = flush_pending_reg && flush_turn_reg;
   wire take_ready = fill_valid && rst_n && (flush_state_reg == FLUSH_IDLE) && !flush_waits &&
-      !take_block && !drain_lost_reg;
+      !take_block && !drain_lost_reg && !skip_take_reg;
   assign fill_op_req = take_ready;
   assign fill_op = fill_upgrade ? OP_UPGRADE : OP_VICTIM;
   assign fill_take = take_ready && fill_picked;
@@ -197,10 +203,12 @@ module bsk_l1_fill (
       v_valid_reg <= 1'b0;
       w_valid_reg <= 1'b0;
       i_valid_reg <= 1'b0;
+      i_taken_reg <= {`BSK_L1_BANKS{1'b0}};
     end else begin
       v_valid_reg <= fill_take;
       w_valid_reg <= v_ends;
       i_valid_reg <= w_valid_reg;
+      i_taken_reg <= maint_taken;
     end
   end
 
@@ -256,20 +264,24 @@ module bsk_l1_fill (
   assign busy_way = {i_way_reg, w_way_reg};
 
   // Drive the two copies
-  // A clean victim has both copies written in the write stage. A dirty one is
-  // read from copy 0 while copy 1 is written, and copy 0 follows a cycle later.
-  // The snoop read of copy 1 comes a cycle after the snoop's stage 2, which is
-  // never the write stage, because the cycle before it holds the victim pass.
+  // Copy 1 is written in the write stage. A clean victim has copy 0 written
+  // there too, except for the banks that loads take, which follow in the
+  // install stage. A dirty one is read from copy 0 in the write stage, and
+  // copy 0 is written whole a cycle later. The snoop read of copy 1 comes a
+  // cycle after the snoop's stage 2, which is never the write stage, because
+  // the cycle before it holds the victim pass.
   wire [AW-1:0] w_addr = {w_line_reg[SW-1:0], w_way_reg};
   wire [AW-1:0] i_addr = {i_set_reg, i_way_reg};
   wire [AW-1:0] flush_addr = {flush_set_reg, flush_way_reg};
   wire w_bank_op = w_valid_reg && w_line_op_reg;
   wire i_bank_op = i_valid_reg && i_dirty_reg;
   wire flush_read = flush_state_reg == FLUSH_VREAD;
+  assign maint_yield = w_bank_op && !w_dirty_reg;
   always @* begin
     maint_valid = 2'b00;
     maint_write = 2'b00;
     maint_addr  = {w_addr, w_addr};
+    maint_banks = {`BSK_L1_BANKS{1'b1}};
 
     // Copy 0
     if (w_bank_op) begin
@@ -279,6 +291,11 @@ module bsk_l1_fill (
       maint_valid[0] = 1'b1;
       maint_write[0] = 1'b1;
       maint_addr[0+:AW] = i_addr;
+    end else if (|i_taken_reg) begin
+      maint_valid[0] = 1'b1;
+      maint_write[0] = 1'b1;
+      maint_addr[0+:AW] = i_addr;
+      maint_banks = i_taken_reg;
     end else if (flush_read) begin
       maint_valid[0] = 1'b1;
       maint_addr[0+:AW] = flush_addr;
@@ -294,6 +311,19 @@ module bsk_l1_fill (
     end
   end
   assign maint_wdata = w_valid_reg ? {fill_rd_data, beat0_reg} : {beat1_reg, beat0_reg};
+
+  // Skip a take after a load found its bank held in both copies
+  // The skip waits for the next cycle in which a take could happen, so that
+  // the bank cycles of the fills behind it move by one cycle.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      skip_take_reg <= 1'b0;
+    end else if (load_blocked) begin
+      skip_take_reg <= 1'b1;
+    end else if (!v_valid_reg) begin
+      skip_take_reg <= 1'b0;
+    end
+  end
   assign wbb_data_valid = i_bank_op || (flush_state_reg == FLUSH_VCAPTURE);
 
   // Step the way flush

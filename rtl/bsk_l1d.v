@@ -239,6 +239,10 @@ module bsk_l1d (
   wire [2*AW-1:0] maint_addr;
   wire [2*`BSK_BEAT_W-1:0] maint_wdata;
   wire drain_lost;
+  wire load_blocked;
+  wire [`BSK_L1_BANKS-1:0] maint_taken;
+  wire [`BSK_L1_BANKS-1:0] maint_banks;
+  wire maint_yield;
   wire [2*BANKS*XW-1:0] copy_rdata;
   wire wake_error;
   wire wake_own;
@@ -533,6 +537,10 @@ module bsk_l1d (
       .wbb_data          (wbb_data),
       .drain_urgent      (drain_urgent),
       .drain_lost        (drain_lost),
+      .load_blocked      (load_blocked),
+      .maint_taken       (maint_taken),
+      .maint_banks       (maint_banks),
+      .maint_yield       (maint_yield),
       .maint_valid       (maint_valid),
       .maint_write       (maint_write),
       .maint_addr        (maint_addr),
@@ -696,6 +704,10 @@ module bsk_l1d (
       .sb_full         (sb_full),
       .drain_urgent    (drain_priority),
       .maint_valid     (maint_valid),
+      .maint_banks     (maint_banks),
+      .maint_yield     (maint_yield),
+      .maint_taken     (maint_taken),
+      .load_blocked    (load_blocked),
       .maint_write     (maint_write),
       .maint_addr      (maint_addr),
       .maint_wdata     (maint_wdata),

@@ -15,7 +15,11 @@ module bsk_l1_fill_sva (
     input logic       s_fl_valid,
     input logic       s_fl_ready,
     input logic       m_fl_done_valid,
-    input logic       flush_pending_reg
+    input logic       flush_pending_reg,
+    input logic [7:0] i_taken_reg,
+    input logic       i_dirty_reg,
+    input logic       skip_take_reg,
+    input logic       fill_take
 );
 
   // One done per accepted way flush
@@ -48,6 +52,15 @@ module bsk_l1_fill_sva (
   a_snoop_read_free :
   assert property (@(posedge clk) disable iff (!rst_n)
                    snoop_read |-> !(w_valid_reg && w_line_op_reg));
+
+  // Banks given up in the write stage are written only by the install of a clean victim
+  a_taken_install :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (|i_taken_reg) |-> i_valid_reg && !i_dirty_reg);
+
+  // A skipped take opportunity takes no fill
+  a_skip_no_take :
+  assert property (@(posedge clk) disable iff (!rst_n) skip_take_reg |-> !fill_take);
 
 endmodule
 
