@@ -1337,8 +1337,8 @@ from the PMP check to ``s4_wake_reg`` crosses a 4:1 select in the MSHR instead
 of the whole allocation choice. The store probe hint is part of each answer,
 because a valid miss on the probe's line drops the hint.
 
-The L1 bank grant of S3 goes back to the load pipe in the same cycle and now
-also settles which copy a load reads and which load goes first on a borrowed
+The L1 bank grant of S3 goes back to the load pipe in the same cycle, and it
+settles which copy a load reads and which load goes first on a borrowed
 bank, from the S3 bank requests, the refused-read marks (flops), the whole-line
 holds (flops of the fill engine and the snoop read) and the drain and atomic
 grants. The copy 0 write enables of a clean fill's t+2 do not wait for that

@@ -1172,3 +1172,80 @@ and the changed rule, before the RTL had been tested.
        fix. They must be rerun before the fix is counted as proven at the
        top level.
      - Not run
+
+Review of the L1 bank order behind fill streams
+-----------------------------------------------
+
+A load that was issued again at an even period after a REPLAY with wake NOW met
+the fill's write stage every time while lines streamed in, and was refused its
+bank for hundreds of cycles. The plan gave loads the other data copy and let a
+clean fill's copy 0 write give banks up to them. It was reviewed from the
+requirements and the changed plan, before the RTL was written, and every row
+below changed the plan. The cycle figures of the failing cases come from the
+reviewer's model of the plan's rules, not from the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - FB-1
+     - During a clean fill stream, both pipes ask for bank b in every cycle.
+       In each t+2 pipe 1 must read copy 0 and loses to pipe 0, and in each
+       t+3 pipe 0 must read copy 1, because the deferred write holds bank b of
+       copy 0, and loses to pipe 1. A flag per pipe, cleared by any grant of
+       that pipe, never changes this, so a load of pipe 1 issued again at an
+       even period is refused for as long as the stream runs.
+     - Target miss
+     - Each pipe keeps the word of a refused load as a mark, and a marked load
+       goes first on a borrowed bank, the older mark when both pipes have
+       one. A load that is issued again within 15 cycles gets its bank by its
+       third issue while fills are clean and no snoop, atomic or drain goes
+       ahead of the loads.
+     - ``l1d_unit_fill_stream``; ``top_miss_stream_now``,
+       ``top_miss_stream_skew``
+   * - FB-2
+     - A drain word behind loads waits on bank b, which a load reads in every
+       cycle. It loses its bank to the fill write in t+2 and to the deferred
+       copy 0 write in t+3, and the loss in t+3 blocks the next take, so the
+       clean stream falls to 0.286 lines per cycle.
+     - Target miss
+     - Only a drain word that goes ahead of loads (store buffer full, atomic
+       engine on drain lane 0, or a snoop, victim or way flush waiting for a
+       locked line) holds back a take.
+     - ``top_miss_stream``, ``top_stream``, ``top_random``
+   * - FB-3
+     - The t+2 copy 0 write gave banks up to loads but not to the atomic
+       word read, which goes ahead of loads, and the atomic engine's word
+       write was not in the bank order. With a snoop read in t+3 the read
+       could wait past the two cycles that the interface allows behind a
+       fill.
+     - Specification gap
+     - The atomic word read takes a given-up bank like a load. The atomic
+       write is listed with the drain words that go ahead of loads, and its
+       losses hold back a take like theirs.
+     - ``l1d_unit_atomics``
+   * - FB-4
+     - The plan described the take skip after a load refusal twice, as the
+       next take opportunity and as the cycle after the refusal. A refusal in
+       t+2 of a dirty fill falls in a take cycle, so the second reading skips
+       nothing and the fill phase never moves.
+     - Specification gap
+     - One rule: the next cycle without a fill in control-pipe stage 2 takes
+       no fill. A take in the cycle of the refusal still goes ahead.
+       ``a_skip_no_take`` checks that a skipped opportunity takes no fill.
+     - ``top_miss_stream_dirty``; ``a_skip_no_take`` in every L1 and
+       top-level test
+   * - FB-5
+     - The copy 0 write enables of t+2 would have waited for the S3 load
+       grants, which follow the PMP and PMA answer and the forwarding
+       decision.
+     - Minor (timing)
+     - The banks given up are decoded from the S3 read requests and the
+       atomic read request alone. A bank given up to a load that is refused
+       in the end costs one more write in t+3.
+     - Not timed. No synthesis run was made of this change
