@@ -576,8 +576,15 @@ and while a snoop read of copy 1 meets a copy 0 write in t+3. After a load is
 refused in such a cycle, the fill engine takes no fill in the next cycle in
 which it could take one, that is the next cycle without a fill in control-pipe
 stage 2 (a take in the cycle of the refusal itself still goes ahead). The bank
-cycles of the fills behind it then move by one cycle, so a load that is issued
-again after an even number of cycles meets a cycle with a free copy.
+cycles of the fills behind it then move by one cycle. When fills arrive at the
+rate of the response channel rather than that of the fill engine, the next
+fills fall back into the old phase, so the skip alone does not always help.
+When a marked load is kept out of both copies again, the fill engine therefore
+takes no fill until that mark is freed. The fills already taken end their bank
+cycles within three cycles, and a load comes back no sooner than four cycles
+after its S3, so the marked load then finds a copy free. With dirty victims a
+marked load is refused at most once more for the older mark of the other pipe,
+and it is granted at its fourth try at the latest.
 
 The control pipe has two stages. Stage 1 picks one requester and reads the
 control tag copy, and stage 2 compares the tags and acts. The order is fill

@@ -1271,12 +1271,16 @@ same bank                                        store buffer is full or a snoop
                                                  the bank when fills and snoops hold it in
                                                  both copies (a dirty victim, or a snoop read
                                                  beside a fill write). A load that loses the
-                                                 bank replays with wake NOW. While no victim
-                                                 is dirty, no snoop or atomic operation reads
-                                                 a line and the drain is behind the loads, a
-                                                 load that is issued again within 15 cycles
-                                                 of each refusal gets its bank by its third
-                                                 issue.
+                                                 bank replays with wake NOW. Take a load that
+                                                 loses its bank while every other load of its
+                                                 pipe that lost one has been granted since,
+                                                 or last lost it 16 or more cycles before.
+                                                 If it is issued again within 15 cycles of
+                                                 each refusal, it gets its bank by its third
+                                                 issue (its fourth when a fill evicts a dirty
+                                                 line), provided that no snoop or atomic
+                                                 operation reads a line and the drain is
+                                                 behind the loads meanwhile.
 Load while its line is being filled              The load misses and merges into the MSHR,
                                                  or replays with wake NOW if the fill changed
                                                  its set after the tag read.

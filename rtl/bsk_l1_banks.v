@@ -25,6 +25,7 @@ module bsk_l1_banks (
     input  wire                                 maint_yield,
     output reg  [            `BSK_L1_BANKS-1:0] maint_taken,
     output reg                                  load_blocked,
+    output wire                                 load_starved,
     input  wire [                          1:0] maint_write,
     input  wire [     2*`BSK_L1_WORD_IDX_W-1:0] maint_addr,
     input  wire [            2*`BSK_BEAT_W-1:0] maint_wdata,
@@ -65,6 +66,7 @@ module bsk_l1_banks (
   reg [2*MARK_W-1:0] mark_word_reg;
   reg [2*MARK_AGE_W-1:0] mark_age_reg;
   reg mark_older_reg;
+  reg [1:0] mark_strike_reg;
 
   // Arbitrate the data banks
   wire drain_first = sb_full || drain_urgent;
@@ -94,6 +96,7 @@ module bsk_l1_banks (
   reg [1:0] load_copy;
   reg [1:0] mark_set;
   reg [1:0] mark_keep;
+  reg [1:0] blocked;
   always @* begin : p_banks
     integer c;
     integer b;
@@ -198,13 +201,11 @@ module bsk_l1_banks (
     end
 
     // Report a load that whole-line accesses keep out of both copies
-    load_blocked = 1'b0;
     for (c = 0; c < 2; c = c + 1) begin
       sel = {29'd0, s_lp_s3_bank[c*BKW+:BKW]};
-      if (s_lp_s3_rd_valid[c] && maint_hold[sel] && maint_hold[BANKS+sel]) begin
-        load_blocked = 1'b1;
-      end
+      blocked[c] = s_lp_s3_rd_valid[c] && maint_hold[sel] && maint_hold[BANKS+sel];
     end
+    load_blocked = |blocked;
 
     // Mark a refused word, and keep a mark until its word is granted
     for (c = 0; c < 2; c = c + 1) begin
@@ -259,10 +260,12 @@ module bsk_l1_banks (
     integer c;
     if (!rst_n) begin
       mark_valid_reg <= 2'b00;
-      mark_age_reg   <= {2 * MARK_AGE_W{1'b0}};
+      mark_age_reg <= {2 * MARK_AGE_W{1'b0}};
       mark_older_reg <= 1'b0;
+      mark_strike_reg <= 2'b00;
     end else begin
-      mark_valid_reg <= mark_set | mark_keep;
+      mark_valid_reg  <= mark_set | mark_keep;
+      mark_strike_reg <= mark_keep & (mark_strike_reg | (marked & blocked));
       for (c = 0; c < 2; c = c + 1) begin
         if (mark_set[c] || (marked[c] && !s_lp_s3_grant[c])) begin
           mark_age_reg[c*MARK_AGE_W+:MARK_AGE_W] <= {MARK_AGE_W{1'b0}};
@@ -279,6 +282,9 @@ module bsk_l1_banks (
       end
     end
   end
+
+  // Hold back fills while a marked load was kept out of both copies again
+  assign load_starved = |mark_strike_reg;
 
   always @(posedge clk) begin : p_mark_words
     integer c;

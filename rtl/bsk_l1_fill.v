@@ -93,6 +93,7 @@ module bsk_l1_fill (
     input  wire [  `BSK_L1_WORD_IDX_W-1:0] snoop_addr,
     input  wire                            drain_lost,
     input  wire                            load_blocked,
+    input  wire                            load_starved,
     input  wire [       `BSK_L1_BANKS-1:0] maint_taken,
     output reg  [       `BSK_L1_BANKS-1:0] maint_banks,
     output wire                            maint_yield,
@@ -164,7 +165,7 @@ module bsk_l1_fill (
   wire pipe_empty = !v_valid_reg && !w_valid_reg && !i_valid_reg;
   wire flush_waits = flush_pending_reg && flush_turn_reg;
   wire take_ready = fill_valid && rst_n && (flush_state_reg == FLUSH_IDLE) && !flush_waits &&
-      !take_block && !drain_lost_reg && !skip_take_reg;
+      !take_block && !drain_lost_reg && !skip_take_reg && !load_starved;
   assign fill_op_req = take_ready;
   assign fill_op = fill_upgrade ? OP_UPGRADE : OP_VICTIM;
   assign fill_take = take_ready && fill_picked;

@@ -240,6 +240,7 @@ module bsk_l1d (
   wire [2*`BSK_BEAT_W-1:0] maint_wdata;
   wire drain_lost;
   wire load_blocked;
+  wire load_starved;
   wire [`BSK_L1_BANKS-1:0] maint_taken;
   wire [`BSK_L1_BANKS-1:0] maint_banks;
   wire maint_yield;
@@ -538,6 +539,7 @@ module bsk_l1d (
       .drain_urgent      (drain_urgent),
       .drain_lost        (drain_lost),
       .load_blocked      (load_blocked),
+      .load_starved      (load_starved),
       .maint_taken       (maint_taken),
       .maint_banks       (maint_banks),
       .maint_yield       (maint_yield),
@@ -708,6 +710,7 @@ module bsk_l1d (
       .maint_yield     (maint_yield),
       .maint_taken     (maint_taken),
       .load_blocked    (load_blocked),
+      .load_starved    (load_starved),
       .maint_write     (maint_write),
       .maint_addr      (maint_addr),
       .maint_wdata     (maint_wdata),

@@ -27,7 +27,7 @@ coverage_off -file "rtl/bsk_verify_rx.v" -lines 229
 
 // Case defaults of values that are formed in range
 // c1_src is a source index from 0 to 4 set by the priority loop above the case
-coverage_off -file "rtl/bsk_l1_ctrl.v" -lines 256
+coverage_off -file "rtl/bsk_l1_ctrl.v" -lines 257
 // d_item is the walk position with the store slot taken out, so it is never BSK_VITEM_NONE
 coverage_off -file "rtl/bsk_verify_decide.v" -lines 135
 
