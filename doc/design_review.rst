@@ -1205,8 +1205,8 @@ reviewer's model of the plan's rules, not from the RTL.
        goes first on a borrowed bank, the older mark when both pipes have
        one. A load that is issued again within 15 cycles gets its bank by its
        third issue while fills are clean and no snoop, atomic or drain goes
-       ahead of the loads.
-     - ``l1d_unit_fill_stream``; ``top_miss_stream_now``,
+       ahead of the loads, and by its fourth when a fill evicts a dirty line.
+     - ``l1d_unit_fill_stream``; ``top_miss_stream_now`` and
        ``top_miss_stream_skew``
    * - FB-2
      - A drain word behind loads waits on bank b, which a load reads in every
@@ -1236,8 +1236,10 @@ reviewer's model of the plan's rules, not from the RTL.
        nothing and the fill phase never moves.
      - Specification gap
      - One rule: the next cycle without a fill in control-pipe stage 2 takes
-       no fill. A take in the cycle of the refusal still goes ahead.
-       ``a_skip_no_take`` checks that a skipped opportunity takes no fill.
+       no fill. A take in the cycle of the refusal still goes ahead. Dirty
+       fills that arrive at the rate of the response channel fall back into
+       the old phase after one skip, so a marked load that is kept out of both
+       copies again also holds back every take until its mark is freed.
      - ``top_miss_stream_dirty``; ``a_skip_no_take`` in every L1 and
        top-level test
    * - FB-5
