@@ -61,6 +61,9 @@ Plusarg                    Effect
                            memory write
 ``+reset_mid``             a reset in mid-traffic, as in ``top_reset_mid``, on top of any
                            test other than the mode tests
+``+reset_one_cycle``       every reset in mid-traffic lasts one cycle, and the one of
+                           ``+reset_mid`` waits for a rollback request that the core has
+                           not yet answered while a line request is open
 ``+fault_pct=<n>``         share of translated accesses drawn to fault, in the tests with
                            translation
 ``+cross_holes``           two neighbouring unmapped pages (``0x1000_D000`` and
@@ -933,6 +936,11 @@ Test                        Program and conditions
                             Crowded sets)
 ``top_reset_error_*``       4,000 operations over the crowded sets that hold the error range,
                             nine resets on cluster traffic, on three seeds
+``top_reset_rbq_short``     the program of ``top_reset_mid`` with other agents writing, and a
+                            one-cycle reset while ``m_rbq_valid`` is held and line requests
+                            are open
+``top_reset_error_short``   the program of ``top_reset_error_1`` with every reset one cycle
+                            long
 ``top_*_first``             every mode test with ``+mode_first=200100``, so that only way 0 is
                             enabled before the first operation
 ``top_atomic_random``       3,000 operations with AMOs, LR/SC pairs and loops, device loads and
@@ -1551,13 +1559,13 @@ varying distances. Inline assembly fixes the width and sign of every access.
 Measurements of the aliasing programs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The aliasing tests add ``+spike_measure`` and print two ``MEASURE:`` lines,
-neither of which fails the test:
+The aliasing tests add ``+spike_measure`` and print two ``MEASURE:`` lines and
+the verdict of the re-execution target, which fails the test at 3% or more:
 
 - ``loads behind a store not complete at issue: <k> of <m> (<p>%)`` counts the
   committed loads that read at least one byte whose youngest older store had an
   SSN above ``m_cmt_ssn_complete`` in the cycle the load last issued;
-- ``re-execution: <n> of <m> committed loads (<p>%), target < 3%`` divides
+- ``re-execution: <n> of <m> committed loads (<p>%)`` divides
   ``cnt_rexe`` by ``cnt_load``, both read through the CSR port at the end.
 
 The re-execution target of the specification is defined on these programs.
@@ -1903,28 +1911,41 @@ binds the separate model ``bsk_fwd_pred_model``, described with
 Measurements
 ------------
 
-Figures are printed as ``MEASURE:`` lines with PASS or MISS against the target. A
-miss does not fail the test.
+Figures are printed as ``MEASURE:`` lines. A figure measured against a target
+gets a ``MEASURE: target`` line with PASS or MISS, and a miss fails the test
+after every figure has been printed. A test whose target is missed stays in the
+suite and is listed in ``dv/known_issues.txt``. A figure reported beside the
+target gets no verdict.
 
 ====================== ========================== ==============================================
 Line                   Test                       Target
 ====================== ========================== ==============================================
 ``throughput_stream``  ``top_stream``             2 loads and 1 store per cycle
-``throughput_random``  ``top_stream_random``      2 loads and 1 store per cycle
+``throughput_random``  ``top_stream_random``      reported beside the target
 ``throughput_table``   ``top_stream_table``       2 loads and 1 store per cycle
 ``throughput_store``   ``top_stream_store``       1 store per cycle
 ``miss_stream``        ``top_miss_stream``        1 line per 2 response beats (0.5 per cycle)
 ``miss_stream_dirty``  ``top_miss_stream_dirty``  1 line per 2 response beats (0.5 per cycle)
 ``load_to_use_cycles`` ``top_load_to_use``        4 cycles
-``reexec_rate``        ``top_alias``              under 3% of committed loads
-``re-execution``       ``top_spike_alias*``,      under 3% of committed loads
+``reexec_rate``        ``top_alias``              reported beside the target
+``re-execution``       ``top_spike_alias*``,      under 3% of committed loads, on each program
                        ``top_spike_loop*``
 ``mode change``        every mode test            store-buffer drain time at arrival plus 64 cycles
 ====================== ========================== ==============================================
 
 The mode change line is printed for each kind of change, with the longest
-latency and the bound of that change. Unlike the other figures, a change over
-its bound fails the test.
+latency and the bound of that change. A change over its bound fails the test.
+
+The throughput and miss-stream verdicts compare the counts of the window, so a
+stream passes only at exactly the target rate or above it (for example, 3,000
+loads and 1,500 stores in a window of 1,500 cycles). The load-to-use verdict
+passes at 4 cycles or fewer.
+
+The re-execution target is judged on each aliasing program on its own, not over
+its family. The requirements name the programs, and a figure over a family could
+hide a program above 3% behind the others. A program under the target is also
+under it in any family sum, so this reading never passes what the family reading
+would fail.
 
 Throughput is counted from commits between 40% and 90% of the committed loads
 (of the committed stores in a program without loads), after the warm-up misses.
@@ -1933,13 +1954,13 @@ bank to the drain, the L1 misses and the load replays by wake condition. The
 re-execution rate is ``cnt_rexe`` over ``cnt_load``,
 both read through the CSR port.
 
-The dirty miss stream prints two bounds beside its figure. The response channel
-carries two Data beats and a WritebackAck for every line, so it allows 1 line
-per 3 cycles. The writeback buffer allows its entry count divided by the mean
-time an entry is held, which is the sum over the window of the entries held in
-each cycle divided by the Writebacks sent. The same line gives the loads that
-were re-executed in the window. A second verdict compares the figure with the
-smaller of the two bounds, and passes at 90% of it or more.
+The dirty miss stream is held to the same target as the clean one and prints
+two bounds beside its figure, without a verdict. The response channel carries
+two Data beats and a WritebackAck for every line, so it allows 1 line per 3
+cycles. The writeback buffer allows its entry count divided by the mean time an
+entry is held, which is the sum over the window of the entries held in each
+cycle divided by the Writebacks sent. The miss streams also print the loads
+that were re-executed in the window.
 
 Store drain
 ~~~~~~~~~~~
@@ -2086,12 +2107,14 @@ rollback behind completed stores with   ``top_replay_snoop``                    
 snoops during replay                                                                stores, snoops during replay
 error on a read and on an ownership     ``top_bus_error``                           traps, dropped stores
 request
-error of an MSHR whose wake waits       ``mshr_unit`` (five directed cases)         ``a_wake_error``, error record
+error of an MSHR whose wake waits       ``mshr_unit`` (six directed cases)          ``a_wake_error``, error record
 behind another while its line is                                                    looked up after the refill
 requested again
 reset with MSHRs busy                   ``top_reset_busy``                          ``a_reset_outputs``
 reset on an open Writeback or snoop,    ``top_reset_error_*``                       resets by kind of moment
 on an Error answer or a line answer
+one-cycle reset on a held rollback      ``top_reset_rbq_short``,                    ``a_rbq_hold``, resets by kind
+request or on cluster traffic           ``top_reset_error_short``                   of moment
 ordering over crowded sets across LQ    ``top_order_random_*``                      LQ wraps, Writebacks, snoops,
 wraps, with fills, evictions, snoops,                                               way flushes, SC results
 way flushes and LR/SC

@@ -118,11 +118,11 @@ specification.
 |---|---|---|---|
 | Load-to-use on an aligned hit | 4 cycles | 4 cycles | `make test`, `top_load_to_use` |
 | Throughput stream (two unit-stride load streams, one store stream, L1-resident) | 2 loads and 1 store per cycle | 2.000 loads and 1.000 store per cycle | `make test`, `top_stream` |
-| Random-address all-hit stream, loads from a table and stores to a separate buffer | 2 loads and 1 store per cycle | 1.956 loads and 0.978 stores per cycle, 20 loads replayed for a bank, the store stream held 17 cycles at dispatch (the test passes at 1.95 and 0.95 or more) | `make test`, `top_stream_table` |
+| Random-address all-hit stream, loads from a table and stores to a separate buffer | 2 loads and 1 store per cycle | 1.956 loads and 0.978 stores per cycle (miss, the test fails and is listed in the known issues), 20 loads replayed for a bank, the store stream held 17 cycles at dispatch | `make test`, `top_stream_table` |
 | Random-address all-hit stream with store-to-load aliases | reported beside the target | 0.104 loads and 0.052 stores per cycle, with 2,913 replays for wake COMPLETE and 409 for wake NOW in the window. An earlier tree measured 0.754 and 0.377, and this tree before its MSHR, store-buffer and verify-pipe changes (with only the DTLB change) already gives 0.104, so the drop came with an earlier change that was not traced | `make test`, `top_stream_random` |
 | Random-address store-only stream | 1 store per cycle | 1.000 store per cycle | `make test`, `top_stream_store` |
 | Miss stream, 480 new lines with a 20-to-24-cycle L2 | 1 line per 2 response beats (0.5 per cycle) | 0.506 lines per cycle | `make test`, `top_miss_stream` |
-| The same miss stream with dirty victims | 1 line per 2 response beats (0.5 per cycle) | 0.293 lines per cycle (miss), against bounds of 0.333 (response channel) and 0.306 (8 writeback-buffer entries held 26.1 cycles), 96% of the smaller bound; 1 of the 239 loads committed in the window re-executed (175 of 240 before the line marks) | `make test`, `top_miss_stream_dirty` |
+| The same miss stream with dirty victims | 1 line per 2 response beats (0.5 per cycle) | 0.293 lines per cycle (miss, the test fails and is listed in the known issues). The bounds printed beside it are 0.333 (response channel) and 0.306 (8 writeback-buffer entries held 26.1 cycles). 1 of the 239 loads committed in the window re-executed (175 of 240 before the line marks) | `make test`, `top_miss_stream_dirty` |
 | Re-executed loads on the aliasing-heavy random programs, `alias.c` family | under 3% | 0.32%, 0.36% and 0.38%, 0.35% over the family, in 94,542, 94,157 and 95,620 cycles (77,315, 64,693 and 57,216 on an earlier tree without store sets and delayed loads) | `make test`, `top_spike_alias16`, `top_spike_alias32`, `top_spike_alias64` |
 | Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% | 1.77% over the family, 0.84% to 2.85% per program in 14,944 to 42,222 cycles (14,249 to 45,715 on an earlier tree without them), 1.39% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
 | Re-executed loads, stress program with a new operation at every PC visit | reported beside the target | 5.46% (131 of 2,401) | `make test`, `top_alias` |
@@ -292,9 +292,14 @@ RTL, and no known or undecided data corruption or hang.
   installed as a leaf, is now reserved and taken as an access fault (WR-1 to
   WR-3). The results of the random tests that found the first two are in the
   known issues.
-- Four atomics mode tests stop on checks of the mode model that have not been
-  traced (the known issues), so whether they show a fault of the unit is
-  undecided.
+- `top_atomic_modes` passes. `top_atomic_dsc`, `top_atomic_dsc_pressure` and
+  `top_atomic_dsc_ssn10` run to their end without a failed check of the unit or
+  of the models, and then fail their own checks of what the stimulus reached
+  (the known issues), so no fault of the unit is known from them.
+- Two throughput targets are missed, and their tests fail and are listed in
+  `dv/known_issues.txt`: `top_stream_table` (1.956 loads and 0.978 stores per
+  cycle against 2 and 1) and `top_miss_stream_dirty` (0.293 lines per cycle
+  against 0.5).
 
 The RTL holds every feature of the specification, and every feature of the
 interface specification has a top-level test (the feature table of the test
@@ -305,8 +310,8 @@ plan). The targets met and missed are in the results table.
 | Item | Reason |
 |---|---|
 | Re-execution rate | Meets its target on all eleven Spike aliasing programs with the store-set predictor and delayed loads (0.32% to 2.85% on this tree, `scripts/reexec_table.sh`; the per-program table in the test plan is of an earlier tree). The delay costs cycles: on the earlier tree the `alias.c` programs ran 24% to 67% longer and the loop programs between 5% shorter and 72% longer than without it, 28.7% more cycles over all eleven. The largest remaining cause on the loop family is SSBF row and tag aliasing (275 of the re-executions that the monitor saw start), then loads with an untrained PC and restart stamps (227), which no longer train the predictor but are still re-executed, because the filter keeps no older stamp for the bytes. A load that is rightly delayed is never trained again, so the decay costs about one re-execution per colliding load PC every 24,576 committed loads |
-| Random-address streams | `top_stream_table` meets two loads and one store per cycle with little margin (1.956 loads and 0.978 stores per cycle). Each store of the stream takes its own store-buffer entry, and every entry needs one control-pipe lookup, so the drain starts at most one entry per cycle, which is the demand. The store buffer also takes at most one store per cycle from the SQ. A cycle in which no lane can take its turn in the control pipe, or in which the buffer is full, is lost for good. No test measures a stream of stores to two alternating lines, which the drain now queues in one lane. `top_stream_random` keeps its aliases as a stress figure, where MISMATCH rollbacks and the replay behind them set the rate |
-| Fills with dirty victims | `top_miss_stream_dirty` measures 0.293 lines per cycle against the 0.5 of the specification, which a stream whose every fill evicts a dirty line cannot reach. The response channel carries two Data beats and a WritebackAck per line (0.333 per cycle), and the 8 writeback-buffer entries, held 26.1 cycles on average, allow 0.306, so the figure is 96% of the smaller bound. The limit before was that every fill eviction wrote an SSBF row, so loads that had waited long behind the setup stores met events of other lines on their row and were re-executed one at a time at commit. The line marks (design review DV-1 to DV-3) leave the rows alone for lines that no uncommitted load can depend on. A mark can outlive its load by up to two turns of the LQ, and while any load that forwarded from a store already in the L1 is uncommitted, every eviction writes its row. `bsk_l1_marks_sva` watches L1 reads only, and forwarded loads are checked by the model of `l1d_unit`. The proof script `dv/mutants/eqy/bsk_l1_ctrl_split.ys` of an earlier split no longer reads the current files |
+| Random-address streams | `top_stream_table` misses the target of two loads and one store per cycle at 1.956 loads and 0.978 stores per cycle, so the test fails and is listed in `dv/known_issues.txt`. Each store of the stream takes its own store-buffer entry, and every entry needs one control-pipe lookup, so the drain starts at most one entry per cycle, which is the demand. The store buffer also takes at most one store per cycle from the SQ. A cycle in which no lane can take its turn in the control pipe, or in which the buffer is full, is lost for good. No test measures a stream of stores to two alternating lines, which the drain now queues in one lane. `top_stream_random` keeps its aliases as a stress figure, where MISMATCH rollbacks and the replay behind them set the rate |
+| Fills with dirty victims | `top_miss_stream_dirty` misses the target at 0.293 lines per cycle against the 0.5 of the specification, so the test fails and is listed in `dv/known_issues.txt`. A stream whose every fill evicts a dirty line cannot reach the target. The response channel carries two Data beats and a WritebackAck per line (0.333 per cycle), and the 8 writeback-buffer entries, held 26.1 cycles on average, allow 0.306. The limit before was that every fill eviction wrote an SSBF row, so loads that had waited long behind the setup stores met events of other lines on their row and were re-executed one at a time at commit. The line marks (design review DV-1 to DV-3) leave the rows alone for lines that no uncommitted load can depend on. A mark can outlive its load by up to two turns of the LQ, and while any load that forwarded from a store already in the L1 is uncommitted, every eviction writes its row. `bsk_l1_marks_sva` watches L1 reads only, and forwarded loads are checked by the model of `l1d_unit`. The proof script `dv/mutants/eqy/bsk_l1_ctrl_split.ys` of an earlier split no longer reads the current files |
 | Timing at 333 MHz | `make synth` fails on this tree's RTL: +55.3 ps worst setup and no failing endpoint, but 239 paths between units keep less than the 150 ps of the specification. Every one runs from the fill's line register of the control pipe (`u_fill.w_line_reg`, 36 loads) through the store probe's same-cycle change compare into the MSHR allocation (`wait_idx_reg`). The same path kept +173.0 ps before the MSHR's wake-error bit (ME-1) was added, and the cause of the loss was not traced. A copy of the fill register for the probe, or a register stage on the probe's allocation, would take the path apart; neither was tried. The synthesis is not placed, so the slack has no wires and no buffering. The registered PMP copy lags the ports by one cycle, which rule 4 of the interface specification covers |
 | Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. `bsk_mshr`'s layout now times its ports from a fill-buffer clock pin with a hold margin of 20 ps, and a one-core run to clock tree synthesis repaired those paths to +49.9 ps (WC) and +18.7 ps (BC) before routing. The sign-off report lists their hold slack at both corners and `make pnr-report` fails on a negative one, but `bsk_mshr` has not been routed |
 | Bounded proofs | Store-buffer order is bounded (depth 10), because k-induction does not close on it without helper invariants for the entries, the drain lanes and the watched byte's data, and a bounded check of 14 cycles had not passed cycle 11 after 10 minutes. The MSHR proof is unbounded at an MSHR cap of 2. At a cap of 4 its bounded run found the lost wake error (ME-1, now fixed), and after the fix a bounded run at that cap holds through 8 steps and then fails on a progress bound of the harness that was sized for a cap of 2, so no proof at a larger cap exists. The SSBF harness now stamps stores ahead of `ssn_verify` and squashes them, but lets stamps run at most 3 SSNs ahead |
@@ -323,8 +328,8 @@ plan). The targets met and missed are in the results table.
 | Translation fault progress | Each part that misses the DTLB waits in an 8-slot wait table that keeps its own walk answer (a fault, or a pinned translation) until the core issues it again, and the walker serves the oldest waiting part first (design review F-1, TF-1 to TF-6, TW-1 to TW-3). The wait table squashed stores over a range one SSN off the specification's, which left a store kept by a rollback waiting for a wake that never came and a split store's first part holding its slot (TW-1, a hang, fixed; `dtlb_unit` and `top_vm_cross_first` fail before the fix and pass after). `top_vm_fault_group3` and `top_vm_fault_group6` issue three and six loads to faulting pages of their own while the core holds every woken load for 150 cycles, `top_vm_cross_first` crosses out of pages that walk slowly or fault into pages that translate under the same hold, and `top_vm_reset_mid` resets the unit under that traffic. The progress argument is reasoned and tested up to 12 waiting parts, not proved. An extra wake pulse wakes every load waiting on the DTLB, which costs some replays. `dtlb_unit` rewrites a page table without SFENCE.VMA and checks the overlap invalidation (TF-4) and the answer to a part that holds a walk fault (TF-6). The interface specification now reserves the walker answer `s_walkr_fault` = 3, which the walker must not send, and the DTLB takes it as an access fault, so it installs nothing (design review WR-1 to WR-3). `dtlb_unit` fails on the RTL before the change, where such an answer over a good PTE was installed as a leaf, and passes after it. `top_vm_walk_reserved` answers every walk of one 4 KiB page with code 3 and checks each trap against the reference model (18 access faults on that page), and it fails on the RTL before the change as well |
 | Squashed store written with DSC off | Fixed in this tree (design review SQ-1). The store buffer's fill walks the SQ by SSN and looked at a slot's operation to skip an AMO or SC, but the tracker frees a slot once `ssn_complete` reaches it, and an AMO or SC completes its SSN at commit. With DSC off the fill waited at that SSN while its checkpoint was live, dispatch gave the slot to a store 128 SSNs later, and once a SPLIT rollback had squashed that store the fill took its bytes into the L1. The fill now skips every SSN that `ssn_complete` has reached. The port-only `top_order_random_*` tests found it (wrong load values, Writebacks carrying bytes no committed store wrote, and `a_cmp_forward`); `sb_unit`, `sb_slot_reuse` (a failed SC and a squashed device store) and `top_amo_slot` fail before the fix and pass after, and the new check `a_fill_not_complete` fires on the old RTL. A reading audit of every table freed by one unit and read by another by index or sequence number (test plan, Slot reuse audit) found no other fault of this kind, and left the LQ entries of silent loads, which are protected only by ordering |
 | Hang with DSC off at an LR | Fixed in this tree (LS-1 to LS-3). With DSC off an LR with rl that held its DATA result waited for stores of its own checkpoint, which cannot complete before it commits, and the verify pipe reported it as a plain load wait, so no SPLIT came. The SPLIT list of the interface specification now names such an LR, and the verify pipe records it like a FENCE W,R. `verify_wait` fails before the fix and passes after, and `top_order_random_1` and `_3`, which hung, pass. No directed top-level test of the case was written |
-| MSHR error wake | Fixed in this tree (ME-1). An Error answer that met the wake of a lower MSHR and, in the cycle between, a new request of its line woke without its error, so a drain lane waiting on that ownership request would look the line up again instead of dropping its store. Each MSHR now keeps the error of its wake apart from the error record that loads look up. `mshr_unit` and the checker property `a_wake_error` cover it, and a bounded run of the MSHR harness at an MSHR cap of 4, where the fault first showed, holds through 8 steps on the fixed RTL. No top-level test reaches the case, because the L2 model answers Error by address, so the new request also ends in Error. Before the fix, `a_wake_filled` of the MSHR no-loss checker had failed once in an earlier, heavier form of `top_reset_error` (seed 311) with Error answers running, which is the signature of this fault, but that run was not repeated on the fixed RTL |
-| Atomics mode tests | `top_atomic_modes`, `top_atomic_dsc`, `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` run the atomics mix with L2 Error lines under mode writes of every kind, paired rollbacks, rollbacks during replay and stalled channels, and all four are listed in `dv/known_issues.txt`. They first stopped on the LR hang above. With the fix they run on: the first three stop on the mode model's SSBD check (a load replayed with wake 4 where the model expects wake COMPLETE on its `ssn_older`), and the 10-bit SSN run stops on the model's check of a SPLIT request at an SC under DSC off. Neither has been traced to the unit or to the model, so whether either is a fault of the unit is undecided |
+| MSHR error wake | Fixed in this tree (ME-1). An Error answer that met the wake of a lower MSHR and, in the cycle between, a new request of its line woke without its error, so a drain lane waiting on that ownership request would look the line up again instead of dropping its store. Each MSHR now keeps the error of its wake apart from the error record that loads look up. `mshr_unit` and the checker property `a_wake_error` cover it. `mshr_unit` also binds the MSHR no-loss checker, which matches a failed MSHR by the error of its wake until the wake, and a bounded run of the MSHR harness at an MSHR cap of 4, where the fault first showed, holds through 8 steps on the fixed RTL. No top-level test reaches the case, because the L2 model answers Error by address, so the new request also ends in Error. Before the fix, `a_wake_filled` of the MSHR no-loss checker had failed once in an earlier, heavier form of `top_reset_error` (seed 311) with Error answers running, which is the signature of this fault, but that run was not repeated on the fixed RTL |
+| Atomics mode tests | `top_atomic_modes`, `top_atomic_dsc`, `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` run the atomics mix with L2 Error lines under mode writes of every kind, paired rollbacks, rollbacks during replay and stalled channels. `top_atomic_modes` passes. The three DSC-off runs reach their end with every check of the unit and of the models met, and fail their own end checks: no cycle had the open checkpoint full in any of them (640 SPLIT requests, 183 traps and 3,671 rollbacks in `top_atomic_dsc`, not traced further), and `top_atomic_dsc_pressure` committed no failed SC. Under SSBD the mode model takes a REPLAY with wake TLB, or NOW after a walk, for a load that went through the DTLB, as the specification allows |
 | Predictor training | `fwd_pred_random` binds an independent model of the set tables beside its own checks and compares every prediction and wait-mark read. The interface specification now gives the three same-cycle orders of the set tables that it left open. The design dropped the slot-table entries of a group accepted in a predictor-flush cycle, which the rule keeps because that group lies after the flush, and now keeps them (the test failed before the change and passes after, and mutant M210 covers it). Its stimulus reaches no reused slot-table entry, so that drop rule is not exercised. `top_pred_sets` checks set merges, a delayed load and its candidate, a covering candidate, prediction off, DSC off, speculative store bypass disable, a predictor flush and the decay after two and three periods. The other rules that drop a training request and the rollback invalidation of last-store instances are checked only at the unit's ports |
 | Predictor size | `bsk_fwd_pred` has 90,030 cells on its own in `make synth` (8,342 flops, 20 RAM macros), past the 40,000 cells at which a unit is laid out at full size, so it is laid out at a quarter of its tables (36,547 cells, `syn/pnr/bsk_fwd_pred.mk`). Its set-id tables are in RAM, but the last-store table, the 256-entry stamp table, the confidences and the wait marks are flop arrays with several write ports, and which of them takes the logic was not broken down |
 | File sizes | `bsk_mshr.v` and `bsk_l1_ctrl.v` are split (`bsk_mshr_alloc.v` and `bsk_l1_state.v`), each proved equal to the file before with Yosys `equiv_*` (`dv/mutants/eqy/bsk_mshr_split.ys`, 1,685 of 1,685 cells, and `dv/mutants/eqy/bsk_l1_ctrl_split.ys`, 4,669 cells in three selections), because eqy's partitions did not finish within 20 minutes. `bsk_verify.v` gave the record decode, consume order and SSBF accesses to `bsk_verify_issue.v` (proved with `dv/mutants/eqy/verify_split.ys`) and has 695 lines, 180 of them ports, because the monitor and bound checkers refer to the signals left in it. `bsk_l1d.v` (702 lines, most of them ports and instance connections) is not split |
