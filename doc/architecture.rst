@@ -646,8 +646,8 @@ When a load must read the other copy and the load of that copy's own pipe asks
 for the same bank, one of them is refused. Each pipe keeps a refused-read mark,
 the word (set, way and bank) of a load of that pipe that was refused. The mark
 is taken by the next refused load of the pipe while it is free, and freed when
-a load of that word is granted on the pipe or when no load of that word has
-been refused for 15 cycles. A load whose word is its pipe's mark goes first, the
+a load of that word is granted on the pipe, or at the end of the 16th cycle
+after the last refusal of that word. A load whose word is its pipe's mark goes first, the
 one with the older mark when both are marked, and otherwise the load of the
 copy's own pipe goes first.
 
@@ -773,9 +773,8 @@ therefore not taken in the cycle after a drain word that goes ahead of loads
 lost its bank to a whole-line access. A fill taken before the loss still has its
 two bank cycles, so such a drain word is written within five cycles while fills
 stream. A word behind loads holds nothing back, because a load would take its
-bank anyway, and it goes ahead of loads once the store buffer is full. The take
-that a load refusal holds back is described with the bank order above. Each
-refusal delays the fills by one cycle at most.
+bank anyway, and it goes ahead of loads once the store buffer is full. The takes
+that load refusals hold back are described with the bank order above.
 
 A victim pass that finds no candidate, or a dirty victim with the writeback
 buffer full, defers the fill and writes nothing. An UpgradeAck takes the fill

@@ -1315,7 +1315,7 @@ same bank                                        store buffer is full or a snoop
                                                  bank replays with wake NOW. Take a load that
                                                  loses its bank while every other load of its
                                                  pipe that lost one has been granted since,
-                                                 or last lost it 16 or more cycles before.
+                                                 or last lost it 17 or more cycles before.
                                                  If it is issued again within 15 cycles of
                                                  each refusal, it gets its bank by its third
                                                  issue (its fourth when a fill evicts a dirty

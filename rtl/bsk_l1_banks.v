@@ -254,8 +254,9 @@ module bsk_l1_banks (
   end
 
   // Keep one refused word per pipe
-  // A mark is freed when its word is granted, or after 15 cycles without a
-  // refusal of that word, so that a squashed load does not keep it.
+  // A mark is freed when its word is granted, or at the end of the 16th cycle
+  // after the last refusal of that word, so that a squashed load does not
+  // keep it.
   always @(posedge clk) begin : p_marks
     integer c;
     if (!rst_n) begin
