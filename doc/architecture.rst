@@ -742,9 +742,8 @@ The buffer size comes from the dirty miss stream (``top_miss_stream_dirty``,
 WritebackAck per line, so it allows one dirty line per 3 cycles. With 4 entries
 an entry was held 18.6 cycles on average, so that rate needs about 6.2 entries in
 use, and the next power of two is 8. With 8 entries the mean holding time grows
-to 26.1 cycles, because more WritebackAcks wait behind Data beats, and the
-buffer allows 8 / 26.1 = 0.306 lines per cycle, just under the channel's 0.333.
-The stream then measures 0.293 lines per cycle, 96% of that bound. The data of
+to 24.8 cycles, because more WritebackAcks wait behind Data beats, and the
+buffer allows 0.322 lines per cycle, just under the channel's 0.333. The data of
 8 lines is 4,096 bits, which is still within the flop limit.
 
 Both beats are kept in a 512-bit line register for the copy 0 write of t+3.

@@ -118,11 +118,11 @@ specification.
 |---|---|---|---|
 | Load-to-use on an aligned hit | 4 cycles | 4 cycles | `make test`, `top_load_to_use` |
 | Throughput stream (two unit-stride load streams, one store stream, L1-resident) | 2 loads and 1 store per cycle | 2.000 loads and 1.000 store per cycle | `make test`, `top_stream` |
-| Random-address all-hit stream, loads from a table and stores to a separate buffer | 2 loads and 1 store per cycle | 1.956 loads and 0.978 stores per cycle (miss, the test fails and is listed in the known issues), 20 loads replayed for a bank, the store stream held 17 cycles at dispatch | `make test`, `top_stream_table` |
+| Random-address all-hit stream, loads from a table and stores to a separate buffer | 2 loads and 1 store per cycle | 1.969 loads and 0.984 stores per cycle (miss, the test fails and is listed in the known issues), 16 loads replayed for a bank, the store stream held 28 cycles at dispatch | `make test`, `top_stream_table` |
 | Random-address all-hit stream with store-to-load aliases | reported beside the target | 0.104 loads and 0.052 stores per cycle, with 2,913 replays for wake COMPLETE and 409 for wake NOW in the window. An earlier tree measured 0.754 and 0.377, and this tree before its MSHR, store-buffer and verify-pipe changes (with only the DTLB change) already gives 0.104, so the drop came with an earlier change that was not traced | `make test`, `top_stream_random` |
 | Random-address store-only stream | 1 store per cycle | 1.000 store per cycle | `make test`, `top_stream_store` |
-| Miss stream, 480 new lines with a 20-to-24-cycle L2 | 1 line per 2 response beats (0.5 per cycle) | 0.506 lines per cycle | `make test`, `top_miss_stream` |
-| The same miss stream with dirty victims | 1 line per 2 response beats (0.5 per cycle) | 0.293 lines per cycle (miss, the test fails and is listed in the known issues). The bounds printed beside it are 0.333 (response channel) and 0.306 (8 writeback-buffer entries held 26.1 cycles). 1 of the 239 loads committed in the window re-executed (175 of 240 before the line marks) | `make test`, `top_miss_stream_dirty` |
+| Miss stream, 480 new lines with a 20-to-24-cycle L2 | 1 line per 2 response beats (0.5 per cycle) | 0.645 lines per cycle. The figure counts the loads committed in its window, and commit catches up with the fills there, so it is above the 0.5 that the response channel can carry | `make test`, `top_miss_stream` |
+| The same miss stream with dirty victims | 1 line per 2 response beats (0.5 per cycle) | 0.360 lines per cycle (miss, the test fails and is listed in the known issues). The bounds printed beside it are 0.333 (response channel) and 0.322 (8 writeback-buffer entries held 24.8 cycles), and the figure is above them for the same reason as that of the miss stream. None of the 240 loads committed in the window re-executed (175 of 240 before the line marks) | `make test`, `top_miss_stream_dirty` |
 | Re-executed loads on the aliasing-heavy random programs, `alias.c` family | under 3% | 0.32%, 0.36% and 0.38%, 0.35% over the family, in 94,542, 94,157 and 95,620 cycles (77,315, 64,693 and 57,216 on an earlier tree without store sets and delayed loads) | `make test`, `top_spike_alias16`, `top_spike_alias32`, `top_spike_alias64` |
 | Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% | 1.77% over the family, 0.84% to 2.85% per program in 14,944 to 42,222 cycles (14,249 to 45,715 on an earlier tree without them), 1.39% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
 | Re-executed loads, stress program with a new operation at every PC visit | reported beside the target | 5.46% (131 of 2,401) | `make test`, `top_alias` |
@@ -297,8 +297,8 @@ RTL, and no known or undecided data corruption or hang.
   of the models, and then fail their own checks of what the stimulus reached
   (the known issues), so no fault of the unit is known from them.
 - Two throughput targets are missed, and their tests fail and are listed in
-  `dv/known_issues.txt`: `top_stream_table` (1.956 loads and 0.978 stores per
-  cycle against 2 and 1) and `top_miss_stream_dirty` (0.293 lines per cycle
+  `dv/known_issues.txt`: `top_stream_table` (1.969 loads and 0.984 stores per
+  cycle against 2 and 1) and `top_miss_stream_dirty` (0.360 lines per cycle
   against 0.5).
 
 The RTL holds every feature of the specification, and every feature of the
@@ -310,8 +310,8 @@ plan). The targets met and missed are in the results table.
 | Item | Reason |
 |---|---|
 | Re-execution rate | Meets its target on all eleven Spike aliasing programs with the store-set predictor and delayed loads (0.32% to 2.85% on this tree, `scripts/reexec_table.sh`; the per-program table in the test plan is of an earlier tree). The delay costs cycles: on the earlier tree the `alias.c` programs ran 24% to 67% longer and the loop programs between 5% shorter and 72% longer than without it, 28.7% more cycles over all eleven. The largest remaining cause on the loop family is SSBF row and tag aliasing (275 of the re-executions that the monitor saw start), then loads with an untrained PC and restart stamps (227), which no longer train the predictor but are still re-executed, because the filter keeps no older stamp for the bytes. A load that is rightly delayed is never trained again, so the decay costs about one re-execution per colliding load PC every 24,576 committed loads |
-| Random-address streams | `top_stream_table` misses the target of two loads and one store per cycle at 1.956 loads and 0.978 stores per cycle, so the test fails and is listed in `dv/known_issues.txt`. Each store of the stream takes its own store-buffer entry, and every entry needs one control-pipe lookup, so the drain starts at most one entry per cycle, which is the demand. The store buffer also takes at most one store per cycle from the SQ. A cycle in which no lane can take its turn in the control pipe, or in which the buffer is full, is lost for good. No test measures a stream of stores to two alternating lines, which the drain now queues in one lane. `top_stream_random` keeps its aliases as a stress figure, where MISMATCH rollbacks and the replay behind them set the rate |
-| Fills with dirty victims | `top_miss_stream_dirty` misses the target at 0.293 lines per cycle against the 0.5 of the specification, so the test fails and is listed in `dv/known_issues.txt`. A stream whose every fill evicts a dirty line cannot reach the target. The response channel carries two Data beats and a WritebackAck per line (0.333 per cycle), and the 8 writeback-buffer entries, held 26.1 cycles on average, allow 0.306. The limit before was that every fill eviction wrote an SSBF row, so loads that had waited long behind the setup stores met events of other lines on their row and were re-executed one at a time at commit. The line marks (design review DV-1 to DV-3) leave the rows alone for lines that no uncommitted load can depend on. A mark can outlive its load by up to two turns of the LQ, and while any load that forwarded from a store already in the L1 is uncommitted, every eviction writes its row. `bsk_l1_marks_sva` watches L1 reads only, and forwarded loads are checked by the model of `l1d_unit`. The proof script `dv/mutants/eqy/bsk_l1_ctrl_split.ys` of an earlier split no longer reads the current files |
+| Random-address streams | `top_stream_table` misses the target of two loads and one store per cycle at 1.969 loads and 0.984 stores per cycle, so the test fails and is listed in `dv/known_issues.txt`. Each store of the stream takes its own store-buffer entry, and every entry needs one control-pipe lookup, so the drain starts at most one entry per cycle, which is the demand. The store buffer also takes at most one store per cycle from the SQ. A cycle in which no lane can take its turn in the control pipe, or in which the buffer is full, is lost for good. No test measures a stream of stores to two alternating lines, which the drain now queues in one lane. `top_stream_random` keeps its aliases as a stress figure, where MISMATCH rollbacks and the replay behind them set the rate |
+| Fills with dirty victims | `top_miss_stream_dirty` misses the target at 0.360 lines per cycle against the 0.5 of the specification, so the test fails and is listed in `dv/known_issues.txt`. A stream whose every fill evicts a dirty line cannot reach the target. The response channel carries two Data beats and a WritebackAck per line (0.333 per cycle), and the 8 writeback-buffer entries, held 24.8 cycles on average, allow 0.322. The limit before was that every fill eviction wrote an SSBF row, so loads that had waited long behind the setup stores met events of other lines on their row and were re-executed one at a time at commit. The line marks (design review DV-1 to DV-3) leave the rows alone for lines that no uncommitted load can depend on. A mark can outlive its load by up to two turns of the LQ, and while any load that forwarded from a store already in the L1 is uncommitted, every eviction writes its row. `bsk_l1_marks_sva` watches L1 reads only, and forwarded loads are checked by the model of `l1d_unit`. The proof script `dv/mutants/eqy/bsk_l1_ctrl_split.ys` of an earlier split no longer reads the current files |
 | Timing at 333 MHz | `make synth` fails on this tree's RTL: +55.3 ps worst setup and no failing endpoint, but 239 paths between units keep less than the 150 ps of the specification. Every one runs from the fill's line register of the control pipe (`u_fill.w_line_reg`, 36 loads) through the store probe's same-cycle change compare into the MSHR allocation (`wait_idx_reg`). The same path kept +173.0 ps before the MSHR's wake-error bit (ME-1) was added, and the cause of the loss was not traced. A copy of the fill register for the probe, or a register stage on the probe's allocation, would take the path apart; neither was tried. The synthesis is not placed, so the slack has no wires and no buffering. The registered PMP copy lags the ports by one cycle, which rule 4 of the interface specification covers |
 | Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. `bsk_mshr`'s layout now times its ports from a fill-buffer clock pin with a hold margin of 20 ps, and a one-core run to clock tree synthesis repaired those paths to +49.9 ps (WC) and +18.7 ps (BC) before routing. The sign-off report lists their hold slack at both corners and `make pnr-report` fails on a negative one, but `bsk_mshr` has not been routed |
 | Bounded proofs | Store-buffer order is bounded (depth 10), because k-induction does not close on it without helper invariants for the entries, the drain lanes and the watched byte's data, and a bounded check of 14 cycles had not passed cycle 11 after 10 minutes. The MSHR proof is unbounded at an MSHR cap of 2. At a cap of 4 its bounded run found the lost wake error (ME-1, now fixed), and after the fix a bounded run at that cap holds through 8 steps and then fails on a progress bound of the harness that was sized for a cap of 2, so no proof at a larger cap exists. The SSBF harness now stamps stores ahead of `ssn_verify` and squashes them, but lets stamps run at most 3 SSNs ahead |
