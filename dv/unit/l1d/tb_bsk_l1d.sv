@@ -997,6 +997,8 @@ module tb_bsk_l1d;
   bit at_error_line;
   bit resv_present;
   bit resv_lost;
+  bit at_granted;
+  localparam logic [3:0] ENGINE_OWN = 4'd2;
   bit line_held[logic [LW-1:0]];
   int count_amos;
   int count_sc_pass;
@@ -1068,6 +1070,7 @@ module tb_bsk_l1d;
       resv_line = line;
       resv_present = line_held.exists(line) && line_held[line];
       resv_lost = 0;
+      at_granted = 0;
       at_wait = $urandom_range(1, 20);
     end
     at_hold_stores = 1;
@@ -1136,8 +1139,16 @@ module tb_bsk_l1d;
       if (dr_grant_valid[l] && !dr_grant_error[l]) line_held[lane_line[l]] = 1;
     if (ev_valid) begin
       line_held[ev_line] = 0;
-      if (at_is_sc && at_phase >= 1 && ev_line == line) resv_lost = 1;
+      if (at_is_sc && at_phase >= 1 && !at_granted && ev_line == line) resv_lost = 1;
     end
+
+    // Note the grant of the SC's line
+    // The SC is decided at its grant in M. The engine releases the line in the
+    // cycle before its done pulse, so an eviction in the done cycle is legal.
+    if (at_is_sc && at_phase == 3 && dut.u_lanes.u_atomic.state_reg == ENGINE_OWN &&
+        dut.u_lanes.u_atomic.lane_grant_valid && !dut.u_lanes.u_atomic.lane_grant_error)
+      at_granted = 1;
+
     if (at_phase >= 2 && cycle - at_start > LOAD_TIMEOUT) begin
       $display("[%0d] atomic kind %0d phase %0d, engine state %0d, lane 0 idle %0b, lanes %0d %0d",
                cycle, at_kind, at_phase, dut.u_lanes.u_atomic.state_reg, dut.u_lanes.lane0_idle,
