@@ -240,9 +240,14 @@ with translation, ``bsk_vm_pkg`` splits the access at the 8-byte boundary,
 walks the page tables in the shared memory for each part and checks the leaf
 (U against the privilege, SUM, R or MXR with X for loads, W for stores, A, and D
 for stores), then PMP and the PMA table. The first part that fails gives the
-cause. A device access that is not naturally aligned faults as misaligned, and
-a load of a line in the L2's error range faults as an access fault. The
-scoreboard and the byte histories use the physical addresses.
+cause, and the tval is the virtual address of the first byte of that part. A
+split part that translates to I/O makes the whole access fault as misaligned
+before its own PMP and PMA checks, and that fault carries the access's own
+address. Any other device access that is not naturally aligned also faults as
+misaligned, and a load of a line in the L2's error range faults as an access
+fault. The tval of a FAULT result and of a FAULT request must equal the
+model's exactly. The scoreboard and the byte histories use the physical
+addresses.
 
 A committed store to the L2's error range is expected to be dropped. It
 completes without a memory version. Device stores are also kept in program
@@ -475,9 +480,11 @@ reading below.
 - The memory-ordering window starts at the instant chosen for the previous
   committed load. A load can therefore return an old value as long as no earlier
   load has seen a newer one. The own stores of the unit are tracked exactly.
-- A squashed load that the core was holding on an issue port is withdrawn in the
-  cycle after the rollback. The stability assertions of the issue ports skip the
-  cycle of a rollback and the cycle after it.
+- A squashed load or store-address issue that the core was holding on its port
+  is withdrawn in the cycle after the rollback. With ``+keep_squashed`` it is
+  kept with its payload until the unit takes it instead. The stability
+  assertions of the issue ports skip the cycle of a rollback and the cycle after
+  it.
 - A result in the cycle of a rollback is allowed for a load that ``lq_commit``
   already passes in that cycle.
 - Replay values still owed for dispatches that a later rollback discarded may
@@ -496,8 +503,6 @@ reading below.
 - A rollback request counts as answered by a rollback to its checkpoint or an
   older one, also in the cycle in which the request first appears.
 - Checkpoint ids continue in ring order from the checkpoint a rollback goes to.
-- The tval of a split access whose second part faults may be the address of the
-  access or the address of the second part.
 - The SSN part of a FAULT request for a store may be its ``ssn_older`` or its
   own SSN.
 - A committed FENCE may count in ``cnt_load`` or not.
@@ -833,6 +838,13 @@ Test                        Program and conditions
                             L2 latency of 20 to 24 cycles, fill throughput
 ``top_miss_stream_dirty``   512 stores that make every line of the L1 dirty, then the miss stream
                             of ``top_miss_stream``, so that every fill evicts a dirty line
+``top_miss_stream_now``     the miss stream of ``top_miss_stream`` with a core that issues a
+                            load again two cycles after each REPLAY with wake NOW, ahead of the
+                            other ready loads of its pipe (``+now_reissue=2``), so that a load
+                            refused again and again returns every six cycles. It reports the
+                            longest run of NOW replays of one load
+``top_miss_stream_skew``    the same on another seed, each such load issued again one to four
+                            cycles after its REPLAY (``+now_reissue=1 +now_reissue_skew=3``)
 ``top_load_to_use``         aligned loads of one line, issue to result of the hits
 ``top_reset_mid``           reset after a third of the loads, traffic in the first cycle after it
 ``top_backpressure``        L2 request, writeback, snoop and walker channels mostly stalled,
@@ -1022,6 +1034,48 @@ Test                        Program and conditions
                             their second part hit
 ``top_vm_reset_mid``        ``top_vm_faults`` on another seed with ``+cross_first`` and the same
                             walks, without the hold, and with a reset in its middle
+``top_kept_random``         ``top_random`` with ``+keep_squashed=30``. A load or store-address
+                            issue that a rollback squashes while it waits for ready is kept
+                            with its payload until the unit takes it, and three times in ten a
+                            refused issue is squashed on purpose. The core dispatches no
+                            operation at a kept LQ index or SSN, and issues the one dispatched
+                            there again 16 cycles after the kept issue was taken. The test
+                            fails on a result for a kept issue, a load committed without an
+                            issue of its own, a store committed before its own address and
+                            data were issued or broadcast on ``m_wake_st_*`` before them (before
+                            its address alone if that faults), and on any checker. It also
+                            fails unless a kept issue was taken
+``top_kept_drain``          ``top_drain_race`` with ``+keep_squashed=50``
+``top_kept_vm``             ``top_vm_faults`` with ``+keep_squashed=30``
+``top_sta_hang``            Sv39 in S mode with 4-cycle walks. A store to a mapped page whose
+                            address the core sends 150 cycles late, six younger loads to
+                            unmapped pages, a second late store, 31 stores to unmapped pages
+                            and two loads of the stored bytes. Every faulting access must trap
+                            in turn, and the test fails if the store-address port holds an
+                            offer for 1,000 cycles (``+sta_wait_limit=1000``)
+``top_sta_hang_random``     ``top_vm_faults`` on another seed with 40% faulting accesses,
+                            4-cycle walks and one store address in ten sent 150 cycles late
+                            (``+sta_late_pct=10``), under the same limit
+``top_split_tval``          loads and stores of 2 and 8 bytes across the six boundaries of
+                            seven pages (good, A clear, good, unmapped, good, outside PMP,
+                            good) in U mode and again in S mode. Every access must trap with
+                            the virtual address of its faulting part as tval, in its FAULT
+                            result and in the FAULT request
+``top_split_io``            misaligned loads and stores of 2, 4 and 8 bytes into device pages,
+                            within a word, across a word and across each boundary of twelve
+                            pages where device meets memory, a PMP-denied device or memory
+                            page, an unmapped page or the PMA gap. They run under Sv39 in U,
+                            S and M with MPRV and without translation in M, S and U. The I/O
+                            range borders only the PMA gap, so no access crosses between
+                            device and memory without translation, and a locked entry denies
+                            the device page in M. Aligned loads of the neighbouring words
+                            check the values before and after. Every misaligned access must
+                            trap with the reference model's cause and the access's own
+                            address as tval,
+                            and the test fails unless every shape and context is reached in
+                            full. An access within one word of the denied page is left out,
+                            because the order of its misaligned and access faults is not
+                            specified
 =========================== ========================================================================
 
 The atomics mode tests (``top_atomic_modes``, ``top_atomic_dsc`` and their
@@ -1924,7 +1978,9 @@ Line                   Test                       Target
 ``throughput_random``  ``top_stream_random``      reported beside the target
 ``throughput_table``   ``top_stream_table``       2 loads and 1 store per cycle
 ``throughput_store``   ``top_stream_store``       1 store per cycle
-``miss_stream``        ``top_miss_stream``        1 line per 2 response beats (0.5 per cycle)
+``miss_stream``        ``top_miss_stream``,       1 line per 2 response beats (0.5 per cycle)
+                       ``top_miss_stream_now``,
+                       ``top_miss_stream_skew``
 ``miss_stream_dirty``  ``top_miss_stream_dirty``  1 line per 2 response beats (0.5 per cycle)
 ``load_to_use_cycles`` ``top_load_to_use``        4 cycles
 ``reexec_rate``        ``top_alias``              reported beside the target
@@ -2022,6 +2078,10 @@ Test                             Figure                             Target
 ``top_stream_store``             1.000 store per cycle              1 store per cycle
 ``top_load_to_use``              4 cycles                           4 cycles
 ``top_miss_stream``              0.506 lines per cycle              0.5 lines per cycle
+``top_miss_stream_now``          0.470 lines per cycle, 84 NOW      0.5 lines per cycle
+                                 replays of one load in a row
+``top_miss_stream_skew``         0.476 lines per cycle, 8 NOW       0.5 lines per cycle
+                                 replays of one load in a row
 ``top_stream_random``            0.754 loads and 0.377 stores per   reported beside the target
                                  cycle
 ================================ ================================== ================================
@@ -2115,6 +2175,18 @@ reset on an open Writeback or snoop,    ``top_reset_error_*``                   
 on an Error answer or a line answer
 one-cycle reset on a held rollback      ``top_reset_rbq_short``,                    ``a_rbq_hold``, resets by kind
 request or on cluster traffic           ``top_reset_error_short``                   of moment
+squashed load and store-address issue   ``top_kept_random``, ``top_kept_drain``,    rollbacks over a refused issue,
+kept over its rollback and taken after  ``top_kept_vm``                             squashed issues taken after the
+it                                                                                  rollback (``tb_top`` covers)
+late older store address while younger  ``top_sta_hang``, ``top_sta_hang_random``   store-address offers held no
+faulting parts hold every DTLB wait                                                 longer than ``+sta_wait_limit``,
+place                                                                               traps of every faulting access
+tval of a fault in either part of a     ``top_split_tval``, ``top_vm_cross_first``  second-part faults with the tval
+split load or store                                                                 of the part (``tb_top`` covers)
+split access that reaches I/O, with     ``top_split_io``                            traps and load values by shape
+the other part good or faulting                                                     and by context (``split io``)
+hit load issued again at once after a   ``top_miss_stream_now``,                    longest run of NOW replays of
+NOW replay during a fill stream         ``top_miss_stream_skew``                    one load
 ordering over crowded sets across LQ    ``top_order_random_*``                      LQ wraps, Writebacks, snoops,
 wraps, with fills, evictions, snoops,                                               way flushes, SC results
 way flushes and LR/SC
