@@ -1521,13 +1521,13 @@ package bsk_core_pkg;
                   op.describe()
                   ));
         if (status == `BSK_RES_FAULT && (vif.m_ldr_cause[4*pipe+:4] != op.cause ||
-            (vif.m_ldr_data[64*pipe+:64] != op.tval && vif.m_ldr_data[64*pipe+:64] != op.tval_alt)))
+            vif.m_ldr_data[64*pipe+:64] != op.tval_alt))
           tb_fail($sformatf(
                   "FAULT result cause %0d tval %h, the model expects cause %0d tval %h: %s",
                   vif.m_ldr_cause[4*pipe+:4],
                   vif.m_ldr_data[64*pipe+:64],
                   op.cause,
-                  op.tval,
+                  op.tval_alt,
                   op.describe()
                   ));
       end
@@ -1917,15 +1917,14 @@ package bsk_core_pkg;
                 vif.m_rbq_ssn,
                 op.describe()
                 ));
-      if (vif.m_rbq_cause != op.cause ||
-          (vif.m_rbq_tval != op.tval && vif.m_rbq_tval != op.tval_alt))
+      if (vif.m_rbq_cause != op.cause || vif.m_rbq_tval != op.tval_alt)
         tb_fail($sformatf(
                 "FAULT request cause %0d tval %h for %s, model expects cause %0d tval %h",
                 vif.m_rbq_cause,
                 vif.m_rbq_tval,
                 op.describe(),
                 op.cause,
-                op.tval
+                op.tval_alt
                 ));
       if (vif.m_rbq_lq_ptr != op.lq_ptr ||
           (vif.m_rbq_ssn != op.ssn_older && !(op.is_store() && vif.m_rbq_ssn == op.ssn)))
