@@ -118,6 +118,9 @@ package bsk_tb_pkg;
     // Woken loads wait this many cycles before they issue again
     int unsigned wake_hold = 0;
 
+    // Issues in the cycle of a rollback, and squashed issues kept until taken
+    int unsigned late_issue_pct = 0;
+
     // Hold the stores of each replay-landing round until they can commit at once
     bit replay_burst = 0;
 
@@ -408,6 +411,7 @@ package bsk_tb_pkg;
       if ($value$plusargs("fault_group=%d", value)) fault_group = value;
       if ($value$plusargs("issue_delay_max=%d", value)) issue_delay_max = value;
       if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
+      if ($value$plusargs("late_issue_pct=%d", value)) late_issue_pct = value;
       // The Spike program sets its length once the trace has been read
       if (name == "spike") $display("[tb] test spike seed %0d program %s", seed, spike_dir);
       else

@@ -1703,6 +1703,8 @@ module tb_top;
         core.fence_held_loads);
     $display("[tb] covers: second-part faults %0d, with the tval of the part %0d",
              core.traps_second_part, core.tval_of_part);
+    $display("[tb] covers: loads issued in a rollback cycle %0d, squashed issues taken later %0d loads %0d stores",
+             core.rollback_cycle_issues, core.late_loads_taken, core.late_stores_taken);
     $display(
         "[tb] covers: MSHR wakes %0d, writebacks %0d, most open %0d, snoops with the buffer full %0d",
         core.mshr_wakes, writebacks, wb_open_max, snoops_wbb_full);

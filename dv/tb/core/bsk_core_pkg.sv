@@ -606,6 +606,13 @@ package bsk_core_pkg;
     bsk_tb_op ld_hold[2];
     bsk_tb_op sta_hold;
     bsk_tb_op std_hold;
+
+    // Squashed issues still shown after their rollback
+    bsk_tb_op late_ld[2];
+    bsk_tb_op late_sta;
+    longint late_loads_taken;
+    longint late_stores_taken;
+    longint rollback_cycle_issues;
     bit retire_now;
     bit hzn_now;
     bsk_tb_op hzn_target;
@@ -733,6 +740,9 @@ package bsk_core_pkg;
       ld_hold[1] = null;
       sta_hold = null;
       std_hold = null;
+      late_ld[0] = null;
+      late_ld[1] = null;
+      late_sta = null;
       hzn_dseq = -1;
       st_bcast.delete();
       fill_bcast.delete();
@@ -1088,9 +1098,11 @@ package bsk_core_pkg;
       for (int port = 0; port < 2; port++) begin
         bsk_tb_op op = ld_hold[port];
         if (op != null && op.state != OP_READY) op = null;
-        if (op == null && !rollback_now && $urandom_range(99) >= knobs.issue_hold_pct)
+        if (op == null && late_ld[port] == null && (!rollback_now || issue_in_rollback()) &&
+            $urandom_range(99) >= knobs.issue_hold_pct)
           op = pick_load(port);
         ld_hold[port] = op;
+        if (late_ld[port] != null) op = late_ld[port];
         if (op != null) begin
           valid[port] = 1'b1;
           idx[8*port+:8] = op.lq_ptr[7:0];
@@ -1117,17 +1129,22 @@ package bsk_core_pkg;
       vif.s_ld_imm <= imms;
       vif.s_ld_asid <= asids;
 
-      if (sta_hold == null && !rollback_now && $urandom_range(99) >= knobs.issue_hold_pct)
+      if (sta_hold == null && late_sta == null && (!rollback_now || issue_in_rollback()) &&
+          $urandom_range(99) >= knobs.issue_hold_pct)
         sta_hold = pick_store(0);
-      vif.s_sta_valid <= sta_hold != null;
-      if (sta_hold != null) begin
-        vif.s_sta_ssn  <= sta_hold.ssn;
-        vif.s_sta_size <= sta_hold.size;
-        vif.s_sta_base <= sta_hold.base;
-        vif.s_sta_imm  <= sta_hold.imm;
+      begin
+        bsk_tb_op store = late_sta != null ? late_sta : sta_hold;
+        vif.s_sta_valid <= store != null;
+        if (store != null) begin
+          vif.s_sta_ssn  <= store.ssn;
+          vif.s_sta_size <= store.size;
+          vif.s_sta_base <= store.base;
+          vif.s_sta_imm  <= store.imm;
+        end
       end
 
-      if (std_hold == null && !rollback_now && $urandom_range(99) >= knobs.issue_hold_pct)
+      if (std_hold == null && (!rollback_now || issue_in_rollback()) &&
+          $urandom_range(99) >= knobs.issue_hold_pct)
         std_hold = pick_store(1);
       vif.s_std_valid <= std_hold != null;
       if (std_hold != null) begin
@@ -1135,6 +1152,30 @@ package bsk_core_pkg;
         vif.s_std_data <= std_hold.data;
       end
     endtask
+
+    // Issue now and then in the cycle of a rollback, which may squash the issue
+    function bit issue_in_rollback();
+      if (knobs.late_issue_pct == 0) return 0;
+      return $urandom_range(99) < knobs.late_issue_pct;
+    endfunction
+
+    // Hold dispatch while a squashed issue is shown, so that its LQ index and SSN
+    // are not given out again before the unit takes it
+    function bit late_held();
+      return late_ld[0] != null || late_ld[1] != null || late_sta != null;
+    endfunction
+
+    // Copy the payload of an issue, which must stay stable after the squash
+    function bsk_tb_op late_copy(bsk_tb_op op);
+      bsk_tb_op late = op.copy();
+      late.lq_ptr = op.lq_ptr;
+      late.ssn = op.ssn;
+      late.ssn_older = op.ssn_older;
+      late.pred_hit = op.pred_hit;
+      late.pred_ssn = op.pred_ssn;
+      late.dseq = op.dseq;
+      return late;
+    endfunction
 
     function bit may_retire();
       bsk_ckpt next;
@@ -1189,7 +1230,7 @@ package bsk_core_pkg;
       if (rollback_now) begin
         group.delete();
         group_driven = 0;
-      end else if (!group_driven) begin
+      end else if (!group_driven && !late_held()) begin
         build_group();
         group_driven = group.size() > 0 || group_marker;
       end
@@ -2026,10 +2067,17 @@ package bsk_core_pkg;
         end
         rpl_expect = still;
       end
+      // Keep some squashed issues that wait for ready, as the core may
       foreach (ld_hold[port]) begin
-        if (ld_hold[port] != null && ld_hold[port].dseq >= target.mark_dseq) ld_hold[port] = null;
+        if (ld_hold[port] != null && ld_hold[port].dseq >= target.mark_dseq) begin
+          if (issue_in_rollback()) late_ld[port] = late_copy(ld_hold[port]);
+          ld_hold[port] = null;
+        end
       end
-      if (sta_hold != null && sta_hold.dseq >= target.mark_dseq) sta_hold = null;
+      if (sta_hold != null && sta_hold.dseq >= target.mark_dseq) begin
+        if (issue_in_rollback()) late_sta = late_copy(sta_hold);
+        sta_hold = null;
+      end
       if (std_hold != null && std_hold.dseq >= target.mark_dseq) std_hold = null;
       foreach (pred_wait[i]) begin
         for (int slot = 0; slot < 3; slot++)
@@ -2139,6 +2187,11 @@ package bsk_core_pkg;
 
       // Issue handshakes
       for (int port = 0; port < 2; port++) begin
+        if (late_ld[port] != null && vif.s_ld_ready[port]) begin
+          note($sformatf("squashed issue port %0d taken: %s", port, late_ld[port].describe()));
+          late_loads_taken++;
+          late_ld[port] = null;
+        end
         if (ld_hold[port] != null && vif.s_ld_ready[port]) begin
           bsk_tb_op op = ld_hold[port];
           op.state = OP_ISSUED;
@@ -2149,9 +2202,15 @@ package bsk_core_pkg;
                                   5 : 4);
           op.issues++;
           issues++;
+          if (rollback_now) rollback_cycle_issues++;
           note($sformatf("issue port %0d %s", port, op.describe()));
           ld_hold[port] = null;
         end
+      end
+      if (late_sta != null && vif.s_sta_ready) begin
+        note({"squashed store-address issue taken: ", late_sta.describe()});
+        late_stores_taken++;
+        late_sta = null;
       end
       if (sta_hold != null && vif.s_sta_ready) begin
         sta_hold.sta_sent = 1;
