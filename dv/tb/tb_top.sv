@@ -630,11 +630,14 @@ module tb_top;
   endtask
 
   // Leave reset with traffic in the first cycle
+  // A rollback is held off in that cycle, because the core may not dispatch beside one
   task automatic release_reset();
     rst_n = 1'b1;
     core.in_reset = 0;
     core.cycle = cycle_count;
+    core.reset_exit = 1;
     core.drive();
+    core.reset_exit = 0;
     #1;
     if (!core_if.s_disp_ready) $fatal(1, "s_disp_ready low in the first cycle after reset");
     core.sample();
@@ -1705,6 +1708,8 @@ module tb_top;
              core.traps_second_part, core.tval_of_part);
     $display("[tb] covers: loads issued in a rollback cycle %0d, squashed issues taken later %0d loads %0d stores",
              core.rollback_cycle_issues, core.late_loads_taken, core.late_stores_taken);
+    $display("[tb] covers: rollback cycles with s_disp_ready low %0d of %0d", core.rollback_cycles_not_ready,
+             core.rollbacks);
     $display(
         "[tb] covers: MSHR wakes %0d, writebacks %0d, most open %0d, snoops with the buffer full %0d",
         core.mshr_wakes, writebacks, wb_open_max, snoops_wbb_full);

@@ -613,6 +613,10 @@ package bsk_core_pkg;
     longint late_loads_taken;
     longint late_stores_taken;
     longint rollback_cycle_issues;
+    longint rollback_cycles_not_ready;
+
+    // Set for the first cycle after a reset, which carries a dispatch group
+    bit reset_exit;
     bit retire_now;
     bit hzn_now;
     bsk_tb_op hzn_target;
@@ -851,6 +855,7 @@ package bsk_core_pkg;
     // Choose a rollback for this cycle
     function void plan_rollback();
       rollback_now = 0;
+      if (reset_exit) return;
       if (rollback_next) begin
         rollback_next = 0;
         if (ckpt_live(rollback_next_id)) begin
@@ -2172,6 +2177,7 @@ package bsk_core_pkg;
       // Dispatch handshake
       if (cycle == last_rollback + 1 && vif.s_disp_ready)
         tb_fail("s_disp_ready high in the cycle after a rollback");
+      if (rollback_now && !vif.s_disp_ready) rollback_cycles_not_ready++;
       if (vif.s_disp_ckpt_full != ckpt_full_expected())
         tb_fail($sformatf(
                 "s_disp_ckpt_full %0d, open checkpoint holds %0d LQ and %0d SQ operations",
