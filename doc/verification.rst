@@ -849,11 +849,6 @@ Test                        Program and conditions
                             followed by loads of the second line
 ``top_replay_rollback``     a rollback during silent replay of earlier rollbacks
 ``top_double_rollback``     every random rollback followed by a second one in the next cycle
-``top_random_late_issue``   ``top_random`` with issues in rollback cycles, and squashed issues
-                            that wait for ``ready`` kept until the unit takes them
-                            (``+late_issue_pct=100``)
-``top_vm_late_issue``       ``top_vm_cross_first`` with the same, so that squashed store
-                            addresses wait while the DTLB wait table is busy
 ``top_fill_snoop``          ``top_random`` on another seed, where another agent writes three lines
                             in ten while the L1 fills them, and every queued snoop is shown at
                             once, so that the snoop follows the last beat of the fill. It fails
@@ -2231,8 +2226,6 @@ requirements are in the test plan above with their cover points.
      - ``top_vm_faults``
    * - Horizon, wrong paths and random rollbacks, two rollbacks in two cycles
      - ``top_random``, ``top_double_rollback``
-   * - Issues in the cycle of a rollback, squashed issues taken after it
-     - ``top_random_late_issue``, ``top_vm_late_issue``
    * - SSBF lookup, re-execution and MISMATCH requests
      - ``top_alias``, ``top_replay_snoop``, ``top_drain_race``
    * - SSN wrap with stores in flight and the conservative SSBF reset
