@@ -109,10 +109,6 @@ Plusarg                    Effect
                            (``pool_sets``, ``crowd_lines``, ``crowd_pct``, ``pool_lines``,
                            ``hot_pct``, ``rollback_permille``, ``wrong_path_permille``,
                            ``lrsc_pct``, ``amo_pct``)
-``+late_issue_pct=<n>``    share of rollback cycles in which the core also issues, and of
-                           squashed load and store-address issues waiting for ``ready``
-                           that it keeps until the unit takes them. Dispatch waits while
-                           such an issue is shown, and the unit must give it no effect
 ``+cluster_trace``         one line per transfer on the cluster port and per fill wake
 ``+l2_*``, ``+walk_*``     other knobs of the L2 and walker models
 ========================== ============================================================
@@ -480,9 +476,8 @@ reading below.
   committed load. A load can therefore return an old value as long as no earlier
   load has seen a newer one. The own stores of the unit are tracked exactly.
 - A squashed load that the core was holding on an issue port is withdrawn in the
-  cycle after the rollback, unless ``+late_issue_pct`` keeps it. The stability
-  assertions of the issue ports skip the cycle of a rollback and the cycle after
-  it.
+  cycle after the rollback. The stability assertions of the issue ports skip the
+  cycle of a rollback and the cycle after it.
 - A result in the cycle of a rollback is allowed for a load that ``lq_commit``
   already passes in that cycle.
 - Replay values still owed for dispatches that a later rollback discarded may
@@ -500,10 +495,9 @@ reading below.
   of that store.
 - A rollback request counts as answered by a rollback to its checkpoint or an
   older one, also in the cycle in which the request first appears.
-- ``s_disp_ready`` may be low in the cycle of a rollback, in which the core does
-  not dispatch. The core therefore sends no rollback in the first cycle after a
-  reset, so that this cycle carries a dispatch group.
 - Checkpoint ids continue in ring order from the checkpoint a rollback goes to.
+- The tval of a split access whose second part faults may be the address of the
+  access or the address of the second part.
 - The SSN part of a FAULT request for a store may be its ``ssn_older`` or its
   own SSN.
 - A committed FENCE may count in ``cnt_load`` or not.
