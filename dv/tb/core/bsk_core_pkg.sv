@@ -124,7 +124,11 @@ package bsk_core_pkg;
           "snoop_hold": atomics.build_snoop_hold();
           "mshr_full_device": atomics.build_mshr_full_device();
           "sc_error": atomics.build_sc_error();
-          "vm_fault_group": atomics.build_fault_group();
+          "vm_fault_group":
+          if ($test$plusargs("sta_hang")) atomics.build_sta_hang();
+          else if ($test$plusargs("split_tval")) atomics.build_split_tval();
+          else if ($test$plusargs("split_io")) atomics.build_split_io();
+          else atomics.build_fault_group();
           default: ;
         endcase
       end
@@ -606,17 +610,6 @@ package bsk_core_pkg;
     bsk_tb_op ld_hold[2];
     bsk_tb_op sta_hold;
     bsk_tb_op std_hold;
-
-    // Squashed issues still shown after their rollback
-    bsk_tb_op late_ld[2];
-    bsk_tb_op late_sta;
-    longint late_loads_taken;
-    longint late_stores_taken;
-    longint rollback_cycle_issues;
-    longint rollback_cycles_not_ready;
-
-    // Set for the first cycle after a reset, which carries a dispatch group
-    bit reset_exit;
     bit retire_now;
     bit hzn_now;
     bsk_tb_op hzn_target;
@@ -692,6 +685,41 @@ package bsk_core_pkg;
     longint silent_loads;
     longint hit_latency[$];
 
+    // Issue again now_reissue cycles after a REPLAY with wake NOW, plus up to
+    // now_reissue_skew
+    int now_reissue = -1;
+    int now_reissue_skew;
+    bsk_tb_op ld_now[2];
+    longint now_run[longint];
+    longint now_run_max;
+    string now_run_op = "none";
+
+    // Squashed issues kept on the ports until taken, and when they were taken
+    int keep_squashed_pct;
+    int keep_squashed_hold = 16;
+    bsk_tb_op ld_kept[2];
+    bsk_tb_op sta_kept;
+    longint lq_kept_taken[int];
+    longint ssn_kept_taken[ssn_t];
+    longint kept_rollbacks;
+    longint kept_loads_taken;
+    longint kept_stas_taken;
+    int sta_issue_ctx[longint];
+
+    // Issues sent in the cycle of a rollback, and that cycle's s_disp_ready
+    int rollback_issue_pct;
+    longint rollback_cycle_issues;
+    longint rollback_cycles_not_ready;
+
+    // Set for the first cycle after a reset, which carries a dispatch group
+    bit reset_exit;
+
+    // Late store addresses of the random mix, and the longest wait on the port
+    int sta_late_pct;
+    int sta_late_cycles = 150;
+    int sta_wait_limit;
+    longint sta_offer_at;
+
     function new(virtual bsk_core_if vif_in, bsk_tb_knobs knobs_in, bsk_ref_model model_in,
                  bsk_scoreboard sb_in);
       vif = vif_in;
@@ -701,6 +729,14 @@ package bsk_core_pkg;
       source = new(knobs);
       if (source.atomics != null) atomics = new(this, source.atomics);
       trace = $test$plusargs("trace");
+      if (!$value$plusargs("now_reissue=%d", now_reissue)) now_reissue = -1;
+      if (!$value$plusargs("now_reissue_skew=%d", now_reissue_skew)) now_reissue_skew = 0;
+      if (!$value$plusargs("keep_squashed=%d", keep_squashed_pct)) keep_squashed_pct = 0;
+      if (!$value$plusargs("rollback_issue=%d", rollback_issue_pct)) rollback_issue_pct = 0;
+      void'($value$plusargs("keep_squashed_hold=%d", keep_squashed_hold));
+      if (!$value$plusargs("sta_late_pct=%d", sta_late_pct)) sta_late_pct = 0;
+      void'($value$plusargs("sta_late=%d", sta_late_cycles));
+      if (!$value$plusargs("sta_wait_limit=%d", sta_wait_limit)) sta_wait_limit = 0;
       reset_one_cycle = $test$plusargs("reset_one_cycle");
       clear();
     endfunction
@@ -742,11 +778,17 @@ package bsk_core_pkg;
       ssn_complete = '0;
       ld_hold[0] = null;
       ld_hold[1] = null;
+      ld_now[0] = null;
+      ld_now[1] = null;
+      now_run.delete();
+      ld_kept[0] = null;
+      ld_kept[1] = null;
+      sta_kept = null;
+      lq_kept_taken.delete();
+      ssn_kept_taken.delete();
+      sta_issue_ctx.delete();
       sta_hold = null;
       std_hold = null;
-      late_ld[0] = null;
-      late_ld[1] = null;
-      late_sta = null;
       hzn_dseq = -1;
       st_bcast.delete();
       fill_bcast.delete();
@@ -893,6 +935,7 @@ package bsk_core_pkg;
         rollback_id  = wrong_ckpt;
         return;
       end
+      if (kept_rollback_planned()) return;
       if (knobs.rollback_permille != 0 && $urandom_range(999) < knobs.rollback_permille) begin
         int candidates[$];
         foreach (ckpts[i]) begin
@@ -908,6 +951,49 @@ package bsk_core_pkg;
           end
         end
       end
+    endfunction
+
+    // Roll back over an issue that the unit refuses in this cycle
+    // The ready outputs are read before this cycle's drive, which leaves the
+    // held payload as it was, so that the issue is squashed while it waits.
+    function bit kept_rollback_planned();
+      bsk_tb_op held[$];
+      bsk_tb_op target;
+      int candidates[$];
+      if (keep_squashed_pct == 0 || $urandom_range(99) >= keep_squashed_pct) return 0;
+      foreach (ld_hold[port])
+        if (ld_hold[port] != null && !vif.s_ld_ready[port]) held.push_back(ld_hold[port]);
+      if (sta_hold != null && !vif.s_sta_ready) held.push_back(sta_hold);
+      if (held.size() == 0) return 0;
+      target = held[$urandom_range(held.size()-1)];
+      foreach (ckpts[i]) begin
+        if (!ckpts[i].wrong_path && ckpts[i].mark_prog >= 0 && ckpts[i].mark_dseq <= target.dseq)
+          candidates.push_back(i);
+      end
+      if (candidates.size() == 0) return 0;
+      rollback_now = 1;
+      rollback_id = ckpts[candidates[$urandom_range(candidates.size()-1)]].id;
+      kept_rollbacks++;
+      note({"rollback over the refused issue of ", target.describe()});
+      return 1;
+    endfunction
+
+    // A kept issue holds its LQ index or SSN, and the operation dispatched
+    // there again issues only some cycles after the kept one was taken
+    function bit lq_index_kept(lqp_t ptr);
+      foreach (ld_kept[port])
+        if (ld_kept[port] != null && ld_kept[port].lq_ptr[7:0] == ptr[7:0]) return 1;
+      return 0;
+    endfunction
+
+    function bit lq_issue_held(bsk_tb_op op);
+      int idx = int'(op.lq_ptr[7:0]);
+      return lq_kept_taken.exists(idx) && lq_kept_taken[idx] + longint'(keep_squashed_hold) > cycle;
+    endfunction
+
+    function bit sta_issue_held(bsk_tb_op op);
+      return ssn_kept_taken.exists(op.ssn) &&
+          ssn_kept_taken[op.ssn] + longint'(keep_squashed_hold) > cycle;
     endfunction
 
     function bit program_done();
@@ -1026,6 +1112,8 @@ package bsk_core_pkg;
         end
         if (op.takes_lq() && lq_slots == 2) break;
         if (op.takes_sq() && sq_slots == 1) break;
+        if (op.takes_lq() && lq_index_kept(lq_tail + lqp_t'(lq_slots))) break;
+        if (op.takes_sq() && sta_kept != null && sta_kept.ssn == ssn_disp + ssn_t'(1)) break;
         lq_slots += int'(op.takes_lq());
         sq_slots += int'(op.takes_sq());
         group.push_back(op);
@@ -1064,7 +1152,7 @@ package bsk_core_pkg;
       foreach (window[i]) begin
         bsk_tb_op op = window[i];
         if (op.on_load_port() && !op.silent && op.state == OP_READY && op.ready_at <= cycle &&
-            op.lq_ptr[0] == port[0] && op.gate <= gate_open)
+            op.lq_ptr[0] == port[0] && op.gate <= gate_open && !lq_issue_held(op))
           choice.push_back(op);
         if (choice.size() >= 6) break;
       end
@@ -1077,7 +1165,8 @@ package bsk_core_pkg;
       foreach (window[i]) begin
         bsk_tb_op op = window[i];
         if (op.takes_sq() && !op.silent && op.gate <= gate_open) begin
-          if (!data_port && op.is_store() && !op.sta_sent && op.sta_ready_at <= cycle)
+          if (!data_port && op.is_store() && !op.sta_sent && op.sta_ready_at <= cycle &&
+              !sta_issue_held(op))
             choice.push_back(op);
           if (data_port && !op.std_sent && op.std_ready_at <= cycle) choice.push_back(op);
         end
@@ -1103,11 +1192,21 @@ package bsk_core_pkg;
       for (int port = 0; port < 2; port++) begin
         bsk_tb_op op = ld_hold[port];
         if (op != null && op.state != OP_READY) op = null;
-        if (op == null && late_ld[port] == null && (!rollback_now || issue_in_rollback()) &&
-            $urandom_range(99) >= knobs.issue_hold_pct)
-          op = pick_load(port);
-        ld_hold[port] = op;
-        if (late_ld[port] != null) op = late_ld[port];
+
+        // Put a load replayed with wake NOW ahead of the other ready loads
+        if (ld_now[port] != null && ld_now[port].state != OP_READY) ld_now[port] = null;
+        if (op == null && !rollback_now && ld_now[port] != null &&
+            ld_now[port].ready_at <= cycle)
+          op = ld_now[port];
+
+        // Send a kept squashed issue with its old payload until it is taken
+        if (ld_kept[port] != null) op = ld_kept[port];
+        else begin
+          if (op == null && (!rollback_now || issue_in_rollback()) &&
+              $urandom_range(99) >= knobs.issue_hold_pct)
+            op = pick_load(port);
+          ld_hold[port] = op;
+        end
         if (op != null) begin
           valid[port] = 1'b1;
           idx[8*port+:8] = op.lq_ptr[7:0];
@@ -1134,17 +1233,19 @@ package bsk_core_pkg;
       vif.s_ld_imm <= imms;
       vif.s_ld_asid <= asids;
 
-      if (sta_hold == null && late_sta == null && (!rollback_now || issue_in_rollback()) &&
-          $urandom_range(99) >= knobs.issue_hold_pct)
+      if (sta_kept == null && sta_hold == null && (!rollback_now || issue_in_rollback()) &&
+          $urandom_range(99) >= knobs.issue_hold_pct) begin
         sta_hold = pick_store(0);
+        sta_offer_at = cycle;
+      end
       begin
-        bsk_tb_op store = late_sta != null ? late_sta : sta_hold;
-        vif.s_sta_valid <= store != null;
-        if (store != null) begin
-          vif.s_sta_ssn  <= store.ssn;
-          vif.s_sta_size <= store.size;
-          vif.s_sta_base <= store.base;
-          vif.s_sta_imm  <= store.imm;
+        bsk_tb_op sta = sta_kept != null ? sta_kept : sta_hold;
+        vif.s_sta_valid <= sta != null;
+        if (sta != null) begin
+          vif.s_sta_ssn  <= sta.ssn;
+          vif.s_sta_size <= sta.size;
+          vif.s_sta_base <= sta.base;
+          vif.s_sta_imm  <= sta.imm;
         end
       end
 
@@ -1160,26 +1261,8 @@ package bsk_core_pkg;
 
     // Issue now and then in the cycle of a rollback, which may squash the issue
     function bit issue_in_rollback();
-      if (knobs.late_issue_pct == 0) return 0;
-      return $urandom_range(99) < knobs.late_issue_pct;
-    endfunction
-
-    // Hold dispatch while a squashed issue is shown, so that its LQ index and SSN
-    // are not given out again before the unit takes it
-    function bit late_held();
-      return late_ld[0] != null || late_ld[1] != null || late_sta != null;
-    endfunction
-
-    // Copy the payload of an issue, which must stay stable after the squash
-    function bsk_tb_op late_copy(bsk_tb_op op);
-      bsk_tb_op late = op.copy();
-      late.lq_ptr = op.lq_ptr;
-      late.ssn = op.ssn;
-      late.ssn_older = op.ssn_older;
-      late.pred_hit = op.pred_hit;
-      late.pred_ssn = op.pred_ssn;
-      late.dseq = op.dseq;
-      return late;
+      if (rollback_issue_pct == 0) return 0;
+      return $urandom_range(99) < rollback_issue_pct;
     endfunction
 
     function bit may_retire();
@@ -1235,7 +1318,7 @@ package bsk_core_pkg;
       if (rollback_now) begin
         group.delete();
         group_driven = 0;
-      end else if (!group_driven && !late_held()) begin
+      end else if (!group_driven) begin
         build_group();
         group_driven = group.size() > 0 || group_marker;
       end
@@ -1401,6 +1484,12 @@ package bsk_core_pkg;
                 longint'($urandom_range(knobs.issue_delay_max));
             op.std_ready_at = cycle + 1 + longint'(knobs.store_delay) +
                 longint'($urandom_range(knobs.issue_delay_max));
+
+            // Hold some store addresses back, as a late base register would
+            if (source.atomics != null && source.atomics.sta_late.exists(op.pc))
+              op.sta_ready_at = cycle + longint'(source.atomics.sta_late[op.pc]);
+            if (sta_late_pct != 0 && op.is_store() && $urandom_range(99) < sta_late_pct)
+              op.sta_ready_at += longint'(sta_late_cycles);
           end
           window.push_back(op);
           if (atomics != null) atomics.dispatched(op);
@@ -1521,6 +1610,15 @@ package bsk_core_pkg;
       int idx = int'(vif.m_ldr_lq_idx[8*pipe+:8]);
       logic [1:0] status = vif.m_ldr_status[2*pipe+:2];
       bsk_tb_op op = find_issued(idx);
+      if (lq_kept_taken.exists(idx) && lq_kept_taken[idx] + longint'(keep_squashed_hold) > cycle &&
+          (op == null || op.issue_at < lq_kept_taken[idx]))
+        tb_fail($sformatf(
+                "pipe %0d result status %0d for LQ index %h, whose squashed issue was taken at cycle %0d",
+                pipe,
+                status,
+                idx,
+                lq_kept_taken[idx]
+                ));
       if (op == null)
         tb_fail($sformatf("pipe %0d result for LQ index %h with no issue outstanding", pipe, idx));
       if (idx % 2 != pipe) tb_fail($sformatf("LQ index %h returned on pipe %0d", idx, pipe));
@@ -1567,16 +1665,26 @@ package bsk_core_pkg;
                   op.describe()
                   ));
         if (status == `BSK_RES_FAULT && (vif.m_ldr_cause[4*pipe+:4] != op.cause ||
-            vif.m_ldr_data[64*pipe+:64] != op.tval_alt))
+            vif.m_ldr_data[64*pipe+:64] != op.tval))
           tb_fail($sformatf(
                   "FAULT result cause %0d tval %h, the model expects cause %0d tval %h: %s",
                   vif.m_ldr_cause[4*pipe+:4],
                   vif.m_ldr_data[64*pipe+:64],
                   op.cause,
-                  op.tval_alt,
+                  op.tval,
                   op.describe()
                   ));
       end
+
+      // Count the NOW replays of one load in a row
+      if (status == `BSK_RES_REPLAY && vif.m_ldr_wake[3*pipe+:3] == `BSK_WAKE_NOW) begin
+        if (!now_run.exists(op.dseq)) now_run[op.dseq] = 0;
+        now_run[op.dseq]++;
+        if (now_run[op.dseq] > now_run_max) begin
+          now_run_max = now_run[op.dseq];
+          now_run_op  = $sformatf("%s, last at cycle %0d", op.describe(), cycle);
+        end
+      end else if (now_run.exists(op.dseq)) now_run.delete(op.dseq);
 
       case (status)
         `BSK_RES_DATA: begin
@@ -1598,6 +1706,10 @@ package bsk_core_pkg;
           if (wake_satisfied(op)) begin
             op.state = OP_READY;
             op.ready_at = cycle + 1 + longint'($urandom_range(knobs.issue_delay_max / 2));
+          end
+          if (op.wake == `BSK_WAKE_NOW && now_reissue >= 0) begin
+            op.ready_at = cycle + longint'(now_reissue) + longint'($urandom_range(now_reissue_skew));
+            ld_now[pipe] = op;
           end
         end
         `BSK_RES_FAULT: begin
@@ -1646,7 +1758,25 @@ package bsk_core_pkg;
 
     function void take_wakes();
       for (int slot = 0; slot < 2; slot++) begin
-        if (vif.m_wake_st_valid[slot]) st_bcast[vif.m_wake_st_ssn[SsnW*slot+:SsnW]] = cycle;
+        if (!vif.m_wake_st_valid[slot]) continue;
+        st_bcast[vif.m_wake_st_ssn[SsnW*slot+:SsnW]] = cycle;
+        note($sformatf("store broadcast SSN %h", vif.m_wake_st_ssn[SsnW*slot+:SsnW]));
+      end
+
+      // A store is broadcast only once its own address and data are in, or its address faults
+      // An address issued under an older context, which its switch will squash, may fault
+      // where the model expects none, so that store is left out.
+      for (int slot = 0; slot < 2; slot++) begin
+        bsk_tb_op store;
+        if (keep_squashed_pct == 0 || !vif.m_wake_st_valid[slot]) continue;
+        store = find_ssn(vif.m_wake_st_ssn[SsnW*slot+:SsnW]);
+        if (store == null || !store.is_store() || store.silent || store.disp_cycle >= cycle) continue;
+        if (store.sta_sent && sta_issue_ctx.exists(store.dseq) &&
+            sta_issue_ctx[store.dseq] != store.ctx)
+          continue;
+        if (!(store.sta_sent && (store.std_sent || store.fault)))
+          tb_fail({"store broadcast on m_wake_st before its address and data were issued: ",
+                   store.describe()});
       end
       if (vif.m_wake_fill_valid) fill_bcast[int'(vif.m_wake_fill_mshr)] = cycle;
       if (vif.m_wake_tlb) tlb_bcast = cycle;
@@ -1830,6 +1960,8 @@ package bsk_core_pkg;
                       ));
             fence_held_loads++;
           end
+          if (keep_squashed_pct != 0 && !op.silent && op.issues == 0)
+            tb_fail({"load committed without an issue of its own: ", op.describe()});
           check_commit_translation(op);
           loads_committed++;
           final_wait.push_back(op);
@@ -1856,6 +1988,8 @@ package bsk_core_pkg;
           continue;
         end
         if (op.committed) continue;
+        if (keep_squashed_pct != 0 && !op.silent && !(op.sta_sent && op.std_sent))
+          tb_fail({"store committed before its address and data were issued: ", op.describe()});
         if (atomics != null) atomics.check_store_order(op);
         op.committed = 1;
         op.commit_cycle = cycle;
@@ -1963,14 +2097,14 @@ package bsk_core_pkg;
                 vif.m_rbq_ssn,
                 op.describe()
                 ));
-      if (vif.m_rbq_cause != op.cause || vif.m_rbq_tval != op.tval_alt)
+      if (vif.m_rbq_cause != op.cause || vif.m_rbq_tval != op.tval)
         tb_fail($sformatf(
                 "FAULT request cause %0d tval %h for %s, model expects cause %0d tval %h",
                 vif.m_rbq_cause,
                 vif.m_rbq_tval,
                 op.describe(),
                 op.cause,
-                op.tval_alt
+                op.tval
                 ));
       if (vif.m_rbq_lq_ptr != op.lq_ptr ||
           (vif.m_rbq_ssn != op.ssn_older && !(op.is_store() && vif.m_rbq_ssn == op.ssn)))
@@ -1982,7 +2116,7 @@ package bsk_core_pkg;
                 ));
       if (op.tval_alt != op.tval) begin
         traps_second_part++;
-        tval_of_part += longint'(vif.m_rbq_tval == op.tval_alt);
+        tval_of_part += longint'(vif.m_rbq_tval == op.tval);
       end
       trap_pending = 1;
       trap_op = op;
@@ -2024,6 +2158,7 @@ package bsk_core_pkg;
           walk_reserved_traps++;
         $display("[core] cycle %0d: trap cause %0d at %s", cycle, trap_op.cause,
                  trap_op.describe());
+        if (source.atomics != null) source.atomics.io_note(trap_op);
         source.truncate(trap_op.prog, trap_op.ctx);
         if (atomics != null) atomics.forget_after(trap_op.prog - 1);
 
@@ -2072,15 +2207,14 @@ package bsk_core_pkg;
         end
         rpl_expect = still;
       end
-      // Keep some squashed issues that wait for ready, as the core may
       foreach (ld_hold[port]) begin
         if (ld_hold[port] != null && ld_hold[port].dseq >= target.mark_dseq) begin
-          if (issue_in_rollback()) late_ld[port] = late_copy(ld_hold[port]);
+          if (keep_squashed_pct != 0) ld_kept[port] = ld_hold[port];
           ld_hold[port] = null;
         end
       end
       if (sta_hold != null && sta_hold.dseq >= target.mark_dseq) begin
-        if (issue_in_rollback()) late_sta = late_copy(sta_hold);
+        if (keep_squashed_pct != 0) sta_kept = sta_hold;
         sta_hold = null;
       end
       if (std_hold != null && std_hold.dseq >= target.mark_dseq) std_hold = null;
@@ -2193,12 +2327,12 @@ package bsk_core_pkg;
 
       // Issue handshakes
       for (int port = 0; port < 2; port++) begin
-        if (late_ld[port] != null && vif.s_ld_ready[port]) begin
-          note($sformatf("squashed issue port %0d taken: %s", port, late_ld[port].describe()));
-          late_loads_taken++;
-          late_ld[port] = null;
-        end
-        if (ld_hold[port] != null && vif.s_ld_ready[port]) begin
+        if (ld_kept[port] != null && vif.s_ld_ready[port]) begin
+          lq_kept_taken[int'(ld_kept[port].lq_ptr[7:0])] = cycle;
+          kept_loads_taken++;
+          note($sformatf("squashed issue taken on port %0d: %s", port, ld_kept[port].describe()));
+          ld_kept[port] = null;
+        end else if (ld_hold[port] != null && vif.s_ld_ready[port]) begin
           bsk_tb_op op = ld_hold[port];
           op.state = OP_ISSUED;
           op.issue_at = cycle;
@@ -2210,19 +2344,31 @@ package bsk_core_pkg;
           issues++;
           if (rollback_now) rollback_cycle_issues++;
           note($sformatf("issue port %0d %s", port, op.describe()));
+          if (ld_now[port] == op) ld_now[port] = null;
           ld_hold[port] = null;
         end
       end
-      if (late_sta != null && vif.s_sta_ready) begin
-        note({"squashed store-address issue taken: ", late_sta.describe()});
-        late_stores_taken++;
-        late_sta = null;
-      end
-      if (sta_hold != null && vif.s_sta_ready) begin
+      if (sta_kept != null && vif.s_sta_ready) begin
+        ssn_kept_taken[sta_kept.ssn] = cycle;
+        kept_stas_taken++;
+        note({"squashed store address taken: ", sta_kept.describe()});
+        sta_kept = null;
+      end else if (sta_hold != null && vif.s_sta_ready) begin
+        note({"store address issued: ", sta_hold.describe()});
+        if (keep_squashed_pct != 0) sta_issue_ctx[sta_hold.dseq] = ctx_live;
         sta_hold.sta_sent = 1;
         sta_hold = null;
       end
+      if (sta_wait_limit != 0 && sta_hold != null &&
+          cycle - sta_offer_at >= longint'(sta_wait_limit))
+        tb_fail($sformatf(
+                "store address offered from cycle %0d not taken in %0d cycles: %s",
+                sta_offer_at,
+                sta_wait_limit,
+                sta_hold.describe()
+                ));
       if (std_hold != null && vif.s_std_ready) begin
+        note({"store data issued: ", std_hold.describe()});
         std_hold.std_sent = 1;
         std_hold = null;
       end
