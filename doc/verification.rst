@@ -1053,6 +1053,8 @@ Test                        Program and conditions
                             fails unless a kept issue was taken
 ``top_kept_drain``          ``top_drain_race`` with ``+keep_squashed=50``
 ``top_kept_vm``             ``top_vm_faults`` with ``+keep_squashed=30``
+``top_kept_*_rollback_issue`` ``top_kept_random`` and ``top_kept_vm`` with ``+rollback_issue=100``,
+                            so that the core also issues in every rollback cycle
 ``top_sta_hang``            Sv39 in S mode with 4-cycle walks. A store to a mapped page whose
                             address the core sends 150 cycles late, six younger loads to
                             unmapped pages, a second late store, 31 stores to unmapped pages
