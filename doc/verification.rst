@@ -109,7 +109,7 @@ Plusarg                    Effect
                            (``pool_sets``, ``crowd_lines``, ``crowd_pct``, ``pool_lines``,
                            ``hot_pct``, ``rollback_permille``, ``wrong_path_permille``,
                            ``lrsc_pct``, ``amo_pct``)
-``+rollback_issue=<n>``     share of rollback cycles in which the core also picks new load,
+``+rollback_issue=<n>``    share of rollback cycles in which the core also picks new load,
                            store-address and store-data issues, which the rollback may
                            squash
 ``+cluster_trace``         one line per transfer on the cluster port and per fill wake
@@ -1052,9 +1052,11 @@ Test                        Program and conditions
                             its address alone if that faults), and on any checker. It also
                             fails unless a kept issue was taken
 ``top_kept_drain``          ``top_drain_race`` with ``+keep_squashed=50``
-``top_kept_vm``             ``top_vm_faults`` with ``+keep_squashed=30``
-``top_kept_*_rollback_issue`` ``top_kept_random`` and ``top_kept_vm`` with ``+rollback_issue=100``,
-                            so that the core also issues in every rollback cycle
+``top_kept_vm``             ``top_vm_faults`` with ``+keep_squashed=30``. The tests
+                            ``top_kept_random_rollback_issue`` and ``top_kept_vm_rollback_issue``
+                            run ``top_kept_random`` and ``top_kept_vm`` with
+                            ``+rollback_issue=100``, so that the core also issues in every
+                            rollback cycle
 ``top_sta_hang``            Sv39 in S mode with 4-cycle walks. A store to a mapped page whose
                             address the core sends 150 cycles late, six younger loads to
                             unmapped pages, a second late store, 31 stores to unmapped pages
