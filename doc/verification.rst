@@ -109,6 +109,9 @@ Plusarg                    Effect
                            (``pool_sets``, ``crowd_lines``, ``crowd_pct``, ``pool_lines``,
                            ``hot_pct``, ``rollback_permille``, ``wrong_path_permille``,
                            ``lrsc_pct``, ``amo_pct``)
+``+rollback_issue=<n>``    share of rollback cycles in which the core also picks new load,
+                           store-address and store-data issues, which the rollback may
+                           squash
 ``+cluster_trace``         one line per transfer on the cluster port and per fill wake
 ``+l2_*``, ``+walk_*``     other knobs of the L2 and walker models
 ========================== ============================================================
@@ -502,6 +505,9 @@ reading below.
   of that store.
 - A rollback request counts as answered by a rollback to its checkpoint or an
   older one, also in the cycle in which the request first appears.
+- ``s_disp_ready`` may be low in the cycle of a rollback, in which the core does
+  not dispatch. The core therefore sends no rollback in the first cycle after a
+  reset, so that this cycle carries a dispatch group.
 - Checkpoint ids continue in ring order from the checkpoint a rollback goes to.
 - The SSN part of a FAULT request for a store may be its ``ssn_older`` or its
   own SSN.
@@ -1046,7 +1052,11 @@ Test                        Program and conditions
                             its address alone if that faults), and on any checker. It also
                             fails unless a kept issue was taken
 ``top_kept_drain``          ``top_drain_race`` with ``+keep_squashed=50``
-``top_kept_vm``             ``top_vm_faults`` with ``+keep_squashed=30``
+``top_kept_vm``             ``top_vm_faults`` with ``+keep_squashed=30``. The tests
+                            ``top_kept_random_rollback_issue`` and ``top_kept_vm_rollback_issue``
+                            run ``top_kept_random`` and ``top_kept_vm`` with
+                            ``+rollback_issue=100``, so that the core also issues in every
+                            rollback cycle
 ``top_sta_hang``            Sv39 in S mode with 4-cycle walks. A store to a mapped page whose
                             address the core sends 150 cycles late, six younger loads to
                             unmapped pages, a second late store, 31 stores to unmapped pages

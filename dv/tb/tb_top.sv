@@ -646,11 +646,14 @@ module tb_top;
   endtask
 
   // Leave reset with traffic in the first cycle
+  // A rollback is held off in that cycle, because the core may not dispatch beside one
   task automatic release_reset();
     rst_n = 1'b1;
     core.in_reset = 0;
     core.cycle = cycle_count;
+    core.reset_exit = 1;
     core.drive();
+    core.reset_exit = 0;
     #1;
     if (!core_if.s_disp_ready) $fatal(1, "s_disp_ready low in the first cycle after reset");
     core.sample();
@@ -1749,6 +1752,8 @@ module tb_top;
         core.fence_held_loads);
     $display("[tb] covers: second-part faults %0d, with the tval of the part %0d",
              core.traps_second_part, core.tval_of_part);
+    $display("[tb] covers: loads issued in a rollback cycle %0d, rollback cycles with s_disp_ready low %0d of %0d",
+             core.rollback_cycle_issues, core.rollback_cycles_not_ready, core.rollbacks);
     if (core.keep_squashed_pct != 0) begin
       $display("[tb] covers: rollbacks over a refused issue %0d, squashed issues taken after their rollback: loads %0d, store addresses %0d",
                core.kept_rollbacks, core.kept_loads_taken, core.kept_stas_taken);

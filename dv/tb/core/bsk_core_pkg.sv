@@ -706,6 +706,14 @@ package bsk_core_pkg;
     longint kept_stas_taken;
     int sta_issue_ctx[longint];
 
+    // Issues sent in the cycle of a rollback, and that cycle's s_disp_ready
+    int rollback_issue_pct;
+    longint rollback_cycle_issues;
+    longint rollback_cycles_not_ready;
+
+    // Set for the first cycle after a reset, which carries a dispatch group
+    bit reset_exit;
+
     // Late store addresses of the random mix, and the longest wait on the port
     int sta_late_pct;
     int sta_late_cycles = 150;
@@ -724,6 +732,7 @@ package bsk_core_pkg;
       if (!$value$plusargs("now_reissue=%d", now_reissue)) now_reissue = -1;
       if (!$value$plusargs("now_reissue_skew=%d", now_reissue_skew)) now_reissue_skew = 0;
       if (!$value$plusargs("keep_squashed=%d", keep_squashed_pct)) keep_squashed_pct = 0;
+      if (!$value$plusargs("rollback_issue=%d", rollback_issue_pct)) rollback_issue_pct = 0;
       void'($value$plusargs("keep_squashed_hold=%d", keep_squashed_hold));
       if (!$value$plusargs("sta_late_pct=%d", sta_late_pct)) sta_late_pct = 0;
       void'($value$plusargs("sta_late=%d", sta_late_cycles));
@@ -888,6 +897,7 @@ package bsk_core_pkg;
     // Choose a rollback for this cycle
     function void plan_rollback();
       rollback_now = 0;
+      if (reset_exit) return;
       if (rollback_next) begin
         rollback_next = 0;
         if (ckpt_live(rollback_next_id)) begin
@@ -1192,7 +1202,8 @@ package bsk_core_pkg;
         // Send a kept squashed issue with its old payload until it is taken
         if (ld_kept[port] != null) op = ld_kept[port];
         else begin
-          if (op == null && !rollback_now && $urandom_range(99) >= knobs.issue_hold_pct)
+          if (op == null && (!rollback_now || issue_in_rollback()) &&
+              $urandom_range(99) >= knobs.issue_hold_pct)
             op = pick_load(port);
           ld_hold[port] = op;
         end
@@ -1222,7 +1233,7 @@ package bsk_core_pkg;
       vif.s_ld_imm <= imms;
       vif.s_ld_asid <= asids;
 
-      if (sta_kept == null && sta_hold == null && !rollback_now &&
+      if (sta_kept == null && sta_hold == null && (!rollback_now || issue_in_rollback()) &&
           $urandom_range(99) >= knobs.issue_hold_pct) begin
         sta_hold = pick_store(0);
         sta_offer_at = cycle;
@@ -1238,7 +1249,8 @@ package bsk_core_pkg;
         end
       end
 
-      if (std_hold == null && !rollback_now && $urandom_range(99) >= knobs.issue_hold_pct)
+      if (std_hold == null && (!rollback_now || issue_in_rollback()) &&
+          $urandom_range(99) >= knobs.issue_hold_pct)
         std_hold = pick_store(1);
       vif.s_std_valid <= std_hold != null;
       if (std_hold != null) begin
@@ -1246,6 +1258,12 @@ package bsk_core_pkg;
         vif.s_std_data <= std_hold.data;
       end
     endtask
+
+    // Issue now and then in the cycle of a rollback, which may squash the issue
+    function bit issue_in_rollback();
+      if (rollback_issue_pct == 0) return 0;
+      return $urandom_range(99) < rollback_issue_pct;
+    endfunction
 
     function bit may_retire();
       bsk_ckpt next;
@@ -2293,6 +2311,7 @@ package bsk_core_pkg;
       // Dispatch handshake
       if (cycle == last_rollback + 1 && vif.s_disp_ready)
         tb_fail("s_disp_ready high in the cycle after a rollback");
+      if (rollback_now && !vif.s_disp_ready) rollback_cycles_not_ready++;
       if (vif.s_disp_ckpt_full != ckpt_full_expected())
         tb_fail($sformatf(
                 "s_disp_ckpt_full %0d, open checkpoint holds %0d LQ and %0d SQ operations",
@@ -2323,6 +2342,7 @@ package bsk_core_pkg;
                                   5 : 4);
           op.issues++;
           issues++;
+          if (rollback_now) rollback_cycle_issues++;
           note($sformatf("issue port %0d %s", port, op.describe()));
           if (ld_now[port] == op) ld_now[port] = null;
           ld_hold[port] = null;
