@@ -1105,7 +1105,7 @@ architecture change.
        reads it. A new request for the line still drops the error record. A
        record kept past the wake would fault later loads of the line once the
        new request has filled it.
-     - ``mshr_unit`` (five directed cases, one of them this one);
+     - ``mshr_unit`` (six directed cases, one of them this one);
        ``a_wake_error`` of ``bsk_mshr_sva`` in ``mshr_unit``, ``l1d_unit``
        and every top-level test; mutants M215 and M216
    * - SQ-1
