@@ -291,6 +291,15 @@ load-issue port. A store whose address faults is recorded in the SQ and raises a
 fault rollback when verification reaches it. Its ``m_rbq_tval`` is the virtual
 address of the first byte of the part that faults, as for a load.
 
+``s_std_ready`` is asserted in every cycle outside reset, so store data is
+never held off. ``s_sta_ready`` is low during reset, in the cycle after the
+first part of a split store is looked up (the second part is looked up then),
+and while a store that missed the DTLB waits in one of the two hold entries of
+the store pipe. A hold entry is set at the end of the miss cycle and freed when
+its store is looked up again after an ``m_wake_tlb`` pulse, or when a rollback
+squashes the store. A new store can be taken in the cycle in which an older one
+misses, so both entries can be in use.
+
 Wake
 ----
 
