@@ -2130,6 +2130,19 @@ replay and wake conditions              ``top_random``, ``top_alias``           
                                                                                     ``c_fill_wake``
 store address and data ports            all                                         ``c_sta_std_same_ssn``,
                                                                                     ``c_sta_stall``
+load issue squashed by a rollback and   ``pipe_load`` (three rollback cases, and    ``a_unallocated_dropped``,
+taken after it, behind a second part or random rollbacks over the waiting issue)    ``a_exe_allocated``, no lookup or
+re-executions, and a re-execution of an                                             result outside the LQ range
+entry not allocated
+page, access or bus-error fault of the  ``pipe_load`` (four split cases)            tval of the faulting part,
+second part of a split load, uncached                                               misaligned fault at the load's
+second part                                                                         address
+store-address issue of a squashed store ``pipe_store`` (three kept-issue cases)     ``a_undispatched_dropped``, every
+taken after the rollback, at once or                                                lookup for a dispatched SSN, no
+after a walk, or withdrawn                                                          SQ write of the squashed store
+split store whose second part faults,   ``pipe_store`` (split second-part faults)   five faults with the tval of the
+across a page or at a denied word                                                   second part
+inside one page
 SSBF verification and re-execution      ``top_alias``, ``top_fwd_hole``             ``c_rbq_mismatch``
 decoupled completion, store drain       ``top_random``, ``top_cross_store``         (reference model)
 silent replay                           ``top_random``, ``top_replay_rollback``     ``c_replay_two``,
@@ -2168,6 +2181,10 @@ a page table changed without SFENCE.VMA                                         
 walker answer with the reserved code    ``dtlb_unit`` (reserved walker answer),     ``a_reserved_no_install``,
 3 over a leaf that would translate      ``top_vm_walk_reserved``                    traps with cause 5 and 7,
                                                                                     a miss after the squash
+wait slots given up at the final answer ``dtlb_unit`` (answered parts)              ``a_answer_frees``, no slot left
+(LQ result or SQ address write), also                                               busy, a younger store takes a
+by a split store whose first part                                                   slot and faults
+faulted and second part missed
 reset while translated parts wait       ``top_vm_reset_mid``                        (reference model)
 FENCE and device stores, fence o,r      ``top_fence``                               held loads, device writes
 all MSHRs busy                          ``top_mshr_full``                           ``c_ldr_wake_mshr``
