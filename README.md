@@ -86,7 +86,7 @@ installs Spike and calls the test command.
 |---|---|
 | `make ci` | the test command: `make lint` and `make elab` side by side, then `make coverage` (the tests of `make test`, run once) with the proofs of `make formal` in the same job pool, then `make mutants` |
 | `make lint` | Verilator -Wall and slang on the simulation and ASAP7 builds and on every bound checker |
-| `make test` | 32 unit tests and 134 top-level tests, fixed seeds, random initial state, assertions on |
+| `make test` | 32 unit tests and 136 top-level tests, fixed seeds, random initial state, assertions on |
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/table.csv`, each on a copy, against its test. It fails on a row not killed that `dv/mutants/known_survivors.txt` does not list, and on an `equivalent` row whose note names no committed proof. `make mutant-proofs` reruns those proofs, outside CI |
 | `make spike-install` | Spike from the PyPI package `spike` (0.0.5.dev20) into `build/venv` |
@@ -139,7 +139,7 @@ specification.
 | Snoop answer | first beat within 160 cycles of acceptance, writeback-channel stalls not counted | longest 68 cycles (a reserved line), 8 cycles on a draining line, 7 cycles for the others | `make test`, `top_snoop_hold` |
 | Load order across an eviction, a way flush or a snoop of a line's Writeback, after another agent's write | a committed load's value is no older than that of the load before it, and an SC fails once its reserved line has left the L1 | every round passes: 24 load rounds of fills and way flushes (dirty, clean, or read from the line's own fill), 10 rounds with a snoop of the Writeback, 10 rounds in which every load forwarded, and 10 LR/SC rounds, each kind and shape reached | `make test`, `top_order_fill`, `top_order_flush`, `top_order_wb_snoop`, `top_order_fwd`, `top_order_resv` |
 | Single-hart programs against Spike | every committed load value and the final memory image equal Spike's | all 18 pass (10 programs from `dv/tests/cases/spike/` and 8 generated loop programs) | `make test`, `top_spike_*` |
-| Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 162 of the 166 registered tests (32 unit, 134 top-level) pass. The four atomics mode tests fail and are listed (miss, see known issues) | `make coverage` (in `.ci/run` on commit 58f6916), which judges every test as `make test` does |
+| Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 168 tests are registered, 32 unit tests from `dv/unit/*/test.mk` and 136 top-level rows of `dv/top/tests.txt`, as the first line of `make test` counts them. The last full run had 166 of them (`top_reset_rbq_short` and `top_reset_error_short` came later), and 162 passed while the four atomics mode tests failed and were listed. `dv/known_issues.txt` now lists five tests, the three DSC-off atomics mode tests and the two streams that miss their targets (miss, see known issues) | count from `make -n test`, pass figures from `make coverage` (in `.ci/run` on commit 58f6916), which judges every test as `make test` does |
 | Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` |
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
 | Setup timing at 333 MHz | no negative setup slack, and 150 ps on every path between units | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps before this tree's MSHR fix | `make synth` (RTL of this tree, commit d4de3ed) |
