@@ -321,7 +321,7 @@ plan). The targets met and missed are in the results table.
 | Mutant survivors | None are listed in `dv/mutants/known_survivors.txt`. M107 (the reset value of the predictor's rollback-pending flag) is proved equivalent with eqy (`dv/mutants/eqy/M107.eqy`, 1,188 of 1,188 partitions, 1,681 s), and `make mutants` checks that every row marked `equivalent` names a committed proof, which `make mutant-proofs` reruns. M130 (the lock and grant terms of the atomic engine's lane-idle test joined with `||`) is killed by the new `l1d_unit_atomics`, in which atomics arrive while drain lane 0 still holds slots whose words are written but not yet released. An sby proof (`dv/mutants/eqy/M130.sby`) had shown the row equivalent under a reading of the L1 atomic port rule in which the store buffer has released every slot when an atomic arrives; that stimulus breaks it, so the proof is kept but does not decide the row. The sentence "The store buffer is then empty" of that rule does not say whether held slots count, and a bound checker of the rule was written and left out of this tree, because it fired on `l1d_unit_atomics` and, through its request-hold property, on a top-level test in a cycle where the port values met the rule, which points at the checker rather than the RTL. M065 left the table with the fill's drop-mark register (proved equal with `dv/mutants/eqy/bsk_l1_fill_drop.eqy`). M062 is waived, which with M039 uses both waivers |
 | LR/SC at the top level | `top_resv_refetch` evicts the LR's line by set pressure and by a way disable, has another agent write it and lets it be fetched again between the LR's result and its commit. The ports do not show when the LR is verified, and the test does not reach the span between the LR's start cycle and its commit. Only `atomics_unit` drives events into that span and places two LRs in one verify group. The re-execution watch starts at the issue, a cycle or two before the L1 read, so an event in that gap fails the SC without need. |
 | Atomics without write permission | `top_atomic_random` (Sv39) and `top_atomic_random_sv48` run short translated phases in which AMO and SC go to the test page whose PTE has R without W, or to the page with D clear, and each trap is checked against the reference model. The locked read-only PMP region stays in machine mode. An LR to the read-only page is drawn with an SC behind it, but the test does not count how often that SC faults with the reservation still held. |
-| Event counters | `top_counters` compares every counter with the test's count at each mid-test read and at the end, with FAULT requests from faulting atomics and with cycles that carry two REPLAY results, two replay values, two commits and two prediction misses. Two counters cannot be predicted exactly from the ports. `cnt_rexe` is checked between the MISMATCH requests and the pipe cycles with `s_ld_ready` low outside the second part of a split issue, because a re-execution that matches shows only as such a cycle, which performed operations and operand reads can also take. `cnt_pmis` is exact up to the issues that a rollback squashed before their result, which its rule does not decide, and every mode test checks it. `cnt_miss` is compared with a 6-cycle window in mid-test reads and exactly at the end. `cnt_dlay` is checked exactly at the end of `top_counters` (1,468 delayed loads on its seed, 184 cycles with two), which fails unless its random program delays at least one load. |
+| Event counters | `top_counters` compares every counter with the test's count at each mid-test read and at the end, with FAULT requests from faulting atomics and with cycles that carry two REPLAY results, two replay values, two commits and two prediction misses. Two counters cannot be predicted exactly from the ports. `cnt_rexe` is checked between the MISMATCH requests and the pipe cycles with `s_ld_ready` low outside the second part of a split issue, because a re-execution that matches shows only as such a cycle, which performed operations and operand reads can also take. `cnt_pmis` is exact up to the issues that a rollback squashed before their result, which its rule does not decide, and every mode test checks it. `cnt_miss` is compared with a 6-cycle window in mid-test reads and exactly at the end. `cnt_dlay` is checked exactly at the end of `top_counters`, which fails unless its random program delays at least one load. On its seed (68) the counter and the test both count 1,150 delayed loads, 129 cycles with two (`make run-top_counters`). |
 | SPLIT with DSC off | A load that waits on wake COMPLETE for a store of an older checkpoint is split by the rule on `ssn_older`, although it would go on once that checkpoint retires. This costs a rollback and a silent replay, never a hang. Testing the wake target instead changes the specification's rule and has not been reviewed. |
 | Eviction ordering tests | The `top_order_*` tests read the L1's line event and the SSBF's row write through internal signals, which the gate-level builds leave out. A planted fault that turned the SSBF row writes off in the testbench failed `top_order_fill`, `top_order_flush` and `top_order_wb_snoop` in their first round, but the load-load shape was not shown failing on its own, and `top_order_resv` passed with it, because the reservation ends on the line event and not on the row write. Each test runs one seed, and the LQ pointer wraps about once per test, so the generations of the line marks are exercised lightly. The port-only `top_order_random_1` to `_4` add loads and stores over four crowded sets with fill evictions, other agents' writes, way flushes, LR/SC, AMOs and DSC-off mode writes, and check every load and the final image against the reference model, about five LQ wraps each, and `top_reset_error_1` to `_3` reset the unit on an open Writeback, snoop, Error answer and line answer. All seven pass on this tree |
 | Snoop answer bound | `top_snoop_hold` times every snoop answer under `+l2_withhold`, on lines whose stores are draining and on reserved lines whose SC waits for the answer, against the 160 cycles of the specification. The ports do not show the drain lock, so the test counts snoops taken while a committed store of their line has not completed, and cannot tell how many of them met the lock itself. `l1d_unit` drives the answer from the fill buffer. |
