@@ -278,7 +278,7 @@ RTL, and no known or undecided data corruption or hang.
 - The gate-level test has not run on this tree's RTL.
 - `make synth` fails the 150 ps margin between units (the control pipe's fill
   register into the MSHR allocation).
-- Three faults found in this tree are fixed in the RTL. With DSC off, the
+- Five faults found in this tree are fixed in the RTL. With DSC off, the
   store buffer took the contents of a freed SQ slot as a store when an AMO or SC
   had completed ahead of its checkpoint and dispatch had given the slot to a
   younger store, so the bytes of a squashed store reached the L1 (data
@@ -291,7 +291,10 @@ RTL, and no known or undecided data corruption or hang.
   The walker answer code 3, which the specification left undefined and the DTLB
   installed as a leaf, is now reserved and taken as an access fault (WR-1 to
   WR-3). The results of the random tests that found the first two are in the
-  known issues.
+  known issues. Load and store-address issues of squashed operations that a
+  pipe took after the rollback were executed (data corruption, LR-1 and SR-1),
+  and the DTLB wait table could close the store-address port for good (a
+  hang). The unit tests that show both fail before the fixes and pass after.
 - `top_atomic_modes` passes. `top_atomic_dsc`, `top_atomic_dsc_pressure` and
   `top_atomic_dsc_ssn10` run to their end without a failed check of the unit or
   of the models, and then fail their own checks of what the stimulus reached
@@ -328,6 +331,9 @@ plan). The targets met and missed are in the results table.
 | Translation fault progress | Each part that misses the DTLB waits in an 8-slot wait table that keeps its own walk answer (a fault, or a pinned translation) until the core issues it again, and the walker serves the oldest waiting part first (design review F-1, TF-1 to TF-6, TW-1 to TW-3). The wait table squashed stores over a range one SSN off the specification's, which left a store kept by a rollback waiting for a wake that never came and a split store's first part holding its slot (TW-1, a hang, fixed; `dtlb_unit` and `top_vm_cross_first` fail before the fix and pass after). `top_vm_fault_group3` and `top_vm_fault_group6` issue three and six loads to faulting pages of their own while the core holds every woken load for 150 cycles, `top_vm_cross_first` crosses out of pages that walk slowly or fault into pages that translate under the same hold, and `top_vm_reset_mid` resets the unit under that traffic. The progress argument is reasoned and tested up to 12 waiting parts, not proved. An extra wake pulse wakes every load waiting on the DTLB, which costs some replays. `dtlb_unit` rewrites a page table without SFENCE.VMA and checks the overlap invalidation (TF-4) and the answer to a part that holds a walk fault (TF-6). The interface specification now reserves the walker answer `s_walkr_fault` = 3, which the walker must not send, and the DTLB takes it as an access fault, so it installs nothing (design review WR-1 to WR-3). `dtlb_unit` fails on the RTL before the change, where such an answer over a good PTE was installed as a leaf, and passes after it. `top_vm_walk_reserved` answers every walk of one 4 KiB page with code 3 and checks each trap against the reference model (18 access faults on that page), and it fails on the RTL before the change as well |
 | Squashed store written with DSC off | Fixed in this tree (design review SQ-1). The store buffer's fill walks the SQ by SSN and looked at a slot's operation to skip an AMO or SC, but the tracker frees a slot once `ssn_complete` reaches it, and an AMO or SC completes its SSN at commit. With DSC off the fill waited at that SSN while its checkpoint was live, dispatch gave the slot to a store 128 SSNs later, and once a SPLIT rollback had squashed that store the fill took its bytes into the L1. The fill now skips every SSN that `ssn_complete` has reached. The port-only `top_order_random_*` tests found it (wrong load values, Writebacks carrying bytes no committed store wrote, and `a_cmp_forward`); `sb_unit`, `sb_slot_reuse` (a failed SC and a squashed device store) and `top_amo_slot` fail before the fix and pass after, and the new check `a_fill_not_complete` fires on the old RTL. A reading audit of every table freed by one unit and read by another by index or sequence number (test plan, Slot reuse audit) found no other fault of this kind, and left the LQ entries of silent loads, which are protected only by ordering |
 | Hang with DSC off at an LR | Fixed in this tree (LS-1 to LS-3). With DSC off an LR with rl that held its DATA result waited for stores of its own checkpoint, which cannot complete before it commits, and the verify pipe reported it as a plain load wait, so no SPLIT came. The SPLIT list of the interface specification now names such an LR, and the verify pipe records it like a FENCE W,R. `verify_wait` fails before the fix and passes after, and `top_order_random_1` and `_3`, which hung, pass. No directed top-level test of the case was written |
+| Issues kept over a rollback | Fixed in this tree (design review LR-1 and SR-1). A load or store-address issue that the core still held when a rollback squashed its operation, and that the pipe took in a later cycle, was executed. A load looked up the DTLB, gave a DATA result and wrote the LQ entry that the core would dispatch again. A store wrote the SQ slot of its SSN once that SSN was dispatched again and was broadcast as a store wake. The load pipes now drop every issue and re-execution whose LQ index lies outside `[lq_head, lq_tail)`, and the store pipe drops an issue whose SSN is not dispatched. The interface specification lets the core withdraw such an issue in the cycle after the rollback and forbids dispatching its LQ index or SSN again while the issue is held. `pipe_load` and `pipe_store` fail before the fix and pass after. The top-level core model withdraws every squashed issue at the rollback, so no top-level test on this tree keeps one |
+| Wait-table slots | Fixed in this tree. A FAULT slot of the DTLB wait table was kept until a rollback squashed its owner. When faulting loads and stores younger than a store not yet issued held every slot, that rollback needed verification to pass the store, while held stores without a slot kept `s_sta_ready` low, so the store-address port closed for good. The DTLB now frees the slots of a load or store once its LQ result or SQ address is written, which also frees the slot that a split store's second part took after its first part faulted. `dtlb_unit` fails before the fix and passes after |
+| Split-access tval | Fixed in this tree. A page or access fault of the second part of a split load or store reported the address of the first part or of the whole access. It now reports the first byte of the faulting part, as the interface specification gives, and an uncached split keeps the access's address for its misaligned fault. For a split inside one page this differs from the reference ISA simulator, which reports the access's address (design review LR-2 and SR-2). The Spike programs take no traps, so they do not meet the difference. `pipe_load` and `pipe_store` check the tval of each case |
 | MSHR error wake | Fixed in this tree (ME-1). An Error answer that met the wake of a lower MSHR and, in the cycle between, a new request of its line woke without its error, so a drain lane waiting on that ownership request would look the line up again instead of dropping its store. Each MSHR now keeps the error of its wake apart from the error record that loads look up. `mshr_unit` and the checker property `a_wake_error` cover it. `mshr_unit` also binds the MSHR no-loss checker, which matches a failed MSHR by the error of its wake until the wake, and a bounded run of the MSHR harness at an MSHR cap of 4, where the fault first showed, holds through 8 steps on the fixed RTL. No top-level test reaches the case, because the L2 model answers Error by address, so the new request also ends in Error. Before the fix, `a_wake_filled` of the MSHR no-loss checker had failed once in an earlier, heavier form of `top_reset_error` (seed 311) with Error answers running, which is the signature of this fault, but that run was not repeated on the fixed RTL |
 | Atomics mode tests | `top_atomic_modes`, `top_atomic_dsc`, `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` run the atomics mix with L2 Error lines under mode writes of every kind, paired rollbacks, rollbacks during replay and stalled channels. `top_atomic_modes` passes. The three DSC-off runs reach their end with every check of the unit and of the models met, and fail their own end checks: no cycle had the open checkpoint full in any of them (640 SPLIT requests, 183 traps and 3,671 rollbacks in `top_atomic_dsc`, not traced further), and `top_atomic_dsc_pressure` committed no failed SC. Under SSBD the mode model takes a REPLAY with wake TLB, or NOW after a walk, for a load that went through the DTLB, as the specification allows |
 | Predictor training | `fwd_pred_random` binds an independent model of the set tables beside its own checks and compares every prediction and wait-mark read. The interface specification now gives the three same-cycle orders of the set tables that it left open. The design dropped the slot-table entries of a group accepted in a predictor-flush cycle, which the rule keeps because that group lies after the flush, and now keeps them (the test failed before the change and passes after, and mutant M210 covers it). Its stimulus reaches no reused slot-table entry, so that drop rule is not exercised. `top_pred_sets` checks set merges, a delayed load and its candidate, a covering candidate, prediction off, DSC off, speculative store bypass disable, a predictor flush and the decay after two and three periods. The other rules that drop a training request and the rollback invalidation of last-store instances are checked only at the unit's ports |
