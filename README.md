@@ -78,8 +78,8 @@ test plan in `doc/verification.rst`. Software sees the CSRs through
 The checks run on Verilator 5 (with verilator_coverage), slang, Yosys with
 read_slang and SymbiYosys with bitwuzla, which the `rtl-flow` machine image
 provides. `.ci/run` installs the Debian packages it
-needs (make, g++, perl, gcc-riscv64-unknown-elf, device-tree-compiler, python3
-and python3-venv),
+needs (make, g++, ccache, perl, gcc-riscv64-unknown-elf, device-tree-compiler,
+python3 and python3-venv),
 installs Spike and calls the test command.
 
 | Command | What it does |
@@ -132,7 +132,7 @@ specification.
 | Store-buffer order | proved | bounded, no failure to depth 10, 5-bit SSNs, 4 entries | `make formal` |
 | MSHR no-loss | proved | proved without a bound (k-induction, depth 6, with helper invariants on the entries, the L2 model and the fill engine), 8 MSHRs at an MSHR cap of 2 | `make formal` |
 | Protocol and pipeline models | no error within 5 minutes each | both pass (protocol model 2,719,513 states in 174 s on an earlier tree; drain pipeline model brought to the lane slots, 2,172,639 states in 201 s on two threads) | `make model` |
-| RTL line coverage | 90% | 96.0% (2,161 of 2,251) | `make coverage` (in `.ci/run` on commit 58f6916, the RTL of this tree) |
+| RTL line coverage | 90% | 96.0% (2,161 of 2,251) | `make coverage` (in `.ci/run` on commit 58f6916, before the load-pipe, store-pipe and DTLB fixes of this tree) |
 | RTL branch coverage | 90% | 93.2% (4,072 of 4,370) | `make coverage` (in `.ci/run` on commit 58f6916) |
 | Cover points of the test plan | every point hit | 87 of 87 | `make coverage` (in `.ci/run` on commit 58f6916) |
 | Gate-level netlist | passes one top-level random test, and every control output is known after a reset from X | not run on this tree's RTL (miss). It passed on a netlist of commit 9fb16ba (387,926 cells at `BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4`, synchronous resets kept as library gates): every control output known in the 200 idle cycles after a reset from X in Icarus, `top_random` in Verilator (15,324 cycles, as on the RTL) and an Icarus replay of 1,000 traced cycles of its ports with no difference in 41,438 fields. The DTLB, MSHR, store buffer and verify pipe have changed since, and `make gls` refuses a netlist of other RTL | `make gls` (commit 9fb16ba) |
