@@ -583,8 +583,9 @@ PA[11:6], which equals VA[11:6], so the tag read starts before translation.
 Array               Organization
 =================== ========================================================
 Data                2 copies x 8 banks (PA[5:3]) x two 256 x 64 single-port
-                    RAMs; copy ``p`` is read by load pipe ``p``, fills and the
-                    drain write both
+                    RAMs; copy ``p`` is read by load pipe ``p`` (by the other
+                    pipe when a whole-line access holds the bank), fills and
+                    the drain write both
 Tags                4 copies (load pipe 0, load pipe 1, store probe, control)
                     x 8 per-way 64 x 36 1R1W RAMs
 State, LRU          valid, MESI and pseudo-LRU bits in flops
@@ -615,10 +616,66 @@ Module                  Contents
 ``bsk_snoop``           snoop channel and answers
 ======================= =============================================================
 
-Loads take priority in the banks. The drain writes in slots that loads leave
-free and takes priority when the store buffer is full or when a snoop, victim or
-way flush waits for a locked line. A tag or state change to a set cancels loads
-in flight to that set, and they replay.
+Each bank of each copy takes one access per cycle. Whole-line accesses go first,
+then the drain, then the atomic word read, and loads take what is left. A tag or
+state change to a set cancels loads in flight to that set, and they replay.
+
+============================== ================================== ==========================================
+Requester                      Banks                              Order
+============================== ================================== ==========================================
+Whole-line access (fill write, all 8 banks of one copy            first, except that the copy 0 write of a
+victim read, snoop read,                                          clean victim in t+2 gives up every bank
+way-flush read)                                                   that a load or the atomic word read asks
+                                                                  for (see Fill pipeline)
+Drain word, and the atomic     one bank, both copies for a write, ahead of loads only while the store buffer
+engine's word write on drain   either copy for a partial-word     is full, the atomic engine holds drain
+lane 0                         read                               lane 0, or a snoop, victim or way flush
+                                                                  waits for a locked line
+Atomic word read               one bank, either copy              ahead of loads
+Load S3 read                   one bank, its own copy, else the   last
+                               other copy
+============================== ================================== ==========================================
+
+A load reads its own copy when its bank is free there, and otherwise the same
+bank of the other copy, so the data of S4 can come from either copy. The drain
+leaves a bank free for a load that has to read the other copy, as it does for a
+load that reads its own copy. A load that gets neither copy replays with wake
+NOW.
+
+When a load must read the other copy and the load of that copy's own pipe asks
+for the same bank, one of them is refused. Each pipe keeps a refused-read mark,
+the word (set, way and bank) of a load of that pipe that was refused. The mark
+is taken by the next refused load of the pipe while it is free, and freed when
+a load of that word is granted on the pipe, or at the end of the 16th cycle
+after the last refusal of that word. A load whose word is its pipe's mark goes first, the
+one with the older mark when both are marked, and otherwise the load of the
+copy's own pipe goes first.
+
+A load is refused by whole-line accesses only when they hold its bank in both
+copies in one cycle. In a stream of clean fills that never happens, because
+every cycle has at most one copy held whole (copy 1 in t+2, and copy 1 for a
+snoop read in other cycles) and the copy 0 banks written in t+3 are only those
+that were asked for in t+2. While no snoop, atomic word read or drain goes ahead
+of the loads, a load is then refused only by the other pipe's load on the same
+bank. A load that is refused while its pipe's mark is free, and that is issued
+again within 15 cycles, is refused at most once more, by a load of the older
+mark of the other pipe, whose mark is then freed. It is granted at its third
+try at the latest.
+
+The two copies are both held while a dirty victim is read from copy 0 in t+2,
+and while a snoop read of copy 1 meets a copy 0 write in t+3. After a load is
+refused in such a cycle, the fill engine takes no fill in the next cycle in
+which it could take one, that is the next cycle without a fill in control-pipe
+stage 2 (a take in the cycle of the refusal itself still goes ahead). The bank
+cycles of the fills behind it then move by one cycle. When fills arrive at the
+rate of the response channel rather than that of the fill engine, the next
+fills fall back into the old phase, so the skip alone does not always help.
+When a marked load is kept out of both copies again, the fill engine therefore
+takes no fill until that mark is freed. The fills already taken end their bank
+cycles within three cycles, and a load comes back no sooner than four cycles
+after its S3, so the marked load then finds a copy free. With dirty victims a
+marked load is refused at most once more for the older mark of the other pipe,
+and it is granted at its fourth try at the latest.
 
 The control pipe has two stages. Stage 1 picks one requester and reads the
 control tag copy, and stage 2 compares the tags and acts. The order is fill
@@ -660,10 +717,11 @@ any other fill skips it.
        registered, read of beat 1
      - as for a clean victim, and a writeback-buffer entry allocated
    * - t+2
-     - new tag written, whole line written into both copies (all 8 banks)
+     - new tag written, new line written into copy 1, and into the banks of
+       copy 0 that no load or atomic word read asks for in this cycle
      - new tag written, victim read from copy 0, new line written into copy 1
    * - t+3
-     - install
+     - install, the copy 0 banks given up in t+2 written
      - copy 0 written, victim data into the writeback buffer, install
 
 The tag is written one cycle after stage 2, from a registered way, to keep the
@@ -684,17 +742,22 @@ The buffer size comes from the dirty miss stream (``top_miss_stream_dirty``,
 WritebackAck per line, so it allows one dirty line per 3 cycles. With 4 entries
 an entry was held 18.6 cycles on average, so that rate needs about 6.2 entries in
 use, and the next power of two is 8. With 8 entries the mean holding time grows
-to 26.1 cycles, because more WritebackAcks wait behind Data beats, and the
-buffer allows 8 / 26.1 = 0.306 lines per cycle, just under the channel's 0.333.
-The stream then measures 0.293 lines per cycle, 96% of that bound. The data of
+to 24.8 cycles, because more WritebackAcks wait behind Data beats, and the
+buffer allows 0.322 lines per cycle, just under the channel's 0.333. The data of
 8 lines is 4,096 bits, which is still within the flop limit.
 
-Both beats are kept in a 512-bit line register
-for the second copy write of a dirty victim. The banks take one whole-line
-operation per copy and cycle, and the two copies can do different operations
-in one cycle. A snoop read uses copy 1 in the cycle after the snoop's stage 2.
-That cycle is never t+2 of a fill, whose t+1 is the fill's own stage 2, so it
-can only meet the copy 0 write of t+3.
+Both beats are kept in a 512-bit line register for the copy 0 write of t+3.
+The banks take one whole-line operation per copy and cycle, and the two copies
+can do different operations in one cycle. A snoop read uses copy 1 in the cycle
+after the snoop's stage 2. That cycle is never t+2 of a fill, whose t+1 is the
+fill's own stage 2, so it can only meet the copy 0 write of t+3.
+
+The copy 0 banks that a clean victim gives up in t+2 are written in t+3,
+when copy 0 is otherwise free, from the line register and the registered way.
+Copy 0 then holds the new line one cycle after copy 1. No read of the new line
+can fall between the two writes, because the line is installed in t+3 and the
+first load that can hit it reads a bank in t+5. The next fill's bank cycles
+start in t+4, so the copies are equal again before they begin.
 
 The install sets the line's state from the grant (S, E, or M when a drain lane
 waits on the MSHR and takes the line at once), gives the waiting lane its
@@ -705,9 +768,12 @@ being installed is invalid and skipped by every other pass. Loads and the store
 probe compare their set with both changes.
 
 Back-to-back dirty fills would hold every bank in every cycle. A fill is
-therefore not taken in the cycle after a drain word lost its bank to a fill
-write. A fill taken before the loss still has its two bank cycles, so a drain
-lane writes at least one word in every five cycles while fills stream.
+therefore not taken in the cycle after a drain word that goes ahead of loads
+lost its bank to a whole-line access. A fill taken before the loss still has its
+two bank cycles, so such a drain word is written within five cycles while fills
+stream. A word behind loads holds nothing back, because a load would take its
+bank anyway, and it goes ahead of loads once the store buffer is full. The takes
+that load refusals hold back are described with the bank order above.
 
 A victim pass that finds no candidate, or a dirty victim with the writeback
 buffer full, defers the fill and writes nothing. An UpgradeAck takes the fill
@@ -1378,6 +1444,17 @@ requesters. The valids then only select one of the four answers, so the path
 from the PMP check to ``s4_wake_reg`` crosses a 4:1 select in the MSHR instead
 of the whole allocation choice. The store probe hint is part of each answer,
 because a valid miss on the probe's line drops the hint.
+
+The L1 bank grant of S3 goes back to the load pipe in the same cycle, and it
+settles which copy a load reads and which load goes first on a borrowed
+bank, from the S3 bank requests, the refused-read marks (flops), the whole-line
+holds (flops of the fill engine and the snoop read) and the drain and atomic
+grants. The copy 0 write enables of a clean fill's t+2 do not wait for that
+result. The banks that the fill gives up are decoded from the S3 read requests
+and the atomic read request alone, so a bank given up to a load that is refused
+in the end costs one more bank write in t+3 and nothing else. The copy that each
+load read is registered into S4, where it adds a 2:1 select in front of the
+bank select of the load data.
 
 The PMP registers (``s_pmpcfg``, ``s_pmpaddr``) are registered once in
 ``bsk_lsu`` before the DTLB, so the check in S3 starts from a flop instead of

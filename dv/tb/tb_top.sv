@@ -286,6 +286,22 @@ module tb_top;
     end
   end
 
+  // Record the cycle of every completed ReadShared fill
+  // The response carries only the MSHR index, so the opcode is kept per index
+  // from the accepted request.
+  logic [`BSK_CREQ_W-1:0] request_op_by_id[1 << `BSK_CL_ID_W];
+  longint load_fill_cycles[$];
+  longint total_loads_measured;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m_creq_valid && m_creq_ready) request_op_by_id[m_creq_id] <= m_creq_op;
+      if (s_cresp_valid && s_cresp_op == `BSK_CRSP_DATA && s_cresp_beat &&
+          request_op_by_id[s_cresp_id] == `BSK_CREQ_READ_SHARED)
+        load_fill_cycles.push_back(cycle_count);
+    end
+  end
+
   // Print every cluster transfer with +cluster_trace
   bit cluster_trace;
   initial cluster_trace = $test$plusargs("cluster_trace");
@@ -630,11 +646,14 @@ module tb_top;
   endtask
 
   // Leave reset with traffic in the first cycle
+  // A rollback is held off in that cycle, because the core may not dispatch beside one
   task automatic release_reset();
     rst_n = 1'b1;
     core.in_reset = 0;
     core.cycle = cycle_count;
+    core.reset_exit = 1;
     core.drive();
+    core.reset_exit = 0;
     #1;
     if (!core_if.s_disp_ready) $fatal(1, "s_disp_ready low in the first cycle after reset");
     core.sample();
@@ -940,7 +959,27 @@ module tb_top;
           judge_target("1 store per cycle", stores >= cycles);
         end
         "miss_stream", "miss_stream_dirty": begin
-          $display("MEASURE: %s lines_per_cycle %0.3f", knobs.name, loads_rate);
+          int fills = load_fill_cycles.size();
+          int first_line = fills * 4 / 10;
+          int last_line = fills * 9 / 10;
+          longint lines = longint'(last_line) - longint'(first_line);
+          longint fill_cycles = 0;
+          real lines_rate = 0.0;
+
+          // Rate the stream by line fills between its 40% and 90% lines
+          // Committed loads overstate the stream when commit catches up on a
+          // backlog of loads that already hold their data, so they are only
+          // printed beside it.
+          if (fills > 0) fill_cycles = load_fill_cycles[last_line] - load_fill_cycles[first_line];
+          if (fill_cycles > 0) lines_rate = real'(lines) / real'(fill_cycles);
+          $display("MEASURE: fill window of %0d cycles, %0d lines filled from line %0d to line %0d of %0d ReadShared lines (%0d loads)",
+                   fill_cycles, lines, first_line, last_line, fills, total_loads_measured);
+          $display("MEASURE: %s lines_per_cycle %0.3f", knobs.name, lines_rate);
+          $display("MEASURE: %s committed_loads_per_cycle %0.3f", knobs.name, loads_rate);
+          if (longint'(fills) < total_loads_measured)
+            tb_fail($sformatf("%0d ReadShared lines filled for %0d loads that each open a line",
+                              fills, total_loads_measured));
+          if (fill_cycles <= 0) tb_fail("the fill window of the miss stream never opened");
           if (knobs.name == "miss_stream_dirty") begin
             // Bound the dirty stream by the response channel and the buffer
             // Each line takes two Data beats and a WritebackAck on the response
@@ -951,7 +990,7 @@ module tb_top;
             $display("MEASURE: bounds beside the target: response channel %0.3f, writeback buffer %0.3f (%0d entries held %0.1f cycles)",
                      1.0 / 3.0, buffer_bound, `BSK_WBB_N, holding);
           end
-          judge_target("1 line per 2 response beats", 2 * loads >= cycles);
+          judge_target("1 line per 2 response beats", 2 * lines >= fill_cycles);
           $display("MEASURE: Writebacks in the window %0d", window_writebacks);
           $display("MEASURE: loads re-executed in the window %0d of %0d committed", window_reexec,
                    loads);
@@ -1619,11 +1658,21 @@ module tb_top;
       end
       "vm_fault_group": begin
         int expected = bsk_core_pkg::FaultGroupRounds * int'(knobs.fault_group);
-        $display("[tb] covers: %0d traps of %0d faulting loads, woken loads held %0d cycles",
+        if (core.source.atomics.traps_expected >= 0) expected = core.source.atomics.traps_expected;
+        $display("[tb] covers: %0d traps of %0d faulting accesses, woken loads held %0d cycles",
                  core.traps, expected, knobs.wake_hold);
         if (core.traps != expected)
-          tb_fail($sformatf("%0d traps, every one of the %0d faulting loads must trap", core.traps,
-                            expected));
+          tb_fail($sformatf("%0d traps, every one of the %0d faulting accesses must trap",
+                            core.traps, expected));
+        if (core.traps_second_part != core.source.atomics.second_part_expected)
+          tb_fail($sformatf("%0d traps in a second part, %0d expected", core.traps_second_part,
+                            core.source.atomics.second_part_expected));
+        if ($test$plusargs("split_io")) begin
+          int missed = core.source.atomics.io_report();
+          if (missed != 0)
+            tb_fail($sformatf("%0d shapes or contexts of the split I/O test not reached in full",
+                              missed));
+        end
       end
       "sc_error": begin
         bsk_mem_pkg::bsk_l2_config l2 = bsk_mem_pkg::l2_config();
@@ -1703,6 +1752,14 @@ module tb_top;
         core.fence_held_loads);
     $display("[tb] covers: second-part faults %0d, with the tval of the part %0d",
              core.traps_second_part, core.tval_of_part);
+    $display("[tb] covers: loads issued in a rollback cycle %0d, rollback cycles with s_disp_ready low %0d of %0d",
+             core.rollback_cycle_issues, core.rollback_cycles_not_ready, core.rollbacks);
+    if (core.keep_squashed_pct != 0) begin
+      $display("[tb] covers: rollbacks over a refused issue %0d, squashed issues taken after their rollback: loads %0d, store addresses %0d",
+               core.kept_rollbacks, core.kept_loads_taken, core.kept_stas_taken);
+      if (core.kept_loads_taken + core.kept_stas_taken == 0)
+        tb_fail("no squashed issue was taken after its rollback");
+    end
     $display(
         "[tb] covers: MSHR wakes %0d, writebacks %0d, most open %0d, snoops with the buffer full %0d",
         core.mshr_wakes, writebacks, wb_open_max, snoops_wbb_full);
@@ -2470,6 +2527,7 @@ module tb_top;
     for (int i = 0; i < knobs.ops; i++) total_loads += longint'(core.source.get(i).is_load());
     for (int i = 0; i < knobs.ops; i++) total_stores += longint'(core.source.get(i).is_store());
     total_progress = (total_loads > 0) ? total_loads : total_stores;
+    total_loads_measured = total_loads;
 
     // Main traffic
     while (!core.idle() || (modes != null && !modes.idle())) begin
@@ -2563,6 +2621,9 @@ module tb_top;
     $display("[tb] issues %0d, replays %0d, silent loads %0d, rollback requests %0d", core.issues,
              core.replays, core.silent_loads, core.rbq_seen);
     if (knobs.reset_mid && !reset_done) tb_fail("the reset in mid-traffic never came");
+    if (core.now_reissue >= 0)
+      $display("MEASURE: longest run of NOW replays of one load %0d (%s)", core.now_run_max,
+               core.now_run_op);
     report_measures(start_cycle, start_loads, start_stores, end_cycle, end_loads, end_stores);
 
     // Hold each aliasing program to the re-execution target on its own

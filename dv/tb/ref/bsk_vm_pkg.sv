@@ -56,6 +56,7 @@ package bsk_vm_pkg;
   class bsk_access;
     bit fault;
     bit [3:0] cause;
+    // tval is the address of the faulting part, tval_alt that of the access
     bit [63:0] tval;
     bit [63:0] tval_alt;
     bit uncached;
@@ -104,12 +105,14 @@ package bsk_vm_pkg;
 
   // Translate and check one part of an access
   function automatic bit check_part(bsk_ctx ctx, bit [63:0] va, int len, bit store,
-                                    output bit [63:0] pa, output bit [3:0] cause);
+                                    output bit [63:0] pa, output bit [3:0] cause,
+                                    output bit translated);
     bit [1:0] priv = ctx.data_priv();
     bit [3:0] page_cause = store ? `BSK_CAUSE_ST_PAGE : `BSK_CAUSE_LD_PAGE;
     bit [3:0] access_cause = store ? `BSK_CAUSE_ST_ACCESS : `BSK_CAUSE_LD_ACCESS;
     pa = va;
     cause = 0;
+    translated = 0;
 
     // Walk and leaf checks
     if (priv != `BSK_PRIV_M && ctx.satp[63:60] != 0) begin
@@ -136,6 +139,8 @@ package bsk_vm_pkg;
       offset_mask = (64'd1 << (12 + 9 * int'(level))) - 1;
       pa = (({20'd0, pte[53:10]} << 12) & ~offset_mask) | (va & offset_mask);
     end
+
+    translated = 1;
 
     // PMP, then the PMA table
     if (!pmp_allows(ctx, priv, pa, len, store)) begin
@@ -175,11 +180,23 @@ package bsk_vm_pkg;
     for (int part = 0; part < parts; part++) begin
       bit [63:0] pa;
       bit [3:0] cause;
+      bit translated;
+      bit part_fault;
       int base = part == 0 ? 0 : lens[0];
-      if (check_part(ctx, starts[part], lens[part], store, pa, cause)) begin
+      part_fault = check_part(ctx, starts[part], lens[part], store, pa, cause, translated);
+
+      // Fault a split part that reaches I/O as misaligned, ahead of its PMP and PMA checks
+      // The misaligned fault belongs to the whole access, so its tval is the access address.
+      if (parts == 2 && translated && is_io(pa)) begin
+        result.fault = 1;
+        result.cause = store ? `BSK_CAUSE_ST_MISALIGN : `BSK_CAUSE_LD_MISALIGN;
+        return result;
+      end
+
+      if (part_fault) begin
         result.fault = 1;
         result.cause = cause;
-        result.tval_alt = starts[part];
+        result.tval = starts[part];
         return result;
       end
       for (int i = 0; i < lens[part]; i++) result.byte_pa[base+i] = 48'(pa + 64'(i));
@@ -204,6 +221,18 @@ package bsk_vm_pkg;
   localparam bit [63:0] ExtraPageVa = 64'h1100_0000;
   localparam bit [63:0] FaultGroupPageVa = 64'h1002_0000;
   localparam int FaultGroupPages = 8;
+
+  // Pages of the split-fault test, good and faulting in turn, for U and S mode
+  localparam bit [63:0] SplitUserVa = 64'h1004_0000;
+  localparam bit [63:0] SplitSuperVa = 64'h1005_0000;
+  localparam int SplitPages = 7;
+
+  // Pages of the split I/O test for U and S mode, and the device page that the
+  // PMP of its contexts denies
+  localparam bit [63:0] SplitIoUserVa = 64'h100A_0000;
+  localparam bit [63:0] SplitIoSuperVa = 64'h100B_0000;
+  localparam int SplitIoPages = 12;
+  localparam bit [47:0] IoDeniedPa = 48'h0210_3000;
   localparam int ExtraPages = 64;
 
   // One page of the test address space
@@ -256,6 +285,36 @@ package bsk_vm_pkg;
       pages.push_back(page);
     endfunction
 
+    // Good pages around a page with A clear, a hole and a page outside PMP
+    function void add_split_pages(bit [63:0] va, bit [47:0] pa, bit [7:0] flags);
+      add("split good", va, pa, 0, flags);
+      add("split no A", va + 64'h1000, pa + 48'h1000, 0, flags & ~8'h40, 1);
+      add("split good", va + 64'h2000, pa + 48'h2000, 0, flags);
+      add_hole("split unmapped", va + 64'h3000);
+      add("split good", va + 64'h4000, pa + 48'h4000, 0, flags);
+      add("split outside PMP", va + 64'h5000, 48'h2_0000_0000 + 48'(pa[19:0]), 0, flags, 1);
+      add("split good", va + 64'h6000, pa + 48'h6000, 0, flags);
+    endfunction
+
+    // Memory, device, denied, unmapped and PMA-gap pages side by side
+    function void add_split_io_pages(bit [63:0] va, bit [47:0] memory, bit [47:0] device,
+                                     bit [7:0] flags);
+      add("io memory", va, memory, 0, flags);
+      add("io device", va + 64'h1000, device + 48'h1000, 0, flags);
+      add("io memory", va + 64'h2000, memory + 48'h2000, 0, flags);
+      add("io denied device", va + 64'h3000, IoDeniedPa, 0, flags, 1);
+      add("io denied memory", va + 64'h4000, 48'h2_0000_4000 + 48'(memory[19:16]) * 48'h1_0000,
+          0, flags, 1);
+      add("io device", va + 64'h5000, device + 48'h5000, 0, flags);
+      add_hole("io unmapped", va + 64'h6000);
+      add("io device", va + 64'h7000, device + 48'h7000, 0, flags);
+      add("io device", va + 64'h8000, device + 48'h8000, 0, flags);
+      add("io outside PMA", va + 64'h9000, 48'h4000_9000 + 48'(memory[19:16]) * 48'h1_0000, 0,
+          flags, 1);
+      add("io denied device", va + 64'hA000, IoDeniedPa, 0, flags, 1);
+      add("io memory", va + 64'hB000, memory + 48'hB000, 0, flags);
+    endfunction
+
     function void build(bit [3:0] mode_in);
       bit [7:0] user_rw = 8'hD6;  // D A U W R
       bit [7:0] super_rw = 8'hC6;
@@ -288,6 +347,16 @@ package bsk_vm_pkg;
         add_hole("unmapped pair low", 64'h1000_D000);
         add_hole("unmapped pair high", 64'h1000_E000);
       end
+      // Add the pages of the split-fault test only in that test
+      if ($test$plusargs("split_tval")) begin
+        add_split_pages(SplitUserVa, 48'h807C_0000, user_rw);
+        add_split_pages(SplitSuperVa, 48'h807D_0000, super_rw);
+      end
+      if ($test$plusargs("split_io")) begin
+        add_split_io_pages(SplitIoUserVa, 48'h807E_0000, 48'h0210_0000, user_rw);
+        add_split_io_pages(SplitIoSuperVa, 48'h807F_0000, 48'h0211_0000, super_rw);
+      end
+
       // Add unmapped pages for the fault groups only in that test
       if ($test$plusargs("fault_group")) begin
         for (int page = 0; page < FaultGroupPages; page++)
@@ -338,6 +407,12 @@ package bsk_vm_pkg;
       ctx.pmpcfg[3] = PmpTor | PmpX;
       ctx.pmpaddr[15] = 54'(48'h2_0000_0000 >> 2);
       ctx.pmpcfg[15] = PmpTor | PmpR | PmpW | PmpX;
+
+      // Deny one device page in the split I/O test
+      if ($test$plusargs("split_io")) begin
+        ctx.pmpaddr[4] = 54'(IoDeniedPa >> 2) | 54'h1FF;
+        ctx.pmpcfg[4]  = PmpNapot;
+      end
       return ctx;
     endfunction
 
@@ -360,6 +435,21 @@ package bsk_vm_pkg;
       ctx.sum = 1;
       ctx.mxr = 1;
       contexts.push_back(ctx);
+
+      // Add contexts without translation for the split I/O test
+      // Machine mode sees the denied device page only through a locked entry.
+      if ($test$plusargs("split_io")) begin
+        ctx = new_ctx("M bare split io", `BSK_PRIV_M, 0);
+        ctx.satp = 0;
+        ctx.pmpcfg[4] = 8'h80 | PmpNapot;
+        contexts.push_back(ctx);
+        ctx = new_ctx("S bare split io", `BSK_PRIV_S, 0);
+        ctx.satp = 0;
+        contexts.push_back(ctx);
+        ctx = new_ctx("U bare split io", `BSK_PRIV_U, 0);
+        ctx.satp = 0;
+        contexts.push_back(ctx);
+      end
     endfunction
   endclass
 
