@@ -127,14 +127,14 @@ specification.
 | Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% | 1.77% over the family, 0.84% to 2.85% per program in 14,944 to 42,222 cycles (14,249 to 45,715 on an earlier tree without them), 1.39% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
 | Re-executed loads, stress program with a new operation at every PC visit | reported beside the target | 5.46% (131 of 2,401) | `make test`, `top_alias` |
 | Mode change latency | store-buffer drain time at arrival plus 64 cycles | 3 to 19 cycles against bounds of 64 to 8,786 cycles, none exceeded | `make test`, `top_mode_latency` and the other mode tests |
-| Mutants | every row killed, at most two waived | 121 of the 121 rows run killed, no survivor, M046, M069 and M107 proved equivalent with eqy and two rows waived, 126 rows in all | `make mutants` (in `.ci/run` on commit 58f6916, 971 s) |
+| Mutants | every row killed, at most two waived | 128 of the 128 rows run killed, no survivor, M046, M069 and M107 proved equivalent with eqy and two rows waived, 133 rows in all | `make mutants` (`JOBS=3` on commit a02289d, 3,517 s beside other builds), then M221 to M227 and the rows of the L1 tests again on commit c5bd807 with `scripts/mutants.sh run` |
 | SSBF invariant, per byte | proved | proved without a bound (k-induction, depth 1), 6-bit SSNs, 2 rows of 8 entries, with stores stamped up to 3 SSNs ahead of `ssn_verify` and squashed, so that a later stamp can lower a squashed store's stamp | `make formal` |
 | Store-buffer order | proved | bounded, no failure to depth 10, 5-bit SSNs, 4 entries | `make formal` |
 | MSHR no-loss | proved | proved without a bound (k-induction, depth 6, with helper invariants on the entries, the L2 model and the fill engine), 8 MSHRs at an MSHR cap of 2 | `make formal` |
 | Protocol and pipeline models | no error within 5 minutes each | both pass (protocol model 2,719,513 states in 174 s on an earlier tree; drain pipeline model brought to the lane slots, 2,172,639 states in 201 s on two threads) | `make model` |
-| RTL line coverage | 90% | 96.0% (2,161 of 2,251) | `make coverage` (in `.ci/run` on commit 58f6916, before the load-pipe, store-pipe and DTLB fixes of this tree) |
-| RTL branch coverage | 90% | 93.2% (4,072 of 4,370) | `make coverage` (in `.ci/run` on commit 58f6916) |
-| Cover points of the test plan | every point hit | 87 of 87 | `make coverage` (in `.ci/run` on commit 58f6916) |
+| RTL line coverage | 90% | 96.3% (2,171 of 2,255) | `make coverage` (`JOBS=3` on commit 0494154, before the L1 fill-stream change of this tree). The target failed because `top_atomic_modes` failed and gave no data. The eleven Spike tests were run into the same build once Spike was installed |
+| RTL branch coverage | 90% | 93.1% (4,101 of 4,404) | `make coverage` (commit 0494154, as above) |
+| Cover points of the test plan | every point hit | 87 of 87 | `make coverage` (commit 0494154, as above) |
 | Gate-level netlist | passes one top-level random test, and every control output is known after a reset from X | not run on this tree's RTL (miss). It passed on a netlist of commit 9fb16ba (387,926 cells at `BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4`, synchronous resets kept as library gates): every control output known in the 200 idle cycles after a reset from X in Icarus, `top_random` in Verilator (15,324 cycles, as on the RTL) and an Icarus replay of 1,000 traced cycles of its ports with no difference in 41,438 fields. The DTLB, MSHR, store buffer and verify pipe have changed since, and `make gls` refuses a netlist of other RTL | `make gls` (commit 9fb16ba) |
 | Snoop answer | first beat within 160 cycles of acceptance, writeback-channel stalls not counted | longest 68 cycles (a reserved line), 8 cycles on a draining line, 7 cycles for the others | `make test`, `top_snoop_hold` |
 | Load order across an eviction, a way flush or a snoop of a line's Writeback, after another agent's write | a committed load's value is no older than that of the load before it, and an SC fails once its reserved line has left the L1 | every round passes: 24 load rounds of fills and way flushes (dirty, clean, or read from the line's own fill), 10 rounds with a snoop of the Writeback, 10 rounds in which every load forwarded, and 10 LR/SC rounds, each kind and shape reached | `make test`, `top_order_fill`, `top_order_flush`, `top_order_wb_snoop`, `top_order_fwd`, `top_order_resv` |
