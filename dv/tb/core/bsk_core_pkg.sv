@@ -2355,7 +2355,7 @@ package bsk_core_pkg;
         sta_kept = null;
       end else if (sta_hold != null && vif.s_sta_ready) begin
         note({"store address issued: ", sta_hold.describe()});
-        if (keep_squashed_pct != 0) sta_issue_ctx[sta_hold.dseq] = ctx_live;
+        sta_issue_ctx[sta_hold.dseq] = ctx_live;
         sta_hold.sta_sent = 1;
         sta_hold = null;
       end

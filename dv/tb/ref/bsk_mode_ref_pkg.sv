@@ -61,6 +61,7 @@ package bsk_mode_ref_pkg;
     ssn_t pred;
     bit mode_clear;
     bit complete_reached;
+    bit undecided;
   endclass
 
   // Issue that counts as a delayed load if its result is the delay
@@ -748,7 +749,8 @@ package bsk_mode_ref_pkg;
           end else if (!delayed && (status == `BSK_RES_DATA ||
               (status == `BSK_RES_REPLAY && !(wake inside {`BSK_WAKE_TLB, `BSK_WAKE_STORE,
                                                             `BSK_WAKE_COMPLETE})))) begin
-            pred_misses++;
+            if (issue.undecided) pred_misses_open++;
+            else pred_misses++;
             if (issue.issued == pmis_last_issue) pmis_pairs++;
             pmis_last_issue = issue.issued;
           end
@@ -789,6 +791,15 @@ package bsk_mode_ref_pkg;
         issue.pipe = port;
         issue.issued = core.cycle;
         issue.pred = op.pred_ssn;
+
+        // Bound a store address issued under an older context from above only
+        // Its switch will squash it, and until then its address may fault in the unit
+        // where the model, which translates in the store's own context, expects none.
+        issue.undecided = core.sta_issue_ctx.exists(store.dseq) &&
+            core.sta_issue_ctx[store.dseq] != store.ctx;
+        if (pmis_trace && issue.undecided)
+          $display("[pmis] cycle %0d: store %h address issued under an older context",
+                   core.cycle, op.pred_ssn);
         pmis_pending.push_back(issue);
       end
     endfunction
