@@ -60,13 +60,18 @@ for unit in "${runs[@]}"; do
   cp -r "$root/rtl" "$root/syn" "$tree/"
   echo "$commit rtl $rtl_commit" >"$dir/commit"
 
-  # Add the unit's own constraints to the budget
-  # The flow copies the constraint file into its results, so the two are
-  # joined into one file instead of sourcing one from the other.
-  sdc=$tree/syn/unit.sdc
-  if [ -f "$tree/syn/pnr/$name.sdc" ]; then
-    sdc=$dir/unit.sdc
-    cat "$tree/syn/unit.sdc" "$tree/syn/pnr/$name.sdc" >"$sdc"
+  # Join the unit's constraints
+  # The flow copies the constraint file into its results, so the files are
+  # joined into one instead of sourcing one from another. The unit's own file
+  # comes before its budget, so that it can move the port delays to one of its
+  # clock pins.
+  sdc=$dir/unit.sdc
+  cat "$tree/syn/unit.sdc" >"$sdc"
+  [ ! -f "$tree/syn/pnr/$name.sdc" ] || cat "$tree/syn/pnr/$name.sdc" >>"$sdc"
+  if [ -f "$tree/syn/budget/$name.sdc" ]; then
+    cat "$tree/syn/budget/$name.sdc" >>"$sdc"
+  else
+    echo "pnr: $name: no budget in syn/budget/$name.sdc, every boundary split at half the period"
   fi
 
   size=$(sed -n 's/^export BSK_PNR_SIZE *= *//p' "$root/syn/pnr/$name.mk")

@@ -74,7 +74,8 @@ for unit in $units; do
   # Check that the layout was made from this tree
   # The unit's own files are those named in its elaborated design. The copy
   # that the flow read and the tree must give the same digest, and the
-  # settings, the budget and the flow setup must be the same files.
+  # settings, the constraints, the budget and the flow setup must be the same
+  # files.
   rtl=-
   sources=$dir/sources.txt
   rtlil=$dir/work/results/asap7/$name/base/1_1_yosys_canonicalize.rtlil
@@ -92,9 +93,12 @@ for unit in $units; do
   for file in syn/pnr/$name.mk syn/unit.sdc syn/config.mk; do
     cmp -s "$dir/tree/$file" "$root/$file" || problems="$problems changed-$(basename "$file")"
   done
-  if [ -f "$dir/tree/syn/pnr/$name.sdc" ] || [ -f "$root/syn/pnr/$name.sdc" ]; then
-    cmp -s "$dir/tree/syn/pnr/$name.sdc" "$root/syn/pnr/$name.sdc" || problems="$problems changed-$name.sdc"
-  fi
+  for file in syn/pnr/$name.sdc syn/budget/$name.sdc; do
+    if [ -f "$dir/tree/$file" ] || [ -f "$root/$file" ]; then
+      cmp -s "$dir/tree/$file" "$root/$file" || problems="$problems changed-${file#syn/}"
+    fi
+  done
+  [ -f "$root/syn/budget/$name.sdc" ] || problems="$problems no-budget"
 
   # Parse the sign-off figures
   declare -A figure=()

@@ -54,9 +54,14 @@ rtlil=$results/1_1_yosys_canonicalize.rtlil
 grep -o 'attribute \\src "[^":]*' "$rtlil" | sed -E 's|^.*"||; s|^(.*/)?tree/||' | sort -u >"$out/sources.txt"
 [ -s "$out/sources.txt" ] || finish "no source file named in the elaborated design"
 
+# Join the unit's constraints as layout does
+cat "$tree/syn/unit.sdc" >"$out/unit.sdc"
+[ ! -f "$tree/syn/pnr/$unit.sdc" ] || cat "$tree/syn/pnr/$unit.sdc" >>"$out/unit.sdc"
+[ ! -f "$tree/syn/budget/$unit.sdc" ] || cat "$tree/syn/budget/$unit.sdc" >>"$out/unit.sdc"
+
 # Time at the slow corner
 code=0
-BSK_UNPLACED=1 BSK_TOP=$module BSK_NETLIST=$netlist BSK_SDC=$tree/syn/unit.sdc BSK_LIBS=$BSK_LIBS \
+BSK_UNPLACED=1 BSK_TOP=$module BSK_NETLIST=$netlist BSK_SDC=$out/unit.sdc BSK_LIBS=$BSK_LIBS \
   BSK_REPORT=$out/timing.rpt \
   sta -no_init -no_splash -exit "$tree/syn/sta.tcl" >"$out/sta.log" 2>&1 || code=$?
 [ "$code" -eq 0 ] || finish "OpenSTA failed"

@@ -2,50 +2,84 @@
 
 set clk_period 3000
 
-# Port budget
-# A unit timed alone sees its neighbours only through this budget. Every input
-# arrives and every output is taken 40% of the period away from the unit edge.
-# The stitched netlist under bsk_lsu is timed with the top's own port delays.
-set io_max_delay [expr {0.4 * $clk_period}]
+# Wire margin
+# Every path between units keeps this much of the period for the wires between
+# them, as the stitched run of make synth requires.
+set wire_margin 150
 
 # Neighbour clock
 # After clock tree synthesis the flow propagates the clock inside the unit,
 # while a port delay is counted from the ideal edge. A neighbouring unit hangs
 # off the same tree, so its flops see about the same insertion delay as this
-# unit's own. The figure cannot follow the corner, so each side takes the
-# corner where its hold check is tightest: inputs the slow-corner insertion
-# (capture clock latest) and outputs the fast-corner insertion (launch clock
-# earliest). Both come from the clock trees of the units laid out so far.
+# unit's own. Both figures come from the clock trees of the units laid out so
+# far (bsk_csr reached about 140 ps at WC and 75 ps at BC).
 set insertion_slow 150
 set insertion_fast 60
 
 # Minimum delays
-# The 40 ps clock-to-output and the 20 ps hold time of a far-side register
-# are those of the interface port timing, moved to the neighbour's clock.
-set io_min_input [expr {$insertion_slow + 40}]
-set io_min_output [expr {-($insertion_fast + 20)}]
+# A neighbour launches an input earliest with the fast-corner insertion and
+# captures an output latest with the slow-corner insertion. The clock-to-output
+# and the hold time of a far-side register are those of the interface port
+# timing.
+set register_clock_to_output 40
+set register_hold 20
+set io_min_input [expr {$insertion_fast + $register_clock_to_output}]
+set io_min_output [expr {-($insertion_slow + $register_hold)}]
 
-# Feedthrough budget
-# A path from an input straight to an output has no register at either unit
-# edge, so the two 40% budgets would leave it 600 ps. It gets the 1.8 ns that
-# the interface port timing leaves inside a block between two registers, and
-# the stitched run of make synth times it end to end with its real neighbours.
-set feedthrough_inside [expr {$clk_period - 2 * 0.2 * $clk_period}]
+# Maximum delays
+# Setup binds at the slow corner, so the budget file adds the slow-corner
+# insertion of the neighbour to every maximum delay once the clock is
+# propagated. Before placement the clock is ideal and nothing is added. A unit
+# with its own constraint file may count its input or output delays from one
+# of its own clock pins instead, with nothing added.
+set input_latency $insertion_slow
+if {[info exists ::env(BSK_UNPLACED)]} {
+  set input_latency 0
+}
+set output_latency $input_latency
+set input_reference {}
+set output_reference {}
 
 # Clock
 create_clock -name core_clock -period $clk_period [get_ports clk]
 
-# Port delays
-set_input_delay -max $io_max_delay -clock core_clock [all_inputs -no_clocks]
+# Default port delays
+# A unit without a budget file, such as a unit synthesized before the first
+# stitched run, splits every boundary at half the period.
+set io_boundary [expr {$clk_period / 2}]
+set_input_delay -max [expr {$io_boundary + $input_latency + $wire_margin}] -clock core_clock \
+  [all_inputs -no_clocks]
 set_input_delay -min $io_min_input -clock core_clock [all_inputs -no_clocks]
-set_output_delay -max $io_max_delay -clock core_clock [all_outputs]
+set_output_delay -max [expr {$clk_period - $io_boundary - $output_latency}] -clock core_clock \
+  [all_outputs]
 set_output_delay -min $io_min_output -clock core_clock [all_outputs]
 
 # Feedthrough paths
-# OpenSTA counts the input and the output delay inside a set_max_delay from a
-# port to a port, so both are added back to the figure.
-set_max_delay [expr {$io_max_delay + $feedthrough_inside + $io_max_delay}] \
-  -from [all_inputs -no_clocks] -to [all_outputs]
+# The wire margin sits in the input delay, so a path from an input into a
+# register ends that much before the edge. A path from an input straight to an
+# output is given the margin back, because the margin belongs to the whole
+# path and the unit at its end has already paid it. OpenSTA counts the input
+# and the output delay inside a maximum delay from a port to a port.
+set_max_delay [expr {$clk_period + $wire_margin}] -from [all_inputs -no_clocks] -to [all_outputs]
+
+# Reset to outputs
+# The budget file takes its boundary times from the data paths with the reset
+# held inactive, so they do not bound a path from rst_n to an output. These
+# paths are timed with the top's port delays in the stitched run of make synth
+# and when the routed units are timed together.
+set_false_path -from [get_ports rst_n] -to [all_outputs]
+
+# Select the bits of a port named in the budget file
+proc budget_ports {port first last} {
+  if {$first eq "-"} {
+    return [get_ports $port]
+  }
+  set names {}
+  for {set bit $first} {$bit <= $last} {incr bit} {
+    lappend names "$port\[$bit\]"
+  }
+  return [get_ports $names]
+}
 
 # Reset before placement
 # The reset net has no buffer tree before placement, so its fan-out to every

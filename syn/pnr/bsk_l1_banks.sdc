@@ -10,10 +10,10 @@
 # instead, which follows the insertion delay at each corner. OpenSTA keeps one
 # reference pin per port, so the maximum delay moves with it. Note that a path
 # from an input straight to an output then loses the insertion delay from its
-# 1.8 ns, because the required time of a port-to-port maximum delay does not
+# budget, because the required time of a port-to-port maximum delay does not
 # follow the output's clock.
 set bank_clock [lindex [get_pins {g_data*u_macro/clk}] 0]
-set bank_inputs [all_inputs -no_clocks]
-set_input_delay -max $io_max_delay -clock core_clock -reference_pin $bank_clock $bank_inputs
-set_input_delay -min [expr {$io_min_input - $insertion_slow}] -clock core_clock \
-  -reference_pin $bank_clock $bank_inputs
+set input_reference [list -reference_pin $bank_clock]
+set input_latency 0
+set_input_delay -min $register_clock_to_output -clock core_clock {*}$input_reference \
+  [all_inputs -no_clocks]

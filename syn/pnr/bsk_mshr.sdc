@@ -14,13 +14,13 @@
 # earliest input arrival. Counted from the macro clock they show the same
 # -10 ps as the stitched netlist at both corners, so the flow's hold repair
 # adds the delay cells. Note that a path from an input straight to an output
-# loses the insertion delay from its 1.8 ns, because the required time of a
+# loses the insertion delay from its budget, because the required time of a
 # port-to-port maximum delay does not follow the output's clock.
 set unit_clock [lindex [get_pins {u_fill_buffer.g_macros.*u_macro/wclk}] 0]
-set unit_inputs [all_inputs -no_clocks]
-set_input_delay -max $io_max_delay -clock core_clock -reference_pin $unit_clock $unit_inputs
-set_input_delay -min [expr {$io_min_input - $insertion_slow}] -clock core_clock \
-  -reference_pin $unit_clock $unit_inputs
-set_output_delay -max $io_max_delay -clock core_clock -reference_pin $unit_clock [all_outputs]
-set_output_delay -min [expr {$io_min_output + $insertion_fast}] -clock core_clock \
-  -reference_pin $unit_clock [all_outputs]
+set input_reference [list -reference_pin $unit_clock]
+set output_reference [list -reference_pin $unit_clock]
+set input_latency 0
+set output_latency 0
+set_input_delay -min $register_clock_to_output -clock core_clock {*}$input_reference \
+  [all_inputs -no_clocks]
+set_output_delay -min [expr {-$register_hold}] -clock core_clock {*}$output_reference [all_outputs]

@@ -1,0 +1,212 @@
+# Unit port budget from the stitched timing
+
+set period $::env(BSK_PERIOD)
+set margin $::env(BSK_WIRE_MARGIN)
+set step $::env(BSK_BUDGET_STEP)
+set folder $::env(BSK_BUDGET_DIR)
+
+# Read the stitched netlist
+puts "budget: reading [llength $::env(BSK_LIBS)] libraries"
+foreach lib $::env(BSK_LIBS) {
+  read_liberty $lib
+}
+foreach netlist $::env(BSK_NETLIST) {
+  read_verilog $netlist
+}
+link_design bsk_lsu
+read_sdc $::env(BSK_SDC)
+
+# Allow for growth in layout
+# Every cell delay is raised by the layout allowance before the boundaries are
+# placed, so each part of a path, a feedthrough too, gets that much more than
+# its synthesized delay.
+set_timing_derate -late -cell_delay [expr {1.0 + $::env(BSK_LAYOUT_ALLOWANCE)}]
+
+# Hold the reset inactive
+# The reset's own arrivals would otherwise mix with the data paths at every
+# gate that it reaches. It runs from the top port straight to every unit, so
+# each unit's rst_n takes the top's input delay as its boundary.
+set_case_analysis 1 [get_ports rst_n]
+set reset_boundary $::env(BSK_RESET_BOUNDARY)
+
+# Find the unit instances
+set units {}
+foreach cell [get_cells *] {
+  set ref [get_property $cell ref_name]
+  if {[string match bsk_* $ref]} {
+    lappend units [list $cell [get_full_name $cell] $ref]
+  }
+}
+puts "budget: [llength $units] unit instances"
+if {[llength $units] == 0} {
+  error "no unit instance in the stitched netlist"
+}
+
+# Tell a timed value from an infinite one
+proc finite {value} {
+  return [expr {[string is double -strict $value] && abs($value) < 1e9}]
+}
+
+# Read the worst arrival and slack of a unit pin on one edge
+# The arrival is that of the net's driver. The slack of an input is read at its
+# loads inside the unit and that of an output at its driver. A pin wired
+# straight through the unit has neither, so it takes the slack of every load
+# of the net and is marked as a wire. A pin with no timed path gives an empty
+# arrival.
+proc pin_timing {instance pin direction edge} {
+  set net [[$pin term] net]
+  set arrival ""
+  set slack ""
+  set wire 0
+  set drivers [sta::net_driver_pins $net]
+  set inside {}
+  foreach driver $drivers {
+    set value [get_property $driver arrival_max_$edge]
+    if {[finite $value] && ($arrival eq "" || $value > $arrival)} {
+      set arrival $value
+    }
+    if {[string first $instance/ [get_full_name $driver]] == 0} {
+      lappend inside $driver
+    }
+  }
+  if {$direction eq "input"} {
+    foreach leaf [get_pins -quiet -of_objects $net] {
+      if {![get_property $leaf is_hierarchical] && [get_property $leaf direction] eq "input"} {
+        lappend inside $leaf
+      }
+    }
+  }
+  if {[llength $inside] == 0} {
+    set inside [concat $drivers [sta::net_load_pins $net]]
+    set wire 1
+  }
+  foreach leaf $inside {
+    set value [get_property $leaf slack_max_$edge]
+    if {[finite $value] && ($slack eq "" || $value < $slack)} {
+      set slack $value
+    }
+  }
+  return [list $arrival $slack $wire]
+}
+
+# Place the boundary of one pin on one edge
+# The boundary lies halfway between the stitched arrival and the latest
+# arrival that still leaves the wire margin, so it splits the slack of the
+# worst path through the pin evenly between the two sides. Inputs round up and
+# outputs round down, so the gap between the two sides of a boundary can only
+# grow. An output wired straight from an input rounds up like the input, so
+# the unit keeps the zero delay between them. A pin with no timed path gives
+# the whole period to the other side.
+proc boundary {arrival slack direction wire} {
+  global period margin step
+  if {$arrival eq ""} {
+    return [expr {$direction eq "input" ? 0 : $period - $margin}]
+  }
+  if {$slack eq ""} {
+    set time [expr {$direction eq "input" ? $arrival : $period - $margin}]
+  } else {
+    set time [expr {$arrival + ($slack - $margin) / 2.0}]
+  }
+  if {$direction eq "input" || $wire} {
+    set time [expr {$step * ceil($time / $step)}]
+  } else {
+    set time [expr {$step * floor($time / $step)}]
+  }
+  return [expr {int(max(0, min($time, $period - $margin)))}]
+}
+
+# Group the bits of one port into runs with the same time
+proc add_run {name runs} {
+  upvar $name lines
+  foreach run $runs {
+    lassign $run port first last rise fall
+    lappend lines [format "  %-28s %4s %4s %5d %5d" $port $first $last $rise $fall]
+  }
+}
+
+# Order entries by port, then by bit
+proc bit_order {left right} {
+  set order [string compare [lindex $left 0] [lindex $right 0]]
+  if {$order != 0 || [lindex $left 1] eq "-"} {
+    return $order
+  }
+  return [expr {[lindex $left 1] - [lindex $right 1]}]
+}
+
+file mkdir $folder
+set short 0
+foreach unit $units {
+  lassign $unit cell instance ref
+  set times [dict create input {} output {}]
+  set pins [get_pins -of_objects $cell]
+  puts "budget: $ref: [llength $pins] pins"
+  foreach pin $pins {
+    set direction [get_property $pin direction]
+    set port [string range [get_full_name $pin] [string length $instance/] end]
+    if {$port eq "clk" || $direction ni {input output}} {
+      continue
+    }
+    set times_of_pin {}
+    foreach edge {rise fall} {
+      lassign [pin_timing $instance $pin $direction $edge] arrival slack wire
+      if {$slack ne "" && $slack < $margin} {
+        incr short
+      }
+      lappend times_of_pin [boundary $arrival $slack $direction $wire]
+    }
+    if {$port eq "rst_n"} {
+      set times_of_pin [list $reset_boundary $reset_boundary]
+    }
+    set bit -
+    if {[regexp {^(.*)\[([0-9]+)\]$} $port -> base index]} {
+      set port $base
+      set bit $index
+    }
+    dict lappend times $direction [list $port $bit {*}$times_of_pin]
+  }
+
+  # Write the unit's budget file
+  set out [open [file join $folder $ref.sdc] w]
+  puts $out "# $ref port budget"
+  puts $out "# Generated by syn/budget.sh from the stitched timing of make synth (RTL of"
+  puts $out "# commit $::env(BSK_COMMIT)). Run it again rather than editing this file."
+  foreach direction {input output} {
+    set runs {}
+    foreach entry [lsort -command bit_order [dict get $times $direction]] {
+      lassign $entry port bit rise fall
+      set previous [lindex $runs end]
+      if {$bit ne "-" && [lindex $previous 0] eq $port && [lindex $previous 2] == $bit - 1 \
+          && [lindex $previous 3] == $rise && [lindex $previous 4] == $fall} {
+        lset runs end 2 $bit
+      } else {
+        lappend runs [list $port $bit $bit $rise $fall]
+      }
+    }
+    set lines {}
+    add_run lines $runs
+    puts $out ""
+    puts $out "# Boundary times of the ${direction}s (port, first and last bit, rise and fall, ps)"
+    puts $out "set budget_${direction}s \{"
+    puts $out [join $lines "\n"]
+    puts $out "\}"
+  }
+  puts $out ""
+  puts $out {# Apply the budget
+foreach {port first last rise fall} $budget_inputs {
+  set ports [budget_ports $port $first $last]
+  foreach edge {rise fall} {
+    set delay [expr {[set $edge] + $input_latency + $wire_margin}]
+    set_input_delay -max -$edge $delay -clock core_clock {*}$input_reference $ports
+  }
+}
+foreach {port first last rise fall} $budget_outputs {
+  set ports [budget_ports $port $first $last]
+  foreach edge {rise fall} {
+    set delay [expr {$clk_period - [set $edge] - $output_latency}]
+    set_output_delay -max -$edge $delay -clock core_clock {*}$output_reference $ports
+  }
+}}
+  close $out
+}
+puts "budget: $short unit pins lie on paths with less than $margin ps of slack"
+puts "budget: done"

@@ -61,9 +61,11 @@ the interface specification. An input leaves a far-side register and arrives
 600 ps before the edge, or 1,800 ps before it for a `ready` that the far side
 uses in logic. Minimum delays are 40 ps on inputs and -20 ps on outputs.
 
-`unit.sdc` gives every port of a unit 40% of the period. It is a quick check
-of one unit on its own, and its slack is reported beside the unit but does not
-decide the run.
+`unit.sdc` holds what every unit shares (the clock, the minimum port delays
+and a default split at half the period), and `budget/<unit>.sdc` gives each
+port of a unit its own maximum delay (see Unit budget in the layout part). A
+unit is timed alone under both, and its slack is reported beside the unit but
+does not decide the run.
 
 Paths from `rst_n` into registers are left out before placement, because the
 reset net has no buffer tree yet. Both files set this false path only when
@@ -141,63 +143,37 @@ insert them.
 
 ## Last run
 
-The figures are of the RTL of commit 5dd3309. A whole `make synth` with
-`SYNTH_JOBS=1` mapped all 23 units of commit c703619 (about 1 hour 50 minutes).
-A run with `SYNTH_JOBS=2` and `SYNTH_UNITS` then synthesized the 9 units whose
-sources had changed since (`bsk_fwd_pred`, `bsk_dtlb`, `bsk_sb`, `bsk_mshr`,
-`bsk_l1_ctrl`, `bsk_wbb`, both load pipes and `bsk_snoop`) and the wiring
-levels again, and kept the other 14, whose source digests match. The run
-passed. The per-unit table is in the README.
+A whole `make synth` with `SYNTH_JOBS=3` mapped all 23 units of commit
+5c9b023 in about 25 minutes, most of it in `bsk_dtlb` (692 s) and
+`bsk_fwd_pred` (436 s). The run fails, because 239 paths between units keep
+less than 150 ps of setup slack. All of them run from the fill register of
+the control pipe through `bsk_l1_probe` into the wait table of `bsk_mshr`.
 
-The stitched netlist meets 3.0 ns with a worst setup slack of +173.0 ps and no
-failing endpoint, and no path between units keeps less than 150 ps. It has
-571,938 cells and 120,918.3 um^2, with 32 fakeram_256x64, 64
-fakeregfile_128x64 and 36 fakeregfile_64x64 macros. The worst hold slack is
--10.0 ps on 280 endpoints, all of them `s_cresp_*` inputs into the fill-buffer
-macro of `bsk_mshr` (see Hold). The worst path into each unit follows.
+The stitched netlist meets 3.0 ns with a worst setup slack of +55.3 ps and no
+failing endpoint. It has 571,149 cells and 120,774.6 um^2, with 32
+fakeram_256x64, 64 fakeregfile_128x64 and 36 fakeregfile_64x64 macros. The
+worst hold slack is -10.0 ps on 280 endpoints, all of them `s_cresp_*` inputs
+into the fill-buffer macro of `bsk_mshr` (see Hold). The worst paths of the
+five worst pairs of units follow.
 
 | Slack (ps) | From | To | Startpoint | Endpoint |
 |-----------:|------|----|------------|----------|
-| 173.0 | bsk_l1_ctrl | bsk_mshr | `u_l1d.u_ctrl/u_fill.w_line_reg[1]$_DFF_P_/Q` | `u_l1d.u_mshr/wait_idx_reg[9][0]$_DFFE_PP_/D` |
-| 178.9 | port | bsk_sq | `s_ckpt_rb_id[1]` | `u_sq/m_wake_st_valid[0]$_SDFF_PN0_/D` |
-| 228.7 | wiring | bsk_ssbf | `pmpaddr_reg[271]$_SDFF_PN0_/Q` | `u_ssbf/count_reg[0]$_SDFF_PN0_/D` |
-| 339.2 | bsk_l1_ctrl | bsk_load_pipe__PIPE_0 | `u_l1d.u_ctrl/u_fill.w_line_reg[1]$_DFF_P_/Q` | `g_load_pipe[0].u_load_pipe/u_fwd.s4_wake_reg[1]$_DFF_P_/D` |
-| 345.0 | port | port | `s_ckpt_rb_valid` | `s_disp_ready` |
-| 393.0 | bsk_l1_ctrl | bsk_load_pipe__PIPE_1 | `u_l1d.u_ctrl/u_fill.w_line_reg[1]$_DFF_P_/Q` | `g_load_pipe[1].u_load_pipe/u_fwd.s4_wake_reg[1]$_DFF_P_/D` |
-| 512.6 | port | bsk_csr | `s_ckpt_rb_id[1]` | `u_csr/u_counters.counter_reg[3][50]$_SDFFCE_PN0P_/D` |
-| 542.1 | port | bsk_dtlb | `s_ckpt_rb_id[1]` | `u_dtlb/u_wait.state_reg[1][0]$_SDFFCE_PN0P_/D` |
-| 593.6 | bsk_sb | bsk_sb | `u_sb/mask_reg[6][32]$_DFF_P_/Q` | `u_sb/l1_ssn[17]$_DFFE_PP_/D` |
-| 618.1 | port | bsk_store_pipe | `s_satp[57]` | `u_store_pipe/s3_pf_state_reg[0]$_DFF_P_/D` |
-| 634.3 | port | bsk_atomics | `s_ckpt_rb_id[1]` | `u_atomics/m_resv_set$_SDFF_PN0_/D` |
-| 644.7 | port | bsk_l1_probe | `s_satp[57]` | `u_l1d.u_probe/pf_s3_state_reg[0]$_DFF_P_/D` |
-| 660.7 | bsk_ssn_tracker | bsk_verify | `u_tracker/ssn_complete[2]$_SDFFE_PN0P_/Q` | `u_verify/u_rx.m_rbq_ssn[1]$_DFFE_PP_/D` |
-| 660.9 | port | bsk_fwd_pred | `s_ckpt_rb_id[1]` | `u_pred/decay_count_reg[12]$_SDFF_PP0_/D` |
-| 755.5 | port | bsk_ssn_tracker | `s_ckpt_rb_id[1]` | `u_tracker/lq_commit[8]$_SDFF_PN0_/D` |
-| 756.3 | wiring | bsk_l1_ctrl | `pmpaddr_reg[55]$_SDFF_PN0_/Q` | `u_l1d.u_ctrl/u_state.u_marks.mark0_reg[434]$_SDFFE_PP0N_/D` |
-| 800.3 | port | bsk_dsc | `s_ckpt_rb_id[1]` | `u_dsc/count_reg[1]$_SDFF_PN0_/D` |
-| 867.7 | bsk_sb | bsk_l1_lanes | `u_sb/mask_reg[6][32]$_DFF_P_/Q` | `u_l1d.u_lanes/u_drain.lock_valid[0]$_SDFF_PN0_/D` |
-| 892.0 | port | bsk_l1_lookup | `s_satp[57]` | `u_l1d.u_lookup/s3_way_reg[0]$_DFF_P_/D` |
-| 926.9 | port | bsk_lq | `s_ckpt_rb_id[1]` | `u_lq/value_valid_reg[255]$_SDFF_PN0_/D` |
-| 1051.1 | bsk_l1_ctrl | bsk_wbb | `u_l1d.u_ctrl/u_fill.w_line_reg[1]$_DFF_P_/Q` | `u_l1d.u_wbb/line_reg[6][0]$_DFFE_PP_/D` |
-| 1166.4 | bsk_sb | bsk_l1_banks | `u_sb/mask_reg[6][32]$_DFF_P_/Q` | `u_l1d.u_banks/g_data[1].u_data.g_bank[4].u_high.g_macros.g_row[0].g_column[0].u_macro/addr_in[2]` |
-| 1180.0 | bsk_l1_ctrl | bsk_l1_flush | `u_l1d.u_ctrl/u_fill.w_line_reg[1]$_DFF_P_/Q` | `u_flush/outstanding_reg[8]$_SDFFE_PN0P_/D` |
-| 1401.4 | bsk_l1_ctrl | bsk_snoop | `u_l1d.u_ctrl/u_tags.g_way[2].u_ram.g_macros.g_row[0].g_column[0].g_64x64.u_macro/rdata_out[9]` | `u_l1d.u_snoop/state_reg[2]$_DFF_P_/D` |
-| 2357.8 | port | wiring | `s_pmpcfg[126]` | `pmpcfg_reg[126]$_SDFF_PN0_/D` |
+| 55.3 | bsk_l1_ctrl | bsk_mshr | `u_l1d.u_ctrl/u_fill.w_line_reg[1]$_DFF_P_/Q` | `u_l1d.u_mshr/wait_idx_reg[26][0]$_DFFE_PP_/D` |
+| 150.3 | wiring | bsk_ssbf | `pmpaddr_reg[57]$_SDFF_PN0_/Q` | `u_ssbf/count_reg[0]$_SDFF_PN0_/D` |
+| 199.2 | port | bsk_sq | `s_ckpt_rb_id[1]` | `u_sq/m_wake_st_valid[0]$_SDFF_PN0_/D` |
+| 218.6 | bsk_l1_ctrl | bsk_load_pipe__PIPE_0 | `u_l1d.u_ctrl/u_fill.w_line_reg[1]$_DFF_P_/Q` | `g_load_pipe[0].u_load_pipe/u_fwd.s4_wake_reg[1]$_DFF_P_/D` |
+| 333.5 | bsk_l1_ctrl | bsk_load_pipe__PIPE_1 | `u_l1d.u_ctrl/u_fill.w_line_reg[1]$_DFF_P_/Q` | `g_load_pipe[1].u_load_pipe/u_fwd.s4_wake_reg[1]$_DFF_P_/D` |
 
-The whole run of c703619 missed 3.0 ns with -355.9 ps and 1,920 failing
-endpoints (544,814 cells). Its worst paths ran from `s_pmpaddr` through the
-TOR compare of the PMP (about 1.36 ns), the S3 miss valid of load pipe 0 and
-the MSHR into `s4_wake_reg` of load pipe 0 (-355.9 ps), into the MSHR
-allocation (-347.6 ps) and into `s4_wake_reg` of load pipe 1 (-241.5 ps). The
-LSU now registers `s_pmpcfg` and `s_pmpaddr` before the DTLB, and the load pipe
-forms the S3 wake of each MSHR answer apart, so the late answer only selects.
+The per-unit table is in the README. Its budget slack is that of each unit
+under the earlier budget, which gave every port 40% of the period.
 
 # Layout on ASAP7
 
 The LSU is past 40,000 cells, so it is laid out unit by unit. Every leaf unit
 that `make synth` synthesizes is taken on its own through the stock OpenROAD
-flow, from synthesis to the final routed database, with `config.mk`, the unit
-budget `unit.sdc` and the unit's own settings file `pnr/<unit>.mk`. Both the
+flow, from synthesis to the final routed database, with `config.mk`, the
+shared constraints `unit.sdc`, the unit's budget `budget/<unit>.sdc` and its
+own settings file `pnr/<unit>.mk`. Both the
 slow corner (`WC`) and the fast corner (`BC`) are loaded (`CORNERS = WC BC`),
 so the flow repairs setup and hold at both. The RAM macros are placed with a
 halo of 2 um on each side (`MACRO_PLACE_HALO = 2 2`).
@@ -232,15 +208,15 @@ flow also runs `pnr/signoff.tcl` after its final report, which writes the
 figures that the check reads into `6_signoff.rpt`.
 
 A unit may also have its own constraint file `pnr/<unit>.sdc`. `pnr.sh`
-appends it to `unit.sdc` and gives the flow the joined file, because the flow
-copies the constraint file into its results and a `source` of the budget
-would not find it there.
+joins `unit.sdc`, the unit's own file and its budget file, in that order, and
+gives the flow the joined file, because the flow copies the constraint file
+into its results and a `source` of another file would not find it there.
 
 A unit with up to 40,000 cells after synthesis is laid out at full size. A
 unit past 40,000 cells is laid out at the largest size under 40,000 cells that
 the size defines of `bsk_defines.vh` give. Only tables inside the unit are
-made smaller, so its ports keep their full widths and the unit budget applies
-unchanged. The settings file of such a unit gives the size, the defines, and
+made smaller, so its ports keep their full widths and the unit's budget file
+applies unchanged. The settings file of such a unit gives the size, the defines, and
 the cell count of its synthesis with the commit that was synthesized.
 
 | Unit | Cells at full size | Layout size | Defines | Cells | Area (um^2) | Macros | Budget slack (ps) | Commit |
@@ -252,7 +228,8 @@ the cell count of its synthesis with the commit that was synthesized.
 
 The reduced sizes were measured with `synth_unit.sh` run on one unit at a
 time with `BSK_PNR_UNIT` set, so the flow read the settings file as it does in
-layout. Budget slack is that of the unit alone under `unit.sdc`. The full-size
+layout. Budget slack is that of the unit alone under the earlier budget,
+which gave every port 40% of the period. The full-size
 counts are those of the last `make synth` run of each unit (commit `c703619`,
 except `bsk_ssbf`, which is from commit `d3ac1de`).
 
@@ -286,51 +263,116 @@ instead of the fixed 0.55.
 macro placer set them in columns 4 um apart, which leaves no rows between them,
 and clock tree synthesis could not place a leaf buffer (DPL-0036).
 
-## Constraints
+## Unit budget
 
-The clock is 3.0 ns. A unit laid out alone sees its neighbours inside
-`bsk_lsu` only through the unit budget in `unit.sdc`, which gives every port
-separate maximum and minimum delays.
+A unit laid out alone sees its neighbours inside `bsk_lsu` only through its
+port delays. Each port of a unit is given a boundary time, the point in the
+cycle (ps after the ideal clock edge) by which its driver must have delivered
+the signal and from which its receiver may use it. The driver's unit is timed
+with an output delay that ends at that time, and every receiving unit with an
+input delay that starts there. Since one net has one boundary time, the parts
+of any path that different units own can never overlap, however many units
+the path crosses.
 
-| Delay | Value | Made of |
-|-------|------:|---------|
-| Input, maximum | 1,200 ps | 40% of the period, spent by the neighbour |
-| Output, maximum | 1,200 ps | 40% of the period, left to the neighbour |
-| Input, minimum | 190 ps | Neighbour clock insertion at the slow corner (150 ps) and the 40 ps clock-to-output of a far-side register |
-| Output, minimum | -80 ps | Neighbour clock insertion at the fast corner (60 ps) and the 20 ps hold time of a far-side register |
-| Input to output, maximum | 4,200 ps | 1.8 ns inside the unit, with both 1,200 ps port delays added |
+The boundary times are derived from the stitched timing of `make synth`, in
+which every path between units is timed whole at the slow corner with the
+top's port delays of `constraint.sdc`. You write them with
 
-After clock tree synthesis the flow propagates the clock inside the unit,
-while a port delay is counted from the ideal clock edge. A neighbouring unit
-hangs off the same clock tree, so its flops see about the same insertion delay
-as the unit's own flops. An input that arrives 40 ps after the ideal edge
-would miss hold at every register behind it, although a real neighbour
-launches it only after its own insertion delay. The budget cannot change with
-the corner, so the input side takes the slow-corner insertion, where the
-unit's capture clock is latest, and the output side takes the fast-corner
-insertion, where its launch clock is earliest. The two figures come from the
-clock trees of the units laid out before (`bsk_csr` reached about 140 ps at
-`WC` and 75 ps at `BC`). The 40 ps and 20 ps are the register figures of the
-port timing in the interface specification.
+    syn/budget.sh
 
-A path from an input straight to an output has no register at either unit
-edge. The two 40% budgets would leave it 600 ps, as if both neighbours spent
-40% of the period on the same path. It gets its own maximum delay instead,
-with 1.8 ns inside the unit, which is what the port timing of the interface
-specification leaves between two far-side registers. The stitched run of
-`make synth` times these paths end to end with their real neighbours. Note
-that OpenSTA counts the input and the output delay inside a maximum delay
-from a port to a port, so the figure in `unit.sdc` is 4,200 ps.
+which reads `build/synth` (or `SYNTH_OUT`), writes `budget/<unit>.sdc` for
+every unit instance, and then times every unit netlist of that run under its
+new budget. Each file names the RTL commit of the synthesis it came from. The
+files are committed, and the sign-off check fails a layout whose budget file
+has changed since. Run the generator again only when a unit cannot meet its
+budget, because it rewrites the budget of every unit.
 
-The budget's fixed insertion delays do not hold for the large units, whose own
-clock trees are much longer. `pnr/<unit>.sdc` then counts the port delays from
-the clock at one of the unit's macros instead (`set_input_delay` and
-`set_output_delay` with `-reference_pin`), which follows the unit's insertion
-delay at each corner, as a neighbour on the same tree would. OpenSTA keeps one
-reference pin per port, so the maximum and the minimum delay of a port move
-together. A path from an input straight to an output then loses the insertion
-delay from its 1.8 ns, because OpenSTA does not add the output's clock latency
-to the required time of a maximum delay between two ports.
+For each unit pin and each edge (rise and fall) the generator takes the
+latest arrival `A` and the setup slack `S` of the worst path through the pin,
+after raising every cell delay by 10% as an allowance for the wires and
+buffers that layout adds inside a unit. The boundary time is
+
+    b = A + (S - 150 ps) / 2
+
+which lies halfway between the arrival and the latest time that still leaves
+the wire margin at the end of the path. Inputs round up to 1 ps and outputs
+round down, so rounding only widens the gap between the two sides. A pin
+with no timed path gives the whole period to the side that has one. The reset
+is held inactive while the data paths are timed, because its own arrivals
+would mix with theirs at every gate it reaches. It runs from the top port
+straight to every unit, so each unit's `rst_n` takes the top's input delay
+(600 ps) as its boundary, and paths from `rst_n` to a unit's outputs are left
+to the stitched runs, which time them with the top's port delays.
+
+| Delay | Value |
+|-------|-------|
+| Output, maximum | period - `b` - 150 ps |
+| Input, maximum | `b` + 150 ps + 150 ps |
+| Input to output, maximum | period + 150 ps, which leaves the unit `b(out) - b(in)` |
+| `rst_n` to output | not timed in the unit |
+| Input, minimum | 100 ps, the fast-corner insertion (60 ps) and the 40 ps clock-to-output of a far-side register |
+| Output, minimum | -170 ps, the slow-corner insertion (150 ps) and the 20 ps hold time of a far-side register |
+
+The first 150 ps of an input delay is the wire margin, so a path into a
+register ends 150 ps before the edge. A path from an input straight to an
+output gets that margin back through its maximum delay, because the margin
+belongs to the whole path and the unit at its end has already paid it. The
+other 150 ps, on both maximum delays, is the slow-corner insertion of the
+neighbour. After clock tree synthesis the flow propagates the clock inside the
+unit, while a port delay is counted from the ideal edge, and a neighbour
+hanging off the same tree launches and captures about that much later. Setup
+binds at the slow corner, so the maximum delays take the slow insertion. The
+minimum delays take the earliest launch (fast insertion) and the latest
+capture (slow insertion) of a neighbour, so hold is repaired against the
+worst neighbour at either corner. Before placement the clock is ideal and no
+insertion is added. The insertion figures come from the clock trees of the
+units laid out before (`bsk_csr` reached about 140 ps at `WC` and 75 ps at
+`BC`), and the 40 ps and 20 ps are the register figures of the port timing
+in the interface specification.
+
+### Why the budget adds up
+
+Every kind of path meets the period when each unit meets its budget:
+
+- From a register in one unit to a register in the next, the first unit must
+  deliver by `b(out)` and the second must finish by the period less 150 ps,
+  counted from `b(in)`. The receiver's `b(in)` is at least the driver's
+  `b(out)`, because both pins see the same arrival and the receiver's slack
+  is no smaller. The two parts add up to at most the period less 150 ps.
+- Through one or more feedthroughs, each unit on the way owns
+  `b(out) - b(in)` of its own pins, and the sum runs from the first unit's
+  `b(out)` to the last unit's `b(in)`, so the same bound holds.
+- From an input port of `bsk_lsu` the stitched arrival already contains the
+  600 ps input delay of `constraint.sdc`, and to an output port the stitched
+  slack already contains the 600 ps or 1,800 ps output delay. The boundary
+  times therefore lie inside the window that the top leaves, with the wire
+  margin before the output delay.
+
+In every case the 150 ps that no unit owns is left for the wires between the
+units, as in the stitched run of `make synth`. The split is also feasible. On
+each edge the arrival grows by at least the delay of every timing arc along a
+path, and so does the required time (the arrival plus the slack). Their mean,
+and with it the boundary time, grows by at least as much, so every unit's part
+of a path with 150 ps of stitched slack (after the allowance) is at least its
+own delay with the allowance. A path with less slack takes the shortfall
+from the units at its two ends, half at each boundary, while a feedthrough
+in the middle keeps its allowance. `budget.sh` checks the result by timing
+every unit netlist under its budget, and it fails when a unit misses it.
+
+### Ports counted from a unit clock
+
+The fixed insertion delays do not hold for the large units, whose own clock
+trees are much longer. `pnr/<unit>.sdc` then counts the port delays from the
+clock at one of the unit's macros instead (`-reference_pin`), which follows
+the unit's insertion delay at each corner, as a neighbour on the same tree
+would. The file sets `input_reference` or `output_reference`, which the
+budget file then uses for the maximum delays with no insertion added, and it
+sets the minimum delays to the bare 40 ps and -20 ps of a far-side register.
+OpenSTA keeps one reference pin per port, so the maximum and the minimum delay
+of a port move together. A path from an input straight to an output then
+loses the insertion delay from its budget, because OpenSTA does not add the
+output's clock latency to the required time of a maximum delay between two
+ports.
 
 | Unit | Ports counted from the macro clock | Found without it |
 |------|------------------------------------|------------------|
@@ -340,19 +382,35 @@ to the required time of a maximum delay between two ports.
 In `bsk_mshr` this also times the `s_cresp_*` inputs, which reach the write
 pins of the fill-buffer macros with no logic between. The macros ask for 50 ps
 of hold, 10 ps more than the earliest arrival after the launching edge, so the
-stitched netlist misses hold on them by 10 ps. Under the fixed 190 ps minimum
-of the budget their hold slack would only show how far the unit's tree is from
-150 ps, with no delay added under a short tree and far too much under the
-280 ps that the fill buffer's clock reaches at the slow corner. Counted from a
-fill-buffer write clock pin they show the same -10 ps at both corners, and the
-flow's hold repair inserts the delay cells. The unit's settings repair hold with a margin of 20 ps
-(`HOLD_SLACK_MARGIN`), because the hold slack of the units routed so far fell
-by up to 11 ps between global routing, where the last repair runs, and
-sign-off.
+stitched netlist misses hold on them by 10 ps. Counted from a fill-buffer
+write clock pin they show the same -10 ps at both corners, and the flow's hold
+repair inserts the delay cells. The unit's settings repair hold with a margin
+of 20 ps (`HOLD_SLACK_MARGIN`), because the hold slack of the units routed so
+far fell by up to 11 ps between global routing, where the last repair runs,
+and sign-off.
 
 The reset is timed as a data input, because the flow builds its buffer tree
 during layout. The RAM macros come with one timing view, so the same macro
 timing is used at both corners.
+
+### Timing the routed units together
+
+A unit that meets its budget does not prove the design. The insertion delays
+of the units differ, and the wires between the units are not placed. Before a
+release claim you time the routed units together:
+
+    SYNTH_OUT=build/synth PNR_OUT=build/pnr syn/pnr_top.sh
+
+The script takes the stitched wiring levels of `make synth`, replaces every
+unit by its routed netlist (`6_final.v`) with its extracted wires
+(`6_final.spef`), propagates the clock through each unit's own tree, and
+times the whole design with `constraint.sdc` at `WC` and `BC`. It fails when
+a unit has no routed layout, on any negative setup or hold slack, and on any
+path between units with less than 150 ps of setup slack at `WC`, which is
+what the unplaced wires between the units may take. The units laid out at
+reduced sizes keep their full port widths, so they can be stitched, but their
+inner paths are those of the reduced tables. Results are placed in
+`$PNR_OUT/top/` (`timing.rpt`, `crossing.tsv`, `sta.log`).
 
 ## Sign-off check
 
@@ -387,8 +445,8 @@ that the flow read must equal the digest of the same files in the tree. A
 define that the unit does not use, a comment or a blank line leaves the digest
 alone, while a changed file of the unit or a changed define that it uses marks
 it as changed. The unit's settings file, its own constraint file if it has
-one, `unit.sdc` and `config.mk` must also be the same as the copies that the
-flow read.
+one, its budget file, `unit.sdc` and `config.mk` must also be the same as the
+copies that the flow read, and the unit must have a budget file.
 
 A unit fails the check when it has no settings file, no size or no layout,
 when its flow did not finish, when its sources or settings have changed, when
