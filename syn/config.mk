@@ -36,6 +36,13 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# Leave the ports unbuffered
+# A unit is laid out alone, so a buffer at each port would charge the drive of
+# the wires between units to the unit on each side, and a short feedthrough
+# would lose its budget to two of them. The wire margin of the unit budget
+# covers those wires.
+export DONT_BUFFER_PORTS = 1
+
 # Per-unit layout settings and sign-off figures, read only by make pnr
 ifneq ($(BSK_PNR_UNIT),)
 export POST_FINAL_REPORT_TCL = $(BSK_ROOT)/syn/pnr/signoff.tcl

@@ -7,60 +7,57 @@ set clk_period 3000
 # them, as the stitched run of make synth requires.
 set wire_margin 150
 
-# Neighbour clock
-# After clock tree synthesis the flow propagates the clock inside the unit,
-# while a port delay is counted from the ideal edge. A neighbouring unit hangs
-# off the same tree, so its flops see about the same insertion delay as this
-# unit's own. Both figures come from the clock trees of the units laid out so
-# far (bsk_csr reached about 140 ps at WC and 75 ps at BC).
-set insertion_slow 150
-set insertion_fast 60
-
-# Minimum delays
-# A neighbour launches an input earliest with the fast-corner insertion and
-# captures an output latest with the slow-corner insertion. The clock-to-output
-# and the hold time of a far-side register are those of the interface port
-# timing.
+# Far-side register
+# Clock-to-output and hold time of the interface port timing
 set register_clock_to_output 40
 set register_hold 20
-set io_min_input [expr {$insertion_fast + $register_clock_to_output}]
-set io_min_output [expr {-($insertion_slow + $register_hold)}]
-
-# Maximum delays
-# Setup binds at the slow corner, so the budget file adds the slow-corner
-# insertion of the neighbour to every maximum delay once the clock is
-# propagated. Before placement the clock is ideal and nothing is added. A unit
-# with its own constraint file may count its input or output delays from one
-# of its own clock pins instead, with nothing added.
-set input_latency $insertion_slow
-if {[info exists ::env(BSK_UNPLACED)]} {
-  set input_latency 0
-}
-set output_latency $input_latency
-set input_reference {}
-set output_reference {}
 
 # Clock
 create_clock -name core_clock -period $clk_period [get_ports clk]
+
+# Count the port delays from the unit's own clock
+# After clock tree synthesis the flow propagates the clock inside the unit,
+# while a port delay counts from the ideal edge unless it names a reference
+# pin. A neighbour hangs off the same tree, so every port delay is counted from
+# the clock pin of one of the unit's registers, which follows the insertion
+# delay at each corner. A fixed insertion cannot follow the corner, and taking
+# the worst corner for each side asked about 90 ps of hold delay on every
+# short path at the other corner. A unit with its own constraint file may name
+# another clock pin for its inputs or outputs.
+set unit_clock [lindex [all_registers -clock_pins] 0]
+set input_reference [list -reference_pin $unit_clock]
+set output_reference $input_reference
 
 # Default port delays
 # A unit without a budget file, such as a unit synthesized before the first
 # stitched run, splits every boundary at half the period.
 set io_boundary [expr {$clk_period / 2}]
-set_input_delay -max [expr {$io_boundary + $input_latency + $wire_margin}] -clock core_clock \
+set_input_delay -max [expr {$io_boundary + $wire_margin}] -clock core_clock \
+  {*}$input_reference [all_inputs -no_clocks]
+set_input_delay -min $register_clock_to_output -clock core_clock {*}$input_reference \
   [all_inputs -no_clocks]
-set_input_delay -min $io_min_input -clock core_clock [all_inputs -no_clocks]
-set_output_delay -max [expr {$clk_period - $io_boundary - $output_latency}] -clock core_clock \
+set_output_delay -max [expr {$clk_period - $io_boundary}] -clock core_clock \
+  {*}$output_reference [all_outputs]
+set_output_delay -min [expr {-$register_hold}] -clock core_clock {*}$output_reference \
   [all_outputs]
-set_output_delay -min $io_min_output -clock core_clock [all_outputs]
 
 # Feedthrough paths
 # The wire margin sits in the input delay, so a path from an input into a
 # register ends that much before the edge. A path from an input straight to an
 # output is given the margin back, because the margin belongs to the whole
-# path and the unit at its end has already paid it. OpenSTA counts the input
-# and the output delay inside a maximum delay from a port to a port.
-set_max_delay [expr {$clk_period + $wire_margin}] -from [all_inputs -no_clocks] -to [all_outputs]
+# path and is taken once, where the path ends in a register. OpenSTA counts
+# the input and the output delay inside a maximum delay from a port to a port,
+# and it adds the clock latency of the input's reference pin to the arrival
+# but not that of the output to the required time, even with
+# -ignore_clock_latency. The slow-corner insertion of the units laid out so
+# far (bsk_csr about 140 ps, bsk_snoop 155 ps) is therefore added back once
+# the clock is propagated.
+set feedthrough_latency 150
+if {[info exists ::env(BSK_UNPLACED)]} {
+  set feedthrough_latency 0
+}
+set_max_delay [expr {$clk_period + $wire_margin + $feedthrough_latency}] \
+  -from [all_inputs -no_clocks] -to [all_outputs]
 
 # Reset to outputs
 # The budget file takes its boundary times from the data paths with the reset

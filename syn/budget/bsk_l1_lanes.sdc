@@ -769,14 +769,14 @@ set budget_outputs {
 foreach {port first last rise fall} $budget_inputs {
   set ports [budget_ports $port $first $last]
   foreach edge {rise fall} {
-    set delay [expr {[set $edge] + $input_latency + $wire_margin}]
+    set delay [expr {[set $edge] + $wire_margin}]
     set_input_delay -max -$edge $delay -clock core_clock {*}$input_reference $ports
   }
 }
 foreach {port first last rise fall} $budget_outputs {
   set ports [budget_ports $port $first $last]
   foreach edge {rise fall} {
-    set delay [expr {$clk_period - [set $edge] - $output_latency}]
+    set delay [expr {$clk_period - [set $edge]}]
     set_output_delay -max -$edge $delay -clock core_clock {*}$output_reference $ports
   }
 }

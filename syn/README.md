@@ -304,31 +304,51 @@ straight to every unit, so each unit's `rst_n` takes the top's input delay
 (600 ps) as its boundary, and paths from `rst_n` to a unit's outputs are left
 to the stitched runs, which time them with the top's port delays.
 
+Every port delay is counted from the clock pin of one of the unit's own
+registers (`-reference_pin`). After clock tree synthesis the flow propagates
+the clock inside the unit, and a neighbour hanging off the same tree launches
+and captures about as late as this unit's own registers, at each corner.
+Before clock tree synthesis the clock is ideal and the reference pin adds
+nothing.
+
 | Delay | Value |
 |-------|-------|
-| Output, maximum | period - `b` - 150 ps |
-| Input, maximum | `b` + 150 ps + 150 ps |
-| Input to output, maximum | period + 150 ps, which leaves the unit `b(out) - b(in)` |
+| Output, maximum | period - `b` |
+| Input, maximum | `b` + 150 ps |
+| Input to output, maximum | period + 150 ps + 150 ps, which leaves the unit `b(out) - b(in)` |
 | `rst_n` to output | not timed in the unit |
-| Input, minimum | 100 ps, the fast-corner insertion (60 ps) and the 40 ps clock-to-output of a far-side register |
-| Output, minimum | -170 ps, the slow-corner insertion (150 ps) and the 20 ps hold time of a far-side register |
+| Input, minimum | 40 ps, the clock-to-output of a far-side register |
+| Output, minimum | -20 ps, the hold time of a far-side register |
 
-The first 150 ps of an input delay is the wire margin, so a path into a
-register ends 150 ps before the edge. A path from an input straight to an
-output gets that margin back through its maximum delay, because the margin
-belongs to the whole path and the unit at its end has already paid it. The
-other 150 ps, on both maximum delays, is the slow-corner insertion of the
-neighbour. After clock tree synthesis the flow propagates the clock inside the
-unit, while a port delay is counted from the ideal edge, and a neighbour
-hanging off the same tree launches and captures about that much later. Setup
-binds at the slow corner, so the maximum delays take the slow insertion. The
-minimum delays take the earliest launch (fast insertion) and the latest
-capture (slow insertion) of a neighbour, so hold is repaired against the
-worst neighbour at either corner. Before placement the clock is ideal and no
-insertion is added. The insertion figures come from the clock trees of the
-units laid out before (`bsk_csr` reached about 140 ps at `WC` and 75 ps at
-`BC`), and the 40 ps and 20 ps are the register figures of the port timing
-in the interface specification.
+The 150 ps of an input delay is the wire margin, so a path into a register
+ends 150 ps before the edge. A path from an input straight to an output gets
+that margin back through its maximum delay, because the margin belongs to the
+whole path and is taken once, where the path ends in a register. The other
+150 ps of that maximum delay stands for the unit's insertion delay. OpenSTA
+adds the clock latency of the input's reference pin to the arrival of such a
+path but not that of the output to its required time, even with
+`-ignore_clock_latency`, so the slow-corner insertion of the units laid out
+so far is added back. A unit whose tree is shorter (`bsk_l1_flush` reached
+76 ps) gets the difference as extra room on its feedthroughs, and one whose
+tree is longer loses it. The 40 ps and 20 ps are the register figures of the
+port timing in the interface specification.
+
+The flow leaves the ports of a unit unbuffered (`DONT_BUFFER_PORTS` in
+`config.mk`). A buffer at each port would charge the drive of the wires
+between units to the units on both sides, and a short feedthrough lost its
+budget to the two buffers (`bsk_l1_flush` missed it by 23.0 ps). The wire
+margin covers those wires.
+
+The minimum delays follow the corner through the reference pin. A budget with
+fixed insertion delays instead (60 ps at `BC` and 150 ps at `WC`, each side
+taking the corner where its own hold check is hardest) was tried first on
+this tree. It asks about 90 ps of extra hold delay on every short path at the
+other corner, where a real neighbour is just as fast or slow as the unit.
+`bsk_l1_flush` routed under it with -12.1 ps of hold slack at `BC`, and
+`bsk_snoop` stopped in clock tree synthesis when the hold repair reached its
+buffer limit (RSZ-0060) after 860 buffers with -14.4 ps left. The skew
+between the clock trees of two units is not in the unit budget. It is timed
+when the routed units are timed together (see below).
 
 ### Why the budget adds up
 
@@ -359,35 +379,27 @@ from the units at its two ends, half at each boundary, while a feedthrough
 in the middle keeps its allowance. `budget.sh` checks the result by timing
 every unit netlist under its budget, and it fails when a unit misses it.
 
-### Ports counted from a unit clock
+### Units that count from a macro clock
 
-The fixed insertion delays do not hold for the large units, whose own clock
-trees are much longer. `pnr/<unit>.sdc` then counts the port delays from the
-clock at one of the unit's macros instead (`-reference_pin`), which follows
-the unit's insertion delay at each corner, as a neighbour on the same tree
-would. The file sets `input_reference` or `output_reference`, which the
-budget file then uses for the maximum delays with no insertion added, and it
-sets the minimum delays to the bare 40 ps and -20 ps of a far-side register.
-OpenSTA keeps one reference pin per port, so the maximum and the minimum delay
-of a port move together. A path from an input straight to an output then
-loses the insertion delay from its budget, because OpenSTA does not add the
-output's clock latency to the required time of a maximum delay between two
-ports.
+Two units name a macro clock pin as their reference in `pnr/<unit>.sdc`,
+because their macros see a clock that differs from their registers. The file
+comes before the budget file, which uses the pin for the maximum delays too.
+OpenSTA keeps one reference pin per port, so the maximum and the minimum
+delay of a port move together.
 
-| Unit | Ports counted from the macro clock | Found without it |
-|------|------------------------------------|------------------|
-| `bsk_l1_banks` | inputs | About 400 ps of insertion to the macros and 540 ps to the registers at the slow corner on its 252 um die. 2,395 endpoints behind the inputs missed hold after clock tree synthesis, and the hold repair stopped at its buffer limit (RSZ-0060) after 8,149 buffers with -152.6 ps left |
-| `bsk_mshr` | inputs and outputs | The register outputs `fill_way` and `fill_line` missed setup by up to 331.5 ps after clock tree synthesis |
+| Unit | Ports counted from the macro clock | Reason |
+|------|------------------------------------|--------|
+| `bsk_l1_banks` | inputs | The clock reaches the 32 macros about 400 ps and the registers about 540 ps after the edge at the slow corner on its 252 um die. Counted from a register, an input into a macro pin would be timed 140 ps late, which hides hold failures at the macros |
+| `bsk_mshr` | inputs and outputs | The `s_cresp_*` inputs reach the write pins of the fill-buffer macros with no logic between |
 
-In `bsk_mshr` this also times the `s_cresp_*` inputs, which reach the write
-pins of the fill-buffer macros with no logic between. The macros ask for 50 ps
-of hold, 10 ps more than the earliest arrival after the launching edge, so the
-stitched netlist misses hold on them by 10 ps. Counted from a fill-buffer
-write clock pin they show the same -10 ps at both corners, and the flow's hold
-repair inserts the delay cells. The unit's settings repair hold with a margin
-of 20 ps (`HOLD_SLACK_MARGIN`), because the hold slack of the units routed so
-far fell by up to 11 ps between global routing, where the last repair runs,
-and sign-off.
+The fill-buffer macros ask for 50 ps of hold, 10 ps more than the earliest
+arrival after the launching edge, so the stitched netlist misses hold on the
+`s_cresp_*` inputs by 10 ps. Counted from a fill-buffer write clock pin they
+show the same -10 ps at both corners, and the flow's hold repair inserts the
+delay cells. The unit's settings repair hold with a margin of 20 ps
+(`HOLD_SLACK_MARGIN`), because the hold slack of the units routed so far fell
+by up to 11 ps between global routing, where the last repair runs, and
+sign-off.
 
 The reset is timed as a data input, because the flow builds its buffer tree
 during layout. The RAM macros come with one timing view, so the same macro
@@ -411,6 +423,13 @@ what the unplaced wires between the units may take. The units laid out at
 reduced sizes keep their full port widths, so they can be stitched, but their
 inner paths are those of the reduced tables. Results are placed in
 `$PNR_OUT/top/` (`timing.rpt`, `crossing.tsv`, `sta.log`).
+
+This check has not run on routed units, because not every unit has been
+routed under the current budget. Its timing script was run once on the
+synthesized unit netlists of `make synth` without wires and without reading
+any parasitics, where it gave the stitched figures (+55.3 ps at `WC` and 239
+paths between units under 150 ps). The reading of the extracted wires and the
+propagated clocks of the routed units have not been exercised.
 
 ## Sign-off check
 
