@@ -39,7 +39,7 @@ while read -r name instance; do
     missing="$missing $name"
     continue
   fi
-  sed -E "s/^module [A-Za-z0-9_]+\(/module $name(/" "$results/6_final.v" >"$out/$name.v"
+  sed -E "s/^module [A-Za-z0-9_]+ ?\(/module $name (/" "$results/6_final.v" >"$out/$name.v"
   netlists="$netlists $out/$name.v"
   spef="$spef $instance $results/6_final.spef"
 done < <(awk '/^  bsk_[A-Za-z0-9_]+ / {name = $1; $1 = ""; sub(/^ +\\?/, ""); sub(/ +\($/, ""); print name, $0}' "$glue")
