@@ -425,11 +425,14 @@ inner paths are those of the reduced tables. Results are placed in
 `$PNR_OUT/top/` (`timing.rpt`, `crossing.tsv`, `sta.log`).
 
 This check has not run on routed units, because not every unit has been
-routed under the current budget. Its timing script was run once on the
-synthesized unit netlists of `make synth` without wires and without reading
-any parasitics, where it gave the stitched figures (+55.3 ps at `WC` and 239
-paths between units under 150 ps). The reading of the extracted wires and the
-propagated clocks of the routed units have not been exercised.
+routed under the current budget. Its timing script was run twice by hand. On
+the synthesized unit netlists of `make synth` alone it gave the stitched
+figures (+55.3 ps of setup at `WC` and 239 paths between units under 150 ps).
+With the routed `bsk_l1_flush` and its extracted wires in place of its
+netlist, the setup figures stayed the same and the hold slack at `WC` fell
+to -66.5 ps, because that unit's clock tree launches late into neighbours
+that have no tree yet. A run on a mix of routed and synthesized units
+therefore says nothing about hold.
 
 ## Sign-off check
 
