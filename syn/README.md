@@ -430,8 +430,9 @@ the synthesized unit netlists of `make synth` alone it gave the stitched
 figures (+55.3 ps of setup at `WC` and 239 paths between units under 150 ps).
 With the routed `bsk_l1_flush` and its extracted wires in place of its
 netlist, the setup figures stayed the same and the hold slack at `WC` fell
-to -66.5 ps, because that unit's clock tree launches late into neighbours
-that have no tree yet. A run on a mix of routed and synthesized units
+to -66.5 ps at the registers of `bsk_l1_flush`, which capture through their
+clock tree while the neighbours, which have no tree yet, launch at the ideal
+edge. A run on a mix of routed and synthesized units
 therefore says nothing about hold.
 
 ## Sign-off check
