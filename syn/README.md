@@ -379,6 +379,30 @@ from the units at its two ends, half at each boundary, while a feedthrough
 in the middle keeps its allowance. `budget.sh` checks the result by timing
 every unit netlist under its budget, and it fails when a unit misses it.
 
+### Budget of this tree
+
+The budget files were derived from the `make synth` run of commit 5c9b023
+(see Last run). Timing each unit netlist of that run under its own budget
+gives the slack below. Seven units miss it, each on a stitched path that keeps
+less than the wire margin once the allowance is added, so `budget.sh` fails.
+Their paths have to be shortened in the RTL, and the units between them and
+their neighbours can then be given more by running the generator again.
+
+| Unit | Slack (ps) | Unit | Slack (ps) |
+|------|-----------:|------|-----------:|
+| `bsk_atomics` | 59.6 | `bsk_load_pipe` `PIPE=0` | -62.8 |
+| `bsk_csr` | -1.5 | `bsk_load_pipe` `PIPE=1` | 0.3 |
+| `bsk_dsc` | 11.1 | `bsk_lq` | 376.9 |
+| `bsk_dtlb` | 97.9 | `bsk_mshr` | -77.3 |
+| `bsk_fwd_pred` | 56.1 | `bsk_sb` | -23.0 |
+| `bsk_l1_banks` | 32.8 | `bsk_snoop` | 20.7 |
+| `bsk_l1_ctrl` | -71.5 | `bsk_sq` | 64.8 |
+| `bsk_l1_flush` | 92.4 | `bsk_ssbf` | -120.1 |
+| `bsk_l1_lanes` | -17.6 | `bsk_ssn_tracker` | 23.2 |
+| `bsk_l1_lookup` | 34.6 | `bsk_store_pipe` | 10.0 |
+| `bsk_l1_probe` | 34.3 | `bsk_verify` | 29.5 |
+| | | `bsk_wbb` | 71.0 |
+
 ### Units that count from a macro clock
 
 Two units name a macro clock pin as their reference in `pnr/<unit>.sdc`,
