@@ -385,8 +385,8 @@ The budget files were derived from the `make synth` run of commit 5c9b023
 (see Last run). Timing each unit netlist of that run under its own budget
 gives the slack below. Seven units miss it, each on a stitched path that keeps
 less than the wire margin once the allowance is added, so `budget.sh` fails.
-Their paths have to be shortened in the RTL, and the units between them and
-their neighbours can then be given more by running the generator again.
+Those paths must be shortened in the RTL, and the generator is then run
+again, which moves the boundaries of every unit.
 
 | Unit | Slack (ps) | Unit | Slack (ps) |
 |------|-----------:|------|-----------:|
