@@ -105,6 +105,64 @@ no overlap, a load whose prediction carries a wait mark replays with wake
 COMPLETE on ``p`` (a delayed load), and any other load reads the L1 and counts a
 prediction miss.
 
+Split loads
+```````````
+
+A load that crosses an 8-byte boundary goes through the pipe as two parts in
+consecutive cycles. S1 keeps the second part in a register and gives it the stage
+in the next cycle, so ``s_ld_ready`` is low for that cycle. Each part is
+translated and checked on its own. S4 holds the first part for one cycle and
+merges it with the second. The first part decides the result when it misses the
+DTLB or faults. Otherwise the part with the higher outcome in the order DTLB
+miss, fault, DEFER, REPLAY decides, and the first part wins a tie.
+
+Each part carries its own virtual address: the first part the address of the
+load, the second part the first byte of the next 8-byte word. The tval of a FAULT
+result, which is also the value written into the LQ and later sent with the FAULT
+request, is the address of the part that decides the result. A page fault or an
+access fault (PMP, PMA or a bus-error record) of the second part therefore gives
+the second part's address, whether or not the split crosses a page. For example,
+a 2-byte load at ``0x50000FFF`` whose second byte lies on a page with A clear
+reports ``0x50001000``. An uncached split is an address-misaligned fault of the
+whole load, so it reports the load's address whichever part finds it. S4 keeps
+the first part's address next to its outcome for this case and for a fault of
+the first part.
+
+Rollback
+````````
+
+A rollback squashes, in its own cycle, every pipe occupant whose LQ index lies in
+[``rb_lq_ptr``, ``rb_old_lq_ptr``): the access in S1 (a held second part too), in
+S2, S3 and S4, the first part held in S4, and the result registers, whose valid
+is withheld in that cycle. A squashed access sends no result and writes nothing
+into the LQ. A final result of a performed operation is the exception. It always
+writes the LQ, and the rollback only keeps it from the core.
+
+You can also keep an issue that was waiting for ``s_ld_ready`` when the rollback
+came and send it later, so a load issue can belong to a squashed load although no
+rollback is in progress. S1 therefore also drops every load issue and
+re-execution whose LQ index is not allocated when S1 takes it, that is, lies
+outside [``lq_head``, ``lq_tail``). The rollback has restored ``lq_tail`` to its
+mark, and you do not dispatch that index again while you still hold the issue,
+so the index stays outside the range until the issue has gone. A load is
+allocated from the cycle after its dispatch, which is also the earliest cycle in
+which it can be issued. A dropped issue sends no DTLB lookup, takes no wait-table
+slot, keeps no second part and leaves the pipe in S1, so it gives no result, no
+wake and no LQ write. Its tag-copy and SQ slot reads still go out, because they
+change no state, and gating them would put the compare on the RAM enables.
+
+The range is compared on the 8-bit index with a 9-bit length
+(``lq_tail - lq_head``), so a full LQ covers every index. Both pointers are
+tracker flops. The compare has the form of the S1 rollback compare (the index
+minus the range start, against the range length), but its start and length come
+straight from flops, whereas the rollback range comes through the mark-table read
+on ``s_ckpt_rb_id``. The allocation term is therefore shorter than the rollback
+term beside it, and it is one more input of the drop gate in front of the S2
+valid, the second-part valid and ``m_tlb_valid``. All three end in flops, since
+the DTLB registers its lookup valid before it uses it. Later stages need no such
+check, because an access that S1 has taken is allocated and only a rollback can
+squash it, which the stage it is in sees in the rollback cycle.
+
 Forwarding prediction
 `````````````````````
 
@@ -275,6 +333,39 @@ the SQ address fields. It reads its own tag copy, and when the line is absent or
 Shared it sends an ownership hint so that the drain usually finds the line
 writable. Store data goes straight into the SQ. When a store has both halves its
 SSN is broadcast on the wake port.
+
+======= =========================================================================
+Stage   Work
+======= =========================================================================
+S1      pick the second part, a held store or the new issue, AGU, split
+        detection, DTLB request, tag-copy read
+S2      DTLB answer, tag compare, hold on a miss
+S3      PMP and PMA answer, ownership hint, first part kept
+S4      SQ address write
+======= =========================================================================
+
+A store that misses the DTLB goes into one of two hold entries and is looked up
+again from its first part after the next ``m_wake_tlb`` pulse. While a hold
+entry or a second part is valid, ``s_sta_ready`` is low. A held store never
+waits for verification, because no wait-table slot stays with an access that
+already has its answer (see Freeing slots).
+
+An issue is taken only for a store that is dispatched. The pipe compares the
+issued SSN with ``ssn_dispatch`` in S1 and drops an issue whose SSN is younger,
+unless that SSN is dispatched in the same cycle. A squashed store issue that the
+core still holds after the rollback is taken this way. It then makes no DTLB
+lookup, takes no hold entry or wait-table slot, writes no SQ entry and is never
+broadcast. The core dispatches that SSN again only after the issue is taken or
+withdrawn, so the check never drops the store that is dispatched again. Work
+that was already in the pipe at the rollback is squashed by SSN in the rollback
+cycle. The store-data port is always ready, so a store-data issue is never held
+across a rollback.
+
+A fault is written into the SQ with its cause and tval. The tval is the virtual
+address of the first byte of the part that faults, so a fault of the second part
+of a split store reports the start of its 8-byte word, whether or not that word
+lies on the next page. A split store to I/O faults as misaligned as a whole and
+reports the store's own address.
 
 Verification and commit
 -----------------------
@@ -1176,14 +1267,25 @@ Freeing slots
 Event                                         Slots freed
 ============================================= ===================================
 Lookup of the requester                       as in the table above
+LQ write of a load result (DATA, FAULT or     every slot of the load
+DEFER, on ``m_exe_*``)
+SQ address write of a store                   every slot of the store
 Rollback                                      slots of squashed loads (LQ range)
                                               and stores (SSN range)
 SFENCE.VMA flush, ``satp`` or regime change   all, and the walk is discarded
 Reset                                         all
 ============================================= ===================================
 
-A FAULT slot is freed when the faulting access is squashed, which the fault raise
-at verification does. A rollback squashes the loads whose LQ pointer lies in
+A FAULT slot is freed once its access has its final answer. For a load this is
+the result written into the LQ, after which the core does not issue the load
+again. For a store it is the SQ address write, and a store is issued only once.
+The DTLB registers both writes and frees the slots in the next cycle. The same
+write frees a slot that the second part of a split access took while the first
+part faulted. A slot therefore never waits for verification or for a rollback.
+The parts that hold the slots finish without help from the store-address port,
+and a store held for lack of a slot gets one.
+
+A rollback squashes the loads whose LQ pointer lies in
 [``rb_lq_ptr``, ``rb_old_lq_ptr``) and the stores whose SSN lies in
 (``rb_ssn``, ``rb_old_ssn``], the same ranges as the pipes, so the store at
 ``rb_ssn`` keeps its slot. Lookups in S1 or S2 whose requester the rollback of
@@ -1209,7 +1311,8 @@ the second part misses. The store-address pipe does the same for a split store. 
 second part that misses while its first part faulted in S3 is not held for a walk
 but goes on to write the first part's fault into the SQ, and it sends no
 ownership request. A page-crossing access whose two pages both fault has one slot
-per part, and each slot keeps its fault until the access is squashed.
+per part, and each slot keeps its fault until the access has its result or SQ
+write.
 
 RAMs
 ----
