@@ -41,21 +41,31 @@ unit_sdc() {
 }
 
 # Derive the budget from the stitched timing
+# With BUDGET_UNITS set, only those units get new files, and the other files
+# are read to pin the boundaries that they share with them.
+rewrite=$(echo ${BUDGET_UNITS:-})
 rm -rf "$check"
 mkdir -p "$check" "$folder"
-rm -f "$folder"/*.sdc
+if [ -z "$rewrite" ]; then
+  rm -f "$folder"/*.sdc
+else
+  echo "budget: rewriting only $rewrite"
+  for unit in $rewrite; do
+    [ -f "$out/units/$unit/sources.digest" ] || fail "no unit $unit in $out/units"
+  done
+fi
 echo "budget: timing the stitched netlist of $stitch (log in $check/budget.log)"
 code=0
 BSK_UNPLACED=1 BSK_PERIOD=$period BSK_WIRE_MARGIN=$wire_margin BSK_BUDGET_STEP=$step \
   BSK_LAYOUT_ALLOWANCE=$layout_allowance BSK_RESET_BOUNDARY=$reset_boundary \
-  BSK_BUDGET_DIR=$folder BSK_COMMIT=$commit BSK_LIBS=$libs BSK_SDC=$root/syn/constraint.sdc \
+  BSK_BUDGET_DIR=$folder BSK_BUDGET_UNITS=$rewrite BSK_COMMIT=$commit BSK_LIBS=$libs BSK_SDC=$root/syn/constraint.sdc \
   BSK_NETLIST="$(ls "$stitch"/*.v | tr '\n' ' ')" \
   sta -no_init -no_splash -exit "$root/syn/budget.tcl" >"$check/budget.log" 2>&1 || code=$?
 [ "$code" -eq 0 ] && grep -q '^budget: done$' "$check/budget.log" ||
   fail "OpenSTA stopped, see $check/budget.log"
 ! grep -qE "not found|Error|black box" "$check/budget.log" ||
   fail "OpenSTA reported a problem, see $check/budget.log"
-grep '^budget: [0-9]* unit pins' "$check/budget.log"
+grep -E '^budget: ([0-9]* unit pins|rewriting)' "$check/budget.log"
 
 # Time every unit netlist under its budget
 # A unit that meets its budget here has kept the share of the stitched run,
@@ -64,6 +74,7 @@ printf '%-28s %10s\n' unit setup_ps
 failed=0
 for file in "$folder"/*.sdc; do
   unit=$(basename "$file" .sdc)
+  [ -z "$rewrite" ] || [[ " $rewrite " == *" $unit "* ]] || continue
   netlist=$out/units/$unit/work/results/asap7/$unit/base/1_2_yosys.v
   [ -s "$netlist" ] || fail "no netlist of $unit in $out/units"
   mkdir -p "$check/$unit"
