@@ -59,6 +59,7 @@ for unit in "${runs[@]}"; do
   mkdir -p "$tree"
   cp -r "$root/rtl" "$root/syn" "$tree/"
   echo "$commit rtl $rtl_commit" >"$dir/commit"
+  echo "$cores" >"$dir/cores"
 
   # Join the unit's constraints
   # The flow copies the constraint file into its results, so the files are

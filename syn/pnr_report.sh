@@ -4,6 +4,8 @@ set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${PNR_OUT:-$root/build/pnr}
+record=${PNR_RECORD:-0}
+records=$root/syn/pnr/runs
 corners="WC BC"
 keys="cells macros area_um2 core_um2 utilization_pct unrouted_nets setup_ps_WC hold_ps_WC setup_ps_BC hold_ps_BC"
 port_keys="port_hold_ps_WC port_hold_ps_BC port_hold_endpoints"
@@ -164,13 +166,85 @@ for unit in $units; do
     result="FAIL$problems"
     failed=$((failed + 1))
   fi
-  printf '%-28s %-30s %7s %7s %6s %10s %5s %9s %9s %9s %9s %5s %8s %12s  %s\n' "$name" "${size:-unknown}" \
+  line=$(printf '%-28s %-30s %7s %7s %6s %10s %5s %9s %9s %9s %9s %5s %8s %12s  %s' "$name" "${size:-unknown}" \
     "${synth:--}" "${figure[cells]:--}" "${figure[macros]:--}" "${figure[area_um2]:--}" "${figure[utilization_pct]:--}" \
     "${figure[setup_ps_WC]:--}" "${figure[hold_ps_WC]:--}" "${figure[setup_ps_BC]:--}" "${figure[hold_ps_BC]:--}" \
-    "$drc" "${figure[unrouted_nets]:--}" "$rtl" "$result"
+    "$drc" "${figure[unrouted_nets]:--}" "$rtl" "$result")
+  echo "$line"
   [ -z "$port_line" ] || echo "$port_line"
+
+  # Keep the record of a passing layout in the tree
+  # The record names the unit's source files, so the README rows can be
+  # checked against the tree after the output folder is gone.
+  if [ "$record" = 1 ] && [ "$result" = pass ]; then
+    mkdir -p "$records"
+    {
+      echo "# $name layout record"
+      echo "# Written by syn/pnr_report.sh with PNR_RECORD=1 from the layout in its output folder."
+      echo "commit $(cat "$dir/commit")"
+      echo "seconds $(cat "$dir/seconds" 2>/dev/null || echo -)"
+      echo "cores $(cat "$dir/cores" 2>/dev/null || echo -)"
+      echo "report $line"
+      [ -z "$port_line" ] || echo "ports $port_line"
+      echo "digest $rtl"
+      sed 's/^/source /' "$sources"
+    } >"$records/$name.txt"
+    echo "pnr: $name: record written to syn/pnr/runs/$name.txt"
+  fi
   unset figure
 done
 
+# Check the README layout rows against the tree
+# A row with a source digest must have a record in syn/pnr/runs whose files
+# give that digest in the tree today, and a row that claims a pass must have a
+# record of a passing layout.
+readme=$root/README.md
+header=$(grep -n '^| Unit | Size | Cells |' "$readme" | head -1 | cut -d: -f1)
+[ -n "$header" ] || fail "no layout table in README.md"
+digest_column=$(sed -n "${header}p" "$readme" | awk -F'|' '{for (i = 2; i < NF; i++) if ($i ~ /Source digest/) print i}')
+[ -n "$digest_column" ] || fail "no Source digest column in the README layout table"
+rows=0
+stale=0
+echo "pnr: README layout rows"
+while IFS= read -r row; do
+  [[ $row == "| \`bsk_"* ]] || continue
+  rows=$((rows + 1))
+  label=$(echo "$row" | cut -d'|' -f2 | tr -d '`' | xargs)
+  name=$(echo "$label" | awk '{print $1}')
+  param=$(echo "$label" | awk '{print $2}')
+  [ -z "$param" ] || name=${name}__$(echo "$param" | tr '=' '_')
+  claimed=$(echo "$row" | awk -F'|' -v column="$digest_column" '{print $column}' | tr -d '` ')
+  verdict=$(echo "$row" | awk -F'|' '{print $(NF - 1)}' | xargs)
+  file=$records/$name.txt
+  state=""
+  if [ -z "$claimed" ]; then
+    [[ $verdict != pass* ]] || state="claims a pass with no digest"
+  elif [ ! -f "$file" ]; then
+    state="no record in syn/pnr/runs"
+  else
+    list=$(mktemp)
+    sed -n 's/^source //p' "$file" >"$list"
+    recorded=$(sed -n 's/^digest //p' "$file")
+    now=$(digest "$root" "$list" || echo unreadable)
+    rm -f "$list"
+    if [ "$claimed" != "$recorded" ]; then
+      state="digest $claimed differs from the record's $recorded"
+    elif [ "$now" != "$claimed" ]; then
+      state="sources changed since the layout (tree digest $now)"
+    elif [[ $verdict == pass* ]] && ! grep -q '^report .* pass$' "$file"; then
+      state="claims a pass that the record does not give"
+    fi
+  fi
+  if [ -n "$state" ]; then
+    printf '  %-28s FAIL, %s\n' "$name" "$state"
+    stale=$((stale + 1))
+  else
+    printf '  %-28s %s\n' "$name" "${claimed:-no layout}"
+  fi
+done < <(tail -n +"$((header + 2))" "$readme" | sed '/^|/!Q')
+[ "$rows" -gt 0 ] || fail "no unit rows in the README layout table"
+[ "$stale" -eq 0 ] || echo "pnr: $stale README layout rows do not match the tree" >&2
+
 [ "$failed" -eq 0 ] || fail "$failed of $count units not run or failing"
+[ "$stale" -eq 0 ] || fail "$stale README layout rows do not match the tree"
 echo "pnr: PASS ($count units)"
