@@ -287,6 +287,20 @@ files are committed, and the sign-off check fails a layout whose budget file
 has changed since. Run the generator again only when a unit cannot meet its
 budget, because it rewrites the budget of every unit.
 
+After a change to the RTL of a few units you can rewrite their budget files
+alone and keep the layouts of the others:
+
+    BUDGET_UNITS="bsk_store_pipe bsk_load_pipe__PIPE_0" syn/budget.sh
+
+Units are named as their budget files are. The other files are read but not
+written, and every net that a rewritten unit shares with a kept unit takes
+the kept unit's time on both sides (that of a kept driver, or else the
+earliest of the kept receivers). The two sides of such a boundary therefore
+still meet. A boundary that passes gates of the wiring levels is not pinned,
+because the nets on its two sides differ, so a path through such gates can
+be given more than the period. Only the rewritten units are timed under their
+new budget.
+
 For each unit pin and each edge (rise and fall) the generator takes the
 latest arrival `A` and the setup slack `S` of the worst path through the pin,
 after raising every cell delay by 10% as an allowance for the wires and
@@ -494,6 +508,17 @@ alone, while a changed file of the unit or a changed define that it uses marks
 it as changed. The unit's settings file, its own constraint file if it has
 one, its budget file, `unit.sdc` and `config.mk` must also be the same as the
 copies that the flow read, and the unit must have a budget file.
+
+With `PNR_RECORD=1`, `make pnr-report` writes a record of every passing unit
+to `syn/pnr/runs/<unit>.txt`. It holds the unit's report line, the commit it
+was laid out from, its run time and flow cores, and its source digest with the
+list of its files. The records are committed, because the output folders are
+not. The check also reads the layout table of the README. A row with a source
+digest fails unless the unit's record gives the same digest and the files that
+the record names still give it in the tree, and a row that claims a pass needs
+a record of a passing layout. A row without a digest is taken as not laid out.
+When the RTL of a laid-out unit changes, its row fails the check until the
+unit is laid out again.
 
 A unit fails the check when it has no settings file, no size or no layout,
 when its flow did not finish, when its sources or settings have changed, when
