@@ -173,10 +173,10 @@ for unit in $units; do
   echo "$line"
   [ -z "$port_line" ] || echo "$port_line"
 
-  # Keep the record of a passing layout in the tree
+  # Keep the record of a finished layout in the tree
   # The record names the unit's source files, so the README rows can be
   # checked against the tree after the output folder is gone.
-  if [ "$record" = 1 ] && [ "$result" = pass ]; then
+  if [ "$record" = 1 ] && [ "$rtl" != - ]; then
     mkdir -p "$records"
     {
       echo "# $name layout record"
