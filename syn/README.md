@@ -509,8 +509,8 @@ it as changed. The unit's settings file, its own constraint file if it has
 one, its budget file, `unit.sdc` and `config.mk` must also be the same as the
 copies that the flow read, and the unit must have a budget file.
 
-With `PNR_RECORD=1`, `make pnr-report` writes a record of every passing unit
-to `syn/pnr/runs/<unit>.txt`. It holds the unit's report line, the commit it
+With `PNR_RECORD=1`, `make pnr-report` writes a record of every unit whose
+layout it could read to `syn/pnr/runs/<unit>.txt`, whether it passes or not. It holds the unit's report line, the commit it
 was laid out from, its run time and flow cores, and its source digest with the
 list of its files. The records are committed, because the output folders are
 not. The check also reads the layout table of the README. A row with a source
@@ -531,12 +531,17 @@ unit that was never laid out is never counted as a pass.
 ## Runs on this tree
 
 The layout table of the README gives every unit's state, as `make
-pnr-report` found it on an output folder of its own (`PNR_OUT`). The units
-were laid out two at a time, each with two flow cores, on a shared machine.
-`bsk_l1_probe` took 6,503 s and `bsk_snoop` 2,815 s. `bsk_l1_probe` meets the
-slow corner by 9.7 ps on a path from a register to the output
-`s_pf_s2_state`. `bsk_l1_lookup` stopped in clock tree synthesis at 40%
-utilization (DPL-0036, no place for a clock buffer between its 16 macros), so
-its settings lower the utilization to 30%. `bsk_snoop` runs at 25%, because its
-1,393 pins need more than the places on the die edge that 40% gives.
+pnr-report` found it on an output folder of its own (`PNR_OUT`), and the
+records in `pnr/runs/` hold the same lines. Each unit was started with
 
+    make pnr PNR_UNITS=<unit> PNR_CORES=3 PNR_OUT=<folder>
+
+from commit 0deed0e, two units at a time, on a machine that a synthesis run
+and test builds shared (a load average of about 20 on 8 cores), so the run
+times are long. Every unit was laid out under the budget files of commit
+5c9b023.
+
+`bsk_l1_lookup` stopped in clock tree synthesis at 40% utilization in an
+earlier run (DPL-0036, no place for a clock buffer between its 16 macros), so
+its settings lower the utilization to 30%. `bsk_snoop` runs at 25%, because
+its 1,393 pins need more than the places on the die edge that 40% gives.
