@@ -209,12 +209,12 @@ echo "pnr: README layout rows"
 while IFS= read -r row; do
   [[ $row == "| \`bsk_"* ]] || continue
   rows=$((rows + 1))
-  label=$(echo "$row" | cut -d'|' -f2 | tr -d '`' | xargs)
+  label=$(echo "$row" | cut -d'|' -f2 | tr -d '`' | sed 's/^ *//; s/ *$//')
   name=$(echo "$label" | awk '{print $1}')
   param=$(echo "$label" | awk '{print $2}')
   [ -z "$param" ] || name=${name}__$(echo "$param" | tr '=' '_')
   claimed=$(echo "$row" | awk -F'|' -v column="$digest_column" '{print $column}' | tr -d '` ')
-  verdict=$(echo "$row" | awk -F'|' '{print $(NF - 1)}' | xargs)
+  verdict=$(echo "$row" | awk -F'|' '{print $(NF - 1)}' | sed 's/^ *//; s/ *$//')
   file=$records/$name.txt
   state=""
   if [ -z "$claimed" ]; then
