@@ -63,8 +63,17 @@ BSK_UNPLACED=1 BSK_PERIOD=$period BSK_WIRE_MARGIN=$wire_margin BSK_BUDGET_STEP=$
   sta -no_init -no_splash -exit "$root/syn/budget.tcl" >"$check/budget.log" 2>&1 || code=$?
 [ "$code" -eq 0 ] && grep -q '^budget: done$' "$check/budget.log" ||
   fail "OpenSTA stopped, see $check/budget.log"
-! grep -qE "not found|Error|black box" "$check/budget.log" ||
-  fail "OpenSTA reported a problem, see $check/budget.log"
+
+# Allow a black box of a kept unit
+# Its boundaries come from its own budget file, so its netlist is not needed.
+problems=$(grep -E "not found|Error|black box" "$check/budget.log" || true)
+for box in $(sed -n 's/.*module \([A-Za-z0-9_]*\) not found\. Creating black box.*/\1/p' <<<"$problems" | sort -u); do
+  if [ -n "$rewrite" ] && [[ " $rewrite " != *" $box "* ]]; then
+    echo "budget: $box is a black box and keeps its budget file"
+    problems=$(grep -v "module $box not found" <<<"$problems" || true)
+  fi
+done
+[ -z "$problems" ] || fail "OpenSTA reported a problem, see $check/budget.log"
 grep -E '^budget: ([0-9]* unit pins|rewriting)' "$check/budget.log"
 
 # Time every unit netlist under its budget

@@ -142,7 +142,7 @@ specification.
 | Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 162 of the 166 registered tests (32 unit, 134 top-level) pass. The four atomics mode tests fail and are listed (miss, see known issues) | `make coverage` (in `.ci/run` on commit 58f6916), which judges every test as `make test` does |
 | Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` |
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
-| Setup timing at 333 MHz | no negative setup slack, and 150 ps on every path between units | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps before this tree's MSHR fix | `make synth` (RTL of this tree, commit d4de3ed) |
+| Setup timing at 333 MHz | no negative setup slack, and 150 ps on every path between units | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps before this tree's MSHR fix | `make synth` (commit d4de3ed, and the same figures on commit 0deed0e with `bsk_dtlb` left as a black box) |
 | Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 4 of the 23 leaf units pass under the current budget, `bsk_csr` misses setup at `WC` by 7.5 ps, and the other 18 were not laid out under it (miss, see below) | `make pnr` |
 | CI time | half an hour for lint, coverage, elab, formal and mutants | 1,928 s for a `.ci/run` on a clean clone of commit 58f6916 with an empty HOME, while other builds still shared the machine (miss). The CI run of the last landed tree, alone on the machine, took 1,137 s | `.ci/run` |
 
@@ -159,11 +159,14 @@ so every path between units is timed as it is, and a path that crosses a unit
 boundary must keep 150 ps for its wires. The synthesis README in `syn/`
 describes the run and gives the worst path of every pair of units.
 
-The figures below are of this tree's RTL (commit d4de3ed). They come from a
-whole run of commit c703619 and later runs of the changed units with
-`SYNTH_UNITS` (the last four: `bsk_dtlb`, `bsk_mshr`, `bsk_sb` and
-`bsk_verify`). Every kept netlist passed the source digest check. `make synth`
-fails on this tree, because 239 paths between units keep less than 150 ps.
+The figures below are of commit d4de3ed, from a whole run of commit c703619
+and later runs of the changed units with `SYNTH_UNITS`.
+A whole run of this tree (commit 0deed0e) with `SYNTH_JOBS=2` on a shared
+machine gave the same stitched figures, but `bsk_dtlb` passed its 45-minute
+limit and was left as a black box, so paths through the DTLB were not timed
+and its row below is of the earlier run. `make synth` fails on this tree,
+because 239 paths between units keep less than 150 ps and the DTLB did not
+finish.
 
 | Figure | Result |
 |---|---|
