@@ -143,8 +143,19 @@ insert them.
 
 ## Last run
 
-A whole `make synth` with `SYNTH_JOBS=3` mapped all 23 units of commit
-5c9b023 in about 25 minutes, most of it in `bsk_dtlb` (692 s) and
+A whole `make synth` with `SYNTH_JOBS=2` of commit 0deed0e, on a machine
+shared with layout runs and test builds, took 111 minutes and fails. Its
+`bsk_dtlb` passed the 45-minute limit in technology mapping and was left as a
+black box, so no path through the DTLB was timed. The other 22 units were
+mapped (`bsk_fwd_pred` took 2,258 s, `bsk_l1_ctrl` 1,638 s). The stitched
+netlist without the DTLB has 497,062 cells and 110,720.0 um^2, the same
+macros as below, a worst setup slack of +55.3 ps with the same 239 paths
+between units under 150 ps, and the same hold figures. Both load pipes now
+have 8,250 cells and 1,210.6 um^2 and the store pipe 5,483 cells and
+790.2 um^2.
+
+The run before it, a whole `make synth` with `SYNTH_JOBS=3`, mapped all 23
+units of commit 5c9b023 in about 25 minutes, most of it in `bsk_dtlb` (692 s) and
 `bsk_fwd_pred` (436 s). The run fails, because 239 paths between units keep
 less than 150 ps of setup slack. All of them run from the fill register of
 the control pipe through `bsk_l1_probe` into the wait table of `bsk_mshr`.
@@ -395,27 +406,37 @@ every unit netlist under its budget, and it fails when a unit misses it.
 
 ### Budget of this tree
 
-The budget files were derived from the `make synth` run of commit 5c9b023
-(see Last run). Timing each unit netlist of that run under its own budget
-gives the slack below. Seven units miss it, each on a stitched path that keeps
-less than the wire margin once the allowance is added, so `budget.sh` fails.
-Those paths must be shortened in the RTL, and the generator is then run
-again, which moves the boundaries of every unit.
+The budget files of seven units were derived from the `make synth` run of
+commit 5c9b023: `bsk_l1_flush`, `bsk_snoop`, `bsk_ssn_tracker`, `bsk_csr`,
+`bsk_atomics` and `bsk_l1_lanes`, which were laid out under them, and
+`bsk_dtlb`, whose synthesis did not finish in the later run. The other 16
+were derived again with `BUDGET_UNITS` from the run of commit 0deed0e (see
+Last run), so every boundary that they share with the seven keeps its earlier
+time. The table gives each unit's slack under its own file, timed on the
+netlist of the run that the file came from. Nine units miss it, and
+`budget.sh` fails. Each miss lies on a stitched path that keeps less than the
+wire margin once the allowance is added, except in the load pipes. There the
+input bits `s_pr_cause[0]`, `[2]` and `[3]` take the time of the kept file of
+`bsk_atomics`, which gives its own side the whole period (2,850 ps), because
+no path through those bits was timed in the earlier run. The pinning rule
+cannot tell such a time from a real one. The short paths must be shortened in
+the RTL, or the kept units must be derived again, after which their layouts
+no longer count.
 
 | Unit | Slack (ps) | Unit | Slack (ps) |
 |------|-----------:|------|-----------:|
-| `bsk_atomics` | 59.6 | `bsk_load_pipe` `PIPE=0` | -62.8 |
-| `bsk_csr` | -1.5 | `bsk_load_pipe` `PIPE=1` | 0.3 |
-| `bsk_dsc` | 11.1 | `bsk_lq` | 376.9 |
+| `bsk_atomics` | 59.6 | `bsk_load_pipe` `PIPE=0` | -16.4 |
+| `bsk_csr` | -1.5 | `bsk_load_pipe` `PIPE=1` | -16.4 |
+| `bsk_dsc` | 11.1 | `bsk_lq` | 311.9 |
 | `bsk_dtlb` | 97.9 | `bsk_mshr` | -77.3 |
-| `bsk_fwd_pred` | 56.1 | `bsk_sb` | -23.0 |
-| `bsk_l1_banks` | 32.8 | `bsk_snoop` | 20.7 |
-| `bsk_l1_ctrl` | -71.5 | `bsk_sq` | 64.8 |
-| `bsk_l1_flush` | 92.4 | `bsk_ssbf` | -120.1 |
+| `bsk_fwd_pred` | 55.1 | `bsk_sb` | -12.2 |
+| `bsk_l1_banks` | 76.9 | `bsk_snoop` | 20.7 |
+| `bsk_l1_ctrl` | -71.5 | `bsk_sq` | 144.2 |
+| `bsk_l1_flush` | 92.4 | `bsk_ssbf` | -83.1 |
 | `bsk_l1_lanes` | -17.6 | `bsk_ssn_tracker` | 23.2 |
-| `bsk_l1_lookup` | 34.6 | `bsk_store_pipe` | 10.0 |
-| `bsk_l1_probe` | 34.3 | `bsk_verify` | 29.5 |
-| | | `bsk_wbb` | 71.0 |
+| `bsk_l1_lookup` | 34.6 | `bsk_store_pipe` | 13.5 |
+| `bsk_l1_probe` | 34.3 | `bsk_verify` | -105.3 |
+| | | `bsk_wbb` | 72.0 |
 
 ### Units that count from a macro clock
 
