@@ -260,7 +260,7 @@ micrometres.
 | `bsk_dtlb` | | | | | | | | | | | | | fail, not laid out (reduced size), RTL changed after the budget's synthesis |
 | `bsk_fwd_pred` | | | | | | | | | | | | | fail, not laid out (reduced size) |
 
-Each row that passes was laid out by `make pnr` with `PNR_UNITS` naming that
+Each row with figures was laid out by `make pnr` with `PNR_UNITS` naming that
 unit alone and `PNR_CORES=3`, two units at a time on a machine that synthesis
 and test builds shared, from commit 0deed0e. `make pnr-report` with
 `PNR_RECORD=1` then checked the output folder and wrote the records in
@@ -268,10 +268,10 @@ and test builds shared, from commit 0deed0e. `make pnr-report` with
 which were derived from the synthesis of commit 5c9b023.
 
 `bsk_atomics` passes with no hold margin at `WC` (0.0 ps). `bsk_csr` misses
-setup at `WC` by 7.5 ps on the output `mode_way_en[1]`,
-which a register drives with no logic between. Its budget asks for that output
-90 ps after the edge (falling), and the register's clock-to-output at `WC` is
-97 ps on its own, so layout cannot meet it. The synthesized unit already
+setup at `WC` by 7.5 ps on the output `mode_way_en[1]`, which a register
+drives with no logic between. Its budget asks for that output 90 ps after the
+edge (falling), and the register's clock-to-output at `WC` is 97 ps on its
+own, so layout cannot meet it. The synthesized unit already
 missed its budget by 1.5 ps (see the synthesis README), and the boundary of
 `mode_way_en` must move when the budget is derived again.
 
@@ -281,11 +281,10 @@ budget files of the units not laid out, among them both load pipes and the
 store pipe, whose RTL changed after commit 5c9b023, were derived again from a
 `make synth` run of this tree, too late to lay any of them out (see the
 synthesis README). The DTLB, whose RTL also changed, keeps its earlier file,
-because its synthesis did not finish in that run. The large
-units (`bsk_l1_banks`, `bsk_dsc`, `bsk_verify`, `bsk_sq`, `bsk_l1_ctrl`,
-`bsk_mshr` and the four at reduced sizes) were estimated at three to six hours
-each from the CPU time of earlier runs, so they need the machine to
-themselves.
+because its synthesis did not finish in that run. The large units
+(`bsk_l1_banks`, `bsk_dsc`, `bsk_verify`, `bsk_sq`, `bsk_l1_ctrl`, `bsk_mshr`
+and the four at reduced sizes) were estimated at three to six hours each from
+the CPU time of earlier runs, so they need the machine to themselves.
 
 The L1 banks and the fill logic of the control pipe are being changed outside
 this tree. When that RTL lands, `bsk_l1_banks` and `bsk_l1_ctrl` need a layout
