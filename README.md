@@ -96,7 +96,7 @@ installs Spike and calls the test command.
 | `make synth` | Yosys with the slang front end and OpenSTA on ASAP7 at 333 MHz (outside CI) |
 | `make gls-synth` | Yosys netlist of the whole unit on ASAP7 cells and macros, at the reduced size of the gate-level test (outside CI) |
 | `make gls` | gate-level test: reset from X in Icarus, then `top_random` on that netlist in Verilator (each cell written as an assignment of its Liberty function) and a replay of its ports in Icarus on the platform's cell models (outside CI). It refuses a netlist of other RTL |
-| `make pnr` | Fails. On this tree 4 of the 23 leaf units pass under the current budget (the layout table below), `bsk_csr` misses it, and the others were not laid out under it. `PNR_UNITS` names the units of one run, and `PNR_TARGET` stops the flow at an earlier target for a cheap check of a unit's floorplan or clock tree, which `make pnr` never counts as a pass. Every port delay of a unit is counted from the clock pin of one of its own registers (or of a macro in `bsk_mshr` and `bsk_l1_banks`), so the skew between the clock trees of two units is not in the unit budget, and the routed units have not been timed together |
+| `make pnr` | Fails. On this tree 4 of the 23 leaf units pass under the current budget (the layout table below), `bsk_csr` and `bsk_l1_lanes` miss it, and the others were not laid out under it. `PNR_UNITS` names the units of one run, and `PNR_TARGET` stops the flow at an earlier target for a cheap check of a unit's floorplan or clock tree, which `make pnr` never counts as a pass. Every port delay of a unit is counted from the clock pin of one of its own registers (or of a macro in `bsk_mshr` and `bsk_l1_banks`), so the skew between the clock trees of two units is not in the unit budget, and the routed units have not been timed together |
 
 Tests listed in `dv/known_issues.txt` may fail without failing `make test` or
 `make coverage`.
@@ -143,7 +143,7 @@ specification.
 | Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` |
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
 | Setup timing at 333 MHz | no negative setup slack, and 150 ps on every path between units | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps before this tree's MSHR fix | `make synth` (commit d4de3ed, and the same figures on commit 0deed0e with `bsk_dtlb` left as a black box) |
-| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 4 of the 23 leaf units pass under the current budget, `bsk_csr` misses setup at `WC` by 7.5 ps, and the other 18 were not laid out under it (miss, see below) | `make pnr` |
+| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 4 of the 23 leaf units pass under the current budget, `bsk_csr` and `bsk_l1_lanes` miss setup at `WC` by 7.5 ps and 26.1 ps, and the other 17 were not laid out under it (miss, see below) | `make pnr` |
 | CI time | half an hour for lint, coverage, elab, formal and mutants | 1,928 s for a `.ci/run` on a clean clone of commit 58f6916 with an empty HOME, while other builds still shared the machine (miss). The CI run of the last landed tree, alone on the machine, took 1,137 s | `.ci/run` |
 
 The baseline of the re-execution figures, taken before the SSBF kept byte
@@ -239,12 +239,12 @@ micrometres.
 | `bsk_l1_flush` | full | 262 | 35.6 | 39.7% | 148.9 | 11.5 | 270.1 | 30.6 | 0 | 0 | 625 | `6adfd151596f` | pass |
 | `bsk_snoop` | full | 2,363 | 406.4 | 25.0% | 23.8 | 21.8 | 130.9 | 26.9 | 0 | 0 | 1,832 | `515b4fbed06b` | pass |
 | `bsk_csr` | full | 7,837 | 1,184.5 | 40.1% | -7.5 | 32.6 | 41.6 | 25.8 | 0 | 0 | 5,214 | `abd18b92d66b` | fail, setup at WC on the output `mode_way_en[1]` (see below) |
+| `bsk_l1_lanes` | full | 5,864 | 785.0 | 39.9% | -26.1 | 20.0 | 29.0 | 20.0 | 0 | 0 | 1,436 | `f841862f277e` | fail, setup at WC on the output `lock_set[10]` (see below) |
 | `bsk_ssn_tracker` | full | 5,855 | 752.6 | 39.7% | 18.9 | 28.6 | 160.0 | 25.2 | 0 | 0 | 3,764 | `bb7f0803d64c` | pass |
 | `bsk_atomics` | full | 2,968 | 476.5 | 39.2% | 31.4 | 0.0 | 173.3 | 22.6 | 0 | 0 | 1,237 | `bf05286cfc5e` | pass |
 | `bsk_l1_probe` | | | | | | | | | | | | | fail, not laid out under this budget |
 | `bsk_wbb` | | | | | | | | | | | | | fail, not laid out under this budget |
 | `bsk_l1_lookup` | | | | | | | | | | | | | fail, not laid out under this budget |
-| `bsk_l1_lanes` | | | | | | | | | | | | | fail, not laid out under this budget |
 | `bsk_store_pipe` | | | | | | | | | | | | | fail, not laid out, RTL changed after the budget's synthesis |
 | `bsk_l1_banks` | | | | | | | | | | | | | fail, not laid out under this budget |
 | `bsk_dsc` | | | | | | | | | | | | | fail, not laid out under this budget |
@@ -271,9 +271,12 @@ which were derived from the synthesis of commit 5c9b023.
 setup at `WC` by 7.5 ps on the output `mode_way_en[1]`, which a register
 drives with no logic between. Its budget asks for that output 90 ps after the
 edge (falling), and the register's clock-to-output at `WC` is 97 ps on its
-own, so layout cannot meet it. The synthesized unit already
-missed its budget by 1.5 ps (see the synthesis README), and the boundary of
-`mode_way_en` must move when the budget is derived again.
+own, so layout cannot meet it. `bsk_l1_lanes` misses setup at `WC` by
+26.1 ps in the same way, on the output `lock_set[10]`, which its budget asks
+for 83 ps after the edge (rising) while its register takes 110 ps. Both units
+already missed their budgets at synthesis (by 1.5 ps and 17.6 ps, see the
+synthesis README), and those boundaries must move when the budget is derived
+again.
 
 Earlier layouts of the other units were made under a budget that this tree
 replaced, and their output is gone, so they are listed as not laid out. The
@@ -297,9 +300,9 @@ This tree makes no release claim. A release needs `make pnr` to pass for every
 unit on the RTL that lands, the gate-level test to pass on a netlist of that
 RTL, and no known or undecided data corruption or hang.
 
-- `make pnr` fails. 4 of the 23 leaf units pass, `bsk_csr` misses setup at `WC`,
-  and the others were not laid out under the current budget (the layout table
-  above).
+- `make pnr` fails. 4 of the 23 leaf units pass, `bsk_csr` and `bsk_l1_lanes`
+  miss setup at `WC`, and the others were not laid out under the current budget
+  (the layout table above).
 - The gate-level test has not run on this tree's RTL.
 - `make synth` fails the 150 ps margin between units (the control pipe's fill
   register into the MSHR allocation).
