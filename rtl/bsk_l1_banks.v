@@ -61,7 +61,7 @@ module bsk_l1_banks (
   // Refused-read marks
   localparam MARK_W = SW + WW + BKW;
   localparam MARK_AGE_W = 4;
-  localparam [MARK_AGE_W-1:0] MARK_AGE_LIMIT = 4'd15;
+  localparam [MARK_AGE_W-1:0] MARK_AGE_LIMIT = {MARK_AGE_W{1'b1}};
   reg [1:0] mark_valid_reg;
   reg [2*MARK_W-1:0] mark_word_reg;
   reg [2*MARK_AGE_W-1:0] mark_age_reg;
@@ -253,6 +253,10 @@ module bsk_l1_banks (
     end
   end
 
+  // Next mark state
+  wire [1:0] mark_valid_next = mark_set | mark_keep;
+  wire [1:0] mark_strike_next = mark_keep & (mark_strike_reg | (marked & blocked));
+
   // Keep one refused word per pipe
   // A mark is freed when its word is granted, or at the end of the 16th cycle
   // after the last refusal of that word, so that a squashed load does not
@@ -265,8 +269,8 @@ module bsk_l1_banks (
       mark_older_reg <= 1'b0;
       mark_strike_reg <= 2'b00;
     end else begin
-      mark_valid_reg  <= mark_set | mark_keep;
-      mark_strike_reg <= mark_keep & (mark_strike_reg | (marked & blocked));
+      mark_valid_reg  <= mark_valid_next;
+      mark_strike_reg <= mark_strike_next;
       for (c = 0; c < 2; c = c + 1) begin
         if (mark_set[c] || (marked[c] && !s_lp_s3_grant[c])) begin
           mark_age_reg[c*MARK_AGE_W+:MARK_AGE_W] <= {MARK_AGE_W{1'b0}};
@@ -287,6 +291,7 @@ module bsk_l1_banks (
   // Hold back fills while a marked load was kept out of both copies again
   assign load_starved = |mark_strike_reg;
 
+  // Capture refused words
   always @(posedge clk) begin : p_mark_words
     integer c;
     for (c = 0; c < 2; c = c + 1) begin
