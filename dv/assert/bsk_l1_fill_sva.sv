@@ -3,23 +3,32 @@
 `include "bsk_defines.vh"
 
 module bsk_l1_fill_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [2:0] flush_state_reg,
-    input logic       v_valid_reg,
-    input logic       w_valid_reg,
-    input logic       i_valid_reg,
-    input logic       w_line_op_reg,
-    input logic       snoop_read,
-    input logic       flush_req,
-    input logic       s_fl_valid,
-    input logic       s_fl_ready,
-    input logic       m_fl_done_valid,
-    input logic       flush_pending_reg,
-    input logic [7:0] i_taken_reg,
-    input logic       i_dirty_reg,
-    input logic       skip_take_reg,
-    input logic       fill_take
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic [                     2:0] flush_state_reg,
+    input logic                            v_valid_reg,
+    input logic                            w_valid_reg,
+    input logic                            i_valid_reg,
+    input logic                            w_line_op_reg,
+    input logic                            snoop_read,
+    input logic                            flush_req,
+    input logic                            s_fl_valid,
+    input logic                            s_fl_ready,
+    input logic                            m_fl_done_valid,
+    input logic                            flush_pending_reg,
+    input logic [                     7:0] i_taken_reg,
+    input logic                            i_dirty_reg,
+    input logic                            skip_take_reg,
+    input logic                            fill_take,
+    input logic                            load_blocked,
+    input logic                            w_bank_op,
+    input logic                            i_bank_op,
+    input logic                            flush_read,
+    input logic [                     1:0] maint_valid,
+    input logic [                     1:0] maint_write,
+    input logic [                     7:0] maint_banks,
+    input logic [  `BSK_L1_WORD_IDX_W-1:0] i_addr,
+    input logic [2*`BSK_L1_WORD_IDX_W-1:0] maint_addr
 );
 
   // One done per accepted way flush
@@ -58,9 +67,34 @@ module bsk_l1_fill_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
                    (|i_taken_reg) |-> i_valid_reg && !i_dirty_reg);
 
-  // A skipped take opportunity takes no fill
+  // Deferred copy 0 write
+  // Nothing else may own copy 0 in the install stage while banks are still
+  // owed from the write stage, because the owed banks are not retried and copy
+  // 0 would keep the victim's words.
+  a_taken_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (|i_taken_reg) |-> !w_bank_op && !i_bank_op && !flush_read);
+  a_taken_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (|i_taken_reg) |-> maint_valid[0] && maint_write[0] &&
+                   (maint_banks == i_taken_reg) &&
+                   (maint_addr[`BSK_L1_WORD_IDX_W-1:0] == i_addr));
+
+  // Take skip after a refused load
+  // The first cycle after the refusal without a fill in control-pipe stage 2
+  // takes no fill. The control pipe never picks the fill engine twice in a
+  // row, so that cycle is one or two cycles after the refusal.
   a_skip_no_take :
-  assert property (@(posedge clk) disable iff (!rst_n) skip_take_reg |-> !fill_take);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   load_blocked ##1 !v_valid_reg |-> !fill_take);
+  a_skip_no_take_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   load_blocked ##1 v_valid_reg |=> !v_valid_reg && !fill_take);
+
+  // Skip only one take opportunity per refusal
+  a_skip_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !load_blocked ##1 !load_blocked |=> !skip_take_reg);
 
 endmodule
 
