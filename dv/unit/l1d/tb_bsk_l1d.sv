@@ -1764,6 +1764,65 @@ module tb_bsk_l1d;
              set);
   endtask
 
+  // Compare the two data copies
+  // A word written in either copy in cycle k is compared across the copies
+  // once the writes of cycle k+1 have landed, because a clean fill writes the
+  // banks it gave up to loads into copy 0 a cycle late. The copies are
+  // shadowed from the bank write ports.
+  localparam int BANKS = `BSK_L1_BANKS;
+  localparam int AW = `BSK_L1_WORD_IDX_W;
+  localparam int XW = `BSK_XLEN;
+  logic [XW-1:0] copy_shadow[2][BANKS][1<<AW];
+  logic [2*BANKS-1:0] copy_written_d1;
+  logic [2*BANKS-1:0] copy_written_d2;
+  logic [2*BANKS*AW-1:0] copy_addr_d1;
+  logic [2*BANKS*AW-1:0] copy_addr_d2;
+  longint count_copy_words;
+  always @(posedge clk) begin
+    logic [AW-1:0] address;
+    if (!rst_n) begin
+      copy_written_d1 = '0;
+      copy_written_d2 = '0;
+    end else begin
+      // Compare the words written two edges ago
+      for (int c = 0; c < 2; c++) begin
+        for (int b = 0; b < BANKS; b++) begin
+          if (copy_written_d2[c*BANKS+b]) begin
+            address = copy_addr_d2[(c*BANKS+b)*AW+:AW];
+            count_copy_words++;
+            if (copy_shadow[0][b][address] !== copy_shadow[1][b][address])
+              $fatal(
+                  1,
+                  "data copies differ at bank %0d word %0d: copy 0 %h copy 1 %h",
+                  b,
+                  address,
+                  copy_shadow[0][b][address],
+                  copy_shadow[1][b][address]
+              );
+          end
+        end
+      end
+
+      // Record this cycle's writes
+      copy_written_d2 = copy_written_d1;
+      copy_addr_d2 = copy_addr_d1;
+      copy_written_d1 = dut.u_banks.bank_en & dut.u_banks.bank_we;
+      copy_addr_d1 = dut.u_banks.ram_addr;
+      for (int c = 0; c < 2; c++) begin
+        for (int b = 0; b < BANKS; b++) begin
+          if (copy_written_d1[c*BANKS+b])
+            copy_shadow[c][b][copy_addr_d1[(c*BANKS+b)*AW+:AW]] =
+                dut.u_banks.ram_wdata[(c*BANKS+b)*XW+:XW];
+        end
+      end
+    end
+  end
+
+  task automatic copy_check_report();
+    $display("[%0d] copy check: %0d written words matched in both copies", cycle, count_copy_words);
+    if (count_copy_words == 0) $fatal(1, "copy check compared no word");
+  endtask
+
   // Watch fills that take a snoop's drop mark in their victim pass
   // Such a fill must write neither the tag in the next cycle nor the line
   // state in the install stage.
@@ -2020,6 +2079,7 @@ module tb_bsk_l1d;
                             96);
         end
       end
+      copy_check_report();
       $display("TEST PASSED");
       $finish;
     end
@@ -2115,6 +2175,7 @@ module tb_bsk_l1d;
           count_upgrades,
           count_early_answers
       );
+    copy_check_report();
     $display("TEST PASSED");
     $finish;
   end
