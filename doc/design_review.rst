@@ -1356,3 +1356,102 @@ reviewer's model of the plan's rules, not from the RTL.
        atomic read request alone. A bank given up to a load that is refused
        in the end costs one more write in t+3.
      - Not timed. No synthesis run was made of this change
+
+Code review of the L1 bank order
+--------------------------------
+
+The RTL and bound checkers of the bank order were then read against the changed
+plan. The review traced loads, snoop reads, drain and atomic words, dirty
+victims and way flushes through both copies and found no path by which a load
+reads a stale or half-written word. It did not read the drain, snoop, atomic and
+MSHR blocks in full, and the copy comparison it prepared did not finish
+building, so the equal copies rested on reading until the check of CR-1. The
+rows below are its findings. A row marked open keeps the RTL as it is, and its fix column gives
+what bounds the case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - CR-1
+     - The copy 0 chain of the fill engine gives a later fill's write stage
+       and a dirty install priority over the deferred copy 0 write
+       (``i_taken_reg``). With fill A taken in t and fill B in t+1, a pipe 1
+       load given bank 3 in A's t+2 would have A's bank 3 write lost in t+3,
+       and a later load of that line from copy 0 would read the victim's word.
+       Two rules outside the fill engine keep the case out: the control pipe
+       never picks one requester in two cycles in a row, and a way flush
+       starts only with the fill pipeline empty. Nothing checked either rule.
+     - Latent data corruption
+     - Mended in the checkers, with no RTL change. ``a_taken_not_dropped``
+       asserts that no write stage, dirty install or flush read meets a
+       deferred write, and ``a_taken_written`` that copy 0 is then written at
+       the install address in exactly the banks of ``i_taken_reg``. The L1
+       unit testbench shadows both copies from the bank write ports and, for
+       every word written in cycle k, compares the copies once the writes of
+       cycle k+1 have landed. It fails if it compares no word.
+     - ``l1d_unit``, ``l1d_unit_fill_stream``, ``l1d_unit_stress``,
+       ``l1d_unit_atomics`` (copy check and checkers); ``top_miss_stream``,
+       ``top_fill_snoop``, ``top_random`` (checkers)
+   * - CR-2
+     - ``drain_lost`` is raised only for a drain word that goes ahead of
+       loads. A store word behind loads on a bank that no load asks for
+       (store buffer not full, the core waiting for it to empty) waits while
+       buffered fills with dirty victims are taken every second cycle,
+       because nothing moves the fill phase.
+     - Drain progress
+     - Open, found by reading and not run. The wait ends when the buffered
+       fills run out or the writeback buffer is full, so the MSHRs and the
+       writeback buffer bound it. The proposed fix also raises ``drain_lost``
+       for a word whose bank no load asks for in that cycle.
+     - None. No test builds the case.
+   * - CR-3
+     - Once ``mark_strike_reg`` is set, every take waits until the mark is
+       freed, and any refusal of the marked word clears its age (a drain word
+       ahead of loads, an atomic read or a lost clash), not only a whole-line
+       access.
+     - Fill progress
+     - Open. No hang was found, because every cause traced ends without a
+       fill, but the strike has no limit of its own and no liveness assertion
+       bounds ``load_starved``. The drain, snoop, atomic and MSHR blocks were
+       not read for a dependency on a fill. The proposed fix frees the strike
+       after a fixed number of cycles.
+     - None. ``l1d_unit_fill_stream`` and ``top_miss_stream_dirty`` run the
+       hold-back but do not time it.
+   * - CR-4
+     - The load read address and enable of every bank now follow the S3
+       grants, and with them the drain arbitration, the mark compares,
+       ``clash`` and ``borrow_first``. The RAM address is usually the
+       tightest input of a bank.
+     - Minor (timing)
+     - Open. Not timed, because no synthesis run was made of this change. The
+       proposed fix chooses the address of each copy from ``own_free`` and
+       ``borrow`` and lets the clash decide only the grant.
+     - None
+   * - CR-5
+     - ``a_skip_no_take`` asserted that ``skip_take_reg`` blocks a take, which
+       ``take_ready`` already contains, so it could not fail.
+     - Weak assertion
+     - Mended. ``a_skip_no_take`` and ``a_skip_no_take_late`` now check the
+       FB-4 rule from ``load_blocked``: the first cycle after the refusal
+       with no fill in control-pipe stage 2 takes no fill. ``a_skip_ends``
+       asserts that the skip is over two cycles after the last refusal. No
+       cover point counts the refusals, so a test that passes does not show
+       that the rule was reached.
+     - Same tests as CR-1
+   * - CR-6
+     - ``MARK_AGE_LIMIT`` repeated its width, the mark registers had no
+       ``_next`` terms, and the word capture had no label. The ``{29'd0,
+       ...}`` bank pads assume three bank bits, and the new ports split the
+       ``maint_*`` group.
+     - Style
+     - Mended for the first three: the limit is all ones of ``MARK_AGE_W``,
+       ``mark_valid_next`` and ``mark_strike_next`` feed the registers, and
+       the capture is labelled. Open for the pads and the port order, which
+       were left as they are to keep the change small.
+     - Lint and the tests of CR-1
