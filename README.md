@@ -345,4 +345,5 @@ plan). The targets met and missed are in the results table.
 | Size overrides | The size defines of `rtl/bsk_defines.vh` can be overridden for reduced builds, but not every value works. The open-load and open-store counters of `bsk_ssn_tracker` are 8 and 7 bits wide, which fits the default checkpoint limits of 128 loads and 64 stores and would overflow under larger overrides. An SQ below 64 entries has a verify-address array too large for flops and too shallow for a macro. `BSK_SB_W=1` and `BSK_SB_W=2` elaborate and pass `sb_unit` (`sb_unit_small` runs at `BSK_SB_W=1`). `fwd_pred_random` runs at the full predictor size only, because its model holds the full table sizes |
 | Port timing | The port timing rules of the interface specification are a contract on the core and the L2. Only the LSU's side is checked, by `make synth`. |
 | `tb_bsk_l1d.sv` | slang reports names used before their declaration. Verilator builds it. |
+| L1 bank order | Three findings of the code review of the bank order are open, with the RTL unchanged (design review CR-2 to CR-4). A store word behind loads on a bank that no load asks for can wait on a stream of buffered dirty fills, for as long as the MSHRs and the writeback buffer allow. The fill hold-back behind a marked load has no limit of its own and no liveness assertion, although no hang was found. The load read address of every bank now follows the S3 grants, which has not been timed. The copies are compared at every written word in `l1d_unit` and its variants only, not in the top-level tests |
 | CI time | Each test simulator is built once in the make job pool before its tests, through ccache, longest first, with the proofs in the same pool and the mutant rows in one pool. The pre-flight `.ci/run` on commit 58f6916 took 1,928 s with other builds on the machine, 971 s of it in `make mutants`, where every `l1d_unit` row rebuilds the L1 model (about 240 s each). This tree adds 18 tests (five unit and 13 top-level) |
