@@ -24,11 +24,14 @@ module bsk_l1_fill_sva (
     input logic                            w_bank_op,
     input logic                            i_bank_op,
     input logic                            flush_read,
-    input logic [                     1:0] maint_valid,
-    input logic [                     1:0] maint_write,
     input logic [                     7:0] maint_banks,
     input logic [  `BSK_L1_WORD_IDX_W-1:0] i_addr,
+    // Only copy 0 of the maintenance port is checked
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [                     1:0] maint_write,
+    input logic [                     1:0] maint_valid,
     input logic [2*`BSK_L1_WORD_IDX_W-1:0] maint_addr
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   // One done per accepted way flush
