@@ -1767,8 +1767,10 @@ module tb_bsk_l1d;
   // Compare the two data copies
   // A word written in either copy in cycle k is compared across the copies
   // once the writes of cycle k+1 have landed, because a clean fill writes the
-  // banks it gave up to loads into copy 0 a cycle late. The copies are
-  // shadowed from the bank write ports.
+  // banks it gave up to loads into copy 0 a cycle late. A word written again
+  // in cycle k+1 is left to the check of that write, because a fill may then
+  // have written one copy of it. The copies are shadowed from the bank write
+  // ports.
   localparam int BANKS = `BSK_L1_BANKS;
   localparam int AW = `BSK_L1_WORD_IDX_W;
   localparam int XW = `BSK_XLEN;
@@ -1778,8 +1780,10 @@ module tb_bsk_l1d;
   logic [2*BANKS*AW-1:0] copy_addr_d1;
   logic [2*BANKS*AW-1:0] copy_addr_d2;
   longint count_copy_words;
+  longint count_copy_rewrites;
   always @(posedge clk) begin
     logic [AW-1:0] address;
+    bit rewritten;
     if (!rst_n) begin
       copy_written_d1 = '0;
       copy_written_d2 = '0;
@@ -1788,9 +1792,15 @@ module tb_bsk_l1d;
       for (int c = 0; c < 2; c++) begin
         for (int b = 0; b < BANKS; b++) begin
           if (copy_written_d2[c*BANKS+b]) begin
-            address = copy_addr_d2[(c*BANKS+b)*AW+:AW];
-            count_copy_words++;
-            if (copy_shadow[0][b][address] !== copy_shadow[1][b][address])
+            address   = copy_addr_d2[(c*BANKS+b)*AW+:AW];
+            rewritten = 0;
+            for (int later = 0; later < 2; later++) begin
+              if (copy_written_d1[later*BANKS+b] && copy_addr_d1[(later*BANKS+b)*AW+:AW] == address)
+                rewritten = 1;
+            end
+            if (rewritten) count_copy_rewrites++;
+            else count_copy_words++;
+            if (!rewritten && copy_shadow[0][b][address] !== copy_shadow[1][b][address])
               $fatal(
                   1,
                   "data copies differ at bank %0d word %0d: copy 0 %h copy 1 %h",
@@ -1819,7 +1829,9 @@ module tb_bsk_l1d;
   end
 
   task automatic copy_check_report();
-    $display("[%0d] copy check: %0d written words matched in both copies", cycle, count_copy_words);
+    $display(
+        "[%0d] copy check: %0d written words matched in both copies, %0d left to a later write",
+        cycle, count_copy_words, count_copy_rewrites);
     if (count_copy_words == 0) $fatal(1, "copy check compared no word");
   endtask
 
