@@ -289,10 +289,10 @@ because its synthesis did not finish in that run. The large units
 and the four at reduced sizes) were estimated at three to six hours each from
 the CPU time of earlier runs, so they need the machine to themselves.
 
-The L1 banks and the fill logic of the control pipe are being changed outside
-this tree. When that RTL lands, `bsk_l1_banks` and `bsk_l1_ctrl` need a layout
-in any case, and any row whose files change with it stops matching the tree,
-so `make pnr-report` fails that row until the unit is laid out again.
+The L1 banks and the fill logic of the control pipe changed after that
+synthesis, so `bsk_l1_banks` and `bsk_l1_ctrl` need a new budget and a layout.
+None of the six units laid out shares a source file with that change, and
+their rows still match the tree in `make pnr-report`.
 
 ## Release status
 
@@ -300,40 +300,35 @@ This tree makes no release claim. A release needs `make pnr` to pass for every
 unit on the RTL that lands, the gate-level test to pass on a netlist of that
 RTL, and no known or undecided data corruption or hang.
 
-- `make pnr` fails. 4 of the 23 leaf units pass, `bsk_csr` and `bsk_l1_lanes`
-  miss setup at `WC`, and the others were not laid out under the current budget
-  (the layout table above).
+- `make pnr` fails. 4 of the 23 leaf units pass under the current budget,
+  2 miss it and 17 were not laid out (the layout table above).
 - The gate-level test has not run on this tree's RTL.
 - `make synth` fails the 150 ps margin between units (the control pipe's fill
   register into the MSHR allocation).
-- Five faults found in this tree are fixed in the RTL. With DSC off, the
-  store buffer took the contents of a freed SQ slot as a store when an AMO or SC
-  had completed ahead of its checkpoint and dispatch had given the slot to a
-  younger store, so the bytes of a squashed store reached the L1 (data
-  corruption, design review SQ-1; `sb_unit`, `sb_slot_reuse` and `top_amo_slot`
-  fail before the fix and pass after). With DSC off, an LR with rl that held its
+- Faults found and fixed in the RTL of this tree: with DSC off, the store
+  buffer took the bytes of a squashed store from a freed SQ slot (data
+  corruption, design review SQ-1); with DSC off, an LR with rl that held its
   result waited for stores of its own checkpoint and no SPLIT came (a hang, LS-1
-  to LS-3; the specification's SPLIT list now names it, and `verify_wait` fails
-  before the fix and passes after). An MSHR whose Error answer met another wake
-  and a new request of its line woke without its error (ME-1, `mshr_unit`).
-  The walker answer code 3, which the specification left undefined and the DTLB
-  installed as a leaf, is now reserved and taken as an access fault (WR-1 to
-  WR-3). The results of the random tests that found the first two are in the
-  known issues. Load and store-address issues of squashed operations that a
-  pipe took after the rollback were executed (data corruption, LR-1 and SR-1),
-  and the DTLB wait table could close the store-address port for good (a
-  hang). The unit tests that show both fail before the fixes and pass after.
-- `top_atomic_modes` failed on commit 7beb4fb and is not listed, because its
-  `cnt_pmis` read at the end is below the range that the test counts.
-  `top_atomic_dsc`, `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` run
+  to LS-3); an MSHR woke without its Error answer (ME-1); the walker answer
+  code 3 was installed as a leaf (WR-1 to WR-3); load and store-address issues
+  of squashed operations that a pipe took after the rollback were executed
+  (data corruption, LR-1 and SR-1); FAULT slots of the DTLB wait table could
+  close the store-address port for good (a hang); the tval of a split access's
+  fault named the wrong part; and a hit load could be replayed with wake NOW
+  for hundreds of cycles behind a fill stream. Each has a test that passes
+  after its fix, and the known issues and the design review say which were
+  shown failing before it.
+- Three findings of the code review of the L1 bank order are open (CR-2 to
+  CR-4): a drain word can wait on a stream of dirty fills for as long as the
+  MSHRs and the writeback buffer allow, the fill hold-back has no limit of its
+  own, and the new bank address path is not timed. No hang was found.
+- `top_atomic_dsc`, `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` run
   to their end without a failed check of the unit or of the models, and then
   fail their own checks of what the stimulus reached (the known issues), so no
   fault of the unit is known from them.
 - Two throughput targets are missed, and their tests fail and are listed in
-  `dv/known_issues.txt`: `top_stream_table` (1.969 loads and 0.984 stores per
-  cycle against 2 and 1) and `top_miss_stream_dirty` (0.360 lines per cycle
-  against 0.5). `top_miss_stream_now`, which issues loads again soon after a
-  NOW replay, misses the miss-stream target as well and is listed.
+  `dv/known_issues.txt`: `top_stream_table` and `top_miss_stream_dirty` (the
+  results table).
 
 The RTL holds every feature of the specification, and every feature of the
 interface specification has a top-level test (the feature table of the test
@@ -365,8 +360,9 @@ plan). The targets met and missed are in the results table.
 | Issues kept over a rollback | Fixed in this tree (design review LR-1 and SR-1). A load or store-address issue that the core still held when a rollback squashed its operation, and that the pipe took in a later cycle, was executed. A load looked up the DTLB, gave a DATA result and wrote the LQ entry that the core would dispatch again. A store wrote the SQ slot of its SSN once that SSN was dispatched again and was broadcast as a store wake. The load pipes now drop every issue and re-execution whose LQ index lies outside `[lq_head, lq_tail)`, and the store pipe drops an issue whose SSN is not dispatched. The interface specification lets the core withdraw such an issue in the cycle after the rollback and forbids dispatching its LQ index or SSN again while the issue is held. `pipe_load` and `pipe_store` fail before the fix and pass after. `top_kept_random`, `top_kept_drain` and `top_kept_vm` keep squashed issues on the ports until they are taken, and passed on commit 7beb4fb |
 | Wait-table slots | Fixed in this tree. A FAULT slot of the DTLB wait table was kept until a rollback squashed its owner. When faulting loads and stores younger than a store not yet issued held every slot, that rollback needed verification to pass the store, while held stores without a slot kept `s_sta_ready` low, so the store-address port closed for good. The DTLB now frees the slots of a load or store once its LQ result or SQ address is written, which also frees the slot that a split store's second part took after its first part faulted. `dtlb_unit` fails before the fix and passes after, and `top_sta_hang` and `top_sta_hang_random` send an older store address late while younger faulting parts hold the table, and passed on commit 7beb4fb |
 | Split-access tval | Fixed in this tree. A page or access fault of the second part of a split load or store reported the address of the first part or of the whole access. It now reports the first byte of the faulting part, as the interface specification gives, and an uncached split keeps the access's address for its misaligned fault. For a split inside one page this differs from the reference ISA simulator, which reports the access's address (design review LR-2 and SR-2). The Spike programs take no traps, so they do not meet the difference. `pipe_load` and `pipe_store` check the tval of each case, and `top_split_tval` checks it at the ports for loads and stores across faulting pages, and passed on commit 7beb4fb |
+| Loads behind a fill stream | Fixed in this tree (design review FB-1 to FB-5 and CR-1 to CR-6). The fill's write stage took every bank of both data copies every other cycle during a fill stream, and fills went before loads, so a hit load that the core issued again at once after a REPLAY with wake NOW met the write stage each time (84 NOW replays of one load in a row in `top_miss_stream_now`). Loads now read the other data copy and take banks from a clean fill write, whose copy 0 is written a cycle later, and fills are held back while a marked load is kept out of both copies. `l1d_unit_fill_stream` fails before the change and passes after, and `top_miss_stream_now` meets the target |
 | MSHR error wake | Fixed in this tree (ME-1). An Error answer that met the wake of a lower MSHR and, in the cycle between, a new request of its line woke without its error, so a drain lane waiting on that ownership request would look the line up again instead of dropping its store. Each MSHR now keeps the error of its wake apart from the error record that loads look up. `mshr_unit` and the checker property `a_wake_error` cover it. `mshr_unit` also binds the MSHR no-loss checker, which matches a failed MSHR by the error of its wake until the wake, and a bounded run of the MSHR harness at an MSHR cap of 4, where the fault first showed, holds through 8 steps on the fixed RTL. No top-level test reaches the case, because the L2 model answers Error by address, so the new request also ends in Error. Before the fix, `a_wake_filled` of the MSHR no-loss checker had failed once in an earlier, heavier form of `top_reset_error` (seed 311) with Error answers running, which is the signature of this fault, but that run was not repeated on the fixed RTL |
-| Atomics mode tests | `top_atomic_modes`, `top_atomic_dsc`, `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` run the atomics mix with L2 Error lines under mode writes of every kind, paired rollbacks, rollbacks during replay and stalled channels. `top_atomic_modes` failed on commit 7beb4fb, because `cnt_pmis` reads 40 at the end where the test counts 46 to 62 prediction misses. It is not listed in `dv/known_issues.txt`. It passes on commit ab2e06c and fails with the same reading on commit 4aad16d, which brings the store-pipe drop of squashed issues and the wait-table changes, and the cause was not traced further. The three DSC-off runs reach their end with every check of the unit and of the models met, and fail their own end checks: no cycle had the open checkpoint full in any of them (640 SPLIT requests, 183 traps and 3,671 rollbacks in `top_atomic_dsc`, not traced further), and `top_atomic_dsc_pressure` committed no failed SC. Under SSBD the mode model takes a REPLAY with wake TLB, or NOW after a walk, for a load that went through the DTLB, as the specification allows |
+| Atomics mode tests | `top_atomic_modes`, `top_atomic_dsc`, `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` run the atomics mix with L2 Error lines under mode writes of every kind, paired rollbacks, rollbacks during replay and stalled channels. `top_atomic_modes` passes. On an earlier tree of this work it failed with `cnt_pmis` below the range that the mode model counted, and the fault was in the model: it judged a predicted store by its translation in the load's context, while the store had been issued under the context before a mode switch, faulted, and so is not counted by the rule of `cnt_pmis`. The model now leaves such an issue undecided, which raises only the upper bound of the range. The three DSC-off runs reach their end with every check of the unit and of the models met, and fail their own end checks: no cycle had the open checkpoint full in any of them (not traced further), and `top_atomic_dsc_pressure` committed no failed SC. Under SSBD the mode model takes a REPLAY with wake TLB, or NOW after a walk, for a load that went through the DTLB, as the specification allows |
 | Predictor training | `fwd_pred_random` binds an independent model of the set tables beside its own checks and compares every prediction and wait-mark read. The interface specification now gives the three same-cycle orders of the set tables that it left open. The design dropped the slot-table entries of a group accepted in a predictor-flush cycle, which the rule keeps because that group lies after the flush, and now keeps them (the test failed before the change and passes after, and mutant M210 covers it). Its stimulus reaches no reused slot-table entry, so that drop rule is not exercised. `top_pred_sets` checks set merges, a delayed load and its candidate, a covering candidate, prediction off, DSC off, speculative store bypass disable, a predictor flush and the decay after two and three periods. The other rules that drop a training request and the rollback invalidation of last-store instances are checked only at the unit's ports |
 | Predictor size | `bsk_fwd_pred` has 90,030 cells on its own in `make synth` (8,342 flops, 20 RAM macros), past the 40,000 cells at which a unit is laid out at full size, so it is laid out at a quarter of its tables (36,547 cells, `syn/pnr/bsk_fwd_pred.mk`). Its set-id tables are in RAM, but the last-store table, the 256-entry stamp table, the confidences and the wait marks are flop arrays with several write ports, and which of them takes the logic was not broken down |
 | File sizes | `bsk_mshr.v` and `bsk_l1_ctrl.v` are split (`bsk_mshr_alloc.v` and `bsk_l1_state.v`), each proved equal to the file before with Yosys `equiv_*` (`dv/mutants/eqy/bsk_mshr_split.ys`, 1,685 of 1,685 cells, and `dv/mutants/eqy/bsk_l1_ctrl_split.ys`, 4,669 cells in three selections), because eqy's partitions did not finish within 20 minutes. `bsk_verify.v` gave the record decode, consume order and SSBF accesses to `bsk_verify_issue.v` (proved with `dv/mutants/eqy/verify_split.ys`) and has 701 lines, 179 of them its port list, because the monitor and bound checkers refer to the signals left in it. `bsk_l1d.v` (735 lines, most of them ports and instance connections) is not split |
@@ -374,4 +370,9 @@ plan). The targets met and missed are in the results table.
 | Port timing | The port timing rules of the interface specification are a contract on the core and the L2. Only the LSU's side is checked, by `make synth`. |
 | `tb_bsk_l1d.sv` | slang reports names used before their declaration. Verilator builds it. |
 | L1 bank order | Three findings of the code review of the bank order are open, with the RTL unchanged (design review CR-2 to CR-4). A store word behind loads on a bank that no load asks for can wait on a stream of buffered dirty fills, for as long as the MSHRs and the writeback buffer allow. The fill hold-back behind a marked load has no limit of its own and no liveness assertion, although no hang was found. The load read address of every bank now follows the S3 grants, which has not been timed. The copies are compared at every written word in `l1d_unit` and its variants only, not in the top-level tests |
+| Miss stream larger than the L1 | `top_miss_stream_now` meets the target at its registered size (640 operations). A seed sweep of it with 1,024 to 1,536 operations, a stream larger than the 32 KiB L1, fell as low as 0.234 lines per cycle in 7 of 10 runs, with many loads re-executed once fills evict clean lines of the stream (137 of 432 in the window of one run). The target is stated for a stream of 480 new lines, and the drop was not traced further |
+| Starved loads behind dirty fills | The bank order gives one load per pipe the mark that holds fills back. In a trace of `top_miss_stream_dirty` one load was replayed with wake NOW six times in a row while other hit loads of its pipe competed for banks, so the bound of the third or fourth try holds for the marked load only |
+| Seed-dependent end checks | Two tests end with a check of what their random stimulus reached, which their registered seeds meet and a few other seeds miss with every data check met. `top_snoop_hold` on seed 5018 lost a reservation round to the L2 model's own random snoop of the round's line before the round was armed, and `top_vm_pma_gap` on seed 1012 committed no misaligned device store that trapped |
+| Misaligned access inside a PMP-denied device word | The interface specification does not give the order of the misaligned fault and the access fault for an access that lies inside one word of a device region that PMP denies, so `top_split_io` leaves that shape out. Without translation the I/O range borders only the PMA gap, so no bare access crosses between device and memory |
+| Copied helper functions | The sequence-number and LQ-range functions are written out in each file that uses them (`ssn_older` in 11 files, `lq_in_range` in 5, `store_woken` in 3, `ssn_in_range` in 2). The copies are the same today, and an earlier SSN-range fault came from two copies that differed |
 | CI time | Each test simulator is built once in the make job pool before its tests, through ccache, longest first, with the proofs in the same pool and the mutant rows in one pool. The pre-flight `.ci/run` on commit 58f6916 took 1,928 s with other builds on the machine, 971 s of it in `make mutants`, where every `l1d_unit` row rebuilds the L1 model (about 240 s each). This tree adds 18 tests (five unit and 13 top-level) |
