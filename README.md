@@ -96,7 +96,7 @@ installs Spike and calls the test command.
 | `make synth` | Yosys with the slang front end and OpenSTA on ASAP7 at 333 MHz (outside CI) |
 | `make gls-synth` | Yosys netlist of the whole unit on ASAP7 cells and macros, at the reduced size of the gate-level test (outside CI) |
 | `make gls` | gate-level test: reset from X in Icarus, then `top_random` on that netlist in Verilator (each cell written as an assignment of its Liberty function) and a replay of its ports in Icarus on the platform's cell models (outside CI). It refuses a netlist of other RTL |
-| `make pnr` | Fails. On this tree 5 of the 23 leaf units pass under the current budget (the layout table below), `bsk_csr` and `bsk_l1_lanes` miss it, and the others were not laid out under it. `PNR_UNITS` names the units of one run, and `PNR_TARGET` stops the flow at an earlier target for a cheap check of a unit's floorplan or clock tree, which `make pnr` never counts as a pass. Every port delay of a unit is counted from the clock pin of one of its own registers (or of a macro in `bsk_mshr` and `bsk_l1_banks`), so the skew between the clock trees of two units is not in the unit budget, and the routed units have not been timed together |
+| `make pnr` | Fails. On this tree 5 of the 23 leaf units pass under the current budget (the layout table below), `bsk_csr`, `bsk_l1_lanes` and `bsk_l1_probe` miss it, and the others were not laid out under it. `PNR_UNITS` names the units of one run, and `PNR_TARGET` stops the flow at an earlier target for a cheap check of a unit's floorplan or clock tree, which `make pnr` never counts as a pass. Every port delay of a unit is counted from the clock pin of one of its own registers (or of a macro in `bsk_mshr` and `bsk_l1_banks`), so the skew between the clock trees of two units is not in the unit budget, and the routed units have not been timed together |
 
 Tests listed in `dv/known_issues.txt` may fail without failing `make test` or
 `make coverage`.
@@ -143,7 +143,7 @@ specification.
 | Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` |
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
 | Setup timing at 333 MHz | no negative setup slack, and 150 ps on every path between units | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps before this tree's MSHR fix | `make synth` (commit d4de3ed, and the same figures on commit 0deed0e with `bsk_dtlb` left as a black box) |
-| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 5 of the 23 leaf units pass under the current budget, `bsk_csr` and `bsk_l1_lanes` miss setup at `WC` by 7.5 ps and 26.1 ps, and the other 16 were not laid out under it (miss, see below) | `make pnr` |
+| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 5 of the 23 leaf units pass under the current budget, `bsk_csr`, `bsk_l1_lanes` and `bsk_l1_probe` miss setup at `WC` by 7.5 ps, 26.1 ps and 64.4 ps, and the other 15 were not laid out under it (miss, see below) | `make pnr` |
 | CI time | half an hour for lint, coverage, elab, formal and mutants | 1,928 s for a `.ci/run` on a clean clone of commit 58f6916 with an empty HOME, while other builds still shared the machine (miss). The CI run of the last landed tree, alone on the machine, took 1,137 s | `.ci/run` |
 
 The baseline of the re-execution figures, taken before the SSBF kept byte
@@ -242,7 +242,7 @@ micrometres.
 | `bsk_l1_lanes` | full | 5,864 | 785.0 | 39.9% | -26.1 | 20.0 | 29.0 | 20.0 | 0 | 0 | 1,436 | `f841862f277e` | fail, setup at WC on the output `lock_set[10]` (see below) |
 | `bsk_ssn_tracker` | full | 5,855 | 752.6 | 39.7% | 18.9 | 28.6 | 160.0 | 25.2 | 0 | 0 | 3,764 | `bb7f0803d64c` | pass |
 | `bsk_atomics` | full | 2,968 | 476.5 | 39.2% | 31.4 | 0.0 | 173.3 | 22.6 | 0 | 0 | 1,237 | `bf05286cfc5e` | pass |
-| `bsk_l1_probe` | | | | | | | | | | | | | fail, not laid out under this budget |
+| `bsk_l1_probe` | full | 5,029 | 2,453.8 | 40.7% | -64.4 | 6.8 | 138.4 | 3.6 | 0 | 0 | 965 | `0ab2f016cb06` | fail, setup at WC on the output `s_pf_s2_state[0]` (see below) |
 | `bsk_wbb` | | | | | | | | | | | | | fail, not laid out under this budget |
 | `bsk_l1_lookup` | | | | | | | | | | | | | fail, not laid out under this budget |
 | `bsk_store_pipe` | full | 5,326 | 804.1 | 40.9% | 18.8 | 3.0 | 164.8 | 20.0 | 0 | 0 | 619 | `f257cae285fd` | pass |
@@ -265,9 +265,9 @@ unit alone and `PNR_CORES=3`, two units at a time on a machine that synthesis
 and test builds shared, from commit 0deed0e. `make pnr-report` with
 `PNR_RECORD=1` then checked the output folder and wrote the records in
 `syn/pnr/runs/`. The six units of commit 0deed0e were laid out under budget
-files derived from the synthesis of commit 5c9b023. `bsk_store_pipe` was laid
-out in the same way from commit 49be53d, under its budget file derived again
-from the synthesis of commit 0deed0e.
+files derived from the synthesis of commit 5c9b023. `bsk_store_pipe` and
+`bsk_l1_probe` were laid out in the same way from commit 49be53d, under their
+budget files derived again from the synthesis of commit 0deed0e.
 
 `bsk_atomics` passes with no hold margin at `WC` (0.0 ps). `bsk_csr` misses
 setup at `WC` by 7.5 ps on the output `mode_way_en[1]`, which a register
@@ -280,16 +280,25 @@ already missed their budgets at synthesis (by 1.5 ps and 17.6 ps, see the
 synthesis README), and those boundaries must move when the budget is derived
 again.
 
+`bsk_l1_probe` misses setup at `WC` on two endpoints (-124.4 ps in total). The
+worst is a path from the input `line_state[363]` to the output
+`s_pf_s2_state[0]` with no register between. Its budget leaves the unit
+1,019 ps between the two boundaries (falling), and the routed logic takes
+1,071 ps. The clock insertion of the reference register at `WC` (163 ps) is
+also 13 ps longer than the 150 ps that the maximum delay allows for it. The
+unit met its budget at synthesis by 34.3 ps.
+
 Earlier layouts of the other units were made under a budget that this tree
 replaced, and their output is gone, so they are listed as not laid out. The
 budget files of the units not laid out, among them both load pipes and the
 store pipe, whose RTL changed after commit 5c9b023, were derived again from a
 `make synth` run of this tree (see the synthesis README), and the store pipe
-has since been laid out under its new file. The DTLB, whose RTL also changed,
-keeps its earlier file, because its synthesis did not finish in that run. The
-large units (`bsk_l1_banks`, `bsk_dsc`, `bsk_verify`, `bsk_sq`, `bsk_l1_ctrl`,
-`bsk_mshr` and the four at reduced sizes) were estimated at three to six hours
-each from the CPU time of earlier runs, so they need the machine to themselves.
+and `bsk_l1_probe` have since been laid out under their new files. The DTLB,
+whose RTL also changed, keeps its earlier file, because its synthesis did not
+finish in that run. The large units (`bsk_l1_banks`, `bsk_dsc`, `bsk_verify`,
+`bsk_sq`, `bsk_l1_ctrl`, `bsk_mshr` and the four at reduced sizes) were
+estimated at three to six hours each from the CPU time of earlier runs, so
+they need the machine to themselves.
 
 The L1 banks and the fill logic of the control pipe are being changed outside
 this tree. When that RTL lands, `bsk_l1_banks` and `bsk_l1_ctrl` need a layout
@@ -302,9 +311,9 @@ This tree makes no release claim. A release needs `make pnr` to pass for every
 unit on the RTL that lands, the gate-level test to pass on a netlist of that
 RTL, and no known or undecided data corruption or hang.
 
-- `make pnr` fails. 5 of the 23 leaf units pass, `bsk_csr` and `bsk_l1_lanes`
-  miss setup at `WC`, and the others were not laid out under the current budget
-  (the layout table above).
+- `make pnr` fails. 5 of the 23 leaf units pass, `bsk_csr`, `bsk_l1_lanes` and
+  `bsk_l1_probe` miss setup at `WC`, and the others were not laid out under the
+  current budget (the layout table above).
 - The gate-level test has not run on this tree's RTL.
 - `make synth` fails the 150 ps margin between units (the control pipe's fill
   register into the MSHR allocation).
