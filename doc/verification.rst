@@ -1393,9 +1393,9 @@ results and the resets by kind. You can change the shape of the mix with the
 plusargs of the knobs (``+crowd_pct=``, ``+crowd_lines=``, ``+pool_sets=`` and the
 others in the table above).
 
-The tests gave these results in ``make run-<test>`` on this tree (processor
-seconds from the test's ``cpu`` file). The three failing tests are listed in
-``dv/known_issues.txt``.
+The tests gave these results in ``make run-<test>`` on the tree before the
+fixes of design review SQ-1 and LS-1 to LS-3 (processor seconds from the test's
+``cpu`` file). All seven pass with those fixes.
 
 ======================== ============================================================ =======
 Test                     Result                                                       Seconds
@@ -2085,40 +2085,39 @@ buffer takes at most one store per cycle from the SQ.
 Drain measurements
 ~~~~~~~~~~~~~~~~~~
 
-These figures were measured on the pipelined lanes with ``make run-<test>``. A
-first version of the lanes, whose store buffer took a store only after its head
-entry had retired, gave 1.945 loads and 0.972 stores per cycle on
-``top_stream_table``.
+These figures were measured on the pipelined lanes, from the logs of the
+``make coverage`` stage of a ``.ci/run`` on commit 49be53d. A first version of
+the lanes, whose store buffer took a store only after its head entry had
+retired, gave 1.945 loads and 0.972 stores per cycle on ``top_stream_table``.
 
 ================================ ================================== ================================
 Test                             Figure                             Target
 ================================ ================================== ================================
-``top_stream_table``             1.956 loads and 0.978 stores per   2 loads and 1 store per cycle
-                                 cycle, 20 loads lost a bank
+``top_stream_table``             1.969 loads and 0.984 stores per   2 loads and 1 store per cycle
+                                 cycle, 16 loads lost a bank
 ``top_stream``                   2.000 loads and 1.000 store per    2 loads and 1 store per cycle
                                  cycle
 ``top_stream_store``             1.000 store per cycle              1 store per cycle
 ``top_load_to_use``              4 cycles                           4 cycles
-``top_miss_stream``              0.500 lines per cycle, 0.506       0.5 lines per cycle
+``top_miss_stream``              0.500 lines per cycle, 0.645       0.5 lines per cycle
                                  committed loads per cycle
-``top_miss_stream_dirty``        0.281 lines per cycle, 0.293       0.5 lines per cycle
+``top_miss_stream_dirty``        0.280 lines per cycle, 0.360       0.5 lines per cycle
                                  committed loads per cycle, bounds
-                                 0.333 (response channel) and 0.306
+                                 0.333 (response channel) and 0.322
                                  (writeback buffer)
-``top_miss_stream_now``          0.433 lines per cycle, 0.470       0.5 lines per cycle
-                                 committed loads per cycle, 84 NOW
-                                 replays of one load in a row
-``top_miss_stream_skew``         0.500 lines per cycle, 0.476       0.5 lines per cycle
-                                 committed loads per cycle, 8 NOW
-                                 replays of one load in a row
-``top_stream_random``            0.754 loads and 0.377 stores per   reported beside the target
+``top_miss_stream_now``          0.500 lines per cycle, 0.645       0.5 lines per cycle
+                                 committed loads per cycle, no NOW
+                                 replay
+``top_miss_stream_skew``         0.500 lines per cycle, 0.635       0.5 lines per cycle
+                                 committed loads per cycle, no NOW
+                                 replay
+``top_stream_random``            0.104 loads and 0.052 stores per   reported beside the target
                                  cycle
 ================================ ================================== ================================
 
-``top_miss_stream_skew`` meets the target by its fills, but its commit runs at
-0.476 loads per cycle, and 188 loads of its commit window lost their data bank
-to the fill stream (183 in ``top_miss_stream``). The cause of the slower commit
-was not traced further.
+Committed loads run ahead of the fills in the commit window of the miss
+streams, because commit catches up there with loads whose data came early, so
+only the fill figure is judged against the target.
 
 Test plan
 ---------

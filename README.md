@@ -112,34 +112,37 @@ of trapping.
 
 Figures from the tests of `make test` (each named below) on the simulation
 build, and from the other make targets named, with the targets of the
-specification.
+specification. The test figures are taken from the logs of the `make coverage`
+stage of a `.ci/run` on commit 49be53d, which runs and judges every test as
+`make test` does.
 
 | Target | Specification | Measured | Measured by |
 |---|---|---|---|
 | Load-to-use on an aligned hit | 4 cycles | 4 cycles | `make test`, `top_load_to_use` |
 | Throughput stream (two unit-stride load streams, one store stream, L1-resident) | 2 loads and 1 store per cycle | 2.000 loads and 1.000 store per cycle | `make test`, `top_stream` |
 | Random-address all-hit stream, loads from a table and stores to a separate buffer | 2 loads and 1 store per cycle | 1.969 loads and 0.984 stores per cycle (miss, the test fails and is listed in the known issues), 16 loads replayed for a bank, the store stream held 28 cycles at dispatch | `make test`, `top_stream_table` |
-| Random-address all-hit stream with store-to-load aliases | reported beside the target | 0.104 loads and 0.052 stores per cycle, with 2,913 replays for wake COMPLETE and 409 for wake NOW in the window. An earlier tree measured 0.754 and 0.377, and this tree before its MSHR, store-buffer and verify-pipe changes (with only the DTLB change) already gives 0.104, so the drop came with an earlier change that was not traced | `make test`, `top_stream_random` |
+| Random-address all-hit stream with store-to-load aliases | reported beside the target | 0.104 loads and 0.052 stores per cycle, with 2,973 replays for wake COMPLETE and 385 for wake NOW in the window. An earlier tree measured 0.754 and 0.377, and a tree with only the DTLB change of this work already gave 0.104, so the drop came with that change or an earlier one, which was not traced | `make test`, `top_stream_random` |
 | Random-address store-only stream | 1 store per cycle | 1.000 store per cycle | `make test`, `top_stream_store` |
-| Miss stream, 480 new lines with a 20-to-24-cycle L2 | 1 line per 2 response beats (0.5 per cycle) | 0.645 lines per cycle. The figure counts the loads committed in its window, and commit catches up with the fills there, so it is above the 0.5 that the response channel can carry | `make test`, `top_miss_stream` |
-| The same miss stream with dirty victims | 1 line per 2 response beats (0.5 per cycle) | 0.360 lines per cycle (miss, the test fails and is listed in the known issues). The bounds printed beside it are 0.333 (response channel) and 0.322 (8 writeback-buffer entries held 24.8 cycles), and the figure is above them for the same reason as that of the miss stream. None of the 240 loads committed in the window re-executed (175 of 240 before the line marks) | `make test`, `top_miss_stream_dirty` |
-| Re-executed loads on the aliasing-heavy random programs, `alias.c` family | under 3% | 0.32%, 0.36% and 0.38%, 0.35% over the family, in 94,542, 94,157 and 95,620 cycles (77,315, 64,693 and 57,216 on an earlier tree without store sets and delayed loads) | `make test`, `top_spike_alias16`, `top_spike_alias32`, `top_spike_alias64` |
-| Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% | 1.77% over the family, 0.84% to 2.85% per program in 14,944 to 42,222 cycles (14,249 to 45,715 on an earlier tree without them), 1.39% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
-| Re-executed loads, stress program with a new operation at every PC visit | reported beside the target | 5.46% (131 of 2,401) | `make test`, `top_alias` |
-| Mode change latency | store-buffer drain time at arrival plus 64 cycles | 3 to 19 cycles against bounds of 64 to 8,786 cycles, none exceeded | `make test`, `top_mode_latency` and the other mode tests |
+| Miss stream, 480 new lines with a 20-to-24-cycle L2 | 1 line per 2 response beats (0.5 per cycle) | 0.500 lines per cycle, counted as ReadShared lines filled on the response channel from the fill of the 192nd line to that of the 432nd (240 lines in 480 cycles). Loads commit at 0.645 per cycle in their own window, because commit catches up with the fills there | `make test`, `top_miss_stream` |
+| The same miss stream with a core that issues a load again right after a REPLAY with wake NOW | 1 line per 2 response beats (0.5 per cycle) | 0.500 lines per cycle, no NOW replay. With a random delay before each issue again, 0.500 and no NOW replay | `make test`, `top_miss_stream_now`, `top_miss_stream_skew` |
+| The same miss stream with dirty victims | 1 line per 2 response beats (0.5 per cycle) | 0.280 lines per cycle (240 lines in 857 cycles; miss, the test fails and is listed in the known issues). The bounds printed beside it are 0.333 (response channel) and 0.322 (8 writeback-buffer entries held 24.8 cycles). None of the 240 loads committed in the window re-executed | `make test`, `top_miss_stream_dirty` |
+| Re-executed loads on the aliasing-heavy random programs, `alias.c` family | under 3% | 0.29%, 0.27% and 0.20%, 0.25% over the family, in 94,666, 94,293 and 94,867 cycles (77,315, 64,693 and 57,216 on an earlier tree without store sets and delayed loads) | `make test`, `top_spike_alias16`, `top_spike_alias32`, `top_spike_alias64` |
+| Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% | 1.56% over the family, 0.68% to 2.96% per program in 14,954 to 42,575 cycles (14,249 to 45,715 on an earlier tree without them), 1.20% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
+| Re-executed loads, stress program with a new operation at every PC visit | reported beside the target | 5.54% (133 of 2,402) | `make test`, `top_alias` |
+| Mode change latency | store-buffer drain time at arrival plus 64 cycles | 3 to 17 cycles against bounds of 64 to 3,125 cycles, none exceeded | `make test`, `top_mode_latency` and the other mode tests |
 | Mutants | every row killed, at most two waived | 128 of the 128 rows run killed, no survivor, M046, M069 and M107 proved equivalent with eqy and two rows waived, 133 rows in all | `make mutants` (`JOBS=3` on commit a02289d, 3,517 s beside other builds), then M221 to M227 and the rows of the L1 tests again on commit c5bd807 with `scripts/mutants.sh run` |
 | SSBF invariant, per byte | proved | proved without a bound (k-induction, depth 1), 6-bit SSNs, 2 rows of 8 entries, with stores stamped up to 3 SSNs ahead of `ssn_verify` and squashed, so that a later stamp can lower a squashed store's stamp | `make formal` |
 | Store-buffer order | proved | bounded, no failure to depth 10, 5-bit SSNs, 4 entries | `make formal` |
 | MSHR no-loss | proved | proved without a bound (k-induction, depth 6, with helper invariants on the entries, the L2 model and the fill engine), 8 MSHRs at an MSHR cap of 2 | `make formal` |
 | Protocol and pipeline models | no error within 5 minutes each | both pass (protocol model 2,719,513 states in 174 s on an earlier tree; drain pipeline model brought to the lane slots, 2,172,639 states in 201 s on two threads) | `make model` |
-| RTL line coverage | 90% | 96.3% (2,171 of 2,255) | `make coverage` (`JOBS=3` on commit 0494154, before the L1 fill-stream change of this tree). The target failed because `top_atomic_modes` failed and gave no data. The eleven Spike tests were run into the same build once Spike was installed |
-| RTL branch coverage | 90% | 93.1% (4,101 of 4,404) | `make coverage` (commit 0494154, as above) |
-| Cover points of the test plan | every point hit | 87 of 87 | `make coverage` (commit 0494154, as above) |
+| RTL line coverage | 90% | 96.3% (2,227 of 2,312) | `make coverage` (in the `.ci/run` on commit 49be53d) |
+| RTL branch coverage | 90% | 93.2% (4,143 of 4,446) | `make coverage` (in the `.ci/run` on commit 49be53d) |
+| Cover points of the test plan | every point hit | 87 of 87 | `make coverage` (in the `.ci/run` on commit 49be53d) |
 | Gate-level netlist | passes one top-level random test, and every control output is known after a reset from X | not run on this tree's RTL (miss). It passed on a netlist of commit 9fb16ba (387,926 cells at `BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4`, synchronous resets kept as library gates): every control output known in the 200 idle cycles after a reset from X in Icarus, `top_random` in Verilator (15,324 cycles, as on the RTL) and an Icarus replay of 1,000 traced cycles of its ports with no difference in 41,438 fields. The DTLB, MSHR, store buffer and verify pipe have changed since, and `make gls` refuses a netlist of other RTL | `make gls` (commit 9fb16ba) |
-| Snoop answer | first beat within 160 cycles of acceptance, writeback-channel stalls not counted | longest 68 cycles (a reserved line), 8 cycles on a draining line, 7 cycles for the others | `make test`, `top_snoop_hold` |
+| Snoop answer | first beat within 160 cycles of acceptance, writeback-channel stalls not counted | longest 69 cycles (a reserved line), 8 cycles on a draining line, 7 cycles for the others | `make test`, `top_snoop_hold` |
 | Load order across an eviction, a way flush or a snoop of a line's Writeback, after another agent's write | a committed load's value is no older than that of the load before it, and an SC fails once its reserved line has left the L1 | every round passes: 24 load rounds of fills and way flushes (dirty, clean, or read from the line's own fill), 10 rounds with a snoop of the Writeback, 10 rounds in which every load forwarded, and 10 LR/SC rounds, each kind and shape reached | `make test`, `top_order_fill`, `top_order_flush`, `top_order_wb_snoop`, `top_order_fwd`, `top_order_resv` |
 | Single-hart programs against Spike | every committed load value and the final memory image equal Spike's | all 18 pass (10 programs from `dv/tests/cases/spike/` and 8 generated loop programs) | `make test`, `top_spike_*` |
-| Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 178 tests are registered, 33 unit tests from `dv/unit/*/test.mk` and 145 top-level rows of `dv/top/tests.txt`, as the first line of `make test` counts them. Commit 7beb4fb had 176 of them (not `l1d_unit_fill_stream` and `top_split_io`) and the L1 before its fill-stream change. There 168 passed and the seven tests then listed failed as listed. `top_atomic_modes` failed and is not listed (miss): at its end `cnt_pmis` reads 40 while the test counts 46 to 62 prediction misses. The tree with the L1 change has not been run in full | count from `make -n test`, results from `make run-<test>` of every registered test one at a time on commit 7beb4fb (the unit tests but `ref_split_store` on its parent a02289d, whose RTL and unit testbenches are the same), summed by `scripts/test_summary.sh` as `make test` does |
+| Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 176 of the 180 registered tests (33 unit, 147 top-level) pass. `top_stream_table`, `top_miss_stream_dirty`, `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` fail and are listed (see known issues) | `make coverage` (in the `.ci/run` on commit 49be53d), which judges every test as `make test` does |
 | Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` |
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
 | Setup timing at 333 MHz | no negative setup slack, and 150 ps on every path between units | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps before this tree's MSHR fix | `make synth` (commit d4de3ed, and the same figures on commit 0deed0e with `bsk_dtlb` left as a black box) |
@@ -334,10 +337,10 @@ RTL, and no known or undecided data corruption or hang.
   CR-4): a drain word can wait on a stream of dirty fills for as long as the
   MSHRs and the writeback buffer allow, the fill hold-back has no limit of its
   own, and the new bank address path is not timed. No hang was found.
-- `top_atomic_dsc`, `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` run
-  to their end without a failed check of the unit or of the models, and then
-  fail their own checks of what the stimulus reached (the known issues), so no
-  fault of the unit is known from them.
+- `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` run to their end
+  without a failed check of the unit or of the models, and then fail their own
+  checks of what the stimulus reached (the known issues), so no fault of the
+  unit is known from them.
 - Two throughput targets are missed, and their tests fail and are listed in
   `dv/known_issues.txt`: `top_stream_table` and `top_miss_stream_dirty` (the
   results table).
@@ -350,9 +353,9 @@ plan). The targets met and missed are in the results table.
 
 | Item | Reason |
 |---|---|
-| Re-execution rate | Meets its target on all eleven Spike aliasing programs with the store-set predictor and delayed loads (0.32% to 2.85% on this tree, `scripts/reexec_table.sh`; the per-program table in the test plan is of an earlier tree). The delay costs cycles: on the earlier tree the `alias.c` programs ran 24% to 67% longer and the loop programs between 5% shorter and 72% longer than without it, 28.7% more cycles over all eleven. The largest remaining cause on the loop family is SSBF row and tag aliasing (275 of the re-executions that the monitor saw start), then loads with an untrained PC and restart stamps (227), which no longer train the predictor but are still re-executed, because the filter keeps no older stamp for the bytes. A load that is rightly delayed is never trained again, so the decay costs about one re-execution per colliding load PC every 24,576 committed loads |
+| Re-execution rate | Meets its target on all eleven Spike aliasing programs with the store-set predictor and delayed loads (0.20% to 2.96% on this tree, `scripts/reexec_table.sh`; the per-program table in the test plan is of an earlier tree). The delay costs cycles: on the earlier tree the `alias.c` programs ran 24% to 67% longer and the loop programs between 5% shorter and 72% longer than without it, 28.7% more cycles over all eleven. The largest remaining cause on the loop family is SSBF row and tag aliasing (275 of the re-executions that the monitor saw start), then loads with an untrained PC and restart stamps (227), which no longer train the predictor but are still re-executed, because the filter keeps no older stamp for the bytes. A load that is rightly delayed is never trained again, so the decay costs about one re-execution per colliding load PC every 24,576 committed loads |
 | Random-address streams | `top_stream_table` misses the target of two loads and one store per cycle at 1.969 loads and 0.984 stores per cycle, so the test fails and is listed in `dv/known_issues.txt`. Each store of the stream takes its own store-buffer entry, and every entry needs one control-pipe lookup, so the drain starts at most one entry per cycle, which is the demand. The store buffer also takes at most one store per cycle from the SQ. A cycle in which no lane can take its turn in the control pipe, or in which the buffer is full, is lost for good. No test measures a stream of stores to two alternating lines, which the drain now queues in one lane. `top_stream_random` keeps its aliases as a stress figure, where MISMATCH rollbacks and the replay behind them set the rate |
-| Fills with dirty victims | `top_miss_stream_dirty` misses the target at 0.360 lines per cycle against the 0.5 of the specification, so the test fails and is listed in `dv/known_issues.txt`. A stream whose every fill evicts a dirty line cannot reach the target. The response channel carries two Data beats and a WritebackAck per line (0.333 per cycle), and the 8 writeback-buffer entries, held 24.8 cycles on average, allow 0.322. The limit before was that every fill eviction wrote an SSBF row, so loads that had waited long behind the setup stores met events of other lines on their row and were re-executed one at a time at commit. The line marks (design review DV-1 to DV-3) leave the rows alone for lines that no uncommitted load can depend on. A mark can outlive its load by up to two turns of the LQ, and while any load that forwarded from a store already in the L1 is uncommitted, every eviction writes its row. `bsk_l1_marks_sva` watches L1 reads only, and forwarded loads are checked by the model of `l1d_unit`. The proof script `dv/mutants/eqy/bsk_l1_ctrl_split.ys` of an earlier split no longer reads the current files |
+| Fills with dirty victims | `top_miss_stream_dirty` misses the target at 0.280 lines per cycle (line fills on the response channel) against the 0.5 of the specification, so the test fails and is listed in `dv/known_issues.txt`. A stream whose every fill evicts a dirty line cannot reach the target. The response channel carries two Data beats and a WritebackAck per line (0.333 per cycle), and the 8 writeback-buffer entries, held 24.8 cycles on average, allow 0.322. The limit before was that every fill eviction wrote an SSBF row, so loads that had waited long behind the setup stores met events of other lines on their row and were re-executed one at a time at commit. The line marks (design review DV-1 to DV-3) leave the rows alone for lines that no uncommitted load can depend on. A mark can outlive its load by up to two turns of the LQ, and while any load that forwarded from a store already in the L1 is uncommitted, every eviction writes its row. `bsk_l1_marks_sva` watches L1 reads only, and forwarded loads are checked by the model of `l1d_unit`. The proof script `dv/mutants/eqy/bsk_l1_ctrl_split.ys` of an earlier split no longer reads the current files |
 | Timing at 333 MHz | `make synth` fails on this tree's RTL: +55.3 ps worst setup and no failing endpoint, but 239 paths between units keep less than the 150 ps of the specification. Every one runs from the fill's line register of the control pipe (`u_fill.w_line_reg`, 36 loads) through the store probe's same-cycle change compare into the MSHR allocation (`wait_idx_reg`). The same path kept +173.0 ps before the MSHR's wake-error bit (ME-1) was added, and the cause of the loss was not traced. A copy of the fill register for the probe, or a register stage on the probe's allocation, would take the path apart; neither was tried. The synthesis is not placed, so the slack has no wires and no buffering. The registered PMP copy lags the ports by one cycle, which rule 4 of the interface specification covers |
 | Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. `bsk_mshr`'s layout now times its ports from a fill-buffer clock pin with a hold margin of 20 ps, and a one-core run to clock tree synthesis repaired those paths to +49.9 ps (WC) and +18.7 ps (BC) before routing. The sign-off report lists their hold slack at both corners and `make pnr-report` fails on a negative one, but `bsk_mshr` has not been routed |
 | Bounded proofs | Store-buffer order is bounded (depth 10), because k-induction does not close on it without helper invariants for the entries, the drain lanes and the watched byte's data, and a bounded check of 14 cycles had not passed cycle 11 after 10 minutes. The MSHR proof is unbounded at an MSHR cap of 2. At a cap of 4 its bounded run found the lost wake error (ME-1, now fixed), and after the fix a bounded run at that cap holds through 8 steps and then fails on a progress bound of the harness that was sized for a cap of 2, so no proof at a larger cap exists. The SSBF harness now stamps stores ahead of `ssn_verify` and squashes them, but lets stamps run at most 3 SSNs ahead |
@@ -362,11 +365,11 @@ plan). The targets met and missed are in the results table.
 | Mutant survivors | None are listed in `dv/mutants/known_survivors.txt`. M107 (the reset value of the predictor's rollback-pending flag) is proved equivalent with eqy (`dv/mutants/eqy/M107.eqy`, 1,188 of 1,188 partitions, 1,681 s), and `make mutants` checks that every row marked `equivalent` names a committed proof, which `make mutant-proofs` reruns. M130 (the lock and grant terms of the atomic engine's lane-idle test joined with `||`) is killed by the new `l1d_unit_atomics`, in which atomics arrive while drain lane 0 still holds slots whose words are written but not yet released. An sby proof (`dv/mutants/eqy/M130.sby`) had shown the row equivalent under a reading of the L1 atomic port rule in which the store buffer has released every slot when an atomic arrives; that stimulus breaks it, so the proof is kept but does not decide the row. The sentence "The store buffer is then empty" of that rule does not say whether held slots count, and a bound checker of the rule was written and left out of this tree, because it fired on `l1d_unit_atomics` and, through its request-hold property, on a top-level test in a cycle where the port values met the rule, which points at the checker rather than the RTL. M065 left the table with the fill's drop-mark register (proved equal with `dv/mutants/eqy/bsk_l1_fill_drop.eqy`). M062 is waived, which with M039 uses both waivers |
 | LR/SC at the top level | `top_resv_refetch` evicts the LR's line by set pressure and by a way disable, has another agent write it and lets it be fetched again between the LR's result and its commit. The ports do not show when the LR is verified, and the test does not reach the span between the LR's start cycle and its commit. Only `atomics_unit` drives events into that span and places two LRs in one verify group. The re-execution watch starts at the issue, a cycle or two before the L1 read, so an event in that gap fails the SC without need. |
 | Atomics without write permission | `top_atomic_random` (Sv39) and `top_atomic_random_sv48` run short translated phases in which AMO and SC go to the test page whose PTE has R without W, or to the page with D clear, and each trap is checked against the reference model. The locked read-only PMP region stays in machine mode. An LR to the read-only page is drawn with an SC behind it, but the test does not count how often that SC faults with the reservation still held. |
-| Event counters | `top_counters` compares every counter with the test's count at each mid-test read and at the end, with FAULT requests from faulting atomics and with cycles that carry two REPLAY results, two replay values, two commits and two prediction misses. Two counters cannot be predicted exactly from the ports. `cnt_rexe` is checked between the MISMATCH requests and the pipe cycles with `s_ld_ready` low outside the second part of a split issue, because a re-execution that matches shows only as such a cycle, which performed operations and operand reads can also take. `cnt_pmis` is exact up to the issues that a rollback squashed before their result, which its rule does not decide, and every mode test checks it. `cnt_miss` is compared with a 6-cycle window in mid-test reads and exactly at the end. `cnt_dlay` is checked exactly at the end of `top_counters`, which fails unless its random program delays at least one load. On its seed (68) the counter and the test both count 1,150 delayed loads, 129 cycles with two (`make run-top_counters` on commits a02289d and 7beb4fb). |
+| Event counters | `top_counters` compares every counter with the test's count at each mid-test read and at the end, with FAULT requests from faulting atomics and with cycles that carry two REPLAY results, two replay values, two commits and two prediction misses. Two counters cannot be predicted exactly from the ports. `cnt_rexe` is checked between the MISMATCH requests and the pipe cycles with `s_ld_ready` low outside the second part of a split issue, because a re-execution that matches shows only as such a cycle, which performed operations and operand reads can also take. `cnt_pmis` is exact up to the issues that a rollback squashed before their result, which its rule does not decide, and the issues whose predicted store was issued under another context, and every mode test checks it. `cnt_miss` is compared with a 6-cycle window in mid-test reads and exactly at the end. `cnt_dlay` is checked exactly at the end of `top_counters`, which fails unless its random program delays at least one load. On its seed (68) the counter and the test both count 1,279 delayed loads, 159 cycles with two. |
 | SPLIT with DSC off | A load that waits on wake COMPLETE for a store of an older checkpoint is split by the rule on `ssn_older`, although it would go on once that checkpoint retires. This costs a rollback and a silent replay, never a hang. Testing the wake target instead changes the specification's rule and has not been reviewed. |
 | Eviction ordering tests | The `top_order_*` tests read the L1's line event and the SSBF's row write through internal signals, which the gate-level builds leave out. A planted fault that turned the SSBF row writes off in the testbench failed `top_order_fill`, `top_order_flush` and `top_order_wb_snoop` in their first round, but the load-load shape was not shown failing on its own, and `top_order_resv` passed with it, because the reservation ends on the line event and not on the row write. Each test runs one seed, and the LQ pointer wraps about once per test, so the generations of the line marks are exercised lightly. The port-only `top_order_random_1` to `_4` add loads and stores over four crowded sets with fill evictions, other agents' writes, way flushes, LR/SC, AMOs and DSC-off mode writes, and check every load and the final image against the reference model, about five LQ wraps each, and `top_reset_error_1` to `_3` reset the unit on an open Writeback, snoop, Error answer and line answer. All seven pass on this tree |
 | Snoop answer bound | `top_snoop_hold` times every snoop answer under `+l2_withhold`, on lines whose stores are draining and on reserved lines whose SC waits for the answer, against the 160 cycles of the specification. The ports do not show the drain lock, so the test counts snoops taken while a committed store of their line has not completed, and cannot tell how many of them met the lock itself. `l1d_unit` drives the answer from the fill buffer. |
-| Translation fault progress | Each part that misses the DTLB waits in an 8-slot wait table that keeps its own walk answer (a fault, or a pinned translation) until the core issues it again, and the walker serves the oldest waiting part first (design review F-1, TF-1 to TF-6, TW-1 to TW-3). The wait table squashed stores over a range one SSN off the specification's, which left a store kept by a rollback waiting for a wake that never came and a split store's first part holding its slot (TW-1, a hang, fixed; `dtlb_unit` and `top_vm_cross_first` fail before the fix and pass after). `top_vm_fault_group3` and `top_vm_fault_group6` issue three and six loads to faulting pages of their own while the core holds every woken load for 150 cycles, `top_vm_cross_first` crosses out of pages that walk slowly or fault into pages that translate under the same hold, and `top_vm_reset_mid` resets the unit under that traffic. The progress argument is reasoned and tested up to 12 waiting parts, not proved. An extra wake pulse wakes every load waiting on the DTLB, which costs some replays. `dtlb_unit` rewrites a page table without SFENCE.VMA and checks the overlap invalidation (TF-4) and the answer to a part that holds a walk fault (TF-6). The interface specification now reserves the walker answer `s_walkr_fault` = 3, which the walker must not send, and the DTLB takes it as an access fault, so it installs nothing (design review WR-1 to WR-3). `dtlb_unit` fails on the RTL before the change, where such an answer over a good PTE was installed as a leaf, and passes after it. `top_vm_walk_reserved` answers every walk of one 4 KiB page with code 3 and checks each trap against the reference model (21 access faults on that page, `make run-top_vm_walk_reserved` on commits a02289d and 7beb4fb), and it fails on the RTL before the change as well |
+| Translation fault progress | Each part that misses the DTLB waits in an 8-slot wait table that keeps its own walk answer (a fault, or a pinned translation) until the core issues it again, and the walker serves the oldest waiting part first (design review F-1, TF-1 to TF-6, TW-1 to TW-3). The wait table squashed stores over a range one SSN off the specification's, which left a store kept by a rollback waiting for a wake that never came and a split store's first part holding its slot (TW-1, a hang, fixed; `dtlb_unit` and `top_vm_cross_first` fail before the fix and pass after). `top_vm_fault_group3` and `top_vm_fault_group6` issue three and six loads to faulting pages of their own while the core holds every woken load for 150 cycles, `top_vm_cross_first` crosses out of pages that walk slowly or fault into pages that translate under the same hold, and `top_vm_reset_mid` resets the unit under that traffic. The progress argument is reasoned and tested up to 12 waiting parts, not proved. An extra wake pulse wakes every load waiting on the DTLB, which costs some replays. `dtlb_unit` rewrites a page table without SFENCE.VMA and checks the overlap invalidation (TF-4) and the answer to a part that holds a walk fault (TF-6). The interface specification now reserves the walker answer `s_walkr_fault` = 3, which the walker must not send, and the DTLB takes it as an access fault, so it installs nothing (design review WR-1 to WR-3). `dtlb_unit` fails on the RTL before the change, where such an answer over a good PTE was installed as a leaf, and passes after it. `top_vm_walk_reserved` answers every walk of one 4 KiB page with code 3 and checks each trap against the reference model (18 access faults on that page), and it fails on the RTL before the change as well |
 | Squashed store written with DSC off | Fixed in this tree (design review SQ-1). The store buffer's fill walks the SQ by SSN and looked at a slot's operation to skip an AMO or SC, but the tracker frees a slot once `ssn_complete` reaches it, and an AMO or SC completes its SSN at commit. With DSC off the fill waited at that SSN while its checkpoint was live, dispatch gave the slot to a store 128 SSNs later, and once a SPLIT rollback had squashed that store the fill took its bytes into the L1. The fill now skips every SSN that `ssn_complete` has reached. The port-only `top_order_random_*` tests found it (wrong load values, Writebacks carrying bytes no committed store wrote, and `a_cmp_forward`); `sb_unit`, `sb_slot_reuse` (a failed SC and a squashed device store) and `top_amo_slot` fail before the fix and pass after, and the new check `a_fill_not_complete` fires on the old RTL. A reading audit of every table freed by one unit and read by another by index or sequence number (test plan, Slot reuse audit) found no other fault of this kind, and left the LQ entries of silent loads, which are protected only by ordering |
 | Hang with DSC off at an LR | Fixed in this tree (LS-1 to LS-3). With DSC off an LR with rl that held its DATA result waited for stores of its own checkpoint, which cannot complete before it commits, and the verify pipe reported it as a plain load wait, so no SPLIT came. The SPLIT list of the interface specification now names such an LR, and the verify pipe records it like a FENCE W,R. `verify_wait` fails before the fix and passes after, and `top_order_random_1` and `_3`, which hung, pass. No directed top-level test of the case was written |
 | Issues kept over a rollback | Fixed in this tree (design review LR-1 and SR-1). A load or store-address issue that the core still held when a rollback squashed its operation, and that the pipe took in a later cycle, was executed. A load looked up the DTLB, gave a DATA result and wrote the LQ entry that the core would dispatch again. A store wrote the SQ slot of its SSN once that SSN was dispatched again and was broadcast as a store wake. The load pipes now drop every issue and re-execution whose LQ index lies outside `[lq_head, lq_tail)`, and the store pipe drops an issue whose SSN is not dispatched. The interface specification lets the core withdraw such an issue in the cycle after the rollback and forbids dispatching its LQ index or SSN again while the issue is held. `pipe_load` and `pipe_store` fail before the fix and pass after. `top_kept_random`, `top_kept_drain` and `top_kept_vm` keep squashed issues on the ports until they are taken, and passed on commit 7beb4fb |
@@ -374,7 +377,7 @@ plan). The targets met and missed are in the results table.
 | Split-access tval | Fixed in this tree. A page or access fault of the second part of a split load or store reported the address of the first part or of the whole access. It now reports the first byte of the faulting part, as the interface specification gives, and an uncached split keeps the access's address for its misaligned fault. For a split inside one page this differs from the reference ISA simulator, which reports the access's address (design review LR-2 and SR-2). The Spike programs take no traps, so they do not meet the difference. `pipe_load` and `pipe_store` check the tval of each case, and `top_split_tval` checks it at the ports for loads and stores across faulting pages, and passed on commit 7beb4fb |
 | Loads behind a fill stream | Fixed in this tree (design review FB-1 to FB-5 and CR-1 to CR-6). The fill's write stage took every bank of both data copies every other cycle during a fill stream, and fills went before loads, so a hit load that the core issued again at once after a REPLAY with wake NOW met the write stage each time (84 NOW replays of one load in a row in `top_miss_stream_now`). Loads now read the other data copy and take banks from a clean fill write, whose copy 0 is written a cycle later, and fills are held back while a marked load is kept out of both copies. `l1d_unit_fill_stream` fails before the change and passes after, and `top_miss_stream_now` meets the target |
 | MSHR error wake | Fixed in this tree (ME-1). An Error answer that met the wake of a lower MSHR and, in the cycle between, a new request of its line woke without its error, so a drain lane waiting on that ownership request would look the line up again instead of dropping its store. Each MSHR now keeps the error of its wake apart from the error record that loads look up. `mshr_unit` and the checker property `a_wake_error` cover it. `mshr_unit` also binds the MSHR no-loss checker, which matches a failed MSHR by the error of its wake until the wake, and a bounded run of the MSHR harness at an MSHR cap of 4, where the fault first showed, holds through 8 steps on the fixed RTL. No top-level test reaches the case, because the L2 model answers Error by address, so the new request also ends in Error. Before the fix, `a_wake_filled` of the MSHR no-loss checker had failed once in an earlier, heavier form of `top_reset_error` (seed 311) with Error answers running, which is the signature of this fault, but that run was not repeated on the fixed RTL |
-| Atomics mode tests | `top_atomic_modes`, `top_atomic_dsc`, `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` run the atomics mix with L2 Error lines under mode writes of every kind, paired rollbacks, rollbacks during replay and stalled channels. `top_atomic_modes` passes. On an earlier tree of this work it failed with `cnt_pmis` below the range that the mode model counted, and the fault was in the model: it judged a predicted store by its translation in the load's context, while the store had been issued under the context before a mode switch, faulted, and so is not counted by the rule of `cnt_pmis`. The model now leaves such an issue undecided, which raises only the upper bound of the range. The three DSC-off runs reach their end with every check of the unit and of the models met, and fail their own end checks: no cycle had the open checkpoint full in any of them (not traced further), and `top_atomic_dsc_pressure` committed no failed SC. Under SSBD the mode model takes a REPLAY with wake TLB, or NOW after a walk, for a load that went through the DTLB, as the specification allows |
+| Atomics mode tests | `top_atomic_modes`, `top_atomic_dsc`, `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` run the atomics mix with L2 Error lines under mode writes of every kind, paired rollbacks, rollbacks during replay and stalled channels. `top_atomic_modes` passes. On an earlier tree of this work it failed with `cnt_pmis` below the range that the mode model counted, and the fault was in the model: it judged a predicted store by its translation in the load's context, while the store had been issued under the context before a mode switch, faulted, and so is not counted by the rule of `cnt_pmis`. The model now leaves such an issue undecided, which raises only the upper bound of the range. `top_atomic_dsc` passes. `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` reach their end with every check of the unit and of the models met, and fail their own end checks: no cycle had the open checkpoint full in either (not traced further), and neither committed a failed SC. Under SSBD the mode model takes a REPLAY with wake TLB, or NOW after a walk, for a load that went through the DTLB, as the specification allows |
 | Predictor training | `fwd_pred_random` binds an independent model of the set tables beside its own checks and compares every prediction and wait-mark read. The interface specification now gives the three same-cycle orders of the set tables that it left open. The design dropped the slot-table entries of a group accepted in a predictor-flush cycle, which the rule keeps because that group lies after the flush, and now keeps them (the test failed before the change and passes after, and mutant M210 covers it). Its stimulus reaches no reused slot-table entry, so that drop rule is not exercised. `top_pred_sets` checks set merges, a delayed load and its candidate, a covering candidate, prediction off, DSC off, speculative store bypass disable, a predictor flush and the decay after two and three periods. The other rules that drop a training request and the rollback invalidation of last-store instances are checked only at the unit's ports |
 | Predictor size | `bsk_fwd_pred` has 90,030 cells on its own in `make synth` (8,342 flops, 20 RAM macros), past the 40,000 cells at which a unit is laid out at full size, so it is laid out at a quarter of its tables (36,547 cells, `syn/pnr/bsk_fwd_pred.mk`). Its set-id tables are in RAM, but the last-store table, the 256-entry stamp table, the confidences and the wait marks are flop arrays with several write ports, and which of them takes the logic was not broken down |
 | File sizes | `bsk_mshr.v` and `bsk_l1_ctrl.v` are split (`bsk_mshr_alloc.v` and `bsk_l1_state.v`), each proved equal to the file before with Yosys `equiv_*` (`dv/mutants/eqy/bsk_mshr_split.ys`, 1,685 of 1,685 cells, and `dv/mutants/eqy/bsk_l1_ctrl_split.ys`, 4,669 cells in three selections), because eqy's partitions did not finish within 20 minutes. `bsk_verify.v` gave the record decode, consume order and SSBF accesses to `bsk_verify_issue.v` (proved with `dv/mutants/eqy/verify_split.ys`) and has 701 lines, 179 of them its port list, because the monitor and bound checkers refer to the signals left in it. `bsk_l1d.v` (735 lines, most of them ports and instance connections) is not split |
