@@ -130,7 +130,7 @@ stage of a `.ci/run` on commit 49be53d, which runs and judges every test as
 | Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% | 1.56% over the family, 0.68% to 2.96% per program in 14,954 to 42,575 cycles (14,249 to 45,715 on an earlier tree without them), 1.20% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
 | Re-executed loads, stress program with a new operation at every PC visit | reported beside the target | 5.54% (133 of 2,402) | `make test`, `top_alias` |
 | Mode change latency | store-buffer drain time at arrival plus 64 cycles | 3 to 17 cycles against bounds of 64 to 3,125 cycles, none exceeded | `make test`, `top_mode_latency` and the other mode tests |
-| Mutants | every row killed, at most two waived | 128 of the 128 rows run killed, no survivor, M046, M069 and M107 proved equivalent with eqy and two rows waived, 133 rows in all | `make mutants` (`JOBS=3` on commit a02289d, 3,517 s beside other builds), then M221 to M227 and the rows of the L1 tests again on commit c5bd807 with `scripts/mutants.sh run` |
+| Mutants | every row killed, at most two waived | 128 of the 128 rows run killed, no survivor, M046, M069 and M107 proved equivalent with eqy and two rows waived, 133 rows in all (M221 to M227 were chosen by hand for the logic of this tree's fixes, beside the drawn rows) | `make mutants` (in the `.ci/run` on commit 49be53d, 595 s) |
 | SSBF invariant, per byte | proved | proved without a bound (k-induction, depth 1), 6-bit SSNs, 2 rows of 8 entries, with stores stamped up to 3 SSNs ahead of `ssn_verify` and squashed, so that a later stamp can lower a squashed store's stamp | `make formal` |
 | Store-buffer order | proved | bounded, no failure to depth 10, 5-bit SSNs, 4 entries | `make formal` |
 | MSHR no-loss | proved | proved without a bound (k-induction, depth 6, with helper invariants on the entries, the L2 model and the fill engine), 8 MSHRs at an MSHR cap of 2 | `make formal` |
@@ -147,7 +147,7 @@ stage of a `.ci/run` on commit 49be53d, which runs and judges every test as
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
 | Setup timing at 333 MHz | no negative setup slack, and 150 ps on every path between units | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps before this tree's MSHR fix | `make synth` (commit d4de3ed, and the same figures on commit 0deed0e with `bsk_dtlb` left as a black box) |
 | Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 5 of the 23 leaf units pass under the current budget, `bsk_csr`, `bsk_l1_lanes` and `bsk_l1_probe` miss setup at `WC` by 7.5 ps, 26.1 ps and 64.4 ps, and the other 15 were not laid out under it (miss, see below) | `make pnr` |
-| CI time | half an hour for lint, coverage, elab, formal and mutants | 1,928 s for a `.ci/run` on a clean clone of commit 58f6916 with an empty HOME, while other builds still shared the machine (miss). The CI run of the last landed tree, alone on the machine, took 1,137 s | `.ci/run` |
+| CI time | half an hour for lint, coverage, elab, formal and mutants | 1,701 s for a `.ci/run` on a clean clone of commit 49be53d with an empty HOME, while two layout runs of three cores each shared the machine for about 17 of its 28 minutes | `.ci/run` |
 
 The baseline of the re-execution figures, taken before the SSBF kept byte
 masks, is in the test plan. The per-program table of both families is printed from the logs
@@ -390,4 +390,4 @@ plan). The targets met and missed are in the results table.
 | Seed-dependent end checks | Two tests end with a check of what their random stimulus reached, which their registered seeds meet and a few other seeds miss with every data check met. `top_snoop_hold` on seed 5018 lost a reservation round to the L2 model's own random snoop of the round's line before the round was armed, and `top_vm_pma_gap` on seed 1012 committed no misaligned device store that trapped |
 | Misaligned access inside a PMP-denied device word | The interface specification does not give the order of the misaligned fault and the access fault for an access that lies inside one word of a device region that PMP denies, so `top_split_io` leaves that shape out. Without translation the I/O range borders only the PMA gap, so no bare access crosses between device and memory |
 | Copied helper functions | The sequence-number and LQ-range functions are written out in each file that uses them (`ssn_older` in 11 files, `lq_in_range` in 5, `store_woken` in 3, `ssn_in_range` in 2). The copies are the same today, and an earlier SSN-range fault came from two copies that differed |
-| CI time | Each test simulator is built once in the make job pool before its tests, through ccache, longest first, with the proofs in the same pool and the mutant rows in one pool. The pre-flight `.ci/run` on commit 58f6916 took 1,928 s with other builds on the machine, 971 s of it in `make mutants`, where every `l1d_unit` row rebuilds the L1 model (about 240 s each). This tree adds 18 tests (five unit and 13 top-level) |
+| CI time | Each test simulator is built once in the make job pool before its tests, through ccache, longest first, with the proofs in the same pool and the mutant rows in one pool. The pre-flight `.ci/run` on commit 49be53d took 1,701 s, 595 s of it in `make mutants`, with two layout runs on the machine for most of it, so the half-hour aim was met with little to spare |
