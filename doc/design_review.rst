@@ -1392,14 +1392,23 @@ what bounds the case.
        asserts that no write stage, dirty install or flush read meets a
        deferred write, and ``a_taken_written`` that copy 0 is then written at
        the install address in exactly the banks of ``i_taken_reg``. The L1
-       unit testbench shadows both copies from the bank write ports and, for
-       every word written in cycle k, compares the copies once the writes of
-       cycle k+1 have landed. A word written again in cycle k+1 is left to the
-       check of that write (about one word in eight), because a first form
-       that compared it failed ``l1d_unit``, ``l1d_unit_stress`` and
-       ``l1d_unit_atomics``. Those mismatches were not traced to their writes.
-       The check fails if it compares no word. No mutant run has shown the
-       check or the assertions failing on a dropped write.
+       unit testbench shadows both copies from the bank write ports and
+       compares every written word once the writes of its cycle have landed.
+       A word written in copy 1 alone is compared one cycle later, whatever
+       writes it then, so copy 0 may trail copy 1 by one cycle and never
+       lead it. An earlier form compared every word one cycle late and
+       failed ``l1d_unit``, ``l1d_unit_stress`` and ``l1d_unit_atomics``.
+       Its mismatches, found again in bank port traces of the same tests and
+       seeds, all belong to one legal case. A fill
+       dropped by a snoop in its write stage still writes copy 0 in its
+       install stage but frees its way, so the fill taken two cycles later
+       can write the same word in copy 1 in the next cycle and leave copy 0
+       of a bank given up to a load to its own deferred write. In the traces
+       of those three tests and ``l1d_unit_flush_race``, every divergence of
+       the copies ended with the next cycle's write and no load was granted
+       a word while its copies differed. The check fails if it compares no
+       word. No mutant run has shown the assertions failing on a dropped
+       write.
      - ``l1d_unit``, ``l1d_unit_fill_stream``, ``l1d_unit_stress``,
        ``l1d_unit_atomics`` (copy check and checkers); ``top_miss_stream``,
        ``top_fill_snoop``, ``top_random`` (checkers)

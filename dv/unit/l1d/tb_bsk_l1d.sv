@@ -1765,73 +1765,80 @@ module tb_bsk_l1d;
   endtask
 
   // Compare the two data copies
-  // A word written in either copy in cycle k is compared across the copies
-  // once the writes of cycle k+1 have landed, because a clean fill writes the
-  // banks it gave up to loads into copy 0 a cycle late. A word written again
-  // in cycle k+1 is left to the check of that write, because a fill may then
-  // have written one copy of it. The copies are shadowed from the bank write
-  // ports.
+  // The copies are shadowed from the bank write ports. A word is compared
+  // once the writes of its cycle have landed. A word written in copy 1 alone
+  // is compared one cycle later instead, whatever writes it then, because the
+  // fill write stage leaves copy 0 of a dirty victim's line and of the banks
+  // it gave up to loads to the next cycle. Any other one-copy write, or a
+  // copy 0 write that does not follow, fails. Note that two fills taken two
+  // cycles apart can write one word in consecutive cycles, because a fill
+  // dropped by a snoop in its write stage frees its way for the next victim
+  // pass.
   localparam int BANKS = `BSK_L1_BANKS;
   localparam int AW = `BSK_L1_WORD_IDX_W;
   localparam int XW = `BSK_XLEN;
   logic [XW-1:0] copy_shadow[2][BANKS][1<<AW];
-  logic [2*BANKS-1:0] copy_written_d1;
-  logic [2*BANKS-1:0] copy_written_d2;
-  logic [2*BANKS*AW-1:0] copy_addr_d1;
-  logic [2*BANKS*AW-1:0] copy_addr_d2;
+  logic [BANKS-1:0] copy_late;
+  logic [BANKS*AW-1:0] copy_late_addr;
   longint count_copy_words;
-  longint count_copy_rewrites;
-  always @(posedge clk) begin
-    logic [AW-1:0] address;
-    bit rewritten;
-    if (!rst_n) begin
-      copy_written_d1 = '0;
-      copy_written_d2 = '0;
-    end else begin
-      // Compare the words written two edges ago
-      for (int c = 0; c < 2; c++) begin
-        for (int b = 0; b < BANKS; b++) begin
-          if (copy_written_d2[c*BANKS+b]) begin
-            address   = copy_addr_d2[(c*BANKS+b)*AW+:AW];
-            rewritten = 0;
-            for (int later = 0; later < 2; later++) begin
-              if (copy_written_d1[later*BANKS+b] && copy_addr_d1[(later*BANKS+b)*AW+:AW] == address)
-                rewritten = 1;
-            end
-            if (rewritten) count_copy_rewrites++;
-            else count_copy_words++;
-            if (!rewritten && copy_shadow[0][b][address] !== copy_shadow[1][b][address])
-              $fatal(
-                  1,
-                  "data copies differ at bank %0d word %0d: copy 0 %h copy 1 %h",
-                  b,
-                  address,
-                  copy_shadow[0][b][address],
-                  copy_shadow[1][b][address]
-              );
-          end
-        end
-      end
+  longint count_copy_late;
 
-      // Record this cycle's writes
-      copy_written_d2 = copy_written_d1;
-      copy_addr_d2 = copy_addr_d1;
-      copy_written_d1 = dut.u_banks.bank_en & dut.u_banks.bank_we;
-      copy_addr_d1 = dut.u_banks.ram_addr;
+  task automatic copy_compare(int bank, logic [AW-1:0] address, bit late);
+    if (copy_shadow[0][bank][address] !== copy_shadow[1][bank][address])
+      $fatal(
+          1,
+          "data copies differ at bank %0d word %0d%s: copy 0 %h copy 1 %h",
+          bank,
+          address,
+          late ? " a cycle after its copy 1 write" : "",
+          copy_shadow[0][bank][address],
+          copy_shadow[1][bank][address]
+      );
+    if (late) count_copy_late++;
+    else count_copy_words++;
+  endtask
+
+  always @(posedge clk) begin
+    logic [2*BANKS-1:0] written;
+    logic [AW-1:0] address0;
+    logic [AW-1:0] address1;
+    logic [BANKS-1:0] late_next;
+    if (!rst_n) begin
+      copy_late = '0;
+    end else begin
+      written = dut.u_banks.bank_en & dut.u_banks.bank_we;
+
+      // Land this cycle's writes
       for (int c = 0; c < 2; c++) begin
         for (int b = 0; b < BANKS; b++) begin
-          if (copy_written_d1[c*BANKS+b])
-            copy_shadow[c][b][copy_addr_d1[(c*BANKS+b)*AW+:AW]] =
+          if (written[c*BANKS+b])
+            copy_shadow[c][b][dut.u_banks.ram_addr[(c*BANKS+b)*AW+:AW]] =
                 dut.u_banks.ram_wdata[(c*BANKS+b)*XW+:XW];
         end
       end
+
+      // Compare each bank's words
+      late_next = '0;
+      for (int b = 0; b < BANKS; b++) begin
+        address0 = dut.u_banks.ram_addr[b*AW+:AW];
+        address1 = dut.u_banks.ram_addr[(BANKS+b)*AW+:AW];
+        if (copy_late[b]) copy_compare(b, copy_late_addr[b*AW+:AW], 1);
+        if (written[b] && !(written[BANKS+b] && address0 == address1) &&
+            !(copy_late[b] && copy_late_addr[b*AW+:AW] == address0))
+          copy_compare(b, address0, 0);
+        if (written[BANKS+b] && written[b] && address0 == address1) copy_compare(b, address1, 0);
+        if (written[BANKS+b] && !(written[b] && address0 == address1)) begin
+          late_next[b] = 1;
+          copy_late_addr[b*AW+:AW] = address1;
+        end
+      end
+      copy_late = late_next;
     end
   end
 
   task automatic copy_check_report();
-    $display(
-        "[%0d] copy check: %0d written words matched in both copies, %0d left to a later write",
-        cycle, count_copy_words, count_copy_rewrites);
+    $display("[%0d] copy check: %0d written words matched in both copies, %0d of them a cycle late",
+             cycle, count_copy_words + count_copy_late, count_copy_late);
     if (count_copy_words == 0) $fatal(1, "copy check compared no word");
   endtask
 
