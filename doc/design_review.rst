@@ -1407,8 +1407,11 @@ what bounds the case.
        of those three tests and ``l1d_unit_flush_race``, every divergence of
        the copies ended with the next cycle's write and no load was granted
        a word while its copies differed. The check fails if it compares no
-       word. No mutant run has shown the assertions failing on a dropped
-       write.
+       word. With the deferred copy 0 write removed from a copy of the fill
+       engine and the fill checker left out of the build, ``l1d_unit`` fails
+       on the copy check at cycle 255, the first word left behind. This was a
+       single run and is not in the mutant table. No mutant run has shown the
+       assertions failing on a dropped write.
      - ``l1d_unit``, ``l1d_unit_fill_stream``, ``l1d_unit_stress``,
        ``l1d_unit_atomics`` (copy check and checkers); ``top_miss_stream``,
        ``top_fill_snoop``, ``top_random`` (checkers)
