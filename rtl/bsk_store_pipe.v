@@ -421,11 +421,19 @@ module bsk_store_pipe (
   // Accept data outside reset
   assign s_std_ready       = rst_n;
 
+  // Drop data whose store is not dispatched
+  // Data of a squashed store can still arrive in the cycle after the rollback. Its SSN is
+  // ahead of the dispatch point then, and its slot will be dispatched again for another store.
+  wire [SSN-1:0] std_ahead = s_std_ssn - ssn_dispatch;
+  wire std_dispatched = (std_ahead == {SSN{1'b0}}) | std_ahead[SSN-1] |
+      (disp_sq & (std_ahead == {{(SSN - 1) {1'b0}}, 1'b1}));
+
   always @(posedge clk) begin
     if (!rst_n) begin
       std_valid_reg <= 1'b0;
     end else begin
-      std_valid_reg <= s_std_valid & ~(rb_valid & ssn_in_range(s_std_ssn, rb_ssn, rb_span));
+      std_valid_reg <= s_std_valid & std_dispatched &
+          ~(rb_valid & ssn_in_range(s_std_ssn, rb_ssn, rb_span));
     end
   end
 
