@@ -20,8 +20,26 @@ module bsk_store_pipe_sva (
     input logic       s1_squash,
     input logic       s1_killed,
     input logic       issue_take,
-    input logic       issue_dispatched
+    input logic       issue_dispatched,
+    input logic       rb_valid,
+    input logic       disp_sq,
+    input logic [`BSK_SSN_W-1:0] ssn_dispatch,
+    input logic       m_sta_wr_valid,
+    input logic [`BSK_SSN_W-1:0] m_sta_wr_ssn,
+    input logic       m_std_wr_valid,
+    input logic [`BSK_SSN_W-1:0] m_std_wr_ssn
 );
+
+  localparam int SSN = `BSK_SSN_W;
+
+  // Distance of an SSN past the last dispatched one
+  function automatic logic ahead_of_dispatch(input logic [SSN-1:0] ssn,
+                                             input logic [SSN-1:0] last);
+    logic [SSN-1:0] ahead;
+    ahead = ssn - last;
+    return ahead != '0 && !ahead[SSN-1];
+  endfunction
+
 
   // Ready outputs
   a_ready_in_reset :
@@ -52,6 +70,16 @@ module bsk_store_pipe_sva (
   a_undispatched_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
       issue_take && !issue_dispatched |-> !s1_valid);
+  // SQ writes only for dispatched stores
+  // A write of a store that is not dispatched would land in the slot of the store that is
+  // dispatched there next, so both halves are checked against the dispatch point.
+  a_sta_write_dispatched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_sta_wr_valid && !rb_valid |-> !ahead_of_dispatch(m_sta_wr_ssn, ssn_dispatch));
+  a_std_write_dispatched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_std_wr_valid && !rb_valid |-> !ahead_of_dispatch(m_std_wr_ssn, ssn_dispatch));
+
   a_kill_only_second :
   assert property (@(posedge clk) disable iff (!rst_n) s1_killed |-> second_valid_reg);
 
