@@ -12,6 +12,8 @@ module bsk_sb_order_sva (
     input logic [       `BSK_OP_W-1:0] m_sbf_op,
     input logic [     `BSK_SIZE_W-1:0] m_sbf_size,
     input logic [       `BSK_PA_W-1:0] m_sbf_paddr,
+    input logic [       `BSK_PA_W-1:0] m_sbf_paddr2,
+    input logic                        m_sbf_split,
     input logic                        m_sbf_uncached,
     input logic [       `BSK_XLEN-1:0] m_sbf_data,
     input logic [                 1:0] m_dr_req_valid,
@@ -46,18 +48,31 @@ module bsk_sb_order_sva (
   logic watching_reg;
   logic [PA-1:0] watch_addr_reg;
   logic fill_reg;
-  logic [SQ_W-1:0] fill_slot_reg;
+  logic [SSN-1:0] fill_ssn_reg;
+  wire [SQ_W-1:0] fill_slot = fill_ssn_reg[SQ_W-1:0];
   wire plain_store = m_sbf_op == `BSK_OP_STORE && !m_sbf_uncached;
-  wire fill_now = fill_reg && plain_store;
+
+  // Skip a read of a completed SSN, whose slot may hold a younger store by then
+  wire fill_now = fill_reg && plain_store && ssn_after(fill_ssn_reg, ssn_complete);
   wire watching = watching_reg || fill_now;
   wire [PA-1:0] watch_addr = watching_reg ? watch_addr_reg : m_sbf_paddr;
 
   // Record the watched byte of each store read from the SQ, by slot
   logic [7:0] value_by_slot[`BSK_SQ_N];
   logic [`BSK_SQ_N-1:0] covers_by_slot;
-  wire [PA-1:0] watch_offset = watch_addr - m_sbf_paddr;
-  wire covers_watch = fill_now && watch_addr >= m_sbf_paddr &&
-      watch_offset < (PA'(1) << m_sbf_size);
+
+  // Locate the watched byte in either part of the store
+  // The part past the first 8-byte word goes to m_sbf_paddr2, which lies on
+  // another page when the store crosses one.
+  wire [3:0] store_bytes = 4'd1 << m_sbf_size;
+  wire [3:0] first_bytes = m_sbf_split ? 4'd8 - {1'b0, m_sbf_paddr[2:0]} : store_bytes;
+  wire [PA-1:0] first_offset = watch_addr - m_sbf_paddr;
+  wire [PA-1:0] second_offset = watch_addr - m_sbf_paddr2;
+  wire in_first = watch_addr >= m_sbf_paddr && first_offset < PA'(first_bytes);
+  wire in_second = m_sbf_split && watch_addr >= m_sbf_paddr2 &&
+      second_offset < PA'(store_bytes - first_bytes);
+  wire covers_watch = fill_now && (in_first || in_second);
+  wire [2:0] watch_byte = in_first ? first_offset[2:0] : 3'(first_bytes + 4'(second_offset[2:0]));
   logic dropped_reg;
 
   // Track the line of each lane slot and the last value of the watched byte
@@ -92,13 +107,13 @@ module bsk_sb_order_sva (
       covers_by_slot <= '0;
     end else begin
       fill_reg <= m_sbf_rd_en;
-      fill_slot_reg <= m_sbf_rd_ssn[SQ_W-1:0];
+      fill_ssn_reg <= m_sbf_rd_ssn;
       watching_reg <= watching;
       watch_addr_reg <= watch_addr;
       if (m_dr_grant_error != 2'b00) dropped_reg <= 1'b1;
       if (covers_watch) begin
-        covers_by_slot[fill_slot_reg] <= 1'b1;
-        value_by_slot[fill_slot_reg]  <= m_sbf_data[watch_offset[2:0]*8+:8];
+        covers_by_slot[fill_slot] <= 1'b1;
+        value_by_slot[fill_slot]  <= m_sbf_data[watch_byte*8+:8];
       end
       for (int lane = 0; lane < 2; lane++) begin
         if (m_dr_req_valid[lane]) begin
@@ -122,15 +137,29 @@ module bsk_sb_order_sva (
   // Find the youngest store to the watched byte that completes now
   logic due;
   logic [7:0] due_value;
+  logic [`BSK_SQ_N-1:0] completing;
   always_comb begin
     due = 1'b0;
     due_value = '0;
+    completing = '0;
     if (cmp_valid) begin
       for (logic [SSN-1:0] ssn = ssn_complete + 1'b1; ssn != cmp_ssn + 1'b1; ssn++) begin
+        completing[ssn[SQ_W-1:0]] = 1'b1;
         if (covers_by_slot[ssn[SQ_W-1:0]]) begin
           due = 1'b1;
           due_value = value_by_slot[ssn[SQ_W-1:0]];
         end
+      end
+    end
+  end
+
+  // Match the last written value against the younger stores read so far
+  logic written_younger;
+  always_comb begin
+    written_younger = 1'b0;
+    for (int slot = 0; slot < `BSK_SQ_N; slot++) begin
+      if (covers_by_slot[slot] && !completing[slot] && value_by_slot[slot] == written_value_reg) begin
+        written_younger = 1'b1;
       end
     end
   end
@@ -151,10 +180,11 @@ module bsk_sb_order_sva (
 
   // Find a completed store's value in the L1
   // The check stops after the first dropped entry, because a bus error completes a store unwritten.
+  // A younger own store may hold the byte already, because lanes write ahead of completion.
   a_complete_visible :
   assert property (@(posedge clk) disable iff (!rst_n)
       due && !dropped_reg && m_dr_grant_error == 2'b00 |->
-      written_reg && written_value_reg == due_value);
+      written_reg && (written_value_reg == due_value || written_younger));
 
 endmodule
 
