@@ -897,6 +897,10 @@ Test                        Program and conditions
 ``top_drain_race``          stores and misaligned loads on one line that other agents write
 ``top_replay_snoop``        old checkpoints kept live, frequent rollbacks behind completed stores,
                             other agents writing the two hot lines
+``top_replay_snoop_7015``   ``top_replay_snoop`` on a seed where a store to a byte completes after
+                            a younger store to the byte has been written by the same lane, while
+                            an older entry of the other lane waited for its bank
+``top_replay_snoop_7008``   the same on another seed
 ``top_bus_error``           loads and stores to lines that the L2 answers with Error
 ``top_reset_busy``          reset while most MSHRs wait for a 300-cycle L2, traffic in the first
                             cycle after it
@@ -2215,6 +2219,12 @@ snoop right behind the last beat of a   ``top_fill_snoop``                      
 fill                                                                                beat
 rollback behind completed stores with   ``top_replay_snoop``                        rollbacks behind completed
 snoops during replay                                                                stores, snoops during replay
+store completed after a younger store   ``top_replay_snoop_7015``,                  ``a_complete_visible``
+to its byte is in the L1                ``top_replay_snoop_7008``, ``sb_unit``
+                                        (phase ``overwrite``)
+split store whose second part lies on   ``sb_unit`` (phase ``page split``)          ``a_complete_visible``
+another page, beside the watched byte
+and on it
 error on a read and on an ownership     ``top_bus_error``                           traps, dropped stores
 request
 error of an MSHR whose wake waits       ``mshr_unit`` (six directed cases)          ``a_wake_error``, error record

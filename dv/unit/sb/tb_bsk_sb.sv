@@ -136,6 +136,7 @@ module tb_bsk_sb;
   int elig_at_reset;
   int elig_cap;
   bit atomic_ahead;
+  logic [1:0] hold_lanes;
 
   // Memory pool seen by the L1 and the device, and the reference image
   logic [7:0] mem[POOL];
@@ -312,9 +313,9 @@ module tb_bsk_sb;
       dr_grant_error[l] = dr_grant_valid[l] && error_next;
     end
     dr_grant_way = '0;
-    // A word can be taken from the grant cycle on
-    dr_wr_ready[0] = ready_roll[0];
-    dr_wr_ready[1] = ready_roll[1] &&
+    // A word can be taken from the grant cycle on, unless its lane is held
+    dr_wr_ready[0] = ready_roll[0] && !hold_lanes[0];
+    dr_wr_ready[1] = ready_roll[1] && !hold_lanes[1] &&
         !(dr_wr_valid[0] && dr_wr_ready[0] && dr_wr_bank[2:0] == dr_wr_bank[5:3]);
   end
 
@@ -632,8 +633,84 @@ module tb_bsk_sb;
     end
   endtask
 
+  // Write a younger store to a byte while an older entry of the other lane
+  // waits for its bank, so that the first store to the byte completes after
+  // the second one is in the L1. The order checker watches that byte.
+  task automatic overwrite_phase();
+    logic [PA-1:0] watched;
+    logic [PA-1:0] held;
+    int first_seq;
+    int second_seq;
+    int waited;
+    $display("phase overwrite");
+    do_reset();
+    restart_tables();
+    grant_max_delay = 0;
+    ready_pct = 100;
+    elig_pct = 100;
+    watched = NEAR_BASE + 48'd192;
+    held = NEAR_BASE + 48'd256;
+
+    // Let the order checker pick the watched byte
+    add_store(`BSK_OP_STORE, 2'd3, watched, '0, 1'b0);
+    wait_drained(2000);
+
+    // Queue the held line, the watched byte, another line and the byte again
+    // The lanes alternate from lane 0 after reset, so the held line takes lane 1.
+    hold_lanes = 2'b10;
+    add_store(`BSK_OP_STORE, 2'd3, held, '0, 1'b0);
+    add_store(`BSK_OP_STORE, 2'd3, watched, '0, 1'b0);
+    first_seq = num_stores;
+    add_store(`BSK_OP_STORE, 2'd3, NEAR_BASE + 48'd320, '0, 1'b0);
+    add_store(`BSK_OP_STORE, 2'd3, watched, '0, 1'b0);
+    second_seq = num_stores;
+    st_data[second_seq][7:0] = ~st_data[first_seq][7:0];
+
+    // Wait for the younger store in the L1 while the older one is incomplete
+    waited = 0;
+    while (mem[pool_index(watched)] != st_data[second_seq][7:0] && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    #1;
+    if (`BSK_SB_N > 2) begin
+      if (waited == 200 || completed_seq >= first_seq) begin
+        $fatal(1, "overwrite: store %0d not written ahead of the completion of store %0d",
+               second_seq, first_seq);
+      end
+      $display("overwrite: store %0d in the L1 with completion at %0d", second_seq,
+               completed_seq);
+    end else begin
+      $display("overwrite: not reached with %0d entries", `BSK_SB_N);
+    end
+    hold_lanes = 2'b00;
+    wait_drained(2000);
+  endtask
+
+  // Split stores whose second part lies on another page, one next to the
+  // watched byte and one that writes it
+  task automatic page_split_phase();
+    logic [PA-1:0] watched;
+    $display("phase page split");
+    do_reset();
+    restart_tables();
+    watched = NEAR_BASE + 48'd64;
+    add_store(`BSK_OP_STORE, 2'd0, watched, '0, 1'b0);
+    wait_drained(2000);
+    add_store(`BSK_OP_STORE, 2'd3, watched - 48'd4, FAR_BASE, 1'b0);
+    st_data[num_stores][39:32] = ~st_data[num_stores-1][7:0];
+    wait_drained(2000);
+    add_store(`BSK_OP_STORE, 2'd3, FAR_BASE + 48'd124, watched, 1'b0);
+    wait_drained(2000);
+    if (mem[pool_index(watched)] != st_data[num_stores][39:32]) begin
+      $fatal(1, "page split: watched byte %h, expected %h", mem[pool_index(watched)],
+             st_data[num_stores][39:32]);
+    end
+  endtask
+
   initial begin
     rst_n = 1'b0;
+    hold_lanes = 2'b00;
     auto_elig = 1'b1;
     elig_pct = 50;
     grant_enable = 1'b1;
@@ -753,6 +830,9 @@ module tb_bsk_sb;
       $fatal(1, "reset: no read of SSN 1 in the first cycle");
     elig_at_reset = 0;
     wait_drained(100000);
+
+    overwrite_phase();
+    page_split_phase();
 
     $display("all phases done at cycle %0d", cycle);
     $display("TEST PASSED");
