@@ -121,20 +121,20 @@ stage of a `.ci/run` on commit 49be53d, which runs and judges every test as
 | Load-to-use on an aligned hit | 4 cycles | 4 cycles | `make test`, `top_load_to_use` |
 | Throughput stream (two unit-stride load streams, one store stream, L1-resident) | 2 loads and 1 store per cycle | 2.000 loads and 1.000 store per cycle | `make test`, `top_stream` |
 | Random-address all-hit stream, loads from a table and stores to a separate buffer | 2 loads and 1 store per cycle | 1.969 loads and 0.984 stores per cycle (miss, the test fails and is listed in the known issues), 16 loads replayed for a bank, the store stream held 28 cycles at dispatch | `make test`, `top_stream_table` |
-| Random-address all-hit stream with store-to-load aliases | reported beside the target | 0.104 loads and 0.052 stores per cycle, with 2,973 replays for wake COMPLETE and 385 for wake NOW in the window. An earlier tree measured 0.754 and 0.377, and a tree with only the DTLB change of this work already gave 0.104, so the drop came with that change or an earlier one, which was not traced | `make test`, `top_stream_random` |
+| Random-address all-hit stream with store-to-load aliases | reported beside the target | 0.104 loads and 0.052 stores per cycle, with 2,973 replays for wake COMPLETE and 385 for wake NOW in the window. The README of commit 2a953ac gave 0.754 and 0.377. Commit bed765c records 0.104 already on a tree that had only a DTLB change beyond an earlier one, without naming that tree's commit, so the drop came with that change or an earlier one, which was not traced | `make test`, `top_stream_random` |
 | Random-address store-only stream | 1 store per cycle | 1.000 store per cycle | `make test`, `top_stream_store` |
 | Miss stream, 480 new lines with a 20-to-24-cycle L2 | 1 line per 2 response beats (0.5 per cycle) | 0.500 lines per cycle, counted as ReadShared lines filled on the response channel from the fill of the 192nd line to that of the 432nd (240 lines in 480 cycles). Loads commit at 0.645 per cycle in their own window, because commit catches up with the fills there | `make test`, `top_miss_stream` |
 | The same miss stream with a core that issues a load again right after a REPLAY with wake NOW | 1 line per 2 response beats (0.5 per cycle) | 0.500 lines per cycle, no NOW replay. With a random delay before each issue again, 0.500 and no NOW replay | `make test`, `top_miss_stream_now`, `top_miss_stream_skew` |
 | The same miss stream with dirty victims | 1 line per 2 response beats (0.5 per cycle) | 0.280 lines per cycle (240 lines in 857 cycles; miss, the test fails and is listed in the known issues). The bounds printed beside it are 0.333 (response channel) and 0.322 (8 writeback-buffer entries held 24.8 cycles). None of the 240 loads committed in the window re-executed | `make test`, `top_miss_stream_dirty` |
-| Re-executed loads on the aliasing-heavy random programs, `alias.c` family | under 3% | 0.29%, 0.27% and 0.20%, 0.25% over the family, in 94,666, 94,293 and 94,867 cycles (77,315, 64,693 and 57,216 on an earlier tree without store sets and delayed loads) | `make test`, `top_spike_alias16`, `top_spike_alias32`, `top_spike_alias64` |
-| Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% | 1.56% over the family, 0.68% to 2.96% per program in 14,954 to 42,575 cycles (14,249 to 45,715 on an earlier tree without them), 1.20% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
+| Re-executed loads on the aliasing-heavy random programs, `alias.c` family | under 3% | 0.29%, 0.27% and 0.20%, 0.25% over the family, in 94,666, 94,293 and 94,867 cycles (77,315, 64,693 and 57,216 on commit d588f19, before store sets and delayed loads) | `make test`, `top_spike_alias16`, `top_spike_alias32`, `top_spike_alias64` |
+| Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% | 1.56% over the family, 0.68% to 2.96% per program in 14,954 to 42,575 cycles (14,249 to 45,715 on commit d588f19, without them), 1.20% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
 | Re-executed loads, stress program with a new operation at every PC visit | reported beside the target | 5.54% (133 of 2,402) | `make test`, `top_alias` |
 | Mode change latency | store-buffer drain time at arrival plus 64 cycles | 3 to 17 cycles against bounds of 64 to 3,125 cycles, none exceeded | `make test`, `top_mode_latency` and the other mode tests |
-| Mutants | every row killed, at most two waived | 128 of the 128 rows run killed, no survivor, M046, M069 and M107 proved equivalent with eqy and two rows waived, 133 rows in all (M221 to M227 were chosen by hand for the logic of this tree's fixes, beside the drawn rows) | `make mutants` (in the `.ci/run` on commit 49be53d, 595 s) |
-| SSBF invariant, per byte | proved | proved without a bound (k-induction, depth 1), 6-bit SSNs, 2 rows of 8 entries, with stores stamped up to 3 SSNs ahead of `ssn_verify` and squashed, so that a later stamp can lower a squashed store's stamp | `make formal` |
-| Store-buffer order | proved | bounded, no failure to depth 10, 5-bit SSNs, 4 entries | `make formal` |
-| MSHR no-loss | proved | proved without a bound (k-induction, depth 6, with helper invariants on the entries, the L2 model and the fill engine), 8 MSHRs at an MSHR cap of 2 | `make formal` |
-| Protocol and pipeline models | no error within 5 minutes each | both pass (protocol model 2,719,513 states in 174 s on an earlier tree; drain pipeline model brought to the lane slots, 2,172,639 states in 201 s on two threads) | `make model` |
+| Mutants | every row killed, at most two waived | 128 of the 128 rows run killed, no survivor, M046, M069 and M107 proved equivalent with eqy and two rows waived, 133 rows in all (M210, M215, M216 and M219 to M227 were not drawn but chosen by hand, see `dv/mutants/README.rst`) | `make mutants` (in the `.ci/run` on commit 49be53d, 595 s) |
+| SSBF invariant, per byte | proved | proved without a bound (k-induction, depth 1), 6-bit SSNs, 2 rows of 8 entries, with stores stamped up to 3 SSNs ahead of `ssn_verify` and squashed, so that a later stamp can lower a squashed store's stamp | `make formal` (in the `.ci/run` on commit 49be53d) |
+| Store-buffer order | proved | bounded, no failure to depth 10, 5-bit SSNs, 4 entries | `make formal` (in the `.ci/run` on commit 49be53d) |
+| MSHR no-loss | proved | proved without a bound (k-induction, depth 6, with helper invariants on the entries, the L2 model and the fill engine), 8 MSHRs at an MSHR cap of 2 | `make formal` (in the `.ci/run` on commit 49be53d) |
+| Protocol and pipeline models | no error within 5 minutes each | both pass (protocol model 2,719,513 states in 174 s, drain pipeline model brought to the lane slots 2,172,639 states in 201 s on two threads). Neither model file has changed since these runs | `make model` (figures recorded in commits c7571d1 and 2a953ac) |
 | RTL line coverage | 90% | 96.3% (2,227 of 2,312) | `make coverage` (in the `.ci/run` on commit 49be53d) |
 | RTL branch coverage | 90% | 93.2% (4,143 of 4,446) | `make coverage` (in the `.ci/run` on commit 49be53d) |
 | Cover points of the test plan | every point hit | 87 of 87 | `make coverage` (in the `.ci/run` on commit 49be53d) |
@@ -143,9 +143,9 @@ stage of a `.ci/run` on commit 49be53d, which runs and judges every test as
 | Load order across an eviction, a way flush or a snoop of a line's Writeback, after another agent's write | a committed load's value is no older than that of the load before it, and an SC fails once its reserved line has left the L1 | every round passes: 24 load rounds of fills and way flushes (dirty, clean, or read from the line's own fill), 10 rounds with a snoop of the Writeback, 10 rounds in which every load forwarded, and 10 LR/SC rounds, each kind and shape reached | `make test`, `top_order_fill`, `top_order_flush`, `top_order_wb_snoop`, `top_order_fwd`, `top_order_resv` |
 | Single-hart programs against Spike | every committed load value and the final memory image equal Spike's | all 18 pass (10 programs from `dv/tests/cases/spike/` and 8 generated loop programs) | `make test`, `top_spike_*` |
 | Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 176 of the 180 registered tests (33 unit, 147 top-level) pass. `top_stream_table`, `top_miss_stream_dirty`, `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` fail and are listed (see known issues) | `make coverage` (in the `.ci/run` on commit 49be53d), which judges every test as `make test` does |
-| Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` |
-| Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` |
-| Setup timing at 333 MHz | no negative setup slack, and 150 ps on every path between units | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps before this tree's MSHR fix | `make synth` (commit d4de3ed, and the same figures on commit 0deed0e with `bsk_dtlb` left as a black box) |
+| Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` (in the `.ci/run` on commit 49be53d) |
+| Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` (in the `.ci/run` on commit 49be53d) |
+| Setup timing at 333 MHz | no negative setup slack (and the 150 ps wire margin that `make synth` sets itself on every path between units) | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps on commit 5dd3309, before the MSHR fix of this tree. Not measured on this tree, whose L1 bank order was never synthesized | `make synth` (commit d4de3ed, and the same figures on commit 0deed0e with `bsk_dtlb` left as a black box) |
 | Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 6 of the 23 leaf units pass under the current budget. `bsk_csr`, `bsk_l1_lanes`, `bsk_l1_probe`, `bsk_l1_lookup` and both load pipes miss setup (worst -179.9 ps, `bsk_l1_lookup` at `WC`), the load pipes also miss hold at `WC` by up to 1.0 ps and `bsk_lq` misses hold at `BC` by 3.4 ps, and the other 10 were not laid out under it (miss, see below) | `make pnr` |
 | CI time | half an hour for lint, coverage, elab, formal and mutants | 1,701 s for a `.ci/run` on a clean clone of commit 49be53d with an empty HOME, while two layout runs of three cores each shared the machine for about 17 of its 28 minutes | `.ci/run` |
 
@@ -158,18 +158,26 @@ front end through the OpenROAD flow, ASAP7 slow corner), synthesizes the wiring
 levels `bsk_lsu` and `bsk_l1d` with every unit as a black box, stitches the
 unit netlists under the top and times the whole netlist with OpenSTA at 3.0 ns.
 The port delays follow the port timing section of the interface specification,
-so every path between units is timed as it is, and a path that crosses a unit
-boundary must keep 150 ps for its wires. The synthesis README in `syn/`
-describes the run and gives the worst path of every pair of units.
+so every path between units is timed as it is. A path that crosses a unit
+boundary must keep 150 ps for its wires. That margin (5% of the period) is set
+by the `make synth` flow itself and is not a figure of the specification. The
+synthesis README in `syn/` describes the run and gives the worst path of every
+pair of units.
 
 The figures below are of commit d4de3ed, from a whole run of commit c703619
 and later runs of the changed units with `SYNTH_UNITS`.
-A whole run of this tree (commit 0deed0e) with `SYNTH_JOBS=2` on a shared
+A whole run of commit 0deed0e with `SYNTH_JOBS=2` on a shared
 machine gave the same stitched figures, but `bsk_dtlb` passed its 45-minute
 limit and was left as a black box, so paths through the DTLB were not timed
-and its row below is of the earlier run. `make synth` fails on this tree,
-because 239 paths between units keep less than 150 ps and the DTLB did not
-finish.
+and its row below is of the earlier run. `make synth` failed on both commits,
+because 239 paths between units keep less than 150 ps, and on commit 0deed0e
+also because the DTLB did not finish.
+
+`make synth` has not been run on this tree. The L1 bank order (`bsk_l1_banks.v`)
+and the fill changes that came with it (`bsk_l1_fill.v`, `bsk_l1_ctrl.v` and
+`bsk_l1d.v`) were committed after commit 0deed0e and were never synthesized, so
+no figure of this section covers them and their timing is not known (design
+review FB-5 and CR-4).
 
 | Figure | Result |
 |---|---|
@@ -181,14 +189,14 @@ finish.
 
 The whole run of commit c703619 missed 3.0 ns by 355.9 ps. Two changes removed
 its failing paths, and the control pipe's fill register is now the worst. The
-same path kept +173.0 ps before this tree's MSHR fix (design review ME-1), which
+same path kept +173.0 ps on commit 5dd3309, before the MSHR fix (design review ME-1), which
 adds one flop per entry beside `err_reg` and no logic to this path in the RTL.
 The path now spends 363 ps in the fill register, which drives 36 loads, and
 1,097 ps in the MSHR from its input to `wait_idx_reg`. It was not compared gate
 by gate with the earlier netlist, so how the 117.7 ps were lost is not known.
 The miss is listed under known issues.
 
-| Path | c703619 (ps) | This tree (ps) |
+| Path | c703619 (ps) | d4de3ed (ps) |
 |---|---:|---:|
 | `s_pmpaddr` (now its registered copy) through the PMP check and the S3 miss into `s4_wake_reg` of load pipe 0 | -355.9 | +218.6 or more (the worst path into load pipe 0) |
 | `s_pmpaddr` into the MSHR allocation (`err_reg`, `wait_wb_reg`) | -347.6 | +55.3 or more (the worst path into the MSHR) |
@@ -312,7 +320,8 @@ estimated at three to six hours each from the CPU time of earlier runs, so
 they need the machine to themselves.
 
 The L1 banks and the fill logic of the control pipe changed after that
-synthesis, so `bsk_l1_banks` and `bsk_l1_ctrl` need a new budget and a layout.
+synthesis and have never been synthesized, so `bsk_l1_banks` and `bsk_l1_ctrl`
+need a `make synth` run, a new budget and a layout.
 None of the eight units laid out shares a source file with that change, and
 their rows still match the tree in `make pnr-report`.
 
@@ -325,8 +334,9 @@ RTL, and no known or undecided data corruption or hang.
 - `make pnr` fails. 6 of the 23 leaf units pass, 7 miss setup or hold, and the
   other 10 were not laid out under the current budget (the layout table above).
 - The gate-level test has not run on this tree's RTL.
-- `make synth` fails the 150 ps margin between units (the control pipe's fill
-  register into the MSHR allocation).
+- `make synth` failed its own 150 ps margin between units on commits d4de3ed
+  and 0deed0e (the control pipe's fill register into the MSHR allocation). It
+  has not been run on this tree, whose L1 bank order was never synthesized.
 - Faults found and fixed in the RTL of this tree: with DSC off, the store
   buffer took the bytes of a squashed store from a freed SQ slot (data
   corruption, design review SQ-1); with DSC off, an LR with rl that held its
@@ -360,10 +370,10 @@ plan). The targets met and missed are in the results table.
 
 | Item | Reason |
 |---|---|
-| Re-execution rate | Meets its target on all eleven Spike aliasing programs with the store-set predictor and delayed loads (0.20% to 2.96% on this tree, `scripts/reexec_table.sh`; the per-program table in the test plan is of an earlier tree). The delay costs cycles: on the earlier tree the `alias.c` programs ran 24% to 67% longer and the loop programs between 5% shorter and 72% longer than without it, 28.7% more cycles over all eleven. The largest remaining cause on the loop family is SSBF row and tag aliasing (275 of the re-executions that the monitor saw start), then loads with an untrained PC and restart stamps (227), which no longer train the predictor but are still re-executed, because the filter keeps no older stamp for the bytes. A load that is rightly delayed is never trained again, so the decay costs about one re-execution per colliding load PC every 24,576 committed loads |
+| Re-execution rate | Meets its target on all eleven Spike aliasing programs with the store-set predictor and delayed loads (0.20% to 2.96% on this tree, `scripts/reexec_table.sh`; the per-program table in the test plan is of commit 5794131). The delay costs cycles: on that commit the `alias.c` programs ran 24% to 67% longer and the loop programs between 5% shorter and 72% longer than without it, 28.7% more cycles over all eleven. The largest remaining cause on the loop family is SSBF row and tag aliasing (275 of the re-executions that the monitor saw start), then loads with an untrained PC and restart stamps (227), which no longer train the predictor but are still re-executed, because the filter keeps no older stamp for the bytes. A load that is rightly delayed is never trained again, so the decay costs about one re-execution per colliding load PC every 24,576 committed loads |
 | Random-address streams | `top_stream_table` misses the target of two loads and one store per cycle at 1.969 loads and 0.984 stores per cycle, so the test fails and is listed in `dv/known_issues.txt`. Each store of the stream takes its own store-buffer entry, and every entry needs one control-pipe lookup, so the drain starts at most one entry per cycle, which is the demand. The store buffer also takes at most one store per cycle from the SQ. A cycle in which no lane can take its turn in the control pipe, or in which the buffer is full, is lost for good. No test measures a stream of stores to two alternating lines, which the drain now queues in one lane. `top_stream_random` keeps its aliases as a stress figure, where MISMATCH rollbacks and the replay behind them set the rate |
 | Fills with dirty victims | `top_miss_stream_dirty` misses the target at 0.280 lines per cycle (line fills on the response channel) against the 0.5 of the specification, so the test fails and is listed in `dv/known_issues.txt`. A stream whose every fill evicts a dirty line cannot reach the target. The response channel carries two Data beats and a WritebackAck per line (0.333 per cycle), and the 8 writeback-buffer entries, held 24.8 cycles on average, allow 0.322. The limit before was that every fill eviction wrote an SSBF row, so loads that had waited long behind the setup stores met events of other lines on their row and were re-executed one at a time at commit. The line marks (design review DV-1 to DV-3) leave the rows alone for lines that no uncommitted load can depend on. A mark can outlive its load by up to two turns of the LQ, and while any load that forwarded from a store already in the L1 is uncommitted, every eviction writes its row. `bsk_l1_marks_sva` watches L1 reads only, and forwarded loads are checked by the model of `l1d_unit`. The proof script `dv/mutants/eqy/bsk_l1_ctrl_split.ys` of an earlier split no longer reads the current files |
-| Timing at 333 MHz | `make synth` fails on this tree's RTL: +55.3 ps worst setup and no failing endpoint, but 239 paths between units keep less than the 150 ps of the specification. Every one runs from the fill's line register of the control pipe (`u_fill.w_line_reg`, 36 loads) through the store probe's same-cycle change compare into the MSHR allocation (`wait_idx_reg`). The same path kept +173.0 ps before the MSHR's wake-error bit (ME-1) was added, and the cause of the loss was not traced. A copy of the fill register for the probe, or a register stage on the probe's allocation, would take the path apart; neither was tried. The synthesis is not placed, so the slack has no wires and no buffering. The registered PMP copy lags the ports by one cycle, which rule 4 of the interface specification covers |
+| Timing at 333 MHz | `make synth` failed on commits d4de3ed and 0deed0e: +55.3 ps worst setup and no failing endpoint, but 239 paths between units keep less than the 150 ps wire margin that the flow sets itself. Every one runs from the fill's line register of the control pipe (`u_fill.w_line_reg`, 36 loads) through the store probe's same-cycle change compare into the MSHR allocation (`wait_idx_reg`). The same path kept +173.0 ps on commit 5dd3309, before the MSHR's wake-error bit (ME-1) was added, and the cause of the loss was not traced. A copy of the fill register for the probe, or a register stage on the probe's allocation, would take the path apart; neither was tried. The synthesis is not placed, so the slack has no wires and no buffering. The registered PMP copy lags the ports by one cycle, which rule 4 of the interface specification covers. The L1 bank order of this tree was never synthesized, so its timing is not known |
 | Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. `bsk_mshr`'s layout now times its ports from a fill-buffer clock pin with a hold margin of 20 ps, and a one-core run to clock tree synthesis repaired those paths to +49.9 ps (WC) and +18.7 ps (BC) before routing. The sign-off report lists their hold slack at both corners and `make pnr-report` fails on a negative one, but `bsk_mshr` has not been routed |
 | Bounded proofs | Store-buffer order is bounded (depth 10), because k-induction does not close on it without helper invariants for the entries, the drain lanes and the watched byte's data, and a bounded check of 14 cycles had not passed cycle 11 after 10 minutes. The MSHR proof is unbounded at an MSHR cap of 2. At a cap of 4 its bounded run found the lost wake error (ME-1, now fixed), and after the fix a bounded run at that cap holds through 8 steps and then fails on a progress bound of the harness that was sized for a cap of 2, so no proof at a larger cap exists. The SSBF harness now stamps stores ahead of `ssn_verify` and squashes them, but lets stamps run at most 3 SSNs ahead |
 | `make coverage` | CI runs it in place of `make test`. Every cover point of the test plan was hit in the last `.ci/run`, and `dv/coverage/known_misses.txt` lists none. `c_corner_ssbf_replay_sb_full` is reached by `top_ssbf_resize_replay_slow` and `top_ssbf_resize_replay_first`. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset. `dv/coverage/coverage.vlt` excludes the lines that no legal stimulus reaches (state-machine defaults, a function that is never called, the DTLB victim fallback), each with a reason. The exclusions are by line number, so an edit of `bsk_atomics.v`, `bsk_dtlb.v`, `bsk_l1_atomic.v`, `bsk_sb.v`, `bsk_snoop.v`, `bsk_verify_rx.v`, `bsk_l1_ctrl.v`, `bsk_verify_decide.v`, `bsk_load_pipe_tag.v` or `bsk_load_pipe_fwd.v` must move them. Nothing checks that an exclusion still points at its line: the DTLB and store-buffer changes of this tree moved three of them by two lines, so the pre-flight figures in the results table were taken with those three on the wrong lines, which were then moved back onto the default arms and the victim fallback. `bsk_dsc.v` line 123 (`ssn_verify` behind the DSC head) and the all-zero way enable of `bsk_l1_victim` stay unreached |

@@ -8,8 +8,8 @@ leaves their glue gates, the copy of the PMP registers and the unit instances.
 The unit netlists are then stitched under that top, and OpenSTA times the whole
 netlist at the slow corner (`WC`) with a 3.0 ns clock and the top's port delays
 from `constraint.sdc`. Every path between units is timed as it is. The
-flattened design (546,460 cells in the last run) is not synthesized, because it
-does not get through ABC in useful time.
+flattened design is not synthesized, because ABC did not finish it in almost
+two hours in an early run of `make synth`, which recorded no cell count.
 
 ## Running it
 
@@ -75,7 +75,8 @@ reset net has no buffer tree yet. Both files set this false path only when
 
 A path that passes a pin of a unit instance must keep 150 ps of setup slack
 (5% of the period) in the stitched netlist, for the wires between the units
-that it crosses. This covers paths from an input port and to an output port
+that it crosses. This wire margin is the flow's own choice and not a figure of
+the interface specification. This covers paths from an input port and to an output port
 too, because a port sits at the edge of the LSU and its wire to the unit is not
 part of the port delay. OpenSTA lists the worst such path of every endpoint
 under the margin in `stitched/crossing.tsv`, with the units it passes in order
@@ -153,6 +154,11 @@ macros as below, a worst setup slack of +55.3 ps with the same 239 paths
 between units under 150 ps, and the same hold figures. Both load pipes now
 have 8,250 cells and 1,210.6 um^2 and the store pipe 5,483 cells and
 790.2 um^2.
+
+No run has been made since. The L1 bank order in `bsk_l1_banks.v` and the fill
+changes in `bsk_l1_fill.v`, `bsk_l1_ctrl.v` and `bsk_l1d.v` came after commit
+0deed0e, so `bsk_l1_banks` and `bsk_l1_ctrl` of the tree have never been
+synthesized, and none of the figures here covers them.
 
 The run before it, a whole `make synth` with `SYNTH_JOBS=3`, mapped all 23
 units of commit 5c9b023 in about 25 minutes, most of it in `bsk_dtlb` (692 s) and
@@ -421,7 +427,9 @@ input bits `s_pr_cause[0]`, `[2]` and `[3]` take the time of the kept file of
 no path through those bits was timed in the earlier run. The pinning rule
 cannot tell such a time from a real one. The short paths must be shortened in
 the RTL, or the kept units must be derived again, after which their layouts
-no longer count.
+no longer count. The files of `bsk_l1_banks` and `bsk_l1_ctrl` come from
+netlists of commit 0deed0e, older than the L1 bank order of the tree, so they
+must be derived again after a `make synth` run of that RTL.
 
 | Unit | Slack (ps) | Unit | Slack (ps) |
 |------|-----------:|------|-----------:|
@@ -557,10 +565,15 @@ records in `pnr/runs/` hold the same lines. Each unit was started with
 
     make pnr PNR_UNITS=<unit> PNR_CORES=3 PNR_OUT=<folder>
 
-from commit 0deed0e, two units at a time, on a machine that a synthesis run
-and test builds shared (a load average of about 20 on 8 cores), so the run
-times are long. Every unit was laid out under the budget files of commit
-5c9b023.
+two units at a time, on a machine that a synthesis run and test builds shared
+(a load average of about 20 on 8 cores), so the run times are long. The commit
+of each layout is in its record.
+
+| Units | Laid out from | Budget files from |
+|-------|---------------|-------------------|
+| `bsk_l1_flush`, `bsk_snoop`, `bsk_ssn_tracker`, `bsk_csr`, `bsk_atomics`, `bsk_l1_lanes` | commit 0deed0e | synthesis of commit 5c9b023 |
+| `bsk_wbb`, `bsk_l1_lookup`, `bsk_lq`, both load pipes | commit 0d3ce4d | synthesis of commit 0deed0e |
+| `bsk_store_pipe`, `bsk_l1_probe` | commit 49be53d | synthesis of commit 0deed0e |
 
 `bsk_l1_lookup` stopped in clock tree synthesis at 40% utilization in an
 earlier run (DPL-0036, no place for a clock buffer between its 16 macros), so
