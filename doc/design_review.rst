@@ -1073,13 +1073,6 @@ Bounded proof of the MSHR harness
 A bounded proof of the MSHR harness found the case below in the RTL. The fix
 keeps two kinds of error apart: the error record, which loads look up when they
 issue again, and the error that a pending wake carries to a waiting drain lane.
-Store-queue slot of a completed AMO
------------------------------------
-
-Black-box verification found the case below at the ports of the top. The RTL
-broke the existing rule that an SQ slot is free once ``ssn_complete`` has
-reached its SSN, so the fix changes no rule and was not reviewed as an
-architecture change.
 
 .. list-table::
    :header-rows: 1
@@ -1108,6 +1101,24 @@ architecture change.
      - ``mshr_unit`` (six directed cases, one of them this one);
        ``a_wake_error`` of ``bsk_mshr_sva`` in ``mshr_unit``, ``l1d_unit``
        and every top-level test; mutants M215 and M216
+
+Store-queue slot of a completed AMO
+-----------------------------------
+
+Black-box verification found the case below at the ports of the top. The RTL
+broke the existing rule that an SQ slot is free once ``ssn_complete`` has
+reached its SSN, so the fix changes no rule and was not reviewed as an
+architecture change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
    * - SQ-1
      - With DSC off, the atomics unit completes an AMO's SSN at its commit,
        which frees the AMO's SQ slot, while the AMO's checkpoint stays live and
