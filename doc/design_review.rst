@@ -4,8 +4,10 @@ Design review
 The microarchitecture was reviewed before design work started, by reviewers who
 had only the requirements and the plan. Each finding below came with a concrete
 failing case, and the plan was changed for every one of them. A second review of
-the plan added the rows S1 to S6. The last column names the test or run that
-covers the case. A row whose test is not in the suite yet says so, and the
+the plan added the rows S1 to S6. The later sections keep the reviews of
+changes made after design work had started, and some of their rows were left
+open or needed no change, as each row says. The last column names the test or
+run that covers the case. A row whose test is not in the suite yet says so, and the
 known-issues list in the README carries it.
 
 First review
@@ -1178,11 +1180,10 @@ and the changed rule, before the RTL had been tested.
    * - LS-3
      - Only one of the three failing seeds was to be rerun.
      - Minor
-     - Not done. A top-level build takes over an hour on the shared machine,
-       so none of ``top_order_random_1``, ``_3`` and ``_4`` was rerun with the
-       fix. They must be rerun before the fix is counted as proven at the
-       top level.
-     - Not run
+     - None of ``top_order_random_1``, ``_3`` and ``_4`` was rerun when the
+       fix was committed. All of ``top_order_random_1`` to ``_4`` later passed
+       with the fix in the pre-flight ``.ci/run`` of commit 49be53d.
+     - ``top_order_random_1`` to ``_4`` (``.ci/run`` of commit 49be53d)
 
 Review of issues kept over a rollback and of split-load tval
 ------------------------------------------------------------
