@@ -309,13 +309,13 @@ already missed at synthesis by 16.4 ps (see the synthesis README).
 
 Earlier layouts of the other units were made under a budget that this tree
 replaced, and their output is gone, so they are listed as not laid out. The
-budget files of the units not laid out, among them both load pipes and the
-store pipe, whose RTL changed after commit 5c9b023, were derived again from
-the `make synth` run of commit 0deed0e (see the synthesis README), and the
-three pipes, `bsk_wbb`, `bsk_l1_lookup`, `bsk_lq` and `bsk_l1_probe` have since been
-laid out under their new files. The DTLB,
-whose RTL also changed, keeps its earlier file, because its synthesis did not
-finish in that run. The large units (`bsk_l1_banks`, `bsk_dsc`, `bsk_verify`,
+budget files of the 16 units outside the first six and the DTLB, among them
+both load pipes and the store pipe, whose RTL changed after commit 5c9b023,
+were derived again from the `make synth` run of commit 0deed0e (see the
+synthesis README). The three pipes, `bsk_wbb`, `bsk_l1_lookup`, `bsk_lq` and
+`bsk_l1_probe` have since been laid out under their new files. The DTLB, whose
+RTL also changed, keeps its earlier file, because its synthesis did not finish
+in that run. The large units (`bsk_l1_banks`, `bsk_dsc`, `bsk_verify`,
 `bsk_sq`, `bsk_l1_ctrl`, `bsk_mshr` and the four at reduced sizes) were
 estimated at three to six hours each from the CPU time of earlier runs, so
 they need the machine to themselves.
