@@ -375,7 +375,7 @@ plan). The targets met and missed are in the results table.
 | Random-address streams | `top_stream_table` misses the target of two loads and one store per cycle at 1.969 loads and 0.984 stores per cycle, so the test fails and is listed in `dv/known_issues.txt`. Each store of the stream takes its own store-buffer entry, and every entry needs one control-pipe lookup, so the drain starts at most one entry per cycle, which is the demand. The store buffer also takes at most one store per cycle from the SQ. A cycle in which no lane can take its turn in the control pipe, or in which the buffer is full, is lost for good. No test measures a stream of stores to two alternating lines, which the drain now queues in one lane. `top_stream_random` keeps its aliases as a stress figure, where MISMATCH rollbacks and the replay behind them set the rate |
 | Fills with dirty victims | `top_miss_stream_dirty` misses the target at 0.280 lines per cycle (line fills on the response channel) against the 0.5 of the specification, so the test fails and is listed in `dv/known_issues.txt`. A stream whose every fill evicts a dirty line cannot reach the target. The response channel carries two Data beats and a WritebackAck per line (0.333 per cycle), and the 8 writeback-buffer entries, held 24.8 cycles on average, allow 0.322. The limit before was that every fill eviction wrote an SSBF row, so loads that had waited long behind the setup stores met events of other lines on their row and were re-executed one at a time at commit. The line marks (design review DV-1 to DV-3) leave the rows alone for lines that no uncommitted load can depend on. A mark can outlive its load by up to two turns of the LQ, and while any load that forwarded from a store already in the L1 is uncommitted, every eviction writes its row. `bsk_l1_marks_sva` watches L1 reads only, and forwarded loads are checked by the model of `l1d_unit`. The proof script `dv/mutants/eqy/bsk_l1_ctrl_split.ys` of an earlier split no longer reads the current files |
 | Timing at 333 MHz | `make synth` failed on commits d4de3ed and 0deed0e: +55.3 ps worst setup and no failing endpoint, but 239 paths between units keep less than the 150 ps wire margin that the flow sets itself. Every one runs from the fill's line register of the control pipe (`u_fill.w_line_reg`, 36 loads) through the store probe's same-cycle change compare into the MSHR allocation (`wait_idx_reg`). The same path kept +173.0 ps on commit 5dd3309, before the MSHR's wake-error bit (ME-1) was added, and the cause of the loss was not traced. A copy of the fill register for the probe, or a register stage on the probe's allocation, would take the path apart; neither was tried. The synthesis is not placed, so the slack has no wires and no buffering. The registered PMP copy lags the ports by one cycle, which rule 4 of the interface specification covers. The L1 bank order of this tree was never synthesized, so its timing is not known |
-| Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. `bsk_mshr`'s layout now times its ports from a fill-buffer clock pin with a hold margin of 20 ps, and a one-core run to clock tree synthesis repaired those paths to +49.9 ps (WC) and +18.7 ps (BC) before routing. The sign-off report lists their hold slack at both corners and `make pnr-report` fails on a negative one, but `bsk_mshr` has not been routed |
+| Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. `bsk_mshr`'s layout now times its ports from a fill-buffer clock pin with a hold margin of 20 ps, and a one-core run to clock tree synthesis repaired those paths to +49.9 ps (WC) and +18.7 ps (BC) before routing (the commit of that run was not recorded, and it was not repeated on this tree). The sign-off report lists their hold slack at both corners and `make pnr-report` fails on a negative one, but `bsk_mshr` has not been routed |
 | Bounded proofs | Store-buffer order is bounded (depth 10), because k-induction does not close on it without helper invariants for the entries, the drain lanes and the watched byte's data, and a bounded check of 14 cycles had not passed cycle 11 after 10 minutes. The MSHR proof is unbounded at an MSHR cap of 2. At a cap of 4 its bounded run found the lost wake error (ME-1, now fixed), and after the fix a bounded run at that cap holds through 8 steps and then fails on a progress bound of the harness that was sized for a cap of 2, so no proof at a larger cap exists. The SSBF harness now stamps stores ahead of `ssn_verify` and squashes them, but lets stamps run at most 3 SSNs ahead |
 | `make coverage` | CI runs it in place of `make test`. Every cover point of the test plan was hit in the last `.ci/run`, and `dv/coverage/known_misses.txt` lists none. `c_corner_ssbf_replay_sb_full` is reached by `top_ssbf_resize_replay_slow` and `top_ssbf_resize_replay_first`. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset. `dv/coverage/coverage.vlt` excludes the lines that no legal stimulus reaches (state-machine defaults, a function that is never called, the DTLB victim fallback), each with a reason. The exclusions are by line number, so an edit of `bsk_atomics.v`, `bsk_dtlb.v`, `bsk_l1_atomic.v`, `bsk_sb.v`, `bsk_snoop.v`, `bsk_verify_rx.v`, `bsk_l1_ctrl.v`, `bsk_verify_decide.v`, `bsk_load_pipe_tag.v` or `bsk_load_pipe_fwd.v` must move them. Nothing checks that an exclusion still points at its line: the DTLB and store-buffer changes of this tree moved three of them by two lines, so the pre-flight figures in the results table were taken with those three on the wrong lines, which were then moved back onto the default arms and the victim fallback. `bsk_dsc.v` line 123 (`ssn_verify` behind the DSC head) and the all-zero way enable of `bsk_l1_victim` stay unreached |
 | `make pnr` | Fails. 6 of the 23 leaf units pass under the current budget (the layout table). On a machine shared with synthesis and test builds the flow took from 619 s (`bsk_store_pipe`) to 5,214 s (`bsk_csr`) per unit on three cores. Of the units whose RTL changed after the synthesis of commit 5c9b023, the store pipe and both load pipes have been laid out under their new budget (the load pipes miss it), while the DTLB has not, and the large units are estimated at three to six hours each. The four units past 40,000 cells take reduced sizes, each under 40,000 cells after synthesis (`bsk_fwd_pred` 36,547, `bsk_dtlb` 38,446, `bsk_ssbf` 38,208, `bsk_sb` 28,496), and none of them has been laid out |
@@ -397,7 +397,7 @@ plan). The targets met and missed are in the results table.
 | MSHR error wake | Fixed in this tree (ME-1). An Error answer that met the wake of a lower MSHR and, in the cycle between, a new request of its line woke without its error, so a drain lane waiting on that ownership request would look the line up again instead of dropping its store. Each MSHR now keeps the error of its wake apart from the error record that loads look up. `mshr_unit` and the checker property `a_wake_error` cover it. `mshr_unit` also binds the MSHR no-loss checker, which matches a failed MSHR by the error of its wake until the wake, and a bounded run of the MSHR harness at an MSHR cap of 4, where the fault first showed, holds through 8 steps on the fixed RTL. No top-level test reaches the case, because the L2 model answers Error by address, so the new request also ends in Error. Before the fix, `a_wake_filled` of the MSHR no-loss checker had failed once in an earlier, heavier form of `top_reset_error` (seed 311) with Error answers running, which is the signature of this fault, but that run was not repeated on the fixed RTL |
 | Atomics mode tests | `top_atomic_modes`, `top_atomic_dsc`, `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` run the atomics mix with L2 Error lines under mode writes of every kind, paired rollbacks, rollbacks during replay and stalled channels. `top_atomic_modes` passes. On an earlier tree of this work it failed with `cnt_pmis` below the range that the mode model counted, and the fault was in the model: it judged a predicted store by its translation in the load's context, while the store had been issued under the context before a mode switch, faulted, and so is not counted by the rule of `cnt_pmis`. The model now leaves such an issue undecided, which raises only the upper bound of the range. `top_atomic_dsc` passes. `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` reach their end with every check of the unit and of the models met, and fail their own end checks: no cycle had the open checkpoint full in either (not traced further), and neither committed a failed SC. Under SSBD the mode model takes a REPLAY with wake TLB, or NOW after a walk, for a load that went through the DTLB, as the specification allows |
 | Predictor training | `fwd_pred_random` binds an independent model of the set tables beside its own checks and compares every prediction and wait-mark read. The interface specification now gives the three same-cycle orders of the set tables that it left open. The design dropped the slot-table entries of a group accepted in a predictor-flush cycle, which the rule keeps because that group lies after the flush, and now keeps them (the test failed before the change and passes after, and mutant M210 covers it). Its stimulus reaches no reused slot-table entry, so that drop rule is not exercised. `top_pred_sets` checks set merges, a delayed load and its candidate, a covering candidate, prediction off, DSC off, speculative store bypass disable, a predictor flush and the decay after two and three periods. The other rules that drop a training request and the rollback invalidation of last-store instances are checked only at the unit's ports |
-| Predictor size | `bsk_fwd_pred` has 90,030 cells on its own in `make synth` (8,342 flops, 20 RAM macros), past the 40,000 cells at which a unit is laid out at full size, so it is laid out at a quarter of its tables (36,547 cells, `syn/pnr/bsk_fwd_pred.mk`). Its set-id tables are in RAM, but the last-store table, the 256-entry stamp table, the confidences and the wait marks are flop arrays with several write ports, and which of them takes the logic was not broken down |
+| Predictor size | `bsk_fwd_pred` has 90,208 cells on its own in `make synth` of commit d4de3ed (an earlier run, recorded in commit 2a953ac, gave 90,030 cells with 8,342 flops and 20 RAM macros), past the 40,000 cells at which a unit is laid out at full size, so it is laid out at a quarter of its tables (36,547 cells, `syn/pnr/bsk_fwd_pred.mk`). Its set-id tables are in RAM, but the last-store table, the 256-entry stamp table, the confidences and the wait marks are flop arrays with several write ports, and which of them takes the logic was not broken down |
 | File sizes | `bsk_mshr.v` and `bsk_l1_ctrl.v` are split (`bsk_mshr_alloc.v` and `bsk_l1_state.v`), each proved equal to the file before with Yosys `equiv_*` (`dv/mutants/eqy/bsk_mshr_split.ys`, 1,685 of 1,685 cells, and `dv/mutants/eqy/bsk_l1_ctrl_split.ys`, 4,669 cells in three selections), because eqy's partitions did not finish within 20 minutes. `bsk_verify.v` gave the record decode, consume order and SSBF accesses to `bsk_verify_issue.v` (proved with `dv/mutants/eqy/verify_split.ys`) and has 701 lines, 179 of them its port list, because the monitor and bound checkers refer to the signals left in it. `bsk_l1d.v` (735 lines, most of them ports and instance connections) is not split |
 | Size overrides | The size defines of `rtl/bsk_defines.vh` can be overridden for reduced builds, but not every value works. The open-load and open-store counters of `bsk_ssn_tracker` are 8 and 7 bits wide, which fits the default checkpoint limits of 128 loads and 64 stores and would overflow under larger overrides. An SQ below 64 entries has a verify-address array too large for flops and too shallow for a macro. `BSK_SB_W=1` and `BSK_SB_W=2` elaborate and pass `sb_unit` (`sb_unit_small` runs at `BSK_SB_W=1`). `fwd_pred_random` runs at the full predictor size only, because its model holds the full table sizes |
 | Port timing | The port timing rules of the interface specification are a contract on the core and the L2. Only the LSU's side is checked, by `make synth`. |
