@@ -377,7 +377,7 @@ plan). The targets met and missed are in the results table.
 | Timing at 333 MHz | `make synth` failed on commits d4de3ed and 0deed0e: +55.3 ps worst setup and no failing endpoint, but 239 paths between units keep less than the 150 ps wire margin that the flow sets itself. Every one runs from the fill's line register of the control pipe (`u_fill.w_line_reg`, 36 loads) through the store probe's same-cycle change compare into the MSHR allocation (`wait_idx_reg`). The same path kept +173.0 ps on commit 5dd3309, before the MSHR's wake-error bit (ME-1) was added, and the cause of the loss was not traced. A copy of the fill register for the probe, or a register stage on the probe's allocation, would take the path apart, but neither was tried. The synthesis is not placed, so the slack has no wires and no buffering. The registered PMP copy lags the ports by one cycle, which rule 4 of the interface specification covers. The L1 bank order of this tree was never synthesized, so its timing is not known |
 | Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. `bsk_mshr`'s layout now times its ports from a fill-buffer clock pin with a hold margin of 20 ps, and a one-core run to clock tree synthesis repaired those paths to +49.9 ps (WC) and +18.7 ps (BC) before routing (the commit of that run was not recorded, and it was not repeated on this tree). The sign-off report lists their hold slack at both corners and `make pnr-report` fails on a negative one, but `bsk_mshr` has not been routed |
 | Bounded proofs | Store-buffer order is bounded (depth 10), because k-induction does not close on it without helper invariants for the entries, the drain lanes and the watched byte's data, and a bounded check of 14 cycles had not passed cycle 11 after 10 minutes. The MSHR proof is unbounded at an MSHR cap of 2. At a cap of 4 its bounded run found the lost wake error (ME-1, now fixed), and after the fix a bounded run at that cap holds through 8 steps and then fails on a progress bound of the harness that was sized for a cap of 2, so no proof at a larger cap exists. The SSBF harness now stamps stores ahead of `ssn_verify` and squashes them, but lets stamps run at most 3 SSNs ahead |
-| `make coverage` | CI runs it in place of `make test`. Every cover point of the test plan was hit in the last `.ci/run`, and `dv/coverage/known_misses.txt` lists none. `c_corner_ssbf_replay_sb_full` is reached by `top_ssbf_resize_replay_slow` and `top_ssbf_resize_replay_first`. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset. `dv/coverage/coverage.vlt` excludes the lines that no legal stimulus reaches (state-machine defaults, a function that is never called, the DTLB victim fallback), each with a reason. The exclusions are by line number, so an edit of `bsk_atomics.v`, `bsk_dtlb.v`, `bsk_l1_atomic.v`, `bsk_sb.v`, `bsk_snoop.v`, `bsk_verify_rx.v`, `bsk_l1_ctrl.v`, `bsk_verify_decide.v`, `bsk_load_pipe_tag.v` or `bsk_load_pipe_fwd.v` must move them. Nothing checks that an exclusion still points at its line: the DTLB and store-buffer changes of this tree moved three of them by two lines, so the pre-flight figures in the results table were taken with those three on the wrong lines, which were then moved back onto the default arms and the victim fallback. `bsk_dsc.v` line 123 (`ssn_verify` behind the DSC head) and the all-zero way enable of `bsk_l1_victim` stay unreached |
+| `make coverage` | CI runs it in place of `make test`. Every cover point of the test plan was hit in the last `.ci/run`, and `dv/coverage/known_misses.txt` lists none. `c_corner_ssbf_replay_sb_full` is reached by `top_ssbf_resize_replay_slow` and `top_ssbf_resize_replay_first`. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset. `dv/coverage/coverage.vlt` excludes the lines that no legal stimulus reaches (state-machine defaults, a function that is never called, the DTLB victim fallback), each with a reason. The exclusions are by line number, so an edit of `bsk_atomics.v`, `bsk_dtlb.v`, `bsk_l1_atomic.v`, `bsk_sb.v`, `bsk_snoop.v`, `bsk_verify_rx.v`, `bsk_l1_ctrl.v`, `bsk_verify_decide.v`, `bsk_load_pipe_tag.v` or `bsk_load_pipe_fwd.v` must move them. Nothing checks that an exclusion still points at its line. The DTLB and store-buffer changes before commit bed765c moved three of them by two lines, so the coverage figures of the pre-flight run of that tree were taken with those three on the wrong lines, which commit bed765c moved back onto the default arms and the victim fallback. The figures in the results table come from the later run on commit 49be53d. `bsk_dsc.v` line 123 (`ssn_verify` behind the DSC head) and the all-zero way enable of `bsk_l1_victim` stay unreached |
 | `make pnr` | Fails. 6 of the 23 leaf units pass under the current budget (the layout table). On a machine shared with synthesis and test builds the flow took from 619 s (`bsk_store_pipe`) to 5,214 s (`bsk_csr`) per unit on three cores. Of the units whose RTL changed after the synthesis of commit 5c9b023, the store pipe and both load pipes have been laid out under their new budget (the load pipes miss it), while the DTLB has not, and the large units are estimated at three to six hours each. The four units past 40,000 cells take reduced sizes, each under 40,000 cells after synthesis (`bsk_fwd_pred` 36,547, `bsk_dtlb` 38,446, `bsk_ssbf` 38,208, `bsk_sb` 28,496), and none of them has been laid out |
 | Gate-level test | `make gls` passed on a netlist of commit 9fb16ba and was not run on this tree's RTL, in which the DTLB, MSHR, store buffer and verify pipe changed. Its first run on an earlier netlist failed the Icarus replay on an X from the DTLB wait table, where a rollback compared the never-reset fields of a free slot, and the match now takes only busy slots. The reset check passes with every synchronous reset kept as a library gate outside ABC, and may pass only because of that setting (an earlier netlist without the gates kept `s_ld_ready` X after reset, and `GLS_RESET_GATES=0 make gls-synth` makes such a netlist). Verilator builds a copy of the netlist with each cell as an assignment of its Liberty function, and the Icarus replay compares that copy with the platform's models. Cells are simulated without delays, and the bound checkers are left out of the netlist builds |
 | Mutant survivors | None are listed in `dv/mutants/known_survivors.txt`. M107 (the reset value of the predictor's rollback-pending flag) is proved equivalent with eqy (`dv/mutants/eqy/M107.eqy`, 1,188 of 1,188 partitions, 1,681 s), and `make mutants` checks that every row marked `equivalent` names a committed proof, which `make mutant-proofs` reruns. M130 (the lock and grant terms of the atomic engine's lane-idle test joined with `||`) is killed by the new `l1d_unit_atomics`, in which atomics arrive while drain lane 0 still holds slots whose words are written but not yet released. An sby proof (`dv/mutants/eqy/M130.sby`) had shown the row equivalent under a reading of the L1 atomic port rule in which the store buffer has released every slot when an atomic arrives. That stimulus breaks it, so the proof is kept but does not decide the row. The sentence "The store buffer is then empty" of that rule does not say whether held slots count, and a bound checker of the rule was written and left out of this tree, because it fired on `l1d_unit_atomics` and, through its request-hold property, on a top-level test in a cycle where the port values met the rule, which points at the checker rather than the RTL. M065 left the table with the fill's drop-mark register (proved equal with `dv/mutants/eqy/bsk_l1_fill_drop.eqy`). M062 is waived, which with M039 uses both waivers |
