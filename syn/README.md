@@ -76,8 +76,8 @@ reset net has no buffer tree yet. Both files set this false path only when
 A path that passes a pin of a unit instance must keep 150 ps of setup slack
 (5% of the period) in the stitched netlist, for the wires between the units
 that it crosses. This wire margin is the flow's own choice and not a figure of
-the interface specification. This covers paths from an input port and to an output port
-too, because a port sits at the edge of the LSU and its wire to the unit is not
+the interface specification. It covers paths from an input port and to an
+output port too, because a port sits at the edge of the LSU and its wire to the unit is not
 part of the port delay. OpenSTA lists the worst such path of every endpoint
 under the margin in `stitched/crossing.tsv`, with the units it passes in order
 (`wiring` for a cell of the wiring levels, `port` for a top-level port). Note
