@@ -385,7 +385,7 @@ plan). The targets met and missed are in the results table.
 | Atomics without write permission | `top_atomic_random` (Sv39) and `top_atomic_random_sv48` run short translated phases in which AMO and SC go to the test page whose PTE has R without W, or to the page with D clear, and each trap is checked against the reference model. The locked read-only PMP region stays in machine mode. An LR to the read-only page is drawn with an SC behind it, but the test does not count how often that SC faults with the reservation still held. |
 | Event counters | `top_counters` compares every counter with the test's count at each mid-test read and at the end, with FAULT requests from faulting atomics and with cycles that carry two REPLAY results, two replay values, two commits and two prediction misses. Two counters cannot be predicted exactly from the ports. `cnt_rexe` is checked between the MISMATCH requests and the pipe cycles with `s_ld_ready` low outside the second part of a split issue, because a re-execution that matches shows only as such a cycle, which performed operations and operand reads can also take. `cnt_pmis` is exact up to the issues that a rollback squashed before their result, which its rule does not decide, and the issues whose predicted store was issued under another context, and every mode test checks it. `cnt_miss` is compared with a 6-cycle window in mid-test reads and exactly at the end. `cnt_dlay` is checked exactly at the end of `top_counters`, which fails unless its random program delays at least one load. On its seed (68) the counter and the test both count 1,279 delayed loads, 159 cycles with two. |
 | SPLIT with DSC off | A load that waits on wake COMPLETE for a store of an older checkpoint is split by the rule on `ssn_older`, although it would go on once that checkpoint retires. This costs a rollback and a silent replay, never a hang. Testing the wake target instead changes the specification's rule and has not been reviewed. |
-| Eviction ordering tests | The `top_order_*` tests read the L1's line event and the SSBF's row write through internal signals, which the gate-level builds leave out. A planted fault that turned the SSBF row writes off in the testbench failed `top_order_fill`, `top_order_flush` and `top_order_wb_snoop` in their first round, but the load-load shape was not shown failing on its own, and `top_order_resv` passed with it, because the reservation ends on the line event and not on the row write. Each test runs one seed, and the LQ pointer wraps about once per test, so the generations of the line marks are exercised lightly. The port-only `top_order_random_1` to `_4` add loads and stores over four crowded sets with fill evictions, other agents' writes, way flushes, LR/SC, AMOs and DSC-off mode writes, and check every load and the final image against the reference model, about five LQ wraps each, and `top_reset_error_1` to `_3` reset the unit on an open Writeback, snoop, Error answer and line answer. All seven pass on this tree |
+| Eviction ordering tests | The `top_order_*` tests read the L1's line event and the SSBF's row write through internal signals, which the gate-level builds leave out. A planted fault that turned the SSBF row writes off in the testbench (a single run, whose change and logs were not kept) failed `top_order_fill`, `top_order_flush` and `top_order_wb_snoop` in their first round, but the load-load shape was not shown failing on its own, and `top_order_resv` passed with it, because the reservation ends on the line event and not on the row write. Each test runs one seed, and the LQ pointer wraps about once per test, so the generations of the line marks are exercised lightly. The port-only `top_order_random_1` to `_4` add loads and stores over four crowded sets with fill evictions, other agents' writes, way flushes, LR/SC, AMOs and DSC-off mode writes, and check every load and the final image against the reference model, about five LQ wraps each, and `top_reset_error_1` to `_3` reset the unit on an open Writeback, snoop, Error answer and line answer. All seven pass on this tree |
 | Snoop answer bound | `top_snoop_hold` times every snoop answer under `+l2_withhold`, on lines whose stores are draining and on reserved lines whose SC waits for the answer, against the 160 cycles of the specification. The ports do not show the drain lock, so the test counts snoops taken while a committed store of their line has not completed, and cannot tell how many of them met the lock itself. `l1d_unit` drives the answer from the fill buffer. |
 | Translation fault progress | Each part that misses the DTLB waits in an 8-slot wait table that keeps its own walk answer (a fault, or a pinned translation) until the core issues it again, and the walker serves the oldest waiting part first (design review F-1, TF-1 to TF-6, TW-1 to TW-3). The wait table squashed stores over a range one SSN off the specification's, which left a store kept by a rollback waiting for a wake that never came and a split store's first part holding its slot (TW-1, a hang, now fixed). `dtlb_unit` and `top_vm_cross_first` fail before the fix and pass after. `top_vm_fault_group3` and `top_vm_fault_group6` issue three and six loads to faulting pages of their own while the core holds every woken load for 150 cycles, `top_vm_cross_first` crosses out of pages that walk slowly or fault into pages that translate under the same hold, and `top_vm_reset_mid` resets the unit under that traffic. The progress argument is reasoned and tested up to 12 waiting parts, not proved. An extra wake pulse wakes every load waiting on the DTLB, which costs some replays. `dtlb_unit` rewrites a page table without SFENCE.VMA and checks the overlap invalidation (TF-4) and the answer to a part that holds a walk fault (TF-6). The interface specification now reserves the walker answer `s_walkr_fault` = 3, which the walker must not send, and the DTLB takes it as an access fault, so it installs nothing (design review WR-1 to WR-3). `dtlb_unit` fails on the RTL before the change, where such an answer over a good PTE was installed as a leaf, and passes after it. `top_vm_walk_reserved` answers every walk of one 4 KiB page with code 3 and checks each trap against the reference model (18 access faults on that page), and it fails on the RTL before the change as well |
 | Squashed store written with DSC off | Fixed in this tree (design review SQ-1). The store buffer's fill walks the SQ by SSN and looked at a slot's operation to skip an AMO or SC, but the tracker frees a slot once `ssn_complete` reaches it, and an AMO or SC completes its SSN at commit. With DSC off the fill waited at that SSN while its checkpoint was live, dispatch gave the slot to a store 128 SSNs later, and once a SPLIT rollback had squashed that store the fill took its bytes into the L1. The fill now skips every SSN that `ssn_complete` has reached. The port-only `top_order_random_*` tests found it (wrong load values, Writebacks carrying bytes no committed store wrote, and `a_cmp_forward`). `sb_unit`, `sb_slot_reuse` (a failed SC and a squashed device store) and `top_amo_slot` fail before the fix and pass after, and the new check `a_fill_not_complete` fires on the old RTL. A reading audit of every table freed by one unit and read by another by index or sequence number (test plan, Slot reuse audit) found no other fault of this kind, and left the LQ entries of silent loads, which are protected only by ordering |
