@@ -142,7 +142,7 @@ stage of a `.ci/run` on commit 49be53d, which runs and judges every test as
 | Snoop answer | first beat within 160 cycles of acceptance, writeback-channel stalls not counted | longest 69 cycles (a reserved line), 8 cycles on a draining line, 7 cycles for the others | `make test`, `top_snoop_hold` |
 | Load order across an eviction, a way flush or a snoop of a line's Writeback, after another agent's write | a committed load's value is no older than that of the load before it, and an SC fails once its reserved line has left the L1 | every round passes: 24 load rounds of fills and way flushes (dirty, clean, or read from the line's own fill), 10 rounds with a snoop of the Writeback, 10 rounds in which every load forwarded, and 10 LR/SC rounds, each kind and shape reached | `make test`, `top_order_fill`, `top_order_flush`, `top_order_wb_snoop`, `top_order_fwd`, `top_order_resv` |
 | Single-hart programs against Spike | every committed load value and the final memory image equal Spike's | all 18 pass (10 programs from `dv/tests/cases/spike/` and 8 generated loop programs) | `make test`, `top_spike_*` |
-| Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 176 of the 180 registered tests (33 unit, 147 top-level) pass. `top_stream_table`, `top_miss_stream_dirty`, `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` fail and are listed (see known issues) | `make coverage` (in the `.ci/run` on commit 49be53d), which judges every test as `make test` does |
+| Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 176 of the 180 registered tests (33 unit, 147 top-level) pass. `top_stream_table`, `top_miss_stream_dirty`, `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` fail and are listed (see known issues). The copy check of the L1 unit testbench changed after that run (commit 7591c89), and no `.ci/run` has been made since | `make coverage` (in the `.ci/run` on commit 49be53d), which judges every test as `make test` does |
 | Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` (in the `.ci/run` on commit 49be53d) |
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` (in the `.ci/run` on commit 49be53d) |
 | Setup timing at 333 MHz | no negative setup slack (and the 150 ps wire margin that `make synth` sets itself on every path between units) | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps on commit 5dd3309, before the MSHR fix of this tree. Not measured on this tree, whose L1 bank order was never synthesized | `make synth` (commit d4de3ed, and the same figures on commit 0deed0e with `bsk_dtlb` left as a black box) |
