@@ -28,9 +28,9 @@ tables in `summary.md`.
 | `SYNTH_SUMMARY_ONLY` | 0 | Set to 1 to stitch, time and summarize the units already in the output folder, with the scripts and constraints of `syn/` |
 
 A unit runs Yosys with one core, so three jobs take about three cores. On a
-shared machine you should set `SYNTH_JOBS=1`. A whole run then takes about 1
-hour 50 minutes, most of it in `bsk_dtlb` (1,551 s), `bsk_fwd_pred` (1,139 s)
-and `bsk_ssbf` (765 s).
+shared machine you should set `SYNTH_JOBS=1`. A whole run of commit c703619
+took about 1 hour 50 minutes that way, most of it in `bsk_dtlb` (1,551 s),
+`bsk_fwd_pred` (1,139 s) and `bsk_ssbf` (765 s).
 
 Each unit records a digest of the source files that its netlist was built from
 (`units/<unit>/sources.digest`), taken over their text as preprocessed by
@@ -145,7 +145,7 @@ insert them.
 ## Last run
 
 A whole `make synth` with `SYNTH_JOBS=2` of commit 0deed0e, on a machine
-shared with layout runs and test builds, took 111 minutes and fails. Its
+shared with layout runs and test builds, took 111 minutes and failed. Its
 `bsk_dtlb` passed the 45-minute limit in technology mapping and was left as a
 black box, so no path through the DTLB was timed. The other 22 units were
 mapped (`bsk_fwd_pred` took 2,258 s, `bsk_l1_ctrl` 1,638 s). The stitched
