@@ -732,6 +732,20 @@ module tb_top;
     if (resets_done == int'(knobs.resets)) knobs.ops = core.next_prog + 1000;
   endtask
 
+  // Resets at random cycles, 200 to 1,200 cycles apart
+  int reset_random;
+  int reset_random_done;
+  longint reset_random_at = -1;
+
+  task automatic reset_at_random();
+    if (reset_random_at < 0) reset_random_at = cycle_count + 200 + longint'($urandom_range(1000));
+    if (cycle_count < reset_random_at) return;
+    reset_random_done++;
+    $display("[tb] cycle %0d: random reset %0d of %0d", cycle_count, reset_random_done, reset_random);
+    reset_mid_traffic();
+    reset_random_at = -1;
+  endtask
+
   function automatic void reset_checks();
     $display("[tb] covers: resets %0d, on writeback open %0d, snoop open %0d, Error answer %0d, fill beat %0d, late %0d",
              resets_done, reset_hits[0], reset_hits[1], reset_hits[2], reset_hits[3], resets_late);
@@ -1760,6 +1774,27 @@ module tb_top;
       if (core.kept_loads_taken + core.kept_stas_taken == 0)
         tb_fail("no squashed issue was taken after its rollback");
     end
+    if (core.keep_std_pct != 0) begin
+      $display("[tb] covers: squashed store data taken after its rollback %0d, SSN dispatched again in the next cycle %0d",
+               core.kept_stds_taken, core.kept_std_meets);
+      if (core.kept_stds_taken == 0) tb_fail("no squashed store data was taken after its rollback");
+      if (core.keep_std_next && core.kept_std_meets == 0)
+        tb_fail("no SSN was dispatched again in the cycle after its squashed data was taken");
+    end
+    if (core.rollback_split_pct != 0) begin
+      $display("[tb] covers: rollbacks behind a split access %0d", core.split_rollbacks);
+      if (core.split_rollbacks == 0) tb_fail("no rollback came behind a split access");
+    end
+    if (core.double_rollback_same) begin
+      $display("[tb] covers: rollbacks to the checkpoint of a rollback in the cycle before %0d",
+               core.same_rollback_pairs);
+      if (core.same_rollback_pairs == 0)
+        tb_fail("no two rollbacks to one checkpoint came in consecutive cycles");
+    end
+    if (reset_random != 0) begin
+      $display("[tb] covers: random resets %0d of %0d", reset_random_done, reset_random);
+      if (reset_random_done == 0) tb_fail("no random reset was made");
+    end
     $display(
         "[tb] covers: MSHR wakes %0d, writebacks %0d, most open %0d, snoops with the buffer full %0d",
         core.mshr_wakes, writebacks, wb_open_max, snoops_wbb_full);
@@ -2470,6 +2505,7 @@ module tb_top;
     automatic longint total_progress = 0;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("reset_random=%d", reset_random)) reset_random = 0;
     knobs = new();
     if (base_test(test_name) != "") begin
       knobs.setup(base_test(test_name));
@@ -2502,7 +2538,7 @@ module tb_top;
       mode_check = new(core_if, core, modes, model, knobs, test_name);
 
       // Refuse a reset in mid-traffic, because the mode model does not follow one
-      if (knobs.reset_mid || knobs.resets != 0)
+      if (knobs.reset_mid || knobs.resets != 0 || reset_random != 0)
         tb_fail("+reset_mid is not supported by the mode tests");
     end
 
@@ -2559,6 +2595,7 @@ module tb_top;
         reset_mid_traffic();
       end
       if (resets_done < int'(knobs.resets)) reset_under_traffic();
+      if (reset_random_done < reset_random) reset_at_random();
       // Measure by loads, or by stores in a store-only program
       progress = (total_loads > 0) ? core.loads_committed : core.stores_verified;
       if (start_cycle == 0 && progress >= total_progress * 4 / 10) begin
@@ -2591,7 +2628,7 @@ module tb_top;
     // Check against Spike's trace and image
     if (core.source.spike != null) core.source.spike.finish(core);
 
-    if (!knobs.reset_mid && knobs.resets == 0) begin
+    if (!knobs.reset_mid && knobs.resets == 0 && reset_random_done == 0) begin
       // A committed FENCE may count as a load or not. The atomics tests count every
       // LQ operation that lq_commit passes.
       automatic longint others = core.fences_committed;

@@ -706,6 +706,32 @@ package bsk_core_pkg;
     longint kept_stas_taken;
     int sta_issue_ctx[longint];
 
+    // Data of a squashed store sent once more in the cycle after its rollback
+    int keep_std_pct;
+    int keep_std_hold = 16;
+    bit keep_std_next;
+    bsk_tb_op std_kept;
+    logic [63:0] std_kept_data;
+    bsk_tb_op std_driven;
+    bsk_tb_op std_rush;
+    longint std_kept_taken[ssn_t];
+    longint kept_stds_taken;
+    longint kept_std_meets;
+
+    // Rollbacks that squash the second part of a split access, and second
+    // rollbacks to the checkpoint of the first
+    int rollback_split_pct;
+    bsk_tb_op split_target;
+    longint split_rollback_at;
+    longint split_rollbacks;
+    bit double_rollback_same;
+    longint same_rollback_pairs;
+    logic [3:0] last_rollback_id;
+
+    // Stores broadcast or committed before their own issues, and loads
+    // committed without one
+    bit check_stray;
+
     // Issues sent in the cycle of a rollback, and that cycle's s_disp_ready
     int rollback_issue_pct;
     longint rollback_cycle_issues;
@@ -734,6 +760,12 @@ package bsk_core_pkg;
       if (!$value$plusargs("keep_squashed=%d", keep_squashed_pct)) keep_squashed_pct = 0;
       if (!$value$plusargs("rollback_issue=%d", rollback_issue_pct)) rollback_issue_pct = 0;
       void'($value$plusargs("keep_squashed_hold=%d", keep_squashed_hold));
+      if (!$value$plusargs("keep_std=%d", keep_std_pct)) keep_std_pct = 0;
+      void'($value$plusargs("keep_std_hold=%d", keep_std_hold));
+      keep_std_next = $test$plusargs("keep_std_next");
+      if (!$value$plusargs("rollback_split=%d", rollback_split_pct)) rollback_split_pct = 0;
+      double_rollback_same = $test$plusargs("double_rollback_same");
+      check_stray = keep_squashed_pct != 0 || keep_std_pct != 0 || $test$plusargs("check_stray");
       if (!$value$plusargs("sta_late_pct=%d", sta_late_pct)) sta_late_pct = 0;
       void'($value$plusargs("sta_late=%d", sta_late_cycles));
       if (!$value$plusargs("sta_wait_limit=%d", sta_wait_limit)) sta_wait_limit = 0;
@@ -787,6 +819,11 @@ package bsk_core_pkg;
       lq_kept_taken.delete();
       ssn_kept_taken.delete();
       sta_issue_ctx.delete();
+      std_kept = null;
+      std_driven = null;
+      std_rush = null;
+      std_kept_taken.delete();
+      split_target = null;
       sta_hold = null;
       std_hold = null;
       hzn_dseq = -1;
@@ -935,6 +972,7 @@ package bsk_core_pkg;
         rollback_id  = wrong_ckpt;
         return;
       end
+      if (split_rollback_planned()) return;
       if (kept_rollback_planned()) return;
       if (knobs.rollback_permille != 0 && $urandom_range(999) < knobs.rollback_permille) begin
         int candidates[$];
@@ -947,10 +985,37 @@ package bsk_core_pkg;
           // Now and then follow with a second rollback in the next cycle
           if ($urandom_range(99) < knobs.double_rollback_pct) begin
             rollback_next = 1;
-            rollback_next_id = ckpts[$urandom_range(ckpts.size()-1)].id;
+            if (double_rollback_same) rollback_next_id = rollback_id;
+            else rollback_next_id = ckpts[$urandom_range(ckpts.size()-1)].id;
           end
         end
       end
+    endfunction
+
+    // Roll back one or two cycles after a split access was taken, so that the
+    // rollback meets its second part in the pipe
+    function bit split_rollback_planned();
+      int candidates[$];
+      if (split_target == null || cycle != split_rollback_at) return 0;
+      foreach (ckpts[i]) begin
+        if (!ckpts[i].wrong_path && ckpts[i].mark_prog >= 0 &&
+            ckpts[i].mark_dseq <= split_target.dseq)
+          candidates.push_back(i);
+      end
+      note({"rollback behind the split access ", split_target.describe()});
+      split_target = null;
+      if (candidates.size() == 0) return 0;
+      rollback_now = 1;
+      rollback_id = ckpts[candidates[$urandom_range(candidates.size()-1)]].id;
+      split_rollbacks++;
+      return 1;
+    endfunction
+
+    function void note_split_issue(bsk_tb_op op);
+      if (rollback_split_pct == 0 || split_target != null || !op.is_split()) return;
+      if ($urandom_range(99) >= rollback_split_pct) return;
+      split_target = op;
+      split_rollback_at = cycle + 1 + longint'($urandom_range(1));
     endfunction
 
     // Roll back over an issue that the unit refuses in this cycle
@@ -994,6 +1059,18 @@ package bsk_core_pkg;
     function bit sta_issue_held(bsk_tb_op op);
       return ssn_kept_taken.exists(op.ssn) &&
           ssn_kept_taken[op.ssn] + longint'(keep_squashed_hold) > cycle;
+    endfunction
+
+    // The unit refuses dispatch in the cycle after a rollback, so a kept data
+    // issue taken in that cycle no longer holds its SSN when the group goes in
+    function bit std_data_kept(ssn_t ssn);
+      if (std_kept == null || std_kept.ssn != ssn) return 0;
+      return !(cycle == last_rollback + 1 && vif.s_std_ready);
+    endfunction
+
+    // Send a store dispatched again at a kept SSN ahead of the others
+    function bit std_rush_ready();
+      return std_rush != null && !std_rush.std_sent && std_rush.std_ready_at <= cycle;
     endfunction
 
     function bit program_done();
@@ -1114,6 +1191,7 @@ package bsk_core_pkg;
         if (op.takes_sq() && sq_slots == 1) break;
         if (op.takes_lq() && lq_index_kept(lq_tail + lqp_t'(lq_slots))) break;
         if (op.takes_sq() && sta_kept != null && sta_kept.ssn == ssn_disp + ssn_t'(1)) break;
+        if (op.takes_sq() && std_data_kept(ssn_disp + ssn_t'(1))) break;
         lq_slots += int'(op.takes_lq());
         sq_slots += int'(op.takes_sq());
         group.push_back(op);
@@ -1162,6 +1240,11 @@ package bsk_core_pkg;
 
     function bsk_tb_op pick_store(bit data_port);
       bsk_tb_op choice[$];
+      if (data_port && std_rush_ready()) begin
+        bsk_tb_op op = std_rush;
+        std_rush = null;
+        return op;
+      end
       foreach (window[i]) begin
         bsk_tb_op op = window[i];
         if (op.takes_sq() && !op.silent && op.gate <= gate_open) begin
@@ -1249,13 +1332,22 @@ package bsk_core_pkg;
         end
       end
 
-      if (std_hold == null && (!rollback_now || issue_in_rollback()) &&
-          $urandom_range(99) >= knobs.issue_hold_pct)
-        std_hold = pick_store(1);
-      vif.s_std_valid <= std_hold != null;
-      if (std_hold != null) begin
-        vif.s_std_ssn  <= std_hold.ssn;
-        vif.s_std_data <= std_hold.data;
+      // Send a kept squashed data issue before any other
+      if (std_kept != null) begin
+        vif.s_std_valid <= 1'b1;
+        vif.s_std_ssn <= std_kept.ssn;
+        vif.s_std_data <= std_kept_data;
+        std_driven = std_kept;
+      end else begin
+        if (std_hold == null && (!rollback_now || issue_in_rollback()) &&
+            (std_rush_ready() || $urandom_range(99) >= knobs.issue_hold_pct))
+          std_hold = pick_store(1);
+        vif.s_std_valid <= std_hold != null;
+        if (std_hold != null) begin
+          vif.s_std_ssn  <= std_hold.ssn;
+          vif.s_std_data <= std_hold.data;
+        end
+        std_driven = std_hold;
       end
     endtask
 
@@ -1434,6 +1526,9 @@ package bsk_core_pkg;
               tb_fail($sformatf(
                       "slot %0d got SSN %h, %h expected", slot, op.ssn, ssn_expect + ssn_t'(1)));
             ssn_expect = op.ssn;
+            if (std_kept != null && std_kept.ssn == op.ssn)
+              tb_fail($sformatf("cycle %0d: SSN %h dispatched again while the data issue of its squashed store is held",
+                                cycle, op.ssn));
             if (!op.takes_lq()) begin
               op.lq_ptr  = lq_expect;
               op.lq_next = lq_expect;
@@ -1490,7 +1585,25 @@ package bsk_core_pkg;
               op.sta_ready_at = cycle + longint'(source.atomics.sta_late[op.pc]);
             if (sta_late_pct != 0 && op.is_store() && $urandom_range(99) < sta_late_pct)
               op.sta_ready_at += longint'(sta_late_cycles);
+
+            // Time the data of a store dispatched again at the SSN of a kept data issue
+            // With keep_std_next both halves go out at the first chance, else the
+            // data waits keep_std_hold cycles so that the squashed data is alone
+            // in the SQ slot for a while.
+            if (std_kept_taken.exists(op.ssn)) begin
+              if (cycle == std_kept_taken[op.ssn] + 1) kept_std_meets++;
+              if (keep_std_next) begin
+                op.sta_ready_at = cycle + 1;
+                op.std_ready_at = cycle + 1;
+                std_rush = op;
+              end else if (op.std_ready_at < cycle + longint'(keep_std_hold)) begin
+                op.std_ready_at = cycle + longint'(keep_std_hold);
+              end
+              note($sformatf("SSN %h dispatched again, its squashed data taken at cycle %0d",
+                             op.ssn, std_kept_taken[op.ssn]));
+            end
           end
+          if (op.takes_sq()) std_kept_taken.delete(op.ssn);
           window.push_back(op);
           if (atomics != null) atomics.dispatched(op);
           note($sformatf("dispatch slot %0d %s%s", slot, op.describe(), op.silent ? " silent" : ""
@@ -1768,15 +1881,15 @@ package bsk_core_pkg;
       // where the model expects none, so that store is left out.
       for (int slot = 0; slot < 2; slot++) begin
         bsk_tb_op store;
-        if (keep_squashed_pct == 0 || !vif.m_wake_st_valid[slot]) continue;
+        if (!check_stray || !vif.m_wake_st_valid[slot]) continue;
         store = find_ssn(vif.m_wake_st_ssn[SsnW*slot+:SsnW]);
         if (store == null || !store.is_store() || store.silent || store.disp_cycle >= cycle) continue;
         if (store.sta_sent && sta_issue_ctx.exists(store.dseq) &&
             sta_issue_ctx[store.dseq] != store.ctx)
           continue;
         if (!(store.sta_sent && (store.std_sent || store.fault)))
-          tb_fail({"store broadcast on m_wake_st before its address and data were issued: ",
-                   store.describe()});
+          tb_fail($sformatf("cycle %0d: store broadcast on m_wake_st before its address and data were issued: %s",
+                            cycle, store.describe()));
       end
       if (vif.m_wake_fill_valid) fill_bcast[int'(vif.m_wake_fill_mshr)] = cycle;
       if (vif.m_wake_tlb) tlb_bcast = cycle;
@@ -1960,7 +2073,7 @@ package bsk_core_pkg;
                       ));
             fence_held_loads++;
           end
-          if (keep_squashed_pct != 0 && !op.silent && op.issues == 0)
+          if (check_stray && !op.silent && op.issues == 0)
             tb_fail({"load committed without an issue of its own: ", op.describe()});
           check_commit_translation(op);
           loads_committed++;
@@ -1988,8 +2101,9 @@ package bsk_core_pkg;
           continue;
         end
         if (op.committed) continue;
-        if (keep_squashed_pct != 0 && !op.silent && !(op.sta_sent && op.std_sent))
-          tb_fail({"store committed before its address and data were issued: ", op.describe()});
+        if (check_stray && !op.silent && !(op.sta_sent && op.std_sent))
+          tb_fail($sformatf("cycle %0d: store committed before its address and data were issued: %s",
+                            cycle, op.describe()));
         if (atomics != null) atomics.check_store_order(op);
         op.committed = 1;
         op.commit_cycle = cycle;
@@ -2126,6 +2240,7 @@ package bsk_core_pkg;
     function void do_rollback();
       bsk_ckpt target = find_ckpt(rollback_id);
       bsk_tb_op kept[$];
+      bsk_tb_op squashed[$];
       if (rbq_open) begin
         int open_index = -1;
         int target_index = -1;
@@ -2140,6 +2255,8 @@ package bsk_core_pkg;
       end
       rollbacks++;
       if (ssn_before(target.mark_ssn, ssn_complete)) rollbacks_behind_complete++;
+      if (cycle == last_rollback + 1 && rollback_id == last_rollback_id) same_rollback_pairs++;
+      last_rollback_id = rollback_id;
 
       // Trap at the faulting operation: drop it and continue on a new path
       if (trap_pending && rbq_done_at == cycle) begin
@@ -2194,6 +2311,7 @@ package bsk_core_pkg;
           end
         end else begin
           if (!op.committed) op.state = OP_DONE;
+          squashed.push_back(op);
         end
       end
       window = kept;
@@ -2218,6 +2336,8 @@ package bsk_core_pkg;
         sta_hold = null;
       end
       if (std_hold != null && std_hold.dseq >= target.mark_dseq) std_hold = null;
+      if (std_rush != null && std_rush.dseq >= target.mark_dseq) std_rush = null;
+      if (keep_std_pct != 0 && std_kept == null) keep_std_issue(target, squashed);
       foreach (pred_wait[i]) begin
         for (int slot = 0; slot < 3; slot++)
         if (pred_wait[i].slots[slot] != null && pred_wait[i].slots[slot].dseq >= target.mark_dseq)
@@ -2237,6 +2357,41 @@ package bsk_core_pkg;
       foreach (window[i]) if (window[i].committed || window[i].silent) hzn_dseq = window[i].dseq;
       hzn_sent_cycle.delete();
       hzn_sent_dseq.delete();
+    endfunction
+
+    // Choose a squashed store whose data goes out in the cycle after the rollback
+    // A store refused in the rollback cycle comes first, else any squashed store
+    // whose data was ready and not yet sent, because each store sends its data
+    // once. The squashed copy read its data register on the squashed path, so
+    // every byte of the value is changed, and a unit that credits it to the store
+    // dispatched again at that SSN writes bytes that the reference model does not
+    // expect.
+    function void keep_std_issue(bsk_ckpt target, bsk_tb_op squashed[$]);
+      bsk_tb_op choice[$];
+      logic [63:0] flip;
+      if ($urandom_range(99) >= keep_std_pct) return;
+      if (std_driven != null && std_driven.is_store() && std_driven.dseq >= target.mark_dseq &&
+          !std_driven.std_sent)
+        choice.push_back(std_driven);
+      else
+        foreach (squashed[i])
+          if (squashed[i].is_store() && !squashed[i].silent && !squashed[i].committed &&
+              !squashed[i].std_sent && squashed[i].std_ready_at <= cycle)
+            choice.push_back(squashed[i]);
+
+      // Take the first SSN after the mark where there is one, because it is
+      // dispatched again first, and only that SSN with keep_std_next
+      begin
+        bsk_tb_op first[$];
+        foreach (choice[i]) if (choice[i].ssn == target.mark_ssn + ssn_t'(1)) first.push_back(choice[i]);
+        if (first.size() != 0 || keep_std_next) choice = first;
+      end
+      if (choice.size() == 0) return;
+      std_kept = choice[$urandom_range(choice.size()-1)];
+      for (int i = 0; i < 8; i++) flip[8*i+:8] = 8'(1 + $urandom_range(254));
+      std_kept_data = std_kept.data ^ flip;
+      note($sformatf("squashed store data %h kept for the next cycle: %s", std_kept_data,
+                     std_kept.describe()));
     endfunction
 
     // First cycle since the last rollback in which a horizon past an operation
@@ -2343,6 +2498,7 @@ package bsk_core_pkg;
           op.issues++;
           issues++;
           if (rollback_now) rollback_cycle_issues++;
+          else if (!op.is_lr() && !op.is_sc() && !op.is_amo()) note_split_issue(op);
           note($sformatf("issue port %0d %s", port, op.describe()));
           if (ld_now[port] == op) ld_now[port] = null;
           ld_hold[port] = null;
@@ -2357,6 +2513,7 @@ package bsk_core_pkg;
         note({"store address issued: ", sta_hold.describe()});
         sta_issue_ctx[sta_hold.dseq] = ctx_live;
         sta_hold.sta_sent = 1;
+        if (!rollback_now) note_split_issue(sta_hold);
         sta_hold = null;
       end
       if (sta_wait_limit != 0 && sta_hold != null &&
@@ -2367,7 +2524,13 @@ package bsk_core_pkg;
                 sta_wait_limit,
                 sta_hold.describe()
                 ));
-      if (std_hold != null && vif.s_std_ready) begin
+      if (std_kept != null && vif.s_std_ready) begin
+        std_kept_taken[std_kept.ssn] = cycle;
+        std_kept.std_sent = 1;
+        kept_stds_taken++;
+        note({"squashed store data taken: ", std_kept.describe()});
+        std_kept = null;
+      end else if (std_hold != null && vif.s_std_ready) begin
         note({"store data issued: ", std_hold.describe()});
         std_hold.std_sent = 1;
         std_hold = null;
