@@ -488,6 +488,11 @@ reading below.
   kept with its payload until the unit takes it instead. The stability
   assertions of the issue ports skip the cycle of a rollback and the cycle after
   it.
+- A store-data issue is taken in its own cycle, but the core can still send the
+  data of a squashed store in the cycle after the rollback, because it chose
+  that issue before the rollback was known. With ``+keep_std`` the testbench
+  sends such an issue only for a store whose data was not yet sent, since each
+  store sends its data once.
 - A result in the cycle of a rollback is allowed for a load that ``lq_commit``
   already passes in that cycle.
 - Replay values still owed for dispatches that a later rollback discarded may
@@ -1057,6 +1062,40 @@ Test                        Program and conditions
                             run ``top_kept_random`` and ``top_kept_vm`` with
                             ``+rollback_issue=100``, so that the core also issues in every
                             rollback cycle
+``top_kept_std_late``       ``top_random`` on another seed with ``+keep_squashed=40``,
+                            ``+keep_squashed_hold=0`` and ``+keep_std=30``. In three rollbacks
+                            in ten the core sends the data of a squashed store in the cycle
+                            after the rollback, with every byte changed, because the squashed
+                            copy read its register on the squashed path. The first SSN after
+                            the mark is taken where its data was ready. The store dispatched
+                            again at that SSN sends its own data no earlier than 16 cycles after
+                            its dispatch (``+keep_std_hold``). The checks of
+                            ``top_kept_random`` apply, and a store credited with the squashed
+                            data shows as a write that the reference model does not expect.
+                            The test fails unless such an issue was taken
+``top_kept_std_next``       the same on another seed with ``+keep_std_next``. Only the first SSN
+                            after the mark is kept, and the store dispatched again there sends
+                            its address and data in the cycle after its dispatch, so that the
+                            squashed data, the new dispatch and the new data come in three
+                            consecutive cycles. The test fails unless an SSN was dispatched
+                            again in the cycle after its squashed data was taken
+``top_rollback_issue``      ``top_random`` on another seed with ``+rollback_issue=100``, so that
+                            issues are taken in the cycle of each rollback, with
+                            ``+keep_std=30``. This row and the four below run the checks of
+                            ``top_kept_random`` on stores and loads that commit or are
+                            broadcast without their own issues, which ``+check_stray`` turns
+                            on where neither ``+keep_squashed`` nor ``+keep_std`` is given
+``top_split_squash``        ``top_random`` on another seed with ``+rollback_split=50``. Half of
+                            the split loads and stores taken outside a rollback are followed,
+                            one or two cycles later, by a rollback to a checkpoint at or before
+                            them, which meets the second part in the pipe.
+                            ``top_split_squash_vm`` does the same on ``top_vm_faults``
+``top_rollback_pair``       ``top_double_rollback`` on another seed with
+                            ``+double_rollback_same``, so that the second rollback of each pair
+                            goes to the checkpoint of the first, and with ``+keep_std=30``
+``top_reset_random_short``  600 operations of ``top_random`` with six resets of one cycle at
+                            random cycles 200 to 1,200 cycles apart (``+reset_random=6`` and
+                            ``+reset_one_cycle``), and ``+keep_std=30``
 ``top_sta_hang``            Sv39 in S mode with 4-cycle walks. A store to a mapped page whose
                             address the core sends 150 cycles late, six younger loads to
                             unmapped pages, a second late store, 31 stores to unmapped pages
