@@ -1073,26 +1073,29 @@ Test                        Program and conditions
                             ``top_kept_random`` apply, and a store credited with the squashed
                             data shows as a write that the reference model does not expect.
                             The test fails unless such an issue was taken
-``top_kept_std_next``       the same on another seed with ``+keep_std_next``. Only the first SSN
-                            after the mark is kept, and the store dispatched again there sends
-                            its address and data in the cycle after its dispatch, so that the
-                            squashed data, the new dispatch and the new data come in three
-                            consecutive cycles. The test fails unless an SSN was dispatched
-                            again in the cycle after its squashed data was taken
+``top_kept_std_next``       the same on another seed with ``+keep_std=100`` and
+                            ``+keep_std_next``. Only the first SSN after the mark is kept, and
+                            the store dispatched again there sends its address and data in the
+                            cycle after its dispatch, so that the squashed data, the new
+                            dispatch and the new data come in three consecutive cycles. The
+                            test fails unless an SSN was dispatched again in the cycle after
+                            its squashed data was taken
 ``top_rollback_issue``      ``top_random`` on another seed with ``+rollback_issue=100``, so that
                             issues are taken in the cycle of each rollback, with
-                            ``+keep_std=30``. This row and the four below run the checks of
+                            ``+keep_std=30``. This row and the rows below it run the checks of
                             ``top_kept_random`` on stores and loads that commit or are
                             broadcast without their own issues, which ``+check_stray`` turns
                             on where neither ``+keep_squashed`` nor ``+keep_std`` is given
 ``top_split_squash``        ``top_random`` on another seed with ``+rollback_split=50``. Half of
-                            the split loads and stores taken outside a rollback are followed,
-                            one or two cycles later, by a rollback to a checkpoint at or before
-                            them, which meets the second part in the pipe.
-                            ``top_split_squash_vm`` does the same on ``top_vm_faults``
+                            the split loads and stores taken outside a rollback, while no such
+                            rollback is pending, are followed one or two cycles later by a
+                            rollback to a checkpoint at or before them, which meets the second
+                            part in the pipe. ``top_split_squash_vm`` does the same on
+                            ``top_vm_faults``. Each fails unless such a rollback came
 ``top_rollback_pair``       ``top_double_rollback`` on another seed with
                             ``+double_rollback_same``, so that the second rollback of each pair
-                            goes to the checkpoint of the first, and with ``+keep_std=30``
+                            goes to the checkpoint of the first, and with ``+keep_std=30``. It
+                            fails unless such a pair came
 ``top_reset_random_short``  600 operations of ``top_random`` with six resets of one cycle at
                             random cycles 200 to 1,200 cycles apart (``+reset_random=6`` and
                             ``+reset_one_cycle``), and ``+keep_std=30``
