@@ -706,7 +706,7 @@ package bsk_core_pkg;
     longint kept_stas_taken;
     int sta_issue_ctx[longint];
 
-    // Data of a squashed store sent once more in the cycle after its rollback
+    // Data of a squashed store sent in the cycle after its rollback
     int keep_std_pct;
     int keep_std_hold = 16;
     bit keep_std_next;
@@ -1588,7 +1588,7 @@ package bsk_core_pkg;
 
             // Time the data of a store dispatched again at the SSN of a kept data issue
             // With keep_std_next both halves go out at the first chance, else the
-            // data waits keep_std_hold cycles so that the squashed data is alone
+            // data waits keep_std_hold cycles after the dispatch, so that the squashed data is alone
             // in the SQ slot for a while.
             if (std_kept_taken.exists(op.ssn)) begin
               if (cycle == std_kept_taken[op.ssn] + 1) kept_std_meets++;
