@@ -256,7 +256,7 @@ micrometres.
 | `bsk_l1_probe` | full | 5,029 | 2,453.8 | 40.7% | -64.4 | 6.8 | 138.4 | 3.6 | 0 | 0 | 965 | `0ab2f016cb06` | fail, setup at WC on the output `s_pf_s2_state[0]` (see below) |
 | `bsk_wbb` | full | 23,153 | 3,620.6 | 40.5% | 16.1 | 21.3 | 143.1 | 21.1 | 0 | 0 | 1,893 | `5373edacee63` | pass |
 | `bsk_l1_lookup` | full | 6,918 | 4,606.0 | 30.9% | -179.9 | 4.2 | 49.2 | 3.8 | 0 | 0 | 886 | `367f03e05a1c` | fail, setup at WC |
-| `bsk_store_pipe` | full | 5,326 | 804.1 | 40.9% | 18.8 | 3.0 | 164.8 | 20.0 | 0 | 0 | 619 | `f257cae285fd` | pass |
+| `bsk_store_pipe` | full | 5,605 | 842.3 | 40.8% | 22.9 | 1.3 | 165.4 | 20.0 | 0 | 0 | 541 | `f892233c7f19` | pass |
 | `bsk_l1_banks` | | | | | | | | | | | | | fail, not laid out under this budget |
 | `bsk_dsc` | | | | | | | | | | | | | fail, not laid out under this budget |
 | `bsk_ssbf` | | | | | | | | | | | | | fail, not laid out (reduced size) |
@@ -268,7 +268,7 @@ micrometres.
 | `bsk_sb` | | | | | | | | | | | | | fail, not laid out (reduced size) |
 | `bsk_lq` | full | 8,996 | 3,994.4 | 41.2% | 185.3 | 5.6 | 401.0 | -3.4 | 0 | 0 | 1,269 | `f01d90ffc06f` | fail, hold at BC |
 | `bsk_sq` | | | | | | | | | | | | | fail, not laid out under this budget |
-| `bsk_dtlb` | | | | | | | | | | | | | fail, not laid out (reduced size), RTL changed after the budget's synthesis |
+| `bsk_dtlb` | 12 entries, 6 wait slots | 36,606 | 5,118.8 | 39.5% | -69.0 | 8.9 | 427.0 | 18.9 | 0 | 0 | 4,701 | `ef69cba9ba70` | fail, setup at WC, under a budget older than its RTL |
 | `bsk_fwd_pred` | | | | | | | | | | | | | fail, not laid out (reduced size) |
 
 Each row with figures was laid out by `make pnr` with `PNR_UNITS` naming that
