@@ -1433,13 +1433,19 @@ what bounds the case.
        ahead of loads, an atomic read or a lost clash), not only a whole-line
        access.
      - Fill progress
-     - Open. No hang was found, because every cause traced ends without a
-       fill, but the strike has no limit of its own and no liveness assertion
-       bounds ``load_starved``. The drain, snoop, atomic and MSHR blocks were
-       not read for a dependency on a fill. The proposed fix frees the strike
-       after a fixed number of cycles.
-     - None. ``l1d_unit_fill_stream`` and ``top_miss_stream_dirty`` run the
-       hold-back but do not time it.
+     - Open. A hang was later found on a case the review had not listed.
+       The mark compare left out the read valid, so an idle pipe that still
+       drove the marked word (all zero on ``top_vm_pma_gap`` at seed 1012)
+       counted as a refusal every cycle and kept the strike, and with it every
+       fill, for good. The compare now takes only a valid read, and
+       ``a_mark_freed_0`` and ``a_mark_freed_1`` assert that a mark is free
+       16 cycles after the last refusal of its pipe. Refusals of the marked
+       word still renew it without a limit of its own. The drain, snoop,
+       atomic and MSHR blocks were not read for a dependency on a fill. The
+       proposed fix frees the strike after a fixed number of cycles.
+     - ``l1_banks_mark`` and ``top_vm_pma_gap_s1012`` (idle pipe on the
+       marked word). ``l1d_unit_fill_stream`` and ``top_miss_stream_dirty``
+       run the hold-back but do not time it.
    * - CR-4
      - The load read address and enable of every bank now follow the S3
        grants, and with them the drain arbitration, the mark compares,

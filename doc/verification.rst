@@ -880,6 +880,9 @@ Test                        Program and conditions
                             memory, and every device store placed 1 to 6 bytes past a
                             doubleword boundary. It fails unless an access to that page traps
                             with an access fault and a device store traps as misaligned
+``top_vm_pma_gap_s1012``    ``top_vm_pma_gap`` on seed 1012 for both the test and the core model,
+                            in which pipe 1 idles on the word of its marked load. It hangs unless
+                            an idle pipe leaves its refused-read mark to age
 ``top_vm_walk_reserved``    ``top_vm_faults`` on another seed with ``+vm_walk_reserved``. Every
                             access to that page must trap with an access fault, and the test
                             fails unless one did
@@ -2211,6 +2214,9 @@ AMO or SC while drain lane 0 releases   ``l1d_unit_atomics``                    
 its last entry                                                                      atomics with lane 0 releasing
 snoop between the two passes of a way   ``l1d_unit_flush_race``                     evict passes that found another
 flush                                                                               line
+refused-read mark of a load that does   ``l1_banks_mark``,                          ``a_mark_freed_0``,
+not come back, its pipe idle on the     ``top_vm_pma_gap_s1012``                    ``a_mark_freed_1``, end of the
+marked word                                                                         fill hold
 snoop right behind the last beat of a   ``top_fill_snoop``                          snoops right behind the last
 fill                                                                                beat
 rollback behind completed stores with   ``top_replay_snoop``                        rollbacks behind completed

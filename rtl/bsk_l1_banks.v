@@ -179,8 +179,10 @@ module bsk_l1_banks (
       load_word[c*MARK_W+:MARK_W] = {
         s_lp_s3_set[c*SW+:SW], s_lp_s3_way[c*WW+:WW], s_lp_s3_bank[c*BKW+:BKW]
       };
-      marked[c] = mark_valid_reg[c] && (mark_word_reg[c*MARK_W+:MARK_W] ==
-          load_word[c*MARK_W+:MARK_W]);
+      // Match only a valid read. An idle pipe still drives a set, way and bank,
+      // often all zero, and a stale match would renew the mark for good.
+      marked[c] = mark_valid_reg[c] && s_lp_s3_rd_valid[c] &&
+          (mark_word_reg[c*MARK_W+:MARK_W] == load_word[c*MARK_W+:MARK_W]);
     end
 
     // Settle a borrowed bank that the copy's own pipe reads too
