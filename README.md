@@ -394,7 +394,7 @@ plan). The targets met and missed are in the results table.
 | L1 bank order | Three findings of the code review of the bank order are open (design review CR-2 to CR-4). A store word behind loads on a bank that no load asks for can wait on a stream of buffered dirty fills, for as long as the MSHRs and the writeback buffer allow. The fill hold-back behind a marked load has no limit of its own while the marked word is refused again. A hang in which an idle load pipe kept renewing its mark was found and fixed, and `a_mark_freed_0` and `a_mark_freed_1` now bound a mark that no refusal renews. The load read address of every bank now follows the S3 grants, which has not been timed. The copies are compared at every written word in `l1d_unit` and its variants only, not in the top-level tests |
 | Miss stream larger than the L1 | `top_miss_stream_now` meets the target at its registered size (640 operations). A seed sweep of it with 1,024 to 1,536 operations, a stream larger than the 32 KiB L1, fell as low as 0.234 lines per cycle in 7 of 10 runs, with many loads re-executed once fills evict clean lines of the stream (137 of 432 in the window of one run). The target is stated for a stream of 480 new lines, and the drop was not traced further |
 | Starved loads behind dirty fills | The bank order gives one load per pipe the mark that holds fills back. In a trace of `top_miss_stream_dirty` one load was replayed with wake NOW six times in a row while other hit loads of its pipe competed for banks, so the bound of the third or fourth try holds for the marked load only |
-| Seed-dependent end checks | Two tests end with a check of what their random stimulus reached, which their registered seeds meet and a few other seeds miss with every data check met. `top_snoop_hold` on seed 5018 lost a reservation round to the L2 model's own random snoop of the round's line before the round was armed, and `top_vm_pma_gap` on seed 1012 committed no misaligned device store that trapped |
+| Seed-dependent end checks | Two tests end with a check of what their random stimulus reached, which their registered seeds meet and a few other seeds miss with every data check met. `top_snoop_hold` on seed 5018 lost a reservation round to the L2 model's own random snoop of the round's line before the round was armed, and `top_vm_pma_gap` on seed 1012 committed no misaligned device store that trapped. `top_vm_pma_gap` run by hand on seed 1233 for both the test and the core model misses the same check, because each of its four device stores was drawn in supervisor mode without SUM and took a store page fault first |
 | Misaligned access inside a PMP-denied device word | The interface specification does not give the order of the misaligned fault and the access fault for an access that lies inside one word of a device region that PMP denies, so `top_split_io` leaves that shape out. Without translation the I/O range borders only the PMA gap, so no bare access crosses between device and memory |
 | Copied helper functions | The sequence-number and LQ-range functions are written out in each file that uses them (`ssn_older` in 11 files, `lq_in_range` in 5, `store_woken` in 3, `ssn_in_range` in 2). The copies are the same today, and an earlier SSN-range fault came from two copies that differed |
 | CI time | Each test simulator is built once in the make job pool before its tests, through ccache, longest first, with the proofs in the same pool and the mutant rows in one pool. The pre-flight `.ci/run` on commit 49be53d took 1,701 s, 595 s of it in `make mutants`, with two layout runs on the machine for most of it, so the half-hour aim was met with little to spare |
