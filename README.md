@@ -343,7 +343,9 @@ RTL, and no known or undecided data corruption or hang.
 - Three findings of the code review of the L1 bank order are open (CR-2 to
   CR-4): a drain word can wait on a stream of dirty fills for as long as the
   MSHRs and the writeback buffer allow, the fill hold-back has no limit of its
-  own, and the new bank address path is not timed. No hang was found.
+  own while its load is refused again, and the new bank address path is not
+  timed. A hang in which an idle load pipe kept renewing its mark, and with it
+  the hold, was found on one seed and fixed.
 - `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` run to their end
   without a failed check of the unit or of the models, and then fail their own
   checks of what the stimulus reached (the known issues), so no fault of the
@@ -384,7 +386,7 @@ plan). The targets met and missed are in the results table.
 | Split-access tval | Fixed in this tree. A page or access fault of the second part of a split load or store reported the address of the first part or of the whole access. It now reports the first byte of the faulting part, as the interface specification gives, and an uncached split keeps the access's address for its misaligned fault. For a split inside one page this differs from the reference ISA simulator, which reports the access's address (design review LR-2 and SR-2). The Spike programs take no traps, so they do not meet the difference. `pipe_load` and `pipe_store` check the tval of each case, and `top_split_tval` checks it at the ports for loads and stores across faulting pages, and passed on commit 7beb4fb |
 | Loads behind a fill stream | Fixed in this tree (design review FB-1 to FB-5 and CR-1 to CR-6). The fill's write stage took every bank of both data copies every other cycle during a fill stream, and fills went before loads, so a hit load that the core issued again at once after a REPLAY with wake NOW met the write stage each time (84 NOW replays of one load in a row in `top_miss_stream_now`). Loads now read the other data copy and take banks from a clean fill write, whose copy 0 is written a cycle later, and fills are held back while a marked load is kept out of both copies. `l1d_unit_fill_stream` fails before the change and passes after, and `top_miss_stream_now` meets the target |
 | MSHR error wake | Fixed in this tree (ME-1). An Error answer that met the wake of a lower MSHR and, in the cycle between, a new request of its line woke without its error, so a drain lane waiting on that ownership request would look the line up again instead of dropping its store. Each MSHR now keeps the error of its wake apart from the error record that loads look up. `mshr_unit` and the checker property `a_wake_error` cover it. `mshr_unit` also binds the MSHR no-loss checker, which matches a failed MSHR by the error of its wake until the wake, and a bounded run of the MSHR harness at an MSHR cap of 4, where the fault first showed, holds through 8 steps on the fixed RTL. No top-level test reaches the case, because the L2 model answers Error by address, so the new request also ends in Error. Before the fix, `a_wake_filled` of the MSHR no-loss checker had failed once in an earlier, heavier form of `top_reset_error` (seed 311) with Error answers running, which is the signature of this fault, but that run was not repeated on the fixed RTL |
-| Atomics mode tests | `top_atomic_modes`, `top_atomic_dsc`, `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` run the atomics mix with L2 Error lines under mode writes of every kind, paired rollbacks, rollbacks during replay and stalled channels. `top_atomic_modes` passes. On an earlier tree of this work it failed with `cnt_pmis` below the range that the mode model counted, and the fault was in the model: it judged a predicted store by its translation in the load's context, while the store had been issued under the context before a mode switch, faulted, and so is not counted by the rule of `cnt_pmis`. The model now leaves such an issue undecided, which raises only the upper bound of the range. `top_atomic_dsc` passes. `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` reach their end with every check of the unit and of the models met, and fail their own end checks: no cycle had the open checkpoint full in either (not traced further), and neither committed a failed SC. Under SSBD the mode model takes a REPLAY with wake TLB, or NOW after a walk, for a load that went through the DTLB, as the specification allows |
+| Atomics mode tests | `top_atomic_modes`, `top_atomic_dsc`, `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` run the atomics mix with L2 Error lines under mode writes of every kind, paired rollbacks, rollbacks during replay and stalled channels. `top_atomic_modes` passes. On an earlier tree of this work it failed with `cnt_pmis` below the range that the mode model counted, and the fault was in the model: it judged a predicted store by its translation in the load's context, while the store had been issued under the context before a mode switch, faulted, and so is not counted by the rule of `cnt_pmis`. The model now leaves such an issue undecided, which raises only the upper bound of the range. `top_atomic_dsc` passes. `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` reach their end with every check of the unit and of the models met, and fail their own end checks: no cycle had the open checkpoint full in either (not traced further). `top_atomic_dsc_pressure` committed no failed SC, and `top_atomic_dsc_ssn10` one. Under SSBD the mode model takes a REPLAY with wake TLB, or NOW after a walk, for a load that went through the DTLB, as the specification allows |
 | Predictor training | `fwd_pred_random` binds an independent model of the set tables beside its own checks and compares every prediction and wait-mark read. The interface specification now gives the three same-cycle orders of the set tables that it left open. The design dropped the slot-table entries of a group accepted in a predictor-flush cycle, which the rule keeps because that group lies after the flush, and now keeps them (the test failed before the change and passes after, and mutant M210 covers it). Its stimulus reaches no reused slot-table entry, so that drop rule is not exercised. `top_pred_sets` checks set merges, a delayed load and its candidate, a covering candidate, prediction off, DSC off, speculative store bypass disable, a predictor flush and the decay after two and three periods. The other rules that drop a training request and the rollback invalidation of last-store instances are checked only at the unit's ports |
 | Predictor size | `bsk_fwd_pred` has 90,030 cells on its own in `make synth` (8,342 flops, 20 RAM macros), past the 40,000 cells at which a unit is laid out at full size, so it is laid out at a quarter of its tables (36,547 cells, `syn/pnr/bsk_fwd_pred.mk`). Its set-id tables are in RAM, but the last-store table, the 256-entry stamp table, the confidences and the wait marks are flop arrays with several write ports, and which of them takes the logic was not broken down |
 | File sizes | `bsk_mshr.v` and `bsk_l1_ctrl.v` are split (`bsk_mshr_alloc.v` and `bsk_l1_state.v`), each proved equal to the file before with Yosys `equiv_*` (`dv/mutants/eqy/bsk_mshr_split.ys`, 1,685 of 1,685 cells, and `dv/mutants/eqy/bsk_l1_ctrl_split.ys`, 4,669 cells in three selections), because eqy's partitions did not finish within 20 minutes. `bsk_verify.v` gave the record decode, consume order and SSBF accesses to `bsk_verify_issue.v` (proved with `dv/mutants/eqy/verify_split.ys`) and has 701 lines, 179 of them its port list, because the monitor and bound checkers refer to the signals left in it. `bsk_l1d.v` (735 lines, most of them ports and instance connections) is not split |
