@@ -1091,6 +1091,13 @@ module tb_top;
         walker.stale = 1;
       end
       "amo_snoop": l2.snoop_send_pct = 100;
+
+      // Keep random agents off the reserved lines
+      // A random write between the LR's fill and its commit clears the
+      // reservation, so the round's own snoop finds nothing to hold.
+      "snoop_hold":
+      foreach (core.source.atomics.steal_lines[round])
+        l2.agent_avoid_sets[core.source.atomics.steal_lines[round][11:6]] = 1'b1;
       default: ;
     endcase
     if (modes != null) modes.configure_models();
