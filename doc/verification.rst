@@ -41,8 +41,12 @@ model, which are described with the L2 model. Every bound checker under
 
 The core model runs one step per cycle. It drives its inputs at the falling edge
 of ``clk``, samples every output shortly after, and takes the transfers that the
-next rising edge will make. All randomness comes from ``$urandom`` on a fixed
-seed (``+seed=``), and the knobs of a test are drawn once with ``randomize()``.
+next rising edge will make. The program and its timing come from ``$urandom``
+on a fixed seed (``+seed=``), and the knobs of a test are drawn once with
+``randomize()``. Note that the knob object takes its generator from
+``+verilator+seed+<n>`` when it is created, before ``+seed`` is applied, so rows
+of one test that differ only in ``+seed`` share one knob draw, and a seed sweep
+must change both.
 
 Running a test
 --------------
