@@ -1204,8 +1204,11 @@ them commits, the testbench makes another agent write or read the first line,
 up to three times while a committed store of the line has not completed. Four
 reservation rounds follow, as in ``top_sc_stolen``. Once the LR has committed,
 another agent writes its line, and the SC is released only after the snoop has
-been answered, so the hold runs to its end. A snoop of a reserved line must
-also be answered within 80 cycles. The test fails unless some snoop was taken
+been answered, so the hold runs to its end. Random other agents are kept out
+of the L1 sets of the reserved lines (``agent_avoid_sets``), because a random
+write between the LR's fill and its commit would clear the reservation before
+the round's own snoop. A snoop of a reserved line must also be answered within
+80 cycles. The test fails unless some snoop was taken
 while a committed store of its line waited to drain, every reservation round
 sent a snoop of its line, and at least one of those was held 40 cycles or
 more. The ports do not show the drain lock itself, so a snoop taken while a
