@@ -1044,6 +1044,9 @@ Test                        Program and conditions
                             their second part hit
 ``top_vm_reset_mid``        ``top_vm_faults`` on another seed with ``+cross_first`` and the same
                             walks, without the hold, and with a reset in its middle
+``top_vm_reset_mid_replay`` ``top_vm_reset_mid`` on seed 8103 (all four seeds), whose replay
+                            after a rollback behind completed page-crossing stores fires
+                            ``a_complete_visible``
 ``top_kept_random``         ``top_random`` with ``+keep_squashed=30``. A load or store-address
                             issue that a rollback squashes while it waits for ready is kept
                             with its payload until the unit takes it, and three times in ten a
