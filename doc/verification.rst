@@ -41,8 +41,12 @@ model, which are described with the L2 model. Every bound checker under
 
 The core model runs one step per cycle. It drives its inputs at the falling edge
 of ``clk``, samples every output shortly after, and takes the transfers that the
-next rising edge will make. All randomness comes from ``$urandom`` on a fixed
-seed (``+seed=``), and the knobs of a test are drawn once with ``randomize()``.
+next rising edge will make. The program and its timing come from ``$urandom``
+on a fixed seed (``+seed=``), and the knobs of a test are drawn once with
+``randomize()``. Note that the knob object takes its generator from
+``+verilator+seed+<n>`` when it is created, before ``+seed`` is applied, so rows
+of one test that differ only in ``+seed`` share one knob draw, and a seed sweep
+must change both.
 
 Running a test
 --------------
@@ -1052,6 +1056,9 @@ Test                        Program and conditions
                             their second part hit
 ``top_vm_reset_mid``        ``top_vm_faults`` on another seed with ``+cross_first`` and the same
                             walks, without the hold, and with a reset in its middle
+``top_vm_reset_mid_replay`` ``top_vm_reset_mid`` on seed 8103 (all four seeds), whose replay
+                            after a rollback behind completed page-crossing stores fires
+                            ``a_complete_visible``
 ``top_kept_random``         ``top_random`` with ``+keep_squashed=30``. A load or store-address
                             issue that a rollback squashes while it waits for ready is kept
                             with its payload until the unit takes it, and three times in ten a
@@ -1249,8 +1256,11 @@ them commits, the testbench makes another agent write or read the first line,
 up to three times while a committed store of the line has not completed. Four
 reservation rounds follow, as in ``top_sc_stolen``. Once the LR has committed,
 another agent writes its line, and the SC is released only after the snoop has
-been answered, so the hold runs to its end. A snoop of a reserved line must
-also be answered within 80 cycles. The test fails unless some snoop was taken
+been answered, so the hold runs to its end. Random other agents are kept out
+of the L1 sets of the reserved lines (``agent_avoid_sets``), because a random
+write between the LR's fill and its commit would clear the reservation before
+the round's own snoop. A snoop of a reserved line must also be answered within
+80 cycles. The test fails unless some snoop was taken
 while a committed store of its line waited to drain, every reservation round
 sent a snoop of its line, and at least one of those was held 40 cycles or
 more. The ports do not show the drain lock itself, so a snoop taken while a
