@@ -534,6 +534,17 @@ package bsk_mem_pkg;
     bit hold_armed;
     int flushes;
 
+    // Hold a share of the walks, each for up to hold_max cycles, without
+    // reading the PTE early
+    int hold_pct = 0;
+
+    // Reply timing as the core model sees it at the falling edge: a reply
+    // shown now, one due at the next edge, and one shown in the cycle before
+    bit reply_shown;
+    bit reply_next;
+    bit reply_before;
+    bit busy;
+
     int errors;
     int walks;
     int held_walks;
@@ -552,6 +563,7 @@ package bsk_mem_pkg;
       if ($test$plusargs("walk_stale")) stale = 1;
       if ($test$plusargs("walk_hold_all")) hold_armed = 1;
       void'($value$plusargs("walk_hold_max=%d", hold_max));
+      void'($value$plusargs("walk_hold_pct=%d", hold_pct));
     endfunction
   endclass
 

@@ -283,6 +283,19 @@ package bsk_tb_pkg;
           rollback_permille = 2;
           wrong_path_permille = 3;
         end
+        // Page-crossing loads and stores of every size over a row of pages that
+        // are good or fault, good neighbours mapped to scattered frames
+        "vm_split_kinds": begin
+          ops = 1500;
+          vm_mode = 4'd8;
+          ctx_switch_permille = 10;
+          fault_pct = 15;
+          quiet_on_request = 1;
+          cross_page_pct = 15;
+          rollback_permille = 2;
+          wrong_path_permille = 3;
+          store_pct = 45;
+        end
         "fence": begin
           ops = 2000;
           fence_pct = 6;
@@ -408,6 +421,13 @@ package bsk_tb_pkg;
       if ($value$plusargs("fault_group=%d", value)) fault_group = value;
       if ($value$plusargs("issue_delay_max=%d", value)) issue_delay_max = value;
       if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
+
+      // Translation pressure knobs
+      if ($value$plusargs("rollback_permille=%d", value)) rollback_permille = value;
+      if ($value$plusargs("ctx_switch_permille=%d", value)) ctx_switch_permille = value;
+      if ($value$plusargs("cross_page_pct=%d", value)) cross_page_pct = value;
+      if ($test$plusargs("vm_ctx_more") && ctx_switch_permille < 25) ctx_switch_permille = 25;
+      if ($test$plusargs("sv48") && vm_mode != 0) vm_mode = 4'd9;
       // The Spike program sets its length once the trace has been read
       if (name == "spike") $display("[tb] test spike seed %0d program %s", seed, spike_dir);
       else
@@ -473,6 +493,7 @@ package bsk_tb_pkg;
     int issues;
     bit sta_sent;
     bit std_sent;
+    longint sta_at;
     longint sta_ready_at;
     longint std_ready_at;
 
@@ -559,6 +580,10 @@ package bsk_tb_pkg;
 
     function bit is_split();
       return (int'(va[2:0]) + bytes()) > 8;
+    endfunction
+
+    function bit crosses_page();
+      return (int'(va[11:0]) + bytes()) > 4096;
     endfunction
 
     function bsk_tb_op copy();

@@ -1774,6 +1774,24 @@ module tb_top;
                walker.stale_replies);
       if (walker.released_by_satp == 0) tb_fail("no held walk was released by a satp change");
     end
+    // Translation pressure: placed rollbacks, held walks and page-crossing accesses
+    if (knobs.vm_mode != 0) begin
+      bsk_mem_pkg::bsk_walker_config walker = bsk_mem_pkg::walker_config();
+      $display("[tb] covers: walks %0d, held %0d, rollbacks at walker replies %0d, squashes of translations in flight %0d (%0d page-crossing)",
+               walker.walks, walker.held_walks, core.walk_rollbacks, core.tlb_squashes,
+               core.tlb_squashes_cross);
+      $display("[tb] covers: page-crossing loads committed %0d, stores committed %0d, traps %0d",
+               core.cross_loads_committed, core.cross_stores_committed, core.cross_traps);
+      if (core.walk_rollback_pct != 0 && core.walk_rollbacks == 0)
+        tb_fail("no rollback met a walker reply");
+      if (core.tlb_squash_permille != 0 && core.tlb_squashes == 0)
+        tb_fail("no rollback squashed a translation in flight");
+      if (walker.hold_pct != 0 && walker.held_walks == 0) tb_fail("no walk was held");
+      if (knobs.name == "vm_split_kinds" && (core.cross_loads_committed == 0 ||
+                                             core.cross_stores_committed == 0 ||
+                                             core.cross_traps == 0))
+        tb_fail("no page-crossing load or store committed, or none trapped");
+    end
     if (knobs.vm_mode != 0 && knobs.name != "sfence_walk" && knobs.name != "sfence_stale" &&
         knobs.name != "vm_fault_group" && (core.traps == 0 || core.ctx_switches < 2))
       tb_fail("translation test reached no trap or fewer than two context switches");

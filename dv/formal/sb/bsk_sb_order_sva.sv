@@ -154,7 +154,17 @@ module bsk_sb_order_sva (
   a_complete_visible :
   assert property (@(posedge clk) disable iff (!rst_n)
       due && !dropped_reg && m_dr_grant_error == 2'b00 |->
-      written_reg && written_value_reg == due_value);
+      written_reg && written_value_reg == due_value)
+  else
+    $error(
+        "byte %h: completion %h to %h expects %h, last written %h (written %0d)",
+        watch_addr,
+        ssn_complete,
+        cmp_ssn,
+        due_value,
+        written_value_reg,
+        written_reg
+    );
 
 endmodule
 

@@ -67,6 +67,7 @@ package bsk_core_pkg;
     bsk_atomic_gen atomics;
     bsk_spike_program spike;
     bit extra_pages_drawn[bit [63:0]];
+    int spread_pct = 50;
 
     function new(bsk_tb_knobs knobs_in);
       bsk_ctx machine = new();
@@ -81,6 +82,10 @@ package bsk_core_pkg;
       gen_ctx = 0;
       if (knobs.vm_mode != 0) begin
         space = new();
+        space.split_kinds = knobs.name == "vm_split_kinds";
+        space.ctx_more = $test$plusargs("vm_ctx_more");
+        void'($value$plusargs("vm_spread=%d", space.spread_pages));
+        void'($value$plusargs("vm_spread_pct=%d", spread_pct));
         space.build(knobs.vm_mode);
         foreach (space.contexts[i]) contexts.push_back(space.contexts[i]);
       end
@@ -192,7 +197,17 @@ package bsk_core_pkg;
         return first_pages[$urandom_range(3)] + 64'(start);
       end
 
-      page = space.pages[$urandom_range(space.pages.size()-1)];
+      // Cross between two neighbours of the split-kinds row
+      if (space.split_kinds && bytes > 1 && $urandom_range(99) < 40) begin
+        int first = $urandom_range(SplitKindsPages - 2);
+        int start = 4097 - bytes + int'($urandom_range(bytes - 2));
+        return space.kinds_pages[first].va + 64'(start);
+      end
+
+      // Take one of the spread pages, or one of the others
+      if (space.spread.size() > 0 && $urandom_range(99) < spread_pct)
+        page = space.spread[$urandom_range(space.spread.size()-1)];
+      else page = space.pages[$urandom_range(space.pages.size()-1)];
       if (page.store_only && !store) page = space.pages[0];
       if (page.name == "extra") extra_pages_drawn[page.va] = 1'b1;
 
@@ -711,6 +726,24 @@ package bsk_core_pkg;
     longint rollback_cycle_issues;
     longint rollback_cycles_not_ready;
 
+    // Rollbacks placed around walker replies and over translations in flight
+    int walk_rollback_pct;
+    int tlb_squash_permille;
+    bit tlb_squash_cross;
+    longint walk_rollbacks;
+    longint tlb_squashes;
+    longint tlb_squashes_cross;
+
+    // Oldest uncommitted operation and the cycle it became the oldest
+    int stall_limit;
+    longint oldest_dseq = -1;
+    longint oldest_since;
+
+    // Page-crossing accesses committed and trapped
+    longint cross_loads_committed;
+    longint cross_stores_committed;
+    longint cross_traps;
+
     // Set for the first cycle after a reset, which carries a dispatch group
     bit reset_exit;
 
@@ -738,6 +771,10 @@ package bsk_core_pkg;
       void'($value$plusargs("sta_late=%d", sta_late_cycles));
       if (!$value$plusargs("sta_wait_limit=%d", sta_wait_limit)) sta_wait_limit = 0;
       reset_one_cycle = $test$plusargs("reset_one_cycle");
+      if (!$value$plusargs("walk_rollback_pct=%d", walk_rollback_pct)) walk_rollback_pct = 0;
+      if (!$value$plusargs("tlb_squash_permille=%d", tlb_squash_permille)) tlb_squash_permille = 0;
+      tlb_squash_cross = $test$plusargs("tlb_squash_cross");
+      if (!$value$plusargs("stall_limit=%d", stall_limit)) stall_limit = 0;
       clear();
     endfunction
 
@@ -935,6 +972,8 @@ package bsk_core_pkg;
         rollback_id  = wrong_ckpt;
         return;
       end
+      if (walk_rollback_planned()) return;
+      if (tlb_squash_planned()) return;
       if (kept_rollback_planned()) return;
       if (knobs.rollback_permille != 0 && $urandom_range(999) < knobs.rollback_permille) begin
         int candidates[$];
@@ -951,6 +990,58 @@ package bsk_core_pkg;
           end
         end
       end
+    endfunction
+
+    // Roll back in the cycle of a walker reply, or the cycle before or after it
+    function bit walk_rollback_planned();
+      bsk_mem_pkg::bsk_walker_config walker = bsk_mem_pkg::walker_config();
+      int candidates[$];
+      if (walk_rollback_pct == 0) return 0;
+      if (!(walker.reply_shown || walker.reply_next || walker.reply_before)) return 0;
+      if ($urandom_range(99) >= walk_rollback_pct) return 0;
+      foreach (ckpts[i]) if (!ckpts[i].wrong_path && ckpts[i].mark_prog >= 0) candidates.push_back(i);
+      if (candidates.size() == 0) return 0;
+      rollback_now = 1;
+      rollback_id = ckpts[candidates[$urandom_range(candidates.size()-1)]].id;
+      walk_rollbacks++;
+      note($sformatf("rollback to checkpoint %0d at a walker reply (%0d%0d%0d)", rollback_id,
+                     walker.reply_next, walker.reply_shown, walker.reply_before));
+      return 1;
+    endfunction
+
+    // Translation of an operation may be in flight: waiting for a walk, in
+    // the first pipe stages, or a store address just taken or refused
+    function bit translation_in_flight(bsk_tb_op op);
+      if (op.on_load_port() && op.state == OP_WAIT_WAKE && op.wake == `BSK_WAKE_TLB) return 1;
+      if (op.on_load_port() && op.state == OP_ISSUED && cycle - op.issue_at <= 2) return 1;
+      if (op.is_store() && op.sta_sent && cycle - op.sta_at <= 8) return 1;
+      return op.is_store() && op == sta_hold && !vif.s_sta_ready;
+    endfunction
+
+    // Squash an operation whose translation is in flight, with everything younger
+    function bit tlb_squash_planned();
+      bsk_tb_op targets[$];
+      bsk_tb_op target;
+      int chosen = -1;
+      if (tlb_squash_permille == 0 || $urandom_range(999) >= tlb_squash_permille) return 0;
+      foreach (window[i]) begin
+        bsk_tb_op op = window[i];
+        if (op.committed || op.silent || op.wrong_path) continue;
+        if (tlb_squash_cross && !op.crosses_page()) continue;
+        if (translation_in_flight(op)) targets.push_back(op);
+      end
+      if (targets.size() == 0) return 0;
+      target = targets[$urandom_range(targets.size()-1)];
+      foreach (ckpts[i])
+        if (!ckpts[i].wrong_path && ckpts[i].mark_prog >= 0 && ckpts[i].mark_dseq <= target.dseq)
+          chosen = i;
+      if (chosen < 0) return 0;
+      rollback_now = 1;
+      rollback_id = ckpts[chosen].id;
+      tlb_squashes++;
+      if (target.crosses_page()) tlb_squashes_cross++;
+      note({"rollback over the translation in flight of ", target.describe()});
+      return 1;
     endfunction
 
     // Roll back over an issue that the unit refuses in this cycle
@@ -1964,6 +2055,7 @@ package bsk_core_pkg;
             tb_fail({"load committed without an issue of its own: ", op.describe()});
           check_commit_translation(op);
           loads_committed++;
+          if (op.crosses_page()) cross_loads_committed++;
           final_wait.push_back(op);
         end
       end
@@ -1996,6 +2088,7 @@ package bsk_core_pkg;
         committed_ssn[op.prog] = op.ssn;
         if (op.prog > last_committed_prog) last_committed_prog = op.prog;
         stores_verified++;
+        if (op.crosses_page()) cross_stores_committed++;
         check_commit_translation(op);
         model.store_commit(op);
         note({"commit ", op.describe()});
@@ -2148,6 +2241,7 @@ package bsk_core_pkg;
           atomic_page_traps++;
           if (trap_op.va[63:12] == ReadOnlyPageVa[63:12]) atomic_read_only_traps++;
         end
+        if (trap_op.crosses_page()) cross_traps++;
         if (trap_op.va[63:12] == DevicePageVa[63:12] && trap_op.cause == `BSK_CAUSE_ST_MISALIGN)
           device_misalign_traps++;
         if (trap_op.va[63:12] == PmaGapVa[63:12] &&
@@ -2357,6 +2451,7 @@ package bsk_core_pkg;
         note({"store address issued: ", sta_hold.describe()});
         sta_issue_ctx[sta_hold.dseq] = ctx_live;
         sta_hold.sta_sent = 1;
+        sta_hold.sta_at = cycle;
         sta_hold = null;
       end
       if (sta_wait_limit != 0 && sta_hold != null &&
@@ -2408,6 +2503,66 @@ package bsk_core_pkg;
       take_replays();
       take_rbq();
       take_csr();
+      if (stall_limit != 0) check_stall();
+    endfunction
+
+    // What the core model waits for in an operation, and who holds it
+    function string wait_view(bsk_tb_op op);
+      string view = $sformatf("state %s, %0d issues", op.state.name(), op.issues);
+      string holder = "the unit";
+      bit horizon_past = hzn_dseq >= op.dseq;
+      if (op.on_load_port()) begin
+        view = {view, $sformatf(", last issue at %0d, result due %0d, wake %0d arg %h, ready at %0d",
+                                op.issue_at, op.result_at, op.wake, op.wake_arg, op.ready_at)};
+        if (op.state == OP_READY && op.ready_at <= cycle && ld_hold[op.lq_ptr[0]] != op)
+          holder = "the core model (ready, not offered)";
+        if (op.state == OP_READY && ld_hold[op.lq_ptr[0]] == op) holder = "the unit (s_ld_ready low)";
+        if (op.state == OP_WAIT_PRED) holder = "the unit (no prediction)";
+        if (op.state == OP_ISSUED && op.result_at < cycle) holder = "the unit (result missing)";
+        if (op.state == OP_WAIT_WAKE && op.wake == `BSK_WAKE_TLB)
+          holder = $sformatf("the unit (no m_wake_tlb since the result, last at %0d)", tlb_bcast);
+      end
+      if (op.takes_sq())
+        view = {view, $sformatf(", address %s at %0d, data %s, address ready at %0d",
+                                op.sta_sent ? "sent" : "not sent", op.sta_at,
+                                op.std_sent ? "sent" : "not sent", op.sta_ready_at)};
+      if (op.is_store() && !op.sta_sent && op.sta_ready_at <= cycle && sta_hold != op)
+        holder = "the core model (address ready, not offered)";
+      if (op.is_store() && sta_hold == op) holder = "the unit (s_sta_ready low)";
+      if (op.gate > gate_open) holder = "the core model (gate closed)";
+      if (!horizon_past && (op.state == OP_DONE || op.is_store() && op.sta_sent && op.std_sent))
+        holder = $sformatf("the core model (horizon at dseq %0d)", hzn_dseq);
+      view = {view, $sformatf(", horizon %s, rollback request %0d, trap pending %0d, context %0d%s",
+                              horizon_past ? "past it" : "short of it", vif.m_rbq_valid,
+                              trap_pending, op.ctx,
+                              op.ctx_switch && op.prog > ctx_applied_prog ? " (switch pending)" : "")};
+      return {view, "; held by ", holder};
+    endfunction
+
+    // Fail when the oldest uncommitted operation stays the oldest too long
+    function void check_stall();
+      bsk_tb_op oldest = null;
+      bsk_mem_pkg::bsk_walker_config walker = bsk_mem_pkg::walker_config();
+      foreach (window[i]) begin
+        if (window[i].committed || window[i].silent || window[i].wrong_path) continue;
+        oldest = window[i];
+        break;
+      end
+      if (oldest == null) begin
+        oldest_dseq = -1;
+        return;
+      end
+      if (oldest.dseq != oldest_dseq) begin
+        oldest_dseq  = oldest.dseq;
+        oldest_since = cycle;
+        return;
+      end
+      if (cycle - oldest_since < longint'(stall_limit)) return;
+      $display("[core] stall: %s", wait_view(oldest));
+      $display("[core] stall: lq_commit %h ssn_verify %h ssn_complete %h, walker busy %0d, %0d walks",
+               lq_commit, ssn_verify, ssn_complete, walker.busy, walker.walks);
+      tb_fail($sformatf("liveness: %s is the oldest uncommitted operation since cycle %0d, %0d cycles",
+                        oldest.describe(), oldest_since, cycle - oldest_since));
     endfunction
 
     // Everything dispatched has committed and every store is in memory

@@ -235,6 +235,17 @@ package bsk_vm_pkg;
   localparam bit [47:0] IoDeniedPa = 48'h0210_3000;
   localparam int ExtraPages = 64;
 
+  // Row of pages of the split-kinds test, each good one on a frame of its own
+  // out of order, so that good neighbours never sit on neighbouring frames
+  localparam bit [63:0] SplitKindsVa = 64'h1006_0000;
+  localparam bit [47:0] SplitKindsPa = 48'h8300_0000;
+  localparam int SplitKindsPages = 8;
+
+  // Pages of the spread mix, one frame each in reverse order
+  localparam bit [63:0] SpreadPageVa = 64'h1200_0000;
+  localparam bit [47:0] SpreadPagePa = 48'h8200_0000;
+  localparam int SpreadPagesMax = 256;
+
   // One page of the test address space
   class bsk_vm_page;
     string name;
@@ -250,6 +261,13 @@ package bsk_vm_pkg;
     paddr_t root[2];
     bsk_ctx contexts[$];
     bsk_vm_page pages[$];
+
+    // Optional page sets and contexts, chosen before build
+    bit split_kinds;
+    int spread_pages;
+    bit ctx_more;
+    bsk_vm_page kinds_pages[$];
+    bsk_vm_page spread[$];
 
     // Map one page in both roots, or a different target in the second
     function void add(string name, bit [63:0] va, bit [47:0] pa, int level, bit [7:0] flags,
@@ -294,6 +312,31 @@ package bsk_vm_pkg;
       add("split good", va + 64'h4000, pa + 48'h4000, 0, flags);
       add("split outside PMP", va + 64'h5000, 48'h2_0000_0000 + 48'(pa[19:0]), 0, flags, 1);
       add("split good", va + 64'h6000, pa + 48'h6000, 0, flags);
+    endfunction
+
+    // Good, no-A and unmapped pages in one row, for page-crossing accesses
+    function void add_split_kinds_pages(bit [7:0] flags);
+      int frames[SplitKindsPages] = '{5, 2, 7, 3, 0, -1, 6, 1};
+      for (int page = 0; page < SplitKindsPages; page++) begin
+        bit [63:0] va = SplitKindsVa + 64'(4096 * page);
+        bit [47:0] pa = SplitKindsPa + 48'(4096 * frames[page]);
+        if (frames[page] < 0) add_hole("kinds unmapped", va);
+        else if (page == 3) add("kinds no A", va, pa, 0, flags & ~8'h40, 1);
+        else add("kinds good", va, pa, 0, flags);
+        kinds_pages.push_back(pages[pages.size()-1]);
+      end
+    endfunction
+
+    // Many good pages, so that the DTLB keeps missing
+    // They are kept apart from the page list, so that the draw over the other
+    // pages stays as it was.
+    function void add_spread_pages(int count, bit [7:0] flags);
+      if (count > SpreadPagesMax) count = SpreadPagesMax;
+      for (int page = 0; page < count; page++) begin
+        add("spread", SpreadPageVa + 64'(4096 * page),
+            SpreadPagePa + 48'(4096 * (SpreadPagesMax - 1 - page)), 0, flags);
+        spread.push_back(pages.pop_back());
+      end
     endfunction
 
     // Memory, device, denied, unmapped and PMA-gap pages side by side
@@ -381,6 +424,10 @@ package bsk_vm_pkg;
         for (int page = 0; page < ExtraPages; page++)
         add("extra", ExtraPageVa + 64'(4096 * page), 48'h8078_0000 + 48'(4096 * page), 0, user_rw);
       end
+
+      // Add the optional page sets
+      if (split_kinds) add_split_kinds_pages(user_rw);
+      if (spread_pages > 0) add_spread_pages(spread_pages, user_rw);
       add_raw("misaligned 1 GiB", 64'h1_4000_0000, 2, bsk_page_table::make_pte(
               48'h1_4000_1000, user_rw | 8'h01));
       leaf_slot = page_tables().leaf_slot(root[0], mode, 64'h1000_9000, 0, 0);
@@ -435,6 +482,19 @@ package bsk_vm_pkg;
       ctx.sum = 1;
       ctx.mxr = 1;
       contexts.push_back(ctx);
+
+      // Add six more ASIDs over the same two roots on request
+      if (ctx_more) begin
+        for (int extra = 0; extra < 6; extra++) begin
+          bit user = extra % 3 == 0;
+          ctx = new_ctx($sformatf("%s asid %0d", user ? "U" : "S", 3 + extra),
+                        user ? `BSK_PRIV_U : `BSK_PRIV_S, extra % 2);
+          ctx.satp = page_tables().make_satp(mode, 16'(3 + extra), root[extra%2]);
+          ctx.sum = !user;
+          ctx.mxr = extra == 4;
+          contexts.push_back(ctx);
+        end
+      end
 
       // Add contexts without translation for the split I/O test
       // Machine mode sees the denied device page only through a locked entry.

@@ -42,6 +42,7 @@ module bsk_walker_model (
   int held_flushes;
   longint taken;
   longint release_at;
+  longint hold_limit;
 
   logic m_walk_ready_reg;
   logic s_walkr_valid_reg;
@@ -106,6 +107,13 @@ module bsk_walker_model (
         cfg.last_vpn = m_walk_vpn;
         taken = cycle;
         held = cfg.stale != 0 && cfg.hold_armed;
+        hold_limit = longint'(cfg.hold_max);
+
+        // Hold a random share of the walks for a random time
+        if (!held && cfg.hold_pct != 0 && rng.chance(cfg.hold_pct)) begin
+          held = 1;
+          hold_limit = longint'(rng.range(cfg.lat_max, cfg.hold_max));
+        end
         held_flushes = cfg.flushes;
         release_at = -1;
         if (held) cfg.held_walks++;
@@ -120,7 +128,7 @@ module bsk_walker_model (
         end else if (s_satp != walk_satp) begin
           release_at = cycle + longint'(rng.range(0, 3));
           cfg.released_by_satp++;
-        end else if (cycle - taken >= longint'(cfg.hold_max)) begin
+        end else if (cycle - taken >= hold_limit) begin
           release_at = cycle;
           cfg.released_by_limit++;
         end
@@ -146,6 +154,13 @@ module bsk_walker_model (
       ready_now = !busy && rng.chance(cfg.ready_pct);
     end
     last_satp = s_satp;
+
+    // Publish the reply timing for rollbacks placed around replies
+    cfg.reply_before = cfg.reply_shown;
+    cfg.reply_shown = reply_now;
+    cfg.reply_next = rst_n && busy && cycle + 1 >= due &&
+        (!held || (release_at >= 0 && cycle + 1 >= release_at));
+    cfg.busy = rst_n && busy;
 
     m_walk_ready_reg  <= ready_now;
     s_walkr_valid_reg <= reply_now;
