@@ -113,6 +113,29 @@ Plusarg                    Effect
                            store-address and store-data issues, which the rollback may
                            squash
 ``+cluster_trace``         one line per transfer on the cluster port and per fill wake
+``+sv48``                  Sv48 in place of Sv39, in the tests with translation
+``+vm_spread=<n>``         ``n`` more user pages (at most 256) from ``0x1200_0000``, on
+                           frames in reverse order from ``0x8200_0000``. Half of the
+                           translated draws (``+vm_spread_pct=<n>``) take one of them
+``+vm_ctx_more``           six more contexts (ASIDs 3 to 8 in U and S mode over both
+                           roots), and at least 25 context switches per 1,000 operations
+``+<knob>=<n>``            in the tests with translation, sets ``ctx_switch_permille``,
+                           ``cross_page_pct`` or ``rollback_permille`` in place of the
+                           test's own value
+``+walk_rollback_pct=<n>`` share of the cycles next to a walker reply (the cycle before,
+                           the reply cycle and the cycle after) in which the core rolls
+                           back to a random live checkpoint
+``+tlb_squash_permille``   chance per cycle, in 1,000ths, that the core rolls back over an
+                           operation whose translation may be in flight (a load waiting for
+                           ``m_wake_tlb`` or up to two cycles after its issue, a store
+                           address up to eight cycles after it was taken or while it is
+                           refused). ``+tlb_squash_cross`` picks page-crossing ones only
+``+walk_hold_pct=<n>``     share of walks whose reply the walker holds for a random time of
+                           up to ``+walk_hold_max`` cycles, or until a flush or a
+                           ``satp`` change
+``+stall_limit=<n>``       the test fails when the oldest uncommitted operation stays the
+                           oldest for ``n`` cycles. It prints what the core model waits for
+                           and whether the core model or the unit holds the operation
 ``+l2_*``, ``+walk_*``     other knobs of the L2 and walker models
 ========================== ============================================================
 
@@ -1086,6 +1109,27 @@ Test                        Program and conditions
                             full. An access within one word of the denied page is left out,
                             because the order of its misaligned and access faults is not
                             specified
+``top_vm_split_kinds``      1,500 operations of ``vm_split_kinds``: the ``top_vm_faults`` mix
+                            with 45% stores and two in five address draws of two or more
+                            bytes crossing between neighbours of a row of eight pages at
+                            ``0x1006_0000`` (good, good, good, A clear, good, unmapped, good,
+                            good). The good pages sit on scattered frames from
+                            ``0x8300_0000``, so no good neighbour is on the next frame. The
+                            test fails unless page-crossing loads and stores commit and some
+                            trap
+``top_vm_split_squash``     ``top_vm_split_kinds`` on another seed, with rollbacks over
+                            page-crossing accesses whose translation is in flight
+                            (``+tlb_squash_permille=40 +tlb_squash_cross``)
+``top_vm_wait_pressure``    4,000 operations of ``top_vm_faults`` with 128 spread pages
+                            (``+vm_spread=128``), walks of 20 to 80 cycles, other agents and
+                            a stall limit of 8,000 cycles
+``top_vm_wait_rollback``    4,000 operations of ``top_vm_faults`` with 128 spread pages and
+                            ``+walk_rollback_pct=10``, and all four seeds set alike
+``top_vm_wait_ctx``         the same with ``+vm_ctx_more``, other agents and a stall limit of
+                            8,000 cycles
+``top_vm_wait_hold_sv48``   2,000 operations of ``top_vm_faults`` under Sv48 with 30% faulting
+                            accesses, one walk in five held for up to 600 cycles and a stall
+                            limit of 8,000 cycles
 =========================== ========================================================================
 
 The atomics mode tests (``top_atomic_modes``, ``top_atomic_dsc`` and their
