@@ -2522,20 +2522,28 @@ package bsk_core_pkg;
         if (op.state == OP_WAIT_WAKE && op.wake == `BSK_WAKE_TLB)
           holder = $sformatf("the unit (no m_wake_tlb since the result, last at %0d)", tlb_bcast);
       end
-      if (op.takes_sq())
-        view = {view, $sformatf(", address %s at %0d, data %s, address ready at %0d",
-                                op.sta_sent ? "sent" : "not sent", op.sta_at,
-                                op.std_sent ? "sent" : "not sent", op.sta_ready_at)};
+      if (op.takes_sq()) begin
+        string address = op.sta_sent ? $sformatf("sent at %0d", op.sta_at) : "not sent";
+        string data = "not sent";
+        if (op.std_sent) data = "sent";
+        view = {view, ", address ", address, ", data ", data,
+                $sformatf(", address ready at %0d", op.sta_ready_at)};
+      end
       if (op.is_store() && !op.sta_sent && op.sta_ready_at <= cycle && sta_hold != op)
         holder = "the core model (address ready, not offered)";
       if (op.is_store() && sta_hold == op) holder = "the unit (s_sta_ready low)";
       if (op.gate > gate_open) holder = "the core model (gate closed)";
       if (!horizon_past && (op.state == OP_DONE || op.is_store() && op.sta_sent && op.std_sent))
         holder = $sformatf("the core model (horizon at dseq %0d)", hzn_dseq);
-      view = {view, $sformatf(", horizon %s, rollback request %0d, trap pending %0d, context %0d%s",
-                              horizon_past ? "past it" : "short of it", vif.m_rbq_valid,
-                              trap_pending, op.ctx,
-                              op.ctx_switch && op.prog > ctx_applied_prog ? " (switch pending)" : "")};
+      begin
+        string horizon = "short of it";
+        string switch_note = "";
+        if (horizon_past) horizon = "past it";
+        if (op.ctx_switch && op.prog > ctx_applied_prog) switch_note = " (switch pending)";
+        view = {view, ", horizon ", horizon,
+                $sformatf(", rollback request %0d, trap pending %0d, context %0d",
+                          vif.m_rbq_valid, trap_pending, op.ctx), switch_note};
+      end
       return {view, "; held by ", holder};
     endfunction
 
