@@ -344,8 +344,9 @@ RTL, and no known or undecided data corruption or hang.
   result waited for stores of its own checkpoint and no SPLIT came (a hang, LS-1
   to LS-3); an MSHR woke without its Error answer (ME-1); the walker answer
   code 3 was installed as a leaf (WR-1 to WR-3); load and store-address issues
-  of squashed operations that a pipe took after the rollback were executed
-  (data corruption, LR-1 and SR-1); FAULT slots of the DTLB wait table could
+  of squashed operations that a pipe took after the rollback were executed,
+  and so was the data of a squashed store sent after the rollback (data
+  corruption, LR-1 and SR-1); FAULT slots of the DTLB wait table could
   close the store-address port for good (a hang); the tval of a split access's
   fault named the wrong part; and a hit load could be replayed with wake NOW
   for hundreds of cycles behind a fill stream. Each has a test that passes
@@ -392,7 +393,7 @@ plan). The targets met and missed are in the results table.
 | Translation fault progress | Each part that misses the DTLB waits in an 8-slot wait table that keeps its own walk answer (a fault, or a pinned translation) until the core issues it again, and the walker serves the oldest waiting part first (design review F-1, TF-1 to TF-6, TW-1 to TW-3). The wait table squashed stores over a range one SSN off the specification's, which left a store kept by a rollback waiting for a wake that never came and a split store's first part holding its slot (TW-1, a hang, now fixed). `dtlb_unit` and `top_vm_cross_first` fail before the fix and pass after. `top_vm_fault_group3` and `top_vm_fault_group6` issue three and six loads to faulting pages of their own while the core holds every woken load for 150 cycles, `top_vm_cross_first` crosses out of pages that walk slowly or fault into pages that translate under the same hold, and `top_vm_reset_mid` resets the unit under that traffic. The progress argument is reasoned and tested up to 12 waiting parts, not proved. An extra wake pulse wakes every load waiting on the DTLB, which costs some replays. `dtlb_unit` rewrites a page table without SFENCE.VMA and checks the overlap invalidation (TF-4) and the answer to a part that holds a walk fault (TF-6). The interface specification now reserves the walker answer `s_walkr_fault` = 3, which the walker must not send, and the DTLB takes it as an access fault, so it installs nothing (design review WR-1 to WR-3). `dtlb_unit` fails on the RTL before the change, where such an answer over a good PTE was installed as a leaf, and passes after it. `top_vm_walk_reserved` answers every walk of one 4 KiB page with code 3 and checks each trap against the reference model (18 access faults on that page), and it fails on the RTL before the change as well |
 | Squashed store written with DSC off | Fixed in this tree (design review SQ-1). The store buffer's fill walks the SQ by SSN and looked at a slot's operation to skip an AMO or SC, but the tracker frees a slot once `ssn_complete` reaches it, and an AMO or SC completes its SSN at commit. With DSC off the fill waited at that SSN while its checkpoint was live, dispatch gave the slot to a store 128 SSNs later, and once a SPLIT rollback had squashed that store the fill took its bytes into the L1. The fill now skips every SSN that `ssn_complete` has reached. The port-only `top_order_random_*` tests found it (wrong load values, Writebacks carrying bytes no committed store wrote, and `a_cmp_forward`). `sb_unit`, `sb_slot_reuse` (a failed SC and a squashed device store) and `top_amo_slot` fail before the fix and pass after, and the new check `a_fill_not_complete` fires on the old RTL. A reading audit of every table freed by one unit and read by another by index or sequence number (test plan, Slot reuse audit) found no other fault of this kind, and left the LQ entries of silent loads, which are protected only by ordering |
 | Hang with DSC off at an LR | Fixed in this tree (LS-1 to LS-3). With DSC off an LR with rl that held its DATA result waited for stores of its own checkpoint, which cannot complete before it commits, and the verify pipe reported it as a plain load wait, so no SPLIT came. The SPLIT list of the interface specification now names such an LR, and the verify pipe records it like a FENCE W,R. `verify_wait` fails before the fix and passes after, and `top_order_random_1` and `_3`, which hung, pass. No directed top-level test of the case was written |
-| Issues kept over a rollback | Fixed in this tree (design review LR-1 and SR-1). A load or store-address issue that the core still held when a rollback squashed its operation, and that the pipe took in a later cycle, was executed. A load looked up the DTLB, gave a DATA result and wrote the LQ entry that the core would dispatch again. A store wrote the SQ slot of its SSN once that SSN was dispatched again and was broadcast as a store wake. The load pipes now drop every issue and re-execution whose LQ index lies outside `[lq_head, lq_tail)`, and the store pipe drops an issue whose SSN is not dispatched. The interface specification lets the core withdraw such an issue in the cycle after the rollback and forbids dispatching its LQ index or SSN again while the issue is held. `pipe_load` and `pipe_store` fail before the fix and pass after. `top_kept_random`, `top_kept_drain` and `top_kept_vm` keep squashed issues on the ports until they are taken, and passed on commit 7beb4fb |
+| Issues kept over a rollback | Fixed in this tree (design review LR-1 and SR-1). A load or store-address issue that the core still held when a rollback squashed its operation, and that the pipe took in a later cycle, was executed. A load looked up the DTLB, gave a DATA result and wrote the LQ entry that the core would dispatch again. A store wrote the SQ slot of its SSN once that SSN was dispatched again and was broadcast as a store wake. The store-data port had the same fault: data of a squashed store that the core still sent in the cycle after the rollback was written into the SQ slot of its SSN and credited to the store dispatched there next, which was then broadcast before its own data was sent. The load pipes now drop every issue and re-execution whose LQ index lies outside `[lq_head, lq_tail)`, and the store pipe drops an address or data issue whose SSN is not dispatched, which the store pipe checker asserts at its SQ write ports. The interface specification lets the core withdraw such an issue in the cycle after the rollback and forbids dispatching its LQ index or SSN again while the issue is held. `pipe_load` and `pipe_store` fail before the fix and pass after. `top_kept_random`, `top_kept_drain` and `top_kept_vm` keep squashed issues on the ports until they are taken, and passed on commit 7beb4fb. `top_kept_std_late`, `top_kept_std_next` and `top_reset_random_short` send the data of squashed stores after the rollback, and fail before the store-data fix and pass after |
 | Wait-table slots | Fixed in this tree. A FAULT slot of the DTLB wait table was kept until a rollback squashed its owner. When faulting loads and stores younger than a store not yet issued held every slot, that rollback needed verification to pass the store, while held stores without a slot kept `s_sta_ready` low, so the store-address port closed for good. The DTLB now frees the slots of a load or store once its LQ result or SQ address is written, which also frees the slot that a split store's second part took after its first part faulted. `dtlb_unit` fails before the fix and passes after, and `top_sta_hang` and `top_sta_hang_random` send an older store address late while younger faulting parts hold the table, and passed on commit 7beb4fb |
 | Split-access tval | Fixed in this tree. A page or access fault of the second part of a split load or store reported the address of the first part or of the whole access. It now reports the first byte of the faulting part, as the interface specification gives, and an uncached split keeps the access's address for its misaligned fault. For a split inside one page this differs from the reference ISA simulator, which reports the access's address (design review LR-2 and SR-2). The Spike programs take no traps, so they do not meet the difference. `pipe_load` and `pipe_store` check the tval of each case, and `top_split_tval` checks it at the ports for loads and stores across faulting pages, and passed on commit 7beb4fb |
 | Loads behind a fill stream | Fixed in this tree (design review FB-1 to FB-5 and CR-1 to CR-6). The fill's write stage took every bank of both data copies every other cycle during a fill stream, and fills went before loads, so a hit load that the core issued again at once after a REPLAY with wake NOW met the write stage each time (84 NOW replays of one load in a row in `top_miss_stream_now`). Loads now read the other data copy and take banks from a clean fill write, whose copy 0 is written a cycle later, and fills are held back while a marked load is kept out of both copies. `l1d_unit_fill_stream` fails before the change and passes after, and `top_miss_stream_now` meets the target |
