@@ -671,7 +671,8 @@ cycles of the fills behind it then move by one cycle. When fills arrive at the
 rate of the response channel rather than that of the fill engine, the next
 fills fall back into the old phase, so the skip alone does not always help.
 When a marked load is kept out of both copies again, the fill engine therefore
-takes no fill until that mark is freed. The fills already taken end their bank
+takes no fill until that mark is freed, for 30 cycles at most (see Drain and
+fill progress). The fills already taken end their bank
 cycles within three cycles, and a load comes back no sooner than four cycles
 after its S3, so the marked load then finds a copy free. With dirty victims a
 marked load is refused at most once more for the older mark of the other pipe,
@@ -768,12 +769,10 @@ being installed is invalid and skipped by every other pass. Loads and the store
 probe compare their set with both changes.
 
 Back-to-back dirty fills would hold every bank in every cycle. A fill is
-therefore not taken in the cycle after a drain word that goes ahead of loads
-lost its bank to a whole-line access. A fill taken before the loss still has its
-two bank cycles, so such a drain word is written within five cycles while fills
-stream. A word behind loads holds nothing back, because a load would take its
-bank anyway, and it goes ahead of loads once the store buffer is full. The takes
-that load refusals hold back are described with the bank order above.
+therefore not taken in the cycle after a drain word lost its bank to a
+whole-line access, unless the word is behind loads and a load asks for the same
+bank. The rule and its bound are given in Drain and fill progress below. The
+takes that load refusals hold back are described with the bank order above.
 
 A victim pass that finds no candidate, or a dirty victim with the writeback
 buffer full, defers the fill and writes nothing. An UpgradeAck takes the fill
@@ -784,6 +783,89 @@ already in the MSHR when the fill's stage 2 runs (a fill that was deferred and
 snooped before its retry) clears the victim choice there, so the fill evicts
 nothing and carries no line operation into the next cycle. The write and
 install stages therefore check only the snoop of their own cycle.
+
+Drain and fill progress
+```````````````````````
+
+Two hold-backs of the fill engine keep the banks from being taken by fills for
+good. A drain word that loses its bank holds back one take, and a marked load
+that is kept out of both copies holds back every take for a while (a strike).
+Both are raised in ``bsk_l1_banks`` and acted on by ``bsk_l1_fill``.
+
+A drain lane loses a cycle when a whole-line access holds its bank in either
+copy for a full-word write or a merge write, or in both copies for the read of
+a partial word. The lost cycle raises ``drain_lost`` when the word goes ahead of
+loads, and also when no load asks for the word's bank in that cycle. Only a
+word behind loads whose bank a load asks for raises nothing, because the load
+would take the bank even without the fill. As with the banks given up in t+2,
+the S3 read requests decide and the grants do not, to keep the grant logic off
+this path. The fill engine takes no fill in the cycle after ``drain_lost``.
+
+The bound follows from the fill pipeline. The control pipe never picks the fill
+engine in two cycles in a row, and a fill holds banks only in t+2 and t+3.
+Suppose a bank request of a lane is first refused in cycle T. It can meet only
+the fills taken in T-2 and T, whose bank cycles end in T+3, because every lost
+cycle keeps the fill of the next cycle out. The request is therefore granted in
+T+4 at the latest. A snoop read of copy 1 can fall into T+4 and push the grant
+to T+5. The snoop unit takes one snoop at a time, so a second read cannot
+follow within the bound. A way flush reads copy 0 only with the fill pipeline
+empty and takes no fill while it runs, so its read meets no fill in the bound
+either.
+
+============================== ===================== ===================
+Whole-line accesses            Cycles lost at most   Granted in cycle
+============================== ===================== ===================
+Fills                          4                     T+4
+Fills and one snoop read       5                     T+5
+============================== ===================== ===================
+
+The count of lost cycles starts again after a cycle in which a load asks for the
+bank while the word is behind loads, and after a cycle in which the other lane
+holds the bank (the lane order and the merge rule above). Each bank request
+meets the bound on its own, so a partial word takes at most twice as long.
+
+A strike lasts until the mark that raised it is freed, but never longer than
+``STRIKE_LIMIT`` (30) cycles. ``strike_age_reg`` counts the cycles in which
+``load_starved`` has been high in a row. In the 30th cycle both strike bits are
+cleared and the marks are kept, so that the marked loads still go first on a
+borrowed bank.
+
+=================== ======= ==================================================
+Register            Bits    Contents
+=================== ======= ==================================================
+``strike_age_reg``  5       cycles in a row with ``load_starved`` high, cleared
+                            in every cycle without it
+=================== ======= ==================================================
+
+The limit is the longest hold-back that the bank order can use. Let the strike
+be raised by a refusal in cycle s. The fills taken up to s end their bank cycles
+in s+3. A marked load keeps its mark only if it comes back within 16 cycles of
+each refusal. After the strike it is refused at most once more, for the older
+mark of the other pipe, and it is granted at its next try, in s+32 at the
+latest. A fill taken in cycle t first holds a bank in t+2, so takes held back
+from s+1 to s+30 keep every such try clear of fills. A longer strike could not
+help, because a load that is still refused was refused by a drain word or the
+atomic word read going ahead of loads, or by a clash, and none of these waits
+for a fill. A new strike needs the marked load to be kept out of both copies
+again, which takes the bank cycles of a fill taken after the limit, or a snoop
+read beside a copy 0 access.
+
+Two bound checks in ``bsk_l1_banks_sva`` cover these rules:
+
+- ``a_strike_limit``: ``load_starved`` is never high for more than
+  ``STRIKE_LIMIT`` cycles in a row.
+- ``a_drain_word_bound``: no bank request of a drain lane loses more than five
+  cycles in a row, counted as above.
+
+The unit tests ``l1d_unit_drain_progress`` and ``l1d_unit_strike_limit`` build
+both cases. The first holds 32 received lines behind a full writeback buffer,
+releases them so that dirty fills are taken every second cycle, and drains full
+words to a bank that no load reads, with the store buffer never full and no
+snoop, so no word may lose more than four cycles. The second issues a hit load
+every six cycles beside a dirty miss stream, and once a strike is raised it
+sends both drain lanes ahead of loads to the load's bank, so the marked load
+keeps being refused. No hold-back may last more than 30 cycles, and at least
+one strike must end while its load is still refused.
 
 Pinned ways
 ```````````

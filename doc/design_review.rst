@@ -1422,11 +1422,15 @@ what bounds the case.
        buffered fills with dirty victims are taken every second cycle,
        because nothing moves the fill phase.
      - Drain progress
-     - Open, found by reading and not run. The wait ends when the buffered
-       fills run out or the writeback buffer is full, so the MSHRs and the
-       writeback buffer bound it. The proposed fix also raises ``drain_lost``
-       for a word whose bank no load asks for in that cycle.
-     - None. No test builds the case.
+     - Open. The wait ends when the buffered fills run out or the writeback
+       buffer is full, so the MSHRs and the writeback buffer bound it. The fix
+       is written into the microarchitecture (L1 data cache, Drain and fill
+       progress) and awaits review, and the RTL is not changed yet. It also
+       raises ``drain_lost`` for a word whose bank no load asks for in that
+       cycle, so that a bank request of a drain lane loses at most four cycles
+       in a row to fills, and five with a snoop read.
+     - ``l1d_unit_drain_progress``, which fails on the current RTL and is in
+       the known-issues list.
    * - CR-3
      - Once ``mark_strike_reg`` is set, every take waits until the mark is
        freed, and any refusal of the marked word clears its age (a drain word
@@ -1436,10 +1440,14 @@ what bounds the case.
      - Open. No hang was found, because every cause traced ends without a
        fill, but the strike has no limit of its own and no liveness assertion
        bounds ``load_starved``. The drain, snoop, atomic and MSHR blocks were
-       not read for a dependency on a fill. The proposed fix frees the strike
-       after a fixed number of cycles.
-     - None. ``l1d_unit_fill_stream`` and ``top_miss_stream_dirty`` run the
-       hold-back but do not time it.
+       not read for a dependency on a fill. The fix is written into the
+       microarchitecture (L1 data cache, Drain and fill progress) and awaits
+       review, and the RTL is not changed yet. It frees the strike after
+       ``STRIKE_LIMIT`` (30) cycles, counted in ``strike_age_reg``, and adds
+       the bound check ``a_strike_limit``.
+     - ``l1d_unit_strike_limit``, which fails on the current RTL and is in the
+       known-issues list. ``l1d_unit_fill_stream`` and
+       ``top_miss_stream_dirty`` run the hold-back but do not time it.
    * - CR-4
      - The load read address and enable of every bank now follow the S3
        grants, and with them the drain arbitration, the mark compares,

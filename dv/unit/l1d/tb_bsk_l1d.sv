@@ -364,6 +364,7 @@ module tb_bsk_l1d;
   int snoop_per_mille;
   int resp_latency_min = 4;
   int resp_latency_max = 40;
+  int wb_ack_latency_max = 30;
 
   // Snoops sent in the cycle after the last beat of a fill
   int fill_snoop_percent = 30;
@@ -561,7 +562,7 @@ module tb_bsk_l1d;
       dir_state[line] = 0;
       check_l2_line(line, "Writeback");
       count_writebacks++;
-      resp.due  = cycle + $urandom_range(2, 30);
+      resp.due  = cycle + $urandom_range(2, wb_ack_latency_max);
       resp.op   = `BSK_CRSP_WB_ACK;
       resp.id   = cwb_id;
       resp.line = line;
@@ -846,10 +847,20 @@ module tb_bsk_l1d;
   int count_words;
   int count_grant_errors;
 
+  // Entry lines taken in order before any drawn line, and an optional fixed
+  // bank with full words for every new word
+  logic [LW-1:0] store_queue[$];
+  int word_bank = -1;
+  int entry_words = 0;
+
   task automatic new_word(int l);
     lane_bank[l] = 3'($urandom_range(7));
     lane_data[l] = {$urandom, $urandom};
     lane_mask[l] = ($urandom_range(99) < 50) ? 8'hFF : 8'($urandom_range(1, 254));
+    if (word_bank >= 0) begin
+      lane_bank[l] = 3'(word_bank);
+      lane_mask[l] = 8'hFF;
+    end
   endtask
 
   // Release in entry order
@@ -923,19 +934,21 @@ module tb_bsk_l1d;
     for (int l = 0; l < 2; l++) begin
       case (lane_phase[l])
         LANE_IDLE: begin
-          if (wanted[l] && l == chosen) line = pick_line(3);
+          if (wanted[l] && l == chosen)
+            line = (store_queue.size() > 0) ? store_queue[0] : pick_line(3);
 
           // Skip the cycle when the other lane holds the drawn line
           if (wanted[l] && l == chosen &&
               !(lane_phase[1-l] != LANE_IDLE && lane_line[1-l] == line)) begin
             lane_line[l] = line;
-            lane_words_left[l] = $urandom_range(1, 4);
+            lane_words_left[l] = (entry_words > 0) ? entry_words : $urandom_range(1, 4);
             lane_start[l] = cycle;
             lane_fast[l] = $urandom_range(99) < 50;
             lane_hold[l] = atomics ? $urandom_range(6) : 0;
             lane_entry[l] = next_entry++;
             new_word(l);
             lane_phase[l] = LANE_REQ;
+            if (store_queue.size() > 0 && store_queue[0] == line) void'(store_queue.pop_front());
           end
         end
         LANE_REQ: begin
@@ -2014,6 +2027,269 @@ module tb_bsk_l1d;
     quiesce(name);
   endtask
 
+  // Write every given line once through the drain lanes, so that each is
+  // resident and dirty
+  task automatic dirty_lines(string name, logic [LW-1:0] lines[$]);
+    int start;
+    start = cycle;
+    loads_enabled = 0;
+    store_queue = lines;
+    store_percent = 100;
+    stores_enabled = 1;
+    while (store_queue.size() > 0) begin
+      run_cycle();
+      if (cycle - start > LOAD_TIMEOUT) $fatal(1, "%s: stores did not start", name);
+    end
+    stores_enabled = 0;
+    quiesce(name);
+    $display("[%0d] %s: %0d lines written", cycle, name, lines.size());
+  endtask
+
+  // Fill sets 8 to 23 with dirty lines and return the lines
+  localparam int DIRTY_SET_FIRST = 8;
+  localparam int DIRTY_SETS = 16;
+
+  function automatic void dirty_set_lines(ref logic [LW-1:0] lines[$]);
+    lines.delete();
+    for (int k = 0; k < 8; k++) begin
+      for (int s = 0; s < DIRTY_SETS; s++) lines.push_back({36'hA00 + 36'(k), 6'(DIRTY_SET_FIRST + s)});
+    end
+  endfunction
+
+  // Queue loads that miss on new lines of the dirty sets, every one in bank 0
+  // or spread over the banks
+  task automatic queue_dirty_stream(int pipe, int tag, int lines, bit spread);
+    for (int k = 0; k < lines; k++) begin
+      logic [LW-1:0] line;
+      line = {36'(tag) + 36'(k / DIRTY_SETS), 6'(DIRTY_SET_FIRST + k % DIRTY_SETS)};
+      replay_queue[pipe].push_back({line, spread ? 3'(k % 8) : 3'd0, 3'b000});
+      replay_start[pipe].push_back(cycle);
+    end
+  endtask
+
+  // Time drain words against fills with dirty victims
+  // The received lines are held behind a full writeback buffer first, so that
+  // the fill engine then takes one every two cycles. The words go to bank 5,
+  // and no load reads bank 5 while the store buffer has room.
+  localparam int DRAIN_WORD_BANK = 5;
+  localparam int DRAIN_LOST_LIMIT = 4;
+
+  task automatic drain_progress_check(string name);
+    logic [LW-1:0] lines[$];
+    logic [LW-1:0] drain_line;
+    int start;
+    int fills_before;
+    int lost[2];
+    int longest;
+    int longest_cycle;
+    int words_before;
+    int words_timed;
+
+    // Dirty the sets and the drain line
+    drain_line = {36'hB00, 6'd40};
+    snoop_per_mille = 0;
+    flush_per_mille = 0;
+    sb_full_percent = 0;
+    creq_ready_percent = 100;
+    cwb_ready_percent = 100;
+    dirty_set_lines(lines);
+    lines.push_back(drain_line);
+    dirty_lines({name, " dirty sets"}, lines);
+
+    // Receive a line stream while writebacks are held
+    resp_latency_min = 20;
+    resp_latency_max = 24;
+    wb_ack_latency_max = 4;
+    cwb_ready_percent = 0;
+    fills_before = count_fills;
+    queue_dirty_stream(0, 'hC00, 2 * DIRTY_SETS, 0);
+    start = cycle;
+    while (count_fills - fills_before < 2 * DIRTY_SETS) begin
+      run_cycle();
+      if (cycle - start > LOAD_TIMEOUT) $fatal(1, "%s: stream was not received", name);
+    end
+    $display("[%0d] %s: %0d lines received behind a full writeback buffer", cycle, name,
+             count_fills - fills_before);
+
+    // Release the writebacks and drain to bank 5 while the fills run
+    cwb_ready_percent = 100;
+    hot_lines = '{drain_line};
+    word_bank = DRAIN_WORD_BANK;
+    store_percent = 100;
+    stores_enabled = 1;
+    lost = '{0, 0};
+    longest = 0;
+    longest_cycle = 0;
+    words_before = count_words;
+    start = cycle;
+    while (!loads_idle()) begin
+      run_cycle();
+      if (cycle - start > LOAD_TIMEOUT) $fatal(1, "%s: stream did not finish", name);
+      for (int l = 0; l < 2; l++) begin
+        bit load_asks;
+        load_asks = 0;
+        for (int p = 0; p < 2; p++)
+          if (lp_s3_rd_valid[p] && lp_s3_bank[p*3+:3] == dr_wr_bank[l*3+:3]) load_asks = 1;
+        if (!dr_wr_valid[l] || dr_wr_ready[l] || load_asks) begin
+          lost[l] = 0;
+        end else begin
+          lost[l]++;
+          if (lost[l] > longest) begin
+            longest = lost[l];
+            longest_cycle = cycle;
+          end
+        end
+      end
+    end
+    words_timed = count_words - words_before;
+    $display("[%0d] %s: %0d words written while %0d fills ran, at most %0d cycles lost", cycle,
+             name, words_timed, 2 * DIRTY_SETS, longest);
+    if (words_timed == 0) $fatal(1, "%s: no word was written while the fills ran", name);
+    if (longest > DRAIN_LOST_LIMIT)
+      $fatal(1, "%s: a word lost %0d cycles in a row up to cycle %0d, more than %0d", name,
+             longest, longest_cycle, DRAIN_LOST_LIMIT);
+
+    // Restore the defaults and check the data
+    stores_enabled = 0;
+    word_bank = -1;
+    hot_lines.delete();
+    resp_latency_min = 4;
+    resp_latency_max = 40;
+    wb_ack_latency_max = 30;
+    creq_ready_percent = 80;
+    cwb_ready_percent = 80;
+    quiesce(name);
+    foreach (lines[k]) pool.push_back(lines[k]);
+    flush_check(name);
+  endtask
+
+  // Keep refusing a marked load after a fill strike
+  // A hit load is issued every WATCH_PERIOD cycles on its own pipe while
+  // fills with dirty victims arrive at the rate of the response channel. Once
+  // a strike holds the fills back, both drain lanes go ahead of loads with
+  // full words to the watched bank, so the marked load keeps being refused.
+  localparam int STRIKE_LIMIT = 30;
+  localparam int STRIKE_DRAIN_CYCLES = 150;
+
+  task automatic strike_limit_check(string name, int pipe);
+    logic [LW-1:0] lines[$];
+    logic [LW-1:0] drain_lines[$];
+    logic [47:0] watched;
+    int start;
+    int fills_before;
+    int drain_end;
+    int starved;
+    int longest;
+    int strikes;
+    int ended_refused;
+    bit granted_in_strike;
+    int phase;
+    int tries;
+
+    // Dirty the sets and the drain lines, and make the watched line resident
+    watched = {36'hD00, 6'd44, 3'd6, 3'b000};
+    drain_lines = '{{36'hB10, 6'd41}, {36'hB11, 6'd42}};
+    snoop_per_mille = 0;
+    flush_per_mille = 0;
+    sb_full_percent = 0;
+    creq_ready_percent = 100;
+    cwb_ready_percent = 100;
+    dirty_set_lines(lines);
+    foreach (drain_lines[k]) lines.push_back(drain_lines[k]);
+    dirty_lines({name, " dirty sets"}, lines);
+    load_and_wait(watched[47:6], name);
+
+    // Stream misses on the other pipe and issue the watched load on its period
+    resp_latency_min = 20;
+    resp_latency_max = 24;
+    wb_ack_latency_max = 4;
+    wake_pipe = 1 - pipe;
+    queue_dirty_stream(1 - pipe, 'hC40, 6 * DIRTY_SETS, 1);
+    fills_before = count_fills;
+    start = cycle;
+    drain_end = 0;
+    starved = 0;
+    longest = 0;
+    strikes = 0;
+    ended_refused = 0;
+    granted_in_strike = 0;
+    phase = 0;
+    tries = 0;
+    while (count_fills - fills_before < 6 * DIRTY_SETS || !loads_idle() || drain_end != 0) begin
+      run_cycle();
+      if (cycle - start > LOAD_TIMEOUT) $fatal(1, "%s: stream did not finish", name);
+
+      // Score the watched load that left S3 in this cycle
+      if (st4[pipe].valid && st4[pipe].addr == watched) begin
+        tries++;
+        if (st4[pipe].granted) granted_in_strike = 1;
+        if (st4[pipe].granted && strikes == 0 && tries % 8 == 0) phase = (phase + 1) % WATCH_PERIOD;
+      end
+
+      // Time the hold-back that the fill engine sees
+      if (dut.u_banks.load_starved) begin
+        if (starved == 0) begin
+          strikes++;
+          granted_in_strike = 0;
+        end
+        starved++;
+        if (starved > longest) longest = starved;
+        if (starved > STRIKE_LIMIT)
+          $fatal(1, "%s: fills held back for %0d cycles (cycle %0d)", name, starved, cycle);
+      end else if (starved != 0) begin
+        if (!granted_in_strike) ended_refused++;
+        starved = 0;
+      end
+
+      // Send the drain ahead of loads for a while once a strike starts
+      if (dut.u_banks.load_starved && drain_end == 0) begin
+        $display("[%0d] %s: strike on a marked load, drain ahead of loads on bank %0d", cycle,
+                 name, watched[5:3]);
+        drain_end = cycle + STRIKE_DRAIN_CYCLES;
+        hot_lines = drain_lines;
+        word_bank = int'(watched[5:3]);
+        entry_words = 8;
+        sb_full_percent = 100;
+        store_percent = 100;
+        stores_enabled = 1;
+      end else if (drain_end > 0 && cycle >= drain_end) begin
+        drain_end = -1;
+        sb_full_percent = 0;
+        stores_enabled = 0;
+      end else if (drain_end < 0 && lane_phase[0] == LANE_IDLE && lane_phase[1] == LANE_IDLE) begin
+        drain_end = 0;
+      end
+
+      // Keep the pipe for the watched load alone
+      replay_queue[pipe].delete();
+      replay_start[pipe].delete();
+      st1[pipe] = '{default: 0};
+      if (count_fills - fills_before < 6 * DIRTY_SETS && (cycle - start) % WATCH_PERIOD == phase) begin
+        st1[pipe].valid = 1;
+        st1[pipe].addr  = watched;
+        st1[pipe].start = cycle;
+      end
+    end
+    $display("[%0d] %s: %0d strikes, %0d ended with the marked load still refused, longest %0d cycles",
+             cycle, name, strikes, ended_refused, longest);
+    if (strikes == 0) $fatal(1, "%s: no strike was raised", name);
+    if (ended_refused == 0) $fatal(1, "%s: no strike outlasted the refusals of its load", name);
+
+    // Restore the defaults and check the data
+    wake_pipe = -1;
+    word_bank = -1;
+    entry_words = 0;
+    hot_lines.delete();
+    resp_latency_min = 4;
+    resp_latency_max = 40;
+    wb_ack_latency_max = 30;
+    creq_ready_percent = 80;
+    cwb_ready_percent = 80;
+    quiesce(name);
+    foreach (lines[k]) pool.push_back(lines[k]);
+    flush_check(name);
+  endtask
+
   // Stop new traffic and let everything in flight finish
   task automatic quiesce(string name);
     int start;
@@ -2098,6 +2374,24 @@ module tb_bsk_l1d;
                             96);
         end
       end
+      copy_check_report();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    // Time drain words behind fills with dirty victims
+    if ($test$plusargs("drain_progress")) begin
+      quiesce("reset traffic");
+      drain_progress_check("drain progress");
+      copy_check_report();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    // Time the fill hold-back of a marked load that keeps being refused
+    if ($test$plusargs("strike_limit")) begin
+      quiesce("reset traffic");
+      for (int pipe = 0; pipe < 2; pipe++) strike_limit_check($sformatf("strike pipe %0d", pipe), pipe);
       copy_check_report();
       $display("TEST PASSED");
       $finish;

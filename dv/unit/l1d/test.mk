@@ -31,3 +31,17 @@ l1d_unit_fill_stream_FILES := $(l1d_unit_FILES)
 l1d_unit_fill_stream_DEFINES :=
 l1d_unit_fill_stream_BUILD := l1d_unit
 l1d_unit_fill_stream_PLUSARGS := +fill_stream +seed=3
+
+UNIT_TESTS += l1d_unit_drain_progress
+l1d_unit_drain_progress_TOP := tb_bsk_l1d
+l1d_unit_drain_progress_FILES := $(l1d_unit_FILES)
+l1d_unit_drain_progress_DEFINES :=
+l1d_unit_drain_progress_BUILD := l1d_unit
+l1d_unit_drain_progress_PLUSARGS := +drain_progress +seed=9
+
+UNIT_TESTS += l1d_unit_strike_limit
+l1d_unit_strike_limit_TOP := tb_bsk_l1d
+l1d_unit_strike_limit_FILES := $(l1d_unit_FILES)
+l1d_unit_strike_limit_DEFINES :=
+l1d_unit_strike_limit_BUILD := l1d_unit
+l1d_unit_strike_limit_PLUSARGS := +strike_limit +seed=13

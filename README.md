@@ -391,7 +391,7 @@ plan). The targets met and missed are in the results table.
 | Size overrides | The size defines of `rtl/bsk_defines.vh` can be overridden for reduced builds, but not every value works. The open-load and open-store counters of `bsk_ssn_tracker` are 8 and 7 bits wide, which fits the default checkpoint limits of 128 loads and 64 stores and would overflow under larger overrides. An SQ below 64 entries has a verify-address array too large for flops and too shallow for a macro. `BSK_SB_W=1` and `BSK_SB_W=2` elaborate and pass `sb_unit` (`sb_unit_small` runs at `BSK_SB_W=1`). `fwd_pred_random` runs at the full predictor size only, because its model holds the full table sizes |
 | Port timing | The port timing rules of the interface specification are a contract on the core and the L2. Only the LSU's side is checked, by `make synth`. |
 | `tb_bsk_l1d.sv` | slang reports names used before their declaration. Verilator builds it. |
-| L1 bank order | Three findings of the code review of the bank order are open, with the RTL unchanged (design review CR-2 to CR-4). A store word behind loads on a bank that no load asks for can wait on a stream of buffered dirty fills, for as long as the MSHRs and the writeback buffer allow. The fill hold-back behind a marked load has no limit of its own and no liveness assertion, although no hang was found. The load read address of every bank now follows the S3 grants, which has not been timed. The copies are compared at every written word in `l1d_unit` and its variants only, not in the top-level tests |
+| L1 bank order | Three findings of the code review of the bank order are open, with the RTL unchanged (design review CR-2 to CR-4). A store word behind loads on a bank that no load asks for can wait on a stream of buffered dirty fills, for as long as the MSHRs and the writeback buffer allow. The fill hold-back behind a marked load has no limit of its own and no liveness assertion, although no hang was found. The fixes of CR-2 and CR-3 are written into the microarchitecture (Drain and fill progress) and await review. `l1d_unit_drain_progress` and `l1d_unit_strike_limit` build the two cases, fail on this RTL and are listed in `dv/known_issues.txt`. The load read address of every bank now follows the S3 grants, which has not been timed. The copies are compared at every written word in `l1d_unit` and its variants only, not in the top-level tests |
 | Miss stream larger than the L1 | `top_miss_stream_now` meets the target at its registered size (640 operations). A seed sweep of it with 1,024 to 1,536 operations, a stream larger than the 32 KiB L1, fell as low as 0.234 lines per cycle in 7 of 10 runs, with many loads re-executed once fills evict clean lines of the stream (137 of 432 in the window of one run). The target is stated for a stream of 480 new lines, and the drop was not traced further |
 | Starved loads behind dirty fills | The bank order gives one load per pipe the mark that holds fills back. In a trace of `top_miss_stream_dirty` one load was replayed with wake NOW six times in a row while other hit loads of its pipe competed for banks, so the bound of the third or fourth try holds for the marked load only |
 | Seed-dependent end checks | Two tests end with a check of what their random stimulus reached, which their registered seeds meet and a few other seeds miss with every data check met. `top_snoop_hold` on seed 5018 lost a reservation round to the L2 model's own random snoop of the round's line before the round was armed, and `top_vm_pma_gap` on seed 1012 committed no misaligned device store that trapped |
