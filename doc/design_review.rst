@@ -1437,16 +1437,22 @@ what bounds the case.
        ahead of loads, an atomic read or a lost clash), not only a whole-line
        access.
      - Fill progress
-     - Open. No hang was found, because every cause traced ends without a
-       fill, but the strike has no limit of its own and no liveness assertion
-       bounds ``load_starved``. The drain, snoop, atomic and MSHR blocks were
-       not read for a dependency on a fill. The fix is written into the
-       microarchitecture (L1 data cache, Drain and fill progress) and awaits
-       review, and the RTL is not changed yet. It frees the strike after
-       ``STRIKE_LIMIT`` (30) cycles, counted in ``strike_age_reg``, and adds
-       the bound check ``a_strike_limit``.
-     - ``l1d_unit_strike_limit``, which fails on the current RTL and is in the
-       known-issues list. ``l1d_unit_fill_stream`` and
+     - Open. A hang was later found on a case the review had not listed.
+       The mark compare left out the read valid, so an idle pipe that still
+       drove the marked word (all zero on ``top_vm_pma_gap`` at seed 1012)
+       counted as a refusal every cycle and kept the strike, and with it every
+       fill, for good. The compare now takes only a valid read, and
+       ``a_mark_freed_0`` and ``a_mark_freed_1`` assert that a mark is free
+       16 cycles after the last refusal of its pipe. Refusals of the marked
+       word still renew it without a limit of its own. The drain, snoop,
+       atomic and MSHR blocks were not read for a dependency on a fill. The
+       fix is written into the microarchitecture (L1 data cache, Drain and
+       fill progress) and awaits review, and the RTL is not changed yet. It
+       frees the strike after ``STRIKE_LIMIT`` (30) cycles, counted in
+       ``strike_age_reg``, and adds the bound check ``a_strike_limit``.
+     - ``l1_banks_mark`` and ``top_vm_pma_gap_s1012`` (idle pipe on the
+       marked word); ``l1d_unit_strike_limit``, which fails on the current
+       RTL and is in the known-issues list. ``l1d_unit_fill_stream`` and
        ``top_miss_stream_dirty`` run the hold-back but do not time it.
    * - CR-4
      - The load read address and enable of every bank now follow the S3
