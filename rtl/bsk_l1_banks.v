@@ -68,6 +68,11 @@ module bsk_l1_banks (
   reg mark_older_reg;
   reg [1:0] mark_strike_reg;
 
+  // Fill hold-back limit
+  localparam STRIKE_AGE_W = 5;
+  localparam [STRIKE_AGE_W-1:0] STRIKE_LIMIT = 5'd30;
+  reg [STRIKE_AGE_W-1:0] strike_age_reg;
+
   // Arbitrate the data banks
   wire drain_first = sb_full || drain_urgent;
   // Whole-line fill and snoop accesses come first. The drain takes banks that
@@ -85,6 +90,7 @@ module bsk_l1_banks (
   reg [1:0] lane_blocked;
   reg [1:0] rd_copy;
   reg [2:0] lane_free;
+  reg lane_counted;
   reg at_rd_copy;
   reg [2*MARK_W-1:0] load_word;
   reg [1:0] marked;
@@ -144,11 +150,12 @@ module bsk_l1_banks (
       bank_wr_grant[l] = bank_wr_req[l] && lane_free[0] && lane_free[1] && lane_free[2] && rst_n;
       bank_rd_grant[l] = bank_rd_req[l] && (lane_free[0] || lane_free[1]) && lane_free[2] && rst_n;
       rd_copy[l] = !lane_free[0];
-      // Only a word that goes ahead of loads holds back the fill engine. A
-      // word behind loads would cost a fill slot for a bank that a load
-      // takes anyway.
-      if (drain_first && ((bank_wr_req[l] && (maint_use[sel] || maint_use[BANKS+sel])) ||
-                          (bank_rd_req[l] && maint_use[sel] && maint_use[BANKS+sel]))) begin
+      // A word behind loads whose bank a load asks for holds nothing back,
+      // because the load would take the bank anyway. The requests decide, to
+      // keep the grants off this path.
+      lane_counted = drain_first || !(load_want[sel] || load_want[BANKS+sel]);
+      if (lane_counted && ((bank_wr_req[l] && (maint_use[sel] || maint_use[BANKS+sel])) ||
+                           (bank_rd_req[l] && maint_use[sel] && maint_use[BANKS+sel]))) begin
         drain_lost = 1'b1;
       end
       if (bank_wr_grant[l]) begin
@@ -256,8 +263,14 @@ module bsk_l1_banks (
   end
 
   // Next mark state
+  // A strike ends after STRIKE_LIMIT cycles even while its mark is kept. The
+  // mark stays, so its load still goes first on a borrowed bank.
+  wire strike_over = load_starved && (strike_age_reg == STRIKE_LIMIT - 1'b1);
   wire [1:0] mark_valid_next = mark_set | mark_keep;
-  wire [1:0] mark_strike_next = mark_keep & (mark_strike_reg | (marked & blocked));
+  wire [1:0] mark_strike_next = mark_keep & (mark_strike_reg | (marked & blocked)) &
+      {2{!strike_over}};
+  wire [STRIKE_AGE_W-1:0] strike_age_next = (load_starved && !strike_over) ?
+      strike_age_reg + 1'b1 : {STRIKE_AGE_W{1'b0}};
 
   // Keep one refused word per pipe
   // A mark is freed when its word is granted, or at the end of the 16th cycle
@@ -270,9 +283,11 @@ module bsk_l1_banks (
       mark_age_reg <= {2 * MARK_AGE_W{1'b0}};
       mark_older_reg <= 1'b0;
       mark_strike_reg <= 2'b00;
+      strike_age_reg <= {STRIKE_AGE_W{1'b0}};
     end else begin
       mark_valid_reg  <= mark_valid_next;
       mark_strike_reg <= mark_strike_next;
+      strike_age_reg  <= strike_age_next;
       for (c = 0; c < 2; c = c + 1) begin
         if (mark_set[c] || (marked[c] && !s_lp_s3_grant[c])) begin
           mark_age_reg[c*MARK_AGE_W+:MARK_AGE_W] <= {MARK_AGE_W{1'b0}};

@@ -9,8 +9,20 @@ module bsk_l1_banks_sva (
     input logic [1:0] s_lp_s3_grant,
     input logic [1:0] mark_valid_reg,
     input logic [1:0] mark_strike_reg,
-    input logic       load_starved
+    input logic       load_starved,
+    input logic [7:0] strike_limit,
+    input logic       drain_first,
+    input logic [1:0] bank_wr_req,
+    input logic [1:0] bank_rd_req,
+    input logic [1:0] bank_wr_grant,
+    input logic [1:0] bank_rd_grant,
+    input logic [2*`BSK_L1_BANK_W-1:0] bank_sel,
+    input logic [1:0] lane_blocked,
+    input logic [2*`BSK_L1_BANKS-1:0] load_want
 );
+
+  localparam int BANKS = `BSK_L1_BANKS;
+  localparam int BKW = `BSK_L1_BANK_W;
 
   localparam logic [4:0] MARK_LIFE = 5'd16;
 
@@ -43,6 +55,49 @@ module bsk_l1_banks_sva (
   a_starved_marked :
   assert property (@(posedge clk) disable iff (!rst_n) load_starved |-> (|mark_valid_reg));
 
+  // Count the cycles in a row that hold back fills
+  int unsigned starved_count;
+  always @(posedge clk) begin
+    if (!rst_n || !load_starved) starved_count <= 0;
+    else starved_count <= starved_count + 1;
+  end
+
+  a_strike_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   load_starved |-> starved_count < int'(strike_limit));
+
+  // Count the cycles in a row that each lane's bank request loses
+  // A cycle in which a load asks for the bank of a word behind loads, or in
+  // which the other lane holds the bank, starts the count again. Four cycles
+  // go to the fills already taken and one to a snoop read.
+  localparam int DRAIN_LOST_MAX = 5;
+  int unsigned lost_count[2];
+  logic [1:0] lost_now;
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      automatic int bank = int'(bank_sel[lane*BKW+:BKW]);
+      automatic logic load_asks = load_want[bank] || load_want[BANKS+bank];
+      lost_now[lane] = (bank_wr_req[lane] || bank_rd_req[lane]) &&
+          !(bank_wr_grant[lane] || bank_rd_grant[lane]) &&
+          (drain_first || !load_asks) && !lane_blocked[lane];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if (!rst_n || !lost_now[lane]) lost_count[lane] <= 0;
+      else lost_count[lane] <= lost_count[lane] + 1;
+    end
+  end
+
+  a_drain_word_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(lost_now[0] && lost_count[0] >= DRAIN_LOST_MAX) &&
+                   !(lost_now[1] && lost_count[1] >= DRAIN_LOST_MAX));
+
 endmodule
 
-bind bsk_l1_banks bsk_l1_banks_sva u_sva (.*);
+bind bsk_l1_banks bsk_l1_banks_sva u_sva (
+    .strike_limit(8'(STRIKE_LIMIT)),
+    .*
+);
