@@ -2170,8 +2170,10 @@ module tb_bsk_l1d;
   // full words to the watched bank, so the marked load keeps being refused.
   localparam int STRIKE_LIMIT = 30;
   localparam int STRIKE_DRAIN_CYCLES = 150;
+  int strike_longest_all;
+  int strike_ended_refused_all;
 
-  task automatic strike_limit_check(string name, int pipe);
+  task automatic strike_limit_check(string name, int pipe, int tag);
     logic [LW-1:0] lines[$];
     logic [LW-1:0] drain_lines[$];
     logic [47:0] watched;
@@ -2188,7 +2190,7 @@ module tb_bsk_l1d;
 
     // Dirty the sets and the drain lines, and make the watched line resident
     watched = {36'hD00, 6'd44, 3'd6, 3'b000};
-    drain_lines = '{{36'hB10, 6'd41}, {36'hB11, 6'd42}};
+    drain_lines = '{{36'hB10, 6'd41}, {36'hB11, 6'd42}, {36'hB12, 6'd41}, {36'hB13, 6'd42}};
     snoop_per_mille = 0;
     flush_per_mille = 0;
     sb_full_percent = 0;
@@ -2204,7 +2206,7 @@ module tb_bsk_l1d;
     resp_latency_max = 24;
     wb_ack_latency_max = 4;
     wake_pipe = 1 - pipe;
-    queue_dirty_stream(1 - pipe, 'hC40, 6 * DIRTY_SETS, 1);
+    queue_dirty_stream(1 - pipe, tag, 6 * DIRTY_SETS, 1);
     fills_before = count_fills;
     start = cycle;
     drain_end = 0;
@@ -2237,7 +2239,7 @@ module tb_bsk_l1d;
         if (starved > STRIKE_LIMIT)
           $fatal(1, "%s: fills held back for %0d cycles (cycle %0d)", name, starved, cycle);
       end else if (starved != 0) begin
-        if (!granted_in_strike) ended_refused++;
+        if (!granted_in_strike && count_fills - fills_before < 6 * DIRTY_SETS) ended_refused++;
         starved = 0;
       end
 
@@ -2273,7 +2275,8 @@ module tb_bsk_l1d;
     $display("[%0d] %s: %0d strikes, %0d ended with the marked load still refused, longest %0d cycles",
              cycle, name, strikes, ended_refused, longest);
     if (strikes == 0) $fatal(1, "%s: no strike was raised", name);
-    if (ended_refused == 0) $fatal(1, "%s: no strike outlasted the refusals of its load", name);
+    if (longest > strike_longest_all) strike_longest_all = longest;
+    strike_ended_refused_all += ended_refused;
 
     // Restore the defaults and check the data
     wake_pipe = -1;
@@ -2391,7 +2394,15 @@ module tb_bsk_l1d;
     // Time the fill hold-back of a marked load that keeps being refused
     if ($test$plusargs("strike_limit")) begin
       quiesce("reset traffic");
-      for (int pipe = 0; pipe < 2; pipe++) strike_limit_check($sformatf("strike pipe %0d", pipe), pipe);
+      for (int round = 0; round < 2; round++) begin
+        for (int pipe = 0; pipe < 2; pipe++)
+          strike_limit_check($sformatf("strike round %0d pipe %0d", round, pipe), pipe,
+                             'hC40 + 'h10 * (2 * round + pipe));
+      end
+      $display("[%0d] strikes: longest %0d cycles, %0d ended with the marked load still refused", cycle,
+               strike_longest_all, strike_ended_refused_all);
+      if (strike_longest_all < STRIKE_LIMIT || strike_ended_refused_all == 0)
+        $fatal(1, "strike limit: no strike ran to the limit with its load still refused");
       copy_check_report();
       $display("TEST PASSED");
       $finish;
