@@ -642,12 +642,17 @@ leaves a bank free for a load that has to read the other copy, as it does for a
 load that reads its own copy. A load that gets neither copy replays with wake
 NOW.
 
+In every rule of the bank order a load is a valid S3 read (``s_lp_s3_rd_valid``
+with its set, way and bank). An idle pipe still drives a set, way and bank, and
+these never take, renew or match a mark, raise a strike, make a fill give up a
+bank or count as a load asking for a bank.
+
 When a load must read the other copy and the load of that copy's own pipe asks
 for the same bank, one of them is refused. Each pipe keeps a refused-read mark,
 the word (set, way and bank) of a load of that pipe that was refused. The mark
 is taken by the next refused load of the pipe while it is free, and freed when
-a load of that word is granted on the pipe, or at the end of the 16th cycle
-after the last refusal of that word. A load whose word is its pipe's mark goes first, the
+a load of that word is granted on the pipe, or at the end of the mark window,
+the 16 cycles after the last refusal of that word. A load whose word is its pipe's mark goes first, the
 one with the older mark when both are marked, and otherwise the load of the
 copy's own pipe goes first.
 
@@ -657,8 +662,8 @@ every cycle has at most one copy held whole (copy 1 in t+2, and copy 1 for a
 snoop read in other cycles) and the copy 0 banks written in t+3 are only those
 that were asked for in t+2. While no snoop, atomic word read or drain goes ahead
 of the loads, a load is then refused only by the other pipe's load on the same
-bank. A load that is refused while its pipe's mark is free, and that is issued
-again within 15 cycles, is refused at most once more, by a load of the older
+bank. A load that is refused while its pipe's mark is free, and that comes back
+to S3 within the mark window, is refused at most once more, by a load of the older
 mark of the other pipe, whose mark is then freed. It is granted at its third
 try at the latest.
 
@@ -671,8 +676,8 @@ cycles of the fills behind it then move by one cycle. When fills arrive at the
 rate of the response channel rather than that of the fill engine, the next
 fills fall back into the old phase, so the skip alone does not always help.
 When a marked load is kept out of both copies again, the fill engine therefore
-takes no fill until that mark is freed, for 30 cycles at most (see Drain and
-fill progress). The fills already taken end their bank
+takes no fill until that mark is freed, for at most ``STRIKE_LIMIT`` cycles
+(see Drain and fill progress). The fills already taken end their bank
 cycles within three cycles, and a load comes back no sooner than four cycles
 after its S3, so the marked load then finds a copy free. With dirty victims a
 marked load is refused at most once more for the older mark of the other pipe,
@@ -801,14 +806,14 @@ would take the bank even without the fill. As with the banks given up in t+2,
 the S3 read requests decide and the grants do not, to keep the grant logic off
 this path. The fill engine takes no fill in the cycle after ``drain_lost``.
 
-The bound follows from the fill pipeline. The control pipe never picks the fill
+The bound follows from the fill pipeline and from the snoop unit, which takes
+one snoop at a time. The control pipe never picks the fill
 engine in two cycles in a row, and a fill holds banks only in t+2 and t+3.
 Suppose a bank request of a lane is first refused in cycle T. It can meet only
 the fills taken in T-2 and T, whose bank cycles end in T+3, because every lost
 cycle keeps the fill of the next cycle out. The request is therefore granted in
 T+4 at the latest. A snoop read of copy 1 can fall into T+4 and push the grant
-to T+5. The snoop unit takes one snoop at a time, so a second read cannot
-follow within the bound. A way flush reads copy 0 only with the fill pipeline
+to T+5, and a second snoop read cannot follow within the bound. A way flush reads copy 0 only with the fill pipeline
 empty and takes no fill while it runs, so its read meets no fill in the bound
 either.
 
@@ -824,23 +829,28 @@ bank while the word is behind loads, and after a cycle in which the other lane
 holds the bank (the lane order and the merge rule above). Each bank request
 meets the bound on its own, so a partial word takes at most twice as long.
 
-A strike lasts until the mark that raised it is freed, but never longer than
-``STRIKE_LIMIT`` (30) cycles. ``strike_age_reg`` counts the cycles in which
-``load_starved`` has been high in a row. In the 30th cycle both strike bits are
-cleared and the marks are kept, so that the marked loads still go first on a
-borrowed bank.
+A strike bit of a pipe (``mark_strike_reg``) is set when whole-line accesses
+hold the bank of a valid read of the pipe's marked word in both copies. It is
+cleared when the mark is freed, and at the limit. ``load_starved`` is the OR of
+the two strike bits, so it comes from registers, and it holds back every take
+of the fill engine, fills and UpgradeAck passes alike. Way-flush passes are not
+held back. In the last cycle of the limit both strike bits are cleared and the
+marks are kept, so that the marked loads still go first on a borrowed bank.
 
-=================== ======= ==================================================
-Register            Bits    Contents
-=================== ======= ==================================================
-``strike_age_reg``  5       cycles in a row with ``load_starved`` high, cleared
-                            in every cycle without it
-=================== ======= ==================================================
+======================= ======= ==============================================
+Name                    Value   Meaning
+======================= ======= ==============================================
+mark window             16      cycles after a refusal in which the mark lasts
+``STRIKE_LIMIT``        30      longest run of ``load_starved``, twice the mark
+                                window less 2
+``strike_age_reg``      5 bits  cycles in a row with ``load_starved`` high,
+                                0 at reset and in every cycle without it
+======================= ======= ==============================================
 
 The limit is the longest hold-back that the bank order can use. Let the strike
 be raised by a refusal in cycle s. The fills taken up to s end their bank cycles
-in s+3. A marked load keeps its mark only if it comes back within 16 cycles of
-each refusal. After the strike it is refused at most once more, for the older
+in s+3. A marked load keeps its mark only if it comes back within the mark
+window of each refusal. After the strike it is refused at most once more, for the older
 mark of the other pipe, and it is granted at its next try, in s+32 at the
 latest. A fill taken in cycle t first holds a bank in t+2, so takes held back
 from s+1 to s+30 keep every such try clear of fills. A longer strike could not
@@ -850,22 +860,28 @@ for a fill. A new strike needs the marked load to be kept out of both copies
 again, which takes the bank cycles of a fill taken after the limit, or a snoop
 read beside a copy 0 access.
 
+A mark is renewed only by a refusal of a valid read of its word. An idle pipe
+still drives a set, way and bank, and a compare without the read valid kept a
+mark, and with it a strike, alive for good. The limit also bounds any other
+case in which refusals keep renewing a mark.
+
 Two bound checks in ``bsk_l1_banks_sva`` cover these rules:
 
 - ``a_strike_limit``: ``load_starved`` is never high for more than
   ``STRIKE_LIMIT`` cycles in a row.
-- ``a_drain_word_bound``: no bank request of a drain lane loses more than five
-  cycles in a row, counted as above.
+- ``a_drain_word_bound``: no bank request of a drain lane loses more cycles in
+  a row than the last row of the table, counted as above.
 
 The unit tests ``l1d_unit_drain_progress`` and ``l1d_unit_strike_limit`` build
 both cases. The first holds 32 received lines behind a full writeback buffer,
 releases them so that dirty fills are taken every second cycle, and drains full
 words to a bank that no load reads, with the store buffer never full and no
-snoop, so no word may lose more than four cycles. The second issues a hit load
+snoop, so the first row of the table applies. The second issues a hit load
 every six cycles beside a dirty miss stream, and once a strike is raised it
 sends both drain lanes ahead of loads to the load's bank, so the marked load
-keeps being refused. No hold-back may last more than 30 cycles, and at least
-one strike must end while its load is still refused.
+keeps being refused. It runs twice on each pipe. No hold-back may last longer
+than ``STRIKE_LIMIT``, and at least one strike must run to the limit while its load is
+still refused.
 
 Pinned ways
 ```````````

@@ -1422,15 +1422,14 @@ what bounds the case.
        buffered fills with dirty victims are taken every second cycle,
        because nothing moves the fill phase.
      - Drain progress
-     - Open. The wait ends when the buffered fills run out or the writeback
-       buffer is full, so the MSHRs and the writeback buffer bound it. The fix
-       is written into the microarchitecture (L1 data cache, Drain and fill
-       progress) and awaits review, and the RTL is not changed yet. It also
-       raises ``drain_lost`` for a word whose bank no load asks for in that
-       cycle, so that a bank request of a drain lane loses at most four cycles
-       in a row to fills, and five with a snoop read.
-     - ``l1d_unit_drain_progress``, which fails on the current RTL and is in
-       the known-issues list.
+     - Mended for a word whose bank no load asks for. ``drain_lost`` is now
+       also raised for such a word, so that a bank request of a drain lane
+       loses at most four cycles in a row to fills, and five with a snoop read
+       (microarchitecture, L1 data cache, Drain and fill progress), checked by
+       ``a_drain_word_bound``. A word behind a load stream on its own bank is
+       still unbounded (CR-8).
+     - ``l1d_unit_drain_progress`` (9 cycles lost before the change, at most
+       4 after it)
    * - CR-3
      - Once ``mark_strike_reg`` is set, every take waits until the mark is
        freed, and any refusal of the marked word clears its age (a drain word
@@ -1444,16 +1443,15 @@ what bounds the case.
        fill, for good. The compare now takes only a valid read, and
        ``a_mark_freed_0`` and ``a_mark_freed_1`` assert that a mark is free
        16 cycles after the last refusal of its pipe. Refusals of the marked
-       word still renew it without a limit of its own. The drain, snoop,
-       atomic and MSHR blocks were not read for a dependency on a fill. The
-       fix is written into the microarchitecture (L1 data cache, Drain and
-       fill progress) and awaits review, and the RTL is not changed yet. It
-       frees the strike after ``STRIKE_LIMIT`` (30) cycles, counted in
-       ``strike_age_reg``, and adds the bound check ``a_strike_limit``.
+       word renewed it without a limit of its own. The drain, snoop, atomic
+       and MSHR blocks were not read for a dependency on a fill. Mended: the
+       strike is freed after ``STRIKE_LIMIT`` cycles, counted in
+       ``strike_age_reg``, and ``a_strike_limit`` bounds ``load_starved``
+       (microarchitecture, L1 data cache, Drain and fill progress). Strikes
+       of the two pipes share the count (CR-9).
      - ``l1_banks_mark`` and ``top_vm_pma_gap_s1012`` (idle pipe on the
-       marked word); ``l1d_unit_strike_limit``, which fails on the current
-       RTL and is in the known-issues list. ``l1d_unit_fill_stream`` and
-       ``top_miss_stream_dirty`` run the hold-back but do not time it.
+       marked word); ``l1d_unit_strike_limit`` (a strike of 31 cycles before
+       the change)
    * - CR-4
      - The load read address and enable of every bank now follow the S3
        grants, and with them the drain arbitration, the mark compares,
@@ -1486,3 +1484,98 @@ what bounds the case.
        the capture is labelled. Open for the pads and the port order, which
        were left as they are to keep the change small.
      - Lint and the tests of CR-1
+
+Review of the drain bound and the strike limit
+----------------------------------------------
+
+The fixes of CR-2 and CR-3 were reviewed from the requirements and the changed
+plan sections, before their RTL was merged. The reviewer found that the drain
+bound holds under its stated rules and that the limit holds for a single
+strike. The rows below are the findings. A row marked open keeps the RTL as it
+is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - CR-7
+     - The plan did not say that only a valid S3 read takes, renews or
+       matches a mark, raises a strike, makes a clean fill give up a copy 0
+       bank or counts as a load asking for the bank. An idle pipe on its own
+       marked word would keep the mark, and turn the hang of CR-3 into
+       strikes of the limit with one fill between them.
+     - Hang
+     - Mended. The plan defines a load once as a valid S3 read. The RTL
+       already formed every such term from ``s_lp_s3_rd_valid``, the mark
+       compare since the fix of CR-3.
+     - ``l1_banks_mark``, ``top_vm_pma_gap_s1012``; ``a_mark_freed_0`` and
+       ``a_mark_freed_1``. No test puts an idle pipe on its marked word
+       beside dirty fills and a drain word to bank 0.
+   * - CR-8
+     - A store to a bank that a load stream reads in every cycle is never
+       written while the store buffer has room, and the mode-change limit,
+       which includes the drain time, is then unbounded. With loads in every
+       other cycle the word waits out a whole burst of dirty fills while
+       ``a_drain_word_bound``, restarted in each load cycle, passes.
+     - Drain progress
+     - Open. The proposed fix sends a drain word ahead of loads after a fixed
+       wait and checks the whole wait.
+     - None. No test builds the case.
+   * - CR-9
+     - One ``strike_age_reg`` serves both pipes. A strike of pipe 0 raised 20
+       cycles after one of pipe 1 is cleared with it, and pipe 0 can meet a
+       dirty fill at its next try, so the grant by s+32 fails for the later
+       strike.
+     - Fill and load progress
+     - Open. The proposed fix keeps an age count per strike bit and bounds
+       the hold-back by twice the limit.
+     - None. No test overlaps the strikes of the two pipes.
+   * - CR-10
+     - The plan did not define what sets a strike bit, how ``load_starved``
+       is formed, the reset and clear values of ``strike_age_reg``, or
+       whether UpgradeAck and way-flush passes are held back.
+     - Specification gap
+     - Mended in the plan. The RTL already sets a strike bit only when
+       whole-line accesses hold both copies of a valid marked read's bank,
+       forms ``load_starved`` from the two strike registers and holds back
+       UpgradeAck passes but not way flushes.
+     - Same tests as CR-3
+   * - CR-11
+     - If a way flush could start before the last fill ended t+3, its copy 0
+       read could follow a snoop read and move the drain grant to T+6.
+     - Specification gap
+     - Open, by reading only. A flush starts only with no fill in the victim,
+       write or install stage, and no fill is taken while it runs, so its
+       read does not meet the fills of the bound. No flush row was added to
+       the table.
+     - None
+   * - CR-12
+     - A way disable walks the set with two fill-engine passes per set, so
+       one way takes at least 256 cycles plus the strikes it meets, against a
+       limit of the drain time plus 64 cycles.
+     - Specification gap
+     - Open. The walk time and how a way disable meets the mode-change limit
+       are not stated.
+     - None
+   * - CR-13
+     - The mark window was given as 15 cycles in one place and 16 in others,
+       and the limits recurred in prose, checks and tests.
+     - Text
+     - Mended. The mark window is named once, ``STRIKE_LIMIT`` is derived from
+       it, the drain figures stand in the table only, and the bound states
+       that it relies on one snoop at a time.
+     - None
+   * - CR-14
+     - ``l1d_unit_drain_progress`` never reaches 5 lost cycles, a partial
+       word or a load on the word's bank, and ``l1d_unit_strike_limit`` has no
+       overlap of the pipes.
+     - Weak test
+     - Open. The testbench already holds the WritebackAck latency at 2 to 4
+       cycles in both tests. The test reached 4 lost cycles, the bound without
+       a snoop.
+     - None

@@ -120,12 +120,12 @@ stage of a `.ci/run` on commit 49be53d, which runs and judges every test as
 |---|---|---|---|
 | Load-to-use on an aligned hit | 4 cycles | 4 cycles | `make test`, `top_load_to_use` |
 | Throughput stream (two unit-stride load streams, one store stream, L1-resident) | 2 loads and 1 store per cycle | 2.000 loads and 1.000 store per cycle | `make test`, `top_stream` |
-| Random-address all-hit stream, loads from a table and stores to a separate buffer | 2 loads and 1 store per cycle | 1.969 loads and 0.984 stores per cycle (miss, the test fails and is listed in the known issues), 16 loads replayed for a bank, the store stream held 28 cycles at dispatch | `make test`, `top_stream_table` |
+| Random-address all-hit stream, loads from a table and stores to a separate buffer | 2 loads and 1 store per cycle | 1.977 loads and 0.989 stores per cycle (miss, the test fails and is listed in the known issues), 14 loads replayed for a bank, the store stream held 16 cycles at dispatch | `make test`, `top_stream_table` |
 | Random-address all-hit stream with store-to-load aliases | reported beside the target | 0.104 loads and 0.052 stores per cycle, with 2,973 replays for wake COMPLETE and 385 for wake NOW in the window. An earlier tree measured 0.754 and 0.377, and a tree with only the DTLB change of this work already gave 0.104, so the drop came with that change or an earlier one, which was not traced | `make test`, `top_stream_random` |
 | Random-address store-only stream | 1 store per cycle | 1.000 store per cycle | `make test`, `top_stream_store` |
 | Miss stream, 480 new lines with a 20-to-24-cycle L2 | 1 line per 2 response beats (0.5 per cycle) | 0.500 lines per cycle, counted as ReadShared lines filled on the response channel from the fill of the 192nd line to that of the 432nd (240 lines in 480 cycles). Loads commit at 0.645 per cycle in their own window, because commit catches up with the fills there | `make test`, `top_miss_stream` |
 | The same miss stream with a core that issues a load again right after a REPLAY with wake NOW | 1 line per 2 response beats (0.5 per cycle) | 0.500 lines per cycle, no NOW replay. With a random delay before each issue again, 0.500 and no NOW replay | `make test`, `top_miss_stream_now`, `top_miss_stream_skew` |
-| The same miss stream with dirty victims | 1 line per 2 response beats (0.5 per cycle) | 0.280 lines per cycle (240 lines in 857 cycles; miss, the test fails and is listed in the known issues). The bounds printed beside it are 0.333 (response channel) and 0.322 (8 writeback-buffer entries held 24.8 cycles). None of the 240 loads committed in the window re-executed | `make test`, `top_miss_stream_dirty` |
+| The same miss stream with dirty victims | 1 line per 2 response beats (0.5 per cycle) | 0.261 lines per cycle (240 lines in 919 cycles; miss, the test fails and is listed in the known issues), 0.280 before a drain word behind loads on a bank that no load asks for held back fill takes. The bounds printed beside it are 0.333 (response channel) and 0.320 (8 writeback-buffer entries held 25.0 cycles). None of the 240 loads committed in the window re-executed | `make test`, `top_miss_stream_dirty` |
 | Re-executed loads on the aliasing-heavy random programs, `alias.c` family | under 3% | 0.29%, 0.27% and 0.20%, 0.25% over the family, in 94,666, 94,293 and 94,867 cycles (77,315, 64,693 and 57,216 on an earlier tree without store sets and delayed loads) | `make test`, `top_spike_alias16`, `top_spike_alias32`, `top_spike_alias64` |
 | Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% | 1.56% over the family, 0.68% to 2.96% per program in 14,954 to 42,575 cycles (14,249 to 45,715 on an earlier tree without them), 1.20% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
 | Re-executed loads, stress program with a new operation at every PC visit | reported beside the target | 5.54% (133 of 2,402) | `make test`, `top_alias` |
@@ -361,8 +361,8 @@ plan). The targets met and missed are in the results table.
 | Item | Reason |
 |---|---|
 | Re-execution rate | Meets its target on all eleven Spike aliasing programs with the store-set predictor and delayed loads (0.20% to 2.96% on this tree, `scripts/reexec_table.sh`; the per-program table in the test plan is of an earlier tree). The delay costs cycles: on the earlier tree the `alias.c` programs ran 24% to 67% longer and the loop programs between 5% shorter and 72% longer than without it, 28.7% more cycles over all eleven. The largest remaining cause on the loop family is SSBF row and tag aliasing (275 of the re-executions that the monitor saw start), then loads with an untrained PC and restart stamps (227), which no longer train the predictor but are still re-executed, because the filter keeps no older stamp for the bytes. A load that is rightly delayed is never trained again, so the decay costs about one re-execution per colliding load PC every 24,576 committed loads |
-| Random-address streams | `top_stream_table` misses the target of two loads and one store per cycle at 1.969 loads and 0.984 stores per cycle, so the test fails and is listed in `dv/known_issues.txt`. Each store of the stream takes its own store-buffer entry, and every entry needs one control-pipe lookup, so the drain starts at most one entry per cycle, which is the demand. The store buffer also takes at most one store per cycle from the SQ. A cycle in which no lane can take its turn in the control pipe, or in which the buffer is full, is lost for good. No test measures a stream of stores to two alternating lines, which the drain now queues in one lane. `top_stream_random` keeps its aliases as a stress figure, where MISMATCH rollbacks and the replay behind them set the rate |
-| Fills with dirty victims | `top_miss_stream_dirty` misses the target at 0.280 lines per cycle (line fills on the response channel) against the 0.5 of the specification, so the test fails and is listed in `dv/known_issues.txt`. A stream whose every fill evicts a dirty line cannot reach the target. The response channel carries two Data beats and a WritebackAck per line (0.333 per cycle), and the 8 writeback-buffer entries, held 24.8 cycles on average, allow 0.322. The limit before was that every fill eviction wrote an SSBF row, so loads that had waited long behind the setup stores met events of other lines on their row and were re-executed one at a time at commit. The line marks (design review DV-1 to DV-3) leave the rows alone for lines that no uncommitted load can depend on. A mark can outlive its load by up to two turns of the LQ, and while any load that forwarded from a store already in the L1 is uncommitted, every eviction writes its row. `bsk_l1_marks_sva` watches L1 reads only, and forwarded loads are checked by the model of `l1d_unit`. The proof script `dv/mutants/eqy/bsk_l1_ctrl_split.ys` of an earlier split no longer reads the current files |
+| Random-address streams | `top_stream_table` misses the target of two loads and one store per cycle at 1.977 loads and 0.989 stores per cycle, so the test fails and is listed in `dv/known_issues.txt`. Each store of the stream takes its own store-buffer entry, and every entry needs one control-pipe lookup, so the drain starts at most one entry per cycle, which is the demand. The store buffer also takes at most one store per cycle from the SQ. A cycle in which no lane can take its turn in the control pipe, or in which the buffer is full, is lost for good. No test measures a stream of stores to two alternating lines, which the drain now queues in one lane. `top_stream_random` keeps its aliases as a stress figure, where MISMATCH rollbacks and the replay behind them set the rate |
+| Fills with dirty victims | `top_miss_stream_dirty` misses the target at 0.261 lines per cycle (0.280 before the drain word bound of design review CR-2) (line fills on the response channel) against the 0.5 of the specification, so the test fails and is listed in `dv/known_issues.txt`. A stream whose every fill evicts a dirty line cannot reach the target. The response channel carries two Data beats and a WritebackAck per line (0.333 per cycle), and the 8 writeback-buffer entries, held 25.0 cycles on average, allow 0.320. The limit before was that every fill eviction wrote an SSBF row, so loads that had waited long behind the setup stores met events of other lines on their row and were re-executed one at a time at commit. The line marks (design review DV-1 to DV-3) leave the rows alone for lines that no uncommitted load can depend on. A mark can outlive its load by up to two turns of the LQ, and while any load that forwarded from a store already in the L1 is uncommitted, every eviction writes its row. `bsk_l1_marks_sva` watches L1 reads only, and forwarded loads are checked by the model of `l1d_unit`. The proof script `dv/mutants/eqy/bsk_l1_ctrl_split.ys` of an earlier split no longer reads the current files |
 | Timing at 333 MHz | `make synth` fails on this tree's RTL: +55.3 ps worst setup and no failing endpoint, but 239 paths between units keep less than the 150 ps of the specification. Every one runs from the fill's line register of the control pipe (`u_fill.w_line_reg`, 36 loads) through the store probe's same-cycle change compare into the MSHR allocation (`wait_idx_reg`). The same path kept +173.0 ps before the MSHR's wake-error bit (ME-1) was added, and the cause of the loss was not traced. A copy of the fill register for the probe, or a register stage on the probe's allocation, would take the path apart; neither was tried. The synthesis is not placed, so the slack has no wires and no buffering. The registered PMP copy lags the ports by one cycle, which rule 4 of the interface specification covers |
 | Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. `bsk_mshr`'s layout now times its ports from a fill-buffer clock pin with a hold margin of 20 ps, and a one-core run to clock tree synthesis repaired those paths to +49.9 ps (WC) and +18.7 ps (BC) before routing. The sign-off report lists their hold slack at both corners and `make pnr-report` fails on a negative one, but `bsk_mshr` has not been routed |
 | Bounded proofs | Store-buffer order is bounded (depth 10), because k-induction does not close on it without helper invariants for the entries, the drain lanes and the watched byte's data, and a bounded check of 14 cycles had not passed cycle 11 after 10 minutes. The MSHR proof is unbounded at an MSHR cap of 2. At a cap of 4 its bounded run found the lost wake error (ME-1, now fixed), and after the fix a bounded run at that cap holds through 8 steps and then fails on a progress bound of the harness that was sized for a cap of 2, so no proof at a larger cap exists. The SSBF harness now stamps stores ahead of `ssn_verify` and squashes them, but lets stamps run at most 3 SSNs ahead |
@@ -391,7 +391,7 @@ plan). The targets met and missed are in the results table.
 | Size overrides | The size defines of `rtl/bsk_defines.vh` can be overridden for reduced builds, but not every value works. The open-load and open-store counters of `bsk_ssn_tracker` are 8 and 7 bits wide, which fits the default checkpoint limits of 128 loads and 64 stores and would overflow under larger overrides. An SQ below 64 entries has a verify-address array too large for flops and too shallow for a macro. `BSK_SB_W=1` and `BSK_SB_W=2` elaborate and pass `sb_unit` (`sb_unit_small` runs at `BSK_SB_W=1`). `fwd_pred_random` runs at the full predictor size only, because its model holds the full table sizes |
 | Port timing | The port timing rules of the interface specification are a contract on the core and the L2. Only the LSU's side is checked, by `make synth`. |
 | `tb_bsk_l1d.sv` | slang reports names used before their declaration. Verilator builds it. |
-| L1 bank order | Three findings of the code review of the bank order are open (design review CR-2 to CR-4). A store word behind loads on a bank that no load asks for can wait on a stream of buffered dirty fills, for as long as the MSHRs and the writeback buffer allow. The fill hold-back behind a marked load has no limit of its own while the marked word is refused again. A hang in which an idle load pipe kept renewing its mark was found and fixed, and `a_mark_freed_0` and `a_mark_freed_1` now bound a mark that no refusal renews. The fixes of CR-2 and CR-3 are written into the microarchitecture (Drain and fill progress) and await review. `l1d_unit_drain_progress` and `l1d_unit_strike_limit` build the two cases, fail on this RTL and are listed in `dv/known_issues.txt`. The load read address of every bank now follows the S3 grants, which has not been timed. The copies are compared at every written word in `l1d_unit` and its variants only, not in the top-level tests |
+| L1 bank order | The drain word bound and the strike limit of design review CR-2 and CR-3 are in the RTL (microarchitecture, Drain and fill progress), checked by `a_drain_word_bound` and `a_strike_limit`. `l1d_unit_drain_progress` passes (at most 4 cycles lost, 9 before). `l1d_unit_strike_limit` holds no strike past the limit but fails its own end check and is listed in `dv/known_issues.txt`. The review of the change left CR-8 (a drain word behind a load stream on its own bank has no bound), CR-9 (strikes of the two pipes share one age count), CR-11, CR-12 and CR-14 open, with no test for CR-8 and CR-9. A hang in which an idle load pipe kept renewing its mark was fixed, and `a_mark_freed_0` and `a_mark_freed_1` bound a mark that no refusal renews. The load read address of every bank now follows the S3 grants, which has not been timed (CR-4). The copies are compared at every written word in `l1d_unit` and its variants only, not in the top-level tests |
 | Miss stream larger than the L1 | `top_miss_stream_now` meets the target at its registered size (640 operations). A seed sweep of it with 1,024 to 1,536 operations, a stream larger than the 32 KiB L1, fell as low as 0.234 lines per cycle in 7 of 10 runs, with many loads re-executed once fills evict clean lines of the stream (137 of 432 in the window of one run). The target is stated for a stream of 480 new lines, and the drop was not traced further |
 | Starved loads behind dirty fills | The bank order gives one load per pipe the mark that holds fills back. In a trace of `top_miss_stream_dirty` one load was replayed with wake NOW six times in a row while other hit loads of its pipe competed for banks, so the bound of the third or fourth try holds for the marked load only |
 | Seed-dependent end checks | Two tests end with a check of what their random stimulus reached, which their registered seeds meet and a few other seeds miss with every data check met. `top_snoop_hold` on seed 5018 lost a reservation round to the L2 model's own random snoop of the round's line before the round was armed, and `top_vm_pma_gap` on seed 1012 committed no misaligned device store that trapped. `top_vm_pma_gap` run by hand on seed 1233 for both the test and the core model misses the same check, because each of its four device stores was drawn in supervisor mode without SUM and took a store page fault first |
