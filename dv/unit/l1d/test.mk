@@ -32,6 +32,20 @@ l1d_unit_fill_stream_DEFINES :=
 l1d_unit_fill_stream_BUILD := l1d_unit
 l1d_unit_fill_stream_PLUSARGS := +fill_stream +seed=3
 
+UNIT_TESTS += l1d_unit_drain_progress
+l1d_unit_drain_progress_TOP := tb_bsk_l1d
+l1d_unit_drain_progress_FILES := $(l1d_unit_FILES)
+l1d_unit_drain_progress_DEFINES :=
+l1d_unit_drain_progress_BUILD := l1d_unit
+l1d_unit_drain_progress_PLUSARGS := +drain_progress +seed=9
+
+UNIT_TESTS += l1d_unit_strike_limit
+l1d_unit_strike_limit_TOP := tb_bsk_l1d
+l1d_unit_strike_limit_FILES := $(l1d_unit_FILES)
+l1d_unit_strike_limit_DEFINES :=
+l1d_unit_strike_limit_BUILD := l1d_unit
+l1d_unit_strike_limit_PLUSARGS := +strike_limit +seed=13
+
 UNIT_TESTS += l1_banks_mark
 l1_banks_mark_TOP := tb_bsk_l1_banks
 l1_banks_mark_FILES := rtl/bsk_ram_1p.v rtl/bsk_l1_data.v rtl/bsk_l1_banks.v dv/assert/bsk_l1_banks_sva.sv dv/unit/l1d/tb_bsk_l1_banks.sv
