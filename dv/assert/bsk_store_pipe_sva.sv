@@ -22,7 +22,6 @@ module bsk_store_pipe_sva (
     input logic       issue_take,
     input logic       issue_dispatched,
     input logic       rb_valid,
-    input logic       disp_sq,
     input logic [`BSK_SSN_W-1:0] ssn_dispatch,
     input logic       m_sta_wr_valid,
     input logic [`BSK_SSN_W-1:0] m_sta_wr_ssn,
