@@ -1289,6 +1289,21 @@ younger store without a slot, and found no fault there.
        because its misaligned fault is of the whole store.
      - ``pipe_store`` (denied word inside a page, and faults of the second
        page)
+   * - SR-3
+     - Found by a top-level test after the review, not by the review. SR-1
+       took the always-ready store-data port to mean that no squashed data
+       arrives after a rollback, but a core can still send the data of a
+       squashed store in the cycle after the rollback. The store pipe wrote
+       it into the SQ slot of its SSN, the store dispatched there next was
+       broadcast on ``m_wake_st`` before its own data was sent, and its own
+       data then met a full slot (``a_std_once``).
+     - Data corruption
+     - The store pipe drops store data whose SSN is not dispatched, with the
+       same test as the address issue. ``a_sta_write_dispatched`` and
+       ``a_std_write_dispatched`` of the store pipe checker assert that no SQ
+       write names an SSN past the dispatch point outside a rollback cycle.
+     - ``top_kept_std_late``, ``top_kept_std_next`` and
+       ``top_reset_random_short`` (fail before the fix, pass after)
 
 Review of the L1 bank order behind fill streams
 -----------------------------------------------
