@@ -43,13 +43,19 @@ module bsk_dtlb_wait_sva (
       slot_answered & ~claimed
   ) & slot_busy) == '0));
 
+  // A discard frees every slot, including those taken in the same cycle
+  a_discard_frees :
+  assert property (@(posedge clk) disable iff (!rst_n) discard |=> slot_busy == '0);
+
   // A first part that hits an entry finds its own slot answered or has none
   // The table keeps such a slot for the second part to free, and only a DONE
-  // slot is freed that way.
+  // slot is freed that way. A discard cycle is left out because the lookup
+  // already uses the new satp while the slot still waits for a walk of the old
+  // context, and a_discard_frees covers that slot.
   for (genvar port = 0; port < 3; port++) begin : g_port
     a_first_hit_answered :
     assert property (@(posedge clk) disable iff (!rst_n)
-        s2_first_reg[port] && s2_entry_hit[port] |->
+        s2_first_reg[port] && s2_entry_hit[port] && !discard |->
         (owner_match[port] & (slot_wait | slot_fault)) == '0);
   end
 
