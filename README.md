@@ -86,7 +86,7 @@ installs Spike and calls the test command.
 |---|---|
 | `make ci` | the test command: `make lint` and `make elab` side by side, then `make coverage` (the tests of `make test`, run once) with the proofs of `make formal` in the same job pool, then `make mutants` |
 | `make lint` | Verilator -Wall and slang on the simulation and ASAP7 builds and on every bound checker |
-| `make test` | 33 unit tests and 156 top-level tests, fixed seeds, random initial state, assertions on |
+| `make test` | 36 unit tests and 164 top-level tests, fixed seeds, random initial state, assertions on |
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/table.csv`, each on a copy, against its test. It fails on a row not killed that `dv/mutants/known_survivors.txt` does not list, and on an `equivalent` row whose note names no committed proof. `make mutant-proofs` reruns those proofs, outside CI |
 | `make spike-install` | Spike from the PyPI package `spike` (0.0.5.dev20) into `build/venv` |
