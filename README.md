@@ -96,7 +96,7 @@ installs Spike and calls the test command.
 | `make synth` | Yosys with the slang front end and OpenSTA on ASAP7 at 333 MHz (outside CI) |
 | `make gls-synth` | Yosys netlist of the whole unit on ASAP7 cells and macros, at the reduced size of the gate-level test (outside CI) |
 | `make gls` | gate-level test: reset from X in Icarus, then `top_random` on that netlist in Verilator (each cell written as an assignment of its Liberty function) and a replay of its ports in Icarus on the platform's cell models (outside CI). It refuses a netlist of other RTL |
-| `make pnr` | Fails. On this tree 6 of the 23 leaf units pass under the current budget (the layout table below), 7 miss it, and the others were not laid out under it. `PNR_UNITS` names the units of one run, and `PNR_TARGET` stops the flow at an earlier target for a cheap check of a unit's floorplan or clock tree, which `make pnr` never counts as a pass. Every port delay of a unit is counted from the clock pin of one of its own registers (or of a macro in `bsk_mshr` and `bsk_l1_banks`), so the skew between the clock trees of two units is not in the unit budget, and the routed units have not been timed together |
+| `make pnr` | Fails. On this tree 6 of the 23 leaf units pass under the current budget (the layout table below), 9 miss it, and the other 8 were not laid out under it. `PNR_UNITS` names the units of one run, and `PNR_TARGET` stops the flow at an earlier target for a cheap check of a unit's floorplan or clock tree, which `make pnr` never counts as a pass. Every port delay of a unit is counted from the clock pin of one of its own registers (or of a macro in `bsk_mshr` and `bsk_l1_banks`), so the skew between the clock trees of two units is not in the unit budget, and the routed units have not been timed together |
 
 Tests listed in `dv/known_issues.txt` may fail without failing `make test` or
 `make coverage`.
@@ -146,7 +146,7 @@ stage of a `.ci/run` on commit 49be53d, which runs and judges every test as
 | Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` (in the `.ci/run` on commit 49be53d) |
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` (in the `.ci/run` on commit 49be53d) |
 | Setup timing at 333 MHz | no negative setup slack (and the 150 ps wire margin that `make synth` sets itself on every path between units) | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps on commit 5dd3309, before the MSHR fix of this tree. Not measured on this tree, whose L1 bank order was never synthesized | `make synth` (commit d4de3ed, and the same figures on commit 0deed0e with `bsk_dtlb` left as a black box) |
-| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 6 of the 23 leaf units pass under the current budget. `bsk_csr`, `bsk_l1_lanes`, `bsk_l1_probe`, `bsk_l1_lookup` and both load pipes miss setup (worst -179.9 ps, `bsk_l1_lookup` at `WC`), the load pipes also miss hold at `WC` by up to 1.0 ps and `bsk_lq` misses hold at `BC` by 3.4 ps, and the other 10 were not laid out under it (miss, see below) | `make pnr` |
+| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 6 of the 23 leaf units pass under the current budget. `bsk_csr`, `bsk_l1_lanes`, `bsk_l1_probe`, `bsk_l1_lookup` and both load pipes miss setup (worst -179.9 ps, `bsk_l1_lookup` at `WC`), the load pipes also miss hold at `WC` by up to 1.0 ps and `bsk_lq` misses hold at `BC` by 3.4 ps. `bsk_dtlb` misses setup at `WC` by 69.0 ps and `bsk_verify` by 217.1 ps at `WC` and 47.5 ps at `BC`. The other 8 were not laid out under it (miss, see below) | `make pnr` |
 | CI time | half an hour for lint, coverage, elab, formal and mutants | 1,701 s for a `.ci/run` on a clean clone of commit 49be53d with an empty HOME, while two layout runs of three cores each shared the machine for about 17 of its 28 minutes | `.ci/run` |
 
 The baseline of the re-execution figures, taken before the SSBF kept byte
@@ -263,7 +263,7 @@ micrometres.
 | `bsk_l1_ctrl` | | | | | | | | | | | | | fail, not laid out under this budget |
 | `bsk_load_pipe` `PIPE=0` | full | 7,795 | 1,217.6 | 40.4% | -18.2 | -1.0 | -7.6 | 18.5 | 0 | 0 | 709 | `8f977cd4414c` | fail, setup at WC and BC, hold at WC |
 | `bsk_load_pipe` `PIPE=1` | full | 7,711 | 1,211.6 | 40.2% | -25.8 | -0.1 | -13.4 | 20.1 | 0 | 0 | 680 | `8f977cd4414c` | fail, setup at WC and BC, hold at WC |
-| `bsk_verify` | | | | | | | | | | | | | fail, not laid out under this budget |
+| `bsk_verify` | full | 30,225 | 4,212.0 | 40.6% | -217.1 | 20.0 | -47.5 | 20.0 | 0 | 0 | 4,213 | `49808a03c319` | fail, setup at WC and BC, two cores |
 | `bsk_mshr` | | | | | | | | | | | | | fail, not laid out under this budget |
 | `bsk_sb` | | | | | | | | | | | | | fail, not laid out (reduced size) |
 | `bsk_lq` | full | 8,996 | 3,994.4 | 41.2% | 185.3 | 5.6 | 401.0 | -3.4 | 0 | 0 | 1,269 | `f01d90ffc06f` | fail, hold at BC |
@@ -280,7 +280,14 @@ were laid out in the same way from commit 0d3ce4d, two at a time on three
 cores each. The six units of commit 0deed0e were laid out under budget
 files derived from the synthesis of commit 5c9b023. `bsk_store_pipe` and
 `bsk_l1_probe` were laid out in the same way from commit 49be53d, under their
-budget files derived again from the synthesis of commit 0deed0e.
+budget files derived again from the synthesis of commit 0deed0e. `bsk_dtlb`
+(three cores) and `bsk_verify` (two cores) were laid out from commit fcc07c2,
+whose sources of both units this tree keeps, and `bsk_store_pipe` again from
+commit b9ce542, after its store-data change. A run of `bsk_sq` from commit
+b9ce542 was killed for memory in detailed routing (13.1 GB, beside another
+layout and test builds), so it left no record. The failing paths of
+`bsk_dtlb` and `bsk_verify` were not traced, and the budget file of
+`bsk_dtlb` is older than its RTL.
 
 `bsk_atomics` passes with no hold margin at `WC` (0.0 ps). `bsk_csr` misses
 setup at `WC` by 7.5 ps on the output `mode_way_en[1]`, which a register
@@ -332,8 +339,8 @@ This tree makes no release claim. A release needs `make pnr` to pass for every
 unit on the RTL that lands, the gate-level test to pass on a netlist of that
 RTL, and no known or undecided data corruption or hang.
 
-- `make pnr` fails. 6 of the 23 leaf units pass, 7 miss setup or hold, and the
-  other 10 were not laid out under the current budget (the layout table above).
+- `make pnr` fails. 6 of the 23 leaf units pass, 9 miss setup or hold, and the
+  other 8 were not laid out under the current budget (the layout table above).
 - The gate-level test has not run on this tree's RTL.
 - `make synth` failed its own 150 ps margin between units on commits d4de3ed
   and 0deed0e (the control pipe's fill register into the MSHR allocation). It
@@ -381,7 +388,7 @@ plan). The targets met and missed are in the results table.
 | Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. `bsk_mshr`'s layout now times its ports from a fill-buffer clock pin with a hold margin of 20 ps, and a one-core run to clock tree synthesis repaired those paths to +49.9 ps (WC) and +18.7 ps (BC) before routing (the commit of that run was not recorded, and it was not repeated on this tree). The sign-off report lists their hold slack at both corners and `make pnr-report` fails on a negative one, but `bsk_mshr` has not been routed |
 | Bounded proofs | Store-buffer order is bounded (depth 10), because k-induction does not close on it without helper invariants for the entries, the drain lanes and the watched byte's data, and a bounded check of 14 cycles had not passed cycle 11 after 10 minutes. The MSHR proof is unbounded at an MSHR cap of 2. At a cap of 4 its bounded run found the lost wake error (ME-1, now fixed), and after the fix a bounded run at that cap holds through 8 steps and then fails on a progress bound of the harness that was sized for a cap of 2, so no proof at a larger cap exists. The SSBF harness now stamps stores ahead of `ssn_verify` and squashes them, but lets stamps run at most 3 SSNs ahead |
 | `make coverage` | CI runs it in place of `make test`. Every cover point of the test plan was hit in the last `.ci/run`, and `dv/coverage/known_misses.txt` lists none. `c_corner_ssbf_replay_sb_full` is reached by `top_ssbf_resize_replay_slow` and `top_ssbf_resize_replay_first`. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset. `dv/coverage/coverage.vlt` excludes the lines that no legal stimulus reaches (state-machine defaults, a function that is never called, the DTLB victim fallback), each with a reason. The exclusions are by line number, so an edit of `bsk_atomics.v`, `bsk_dtlb.v`, `bsk_l1_atomic.v`, `bsk_sb.v`, `bsk_snoop.v`, `bsk_verify_rx.v`, `bsk_l1_ctrl.v`, `bsk_verify_decide.v`, `bsk_load_pipe_tag.v` or `bsk_load_pipe_fwd.v` must move them. Nothing checks that an exclusion still points at its line. The DTLB and store-buffer changes before commit bed765c moved three of them by two lines, so the coverage figures of the pre-flight run of that tree were taken with those three on the wrong lines, which commit bed765c moved back onto the default arms and the victim fallback. The figures in the results table come from the later run on commit 49be53d. `bsk_dsc.v` line 123 (`ssn_verify` behind the DSC head) and the all-zero way enable of `bsk_l1_victim` stay unreached |
-| `make pnr` | Fails. 6 of the 23 leaf units pass under the current budget (the layout table). On a machine shared with synthesis and test builds the flow took from 619 s (`bsk_store_pipe`) to 5,214 s (`bsk_csr`) per unit on three cores. Of the units whose RTL changed after the synthesis of commit 5c9b023, the store pipe and both load pipes have been laid out under their new budget (the load pipes miss it), while the DTLB has not, and the large units are estimated at three to six hours each. The four units past 40,000 cells take reduced sizes, each under 40,000 cells after synthesis (`bsk_fwd_pred` 36,547, `bsk_dtlb` 38,446, `bsk_ssbf` 38,208, `bsk_sb` 28,496), and none of them has been laid out |
+| `make pnr` | Fails. 6 of the 23 leaf units pass under the current budget (the layout table). On a machine shared with synthesis and test builds the flow took from 619 s (`bsk_store_pipe`) to 5,214 s (`bsk_csr`) per unit on three cores. Of the units whose RTL changed after the synthesis of commit 5c9b023, the store pipe, both load pipes and the DTLB have been laid out (the load pipes and the DTLB miss their budget). `bsk_dtlb` took 4,701 s on three cores and `bsk_verify` 4,213 s on two, so the other large units are estimated at one to two hours each on an otherwise idle machine, and each needs up to 13 GB in detailed routing. The four units past 40,000 cells take reduced sizes, each under 40,000 cells after synthesis (`bsk_fwd_pred` 36,547, `bsk_dtlb` 38,446, `bsk_ssbf` 38,208, `bsk_sb` 28,496), and of them only `bsk_dtlb` has been laid out |
 | Gate-level test | `make gls` passed on a netlist of commit 9fb16ba and was not run on this tree's RTL, in which the DTLB, MSHR, store buffer and verify pipe changed. Its first run on an earlier netlist failed the Icarus replay on an X from the DTLB wait table, where a rollback compared the never-reset fields of a free slot, and the match now takes only busy slots. The reset check passes with every synchronous reset kept as a library gate outside ABC, and may pass only because of that setting (an earlier netlist without the gates kept `s_ld_ready` X after reset, and `GLS_RESET_GATES=0 make gls-synth` makes such a netlist). Verilator builds a copy of the netlist with each cell as an assignment of its Liberty function, and the Icarus replay compares that copy with the platform's models. Cells are simulated without delays, and the bound checkers are left out of the netlist builds |
 | Mutant survivors | None are listed in `dv/mutants/known_survivors.txt`. M107 (the reset value of the predictor's rollback-pending flag) is proved equivalent with eqy (`dv/mutants/eqy/M107.eqy`, 1,188 of 1,188 partitions, 1,681 s), and `make mutants` checks that every row marked `equivalent` names a committed proof, which `make mutant-proofs` reruns. M130 (the lock and grant terms of the atomic engine's lane-idle test joined with `||`) is killed by the new `l1d_unit_atomics`, in which atomics arrive while drain lane 0 still holds slots whose words are written but not yet released. An sby proof (`dv/mutants/eqy/M130.sby`) had shown the row equivalent under a reading of the L1 atomic port rule in which the store buffer has released every slot when an atomic arrives. That stimulus breaks it, so the proof is kept but does not decide the row. The sentence "The store buffer is then empty" of that rule does not say whether held slots count, and a bound checker of the rule was written and left out of this tree, because it fired on `l1d_unit_atomics` and, through its request-hold property, on a top-level test in a cycle where the port values met the rule, which points at the checker rather than the RTL. M065 left the table with the fill's drop-mark register (proved equal with `dv/mutants/eqy/bsk_l1_fill_drop.eqy`). M062 is waived, which with M039 uses both waivers |
 | LR/SC at the top level | `top_resv_refetch` evicts the LR's line by set pressure and by a way disable, has another agent write it and lets it be fetched again between the LR's result and its commit. The ports do not show when the LR is verified, and the test does not reach the span between the LR's start cycle and its commit. Only `atomics_unit` drives events into that span and places two LRs in one verify group. The re-execution watch starts at the issue, a cycle or two before the L1 read, so an event in that gap fails the SC without need. |
