@@ -1362,7 +1362,10 @@ an entry never finds its own slot in WAIT or FAULT, because such a slot was take
 by a lookup of the same page that missed every entry, any install that covers the
 page turns the slot into DONE, and a flush or context change frees it. The slot
 is the part's own, because a rollback frees the slots of every access it
-squashes. ``a_first_hit_answered`` checks this in every test.
+squashes. ``a_first_hit_answered`` checks this in every test outside the cycle
+of a discard. In that cycle the lookup already compares against the new ``satp``
+while the slot still waits for a walk of the old context, and the discard frees
+it at the same edge, which ``a_discard_frees`` checks.
 
 A FAULT slot of another requester answers every lookup of its page. RISC-V allows
 this because an implementation without Svvptc may keep an invalid translation
