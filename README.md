@@ -119,7 +119,7 @@ stage of a `.ci/run` on commit 49be53d, which runs and judges every test as
 | Target | Specification | Measured | Measured by |
 |---|---|---|---|
 | Load-to-use on an aligned hit | 4 cycles | 4 cycles | `make test`, `top_load_to_use` |
-| Throughput stream (two unit-stride load streams, one store stream, L1-resident) | 2 loads and 1 store per cycle | 2.000 loads and 1.000 store per cycle | `make test`, `top_stream` |
+| Throughput stream (two unit-stride load streams, one store stream, L1-resident) | 2 loads and 1 store per cycle | 1.992 loads and 0.996 stores per cycle (miss, the test fails and is listed in the known issues). It measured 2.000 and 1.000 before the drain word bound of design review CR-2, which is the cost of that bound | `make test`, `top_stream` |
 | Random-address all-hit stream, loads from a table and stores to a separate buffer | 2 loads and 1 store per cycle | 1.977 loads and 0.989 stores per cycle (miss, the test fails and is listed in the known issues), 14 loads replayed for a bank, the store stream held 16 cycles at dispatch | `make test`, `top_stream_table` |
 | Random-address all-hit stream with store-to-load aliases | reported beside the target | 0.104 loads and 0.052 stores per cycle, with 2,973 replays for wake COMPLETE and 385 for wake NOW in the window. The README of commit 2a953ac gave 0.754 and 0.377. Commit bed765c records 0.104 already on a tree that had only a DTLB change beyond an earlier one, without naming that tree's commit, so the drop came with that change or an earlier one, which was not traced | `make test`, `top_stream_random` |
 | Random-address store-only stream | 1 store per cycle | 1.000 store per cycle | `make test`, `top_stream_store` |
