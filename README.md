@@ -96,7 +96,7 @@ installs Spike and calls the test command.
 | `make synth` | Yosys with the slang front end and OpenSTA on ASAP7 at 333 MHz (outside CI) |
 | `make gls-synth` | Yosys netlist of the whole unit on ASAP7 cells and macros, at the reduced size of the gate-level test (outside CI) |
 | `make gls` | gate-level test: reset from X in Icarus, then `top_random` on that netlist in Verilator (each cell written as an assignment of its Liberty function) and a replay of its ports in Icarus on the platform's cell models (outside CI). It refuses a netlist of other RTL |
-| `make pnr` | Fails. On this tree 6 of the 23 leaf units pass under the current budget (the layout table below), 9 miss it, and the other 8 were not laid out under it. `PNR_UNITS` names the units of one run, and `PNR_TARGET` stops the flow at an earlier target for a cheap check of a unit's floorplan or clock tree, which `make pnr` never counts as a pass. Every port delay of a unit is counted from the clock pin of one of its own registers (or of a macro in `bsk_mshr` and `bsk_l1_banks`), so the skew between the clock trees of two units is not in the unit budget, and the routed units have not been timed together |
+| `make pnr` | Fails. On this tree 6 of the 23 leaf units pass under the current budget (the layout table below), 10 miss it, and the other 7 were not laid out under it. `PNR_UNITS` names the units of one run, and `PNR_TARGET` stops the flow at an earlier target for a cheap check of a unit's floorplan or clock tree, which `make pnr` never counts as a pass. Every port delay of a unit is counted from the clock pin of one of its own registers (or of a macro in `bsk_mshr` and `bsk_l1_banks`), so the skew between the clock trees of two units is not in the unit budget, and the routed units have not been timed together |
 
 Tests listed in `dv/known_issues.txt` may fail without failing `make test` or
 `make coverage`.
@@ -146,7 +146,7 @@ stage of a `.ci/run` on commit 49be53d, which runs and judges every test as
 | Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` (in the `.ci/run` on commit 49be53d) |
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` (in the `.ci/run` on commit 49be53d) |
 | Setup timing at 333 MHz | no negative setup slack (and the 150 ps wire margin that `make synth` sets itself on every path between units) | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps on commit 5dd3309, before the MSHR fix of this tree. Not measured on this tree, whose L1 bank order was never synthesized | `make synth` (commit d4de3ed, and the same figures on commit 0deed0e with `bsk_dtlb` left as a black box) |
-| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 6 of the 23 leaf units pass under the current budget. `bsk_csr`, `bsk_l1_lanes`, `bsk_l1_probe`, `bsk_l1_lookup` and both load pipes miss setup (worst -179.9 ps, `bsk_l1_lookup` at `WC`), the load pipes also miss hold at `WC` by up to 1.0 ps and `bsk_lq` misses hold at `BC` by 3.4 ps. `bsk_dtlb` misses setup at `WC` by 69.0 ps and `bsk_verify` by 217.1 ps at `WC` and 47.5 ps at `BC`. The other 8 were not laid out under it (miss, see below) | `make pnr` |
+| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 6 of the 23 leaf units pass under the current budget. `bsk_csr`, `bsk_l1_lanes`, `bsk_l1_probe`, `bsk_l1_lookup` and both load pipes miss setup (worst -179.9 ps, `bsk_l1_lookup` at `WC`), the load pipes also miss hold at `WC` by up to 1.0 ps and `bsk_lq` misses hold at `BC` by 3.4 ps. `bsk_dtlb` misses setup at `WC` by 69.0 ps, `bsk_dsc` by 62.4 ps and `bsk_verify` by 217.1 ps at `WC` and 47.5 ps at `BC`. The other 7 were not laid out under it (miss, see below) | `make pnr` |
 | CI time | half an hour for lint, coverage, elab, formal and mutants | 1,701 s for a `.ci/run` on a clean clone of commit 49be53d with an empty HOME, while two layout runs of three cores each shared the machine for about 17 of its 28 minutes | `.ci/run` |
 
 The baseline of the re-execution figures, taken before the SSBF kept byte
@@ -258,7 +258,7 @@ micrometres.
 | `bsk_l1_lookup` | full | 6,918 | 4,606.0 | 30.9% | -179.9 | 4.2 | 49.2 | 3.8 | 0 | 0 | 886 | `367f03e05a1c` | fail, setup at WC |
 | `bsk_store_pipe` | full | 5,605 | 842.3 | 40.8% | 22.9 | 1.3 | 165.4 | 20.0 | 0 | 0 | 541 | `f892233c7f19` | pass |
 | `bsk_l1_banks` | | | | | | | | | | | | | fail, not laid out under this budget |
-| `bsk_dsc` | | | | | | | | | | | | | fail, not laid out under this budget |
+| `bsk_dsc` | full | 26,091 | 3,493.3 | 40.1% | -62.4 | 30.7 | 51.8 | 26.7 | 0 | 0 | 3,386 | `c0be9b99ae97` | fail, setup at WC |
 | `bsk_ssbf` | | | | | | | | | | | | | fail, not laid out (reduced size) |
 | `bsk_l1_ctrl` | | | | | | | | | | | | | fail, not laid out under this budget |
 | `bsk_load_pipe` `PIPE=0` | full | 7,795 | 1,217.6 | 40.4% | -18.2 | -1.0 | -7.6 | 18.5 | 0 | 0 | 709 | `8f977cd4414c` | fail, setup at WC and BC, hold at WC |
@@ -283,10 +283,11 @@ files derived from the synthesis of commit 5c9b023. `bsk_store_pipe` and
 budget files derived again from the synthesis of commit 0deed0e. `bsk_dtlb`
 (three cores) and `bsk_verify` (two cores) were laid out from commit fcc07c2,
 whose sources of both units this tree keeps, and `bsk_store_pipe` again from
-commit b9ce542, after its store-data change. A run of `bsk_sq` from commit
+commit b9ce542, after its store-data change, and `bsk_dsc` from the same
+commit (three cores). A run of `bsk_sq` from commit
 b9ce542 was killed for memory in detailed routing (13.1 GB, beside another
 layout and test builds), so it left no record. The failing paths of
-`bsk_dtlb` and `bsk_verify` were not traced, and the budget file of
+`bsk_dtlb`, `bsk_dsc` and `bsk_verify` were not traced, and the budget file of
 `bsk_dtlb` is older than its RTL.
 
 `bsk_atomics` passes with no hold margin at `WC` (0.0 ps). `bsk_csr` misses
@@ -339,8 +340,8 @@ This tree makes no release claim. A release needs `make pnr` to pass for every
 unit on the RTL that lands, the gate-level test to pass on a netlist of that
 RTL, and no known or undecided data corruption or hang.
 
-- `make pnr` fails. 6 of the 23 leaf units pass, 9 miss setup or hold, and the
-  other 8 were not laid out under the current budget (the layout table above).
+- `make pnr` fails. 6 of the 23 leaf units pass, 10 miss setup or hold, and the
+  other 7 were not laid out under the current budget (the layout table above).
 - The gate-level test has not run on this tree's RTL.
 - `make synth` failed its own 150 ps margin between units on commits d4de3ed
   and 0deed0e (the control pipe's fill register into the MSHR allocation). It
