@@ -147,7 +147,7 @@ stage of a `.ci/run` on commit 49be53d, which runs and judges every test as
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` (in the `.ci/run` on commit 49be53d) |
 | Setup timing at 333 MHz | no negative setup slack (and the 150 ps wire margin that `make synth` sets itself on every path between units) | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps on commit 5dd3309, before the MSHR fix of this tree. Not measured on this tree, whose L1 bank order was never synthesized | `make synth` (commit d4de3ed, and the same figures on commit 0deed0e with `bsk_dtlb` left as a black box) |
 | Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 6 of the 23 leaf units pass under the current budget. `bsk_csr`, `bsk_l1_lanes`, `bsk_l1_probe`, `bsk_l1_lookup` and both load pipes miss setup (worst -179.9 ps, `bsk_l1_lookup` at `WC`), the load pipes also miss hold at `WC` by up to 1.0 ps and `bsk_lq` misses hold at `BC` by 3.4 ps. `bsk_dtlb` misses setup at `WC` by 69.0 ps, `bsk_dsc` by 62.4 ps and `bsk_verify` by 217.1 ps at `WC` and 47.5 ps at `BC`. The other 7 were not laid out under it (miss, see below) | `make pnr` |
-| CI time | half an hour for lint, coverage, elab, formal and mutants | 1,752 s for a `.ci/run` on a clean clone of commit 1bf8b8b with an empty HOME, while a layout run of three cores shared the machine for about 10 of its 29 minutes (miss) | `.ci/run` |
+| CI time | half an hour for lint, coverage, elab, formal and mutants | 1,752 s for a `.ci/run` on a clean clone of commit 1bf8b8b with an empty HOME, while a layout run of three cores shared the machine for about 10 of its 29 minutes | `.ci/run` |
 
 The baseline of the re-execution figures, taken before the SSBF kept byte
 masks, is in the test plan. The per-program table of both families is printed from the logs
@@ -419,4 +419,4 @@ plan). The targets met and missed are in the results table.
 | Seed-dependent end checks | Two tests end with a check of what their random stimulus reached, which their registered seeds meet and a few other seeds miss with every data check met. `top_snoop_hold` on seed 5018 lost a reservation round to the L2 model's own random snoop of the round's line before the round was armed, and `top_vm_pma_gap` on seed 1012 committed no misaligned device store that trapped. `top_vm_pma_gap` run by hand on seed 1233 for both the test and the core model misses the same check, because each of its four device stores was drawn in supervisor mode without SUM and took a store page fault first |
 | Misaligned access inside a PMP-denied device word | The interface specification does not give the order of the misaligned fault and the access fault for an access that lies inside one word of a device region that PMP denies, so `top_split_io` leaves that shape out. Without translation the I/O range borders only the PMA gap, so no bare access crosses between device and memory |
 | Copied helper functions | The sequence-number and LQ-range functions are written out in each file that uses them (`ssn_older` in 11 files, `lq_in_range` in 5, `store_woken` in 3, `ssn_in_range` in 2). The copies are the same today, and an earlier SSN-range fault came from two copies that differed |
-| CI time | Each test simulator is built once in the make job pool before its tests, through ccache, longest first, with the proofs in the same pool and the mutant rows in one pool. The pre-flight `.ci/run` on commit 49be53d took 1,701 s, 595 s of it in `make mutants`, with two layout runs on the machine for most of it, so the half-hour aim was met with little to spare |
+| CI time | Each test simulator is built once in the make job pool before its tests, through ccache, longest first, with the proofs in the same pool and the mutant rows in one pool. The pre-flight `.ci/run` on commit 1bf8b8b took 1,752 s, 949 s of it in `make mutants`, with a layout run on the machine for part of it, so the half-hour aim was met with little to spare |
