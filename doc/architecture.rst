@@ -612,6 +612,7 @@ Module                  Contents
 ``bsk_l1_atomic``       AMO and SC on a locked line, reservation, uncached loads
 ``bsk_mshr``            MSHRs, request channel, response buffer
 ``bsk_mshr_alloc``      allocation choice and the miss answer to S3
+``bsk_mshr_resv``       entry kept for the oldest refused load
 ``bsk_wbb``             writeback buffer and writeback channel
 ``bsk_snoop``           snoop channel and answers
 ======================= =============================================================
@@ -929,6 +930,55 @@ that its victim is never a pinned way.
 The mask serves fills only. A way-flush pass reads no mask. Its eviction pass
 looks the line up in the MSHR file and tries again later while an upgrade for
 the line is outstanding.
+
+MSHR allocation
+```````````````
+
+A load miss in S3 merges into the MSHR of its line or takes a free entry. Each
+cycle at most two entries are allocated. The other requesters come first, in
+the order drain lane, uncached store, uncached load of the atomic engine and
+store-probe hint, and take slot A. The load misses of pipe 0 and pipe 1 take
+what is left, in that order. A load miss that can neither merge nor allocate
+is refused and replays with wake MSHR, and ``m_wake_mshr_free`` is high while
+an entry can be allocated.
+
+Without more, a freed entry goes to whichever miss reaches S3 first. A load
+issued again on ``m_wake_mshr_free`` reaches allocation three cycles after the
+level, and a miss issued in between takes the entry, so under a miss stream
+the same old loads can be refused again and again while younger misses take
+every entry that frees. The MSHR file therefore keeps one entry for the oldest
+refused load. The reservation (``bsk_mshr_resv``) holds a valid bit, the line
+and the LQ index of its holder, and an age count.
+
+- A refused load miss takes the reservation when it is free or when the load
+  is older than the holder. Age is the distance of the LQ index from
+  ``lq_commit``, so the load pipe passes the LQ index of its S3 load
+  (``s_lp_s3_lq_idx``) with the miss. When both pipes are refused, the older
+  load wins.
+- While the reservation is held, the store-probe hint and every load miss on
+  another line allocate only when two entries are free, so that one stays for
+  the holder. Two such allocations in one cycle would need three free entries,
+  and the second is refused. A load miss on the reserved line allocates as
+  before, whichever load it is, because the holder then merges into it.
+- Drain-lane and uncached requests are not held back. They belong to
+  committed stores and to the atomic at the commit point, which are older than
+  every load in the LQ, and there are only so many of them ahead of the holder.
+- The reservation ends when an entry is allocated for its line by any
+  requester, when a load miss on its line merges or allocates, at a reset, and
+  after ``RESV_LIMIT`` (16) cycles in which an entry was free and the
+  reservation was not used. The limit frees an entry whose holder never comes
+  back, because it was squashed, hit a line filled for another miss or is held
+  by the core. A new refusal of the holder starts the count again.
+
+``m_wake_mshr_free`` keeps its meaning. A load other than the holder that is
+issued again on it is refused again while only the kept entry is free.
+Refused loads therefore get an entry in age order one at a time through the
+reservation, and the other loads take the entries beyond it. The holder gets
+the first entry that frees after its refusal unless a drain lane or an
+uncached request takes it, and a load waits at most one reservation per
+older refused load. The cost is one entry left free for up to three cycles
+per reservation while its holder comes back, and for up to ``RESV_LIMIT``
+cycles when it does not.
 
 Line marks
 ``````````
@@ -1545,6 +1595,9 @@ requesters. The valids then only select one of the four answers, so the path
 from the PMP check to ``s4_wake_reg`` crosses a 4:1 select in the MSHR instead
 of the whole allocation choice. The store probe hint is part of each answer,
 because a valid miss on the probe's line drops the hint.
+The reserved line is compared with the S3 miss lines as an early signal, and
+the age of a refused load is compared with the holder's only on the way into
+the reservation flops.
 
 The L1 bank grant of S3 goes back to the load pipe in the same cycle, and it
 settles which copy a load reads and which load goes first on a borrowed

@@ -23,6 +23,10 @@ module bsk_mshr (
     output wire [2*`BSK_MSHR_W-1:0] miss_id,
     output wire [              1:0] line_alloc,
 
+    // LQ positions of the S3 misses
+    input wire [2*`BSK_LQ_IDX_W-1:0] miss_lq_idx,
+    input wire [   `BSK_LQ_IDX_W-1:0] lq_commit_idx,
+
     // Store probe ownership hint
     input wire                     probe_valid,
     input wire [  `BSK_LINE_W-1:0] probe_line,
@@ -249,6 +253,8 @@ module bsk_mshr (
   assign mark_shared = mark_shared_reg[mark_rd_id];
 
   // Choose this cycle's allocations
+  wire resv_valid_reg;
+  wire [LW-1:0] resv_line_reg;
   wire [IW-1:0] slot_a;
   wire [IW-1:0] slot_b;
   wire slot_a_ok;
@@ -279,6 +285,8 @@ module bsk_mshr (
       .last_valid_reg    (last_valid_reg),
       .last_line_reg     (last_line_reg),
       .last_id_reg       (last_id_reg),
+      .resv_valid_reg    (resv_valid_reg),
+      .resv_line_reg     (resv_line_reg),
       .miss_valid        (miss_valid),
       .miss_line         (miss_line),
       .miss_unique       (miss_unique),
@@ -313,6 +321,26 @@ module bsk_mshr (
       .alloc_b_line      (alloc_b_line),
       .alloc_a_kind      (alloc_a_kind),
       .alloc_b_kind      (alloc_b_kind)
+  );
+
+  // Keep an entry for the oldest refused load
+  bsk_mshr_resv u_resv (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .miss_valid      (miss_valid),
+      .miss_line       (miss_line),
+      .miss_lq_idx     (miss_lq_idx),
+      .miss_block      (miss_block),
+      .miss_ack        (miss_ack),
+      .lq_commit_idx   (lq_commit_idx),
+      .alloc_a         (alloc_a),
+      .alloc_a_uncached(alloc_a_kind == KIND_UNCACHED),
+      .alloc_a_line    (alloc_a_line),
+      .alloc_b         (alloc_b),
+      .alloc_b_line    (alloc_b_line),
+      .entry_free      (budget_one && slot_a_ok),
+      .resv_valid_reg  (resv_valid_reg),
+      .resv_line_reg   (resv_line_reg)
   );
   assign s_uc_ready = uc_ok;
   assign s_ucl_ready = uc_ok && !s_uc_valid;

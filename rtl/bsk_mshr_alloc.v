@@ -20,6 +20,10 @@ module bsk_mshr_alloc (
     input wire [2*`BSK_LINE_W-1:0] last_line_reg,
     input wire [2*`BSK_MSHR_W-1:0] last_id_reg,
 
+    // Entry kept for the oldest refused load
+    input wire                   resv_valid_reg,
+    input wire [`BSK_LINE_W-1:0] resv_line_reg,
+
     // Load misses in S3
     input  wire [              1:0] miss_valid,
     input  wire [2*`BSK_LINE_W-1:0] miss_line,
@@ -102,6 +106,17 @@ module bsk_mshr_alloc (
       N[IW:0] : mode_mshr_cap;
   assign budget_one = occupied_count_reg < cap;
   wire budget_two = (occupied_count_reg + 1'b1) < cap;
+  wire room_one = slot_a_ok && budget_one;
+  wire room_two = slot_b_ok && budget_two;
+
+  // Keep one entry for the reserved line
+  // The hint and a load miss on another line leave one free entry behind. Two
+  // such allocations would need three entries, which are not counted here.
+  wire [1:0] resv_match = {
+    miss_line[LW+:LW] == resv_line_reg, miss_line[0+:LW] == resv_line_reg
+  };
+  wire [1:0] resv_use = resv_match | {2{!resv_valid_reg}};
+  wire probe_room = resv_valid_reg ? room_two : room_one;
 
   // Choose the single other allocation
   // The drain lane comes first, then the uncached store, the uncached load and
@@ -115,8 +130,8 @@ module bsk_mshr_alloc (
       (miss_valid[1] && (miss_line[LW+:LW] == probe_line)) ||
       (last_valid_reg[0] && (last_line_reg[0+:LW] == probe_line)) ||
       (last_valid_reg[1] && (last_line_reg[LW+:LW] == probe_line));
-  assign probe_take = probe_valid && !s3_hit_reg[LOOK_PROBE] && !probe_clash && other_ok &&
-      !lane_alloc_valid && !uc_take;
+  assign probe_take = probe_valid && !s3_hit_reg[LOOK_PROBE] && !probe_clash && probe_room &&
+      rst_n && !lane_alloc_valid && !uc_take;
   assign lane_take = lane_alloc_valid && other_ok;
   wire other_take = lane_take || uc_take || probe_take;
   wire other_line_kind = lane_take || probe_take;
@@ -130,7 +145,7 @@ module bsk_mshr_alloc (
   reg [1:0] merged;
   reg [1:0] need;
   reg share;
-  reg first_ok;
+  reg [1:0] first_ok;
   reg second_ok;
   reg [1:0] load_new;
   reg alloc_a_load;
@@ -160,16 +175,17 @@ module bsk_mshr_alloc (
     share = need[0] && need[1] && (miss_line[0+:LW] == miss_line[LW+:LW]);
 
     // Loads get slot B behind another allocation, else slots A and B
-    if (other_take) begin
-      first_ok  = slot_b_ok && budget_two;
-      second_ok = 1'b0;
-    end else begin
-      first_ok  = slot_a_ok && budget_one;
-      second_ok = slot_b_ok && budget_two;
+    for (r = 0; r < 2; r = r + 1) begin
+      if (other_take) begin
+        first_ok[r] = resv_use[r] && room_two;
+      end else begin
+        first_ok[r] = resv_use[r] ? room_one : room_two;
+      end
     end
+    second_ok = !other_take && room_two && (|resv_use);
 
-    load_new[0] = need[0] && first_ok;
-    load_new[1] = need[1] && !share && (need[0] ? second_ok : first_ok);
+    load_new[0] = need[0] && first_ok[0];
+    load_new[1] = need[1] && !share && (load_new[0] ? second_ok : first_ok[1]);
 
     // Map load allocations onto the two slots
     first_line = load_new[0] ? miss_line[0+:LW] : miss_line[LW+:LW];
@@ -200,8 +216,8 @@ module bsk_mshr_alloc (
   wire same_line = miss_line_0 == miss_line_1;
   wire last_clash = (last_valid_reg[0] && (last_line_reg[0+:LW] == probe_line)) ||
       (last_valid_reg[1] && (last_line_reg[LW+:LW] == probe_line));
-  wire probe_ready = probe_valid && !s3_hit_reg[LOOK_PROBE] && other_ok && !lane_alloc_valid &&
-      !uc_take;
+  wire probe_ready = probe_valid && !s3_hit_reg[LOOK_PROBE] && probe_room && rst_n &&
+      !lane_alloc_valid && !uc_take;
   wire [1:0] probe_match = {miss_line_1 == probe_line, miss_line_0 == probe_line};
   wire [1:0] lane_match = {miss_line_1 == lane_alloc_line, miss_line_0 == lane_alloc_line};
 
@@ -243,18 +259,19 @@ module bsk_mshr_alloc (
       wire [IW-1:0] merge_id_1 = other_match[1] ? slot_a : early_id[1];
       wire [1:0] want = VALID & ~miss_block & ~merge & {2{rst_n}};
       wire both = want[0] && want[1] && same_line;
-      wire ok_first = take_other ? (slot_b_ok && budget_two) : (slot_a_ok && budget_one);
-      wire ok_second = !take_other && slot_b_ok && budget_two;
+      wire [1:0] ok_first = take_other ? (resv_use & {2{room_two}}) :
+          ((resv_use & {2{room_one}}) | (~resv_use & {2{room_two}}));
+      wire ok_second = !take_other && room_two && (|resv_use);
       wire [IW-1:0] slot_first = take_other ? slot_b : slot_a;
-      wire new_0 = want[0] && ok_first;
-      wire new_1 = want[1] && !both && (want[0] ? ok_second : ok_first);
+      wire new_0 = want[0] && ok_first[0];
+      wire new_1 = want[1] && !both && (new_0 ? ok_second : ok_first[1]);
 
       // Answer both slots
       assign pair_ack[pair*2+:2] = VALID & ~miss_block & {2{rst_n}} &
           (merge | {new_1 || (both && new_0), new_0});
       assign pair_id[pair*2*IW+:IW] = new_0 ? slot_first : merge_id_0;
       assign pair_id[pair*2*IW+IW+:IW] = !want[1] ? merge_id_1 :
-          (!both && want[0]) ? slot_b : slot_first;
+          (!both && new_0) ? slot_b : slot_first;
     end
   endgenerate
 

@@ -15,6 +15,8 @@ module bsk_mshr_formal (
     input logic [1:0] miss_valid,
     input logic [1:0] miss_unique,
     input logic [1:0] miss_block,
+    input logic [2*`BSK_LQ_IDX_W-1:0] miss_lq_idx,
+    input logic [`BSK_LQ_IDX_W-1:0] lq_commit_idx,
 
     // Store probe, drain lane and uncached accesses
     input logic       probe_valid,
@@ -167,6 +169,8 @@ module bsk_mshr_formal (
       .miss_ack(miss_ack),
       .miss_id(miss_id),
       .line_alloc(),
+      .miss_lq_idx(miss_lq_idx),
+      .lq_commit_idx(lq_commit_idx),
       .probe_valid(probe_valid),
       .probe_line(wide_line(lookup_line_reg[5:4])),
       .probe_upgrade(probe_upgrade),

@@ -38,6 +38,7 @@ module tb_bsk_l1d;
   logic [1:0] lp_s3_grant;
   logic [1:0] lp_s3_miss_valid;
   logic [2*LW-1:0] lp_s3_miss_line;
+  logic [2*`BSK_LQ_IDX_W-1:0] lp_s3_lq_idx;
   logic [1:0] lp_s3_miss_unique;
   logic [1:0] lp_s3_miss_ack;
   logic [2*IW-1:0] lp_s3_miss_id;
@@ -160,6 +161,7 @@ module tb_bsk_l1d;
       .s_lp_s3_miss_valid (lp_s3_miss_valid),
       .s_lp_s3_miss_line  (lp_s3_miss_line),
       .s_lp_s3_miss_unique(lp_s3_miss_unique),
+      .s_lp_s3_lq_idx     (lp_s3_lq_idx),
       .s_lp_s3_miss_ack   (lp_s3_miss_ack),
       .s_lp_s3_miss_id    (lp_s3_miss_id),
       .s_lp_s4_data       (lp_s4_data),
@@ -668,6 +670,7 @@ module tb_bsk_l1d;
       lp_s3_miss_valid[p] = st3[p].valid && !st3[p].hit && !st3[p].err;
       lp_s3_miss_line[p*LW+:LW] = st3[p].addr[47:6];
       lp_s3_miss_unique[p] = st3[p].addr[3] ^ st3[p].addr[9];
+      lp_s3_lq_idx[p*`BSK_LQ_IDX_W+:`BSK_LQ_IDX_W] = st3[p].addr[13:6];
     end
   endtask
 

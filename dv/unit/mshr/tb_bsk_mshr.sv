@@ -74,6 +74,8 @@ module tb_bsk_mshr;
       .miss_ack          (miss_ack),
       .miss_id           (miss_id),
       .line_alloc        (line_alloc),
+      .miss_lq_idx       ('0),
+      .lq_commit_idx     ('0),
       .probe_valid       (probe_valid),
       .probe_line        (probe_line),
       .probe_upgrade     (1'b0),

@@ -169,6 +169,7 @@ module tb_bsk_load_pipe;
   logic m_l1_s3_miss_valid;
   logic [41:0] m_l1_s3_miss_line;
   logic m_l1_s3_miss_unique;
+  logic [`BSK_LQ_IDX_W-1:0] m_l1_s3_lq_idx;
   logic m_l1_s3_miss_ack;
   logic [4:0] m_l1_s3_miss_id;
   logic [63:0] m_l1_s4_data;
@@ -286,6 +287,7 @@ module tb_bsk_load_pipe;
       .m_l1_s3_miss_valid (m_l1_s3_miss_valid),
       .m_l1_s3_miss_line  (m_l1_s3_miss_line),
       .m_l1_s3_miss_unique(m_l1_s3_miss_unique),
+      .m_l1_s3_lq_idx     (m_l1_s3_lq_idx),
       .m_l1_s3_miss_ack   (m_l1_s3_miss_ack),
       .m_l1_s3_miss_id    (m_l1_s3_miss_id),
       .m_l1_s4_data       (m_l1_s4_data),
