@@ -1,0 +1,144 @@
+// MSHR reservation checker
+
+`include "bsk_defines.vh"
+
+module bsk_mshr_resv_sva (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic [      `BSK_MSHR_W:0] mode_mshr_cap,
+    input logic [    `BSK_MSHR_N-1:0] busy_reg,
+    input logic [    `BSK_MSHR_N-1:0] wake_reg,
+    input logic [      `BSK_MSHR_W:0] occupied_count_reg,
+    input logic [                1:0] miss_valid,
+    input logic [  2*`BSK_LINE_W-1:0] miss_line,
+    input logic [                1:0] miss_block,
+    input logic [                1:0] miss_ack,
+    input logic [2*`BSK_LQ_IDX_W-1:0] miss_lq_idx,
+    input logic [  `BSK_LQ_IDX_W-1:0] lq_commit_idx,
+    input logic                       lane_take,
+    input logic                       uc_take,
+    input logic                       probe_take,
+    input logic                       alloc_a,
+    input logic                       alloc_b,
+    input logic [    `BSK_LINE_W-1:0] alloc_a_line,
+    input logic [    `BSK_LINE_W-1:0] alloc_b_line,
+    input logic [                1:0] alloc_a_kind,
+    input logic                       m_wake_mshr_free,
+    input logic                       resv_valid_reg,
+    input logic [    `BSK_LINE_W-1:0] resv_line_reg,
+    input logic [  `BSK_LQ_IDX_W-1:0] resv_lq_idx,
+    input logic                       resv_expired
+);
+
+  localparam int N = `BSK_MSHR_N;
+  localparam int LW = `BSK_LINE_W;
+  localparam int LQI = `BSK_LQ_IDX_W;
+  localparam int LIMIT = `BSK_MSHR_RESV_LIMIT;
+  localparam logic [1:0] KIND_UNCACHED = 2'd3;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Count the entries that can be allocated
+  int cap;
+  int avail;
+  int allocs;
+  always_comb begin
+    cap = ((mode_mshr_cap == '0) || (int'(mode_mshr_cap) > N)) ? N : int'(mode_mshr_cap);
+    avail = $countones(~(busy_reg | wake_reg));
+    if (cap - int'(occupied_count_reg) < avail) avail = cap - int'(occupied_count_reg);
+    if (avail < 0) avail = 0;
+    allocs = int'(alloc_a) + int'(alloc_b);
+  end
+
+  // Name the slots and their ages
+  wire [LW-1:0] line_0 = miss_line[0+:LW];
+  wire [LW-1:0] line_1 = miss_line[LW+:LW];
+  wire [LQI-1:0] idx_0 = miss_lq_idx[0+:LQI];
+  wire [LQI-1:0] idx_1 = miss_lq_idx[LQI+:LQI];
+  wire [LQI-1:0] age_0 = idx_0 - lq_commit_idx;
+  wire [LQI-1:0] age_1 = idx_1 - lq_commit_idx;
+  wire [LQI-1:0] age_held = resv_lq_idx - lq_commit_idx;
+  wire [1:0] refused = miss_valid & ~miss_block & ~miss_ack;
+  wire other_take = lane_take || uc_take || probe_take;
+  wire line_served = (alloc_a && (alloc_a_kind != KIND_UNCACHED) && (alloc_a_line == resv_line_reg)) ||
+      (alloc_b && (alloc_b_line == resv_line_reg));
+
+  // One entry stays free for the reserved line
+  // Drain-lane and uncached requests may take it.
+  a_resv_kept :
+  assert property (resv_valid_reg && !lane_take && !uc_take && !line_served && (avail > 0) |->
+                   (allocs < avail));
+
+  // A miss on the reserved line gets the kept entry
+  a_resv_line_0 :
+  assert property (resv_valid_reg && (avail > 0) && !other_take && miss_valid[0] &&
+                   !miss_block[0] && (line_0 == resv_line_reg) |-> miss_ack[0]);
+  a_resv_line_1 :
+  assert property (resv_valid_reg && (avail > 0) && !other_take && !(miss_valid[0] &&
+                   !miss_block[0]) && miss_valid[1] && !miss_block[1] &&
+                   (line_1 == resv_line_reg) |-> miss_ack[1]);
+
+  // A refused load takes a free reservation
+  a_resv_taken :
+  assert property (!resv_valid_reg && (refused != 2'b00) |=> resv_valid_reg);
+
+  // An older refused load takes the reservation over
+  a_resv_older_0 :
+  assert property (resv_valid_reg && refused[0] && (age_0 < age_held) |=> resv_valid_reg &&
+                   ((resv_lq_idx - $past(
+                       lq_commit_idx
+                   )) <= $past(
+                       age_0
+                   )));
+  a_resv_older_1 :
+  assert property (resv_valid_reg && refused[1] && (age_1 < age_held) |=> resv_valid_reg &&
+                   ((resv_lq_idx - $past(
+                       lq_commit_idx
+                   )) <= $past(
+                       age_1
+                   )));
+
+  // Bound the reservation by its free cycles
+  // The count restarts when the holder changes or is refused again.
+  int held_free;
+  logic [LQI-1:0] held_idx_reg;
+  logic [LW-1:0] held_line_reg;
+  wire holder_refused = (refused[0] && (idx_0 == resv_lq_idx)) ||
+      (refused[1] && (idx_1 == resv_lq_idx));
+  wire new_holder = (held_idx_reg != resv_lq_idx) || (held_line_reg != resv_line_reg);
+  always_ff @(posedge clk) begin
+    held_idx_reg  <= resv_lq_idx;
+    held_line_reg <= resv_line_reg;
+    if (!rst_n || !resv_valid_reg) begin
+      held_free <= 0;
+    end else if (holder_refused) begin
+      held_free <= 0;
+    end else if (m_wake_mshr_free) begin
+      held_free <= (new_holder ? 0 : held_free) + 1;
+    end else if (new_holder) begin
+      held_free <= 0;
+    end
+  end
+  a_resv_limit :
+  assert property (resv_valid_reg && !new_holder |-> held_free < LIMIT);
+
+  // Cover the reservation cases
+  c_resv_kept :
+  cover property (resv_valid_reg && (avail == 1) && (refused != 2'b00) && !line_served);
+  c_resv_used :
+  cover property (resv_valid_reg && (avail == 1) && line_served);
+  c_resv_older :
+  cover property (resv_valid_reg && ((refused[0] && (age_0 < age_held)) ||
+                                     (refused[1] && (age_1 < age_held))));
+  c_resv_expired :
+  cover property (resv_valid_reg && resv_expired);
+
+endmodule
+
+bind bsk_mshr bsk_mshr_resv_sva u_resv_sva (
+    .*,
+    .resv_lq_idx (u_resv.resv_lq_idx_reg),
+    .resv_expired(u_resv.expired)
+);
