@@ -102,7 +102,7 @@ module bsk_load_pipe #(
     output wire                      m_l1_s3_miss_valid,
     output wire [   `BSK_LINE_W-1:0] m_l1_s3_miss_line,
     output wire                      m_l1_s3_miss_unique,
-    output wire [`BSK_LQ_IDX_W-1:0]  m_l1_s3_lq_idx,
+    output wire [ `BSK_LQ_IDX_W-1:0] m_l1_s3_lq_idx,
     input  wire                      m_l1_s3_miss_ack,
     input  wire [   `BSK_MSHR_W-1:0] m_l1_s3_miss_id,
     input  wire [     `BSK_XLEN-1:0] m_l1_s4_data,
@@ -255,7 +255,7 @@ module bsk_load_pipe #(
   reg out_delay_reg;
   wire s4_delay_reg;
 
-  assign m_mark_lq_idx = s2_lq_idx_reg;
+  assign m_mark_lq_idx  = s2_lq_idx_reg;
   assign m_l1_s3_lq_idx = s3_lq_idx_reg;
 
   always @(posedge clk) begin

@@ -25,7 +25,7 @@ module bsk_mshr (
 
     // LQ positions of the S3 misses
     input wire [2*`BSK_LQ_IDX_W-1:0] miss_lq_idx,
-    input wire [   `BSK_LQ_IDX_W-1:0] lq_commit_idx,
+    input wire [  `BSK_LQ_IDX_W-1:0] lq_commit_idx,
 
     // Store probe ownership hint
     input wire                     probe_valid,

@@ -112,9 +112,7 @@ module bsk_mshr_alloc (
   // Keep one entry for the reserved line
   // The hint and a load miss on another line leave one free entry behind. Two
   // such allocations would need three entries, which are not counted here.
-  wire [1:0] resv_match = {
-    miss_line[LW+:LW] == resv_line_reg, miss_line[0+:LW] == resv_line_reg
-  };
+  wire [1:0] resv_match = {miss_line[LW+:LW] == resv_line_reg, miss_line[0+:LW] == resv_line_reg};
   wire [1:0] resv_use = resv_match | {2{!resv_valid_reg}};
   wire probe_room = resv_valid_reg ? room_two : room_one;
 

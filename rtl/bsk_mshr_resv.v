@@ -7,12 +7,12 @@ module bsk_mshr_resv (
     input wire rst_n,
 
     // Load misses in S3 and their answer
-    input wire [                 1:0] miss_valid,
-    input wire [ 2*`BSK_LINE_W-1:0]   miss_line,
+    input wire [                1:0] miss_valid,
+    input wire [  2*`BSK_LINE_W-1:0] miss_line,
     input wire [2*`BSK_LQ_IDX_W-1:0] miss_lq_idx,
-    input wire [                 1:0] miss_block,
-    input wire [                 1:0] miss_ack,
-    input wire [`BSK_LQ_IDX_W-1:0]   lq_commit_idx,
+    input wire [                1:0] miss_block,
+    input wire [                1:0] miss_ack,
+    input wire [  `BSK_LQ_IDX_W-1:0] lq_commit_idx,
 
     // Line allocations of this cycle
     input wire                   alloc_a,
@@ -34,7 +34,7 @@ module bsk_mshr_resv (
   localparam [CW-1:0] COUNT_LAST = LIMIT[CW-1:0] - 1'b1;
 
   reg [LQI-1:0] resv_lq_idx_reg;
-  reg [ CW-1:0] resv_count_reg;
+  reg [CW-1:0] resv_count_reg;
 
   // Split the slots
   wire [LW-1:0] line_0 = miss_line[0+:LW];
