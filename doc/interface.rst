@@ -238,6 +238,16 @@ made before the result cycle. For FILL this counts broadcasts from the third cyc
 after the issue on, because an MSHR that fills earlier can be allocated again by
 the same load. A rollback wakes every waiting load.
 
+MSHRs are given to refused loads in age order. The unit keeps one free MSHR for
+the oldest load that was refused one, counted from the commit point. Until a
+miss on that load's line merges or allocates, an MSHR is allocated for its
+line, or 16 cycles pass in which an MSHR was free, a load miss on another line
+and the store ownership hint allocate only when two MSHRs are free, and at
+most one of them per cycle. A load issued again on ``m_wake_mshr_free`` can
+therefore be refused again while a single MSHR is free. An older refused load
+takes the kept MSHR over, and a new refusal of the holder starts the 16 cycles
+again. The drain and uncached accesses are not held back.
+
 An issue of a squashed load or store that is still waiting for ``ready`` may be
 withdrawn in the cycle after the rollback. An issue of a squashed operation that
 the unit takes after the rollback has no effect and no result. The core does not
