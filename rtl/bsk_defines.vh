@@ -83,8 +83,8 @@
 `define BSK_MSHR_W 5
 `endif
 `define BSK_MSHR_N (1 << `BSK_MSHR_W)
-`define BSK_MSHR_RESV_LIMIT 16
-`define BSK_MSHR_RESV_CNT_W 4
+`define BSK_MSHR_KEEP_LIMIT 16
+`define BSK_MSHR_KEEP_CNT_W 4
 `define BSK_WBB_W 3
 `define BSK_WBB_N 8
 `ifndef BSK_SB_W

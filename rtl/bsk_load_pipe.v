@@ -106,6 +106,7 @@ module bsk_load_pipe #(
     input  wire                      m_l1_s3_miss_ack,
     input  wire [   `BSK_MSHR_W-1:0] m_l1_s3_miss_id,
     input  wire [     `BSK_XLEN-1:0] m_l1_s4_data,
+    input  wire                      m_l1_s4_kept,
     input  wire                      m_l1_s4_cancel,
 
     // SQ forwarding read
@@ -546,6 +547,7 @@ module bsk_load_pipe #(
       .m_rxr_value(m_rxr_value),
       .m_l1_s4_data(m_l1_s4_data),
       .m_l1_s4_cancel(m_l1_s4_cancel),
+      .m_l1_s4_kept(m_l1_s4_kept),
       .m_exe_valid(m_exe_valid),
       .m_exe_lq_idx(m_exe_lq_idx),
       .m_exe_status(m_exe_status),

@@ -24,6 +24,7 @@ module bsk_load_pipe_out (
     // Data word
     input wire [`BSK_XLEN-1:0] m_l1_s4_data,
     input wire                 m_l1_s4_cancel,
+    input wire                 m_l1_s4_kept,
 
     // LQ execute write
     output wire                     m_exe_valid,
@@ -208,7 +209,12 @@ module bsk_load_pipe_out (
   wire [WAKE-1:0] s4_wake_left = wake_after(
       s4_wake_reg, s4_store_now, s4_fill_now, wake_tlb, s4_complete_now
   );
-  wire [WAKE-1:0] s4_wake = s4_cancelled ? `BSK_WAKE_NOW : s4_wake_left;
+
+  // Replay the holder of the kept MSHR at once
+  // The other refused loads wait on a level that counts only the entries beyond
+  // the kept one, so the holder must not wait on it.
+  wire s4_kept = m_l1_s4_kept & (s4_wake_left == `BSK_WAKE_MSHR);
+  wire [WAKE-1:0] s4_wake = (s4_cancelled | s4_kept) ? `BSK_WAKE_NOW : s4_wake_left;
 
   // Drop wake conditions of the held first part met in this cycle
   wire hold_store_now = store_woken(wake_st_valid, wake_st_ssn, hold_arg_reg);
@@ -248,14 +254,15 @@ module bsk_load_pipe_out (
   // Pick the part that decides a split result
   // A fault of the first part wins over a TLB miss of the second. Otherwise a
   // load whose two pages both fault replays forever, because each part's walk
-  // replaces the fault record of the other.
+  // replaces the fault record of the other. A second part that holds the kept
+  // MSHR decides over a first part that replays, so the load comes back for it.
   wire hold_is_fault = hold_status_reg == `BSK_RES_FAULT;
   wire hold_is_defer = hold_status_reg == `BSK_RES_DEFER;
   wire hold_is_replay = hold_status_reg == `BSK_RES_REPLAY;
   wire s4_is_fault = s4_status == `BSK_RES_FAULT;
   wire s4_is_defer = s4_status == `BSK_RES_DEFER;
   wire take_hold = hold_tlb_replay_reg | hold_is_fault | (~s4_tlb_replay_reg &
-      (~s4_is_fault & (hold_is_defer | (~s4_is_defer & hold_is_replay))));
+      (~s4_is_fault & (hold_is_defer | (~s4_is_defer & hold_is_replay & ~s4_kept))));
 
   // Merge the two parts
   wire s4_merge = s4_part2_reg & hold_valid_reg;

@@ -40,7 +40,7 @@ rtl/bsk_l1_drain.v
 rtl/bsk_l1_tags.v
 rtl/bsk_mshr.v
 rtl/bsk_mshr_alloc.v
-rtl/bsk_mshr_resv.v
+rtl/bsk_mshr_keep.v
 rtl/bsk_wbb.v
 rtl/bsk_snoop.v
 rtl/bsk_dtlb.v

@@ -417,6 +417,7 @@ module bsk_lsu (
   wire [    2*`BSK_LINE_W-1:0] lp_s3_miss_line;
   wire [                  1:0] lp_s3_miss_unique;
   wire [            2*LQI-1:0] lp_s3_lq_idx;
+  wire [                  1:0] lp_s4_kept;
   wire [                  1:0] lp_s3_miss_ack;
   wire [    2*`BSK_MSHR_W-1:0] lp_s3_miss_id;
   wire [           2*XLEN-1:0] lp_s4_data;
@@ -854,6 +855,7 @@ module bsk_lsu (
           .m_l1_s3_miss_line  (lp_s3_miss_line[pipe*`BSK_LINE_W+:`BSK_LINE_W]),
           .m_l1_s3_miss_unique(lp_s3_miss_unique[pipe]),
           .m_l1_s3_lq_idx     (lp_s3_lq_idx[pipe*LQI+:LQI]),
+          .m_l1_s4_kept       (lp_s4_kept[pipe]),
           .m_l1_s3_miss_ack   (lp_s3_miss_ack[pipe]),
           .m_l1_s3_miss_id    (lp_s3_miss_id[pipe*`BSK_MSHR_W+:`BSK_MSHR_W]),
           .m_l1_s4_data       (lp_s4_data[pipe*XLEN+:XLEN]),
@@ -1281,6 +1283,7 @@ module bsk_lsu (
       .s_lp_s3_miss_line  (lp_s3_miss_line),
       .s_lp_s3_miss_unique(lp_s3_miss_unique),
       .s_lp_s3_lq_idx     (lp_s3_lq_idx),
+      .s_lp_s4_kept       (lp_s4_kept),
       .s_lp_s3_miss_ack   (lp_s3_miss_ack),
       .s_lp_s3_miss_id    (lp_s3_miss_id),
       .s_lp_s4_data       (lp_s4_data),

@@ -24,8 +24,9 @@ module bsk_mshr (
     output wire [              1:0] line_alloc,
 
     // LQ positions of the S3 misses
-    input wire [2*`BSK_LQ_IDX_W-1:0] miss_lq_idx,
-    input wire [  `BSK_LQ_IDX_W-1:0] lq_commit_idx,
+    input  wire [2*`BSK_LQ_IDX_W-1:0] miss_lq_idx,
+    input  wire [  `BSK_LQ_IDX_W-1:0] lq_commit_idx,
+    output wire [                1:0] miss_kept,
 
     // Store probe ownership hint
     input wire                     probe_valid,
@@ -253,8 +254,9 @@ module bsk_mshr (
   assign mark_shared = mark_shared_reg[mark_rd_id];
 
   // Choose this cycle's allocations
-  wire resv_valid_reg;
-  wire [LW-1:0] resv_line_reg;
+  wire keep_valid_reg;
+  wire [LW-1:0] keep_line_reg;
+  wire wake_free;
   wire [IW-1:0] slot_a;
   wire [IW-1:0] slot_b;
   wire slot_a_ok;
@@ -285,8 +287,8 @@ module bsk_mshr (
       .last_valid_reg    (last_valid_reg),
       .last_line_reg     (last_line_reg),
       .last_id_reg       (last_id_reg),
-      .resv_valid_reg    (resv_valid_reg),
-      .resv_line_reg     (resv_line_reg),
+      .keep_valid_reg    (keep_valid_reg),
+      .keep_line_reg     (keep_line_reg),
       .miss_valid        (miss_valid),
       .miss_line         (miss_line),
       .miss_unique       (miss_unique),
@@ -308,6 +310,7 @@ module bsk_mshr (
       .slot_b            (slot_b),
       .slot_a_ok         (slot_a_ok),
       .budget_one        (budget_one),
+      .wake_free         (wake_free),
       .uc_ok             (uc_ok),
       .uc_take           (uc_take),
       .ucl_take          (ucl_take),
@@ -324,7 +327,7 @@ module bsk_mshr (
   );
 
   // Keep an entry for the oldest refused load
-  bsk_mshr_resv u_resv (
+  bsk_mshr_keep u_keep (
       .clk             (clk),
       .rst_n           (rst_n),
       .miss_valid      (miss_valid),
@@ -339,8 +342,9 @@ module bsk_mshr (
       .alloc_b         (alloc_b),
       .alloc_b_line    (alloc_b_line),
       .entry_free      (budget_one && slot_a_ok),
-      .resv_valid_reg  (resv_valid_reg),
-      .resv_line_reg   (resv_line_reg)
+      .keep_valid_reg  (keep_valid_reg),
+      .keep_line_reg   (keep_line_reg),
+      .keep_s4_reg     (miss_kept)
   );
   assign s_uc_ready = uc_ok;
   assign s_ucl_ready = uc_ok && !s_uc_valid;
@@ -417,7 +421,7 @@ module bsk_mshr (
   assign wake_error = wake_error_reg[m_wake_fill_mshr];
   assign wake_own = (kind_reg[m_wake_fill_mshr] == KIND_OWN) ||
       (kind_reg[m_wake_fill_mshr] == KIND_UPGRADE);
-  assign m_wake_mshr_free = budget_one && slot_a_ok && rst_n;
+  assign m_wake_mshr_free = wake_free;
 
   // Keep channel valids low during reset
   assign m_creq_valid = creq_valid_reg && rst_n;

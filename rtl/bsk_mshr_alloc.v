@@ -21,8 +21,8 @@ module bsk_mshr_alloc (
     input wire [2*`BSK_MSHR_W-1:0] last_id_reg,
 
     // Entry kept for the oldest refused load
-    input wire                   resv_valid_reg,
-    input wire [`BSK_LINE_W-1:0] resv_line_reg,
+    input wire                   keep_valid_reg,
+    input wire [`BSK_LINE_W-1:0] keep_line_reg,
 
     // Load misses in S3
     input  wire [              1:0] miss_valid,
@@ -50,6 +50,7 @@ module bsk_mshr_alloc (
     output reg  [  `BSK_MSHR_W-1:0] slot_b,
     output wire                     slot_a_ok,
     output wire                     budget_one,
+    output wire                     wake_free,
     output wire                     uc_ok,
     output wire                     uc_take,
     output wire                     ucl_take,
@@ -109,12 +110,13 @@ module bsk_mshr_alloc (
   wire room_one = slot_a_ok && budget_one;
   wire room_two = slot_b_ok && budget_two;
 
-  // Keep one entry for the reserved line
+  // Keep one entry for the holder's line
   // The hint and a load miss on another line leave one free entry behind. Two
   // such allocations would need three entries, which are not counted here.
-  wire [1:0] resv_match = {miss_line[LW+:LW] == resv_line_reg, miss_line[0+:LW] == resv_line_reg};
-  wire [1:0] resv_use = resv_match | {2{!resv_valid_reg}};
-  wire probe_room = resv_valid_reg ? room_two : room_one;
+  wire [1:0] keep_match = {miss_line[LW+:LW] == keep_line_reg, miss_line[0+:LW] == keep_line_reg};
+  wire [1:0] keep_use = keep_match | {2{!keep_valid_reg}};
+  wire probe_room = keep_valid_reg ? room_two : room_one;
+  assign wake_free = probe_room && rst_n;
 
   // Choose the single other allocation
   // The drain lane comes first, then the uncached store, the uncached load and
@@ -175,12 +177,12 @@ module bsk_mshr_alloc (
     // Loads get slot B behind another allocation, else slots A and B
     for (r = 0; r < 2; r = r + 1) begin
       if (other_take) begin
-        first_ok[r] = resv_use[r] && room_two;
+        first_ok[r] = keep_use[r] && room_two;
       end else begin
-        first_ok[r] = resv_use[r] ? room_one : room_two;
+        first_ok[r] = keep_use[r] ? room_one : room_two;
       end
     end
-    second_ok = !other_take && room_two && (|resv_use);
+    second_ok = !other_take && room_two && (|keep_use);
 
     load_new[0] = need[0] && first_ok[0];
     load_new[1] = need[1] && !share && (load_new[0] ? second_ok : first_ok[1]);
@@ -257,9 +259,9 @@ module bsk_mshr_alloc (
       wire [IW-1:0] merge_id_1 = other_match[1] ? slot_a : early_id[1];
       wire [1:0] want = VALID & ~miss_block & ~merge & {2{rst_n}};
       wire both = want[0] && want[1] && same_line;
-      wire [1:0] ok_first = take_other ? (resv_use & {2{room_two}}) :
-          ((resv_use & {2{room_one}}) | (~resv_use & {2{room_two}}));
-      wire ok_second = !take_other && room_two && (|resv_use);
+      wire [1:0] ok_first = take_other ? (keep_use & {2{room_two}}) :
+          ((keep_use & {2{room_one}}) | (~keep_use & {2{room_two}}));
+      wire ok_second = !take_other && room_two && (|keep_use);
       wire [IW-1:0] slot_first = take_other ? slot_b : slot_a;
       wire new_0 = want[0] && ok_first[0];
       wire new_1 = want[1] && !both && (new_0 ? ok_second : ok_first[1]);

@@ -171,6 +171,7 @@ module bsk_mshr_formal (
       .line_alloc(),
       .miss_lq_idx(miss_lq_idx),
       .lq_commit_idx(lq_commit_idx),
+      .miss_kept(),
       .probe_valid(probe_valid),
       .probe_line(wide_line(lookup_line_reg[5:4])),
       .probe_upgrade(probe_upgrade),

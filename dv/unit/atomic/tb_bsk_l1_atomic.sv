@@ -128,6 +128,7 @@ module tb_bsk_l1_atomic;
       .s_lp_s3_miss_line  ({2 * LW{1'b0}}),
       .s_lp_s3_miss_unique(2'b00),
       .s_lp_s3_lq_idx     ('0),
+      .s_lp_s4_kept       (),
       .s_lp_s3_miss_ack   (lp_s3_miss_ack),
       .s_lp_s3_miss_id    (lp_s3_miss_id),
       .s_lp_s4_data       (lp_s4_data),

@@ -162,6 +162,7 @@ module tb_bsk_l1d;
       .s_lp_s3_miss_line  (lp_s3_miss_line),
       .s_lp_s3_miss_unique(lp_s3_miss_unique),
       .s_lp_s3_lq_idx     (lp_s3_lq_idx),
+      .s_lp_s4_kept       (),
       .s_lp_s3_miss_ack   (lp_s3_miss_ack),
       .s_lp_s3_miss_id    (lp_s3_miss_id),
       .s_lp_s4_data       (lp_s4_data),

@@ -76,6 +76,7 @@ module tb_bsk_mshr;
       .line_alloc        (line_alloc),
       .miss_lq_idx       ('0),
       .lq_commit_idx     ('0),
+      .miss_kept         (),
       .probe_valid       (probe_valid),
       .probe_line        (probe_line),
       .probe_upgrade     (1'b0),

@@ -288,6 +288,7 @@ module tb_bsk_load_pipe;
       .m_l1_s3_miss_line  (m_l1_s3_miss_line),
       .m_l1_s3_miss_unique(m_l1_s3_miss_unique),
       .m_l1_s3_lq_idx     (m_l1_s3_lq_idx),
+      .m_l1_s4_kept       (1'b0),
       .m_l1_s3_miss_ack   (m_l1_s3_miss_ack),
       .m_l1_s3_miss_id    (m_l1_s3_miss_id),
       .m_l1_s4_data       (m_l1_s4_data),

@@ -1,8 +1,8 @@
-// MSHR reservation checker
+// MSHR kept entry checker
 
 `include "bsk_defines.vh"
 
-module bsk_mshr_resv_sva (
+module bsk_mshr_keep_sva (
     input logic                       clk,
     input logic                       rst_n,
     input logic [      `BSK_MSHR_W:0] mode_mshr_cap,
@@ -24,16 +24,17 @@ module bsk_mshr_resv_sva (
     input logic [    `BSK_LINE_W-1:0] alloc_b_line,
     input logic [                1:0] alloc_a_kind,
     input logic                       m_wake_mshr_free,
-    input logic                       resv_valid_reg,
-    input logic [    `BSK_LINE_W-1:0] resv_line_reg,
-    input logic [  `BSK_LQ_IDX_W-1:0] resv_lq_idx,
-    input logic                       resv_expired
+    input logic                       keep_valid_reg,
+    input logic [    `BSK_LINE_W-1:0] keep_line_reg,
+    input logic [  `BSK_LQ_IDX_W-1:0] keep_lq_idx,
+    input logic                       keep_expired,
+    input logic [                1:0] miss_kept
 );
 
   localparam int N = `BSK_MSHR_N;
   localparam int LW = `BSK_LINE_W;
   localparam int LQI = `BSK_LQ_IDX_W;
-  localparam int LIMIT = `BSK_MSHR_RESV_LIMIT;
+  localparam int LIMIT = `BSK_MSHR_KEEP_LIMIT;
   localparam logic [1:0] KIND_UNCACHED = 2'd3;
 
   default clocking cb @(posedge clk);
@@ -59,42 +60,46 @@ module bsk_mshr_resv_sva (
   wire [LQI-1:0] idx_1 = miss_lq_idx[LQI+:LQI];
   wire [LQI-1:0] age_0 = idx_0 - lq_commit_idx;
   wire [LQI-1:0] age_1 = idx_1 - lq_commit_idx;
-  wire [LQI-1:0] age_held = resv_lq_idx - lq_commit_idx;
+  wire [LQI-1:0] age_held = keep_lq_idx - lq_commit_idx;
   wire [1:0] refused = miss_valid & ~miss_block & ~miss_ack;
   wire other_take = lane_take || uc_take || probe_take;
-  wire line_served = (alloc_a && (alloc_a_kind != KIND_UNCACHED) && (alloc_a_line == resv_line_reg)) ||
-      (alloc_b && (alloc_b_line == resv_line_reg));
+  wire line_served = (alloc_a && (alloc_a_kind != KIND_UNCACHED) && (alloc_a_line == keep_line_reg)) ||
+      (alloc_b && (alloc_b_line == keep_line_reg));
 
-  // One entry stays free for the reserved line
+  // Raise the free level only beyond the kept entry
+  a_keep_level :
+  assert property (m_wake_mshr_free == (keep_valid_reg ? (avail >= 2) : (avail >= 1)));
+
+  // One entry stays free for the holder's line
   // Drain-lane and uncached requests may take it.
-  a_resv_kept :
-  assert property (resv_valid_reg && !lane_take && !uc_take && !line_served && (avail > 0) |->
+  a_keep_kept :
+  assert property (keep_valid_reg && !lane_take && !uc_take && !line_served && (avail > 0) |->
                    (allocs < avail));
 
-  // A miss on the reserved line gets the kept entry
-  a_resv_line_0 :
-  assert property (resv_valid_reg && (avail > 0) && !other_take && miss_valid[0] &&
-                   !miss_block[0] && (line_0 == resv_line_reg) |-> miss_ack[0]);
-  a_resv_line_1 :
-  assert property (resv_valid_reg && (avail > 0) && !other_take && !(miss_valid[0] &&
+  // A miss on the holder's line gets the kept entry
+  a_keep_line_0 :
+  assert property (keep_valid_reg && (avail > 0) && !other_take && miss_valid[0] &&
+                   !miss_block[0] && (line_0 == keep_line_reg) |-> miss_ack[0]);
+  a_keep_line_1 :
+  assert property (keep_valid_reg && (avail > 0) && !other_take && !(miss_valid[0] &&
                    !miss_block[0]) && miss_valid[1] && !miss_block[1] &&
-                   (line_1 == resv_line_reg) |-> miss_ack[1]);
+                   (line_1 == keep_line_reg) |-> miss_ack[1]);
 
   // A refused load takes a free reservation
-  a_resv_taken :
-  assert property (!resv_valid_reg && (refused != 2'b00) |=> resv_valid_reg);
+  a_keep_taken :
+  assert property (!keep_valid_reg && (refused != 2'b00) |=> keep_valid_reg);
 
   // An older refused load takes the reservation over
-  a_resv_older_0 :
-  assert property (resv_valid_reg && refused[0] && (age_0 < age_held) |=> resv_valid_reg &&
-                   ((resv_lq_idx - $past(
+  a_keep_older_0 :
+  assert property (keep_valid_reg && refused[0] && (age_0 < age_held) |=> keep_valid_reg &&
+                   ((keep_lq_idx - $past(
                        lq_commit_idx
                    )) <= $past(
                        age_0
                    )));
-  a_resv_older_1 :
-  assert property (resv_valid_reg && refused[1] && (age_1 < age_held) |=> resv_valid_reg &&
-                   ((resv_lq_idx - $past(
+  a_keep_older_1 :
+  assert property (keep_valid_reg && refused[1] && (age_1 < age_held) |=> keep_valid_reg &&
+                   ((keep_lq_idx - $past(
                        lq_commit_idx
                    )) <= $past(
                        age_1
@@ -105,13 +110,13 @@ module bsk_mshr_resv_sva (
   int held_free;
   logic [LQI-1:0] held_idx_reg;
   logic [LW-1:0] held_line_reg;
-  wire holder_refused = (refused[0] && (idx_0 == resv_lq_idx)) ||
-      (refused[1] && (idx_1 == resv_lq_idx));
-  wire new_holder = (held_idx_reg != resv_lq_idx) || (held_line_reg != resv_line_reg);
+  wire holder_refused = (refused[0] && (idx_0 == keep_lq_idx) && (line_0 == keep_line_reg)) ||
+      (refused[1] && (idx_1 == keep_lq_idx) && (line_1 == keep_line_reg));
+  wire new_holder = (held_idx_reg != keep_lq_idx) || (held_line_reg != keep_line_reg);
   always_ff @(posedge clk) begin
-    held_idx_reg  <= resv_lq_idx;
-    held_line_reg <= resv_line_reg;
-    if (!rst_n || !resv_valid_reg) begin
+    held_idx_reg  <= keep_lq_idx;
+    held_line_reg <= keep_line_reg;
+    if (!rst_n || !keep_valid_reg) begin
       held_free <= 0;
     end else if (holder_refused) begin
       held_free <= 0;
@@ -121,24 +126,44 @@ module bsk_mshr_resv_sva (
       held_free <= 0;
     end
   end
-  a_resv_limit :
-  assert property (resv_valid_reg && !new_holder |-> held_free < LIMIT);
+  a_keep_limit :
+  assert property (keep_valid_reg && !new_holder |-> held_free < LIMIT);
 
-  // Cover the reservation cases
-  c_resv_kept :
-  cover property (resv_valid_reg && (avail == 1) && (refused != 2'b00) && !line_served);
-  c_resv_used :
-  cover property (resv_valid_reg && (avail == 1) && line_served);
-  c_resv_older :
-  cover property (resv_valid_reg && ((refused[0] && (age_0 < age_held)) ||
+  // Mark only the load that holds the entry after its S3 cycle
+  a_keep_s4_0 :
+  assert property (miss_kept[0] |-> keep_valid_reg && (keep_lq_idx == $past(
+      idx_0
+  )) && (keep_line_reg == $past(
+      line_0
+  )) && $past(
+      refused[0]
+  ));
+  a_keep_s4_1 :
+  assert property (miss_kept[1] |-> keep_valid_reg && (keep_lq_idx == $past(
+      idx_1
+  )) && (keep_line_reg == $past(
+      line_1
+  )) && $past(
+      refused[1]
+  ));
+  a_keep_s4_one :
+  assert property (miss_kept != 2'b11);
+
+  // Cover the kept-entry cases
+  c_keep_kept :
+  cover property (keep_valid_reg && (avail == 1) && (refused != 2'b00) && !line_served);
+  c_keep_used :
+  cover property (keep_valid_reg && (avail == 1) && line_served);
+  c_keep_older :
+  cover property (keep_valid_reg && ((refused[0] && (age_0 < age_held)) ||
                                      (refused[1] && (age_1 < age_held))));
-  c_resv_expired :
-  cover property (resv_valid_reg && resv_expired);
+  c_keep_expired :
+  cover property (keep_valid_reg && keep_expired);
 
 endmodule
 
-bind bsk_mshr bsk_mshr_resv_sva u_resv_sva (
+bind bsk_mshr bsk_mshr_keep_sva u_keep_sva (
     .*,
-    .resv_lq_idx (u_resv.resv_lq_idx_reg),
-    .resv_expired(u_resv.expired)
+    .keep_lq_idx (u_keep.keep_lq_idx_reg),
+    .keep_expired(u_keep.expired)
 );
