@@ -612,7 +612,7 @@ Module                  Contents
 ``bsk_l1_atomic``       AMO and SC on a locked line, reservation, uncached loads
 ``bsk_mshr``            MSHRs, request channel, response buffer
 ``bsk_mshr_alloc``      allocation choice and the miss answer to S3
-``bsk_mshr_resv``       entry kept for the oldest refused load
+``bsk_mshr_keep``       entry kept for the oldest refused load
 ``bsk_wbb``             writeback buffer and writeback channel
 ``bsk_snoop``           snoop channel and answers
 ======================= =============================================================
@@ -939,46 +939,63 @@ cycle at most two entries are allocated. The other requesters come first, in
 the order drain lane, uncached store, uncached load of the atomic engine and
 store-probe hint, and take slot A. The load misses of pipe 0 and pipe 1 take
 what is left, in that order. A load miss that can neither merge nor allocate
-is refused and replays with wake MSHR, and ``m_wake_mshr_free`` is high while
-an entry can be allocated.
+is refused and replays with wake MSHR.
 
 Without more, a freed entry goes to whichever miss reaches S3 first. A load
 issued again on ``m_wake_mshr_free`` reaches allocation three cycles after the
 level, and a miss issued in between takes the entry, so under a miss stream
 the same old loads can be refused again and again while younger misses take
 every entry that frees. The MSHR file therefore keeps one entry for the oldest
-refused load. The reservation (``bsk_mshr_resv``) holds a valid bit, the line
-and the LQ index of its holder, and an age count.
+refused load, the holder. ``bsk_mshr_keep`` holds a valid bit, the holder's
+line and LQ index, and a count of free cycles.
 
-- A refused load miss takes the reservation when it is free or when the load
-  is older than the holder. Age is the distance of the LQ index from
-  ``lq_commit``, so the load pipe passes the LQ index of its S3 load
-  (``s_lp_s3_lq_idx``) with the miss. When both pipes are refused, the older
-  load wins.
-- While the reservation is held, the store-probe hint and every load miss on
-  another line allocate only when two entries are free, so that one stays for
-  the holder. Two such allocations in one cycle would need three free entries,
-  and the second is refused. A load miss on the reserved line allocates as
+- A refused load miss becomes the holder when there is none, when the kept
+  entry ends in the same cycle, or when the load is older than the holder. Age
+  is the distance of the LQ index from ``lq_commit``, so the load pipe passes
+  the LQ index of its S3 load (``s_lp_s3_lq_idx``) with the miss. When both
+  pipes are refused, the older load is taken. The holder is known by its LQ
+  index and line together, because a rollback can put another load at the
+  same index.
+- While an entry is kept, the store-probe hint and every load miss on another
+  line allocate only when two entries are free, so that one stays for the
+  holder. Two such allocations in one cycle would need three free entries, and
+  the second is refused. A load miss on the holder's line allocates as
   before, whichever load it is, because the holder then merges into it.
 - Drain-lane and uncached requests are not held back. They belong to
   committed stores and to the atomic at the commit point, which are older than
-  every load in the LQ, and there are only so many of them ahead of the holder.
-- The reservation ends when an entry is allocated for its line by any
+  every uncommitted load, and at most 128 stores and one atomic can come ahead
+  of the holder.
+- The kept entry ends when an entry is allocated for its line by any
   requester, when a load miss on its line merges or allocates, at a reset, and
-  after ``RESV_LIMIT`` (16) cycles in which an entry was free and the
-  reservation was not used. The limit frees an entry whose holder never comes
-  back, because it was squashed, hit a line filled for another miss or is held
-  by the core. A new refusal of the holder starts the count again.
+  after ``KEEP_LIMIT`` (16) cycles in which an entry was free and the holder
+  did not allocate. A new refusal of the holder, at the same index and line,
+  starts the count again. The limit frees an entry whose holder never comes
+  back, because it was squashed, hit a line filled for another miss or is
+  held by the core.
 
-``m_wake_mshr_free`` keeps its meaning. A load other than the holder that is
-issued again on it is refused again while only the kept entry is free.
-Refused loads therefore get an entry in age order one at a time through the
-reservation, and the other loads take the entries beyond it. The holder gets
-the first entry that frees after its refusal unless a drain lane or an
-uncached request takes it, and a load waits at most one reservation per
-older refused load. The cost is one entry left free for up to three cycles
-per reservation while its holder comes back, and for up to ``RESV_LIMIT``
-cycles when it does not.
+``m_wake_mshr_free`` counts only the entries beyond the kept one. It is high
+while an entry can be allocated and no entry is kept, and while two can be
+allocated when one is kept. The holder itself replays with wake NOW instead of
+MSHR, so it comes back alone and does not wait on the level. The MSHR file
+registers which pipe's S3 load took or kept the entry (``s_lp_s4_kept``), and
+the load pipe turns that load's MSHR wake into NOW in S4. A split load whose
+second part holds the entry replays on that part's wake even when the first
+part also replays.
+
+A refused load that is not the holder waits for the level. Each time it is
+issued again and refused while it is older than the holder, it takes the entry
+over, so the oldest waiting load is the holder from its first refusal after
+the level rises. A younger load can still become the holder in a cycle in
+which the older waiting loads sleep, so a load waits for at most two kept
+entries per older refused load, beside the drain-lane and uncached requests.
+The kept entry stays free from its release until the holder's next S3, which
+is the holder's turn around the core (about five cycles with a core that
+issues a NOW replay at once) and one more turn for each older load that takes
+the entry over, up to ``KEEP_LIMIT`` counted cycles when the holder does not
+come back. A split load whose first part holds the entry while the second
+part waits on a fill comes back at once for the first part. In a saturated
+miss stream an entry is kept in almost every cycle, so the other loads see 31
+entries.
 
 Line marks
 ``````````
@@ -1595,9 +1612,10 @@ requesters. The valids then only select one of the four answers, so the path
 from the PMP check to ``s4_wake_reg`` crosses a 4:1 select in the MSHR instead
 of the whole allocation choice. The store probe hint is part of each answer,
 because a valid miss on the probe's line drops the hint.
-The reserved line is compared with the S3 miss lines as an early signal, and
+The holder's line is compared with the S3 miss lines as an early signal, and
 the age of a refused load is compared with the holder's only on the way into
-the reservation flops.
+the kept-entry flops. The kept flag of a load reaches the load pipe from a flop
+in S4 and only selects the NOW wake there.
 
 The L1 bank grant of S3 goes back to the load pipe in the same cycle, and it
 settles which copy a load reads and which load goes first on a borrowed

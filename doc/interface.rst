@@ -238,15 +238,18 @@ made before the result cycle. For FILL this counts broadcasts from the third cyc
 after the issue on, because an MSHR that fills earlier can be allocated again by
 the same load. A rollback wakes every waiting load.
 
-MSHRs are given to refused loads in age order. The unit keeps one free MSHR for
-the oldest load that was refused one, counted from the commit point. Until a
-miss on that load's line merges or allocates, an MSHR is allocated for its
-line, or 16 cycles pass in which an MSHR was free, a load miss on another line
-and the store ownership hint allocate only when two MSHRs are free, and at
-most one of them per cycle. A load issued again on ``m_wake_mshr_free`` can
-therefore be refused again while a single MSHR is free. An older refused load
-takes the kept MSHR over, and a new refusal of the holder starts the 16 cycles
-again. The drain and uncached accesses are not held back.
+MSHRs are given to refused loads oldest first. The unit keeps one free MSHR for
+the holder, the oldest load that was refused one, counted from the commit
+point. A load refused while it is older than the holder, or while no MSHR is
+kept, becomes the holder, and the holder replays with wake NOW instead of
+MSHR. The holder is known by its LQ entry and line together. While an MSHR is
+kept, a load miss on another line and the store ownership hint allocate only
+when two MSHRs are free, at most one of them per cycle, and
+``m_wake_mshr_free`` is high only while two can be allocated. The kept MSHR
+ends when a miss on the holder's line merges or allocates, when an MSHR is
+allocated for that line, or after 16 cycles in which an MSHR was free and the
+holder did not allocate. A new refusal of the holder starts the 16 cycles
+again. Drain and uncached accesses are not held back.
 
 An issue of a squashed load or store that is still waiting for ``ready`` may be
 withdrawn in the cycle after the rollback. An issue of a squashed operation that
@@ -321,7 +324,7 @@ Signal                     Dir    Width      Meaning
 ``m_wake_fill_valid``      out    1          MSHR fill broadcast valid
 ``m_wake_fill_mshr``       out    5          MSHR that was filled or answered
 ``m_wake_tlb``             out    1          a walk ended, or a missed part may retry
-``m_wake_mshr_free``       out    1          level, an MSHR can be allocated
+``m_wake_mshr_free``       out    1          level, an MSHR beyond the kept one can be allocated
 ========================== ====== ========== =========================================
 
 A store is broadcast once, in the cycle after both of its halves are present, or
