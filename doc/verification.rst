@@ -883,6 +883,12 @@ Test                        Program and conditions
                             longest run of NOW replays of one load
 ``top_miss_stream_skew``    the same on another seed, each such load issued again one to four
                             cycles after its REPLAY (``+now_reissue=1 +now_reissue_skew=3``)
+``top_miss_stream_mshr``    480 loads alone, each to a new line (``+miss_loads_only``), with a core
+                            that issues the oldest ready load of each pipe first
+                            (``+issue_oldest``) and a load replayed with wake MSHR again in the
+                            cycle after it sees ``m_wake_mshr_free`` high (``+mshr_reissue=1``).
+                            It reports the longest run of MSHR replays of one load and the
+                            longest commit stall
 ``top_load_to_use``         aligned loads of one line, issue to result of the hits
 ``top_reset_mid``           reset after a third of the loads, traffic in the first cycle after it
 ``top_backpressure``        L2 request, writeback, snoop and walker channels mostly stalled,
@@ -2093,7 +2099,8 @@ Line                   Test                       Target
 ``throughput_store``   ``top_stream_store``       1 store per cycle
 ``miss_stream``        ``top_miss_stream``,       1 line per 2 response beats (0.5 per cycle)
                        ``top_miss_stream_now``,
-                       ``top_miss_stream_skew``
+                       ``top_miss_stream_skew``,
+                       ``top_miss_stream_mshr``
 ``miss_stream_dirty``  ``top_miss_stream_dirty``  1 line per 2 response beats (0.5 per cycle)
 ``load_to_use_cycles`` ``top_load_to_use``        4 cycles
 ``reexec_rate``        ``top_alias``              reported beside the target
@@ -2142,6 +2149,16 @@ cycles. The writeback buffer allows its entry count divided by the mean time an
 entry is held, which is the sum over the window of the entries held in each
 cycle divided by the Writebacks sent. The miss streams also print the loads
 that were re-executed in the window.
+
+``top_miss_stream_mshr`` is judged by the same fill window and verdict, 240
+lines from the fill of line 192 to that of line 432 in at most 480 cycles. Two
+figures are printed beside it without a verdict, over the whole run. The
+longest run of MSHR replays counts the REPLAY results with wake MSHR that one
+load gets in a row, and any other result of that load ends its run. The longest
+commit stall is the longest time in which ``m_cmt_lq_ptr`` stood still while
+the LQ held a dispatched load that had not committed. The specification gives
+no bound on how often a load may be refused an MSHR, so neither figure has a
+target.
 
 Store drain
 ~~~~~~~~~~~
@@ -2349,6 +2366,8 @@ split access that reaches I/O, with     ``top_split_io``                        
 the other part good or faulting                                                     and by context (``split io``)
 hit load issued again at once after a   ``top_miss_stream_now``,                    longest run of NOW replays of
 NOW replay during a fill stream         ``top_miss_stream_skew``                    one load
+load issued again at once after an      ``top_miss_stream_mshr``                    longest run of MSHR replays of
+MSHR replay while fills free MSHRs                                                  one load, longest commit stall
 ordering over crowded sets across LQ    ``top_order_random_*``                      LQ wraps, Writebacks, snoops,
 wraps, with fills, evictions, snoops,                                               way flushes, SC results
 way flushes and LR/SC

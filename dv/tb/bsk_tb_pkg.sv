@@ -118,6 +118,9 @@ package bsk_tb_pkg;
     // Woken loads wait this many cycles before they issue again
     int unsigned wake_hold = 0;
 
+    // Miss stream of loads alone, one new line each
+    bit miss_loads_only = 0;
+
     // Hold the stores of each replay-landing round until they can commit at once
     bit replay_burst = 0;
 
@@ -418,6 +421,7 @@ package bsk_tb_pkg;
       if ($test$plusargs("replay_burst")) replay_burst = 1;
       if ($value$plusargs("fault_pct=%d", value)) fault_pct = value;
       if ($value$plusargs("wake_hold=%d", value)) wake_hold = value;
+      if ($test$plusargs("miss_loads_only")) miss_loads_only = 1;
       if ($value$plusargs("fault_group=%d", value)) fault_group = value;
       if ($value$plusargs("issue_delay_max=%d", value)) issue_delay_max = value;
       if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;

@@ -2686,6 +2686,12 @@ module tb_top;
     if (core.now_reissue >= 0)
       $display("MEASURE: longest run of NOW replays of one load %0d (%s)", core.now_run_max,
                core.now_run_op);
+    if (core.mshr_reissue >= 0) begin
+      $display("MEASURE: longest run of MSHR replays of one load %0d (%s)", core.mshr_run_max,
+               core.mshr_run_op);
+      $display("MEASURE: longest commit stall %0d cycles (%s)", core.commit_stall_max,
+               core.commit_stall_at);
+    end
     report_measures(start_cycle, start_loads, start_stores, end_cycle, end_loads, end_stores);
 
     // Hold each aliasing program to the re-execution target on its own

@@ -340,6 +340,14 @@ package bsk_core_pkg;
           index -= DirtyLines;
         end
 
+        // Loads alone, without the far-line stores
+        if (knobs.name == "miss_stream" && knobs.miss_loads_only) begin
+          va = {16'd0, knobs.region_base} + 64'(64 * index + 8 * (index % 8));
+          fill(op, 0, 3, va);
+          op.pc = 64'h1000 + 64'(4 * (index % 2));
+          return op;
+        end
+
         if (knobs.name == "miss_stream" || knobs.name == "miss_stream_dirty") begin
           if (index % 4 == 3) begin
             va = {16'd0, knobs.region_base} + 64'h20_0FC0 + 64'(8 * (index % 8));
@@ -709,6 +717,19 @@ package bsk_core_pkg;
     longint now_run_max;
     string now_run_op = "none";
 
+    // Issue again mshr_reissue cycles after m_wake_mshr_free is seen high
+    // following a REPLAY with wake MSHR, and pick the oldest ready load
+    int mshr_reissue = -1;
+    bit issue_oldest;
+    longint mshr_run[longint];
+    longint mshr_run_max;
+    string mshr_run_op = "none";
+
+    // Longest time lq_commit stood still with loads behind it
+    longint commit_moved_at;
+    longint commit_stall_max;
+    string commit_stall_at = "none";
+
     // Squashed issues kept on the ports until taken, and when they were taken
     int keep_squashed_pct;
     int keep_squashed_hold = 16;
@@ -790,6 +811,8 @@ package bsk_core_pkg;
       trace = $test$plusargs("trace");
       if (!$value$plusargs("now_reissue=%d", now_reissue)) now_reissue = -1;
       if (!$value$plusargs("now_reissue_skew=%d", now_reissue_skew)) now_reissue_skew = 0;
+      if (!$value$plusargs("mshr_reissue=%d", mshr_reissue)) mshr_reissue = -1;
+      issue_oldest = $test$plusargs("issue_oldest");
       if (!$value$plusargs("keep_squashed=%d", keep_squashed_pct)) keep_squashed_pct = 0;
       if (!$value$plusargs("rollback_issue=%d", rollback_issue_pct)) rollback_issue_pct = 0;
       void'($value$plusargs("keep_squashed_hold=%d", keep_squashed_hold));
@@ -850,6 +873,8 @@ package bsk_core_pkg;
       ld_now[0] = null;
       ld_now[1] = null;
       now_run.delete();
+      mshr_run.delete();
+      commit_moved_at = cycle;
       ld_kept[0] = null;
       ld_kept[1] = null;
       sta_kept = null;
@@ -1326,6 +1351,7 @@ package bsk_core_pkg;
         if (choice.size() >= 6) break;
       end
       if (choice.size() == 0) return null;
+      if (issue_oldest) return choice[0];
       return choice[$urandom_range(choice.size()-1)];
     endfunction
 
@@ -1890,6 +1916,16 @@ package bsk_core_pkg;
         end
       end else if (now_run.exists(op.dseq)) now_run.delete(op.dseq);
 
+      // Count the MSHR replays of one load in a row
+      if (status == `BSK_RES_REPLAY && vif.m_ldr_wake[3*pipe+:3] == `BSK_WAKE_MSHR) begin
+        if (!mshr_run.exists(op.dseq)) mshr_run[op.dseq] = 0;
+        mshr_run[op.dseq]++;
+        if (mshr_run[op.dseq] > mshr_run_max) begin
+          mshr_run_max = mshr_run[op.dseq];
+          mshr_run_op  = $sformatf("%s, last at cycle %0d", op.describe(), cycle);
+        end
+      end else if (mshr_run.exists(op.dseq)) mshr_run.delete(op.dseq);
+
       case (status)
         `BSK_RES_DATA: begin
           if (!op.is_split() && op.state == OP_ISSUED) hit_latency.push_back(cycle - op.issue_at);
@@ -1915,6 +1951,8 @@ package bsk_core_pkg;
             op.ready_at = cycle + longint'(now_reissue) + longint'($urandom_range(now_reissue_skew));
             ld_now[pipe] = op;
           end
+          if (op.wake == `BSK_WAKE_MSHR && mshr_reissue >= 0 && op.state == OP_READY)
+            op.ready_at = cycle + longint'(mshr_reissue);
         end
         `BSK_RES_FAULT: begin
           if (atomics != null && op.state == OP_DEFERRED) begin
@@ -2004,6 +2042,8 @@ package bsk_core_pkg;
         if (wake) begin
           op.state = OP_READY;
           op.ready_at = cycle + 1 + longint'(knobs.wake_hold);
+          if (op.wake == `BSK_WAKE_MSHR && mshr_reissue >= 0)
+            op.ready_at = cycle + longint'(mshr_reissue);
         end
       end
     endfunction
@@ -2121,6 +2161,14 @@ package bsk_core_pkg;
       if (ssn_before(new_verify, new_complete))
         tb_fail($sformatf("ssn_complete %h passed ssn_verify %h", new_complete, new_verify));
       if (new_commit != lq_commit || new_verify != ssn_verify) last_progress = cycle;
+
+      // Measure how long commit stands still while loads wait behind it
+      if (new_commit != lq_commit || lq_commit == lq_tail) commit_moved_at = cycle;
+      else if (cycle - commit_moved_at > commit_stall_max) begin
+        commit_stall_max = cycle - commit_moved_at;
+        commit_stall_at =
+            $sformatf("LQ index %h, cycles %0d to %0d", lq_commit[7:0], commit_moved_at, cycle);
+      end
 
       // Loads passed by lq_commit, in program order
       if (atomics != null) atomics.peek_replays();
