@@ -1606,3 +1606,84 @@ is.
        cycles in both tests. The test reached 4 lost cycles, the bound without
        a snoop.
      - None
+
+Review of the kept MSHR entry
+-----------------------------
+
+The entry kept for the oldest refused load was reviewed from the requirements
+and the changed plan section, before its RTL was merged. The reviewer found
+that the miss-stream target holds with 31 usable entries, and that merges and
+allocations of the holder's line in the cycle of a refusal, both pipes refused
+at once, cap modes of 1 and 2, drain-lane and uncached requests, errors and
+resets are sound. The rows below are the findings, each mended in the plan
+before the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - KE-1
+     - The holder was known by its LQ index alone. A rollback squashes the
+       holder, and a new load at the same index misses on another line. Each
+       of its refusals restarted the count, and at an MSHR cap of 1 no other
+       load could ever allocate.
+     - Hang
+     - Mended. The holder is known by LQ index and line together, only its
+       own refusal restarts the count, and an index match alone never
+       replaces the line. The count then frees the entry after 16 free
+       cycles.
+     - KE1_TEST
+   * - KE-2
+     - The kept entry held ``m_wake_mshr_free`` high, so every waiting load
+       was issued again and refused while only the kept entry was free. A
+       core that does not issue the holder first let the count expire with
+       the holder alive, again and again.
+     - Starvation
+     - Mended. The level counts only the entries beyond the kept one, and the
+       holder replays with wake NOW, marked by the MSHR file in its S4 cycle.
+     - KE2_TEST
+   * - KE-3
+     - A split load whose second part held the entry replayed on the first
+       part's fill, so the entry stayed free for the whole count.
+     - Minor (throughput)
+     - Mended. A second part that holds the entry decides the wake of a split
+       load whose parts both replay.
+     - KE3_TEST
+   * - KE-4
+     - A young load could take a free entry while an older refused load
+       slept, so refused loads were not served strictly in age order and the
+       stated bound of one kept entry per older load was wrong.
+     - Text
+     - Mended. A load refused in the cycle in which the kept entry ends may
+       take it, and the plan states the bound of two kept entries per older
+       refused load.
+     - None
+   * - KE-5
+     - The plan gave the free time of the kept entry as three cycles, but
+       each takeover by an older load adds a turn around the core and
+       restarts the count.
+     - Text
+     - Mended in the plan text, which gives the turn, the takeovers and the
+       31 entries that the other loads see in a saturated stream.
+     - ``top_miss_stream_mshr``
+   * - KE-6
+     - A load issued on the level can be refused again, and which refused
+       load gets a freed entry is now decided by a rule, but the interface
+       document did not say so.
+     - Text
+     - Mended. The interface document gives the rule, the level and the
+       NOW replay of the holder.
+     - None
+   * - KE-7
+     - The new text named the mechanism a reservation, the term of the LR/SC
+       reservation in the same section, and said that the drain's stores are
+       older than every load in the LQ, which holds committed loads.
+     - Text
+     - Mended. The mechanism is the kept entry (``bsk_mshr_keep``,
+       ``KEEP_LIMIT``), and the claim names uncommitted loads.
+     - None
