@@ -55,6 +55,7 @@ module tb_bsk_load_pipe;
     logic [3:0] cause;
     logic [63:0] tval;
     logic tlb_replay;
+    logic kept;
     logic forward;
     logic [63:0] raw;
     logic [SSN-1:0] nvul_ssn;
@@ -173,6 +174,7 @@ module tb_bsk_load_pipe;
   logic m_l1_s3_miss_ack;
   logic [4:0] m_l1_s3_miss_id;
   logic [63:0] m_l1_s4_data;
+  logic m_l1_s4_kept;
   logic m_l1_s4_cancel;
   logic m_fw_rd_en;
   logic [SSN-1:0] m_fw_rd_ssn;
@@ -288,7 +290,7 @@ module tb_bsk_load_pipe;
       .m_l1_s3_miss_line  (m_l1_s3_miss_line),
       .m_l1_s3_miss_unique(m_l1_s3_miss_unique),
       .m_l1_s3_lq_idx     (m_l1_s3_lq_idx),
-      .m_l1_s4_kept       (1'b0),
+      .m_l1_s4_kept       (m_l1_s4_kept),
       .m_l1_s3_miss_ack   (m_l1_s3_miss_ack),
       .m_l1_s3_miss_id    (m_l1_s3_miss_id),
       .m_l1_s4_data       (m_l1_s4_data),
@@ -428,6 +430,13 @@ module tb_bsk_load_pipe;
   logic [63:0] s4_data_reg;
   logic s4_cancel_reg;
 
+  // MSHR keep answers: a refused miss kept at random, stray pulses, and a pulse forced by a case
+  int keep_percent;
+  int keep_noise_percent;
+  logic keep_reg;
+  logic keep_noise_reg;
+  logic keep_force;
+
   // SQ
   logic fw_match_reg;
   logic fw_addr_valid_reg;
@@ -526,6 +535,7 @@ module tb_bsk_load_pipe;
 
   assign m_l1_s4_data = s4_data_reg;
   assign m_l1_s4_cancel = s4_cancel_reg;
+  assign m_l1_s4_kept = keep_reg | keep_noise_reg | keep_force;
 
   assign m_fw_ssn_match = fw_match_reg;
   assign m_fw_addr_valid = fw_addr_valid_reg;
@@ -582,6 +592,10 @@ module tb_bsk_load_pipe;
   int count_part_tval;
   int count_pred_miss;
   int count_delay;
+  int count_miss_idx[2];
+  int count_kept_now;
+  int count_kept_second;
+  int count_kept_other[7];
   int next_id;
 
   function automatic bit store_broadcast(input int from_cycle, input int to_cycle,
@@ -747,6 +761,24 @@ module tb_bsk_load_pipe;
     return 0;
   endfunction
 
+  // Kind of a part that sees a kept pulse it must ignore
+  localparam int KEPT_DATA = 0;
+  localparam int KEPT_FORWARD = 1;
+  localparam int KEPT_FILL = 2;
+  localparam int KEPT_FAULT = 3;
+  localparam int KEPT_DEFER = 4;
+  localparam int KEPT_REPLAY = 5;
+  localparam int KEPT_REEXECUTION = 6;
+
+  function automatic int kept_kind(input Load ld, input Part part);
+    if (ld.rx) return KEPT_REEXECUTION;
+    if (part.status == ST_DATA) return part.forward ? KEPT_FORWARD : KEPT_DATA;
+    if (part.status == ST_FAULT) return KEPT_FAULT;
+    if (part.status == ST_DEFER) return KEPT_DEFER;
+    if (part.wake == `BSK_WAKE_FILL) return KEPT_FILL;
+    return KEPT_REPLAY;
+  endfunction
+
   // Build the expected result of a finished access
   task automatic expect_result(input Load ld);
     int result_cycle = cycle + 1;
@@ -755,6 +787,12 @@ module tb_bsk_load_pipe;
     Part chosen = first;
     logic [63:0] raw;
     if (ld.nparts == 2 && rank(last) > rank(first)) chosen = last;
+
+    // A second part that holds the kept entry wins a tie of two replays
+    if (ld.nparts == 2 && rank(first) == 1 && rank(last) == 1 && last.kept) begin
+      chosen = last;
+      if (wake_left(first, result_cycle) != `BSK_WAKE_NOW) count_kept_second++;
+    end
     expect_valid  = 1;
     expect_load   = ld;
     expect_status = chosen.status;
@@ -1074,6 +1112,11 @@ module tb_bsk_load_pipe;
     if (m_l1_s3_miss_valid && (m_l1_s3_miss_line != part.pa[47:6] ||
         m_l1_s3_miss_unique !== (!stage_s3.rx && stage_s3.op == `BSK_OP_LR)))
       fail("miss request line");
+    if (m_l1_s3_miss_valid) begin
+      count_miss_idx[part_s3]++;
+      if (m_l1_s3_lq_idx !== stage_s3.idx)
+        fail($sformatf("miss request LQ index %0d, expected %0d", m_l1_s3_lq_idx, stage_s3.idx));
+    end
     if (to_l1) begin
       part.grant  = m_l1_s3_grant;
       part.ack    = m_l1_s3_miss_ack;
@@ -1093,6 +1136,18 @@ module tb_bsk_load_pipe;
       if (m_l1_s4_cancel) begin
         part.status = ST_REPLAY;
         part.wake   = `BSK_WAKE_NOW;
+      end
+    end
+
+    // Turn the MSHR wake of the part that holds the kept entry into NOW
+    part.kept = 0;
+    if (m_l1_s4_kept) begin
+      if (part.status == ST_REPLAY && part.wake == `BSK_WAKE_MSHR) begin
+        part.kept = 1;
+        part.wake = `BSK_WAKE_NOW;
+        count_kept_now++;
+      end else begin
+        count_kept_other[kept_kind(stage_s4, part)]++;
       end
     end
     if (part_s4 == stage_s4.nparts - 1) expect_result(stage_s4);
@@ -1121,7 +1176,7 @@ module tb_bsk_load_pipe;
     end
     if (m_tlb_miss && !walk_busy) begin
       walk_busy  <= 1;
-      walk_page  = page_of(stage_s2.parts[part_s2].va);
+      walk_page  = page_s2;
       walk_timer = WALK_CYCLES;
     end
 
@@ -1176,6 +1231,14 @@ module tb_bsk_load_pipe;
     end
     grant_next <= $urandom_range(0, 99) < grant_percent;
     s4_cancel_reg <= m_l1_s3_rd_valid && m_l1_s3_grant && $urandom_range(0, 99) < cancel_percent;
+
+    // Draw no numbers for the keep answers while they are off, so the other tests keep their stimulus
+    keep_reg <= 1'b0;
+    keep_noise_reg <= 1'b0;
+    if (keep_percent > 0 || keep_noise_percent > 0) begin
+      keep_reg <= m_l1_s3_miss_valid && !m_l1_s3_miss_ack && $urandom_range(0, 99) < keep_percent;
+      keep_noise_reg <= $urandom_range(0, 99) < keep_noise_percent;
+    end
     if (m_l1_s3_rd_valid && m_l1_s3_grant)
       s4_data_reg <= mem_word({tag_ram[m_l1_s3_set][m_l1_s3_way], m_l1_s3_set, m_l1_s3_bank, 3'b000});
     if (m_fw_rd_en) begin
@@ -1226,6 +1289,8 @@ module tb_bsk_load_pipe;
       wake_fill_valid <= 1'b0;
       grant_next <= 1'b1;
       s4_cancel_reg <= 1'b0;
+      keep_reg <= 1'b0;
+      keep_noise_reg <= 1'b0;
     end else begin
       // Log this cycle's broadcasts
       log_st_valid[cycle%LOG] = wake_st_valid;
@@ -1609,6 +1674,186 @@ module tb_bsk_load_pipe;
     wait_cycles(8);
   endtask
 
+  // Cycles after an issue is taken in which m_l1_s4_kept is driven, one bit each
+  // An aligned load is in S4 in the third cycle, a split load in the third and fourth.
+  localparam logic [7:0] KEEP_NONE = 8'h00;
+  localparam logic [7:0] KEEP_EARLY = 8'h04;
+  localparam logic [7:0] KEEP_S4 = 8'h08;
+  localparam logic [7:0] KEEP_LATE = 8'h10;
+  localparam logic [7:0] KEEP_PART2 = 8'h10;
+  localparam logic [7:0] KEEP_PART2_LATE = 8'h20;
+  localparam logic [7:0] KEEP_ALL = 8'h7e;
+
+  int kept_case_misses[2];
+
+  // Watch the miss requests and the result of one access while the mask drives m_l1_s4_kept
+  task automatic kept_watch(input logic [LQI-1:0] idx, input bit rx, input logic [7:0] mask,
+                            input int want_status, input logic [2:0] want_wake,
+                            input int want_misses);
+    int results = 0;
+    int misses = 0;
+    for (int k = 1; k <= 7; k++) begin
+      keep_force = mask[k];
+      if (m_l1_s3_miss_valid) begin
+        kept_case_misses[misses > 0]++;
+        misses++;
+        if (m_l1_s3_lq_idx !== idx)
+          fail($sformatf("miss LQ index %0d, expected %0d", m_l1_s3_lq_idx, idx));
+      end
+      if (rx && m_rxr_valid) begin
+        results++;
+        if (m_rxr_lq_idx != idx || m_rxr_status != `BSK_RX_RETRY)
+          fail($sformatf("re-execution %0d status %0d, expected RETRY", m_rxr_lq_idx,
+                         m_rxr_status));
+      end
+      if (!rx && m_ldr_valid) begin
+        results++;
+        if (m_ldr_lq_idx != idx || int'(m_ldr_status) != want_status ||
+            (want_status == ST_REPLAY && m_ldr_wake != want_wake))
+          fail($sformatf("load %0d status %0d wake %0d, expected %0d %0d", m_ldr_lq_idx,
+                         m_ldr_status, m_ldr_wake, want_status, want_wake));
+      end
+      @(negedge clk);
+    end
+    keep_force = 1'b0;
+    if (results != 1) fail($sformatf("%0d results for LQ index %0d", results, idx));
+    if (misses != want_misses)
+      fail($sformatf("%0d miss requests for LQ index %0d, expected %0d", misses, idx,
+                     want_misses));
+  endtask
+
+  task automatic kept_load(input string name, input logic [LQI-1:0] idx, input logic [1:0] size,
+                           input logic [63:0] va, input logic [7:0] mask, input int want_status,
+                           input logic [2:0] want_wake, input int want_misses);
+    $display("kept: %s", name);
+    issue(idx, `BSK_OP_LOAD, size, 1'b0, va, 1'b0, '0);
+    kept_watch(idx, 0, mask, want_status, want_wake, want_misses);
+    wait_cycles(2);
+  endtask
+
+  // Make one line resident
+  task automatic warm_line(input logic [63:0] va);
+    logic [47:0] pa = translate(va);
+    for (int w = 0; w < 8; w++) begin
+      if (!tag_valid[pa[11:6]][w]) begin
+        tag_valid[pa[11:6]][w] = 1;
+        tag_ram[pa[11:6]][w] = pa[47:12];
+        break;
+      end
+    end
+  endtask
+
+  // Kept MSHR entry: a refused miss turns into NOW only in its own S4 cycle
+  // MSHR 0 is held on line 0x800 of page 4 and only one MSHR may be used, so a miss on
+  // any other line is refused and a load of that line gets wake FILL on MSHR 0.
+  task automatic kept_cases();
+    logic [47:0] pa;
+    int forwards;
+
+    $display("kept: MSHR 0 held on one line, misses on other lines refused");
+    wait_cycles(30);
+    page_present[2] = 1;
+    page_present[3] = 1;
+    page_present[4] = 1;
+    mode_ssbd = 1'b0;
+    pa = translate(page_va(4, 'h800));
+    mshr_valid[0] = 1;
+    mshr_line[0] = pa[47:6];
+    mshr_timer[0] = WATCHDOG;
+    mshr_cap = 1;
+
+    kept_load("refused, kept in S4", 8'd130, 2'd3, page_va(4, 'h840), KEEP_S4, ST_REPLAY,
+              `BSK_WAKE_NOW, 1);
+    kept_load("refused, not kept", 8'd132, 2'd3, page_va(4, 'h840), KEEP_NONE, ST_REPLAY,
+              `BSK_WAKE_MSHR, 1);
+    kept_load("refused word, kept in S4", 8'd134, 2'd2, page_va(4, 'h884), KEEP_S4, ST_REPLAY,
+              `BSK_WAKE_NOW, 1);
+    kept_load("refused, kept one cycle early", 8'd136, 2'd3, page_va(4, 'h840), KEEP_EARLY,
+              ST_REPLAY, `BSK_WAKE_MSHR, 1);
+    kept_load("refused, kept one cycle late", 8'd138, 2'd3, page_va(4, 'h840), KEEP_LATE,
+              ST_REPLAY, `BSK_WAKE_MSHR, 1);
+    kept_load("refused, kept in every cycle but S4", 8'd140, 2'd3, page_va(4, 'h840),
+              KEEP_ALL & ~KEEP_S4, ST_REPLAY, `BSK_WAKE_MSHR, 1);
+
+    kept_load("hit, kept throughout", 8'd142, 2'd3, page_va(0, 'h140), KEEP_ALL, ST_DATA,
+              `BSK_WAKE_NOW, 0);
+    kept_load("miss on the held MSHR, kept throughout", 8'd144, 2'd3, page_va(4, 'h808),
+              KEEP_ALL, ST_REPLAY, `BSK_WAKE_FILL, 1);
+    mshr_cap = 2;
+    kept_load("miss that allocates, kept throughout", 8'd146, 2'd3, page_va(4, 'h900), KEEP_ALL,
+              ST_REPLAY, `BSK_WAKE_FILL, 1);
+    mshr_cap = 1;
+    wait_cycles(25);
+    kept_load("page fault, kept throughout", 8'd148, 2'd3, page_va(7, 'h040), KEEP_ALL, ST_FAULT,
+              `BSK_WAKE_NOW, 0);
+    kept_load("access fault, kept throughout", 8'd150, 2'd3, page_va(6, 'h040), KEEP_ALL,
+              ST_FAULT, `BSK_WAKE_NOW, 0);
+    kept_load("uncached load, kept throughout", 8'd152, 2'd3, page_va(5, 'h040), KEEP_ALL,
+              ST_DEFER, `BSK_WAKE_NOW, 0);
+
+    // Older store in the SQ, first under SSBD, then forwarded
+    sq_put(0, ssn_complete + 1, `BSK_OP_STORE, 2'd3, page_va(0, 'h540), 1, 1,
+           64'h0123456789abcdef);
+    ssn_dispatch = ssn_complete + 1;
+    mode_ssbd = 1'b1;
+    kept_load("SSBD replay, kept throughout", 8'd154, 2'd3, page_va(0, 'h100), KEEP_ALL,
+              ST_REPLAY, `BSK_WAKE_COMPLETE, 0);
+    mode_ssbd = 1'b0;
+    $display("kept: forwarded load, kept throughout");
+    forwards = count_forward;
+    issue(8'd156, `BSK_OP_LOAD, 2'd3, 1'b0, page_va(0, 'h540), 1'b1, sq_ssn[0]);
+    kept_watch(8'd156, 0, KEEP_ALL, ST_DATA, `BSK_WAKE_NOW, 0);
+    if (count_forward != forwards + 1) fail("the load did not forward");
+    complete_to(ssn_dispatch);
+    wait_cycles(2);
+
+    page_present[3] = 0;
+    kept_load("DTLB miss, kept throughout", 8'd158, 2'd3, page_va(3, 'h100), KEEP_ALL, ST_REPLAY,
+              `BSK_WAKE_TLB, 0);
+    wait_cycles(WALK_CYCLES + 4);
+
+    kept_load("split, first part FILL, second refused and kept", 8'd160, 2'd3, page_va(4, 'h83c),
+              KEEP_PART2, ST_REPLAY, `BSK_WAKE_NOW, 2);
+    kept_load("split, both refused, second kept", 8'd162, 2'd3, page_va(4, 'h87c), KEEP_PART2,
+              ST_REPLAY, `BSK_WAKE_NOW, 2);
+    kept_load("split, first refused and kept, second FILL", 8'd164, 2'd3, page_va(4, 'h7fc),
+              KEEP_S4, ST_REPLAY, `BSK_WAKE_NOW, 2);
+    kept_load("split, first refused and kept, second refused", 8'd166, 2'd3, page_va(4, 'h87c),
+              KEEP_S4, ST_REPLAY, `BSK_WAKE_NOW, 2);
+    kept_load("split, both kept", 8'd168, 2'd3, page_va(4, 'h87c), KEEP_S4 | KEEP_PART2,
+              ST_REPLAY, `BSK_WAKE_NOW, 2);
+    kept_load("split, first part FILL, second refused, not kept", 8'd170, 2'd3,
+              page_va(4, 'h83c), KEEP_NONE, ST_REPLAY, `BSK_WAKE_FILL, 2);
+    kept_load("split, first refused, second FILL, not kept", 8'd172, 2'd3, page_va(4, 'h7fc),
+              KEEP_NONE, ST_REPLAY, `BSK_WAKE_MSHR, 2);
+    kept_load("split, both refused, not kept", 8'd174, 2'd3, page_va(4, 'h87c), KEEP_NONE,
+              ST_REPLAY, `BSK_WAKE_MSHR, 2);
+    kept_load("split, first part FILL, kept in its S4 only", 8'd176, 2'd3, page_va(4, 'h83c),
+              KEEP_S4, ST_REPLAY, `BSK_WAKE_FILL, 2);
+    kept_load("split, first part FILL, second refused, kept one cycle late", 8'd178, 2'd3,
+              page_va(4, 'h83c), KEEP_PART2_LATE, ST_REPLAY, `BSK_WAKE_FILL, 2);
+    warm_line(page_va(4, 'h9c0));
+    kept_load("split, first part hits, second refused and kept", 8'd180, 2'd3, page_va(4, 'h9fc),
+              KEEP_PART2, ST_REPLAY, `BSK_WAKE_NOW, 1);
+    kept_load("split, first part hits, second refused, not kept", 8'd182, 2'd3,
+              page_va(4, 'h9fc), KEEP_NONE, ST_REPLAY, `BSK_WAKE_MSHR, 1);
+    kept_load("split, first refused and kept, second uncached", 8'd184, 2'd3, page_va(4, 'hffc),
+              KEEP_S4, ST_FAULT, `BSK_WAKE_NOW, 1);
+    page_present[2] = 0;
+    kept_load("split, first part misses the DTLB, second refused and kept", 8'd186, 2'd3,
+              page_va(2, 'hffc), KEEP_PART2, ST_REPLAY, `BSK_WAKE_TLB, 1);
+    wait_cycles(WALK_CYCLES + 4);
+
+    $display("kept: re-execution refused, kept throughout");
+    pa = translate(page_va(4, 'h840));
+    reexecute(8'd189, 2'd3, pa, pa, 1'b0, mem_word(pa));
+    kept_watch(8'd189, 1, KEEP_ALL, ST_REPLAY, `BSK_WAKE_NOW, 1);
+
+    // Let MSHR 0 fill
+    mshr_timer[0] = 1;
+    wait_cycles(30);
+  endtask
+
   // Random traffic with replays, stores, fills, walks and rollbacks
   task automatic random_traffic(input int loads);
     int issued = 0;
@@ -1754,12 +1999,16 @@ module tb_bsk_load_pipe;
   end
 
   initial begin
+    bit kept = $test$plusargs("kept");
     errors = 0;
     cycle = 0;
     next_id = 0;
     grant_percent = 100;
     cancel_percent = 0;
     mshr_cap = MSHRS;
+    keep_percent = 0;
+    keep_noise_percent = 0;
+    keep_force = 1'b0;
     // Start a few hundred stores before the SSN wraps, so the random phase crosses it
     ssn_complete = SSN'(-400);
     ssn_dispatch = ssn_complete;
@@ -1806,11 +2055,18 @@ module tb_bsk_load_pipe;
     directed();
     held_over_rollback();
     second_part_faults();
+    if (kept) kept_cases();
 
     $display("random: grant 85%%, cancel 5%%, MSHR cap 2, walks on pages 3 and 4");
     grant_percent = 85;
     cancel_percent = 5;
     mshr_cap = 2;
+    if (kept) begin
+      $display("random: MSHR cap 1, half the refused misses kept, stray kept pulses 10%%");
+      mshr_cap = 1;
+      keep_percent = 50;
+      keep_noise_percent = 10;
+    end
     page_present[3] = 0;
     page_present[4] = 0;
     random_traffic(3000);
@@ -1828,7 +2084,24 @@ module tb_bsk_load_pipe;
     $display("delayed on a marked prediction %0d", count_delay);
     $display("dropped as not allocated %0d; faults with the tval of the second part %0d",
              count_unallocated, count_part_tval);
+    $display("miss requests: first part %0d, second part %0d", count_miss_idx[0],
+             count_miss_idx[1]);
+    $display("kept: MSHR wake to NOW %0d, decided by the second part %0d", count_kept_now,
+             count_kept_second);
+    $display("kept and ignored: data %0d, forwarded %0d, fill %0d, fault %0d, defer %0d",
+             count_kept_other[KEPT_DATA], count_kept_other[KEPT_FORWARD],
+             count_kept_other[KEPT_FILL], count_kept_other[KEPT_FAULT],
+             count_kept_other[KEPT_DEFER]);
+    $display("kept and ignored: other replays %0d, re-executions %0d",
+             count_kept_other[KEPT_REPLAY], count_kept_other[KEPT_REEXECUTION]);
     if (errors != 0) $fatal(1, "%0d errors", errors);
+    if (count_miss_idx[0] == 0 || count_miss_idx[1] == 0)
+      $fatal(1, "no miss request of a first or second part");
+    if (kept && (count_kept_now == 0 || count_kept_second == 0 ||
+                 count_kept_other[KEPT_DATA] == 0 || count_kept_other[KEPT_FORWARD] == 0 ||
+                 count_kept_other[KEPT_FILL] == 0 || count_kept_other[KEPT_FAULT] == 0 ||
+                 kept_case_misses[0] == 0 || kept_case_misses[1] == 0))
+      $fatal(1, "a kept case was not reached");
     if (count_forward == 0 || count_split == 0 || count_mismatch == 0 || count_squash == 0 ||
         count_delay == 0 || count_unallocated == 0 || count_part_tval == 0)
       $fatal(1, "a case was not reached");

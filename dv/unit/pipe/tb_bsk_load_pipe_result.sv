@@ -35,6 +35,7 @@ module tb_bsk_load_pipe_result;
   logic [63:0] s_pr_data;
   logic s_pr_report;
   logic s_sqf_valid = 1'b0;
+  logic l1_s4_kept = 1'b0;
   logic [SSN-1:0] s_sqf_ssn;
   logic rb_valid = 1'b0;
   logic [LQP-1:0] rb_lq_ptr;
@@ -138,9 +139,11 @@ module tb_bsk_load_pipe_result;
       .m_l1_s3_miss_valid (m_l1_s3_miss_valid),
       .m_l1_s3_miss_line  (),
       .m_l1_s3_miss_unique(),
+      .m_l1_s3_lq_idx     (),
       .m_l1_s3_miss_ack   (1'b0),
       .m_l1_s3_miss_id    ('0),
       .m_l1_s4_data       ({$urandom, $urandom}),
+      .m_l1_s4_kept       (l1_s4_kept),
       .m_l1_s4_cancel     (1'b0),
       .m_fw_rd_en         (m_fw_rd_en),
       .m_fw_rd_ssn        (m_fw_rd_ssn),
@@ -198,6 +201,8 @@ module tb_bsk_load_pipe_result;
   result_t pending[$];
   int written;
   int reported;
+  int written_kept;
+  bit kept_s4;
 
   function automatic bit squashes(input logic [LQI-1:0] idx);
     logic [LQI-1:0] distance = idx - rb_lq_ptr[LQI-1:0];
@@ -244,9 +249,11 @@ module tb_bsk_load_pipe_result;
           fail("reported result differs");
         written++;
         if (m_ldr_valid) reported++;
+        if (kept_s4) written_kept++;
       end else if (m_exe_valid || m_ldr_valid) begin
         fail("result with nothing due");
       end
+      kept_s4 = l1_s4_kept;
     end
   end
 
@@ -261,6 +268,7 @@ module tb_bsk_load_pipe_result;
       s_pr_report <= $urandom_range(4) != 0;
       s_sqf_valid <= $urandom_range(5) == 0;
       s_sqf_ssn   <= SSN'($urandom);
+      l1_s4_kept  <= $urandom_range(1) != 0;
       s_ld_valid  <= 1'b0;
       rb_valid    <= $urandom_range(7) == 0;
       rb_lq_ptr   <= LQP'($urandom_range(15));
@@ -276,8 +284,10 @@ module tb_bsk_load_pipe_result;
       $display("cycle %0d: %0d final results written, %0d reported", cycle, written, reported);
     end
     $display("%0d final results written, %0d reported", written, reported);
+    $display("%0d written after a cycle with m_l1_s4_kept high", written_kept);
     if (written < 5000 || reported < 2000 || written == reported)
       fail("too few results, or none kept from the core");
+    if (written_kept < 1000) fail("too few results with m_l1_s4_kept high");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;

@@ -15,3 +15,10 @@ pipe_result_TOP := tb_bsk_load_pipe_result
 pipe_result_FILES := $(filter-out dv/unit/pipe/tb_bsk_load_pipe.sv,$(pipe_load_FILES)) dv/unit/pipe/tb_bsk_load_pipe_result.sv
 pipe_result_DEFINES :=
 pipe_result_PLUSARGS :=
+
+UNIT_TESTS += pipe_kept
+pipe_kept_TOP := tb_bsk_load_pipe
+pipe_kept_FILES := $(pipe_load_FILES)
+pipe_kept_DEFINES :=
+pipe_kept_BUILD := pipe_load
+pipe_kept_PLUSARGS := +kept
