@@ -2368,6 +2368,11 @@ hit load issued again at once after a   ``top_miss_stream_now``,                
 NOW replay during a fill stream         ``top_miss_stream_skew``                    one load
 load issued again at once after an      ``top_miss_stream_mshr``                    longest run of MSHR replays of
 MSHR replay while fills free MSHRs                                                  one load, longest commit stall
+refused load miss that holds the kept   ``pipe_kept`` (30 directed cases, random    MSHR wakes turned NOW, splits
+MSHR, alone or as either part of a      kept answers and stray pulses),             decided by the kept second part,
+split load, with kept pulses outside    ``pipe_load`` (LQ index of every miss       kept pulses ignored by kind of
+its S4 cycle or beside other results    request), ``pipe_result`` (final results    result, miss requests by part
+                                        under kept pulses)
 ordering over crowded sets across LQ    ``top_order_random_*``                      LQ wraps, Writebacks, snoops,
 wraps, with fills, evictions, snoops,                                               way flushes, SC results
 way flushes and LR/SC
@@ -2427,6 +2432,18 @@ than twice, and each directed test fails when its own count stays at zero
 
 Cover points are collected with ``--coverage-user``. They are not read by the
 tests themselves.
+
+``pipe_kept`` runs the ``pipe_load`` testbench with ``+kept``. Its directed
+cases hold one MSHR on one line and allow no other, so a miss on any other line
+is refused, and they drive ``m_l1_s4_kept`` in chosen cycles after the issue. A
+refused miss must replay with wake NOW when the pulse falls in its S4 cycle, and
+with wake MSHR when the pulse comes a cycle early or late. In the random phase
+half the refused misses are kept and a stray pulse comes in a tenth of the
+cycles. Neither may change a DATA, FILL, fault, DEFER, forwarded or re-executed
+result. A split load whose first part misses the DTLB is expected to replay with
+wake TLB even when its second part holds the kept MSHR. The microarchitecture
+(Split loads) ranks a DTLB miss of the first part above every replay, and its
+MSHR allocation section does not say that the kept entry changes that order.
 
 Features at the top level
 -------------------------
