@@ -1,4 +1,4 @@
-// MSHR error wake unit test
+// MSHR unit test
 
 `include "bsk_defines.vh"
 
@@ -8,7 +8,10 @@ module tb_bsk_mshr;
   localparam int IW = `BSK_MSHR_W;
   localparam int LW = `BSK_LINE_W;
   localparam int BW = `BSK_BEAT_W;
+  localparam int QW = `BSK_LQ_IDX_W;
   localparam int TIMEOUT = 200;
+  localparam int RESV_LIMIT = 16;
+  localparam int SETTLE = 4;
 
   // Lines
   localparam logic [LW-1:0] LINE_FAILED = 42'h0;
@@ -17,6 +20,10 @@ module tb_bsk_mshr;
   localparam logic [LW-1:0] LINE_RESET = 42'h3_0003;
   localparam logic [LW-1:0] LINE_OTHER = 42'h3_0004;
   localparam logic [LW-1:0] LINE_FILLER = 42'h2_0000;
+  localparam logic [LW-1:0] LINE_LOAD = 42'h5_0000;
+  localparam logic [LW-1:0] LINE_PROBE = 42'h6_0001;
+  localparam logic [LW-1:0] LINE_STORE = 42'h6_0002;
+  localparam logic [LW-1:0] LINE_UNCACHED = 42'h6_0003;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -57,11 +64,21 @@ module tb_bsk_mshr;
   logic [IW-1:0] wake_mshr;
   logic wake_error;
   logic wake_own;
+  logic [IW:0] mshr_cap = '0;
+  logic [2*QW-1:0] miss_lq_idx;
+  logic [QW-1:0] lq_commit_idx = '0;
+  logic uc_valid;
+  logic uc_ready;
+  logic [47:0] uc_addr;
+  logic ucl_valid;
+  logic ucl_ready;
+  logic [47:0] ucl_addr;
+  logic mshr_free;
 
   bsk_mshr dut (
       .clk               (clk),
       .rst_n             (rst_n),
-      .mode_mshr_cap     ('0),
+      .mode_mshr_cap     (mshr_cap),
       .lookup_valid      (lookup_valid),
       .lookup_line       (lookup_line),
       .lookup_hit        (lookup_hit),
@@ -74,8 +91,8 @@ module tb_bsk_mshr;
       .miss_ack          (miss_ack),
       .miss_id           (miss_id),
       .line_alloc        (line_alloc),
-      .miss_lq_idx       ('0),
-      .lq_commit_idx     ('0),
+      .miss_lq_idx       (miss_lq_idx),
+      .lq_commit_idx     (lq_commit_idx),
       .probe_valid       (probe_valid),
       .probe_line        (probe_line),
       .probe_upgrade     (1'b0),
@@ -115,18 +132,18 @@ module tb_bsk_mshr;
       .fill_rd_data      (),
       .wbb_line          ('0),
       .wbb_pending       ('0),
-      .s_uc_valid        (1'b0),
-      .s_uc_ready        (),
-      .s_uc_addr         ('0),
-      .s_uc_size         ('0),
+      .s_uc_valid        (uc_valid),
+      .s_uc_ready        (uc_ready),
+      .s_uc_addr         (uc_addr),
+      .s_uc_size         (2'd3),
       .s_uc_data         ('0),
-      .s_uc_mask         ('0),
+      .s_uc_mask         (8'hff),
       .s_uc_done_valid   (),
       .s_uc_done_error   (),
-      .s_ucl_valid       (1'b0),
-      .s_ucl_ready       (),
-      .s_ucl_addr        ('0),
-      .s_ucl_size        ('0),
+      .s_ucl_valid       (ucl_valid),
+      .s_ucl_ready       (ucl_ready),
+      .s_ucl_addr        (ucl_addr),
+      .s_ucl_size        (2'd3),
       .m_ucl_done_valid  (),
       .m_ucl_done_data   (),
       .m_ucl_done_error  (),
@@ -146,7 +163,7 @@ module tb_bsk_mshr;
       .s_cresp_data      ({BW{1'b1}}),
       .m_wake_fill_valid (wake_valid),
       .m_wake_fill_mshr  (wake_mshr),
-      .m_wake_mshr_free  (),
+      .m_wake_mshr_free  (mshr_free),
       .wake_error        (wake_error),
       .wake_own          (wake_own)
   );
@@ -156,12 +173,14 @@ module tb_bsk_mshr;
   bit expect_error[N];
   bit woken[N];
   bit woken_error[N];
+  bit requested[logic [LW-1:0]];
   int cycle;
 
   // Record requests and check every wake against the last response
   task automatic monitor();
     if (creq_valid) begin
       sent[creq_id[IW-1:0]] = 1'b1;
+      requested[creq_addr[47:6]] = 1'b1;
       $display("[%0d] request op %0d id %0d line %h", cycle, creq_op, creq_id, creq_addr[47:6]);
     end
     if (wake_valid) begin
@@ -193,6 +212,7 @@ module tb_bsk_mshr;
     miss_valid = 2'b00;
     miss_line = '0;
     miss_unique = 2'b00;
+    miss_lq_idx = '0;
     probe_valid = 1'b0;
     probe_line = '0;
     lane_alloc_valid = 1'b0;
@@ -204,6 +224,10 @@ module tb_bsk_mshr;
     cresp_op = '0;
     cresp_id = '0;
     cresp_beat = 1'b0;
+    uc_valid = 1'b0;
+    uc_addr = '0;
+    ucl_valid = 1'b0;
+    ucl_addr = '0;
   endtask
 
   // Advance one cycle and leave the inputs idle
@@ -224,6 +248,7 @@ module tb_bsk_mshr;
     #1;
     rst_n = 1'b1;
     foreach (sent[i]) allocated(IW'(i));
+    requested.delete();
   endtask
 
   // Allocate one load miss on pipe 0 and return its entry
@@ -508,18 +533,495 @@ module tb_bsk_mshr;
     drain_fillers();
   endtask
 
+  // Reservation cases
+  int errors;
+  string case_name;
+  logic [IW-1:0] last_id;
+
+  // Report a mismatch and go on with the case
+  task automatic check(bit ok, string what);
+    if (!ok) begin
+      errors++;
+      $display("ERROR [%0d] %s: %s", cycle, case_name, what);
+    end
+  endtask
+
+  // Name an answer
+  function automatic string answer(logic taken);
+    return taken ? "taken" : "refused";
+  endfunction
+
+  // Name the line of a load by its LQ index
+  function automatic logic [LW-1:0] load_line(int lq);
+    return LINE_LOAD + LW'(lq);
+  endfunction
+
+  // Start a case from reset with a cap and a commit point
+  task automatic start_case(string name, int cap, int commit);
+    case_name = name;
+    $display("[%0d] case %s: cap %0d, LQ commit %0d", cycle, name, cap, commit);
+    mshr_cap = (IW + 1)'(cap);
+    lq_commit_idx = QW'(commit);
+    reset(2);
+  endtask
+
+  // Check the free level in the current cycle
+  task automatic expect_free(logic level, string what);
+    #1;
+    $display("[%0d] m_wake_mshr_free %0d (%s)", cycle, mshr_free, what);
+    check(mshr_free === level, $sformatf("free %0d, expected %0d (%s)", mshr_free, level, what));
+  endtask
+
+  // Present load misses on both pipes for one cycle
+  task automatic misses(logic [1:0] valid, logic [LW-1:0] line0, int lq0, logic [LW-1:0] line1,
+                        int lq1, output logic [1:0] ack, output logic [2*IW-1:0] id);
+    miss_valid  = valid;
+    miss_line   = {line1, line0};
+    miss_lq_idx = {QW'(lq1), QW'(lq0)};
+    #1;
+    ack = miss_ack & valid;
+    id  = miss_id;
+    for (int p = 0; p < 2; p++) begin
+      string result;
+      if (!valid[p]) continue;
+      result = ack[p] ? $sformatf("MSHR %0d", id[p*IW+:IW]) :
+          $sformatf("refused, free %0d", mshr_free);
+      $display("[%0d] pipe %0d load LQ %0d line %h: %s", cycle, p, miss_lq_idx[p*QW+:QW],
+               miss_line[p*LW+:LW], result);
+    end
+    step();
+  endtask
+
+  // Present one load miss on pipe 0 and check its answer
+  task automatic load(logic [LW-1:0] line, int lq, logic take, string what);
+    logic [1:0] ack;
+    logic [2*IW-1:0] id;
+    misses(2'b01, line, lq, '0, 0, ack, id);
+    last_id = id[IW-1:0];
+    check(ack[0] == take, $sformatf(
+          "load LQ %0d %s, expected %s (%s)", lq, answer(ack[0]), answer(take), what));
+  endtask
+
+  // Fill the entries under the cap with loads that stay busy
+  task automatic fill_entries(int count);
+    for (int k = 0; k < count; k++) load(LINE_FILLER + LW'(k), 200 + k, 1'b1, "filler");
+  endtask
+
+  // Raise the cap, wait a cycle and see an entry free
+  task automatic free_entries(int count);
+    mshr_cap = mshr_cap + (IW + 1)'(count);
+    $display("[%0d] cap raised to %0d", cycle, mshr_cap);
+    step();
+    expect_free(1'b1, "entry freed");
+  endtask
+
+  // Offer a drain lane request for one cycle
+  task automatic lane_try(logic [LW-1:0] line, logic take, string what);
+    logic ack;
+    lane_alloc_valid = 1'b1;
+    lane_alloc_line  = line;
+    #1;
+    ack = lane_alloc_ack;
+    $display("[%0d] lane request line %h: %s", cycle, line, ack ? "taken" : "refused");
+    check(ack == take, $sformatf(
+          "lane request %s, expected %s (%s)", answer(ack), answer(take), what));
+    step();
+  endtask
+
+  // Offer a store-probe hint for one cycle and see whether its line is requested
+  task automatic probe_try(logic [LW-1:0] line, logic take, string what);
+    logic hit;
+    probe_valid = 1'b1;
+    probe_line  = line;
+    step();
+    lookup_valid = 3'b001;
+    lookup_line  = {{(2 * LW) {1'b0}}, line};
+    #1;
+    hit = lookup_hit[0];
+    lookup_valid = 3'b000;
+    repeat (SETTLE) step();
+    $display("[%0d] probe hint line %h: lookup hit %0d, requested %0d", cycle, line, hit,
+             requested.exists(line));
+    check(hit == take && requested.exists(line) == take, $sformatf(
+          "probe hint %s, expected %s (%s)", answer(hit), answer(take), what));
+  endtask
+
+  // Offer an uncached store or load until it is taken
+  task automatic uncached_take(logic load_kind, logic [LW-1:0] line);
+    int waited;
+    waited = 0;
+    forever begin
+      if (load_kind) begin
+        ucl_valid = 1'b1;
+        ucl_addr  = {line, 6'h0};
+      end else begin
+        uc_valid = 1'b1;
+        uc_addr  = {line, 6'h0};
+      end
+      #1;
+      if (load_kind ? ucl_ready : uc_ready) break;
+      if (++waited > SETTLE) break;
+      step();
+    end
+    $display("[%0d] uncached %s line %h: %s after %0d cycles", cycle, load_kind ? "load" : "store",
+             line, (load_kind ? ucl_ready : uc_ready) ? "taken" : "not taken", waited);
+    check(load_kind ? ucl_ready : uc_ready, $sformatf(
+          "uncached %s not taken with an entry free", load_kind ? "load" : "store"));
+    step();
+  endtask
+
+  // Fill the entries and let load 40 take the reservation
+  task automatic hold_for_40(int cap);
+    fill_entries(cap);
+    expect_free(1'b0, "entries full");
+    load(load_line(40), 40, 1'b0, "holder refused");
+  endtask
+
+  // Count the cycles with an entry free, present load 50 in the marked ones, expect the end
+  task automatic count_to_expiry(int counted, logic [RESV_LIMIT:0] probe_at);
+    int waited;
+    waited = 0;
+    while (counted <= RESV_LIMIT) begin
+      #1;
+      if (++waited > TIMEOUT) begin
+        check(1'b0, "entry never free");
+        return;
+      end
+      if (mshr_free) begin
+        counted++;
+        if (counted > RESV_LIMIT || probe_at[counted])
+          $display("[%0d] free cycle %0d of the reservation", cycle, counted);
+        if (counted == RESV_LIMIT + 1)
+          load(load_line(50), 50, 1'b1, $sformatf("free cycle %0d, after the limit", counted));
+        else if (probe_at[counted])
+          load(load_line(50), 50, 1'b0, $sformatf("free cycle %0d of the limit", counted));
+        else step();
+      end else step();
+    end
+  endtask
+
+  // Give the kept entry to its holder after a younger load on another line
+  task automatic case_kept_entry();
+    start_case("kept entry", 2, 30);
+    hold_for_40(2);
+    free_entries(1);
+    load(load_line(50), 50, 1'b0, "younger load on another line, one entry free");
+    expect_free(1'b1, "kept entry free");
+    load(load_line(40), 40, 1'b1, "holder");
+    expect_free(1'b0, "entries full");
+    free_entries(1);
+    load(load_line(50), 50, 1'b1, "younger load after the holder");
+  endtask
+
+  // Keep the entry freed by a fill with every MSHR busy
+  task automatic case_kept_entry_all();
+    logic [1:0] ack;
+    logic [2*IW-1:0] id;
+    logic [IW-1:0] first;
+    int waited;
+    start_case("kept entry of 32", 0, 30);
+    for (int k = 0; k < N; k += 2) begin
+      misses(2'b11, LINE_FILLER + LW'(k), 100 + k, LINE_FILLER + LW'(k + 1), 101 + k, ack, id);
+      check(ack == 2'b11, "filler pair not taken");
+      allocated(id[IW-1:0]);
+      allocated(id[2*IW-1:IW]);
+      if (k == 0) first = id[IW-1:0];
+    end
+    expect_free(1'b0, "32 entries busy");
+    load(load_line(40), 40, 1'b0, "holder refused");
+    complete(first);
+    waited = 0;
+    forever begin
+      #1;
+      if (mshr_free || ++waited > SETTLE) break;
+      step();
+    end
+    check(mshr_free, "no entry free after a fill");
+    load(load_line(50), 50, 1'b0, "younger load on another line, one entry free");
+    load(load_line(40), 40, 1'b1, "holder");
+    expect_free(1'b0, "32 entries busy");
+  endtask
+
+  // Let a younger load in with two entries free and keep one for the holder
+  task automatic case_two_free();
+    start_case("two free", 2, 30);
+    hold_for_40(2);
+    free_entries(2);
+    load(load_line(50), 50, 1'b1, "younger load, two entries free");
+    load(load_line(60), 60, 1'b0, "younger load, one entry free");
+    load(load_line(40), 40, 1'b1, "holder");
+    expect_free(1'b0, "entries full");
+  endtask
+
+  // Replace the holder by an older refused load but not by a younger one
+  task automatic case_older_holder();
+    start_case("older holder", 2, 30);
+    hold_for_40(2);
+    load(load_line(35), 35, 1'b0, "older load refused");
+    load(load_line(45), 45, 1'b0, "younger load refused");
+    free_entries(1);
+    load(load_line(40), 40, 1'b0, "replaced holder");
+    load(load_line(45), 45, 1'b0, "younger load");
+    load(load_line(35), 35, 1'b1, "older holder");
+    load(load_line(40), 40, 1'b0, "load 40 refused again");
+    load(load_line(45), 45, 1'b0, "load 45 refused again");
+    free_entries(1);
+    load(load_line(45), 45, 1'b0, "younger load");
+    load(load_line(40), 40, 1'b1, "new holder");
+  endtask
+
+  // Compare ages across the wrap of the LQ index
+  task automatic case_wrap(bit wrapped_first);
+    start_case(wrapped_first ? "wrap, 3 first" : "wrap, 252 first", 2, 250);
+    fill_entries(2);
+    if (wrapped_first) begin
+      load(load_line(3), 3, 1'b0, "load 3 refused");
+      load(load_line(252), 252, 1'b0, "load 252 refused");
+    end else begin
+      load(load_line(252), 252, 1'b0, "load 252 refused");
+      load(load_line(3), 3, 1'b0, "load 3 refused");
+    end
+    free_entries(1);
+    load(load_line(3), 3, 1'b0, "load 3, younger across the wrap");
+    load(load_line(252), 252, 1'b1, "load 252, older across the wrap");
+  endtask
+
+  // End the reservation by a younger load on its line
+  task automatic case_end_by_line();
+    start_case("end by a load on the line", 2, 30);
+    hold_for_40(2);
+    free_entries(1);
+    load(load_line(40), 60, 1'b1, "younger load on the reserved line");
+    expect_free(1'b0, "entries full");
+    free_entries(1);
+    load(load_line(50), 50, 1'b1, "younger load on another line after the end");
+  endtask
+
+  // Merge the holder into the entry of its line
+  // A load in S3 meets the entry of its line only when it was allocated in the
+  // cycle before or in the same cycle, because the S2 match sends any later
+  // load to the fill.
+  task automatic case_merge(bit same_cycle);
+    logic [1:0] ack;
+    logic [2*IW-1:0] id;
+    logic [IW-1:0] line_id;
+    start_case(same_cycle ? "holder merges in the same cycle" : "holder merges a cycle later", 2,
+               30);
+    hold_for_40(2);
+    free_entries(1);
+    if (same_cycle) begin
+      misses(2'b11, load_line(40), 60, load_line(40), 40, ack, id);
+      check(ack == 2'b11, $sformatf("pair on the reserved line answered %b, expected 11", ack));
+      line_id = id[IW-1:0];
+      check(id[2*IW-1:IW] == line_id, $sformatf(
+            "holder in MSHR %0d, expected %0d", id[2*IW-1:IW], line_id));
+    end else begin
+      load(load_line(40), 60, 1'b1, "younger load on the reserved line");
+      line_id = last_id;
+      load(load_line(40), 40, 1'b1, "holder merges");
+      check(last_id == line_id, $sformatf("holder in MSHR %0d, expected %0d", last_id, line_id));
+    end
+    expect_free(1'b0, "entries full");
+    free_entries(1);
+    load(load_line(50), 50, 1'b1, "younger load on another line after the merge");
+  endtask
+
+  // End the reservation by a drain lane on its line
+  task automatic case_end_by_lane();
+    start_case("end by a lane on the line", 2, 30);
+    hold_for_40(2);
+    free_entries(1);
+    lane_try(load_line(40), 1'b1, "lane on the reserved line");
+    expect_free(1'b0, "entries full");
+    free_entries(1);
+    load(load_line(50), 50, 1'b1, "younger load on another line after the end");
+  endtask
+
+  // End the reservation after the limit of free cycles
+  task automatic case_expiry(bit stream);
+    logic [RESV_LIMIT:0] probe_at;
+    start_case(stream ? "expiry under a stream" : "expiry", 2, 30);
+    hold_for_40(2);
+    mshr_cap = mshr_cap + 1'b1;
+    probe_at = '0;
+    probe_at[RESV_LIMIT] = 1'b1;
+    if (stream) probe_at[RESV_LIMIT:1] = '1;
+    count_to_expiry(0, probe_at);
+    load(load_line(40), 40, 1'b0, "holder after the end, entries full");
+  endtask
+
+  // Count only the cycles with an entry free
+  task automatic case_expiry_gap();
+    logic [RESV_LIMIT:0] probe_at;
+    int counted;
+    start_case("expiry over a full gap", 2, 30);
+    hold_for_40(2);
+    mshr_cap = mshr_cap + 1'b1;
+    counted  = 0;
+    while (counted < 8) begin
+      #1;
+      if (mshr_free) counted++;
+      step();
+    end
+    mshr_cap = mshr_cap - 1'b1;
+    #1;
+    if (mshr_free) counted++;
+    step();
+    for (int k = 0; k < 5; k++) begin
+      expect_free(1'b0, "cap lowered");
+      step();
+    end
+    mshr_cap = mshr_cap + 1'b1;
+    probe_at = '0;
+    probe_at[RESV_LIMIT] = 1'b1;
+    probe_at[11] = 1'b1;
+    count_to_expiry(counted, probe_at);
+  endtask
+
+  // Start the count again by a new refusal of the holder
+  task automatic case_restart();
+    logic [RESV_LIMIT:0] probe_at;
+    int counted;
+    start_case("count restart", 2, 30);
+    hold_for_40(2);
+    mshr_cap = mshr_cap + 1'b1;
+    counted  = 0;
+    while (counted < 10) begin
+      #1;
+      if (mshr_free) counted++;
+      step();
+    end
+    lane_try(LINE_STORE, 1'b1, "lane takes the last entry after 10 free cycles");
+    expect_free(1'b0, "entries full");
+    load(load_line(40), 40, 1'b0, "holder refused again");
+    mshr_cap = mshr_cap + 1'b1;
+    probe_at = '0;
+    probe_at[RESV_LIMIT] = 1'b1;
+    probe_at[7:5] = '1;
+    count_to_expiry(0, probe_at);
+  endtask
+
+  // Give the kept entry to a drain lane or an uncached request
+  task automatic case_not_held(int kind);
+    string name;
+    name = kind == 0 ? "lane" : kind == 1 ? "uncached store" : "uncached load";
+    start_case({name, " not held"}, 2, 30);
+    hold_for_40(2);
+    free_entries(1);
+    if (kind == 0) lane_try(LINE_STORE, 1'b1, "lane with one entry free");
+    else uncached_take(kind == 2, LINE_UNCACHED);
+    expect_free(1'b0, "entries full");
+    load(load_line(40), 40, 1'b0, "holder refused, entries full");
+    free_entries(1);
+    load(load_line(40), 40, 1'b1, "holder");
+  endtask
+
+  // Hold back a store-probe hint with one entry free and take it with two
+  task automatic case_probe();
+    start_case("probe hint", 2, 30);
+    hold_for_40(2);
+    free_entries(1);
+    probe_try(LINE_PROBE, 1'b0, "one entry free");
+    expect_free(1'b1, "kept entry free");
+    free_entries(1);
+    probe_try(LINE_PROBE, 1'b1, "two entries free");
+    load(load_line(40), 40, 1'b1, "holder");
+    expect_free(1'b0, "entries full");
+  endtask
+
+  // Refuse the second of two misses on other lines with two entries free
+  task automatic case_pair_two_free();
+    logic [1:0] ack;
+    logic [2*IW-1:0] id;
+    start_case("pair, two free", 2, 30);
+    hold_for_40(2);
+    free_entries(2);
+    misses(2'b11, load_line(50), 50, load_line(55), 55, ack, id);
+    check(ack == 2'b01, $sformatf("pair answered %b, expected 01", ack));
+    load(load_line(40), 40, 1'b1, "holder");
+    expect_free(1'b0, "entries full");
+  endtask
+
+  // Refuse both pipes in one cycle and give the reservation to the older load
+  task automatic case_pair_refused(int lq0, int lq1, bit held);
+    logic [1:0] ack;
+    logic [2*IW-1:0] id;
+    int older;
+    int younger;
+    string name;
+    older = lq0 < lq1 ? lq0 : lq1;
+    younger = lq0 < lq1 ? lq1 : lq0;
+    name = $sformatf("pair refused, LQ %0d and %0d%s", lq0, lq1, held ? " over 40" : "");
+    start_case(name, 2, 30);
+    fill_entries(2);
+    if (held) load(load_line(40), 40, 1'b0, "holder refused");
+    misses(2'b11, load_line(lq0), lq0, load_line(lq1), lq1, ack, id);
+    check(ack == 2'b00, $sformatf("pair answered %b, expected 00", ack));
+    free_entries(1);
+    if (held) load(load_line(40), 40, 1'b0, "replaced holder");
+    load(load_line(younger), younger, 1'b0, "younger of the pair");
+    load(load_line(older), older, 1'b1, "older of the pair");
+  endtask
+
+  // Clear a held reservation by reset
+  task automatic case_reset();
+    start_case("reset", 2, 30);
+    hold_for_40(2);
+    mshr_cap = 1;
+    reset(2);
+    step();
+    expect_free(1'b1, "one entry under the cap after reset");
+    load(load_line(50), 50, 1'b1, "younger load after reset");
+    expect_free(1'b0, "entries full");
+  endtask
+
+  // Run the reservation cases
+  task automatic resv_cases();
+    errors = 0;
+    case_kept_entry();
+    case_kept_entry_all();
+    case_two_free();
+    case_older_holder();
+    case_wrap(1'b1);
+    case_wrap(1'b0);
+    case_end_by_line();
+    case_merge(1'b0);
+    case_merge(1'b1);
+    case_end_by_lane();
+    case_expiry(1'b0);
+    case_expiry(1'b1);
+    case_expiry_gap();
+    case_restart();
+    case_not_held(0);
+    case_not_held(1);
+    case_not_held(2);
+    case_probe();
+    case_pair_two_free();
+    case_pair_refused(45, 42, 1'b0);
+    case_pair_refused(42, 45, 1'b0);
+    case_pair_refused(45, 35, 1'b1);
+    case_reset();
+    repeat (4) step();
+    $display("[%0d] reservation cases done, %0d errors", cycle, errors);
+    if (errors != 0) $fatal(1, "%0d reservation checks failed", errors);
+  endtask
+
   initial begin
     cycle = 0;
     reset(4);
     $display("[%0d] reset", cycle);
-    case_probe_behind_wake();
-    case_two_loads_behind_wake();
-    case_probe_at_wake();
-    case_record_kept();
-    case_reset_pending();
-    case_miss_after_error();
-    repeat (4) step();
-    $display("[%0d] six cases done", cycle);
+    if ($test$plusargs("resv")) begin
+      resv_cases();
+    end else begin
+      case_probe_behind_wake();
+      case_two_loads_behind_wake();
+      case_probe_at_wake();
+      case_record_kept();
+      case_reset_pending();
+      case_miss_after_error();
+      repeat (4) step();
+      $display("[%0d] six cases done", cycle);
+    end
     $display("TEST PASSED");
     $finish;
   end

@@ -3,3 +3,10 @@ mshr_unit_TOP := tb_bsk_mshr
 mshr_unit_FILES := rtl/bsk_ram_1r1w.v rtl/bsk_mshr.v rtl/bsk_mshr_alloc.v rtl/bsk_mshr_resv.v dv/assert/bsk_mshr_sva.sv dv/formal/mshr/bsk_mshr_noloss_sva.sv dv/unit/mshr/tb_bsk_mshr.sv
 mshr_unit_DEFINES :=
 mshr_unit_PLUSARGS :=
+
+UNIT_TESTS += mshr_unit_resv
+mshr_unit_resv_TOP := tb_bsk_mshr
+mshr_unit_resv_FILES := $(mshr_unit_FILES)
+mshr_unit_resv_DEFINES :=
+mshr_unit_resv_BUILD := mshr_unit
+mshr_unit_resv_PLUSARGS := +resv
