@@ -14,6 +14,11 @@ module bsk_mshr_keep (
     input wire [                1:0] miss_ack,
     input wire [  `BSK_LQ_IDX_W-1:0] lq_commit_idx,
 
+    // Drain lane ownership request and its answer
+    input wire                   lane_alloc_valid,
+    input wire [`BSK_LINE_W-1:0] lane_alloc_line,
+    input wire                   lane_take,
+
     // Line allocations of this cycle
     input wire                   alloc_a,
     input wire                   alloc_a_uncached,
@@ -35,6 +40,7 @@ module bsk_mshr_keep (
   localparam [CW-1:0] COUNT_LAST = LIMIT[CW-1:0] - 1'b1;
 
   reg [LQI-1:0] keep_lq_idx_reg;
+  reg keep_lane_reg;
   reg [CW-1:0] keep_count_reg;
 
   // Split the slots
@@ -68,26 +74,37 @@ module bsk_mshr_keep (
   wire keep = keep_valid_reg && !served && !expired;
 
   // Find the holder refused again
-  // The holder is known by its LQ index and line together. A rollback can put
-  // another load at the same index, and that load must not renew the count.
+  // A load holder is known by its LQ index and line together. A rollback can
+  // put another load at the same index, and that load must not renew the count.
   wire [1:0] holder_refused = {
     refused[1] && (lq_idx_1 == keep_lq_idx_reg) && (line_1 == keep_line_reg),
     refused[0] && (lq_idx_0 == keep_lq_idx_reg) && (line_0 == keep_line_reg)
-  } & {2{keep}};
+  } & {2{keep && !keep_lane_reg}};
+  wire lane_refused = lane_alloc_valid && !lane_take;
+  wire lane_holder_refused = keep && keep_lane_reg && lane_refused &&
+      (lane_alloc_line == keep_line_reg);
 
-  // Give the entry to an older refused load
-  wire take = candidate && (!keep || (candidate_distance < distance_held));
+  // Give the entry to the oldest refused requester
+  // A drain lane holds a committed store, which is older than every
+  // uncommitted load, so it takes the entry from a load holder.
+  wire take_lane = lane_refused && (!keep || !keep_lane_reg);
+  wire take = candidate && !take_lane &&
+      (!keep || (!keep_lane_reg && (candidate_distance < distance_held)));
   wire [1:0] take_slot = {take && pick_1, take && !pick_1};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       keep_valid_reg <= 1'b0;
+      keep_lane_reg  <= 1'b0;
       keep_count_reg <= {CW{1'b0}};
       keep_s4_reg    <= 2'b00;
     end else begin
-      keep_valid_reg <= keep || take;
-      keep_s4_reg    <= take ? take_slot : holder_refused;
-      if (take || (|holder_refused)) begin
+      if (take_lane || take) begin
+        keep_lane_reg <= take_lane;
+      end
+      keep_valid_reg <= keep || take || take_lane;
+      keep_s4_reg    <= take ? take_slot : (holder_refused & {2{!take_lane}});
+      if (take || take_lane || (|holder_refused) || lane_holder_refused) begin
         keep_count_reg <= {CW{1'b0}};
       end else if (keep && entry_free) begin
         keep_count_reg <= keep_count_reg + 1'b1;
@@ -96,7 +113,9 @@ module bsk_mshr_keep (
   end
 
   always @(posedge clk) begin
-    if (take) begin
+    if (take_lane) begin
+      keep_line_reg <= lane_alloc_line;
+    end else if (take) begin
       keep_line_reg   <= candidate_line;
       keep_lq_idx_reg <= candidate_lq_idx;
     end

@@ -28,6 +28,9 @@ module bsk_mshr_keep_sva (
     input logic [    `BSK_LINE_W-1:0] keep_line_reg,
     input logic [  `BSK_LQ_IDX_W-1:0] keep_lq_idx,
     input logic                       keep_expired,
+    input logic                       keep_lane,
+    input logic                       lane_alloc_valid,
+    input logic [    `BSK_LINE_W-1:0] lane_alloc_line,
     input logic [                1:0] miss_kept
 );
 
@@ -46,7 +49,7 @@ module bsk_mshr_keep_sva (
   int avail;
   int allocs;
   always_comb begin
-    cap = ((mode_mshr_cap == '0) || (int'(mode_mshr_cap) > N)) ? N : int'(mode_mshr_cap);
+    cap   = ((mode_mshr_cap == '0) || (int'(mode_mshr_cap) > N)) ? N : int'(mode_mshr_cap);
     avail = $countones(~(busy_reg | wake_reg));
     if (cap - int'(occupied_count_reg) < avail) avail = cap - int'(occupied_count_reg);
     if (avail < 0) avail = 0;
@@ -63,6 +66,7 @@ module bsk_mshr_keep_sva (
   wire [LQI-1:0] age_held = keep_lq_idx - lq_commit_idx;
   wire [1:0] refused = miss_valid & ~miss_block & ~miss_ack;
   wire other_take = lane_take || uc_take || probe_take;
+  wire lane_refused = lane_alloc_valid && !lane_take;
   wire line_served = (alloc_a && (alloc_a_kind != KIND_UNCACHED) && (alloc_a_line == keep_line_reg)) ||
       (alloc_b && (alloc_b_line == keep_line_reg));
 
@@ -85,33 +89,41 @@ module bsk_mshr_keep_sva (
                    !miss_block[0]) && miss_valid[1] && !miss_block[1] &&
                    (line_1 == keep_line_reg) |-> miss_ack[1]);
 
-  // A refused load takes a free reservation
+  // A refused requester takes a free entry
   a_keep_taken :
-  assert property (!keep_valid_reg && (refused != 2'b00) |=> keep_valid_reg);
+  assert property (!keep_valid_reg && ((refused != 2'b00) || lane_refused) |=> keep_valid_reg);
+
+  // A refused drain lane takes the entry from a load
+  a_keep_lane :
+  assert property (lane_refused && !(keep_valid_reg && keep_lane) |=> keep_valid_reg && keep_lane &&
+                   (keep_line_reg == $past(
+      lane_alloc_line
+  )));
 
   // An older refused load takes the reservation over
   a_keep_older_0 :
-  assert property (keep_valid_reg && refused[0] && (age_0 < age_held) |=> keep_valid_reg &&
+  assert property (keep_valid_reg && !keep_lane && !lane_refused && refused[0] && (age_0 < age_held) |=> keep_valid_reg &&
                    ((keep_lq_idx - $past(
-                       lq_commit_idx
-                   )) <= $past(
-                       age_0
-                   )));
+      lq_commit_idx
+  )) <= $past(
+      age_0
+  )));
   a_keep_older_1 :
-  assert property (keep_valid_reg && refused[1] && (age_1 < age_held) |=> keep_valid_reg &&
+  assert property (keep_valid_reg && !keep_lane && !lane_refused && refused[1] && (age_1 < age_held) |=> keep_valid_reg &&
                    ((keep_lq_idx - $past(
-                       lq_commit_idx
-                   )) <= $past(
-                       age_1
-                   )));
+      lq_commit_idx
+  )) <= $past(
+      age_1
+  )));
 
   // Bound the reservation by its free cycles
   // The count restarts when the holder changes or is refused again.
   int held_free;
   logic [LQI-1:0] held_idx_reg;
   logic [LW-1:0] held_line_reg;
-  wire holder_refused = (refused[0] && (idx_0 == keep_lq_idx) && (line_0 == keep_line_reg)) ||
-      (refused[1] && (idx_1 == keep_lq_idx) && (line_1 == keep_line_reg));
+  wire holder_refused = keep_lane ? (lane_refused && (lane_alloc_line == keep_line_reg)) :
+      ((refused[0] && (idx_0 == keep_lq_idx) && (line_0 == keep_line_reg)) ||
+       (refused[1] && (idx_1 == keep_lq_idx) && (line_1 == keep_line_reg)));
   wire new_holder = (held_idx_reg != keep_lq_idx) || (held_line_reg != keep_line_reg);
   always_ff @(posedge clk) begin
     held_idx_reg  <= keep_lq_idx;
@@ -157,6 +169,8 @@ module bsk_mshr_keep_sva (
   c_keep_older :
   cover property (keep_valid_reg && ((refused[0] && (age_0 < age_held)) ||
                                      (refused[1] && (age_1 < age_held))));
+  c_keep_lane :
+  cover property (keep_valid_reg && keep_lane && lane_take);
   c_keep_expired :
   cover property (keep_valid_reg && keep_expired);
 
@@ -165,5 +179,6 @@ endmodule
 bind bsk_mshr bsk_mshr_keep_sva u_keep_sva (
     .*,
     .keep_lq_idx (u_keep.keep_lq_idx_reg),
-    .keep_expired(u_keep.expired)
+    .keep_expired(u_keep.expired),
+    .keep_lane   (u_keep.keep_lane_reg)
 );
