@@ -76,10 +76,10 @@ module bsk_mshr_keep (
   // Find the holder refused again
   // A load holder is known by its LQ index and line together. A rollback can
   // put another load at the same index, and that load must not renew the count.
-  wire [1:0] holder_refused = {
-    refused[1] && (lq_idx_1 == keep_lq_idx_reg) && (line_1 == keep_line_reg),
-    refused[0] && (lq_idx_0 == keep_lq_idx_reg) && (line_0 == keep_line_reg)
-  } & {2{keep && !keep_lane_reg}};
+  wire holder_refused_0 = refused[0] && (lq_idx_0 == keep_lq_idx_reg) && (line_0 == keep_line_reg);
+  wire holder_refused_1 = refused[1] && (lq_idx_1 == keep_lq_idx_reg) &&
+      (line_1 == keep_line_reg) && !holder_refused_0;
+  wire [1:0] holder_refused = {holder_refused_1, holder_refused_0} & {2{keep && !keep_lane_reg}};
   wire lane_refused = lane_alloc_valid && !lane_take;
   wire lane_holder_refused = keep && keep_lane_reg && lane_refused &&
       (lane_alloc_line == keep_line_reg);
