@@ -965,6 +965,13 @@ line and LQ index, and a count of free cycles.
   committed stores and to the atomic at the commit point, which are older than
   every uncommitted load, and at most 128 stores and one atomic can come ahead
   of the holder.
+- A drain lane whose ownership request is refused, because no entry is free,
+  becomes the holder itself and takes the kept entry from a load holder. The
+  lane asks only in its control-pipe turns, which can fall in the cycles
+  opposite to those in which fills free entries, so without the kept entry a
+  load miss in the free cycle would take every entry first. While a lane
+  holds the entry no load takes it over, and a second lane waits for the
+  first to allocate. The holder lane is known by its line.
 - The kept entry ends when an entry is allocated for its line by any
   requester, when a load miss on its line merges or allocates, at a reset, and
   after ``KEEP_LIMIT`` (16) cycles in which an entry was free and the holder

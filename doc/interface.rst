@@ -249,7 +249,8 @@ when two MSHRs are free, at most one of them per cycle, and
 ends when a miss on the holder's line merges or allocates, when an MSHR is
 allocated for that line, or after 16 cycles in which an MSHR was free and the
 holder did not allocate. A new refusal of the holder starts the 16 cycles
-again. Drain and uncached accesses are not held back.
+again. Drain and uncached accesses are not held back, and a drain ownership
+request refused for want of an MSHR becomes the holder ahead of any load.
 
 An issue of a squashed load or store that is still waiting for ``ready`` may be
 withdrawn in the cycle after the rollback. An issue of a squashed operation that
