@@ -1687,3 +1687,79 @@ before the RTL.
      - Mended. The mechanism is the kept entry (``bsk_mshr_keep``,
        ``KEEP_LIMIT``), and the claim names uncommitted loads.
      - None
+
+Audit of refused requesters
+---------------------------
+
+With the kept MSHR entry in the plan, every other place where a requester is
+refused, told to come back and then meets newer requesters first-come was
+looked for in the RTL. The audit read the RTL, and the rows marked simulated
+were run with probes that are not part of the suite. Rows AR-1 and AR-2 share
+the cause of the MSHR fault and are mended with it. The others concern other
+resources and stay open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - AR-1
+     - A drain lane asks for an ownership MSHR only in its control-pipe
+       turns. With fills taken every second cycle those turns fall in the
+       cycles opposite to the ones in which entries free, and a load miss in
+       the free cycle takes the entry. Simulated: a lane was refused 15 times
+       in a row and got in only when a cycle had no load miss. With DSC on
+       the store does not hold commit, so a load loop keeps it out for good.
+       An AMO or SC asks through drain lane 0 in the same way.
+     - Starvation
+     - Mended. A lane refused for want of an entry becomes the holder of the
+       kept entry, ahead of any load holder.
+     - KEEP_UNIT_TEST
+   * - AR-2
+     - A re-execution that gets RETRY with wake MSHR waits on the level and
+       meets the race of the MSHR fault.
+     - Starvation
+     - Mended. The re-execution's miss carries its LQ index, so it takes the
+       kept entry like a load, and its RETRY is woken with NOW.
+     - None apart from the load cases
+   * - AR-3
+     - A fill deferred because the writeback buffer is full retries only at
+       its round-robin turn, and a freed buffer entry goes to the first dirty
+       victim pass. Simulated on ``top_miss_stream_dirty``: one fill was
+       deferred four times and installed 331 cycles after its first
+       deferral while about 86 other lines were installed. If the MSHR serves
+       a drain lane, nothing bounds it.
+     - Starvation
+     - Open. A buffer entry kept for the oldest deferred fill would bound it.
+     - None
+   * - AR-4
+     - With one or two ways enabled, a fill of the same set can evict a line
+       two cycles after its install, before the load woken by its fill reads
+       it, and the load misses again. Loads get no hold on a fresh line.
+       Reading only.
+     - Starvation
+     - Open.
+     - None
+   * - AR-5
+     - The refused-read mark of a pipe is taken by the next refused load while
+       it is free, so a load refused while another word holds the mark has no
+       priority, and the bound of the bank order holds only for the load that
+       took the mark. Simulated in a unit bench of ``bsk_l1_banks`` on the
+       stream of FB-1: one load was refused 333 times in a row while 166
+       newer loads of its pipe were granted.
+     - Starvation
+     - Open. The bound holds for a single refused load per pipe.
+     - None
+   * - AR-6
+     - The oldest part waiting for a DTLB slot displaces the youngest slot
+       only if no lower port displaced in the same cycle and the youngest
+       slot's owner is not looked up then. Parts between it and the youngest
+       holder can take each freed slot first. Reading only.
+     - Starvation
+     - Open. The bound is the number of parts between the oldest part and
+       the youngest slot holder, not two lookups.
+     - None
