@@ -2349,12 +2349,16 @@ request
 error of an MSHR whose wake waits       ``mshr_unit`` (six directed cases)          ``a_wake_error``, error record
 behind another while its line is                                                    looked up after the refill
 requested again
-MSHR entry kept for the oldest refused  ``mshr_unit_resv`` (23 directed cases)      answer of every miss, lane,
+MSHR entry kept for the oldest refused  ``mshr_unit_keep`` (28 directed cases)      answer of every miss, lane,
 load, its holder chosen by age across                                               hint and uncached request,
-the LQ wrap, the hint and the second                                                ``m_wake_mshr_free`` in each
-miss of a pair held back, lanes and                                                 case, free cycles counted to
-uncached requests not, its end by the                                               the end of the limit
-line, the limit and reset
+the LQ wrap and a moving commit point                                               ``m_wake_mshr_free`` and
+and known by LQ index and line, the                                                 ``miss_kept`` in every cycle
+hint and the second miss of a pair held                                             against a model of the busy
+back, a pair with one miss on the kept                                              count and the kept entry, free
+line allocated, lanes and uncached                                                  cycles counted from the cap to
+requests not held back, its end by the                                              the end of the limit
+line, the limit and reset, and a load
+refused as it ends
 reset with MSHRs busy                   ``top_reset_busy``                          ``a_reset_outputs``
 reset on an open Writeback or snoop,    ``top_reset_error_*``                       resets by kind of moment
 on an Error answer or a line answer

@@ -10,7 +10,7 @@ module tb_bsk_mshr;
   localparam int BW = `BSK_BEAT_W;
   localparam int QW = `BSK_LQ_IDX_W;
   localparam int TIMEOUT = 200;
-  localparam int RESV_LIMIT = 16;
+  localparam int KEEP_LIMIT = 16;
   localparam int SETTLE = 4;
 
   // Lines
@@ -170,6 +170,191 @@ module tb_bsk_mshr;
       .wake_own          (wake_own)
   );
 
+  // Checks that report and go on
+  int errors;
+  string case_name;
+
+  // Report a mismatch and go on with the case
+  task automatic check(bit ok, string what);
+    if (!ok) begin
+      errors++;
+      $display("ERROR [%0d] %s: %s", cycle, case_name, what);
+    end
+  endtask
+
+  // Model of the busy count and the kept entry
+  bit model_on;
+  int model_busy;
+  bit model_kept;
+  logic [LW-1:0] model_kept_line;
+  logic [QW-1:0] model_kept_lq;
+  int model_count;
+  logic [1:0] model_kept_out;
+  bit model_open[logic [LW-1:0]];
+  logic [LW-1:0] model_entry_line[N];
+
+  // Clear the model at a reset
+  task automatic model_reset();
+    model_busy = 0;
+    model_kept = 1'b0;
+    model_count = 0;
+    model_kept_out = 2'b00;
+    model_open.delete();
+  endtask
+
+  // Entries that can be allocated under the cap
+  function automatic int model_free();
+    int cap;
+    cap = (mshr_cap == 0 || mshr_cap > N) ? N : int'(mshr_cap);
+    return cap > model_busy ? cap - model_busy : 0;
+  endfunction
+
+  // Distance of an LQ index from the commit point
+  function automatic int model_age(logic [QW-1:0] lq);
+    logic [QW-1:0] distance;
+    distance = lq - lq_commit_idx;
+    return int'(distance);
+  endfunction
+
+  // Check the level and the kept answer, then apply this cycle's requests
+  task automatic model_cycle();
+    int free;
+    int avail;
+    int allocs;
+    int held_allocs;
+    bit taken;
+    bit ends;
+    bit consumed;
+    bit take;
+    logic [1:0] refused;
+    logic [1:0] kept_next;
+    logic level;
+    logic [LW-1:0] line;
+    logic [QW-1:0] lq;
+    int order[2];
+    if (!rst_n) return;
+    free = model_free();
+    level = model_on ? (model_kept ? free >= 2 : free >= 1) : 1'b1;
+    check(miss_kept === model_kept_out, $sformatf(
+          "miss_kept %b, expected %b", miss_kept, model_kept_out));
+    check(mshr_free === level, $sformatf(
+          "m_wake_mshr_free %0d, expected %0d (%0d free, %s)", mshr_free, level, free,
+          model_kept ? "entry kept" : "none kept"));
+    if (!model_on) return;
+
+    // Take the other requesters in slot A
+    avail = free;
+    allocs = 0;
+    held_allocs = 0;
+    ends = 1'b0;
+    consumed = 1'b0;
+    if (lane_alloc_valid) begin
+      take = avail >= 1;
+      check(lane_alloc_ack === take, $sformatf(
+            "model: lane request %s, expected %s", answer(lane_alloc_ack), answer(take)));
+      if (take) begin
+        allocs++;
+        avail--;
+        model_open[lane_alloc_line] = 1'b1;
+        model_entry_line[lane_alloc_id] = lane_alloc_line;
+        if (model_kept && lane_alloc_line == model_kept_line) begin
+          ends = 1'b1;
+          consumed = 1'b1;
+        end
+      end
+    end
+    if ((uc_valid && uc_ready) || (ucl_valid && ucl_ready)) begin
+      allocs++;
+      avail--;
+    end
+    if (probe_valid && !model_open.exists(probe_line)) begin
+      if (model_kept && probe_line != model_kept_line) take = avail >= 2;
+      else take = avail >= 1;
+      if (take) begin
+        allocs++;
+        avail--;
+        model_open[probe_line] = 1'b1;
+        if (model_kept && probe_line == model_kept_line) begin
+          ends = 1'b1;
+          consumed = 1'b1;
+        end else if (model_kept) held_allocs++;
+      end
+    end
+
+    // Take the load misses of pipe 0, then pipe 1
+    refused = 2'b00;
+    for (int p = 0; p < 2; p++) begin
+      if (!miss_valid[p]) continue;
+      line = miss_line[p*LW+:LW];
+      if (model_open.exists(line)) begin
+        take = 1'b1;
+        if (model_kept && line == model_kept_line) begin
+          ends = 1'b1;
+          consumed = 1'b1;
+        end
+      end else begin
+        if (allocs >= 2) take = 1'b0;
+        else if (model_kept && !consumed && line != model_kept_line)
+          take = avail >= 2 && held_allocs == 0;
+        else take = avail >= 1;
+        if (take) begin
+          allocs++;
+          avail--;
+          model_open[line] = 1'b1;
+          model_entry_line[miss_id[p*IW+:IW]] = line;
+          if (model_kept && line == model_kept_line) begin
+            ends = 1'b1;
+            consumed = 1'b1;
+          end else if (model_kept && !consumed) held_allocs++;
+        end
+      end
+      check(miss_ack[p] === take, $sformatf(
+            "model: pipe %0d load LQ %0d %s, expected %s", p, miss_lq_idx[p*QW+:QW],
+            answer(miss_ack[p]), answer(take)));
+      refused[p] = !take;
+    end
+
+    // Count a free cycle and end the entry at the limit
+    if (model_kept && free >= 1) begin
+      model_count++;
+      if (model_count >= KEEP_LIMIT) ends = 1'b1;
+    end
+
+    // Give the entry to the oldest refused load that may take it
+    order[0] = 0;
+    order[1] = 1;
+    if (refused == 2'b11 && model_age(miss_lq_idx[QW+:QW]) < model_age(miss_lq_idx[0+:QW])) begin
+      order[0] = 1;
+      order[1] = 0;
+    end
+    kept_next = 2'b00;
+    taken = 1'b0;
+    foreach (order[k]) begin
+      int p;
+      p = order[k];
+      if (!refused[p] || taken) continue;
+      line = miss_line[p*LW+:LW];
+      lq = miss_lq_idx[p*QW+:QW];
+      if ((model_kept && !ends && lq == model_kept_lq && line == model_kept_line) ||
+          !model_kept || ends || model_age(lq) < model_age(model_kept_lq)) begin
+        taken = 1'b1;
+        kept_next[p] = 1'b1;
+        model_kept_line = line;
+        model_kept_lq = lq;
+        model_count = 0;
+      end
+    end
+    model_kept = taken || (model_kept && !ends);
+
+    // Free the entry of a wake after its cycle
+    if (wake_valid) begin
+      model_busy--;
+      model_open.delete(model_entry_line[wake_mshr]);
+    end
+    model_busy += allocs;
+    model_kept_out = kept_next;
+  endtask
+
   // Requests sent and the outcome each entry must wake with
   bit sent[N];
   bit expect_error[N];
@@ -236,6 +421,7 @@ module tb_bsk_mshr;
   task automatic step();
     #1;
     monitor();
+    model_cycle();
     @(posedge clk);
     cycle++;
     #1;
@@ -251,6 +437,7 @@ module tb_bsk_mshr;
     rst_n = 1'b1;
     foreach (sent[i]) allocated(IW'(i));
     requested.delete();
+    model_reset();
   endtask
 
   // Allocate one load miss on pipe 0 and return its entry
@@ -535,18 +722,8 @@ module tb_bsk_mshr;
     drain_fillers();
   endtask
 
-  // Reservation cases
-  int errors;
-  string case_name;
+  // Kept-entry cases
   logic [IW-1:0] last_id;
-
-  // Report a mismatch and go on with the case
-  task automatic check(bit ok, string what);
-    if (!ok) begin
-      errors++;
-      $display("ERROR [%0d] %s: %s", cycle, case_name, what);
-    end
-  endtask
 
   // Name an answer
   function automatic string answer(logic taken);
@@ -572,6 +749,13 @@ module tb_bsk_mshr;
     #1;
     $display("[%0d] m_wake_mshr_free %0d (%s)", cycle, mshr_free, what);
     check(mshr_free === level, $sformatf("free %0d, expected %0d (%s)", mshr_free, level, what));
+  endtask
+
+  // Check which pipe's refused load kept the entry in the cycle before
+  task automatic expect_kept(logic [1:0] kept, string what);
+    #1;
+    $display("[%0d] miss_kept %b (%s)", cycle, miss_kept, what);
+    check(miss_kept === kept, $sformatf("miss_kept %b, expected %b (%s)", miss_kept, kept, what));
   endtask
 
   // Present load misses on both pipes for one cycle
@@ -609,15 +793,15 @@ module tb_bsk_mshr;
     for (int k = 0; k < count; k++) load(LINE_FILLER + LW'(k), 200 + k, 1'b1, "filler");
   endtask
 
-  // Raise the cap, wait a cycle and see an entry free
-  task automatic free_entries(int count);
+  // Raise the cap and check the level in the next cycle
+  task automatic free_entries(int count, logic level, string what);
     mshr_cap = mshr_cap + (IW + 1)'(count);
     $display("[%0d] cap raised to %0d", cycle, mshr_cap);
     step();
-    expect_free(1'b1, "entry freed");
+    expect_free(level, what);
   endtask
 
-  // Offer a drain lane request for one cycle
+  // Offer a drain lane request, with an optional pipe 0 load, for one cycle
   task automatic lane_try(logic [LW-1:0] line, logic take, string what);
     logic ack;
     lane_alloc_valid = 1'b1;
@@ -672,31 +856,35 @@ module tb_bsk_mshr;
     step();
   endtask
 
-  // Fill the entries and let load 40 take the reservation
+  // Fill the entries and let load 40 take the kept entry
   task automatic hold_for_40(int cap);
     fill_entries(cap);
     expect_free(1'b0, "entries full");
     load(load_line(40), 40, 1'b0, "holder refused");
+    expect_kept(2'b01, "load 40 holds the entry");
   endtask
 
-  // Count the cycles with an entry free, present load 50 in the marked ones, expect the end
-  task automatic count_to_expiry(int counted, logic [RESV_LIMIT:0] probe_at);
+  // Count free cycles, present a load in the marked ones, expect the end
+  // A free cycle is one in which the cap leaves an entry to allocate, whatever
+  // the level says, because the level stays low while only the kept entry is free.
+  task automatic count_to_expiry(int counted, logic [KEEP_LIMIT:0] probe_at,
+                                 logic [LW-1:0] line = load_line(50), int lq = 50);
     int waited;
     waited = 0;
-    while (counted <= RESV_LIMIT) begin
+    while (counted <= KEEP_LIMIT) begin
       #1;
       if (++waited > TIMEOUT) begin
         check(1'b0, "entry never free");
         return;
       end
-      if (mshr_free) begin
+      if (model_free() >= 1) begin
         counted++;
-        if (counted > RESV_LIMIT || probe_at[counted])
-          $display("[%0d] free cycle %0d of the reservation", cycle, counted);
-        if (counted == RESV_LIMIT + 1)
-          load(load_line(50), 50, 1'b1, $sformatf("free cycle %0d, after the limit", counted));
+        if (counted > KEEP_LIMIT || probe_at[counted])
+          $display("[%0d] free cycle %0d of the kept entry", cycle, counted);
+        if (counted == KEEP_LIMIT + 1)
+          load(line, lq, 1'b1, $sformatf("free cycle %0d, after the limit", counted));
         else if (probe_at[counted])
-          load(load_line(50), 50, 1'b0, $sformatf("free cycle %0d of the limit", counted));
+          load(line, lq, 1'b0, $sformatf("free cycle %0d of the limit", counted));
         else step();
       end else step();
     end
@@ -706,12 +894,14 @@ module tb_bsk_mshr;
   task automatic case_kept_entry();
     start_case("kept entry", 2, 30);
     hold_for_40(2);
-    free_entries(1);
+    free_entries(1, 1'b0, "only the kept entry free");
     load(load_line(50), 50, 1'b0, "younger load on another line, one entry free");
-    expect_free(1'b1, "kept entry free");
+    expect_kept(2'b00, "younger load does not hold");
+    expect_free(1'b0, "only the kept entry free");
     load(load_line(40), 40, 1'b1, "holder");
+    expect_kept(2'b00, "holder allocated");
     expect_free(1'b0, "entries full");
-    free_entries(1);
+    free_entries(1, 1'b1, "entry free, none kept");
     load(load_line(50), 50, 1'b1, "younger load after the holder");
   endtask
 
@@ -720,7 +910,6 @@ module tb_bsk_mshr;
     logic [1:0] ack;
     logic [2*IW-1:0] id;
     logic [IW-1:0] first;
-    int waited;
     start_case("kept entry of 32", 0, 30);
     for (int k = 0; k < N; k += 2) begin
       misses(2'b11, LINE_FILLER + LW'(k), 100 + k, LINE_FILLER + LW'(k + 1), 101 + k, ack, id);
@@ -731,14 +920,10 @@ module tb_bsk_mshr;
     end
     expect_free(1'b0, "32 entries busy");
     load(load_line(40), 40, 1'b0, "holder refused");
+    expect_kept(2'b01, "load 40 holds the entry");
     complete(first);
-    waited = 0;
-    forever begin
-      #1;
-      if (mshr_free || ++waited > SETTLE) break;
-      step();
-    end
-    check(mshr_free, "no entry free after a fill");
+    check(model_free() == 1, "model: no entry free after a fill");
+    expect_free(1'b0, "only the kept entry free");
     load(load_line(50), 50, 1'b0, "younger load on another line, one entry free");
     load(load_line(40), 40, 1'b1, "holder");
     expect_free(1'b0, "32 entries busy");
@@ -748,8 +933,9 @@ module tb_bsk_mshr;
   task automatic case_two_free();
     start_case("two free", 2, 30);
     hold_for_40(2);
-    free_entries(2);
+    free_entries(2, 1'b1, "two entries free, one kept");
     load(load_line(50), 50, 1'b1, "younger load, two entries free");
+    expect_free(1'b0, "only the kept entry free");
     load(load_line(60), 60, 1'b0, "younger load, one entry free");
     load(load_line(40), 40, 1'b1, "holder");
     expect_free(1'b0, "entries full");
@@ -760,14 +946,17 @@ module tb_bsk_mshr;
     start_case("older holder", 2, 30);
     hold_for_40(2);
     load(load_line(35), 35, 1'b0, "older load refused");
+    expect_kept(2'b01, "load 35 takes the entry over");
     load(load_line(45), 45, 1'b0, "younger load refused");
-    free_entries(1);
+    expect_kept(2'b00, "load 45 does not hold");
+    free_entries(1, 1'b0, "only the kept entry free");
     load(load_line(40), 40, 1'b0, "replaced holder");
     load(load_line(45), 45, 1'b0, "younger load");
     load(load_line(35), 35, 1'b1, "older holder");
     load(load_line(40), 40, 1'b0, "load 40 refused again");
+    expect_kept(2'b01, "load 40 holds again, none kept before");
     load(load_line(45), 45, 1'b0, "load 45 refused again");
-    free_entries(1);
+    free_entries(1, 1'b0, "only the kept entry free");
     load(load_line(45), 45, 1'b0, "younger load");
     load(load_line(40), 40, 1'b1, "new holder");
   endtask
@@ -778,24 +967,53 @@ module tb_bsk_mshr;
     fill_entries(2);
     if (wrapped_first) begin
       load(load_line(3), 3, 1'b0, "load 3 refused");
+      expect_kept(2'b01, "load 3 holds, none kept before");
       load(load_line(252), 252, 1'b0, "load 252 refused");
+      expect_kept(2'b01, "load 252 takes the entry over");
     end else begin
       load(load_line(252), 252, 1'b0, "load 252 refused");
+      expect_kept(2'b01, "load 252 holds, none kept before");
       load(load_line(3), 3, 1'b0, "load 3 refused");
+      expect_kept(2'b00, "load 3 is younger");
     end
-    free_entries(1);
+    free_entries(1, 1'b0, "only the kept entry free");
     load(load_line(3), 3, 1'b0, "load 3, younger across the wrap");
     load(load_line(252), 252, 1'b1, "load 252, older across the wrap");
   endtask
 
-  // End the reservation by a younger load on its line
+  // Follow a moving commit point in the age compare
+  task automatic case_commit_moves();
+    start_case("moving commit", 2, 30);
+    hold_for_40(2);
+    for (int commit = 31; commit <= 38; commit++) begin
+      lq_commit_idx = QW'(commit);
+      if (commit == 35) begin
+        load(load_line(45), 45, 1'b0, "younger load while the commit moves");
+        expect_kept(2'b00, "load 45 is younger than 40");
+      end else step();
+    end
+
+    // Pass the holder's index, which puts it last in age
+    lq_commit_idx = QW'(50);
+    repeat (2) step();
+    load(load_line(60), 60, 1'b0, "load 60, older than 40 behind the commit");
+    expect_kept(2'b01, "load 60 takes the entry over");
+    free_entries(1, 1'b0, "only the kept entry free");
+    load(load_line(40), 40, 1'b0, "load 40 on another line than the holder");
+    expect_kept(2'b00, "load 40 is now the youngest");
+    load(load_line(60), 60, 1'b1, "holder 60");
+    expect_free(1'b0, "entries full");
+  endtask
+
+  // End the kept entry by a younger load on its line
   task automatic case_end_by_line();
     start_case("end by a load on the line", 2, 30);
     hold_for_40(2);
-    free_entries(1);
-    load(load_line(40), 60, 1'b1, "younger load on the reserved line");
+    free_entries(1, 1'b0, "only the kept entry free");
+    load(load_line(40), 60, 1'b1, "younger load on the kept line");
+    expect_kept(2'b00, "line allocated");
     expect_free(1'b0, "entries full");
-    free_entries(1);
+    free_entries(1, 1'b1, "entry free, none kept");
     load(load_line(50), 50, 1'b1, "younger load on another line after the end");
   endtask
 
@@ -810,51 +1028,71 @@ module tb_bsk_mshr;
     start_case(same_cycle ? "holder merges in the same cycle" : "holder merges a cycle later", 2,
                30);
     hold_for_40(2);
-    free_entries(1);
+    free_entries(1, 1'b0, "only the kept entry free");
     if (same_cycle) begin
       misses(2'b11, load_line(40), 60, load_line(40), 40, ack, id);
-      check(ack == 2'b11, $sformatf("pair on the reserved line answered %b, expected 11", ack));
+      check(ack == 2'b11, $sformatf("pair on the kept line answered %b, expected 11", ack));
       line_id = id[IW-1:0];
       check(id[2*IW-1:IW] == line_id, $sformatf(
             "holder in MSHR %0d, expected %0d", id[2*IW-1:IW], line_id));
     end else begin
-      load(load_line(40), 60, 1'b1, "younger load on the reserved line");
+      load(load_line(40), 60, 1'b1, "younger load on the kept line");
       line_id = last_id;
       load(load_line(40), 40, 1'b1, "holder merges");
       check(last_id == line_id, $sformatf("holder in MSHR %0d, expected %0d", last_id, line_id));
     end
+    expect_kept(2'b00, "holder merged");
     expect_free(1'b0, "entries full");
-    free_entries(1);
+    free_entries(1, 1'b1, "entry free, none kept");
     load(load_line(50), 50, 1'b1, "younger load on another line after the merge");
   endtask
 
-  // End the reservation by a drain lane on its line
+  // End the kept entry by a drain lane on its line
   task automatic case_end_by_lane();
     start_case("end by a lane on the line", 2, 30);
     hold_for_40(2);
-    free_entries(1);
-    lane_try(load_line(40), 1'b1, "lane on the reserved line");
+    free_entries(1, 1'b0, "only the kept entry free");
+    lane_try(load_line(40), 1'b1, "lane on the kept line");
     expect_free(1'b0, "entries full");
-    free_entries(1);
+    free_entries(1, 1'b1, "entry free, none kept");
     load(load_line(50), 50, 1'b1, "younger load on another line after the end");
   endtask
 
-  // End the reservation after the limit of free cycles
+  // Give the entry that a lane ends to a load refused in the same cycle
+  task automatic case_end_by_lane_refused();
+    start_case("load refused as a lane ends the entry", 2, 30);
+    hold_for_40(2);
+    free_entries(1, 1'b0, "only the kept entry free");
+    miss_valid = 2'b01;
+    miss_line = {{LW{1'b0}}, load_line(50)};
+    miss_lq_idx = {QW'(0), QW'(50)};
+    lane_try(load_line(40), 1'b1, "lane on the kept line beside load 50");
+    expect_kept(2'b01, "load 50 refused as the entry ends");
+    expect_free(1'b0, "entries full");
+    free_entries(1, 1'b0, "only the kept entry free");
+    load(load_line(55), 55, 1'b0, "younger load on another line");
+    load(load_line(50), 50, 1'b1, "holder 50");
+  endtask
+
+  // End the kept entry after the limit of free cycles
+  // The quiet form sees the level rise at the end. In the stream form the load
+  // refused in the last counted cycle takes the entry as it ends.
   task automatic case_expiry(bit stream);
-    logic [RESV_LIMIT:0] probe_at;
+    logic [KEEP_LIMIT:0] probe_at;
     start_case(stream ? "expiry under a stream" : "expiry", 2, 30);
     hold_for_40(2);
     mshr_cap = mshr_cap + 1'b1;
     probe_at = '0;
-    probe_at[RESV_LIMIT] = 1'b1;
-    if (stream) probe_at[RESV_LIMIT:1] = '1;
+    probe_at[KEEP_LIMIT-1] = 1'b1;
+    if (stream) probe_at[KEEP_LIMIT:1] = '1;
     count_to_expiry(0, probe_at);
     load(load_line(40), 40, 1'b0, "holder after the end, entries full");
+    expect_kept(2'b01, "load 40 holds again, none kept before");
   endtask
 
   // Count only the cycles with an entry free
   task automatic case_expiry_gap();
-    logic [RESV_LIMIT:0] probe_at;
+    logic [KEEP_LIMIT:0] probe_at;
     int counted;
     start_case("expiry over a full gap", 2, 30);
     hold_for_40(2);
@@ -862,12 +1100,12 @@ module tb_bsk_mshr;
     counted  = 0;
     while (counted < 8) begin
       #1;
-      if (mshr_free) counted++;
+      if (model_free() >= 1) counted++;
       step();
     end
     mshr_cap = mshr_cap - 1'b1;
     #1;
-    if (mshr_free) counted++;
+    if (model_free() >= 1) counted++;
     step();
     for (int k = 0; k < 5; k++) begin
       expect_free(1'b0, "cap lowered");
@@ -875,14 +1113,14 @@ module tb_bsk_mshr;
     end
     mshr_cap = mshr_cap + 1'b1;
     probe_at = '0;
-    probe_at[RESV_LIMIT] = 1'b1;
+    probe_at[KEEP_LIMIT-1] = 1'b1;
     probe_at[11] = 1'b1;
     count_to_expiry(counted, probe_at);
   endtask
 
   // Start the count again by a new refusal of the holder
   task automatic case_restart();
-    logic [RESV_LIMIT:0] probe_at;
+    logic [KEEP_LIMIT:0] probe_at;
     int counted;
     start_case("count restart", 2, 30);
     hold_for_40(2);
@@ -890,31 +1128,52 @@ module tb_bsk_mshr;
     counted  = 0;
     while (counted < 10) begin
       #1;
-      if (mshr_free) counted++;
+      if (model_free() >= 1) counted++;
       step();
     end
     lane_try(LINE_STORE, 1'b1, "lane takes the last entry after 10 free cycles");
     expect_free(1'b0, "entries full");
     load(load_line(40), 40, 1'b0, "holder refused again");
+    expect_kept(2'b01, "holder refused again");
     mshr_cap = mshr_cap + 1'b1;
     probe_at = '0;
-    probe_at[RESV_LIMIT] = 1'b1;
+    probe_at[KEEP_LIMIT-1] = 1'b1;
     probe_at[7:5] = '1;
     count_to_expiry(0, probe_at);
   endtask
 
-  // Give the kept entry to a drain lane or an uncached request
+  // Keep the count for the holder's LQ index on another line
+  // Load 40 on another line has the holder's age, so it neither takes the
+  // entry over nor starts the count again. In the last counted cycle it takes
+  // the entry as it ends, and allocates in the next.
+  task automatic case_index_other_line();
+    logic [KEEP_LIMIT:0] probe_at;
+    start_case("holder's index on another line", 2, 30);
+    hold_for_40(2);
+    load(load_line(99), 40, 1'b0, "LQ 40 on another line, entries full");
+    expect_kept(2'b00, "same index on another line does not hold");
+    mshr_cap = mshr_cap + 1'b1;
+    probe_at = '0;
+    probe_at[5] = 1'b1;
+    probe_at[KEEP_LIMIT] = 1'b1;
+    count_to_expiry(0, probe_at, load_line(99), 40);
+    expect_kept(2'b00, "LQ 40 on the new line allocated");
+    expect_free(1'b0, "entries full");
+  endtask
+
+  // Give the entry to a drain lane or an uncached request
   task automatic case_not_held(int kind);
     string name;
     name = kind == 0 ? "lane" : kind == 1 ? "uncached store" : "uncached load";
     start_case({name, " not held"}, 2, 30);
     hold_for_40(2);
-    free_entries(1);
+    free_entries(1, 1'b0, "only the kept entry free");
     if (kind == 0) lane_try(LINE_STORE, 1'b1, "lane with one entry free");
     else uncached_take(kind == 2, LINE_UNCACHED);
     expect_free(1'b0, "entries full");
     load(load_line(40), 40, 1'b0, "holder refused, entries full");
-    free_entries(1);
+    expect_kept(2'b01, "holder refused again");
+    free_entries(1, 1'b0, "only the kept entry free");
     load(load_line(40), 40, 1'b1, "holder");
   endtask
 
@@ -922,11 +1181,12 @@ module tb_bsk_mshr;
   task automatic case_probe();
     start_case("probe hint", 2, 30);
     hold_for_40(2);
-    free_entries(1);
+    free_entries(1, 1'b0, "only the kept entry free");
     probe_try(LINE_PROBE, 1'b0, "one entry free");
-    expect_free(1'b1, "kept entry free");
-    free_entries(1);
+    expect_free(1'b0, "only the kept entry free");
+    free_entries(1, 1'b1, "two entries free, one kept");
     probe_try(LINE_PROBE, 1'b1, "two entries free");
+    expect_free(1'b0, "only the kept entry free");
     load(load_line(40), 40, 1'b1, "holder");
     expect_free(1'b0, "entries full");
   endtask
@@ -937,14 +1197,32 @@ module tb_bsk_mshr;
     logic [2*IW-1:0] id;
     start_case("pair, two free", 2, 30);
     hold_for_40(2);
-    free_entries(2);
+    free_entries(2, 1'b1, "two entries free, one kept");
     misses(2'b11, load_line(50), 50, load_line(55), 55, ack, id);
     check(ack == 2'b01, $sformatf("pair answered %b, expected 01", ack));
+    expect_kept(2'b00, "load 55 is younger");
     load(load_line(40), 40, 1'b1, "holder");
     expect_free(1'b0, "entries full");
   endtask
 
-  // Refuse both pipes in one cycle and give the reservation to the older load
+  // Allocate a load on the kept line and one on another line with two free
+  task automatic case_pair_kept_line(bit kept_first);
+    logic [1:0] ack;
+    logic [2*IW-1:0] id;
+    start_case(kept_first ? "pair, kept line first" : "pair, kept line second", 2, 30);
+    hold_for_40(2);
+    free_entries(2, 1'b1, "two entries free, one kept");
+    if (kept_first) misses(2'b11, load_line(40), 40, load_line(50), 50, ack, id);
+    else misses(2'b11, load_line(50), 50, load_line(40), 40, ack, id);
+    check(ack == 2'b11, $sformatf("pair answered %b, expected 11", ack));
+    check(id[IW-1:0] != id[2*IW-1:IW], $sformatf("pair shares MSHR %0d", id[IW-1:0]));
+    expect_kept(2'b00, "both allocated");
+    expect_free(1'b0, "entries full");
+    free_entries(1, 1'b1, "entry free, none kept");
+    load(load_line(55), 55, 1'b1, "younger load after the pair");
+  endtask
+
+  // Refuse both pipes in one cycle and give the kept entry to the older load
   task automatic case_pair_refused(int lq0, int lq1, bit held);
     logic [1:0] ack;
     logic [2*IW-1:0] id;
@@ -956,65 +1234,79 @@ module tb_bsk_mshr;
     name = $sformatf("pair refused, LQ %0d and %0d%s", lq0, lq1, held ? " over 40" : "");
     start_case(name, 2, 30);
     fill_entries(2);
-    if (held) load(load_line(40), 40, 1'b0, "holder refused");
+    if (held) begin
+      load(load_line(40), 40, 1'b0, "holder refused");
+      expect_kept(2'b01, "load 40 holds the entry");
+    end
     misses(2'b11, load_line(lq0), lq0, load_line(lq1), lq1, ack, id);
     check(ack == 2'b00, $sformatf("pair answered %b, expected 00", ack));
-    free_entries(1);
+    expect_kept(lq0 < lq1 ? 2'b01 : 2'b10, "older of the pair holds");
+    free_entries(1, 1'b0, "only the kept entry free");
     if (held) load(load_line(40), 40, 1'b0, "replaced holder");
     load(load_line(younger), younger, 1'b0, "younger of the pair");
     load(load_line(older), older, 1'b1, "older of the pair");
   endtask
 
-  // Clear a held reservation by reset
+  // Clear a kept entry by reset
   task automatic case_reset();
     start_case("reset", 2, 30);
     hold_for_40(2);
     mshr_cap = 1;
     reset(2);
+    expect_kept(2'b00, "after reset");
     step();
     expect_free(1'b1, "one entry under the cap after reset");
     load(load_line(50), 50, 1'b1, "younger load after reset");
     expect_free(1'b0, "entries full");
   endtask
 
-  // Run the reservation cases
-  task automatic resv_cases();
-    errors = 0;
+  // Run the kept-entry cases
+  task automatic keep_cases();
+    model_on = 1'b1;
     case_kept_entry();
     case_kept_entry_all();
     case_two_free();
     case_older_holder();
     case_wrap(1'b1);
     case_wrap(1'b0);
+    case_commit_moves();
     case_end_by_line();
     case_merge(1'b0);
     case_merge(1'b1);
     case_end_by_lane();
+    case_end_by_lane_refused();
     case_expiry(1'b0);
     case_expiry(1'b1);
     case_expiry_gap();
     case_restart();
+    case_index_other_line();
     case_not_held(0);
     case_not_held(1);
     case_not_held(2);
     case_probe();
     case_pair_two_free();
+    case_pair_kept_line(1'b1);
+    case_pair_kept_line(1'b0);
     case_pair_refused(45, 42, 1'b0);
     case_pair_refused(42, 45, 1'b0);
     case_pair_refused(45, 35, 1'b1);
     case_reset();
     repeat (4) step();
-    $display("[%0d] reservation cases done, %0d errors", cycle, errors);
-    if (errors != 0) $fatal(1, "%0d reservation checks failed", errors);
+    $display("[%0d] kept-entry cases done, %0d errors", cycle, errors);
+    if (errors != 0) $fatal(1, "%0d kept-entry checks failed", errors);
   endtask
 
   initial begin
     cycle = 0;
+    errors = 0;
+    model_on = 1'b0;
+    model_reset();
     reset(4);
     $display("[%0d] reset", cycle);
-    if ($test$plusargs("resv")) begin
-      resv_cases();
+    if ($test$plusargs("keep")) begin
+      keep_cases();
     end else begin
+      case_name = "error wake";
       case_probe_behind_wake();
       case_two_loads_behind_wake();
       case_probe_at_wake();
@@ -1022,7 +1314,8 @@ module tb_bsk_mshr;
       case_reset_pending();
       case_miss_after_error();
       repeat (4) step();
-      $display("[%0d] six cases done", cycle);
+      $display("[%0d] six cases done, %0d level or kept errors", cycle, errors);
+      if (errors != 0) $fatal(1, "%0d level or kept checks failed", errors);
     end
     $display("TEST PASSED");
     $finish;

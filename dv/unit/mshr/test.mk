@@ -4,9 +4,9 @@ mshr_unit_FILES := rtl/bsk_ram_1r1w.v rtl/bsk_mshr.v rtl/bsk_mshr_alloc.v rtl/bs
 mshr_unit_DEFINES :=
 mshr_unit_PLUSARGS :=
 
-UNIT_TESTS += mshr_unit_resv
-mshr_unit_resv_TOP := tb_bsk_mshr
-mshr_unit_resv_FILES := $(mshr_unit_FILES)
-mshr_unit_resv_DEFINES :=
-mshr_unit_resv_BUILD := mshr_unit
-mshr_unit_resv_PLUSARGS := +resv
+UNIT_TESTS += mshr_unit_keep
+mshr_unit_keep_TOP := tb_bsk_mshr
+mshr_unit_keep_FILES := $(mshr_unit_FILES)
+mshr_unit_keep_DEFINES :=
+mshr_unit_keep_BUILD := mshr_unit
+mshr_unit_keep_PLUSARGS := +keep
