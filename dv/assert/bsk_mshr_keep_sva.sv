@@ -8,6 +8,7 @@ module bsk_mshr_keep_sva (
     input logic [      `BSK_MSHR_W:0] mode_mshr_cap,
     input logic [    `BSK_MSHR_N-1:0] busy_reg,
     input logic [    `BSK_MSHR_N-1:0] wake_reg,
+    input logic [    `BSK_MSHR_N-1:0] err_reg,
     input logic [      `BSK_MSHR_W:0] occupied_count_reg,
     input logic [                1:0] miss_valid,
     input logic [  2*`BSK_LINE_W-1:0] miss_line,
@@ -47,12 +48,16 @@ module bsk_mshr_keep_sva (
   // Count the entries that can be allocated
   int cap;
   int avail;
+  int pair;
   int allocs;
   always_comb begin
     cap   = ((mode_mshr_cap == '0) || (int'(mode_mshr_cap) > N)) ? N : int'(mode_mshr_cap);
     avail = $countones(~(busy_reg | wake_reg));
     if (cap - int'(occupied_count_reg) < avail) avail = cap - int'(occupied_count_reg);
     if (avail < 0) avail = 0;
+    pair = $countones(~(busy_reg | wake_reg | err_reg));
+    if (pair == 0) pair = $countones(~(busy_reg | wake_reg));
+    if (pair > avail) pair = avail;
     allocs = int'(alloc_a) + int'(alloc_b);
   end
 
@@ -71,8 +76,10 @@ module bsk_mshr_keep_sva (
       (alloc_b && (alloc_b_line == keep_line_reg));
 
   // Raise the free level only beyond the kept entry
+  // Both entries of one cycle come from one pool, the entries without an
+  // error record while there are any, so a second entry counts from that pool.
   a_keep_level :
-  assert property (m_wake_mshr_free == (keep_valid_reg ? (avail >= 2) : (avail >= 1)));
+  assert property (m_wake_mshr_free == (keep_valid_reg ? (pair >= 2) : (avail >= 1)));
 
   // One entry stays free for the holder's line
   // Drain-lane and uncached requests may take it.
