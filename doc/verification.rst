@@ -102,6 +102,13 @@ Plusarg                    Effect
                            ``0x1000_9000``) into the page above it
 ``+fault_group=<n>``       ``n`` loads to unmapped pages of their own (from
                            ``0x1002_0000``) in each round of ``top_vm_fault_group*``
+``+ckpt_fill=<n>``         in the atomics mix, a burst of 256 aligned cached accesses in
+                           machine mode after every ``n`` operations, one store in four,
+                           which lengthens the program by 256.
+                           While the core dispatches a burst it opens no checkpoint,
+                           starts no mispredicted branch and sends no random or replay
+                           rollback of its own, so that the open checkpoint reaches its
+                           LQ or SQ limit unless a trap, request or mode write cuts it
 ``+l2_sc_error``           the L2 answers with Error the ReadUnique or CleanUnique of the
                            line of an SC that is performed at the commit point, once per
                            line
@@ -1047,12 +1054,15 @@ Test                        Program and conditions
                             performed, and the L2 and walker channels often not ready
 ``top_atomic_dsc``          the same mix with DSC off from the first operation and turned on
                             for one or two mode writes now and then, other kinds of change
-                            between, and a checkpoint opened in one dispatch group of a hundred,
-                            so that the open checkpoint reaches its LQ or SQ limit
-``top_atomic_dsc_pressure`` ``top_atomic_dsc`` on another seed with the L2 and walker channels
-                            often not ready, SPLIT request timing not checked
-``top_atomic_dsc_ssn10``    9,000 operations of ``top_atomic_dsc`` with 10-bit SSNs, so that
-                            the SSN space wraps
+                            between, a checkpoint opened in one dispatch group of a hundred,
+                            and a checkpoint fill burst after every 1,200 operations
+                            (``+ckpt_fill=1200``), so that the open checkpoint reaches its LQ
+                            or SQ limit
+``top_atomic_dsc_pressure`` ``top_atomic_dsc`` without the fill burst on another seed, with the
+                            L2 and walker channels often not ready, SPLIT request timing not
+                            checked
+``top_atomic_dsc_ssn10``    9,000 operations of ``top_atomic_dsc`` without the fill burst, with
+                            10-bit SSNs, so that the SSN space wraps
 ``top_spike_*``             RV64 programs replayed from their Spike traces, described below
 ``top_*_withhold``          ``top_random``, ``top_atomic_random``, ``top_mode_random``,
                             ``top_way_random``, ``top_way_disable_replay``, ``top_way_dirty``,

@@ -124,6 +124,9 @@ package bsk_tb_pkg;
     // Hold the stores of each replay-landing round until they can commit at once
     bit replay_burst = 0;
 
+    // Operations between bursts that fill one checkpoint, none when 0
+    int unsigned ckpt_fill = 0;
+
     // Loads in each group of the translation-fault progress test
     int unsigned fault_group = 3;
 
@@ -423,6 +426,7 @@ package bsk_tb_pkg;
       if ($value$plusargs("wake_hold=%d", value)) wake_hold = value;
       if ($test$plusargs("miss_loads_only")) miss_loads_only = 1;
       if ($value$plusargs("fault_group=%d", value)) fault_group = value;
+      if ($value$plusargs("ckpt_fill=%d", value)) ckpt_fill = value;
       if ($value$plusargs("issue_delay_max=%d", value)) issue_delay_max = value;
       if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
 
@@ -474,6 +478,9 @@ package bsk_tb_pkg;
     int unc_before;
     int gate;
     int issue_ctx;
+
+    // Part of a burst that fills one checkpoint
+    bit fill;
 
     // Dispatch results
     lqp_t lq_ptr;
@@ -619,6 +626,7 @@ package bsk_tb_pkg;
       dup.sc_loop = sc_loop;
       dup.loop_id = loop_id;
       dup.asid = asid;
+      dup.fill = fill;
       return dup;
     endfunction
 

@@ -22,6 +22,9 @@ package bsk_core_pkg;
   // Lines the dirty miss stream writes before its loads, one per way and set
   localparam int DirtyLines = 512;
 
+  // Operations of one checkpoint fill burst, 192 of them loads
+  localparam int FillBurstOps = 256;
+
   // Region of the locked read-only PMP entry of the atomics fault mix
   localparam logic [63:0] ReadOnlyBase = 64'h8006_0000;
 
@@ -64,6 +67,7 @@ package bsk_core_pkg;
     int no_switch_prog = -1;
     int vm_phase_left;
     int unc_first_prog;
+    int fill_last_prog;
     bsk_atomic_gen atomics;
     bsk_spike_program spike;
     bit extra_pages_drawn[bit [63:0]];
@@ -404,6 +408,14 @@ package bsk_core_pkg;
       end
       active_ctx = wrong ? wrong_ctx : gen_ctx;
 
+      // Queue a checkpoint fill burst in machine mode now and then
+      if (!wrong && knobs.ckpt_fill != 0 && atomics != null &&
+          index >= fill_last_prog + int'(knobs.ckpt_fill) && gen_ctx == 0 &&
+          atomics.queue.size() == 0) begin
+        fill_last_prog = index;
+        queue_fill_burst();
+      end
+
       if (atomics != null) begin
         bsk_tb_op special = atomics.make(index, wrong);
         if (special != null) begin
@@ -443,6 +455,25 @@ package bsk_core_pkg;
       end
       op.pc = 64'h1000 + 64'(index[5:0]) * 64'd4;
       return op;
+    endfunction
+
+    // Queue aligned cached loads and stores, one store in four
+    // The burst holds more LQ and SQ operations than one checkpoint takes, so
+    // that the open checkpoint reaches its limit unless something cuts it.
+    function void queue_fill_burst();
+      for (int i = 0; i < FillBurstOps; i++) begin
+        bsk_tb_op op = new();
+        int size = $urandom_range(3);
+        logic [63:0] va = random_va(1 << size) & ~64'((1 << size) - 1);
+        fill(op, i % 4 == 3, size, va);
+        op.fill = 1;
+        atomics.queue.push_back(op);
+      end
+
+      // Lengthen the program by the burst, so that the mix keeps its atomics
+      knobs.ops += FillBurstOps;
+      $display("[core] checkpoint fill burst of %0d operations queued at prog %0d", FillBurstOps,
+               ops.size());
     endfunction
 
     // Line- and page-crossing stores whose second line is not in the L1
@@ -620,6 +651,10 @@ package bsk_core_pkg;
     longint rollbacks;
     longint rbq_seen;
     longint replay_rollbacks;
+
+    // Most LQ and SQ operations the open checkpoint held
+    int ckpt_lq_peak;
+    int ckpt_sq_peak;
     bit replay_rollback_armed;
     bit replay_rollback_fired;
 
@@ -1038,7 +1073,8 @@ package bsk_core_pkg;
       if (walk_rollback_planned()) return;
       if (tlb_squash_planned()) return;
       if (kept_rollback_planned()) return;
-      if (knobs.rollback_permille != 0 && $urandom_range(999) < knobs.rollback_permille) begin
+      if (knobs.rollback_permille != 0 && !fill_burst_now() &&
+          $urandom_range(999) < knobs.rollback_permille) begin
         int candidates[$];
         foreach (ckpts[i]) begin
           if (!ckpts[i].wrong_path && ckpts[i].mark_prog >= 0) candidates.push_back(i);
@@ -1231,6 +1267,13 @@ package bsk_core_pkg;
       return ckpts[ckpts.size()-1].mark_prog != prog || ckpts[ckpts.size()-1].wrong_path;
     endfunction
 
+    // The next operation belongs to a checkpoint fill burst, so the core model
+    // opens no checkpoint and sends no rollback of its own choice
+    function bit fill_burst_now();
+      if (knobs.ckpt_fill == 0 || on_wrong_path || next_prog >= knobs.ops) return 0;
+      return source.get(next_prog).fill;
+    endfunction
+
     function bit need_marker_now();
       if (ckpt_full_expected()) return 1;
       if (!on_wrong_path && force_marker_prog == next_prog) return 1;
@@ -1266,7 +1309,8 @@ package bsk_core_pkg;
       if (on_wrong_path && wrong_left <= 0) return;
 
       if (marker_forced) group_marker = 1;
-      else if (ckpts.size() < CkptN && knobs.ckpt_pct != 0 && $urandom_range(99) < knobs.ckpt_pct)
+      else if (ckpts.size() < CkptN && knobs.ckpt_pct != 0 && !fill_burst_now() &&
+               $urandom_range(99) < knobs.ckpt_pct)
         group_marker = 1;
 
       // Start a mispredicted branch, its checkpoint at slot 0
@@ -1276,7 +1320,7 @@ package bsk_core_pkg;
           (atomics == null || !atomics.performed_from(next_prog)) &&
           !ctx_pending_at(
               next_prog
-          ) && knobs.wrong_path_permille != 0 && $urandom_range(
+          ) && knobs.wrong_path_permille != 0 && !fill_burst_now() && $urandom_range(
               999
           ) < knobs.wrong_path_permille * 3 && !lqp_before(
               lq_tail, lq_commit
@@ -1636,6 +1680,7 @@ package bsk_core_pkg;
             lq_expect  = lq_expect + 1;
             op.lq_next = lq_expect;
             open.lq_count++;
+            if (open.lq_count > ckpt_lq_peak) ckpt_lq_peak = open.lq_count;
           end
           if (op.takes_sq()) begin
             op.ssn = vif.s_disp_ssn[SsnW*slot+:SsnW];
@@ -1651,6 +1696,7 @@ package bsk_core_pkg;
               op.lq_next = lq_expect;
             end
             open.sq_count++;
+            if (open.sq_count > ckpt_sq_peak) ckpt_sq_peak = open.sq_count;
             st_bcast.delete(op.ssn);
           end
           if (op.ssn_older != (op.takes_sq() ? ssn_expect - ssn_t'(1) : ssn_expect))
@@ -1665,7 +1711,7 @@ package bsk_core_pkg;
           else wrong_left--;
 
           if (op.silent) begin
-            if (replay_rollback_armed && !rollback_next && $urandom_range(
+            if (replay_rollback_armed && !rollback_next && !fill_burst_now() && $urandom_range(
                     99
                 ) < knobs.replay_rollback_pct) begin
               replay_rollback_armed = 0;

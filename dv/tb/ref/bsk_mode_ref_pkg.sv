@@ -1022,8 +1022,9 @@ package bsk_mode_ref_pkg;
       $display("[modes] covers: rollbacks %0d (%0d within two cycles of another, %0d during replay, %0d under DSC off), MISMATCH %0d, SPLIT %0d, FAULT %0d, REFETCH %0d",
                rollbacks_taken, rollbacks_paired, rollbacks_in_replay, rollbacks_dsc_off,
                mismatches, splits, faults, refetches);
-      $display("[modes] covers: %0d stores verified, %0d quarter crossings of the SSN space, %0d cycles with the open checkpoint full, %0d mode writes",
-               stores_port, wraps, ckpt_full_cycles, agent.order.size());
+      $display("[modes] covers: %0d stores verified, %0d quarter crossings of the SSN space, %0d cycles with the open checkpoint full (most held %0d LQ and %0d SQ operations), %0d mode writes",
+               stores_port, wraps, ckpt_full_cycles, core.ckpt_lq_peak, core.ckpt_sq_peak,
+               agent.order.size());
       if (atomics.amo_committed == 0 || atomics.sc_committed == 0 ||
           atomics.reservation.sc_fail == 0 || atomics.unc_loads_committed == 0 || core.traps == 0)
         tb_fail("the atomics mode test committed no AMO, SC, failed SC or device load, or took no trap");
