@@ -134,6 +134,11 @@ Plusarg                    Effect
                            ``m_wake_tlb`` or up to two cycles after its issue, a store
                            address up to eight cycles after it was taken or while it is
                            refused). ``+tlb_squash_cross`` picks page-crossing ones only
+``+keep_std_rollback=<n>`` share of cycles in which the core rolls back to a live checkpoint
+                           whose first store has its data ready but not yet sent. With
+                           ``+keep_std`` that data then goes out in the cycle after the
+                           rollback. A store dispatched again after such a rollback is not
+                           chosen before its own data is sent
 ``+walk_hold_pct=<n>``     share of walks whose reply the walker holds for a random time of
                            up to ``+walk_hold_max`` cycles, or until a flush or a
                            ``satp`` change
@@ -1120,9 +1125,11 @@ Test                        Program and conditions
                             ``+keep_std_next``. Only the first SSN after the mark is kept, and
                             the store dispatched again there sends its address and data in the
                             cycle after its dispatch, so that the squashed data, the new
-                            dispatch and the new data come in three consecutive cycles. The
-                            test fails unless an SSN was dispatched again in the cycle after
-                            its squashed data was taken
+                            dispatch and the new data come in three consecutive cycles. A
+                            rollback found with the data of the first store owed is rare, so
+                            the row adds ``+keep_std_rollback=5`` to make it. The test fails
+                            unless an SSN was dispatched again in the cycle after its squashed
+                            data was taken
 ``top_rollback_issue``      ``top_random`` on another seed with ``+rollback_issue=100``, so that
                             issues are taken in the cycle of each rollback, with
                             ``+keep_std=30``. This row and the rows below it run the checks of

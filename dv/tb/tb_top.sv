@@ -1782,8 +1782,8 @@ module tb_top;
         tb_fail("no squashed issue was taken after its rollback");
     end
     if (core.keep_std_pct != 0) begin
-      $display("[tb] covers: squashed store data taken after its rollback %0d, SSN dispatched again in the next cycle %0d",
-               core.kept_stds_taken, core.kept_std_meets);
+      $display("[tb] covers: squashed store data taken after its rollback %0d, SSN dispatched again in the next cycle %0d, rollbacks over owed data %0d",
+               core.kept_stds_taken, core.kept_std_meets, core.keep_std_rollbacks);
       if (core.kept_stds_taken == 0) tb_fail("no squashed store data was taken after its rollback");
       if (core.keep_std_next && core.kept_std_meets == 0)
         tb_fail("no SSN was dispatched again in the cycle after its squashed data was taken");

@@ -746,6 +746,8 @@ package bsk_core_pkg;
     int keep_std_pct;
     int keep_std_hold = 16;
     bit keep_std_next;
+    int keep_std_rollback_pct;
+    longint keep_std_rollbacks;
     bsk_tb_op std_kept;
     logic [63:0] std_kept_data;
     bsk_tb_op std_driven;
@@ -819,6 +821,7 @@ package bsk_core_pkg;
       if (!$value$plusargs("keep_std=%d", keep_std_pct)) keep_std_pct = 0;
       void'($value$plusargs("keep_std_hold=%d", keep_std_hold));
       keep_std_next = $test$plusargs("keep_std_next");
+      if (!$value$plusargs("keep_std_rollback=%d", keep_std_rollback_pct)) keep_std_rollback_pct = 0;
       if (!$value$plusargs("rollback_split=%d", rollback_split_pct)) rollback_split_pct = 0;
       double_rollback_same = $test$plusargs("double_rollback_same");
       check_stray = keep_squashed_pct != 0 || keep_std_pct != 0 || $test$plusargs("check_stray");
@@ -1038,6 +1041,7 @@ package bsk_core_pkg;
       if (walk_rollback_planned()) return;
       if (tlb_squash_planned()) return;
       if (kept_rollback_planned()) return;
+      if (std_rollback_planned()) return;
       if (knobs.rollback_permille != 0 && $urandom_range(999) < knobs.rollback_permille) begin
         int candidates[$];
         foreach (ckpts[i]) begin
@@ -1156,6 +1160,34 @@ package bsk_core_pkg;
       rollback_id = ckpts[candidates[$urandom_range(candidates.size()-1)]].id;
       kept_rollbacks++;
       note({"rollback over the refused issue of ", target.describe()});
+      return 1;
+    endfunction
+
+    // Roll back to a checkpoint whose first store has its data ready but not sent
+    // No data is picked in a rollback cycle, so the squashed data is still owed
+    // and goes out in the next cycle. A store rushed after such a rollback is
+    // left alone, so that its new data follows the new dispatch.
+    function bit std_rollback_planned();
+      int candidates[$];
+      if (keep_std_rollback_pct == 0 || keep_std_pct == 0 || std_kept != null) return 0;
+      if ($urandom_range(99) >= keep_std_rollback_pct) return 0;
+      foreach (ckpts[i]) begin
+        bsk_ckpt ckpt = ckpts[i];
+        if (ckpt.wrong_path || ckpt.mark_prog < 0) continue;
+        foreach (window[j]) begin
+          bsk_tb_op op = window[j];
+          if (op.dseq < ckpt.mark_dseq || !op.takes_sq()) continue;
+          if (op.ssn == ckpt.mark_ssn + ssn_t'(1) && op.is_store() && !op.silent &&
+              !op.committed && !op.std_sent && op.std_ready_at <= cycle && op != std_rush)
+            candidates.push_back(i);
+          break;
+        end
+      end
+      if (candidates.size() == 0) return 0;
+      rollback_now = 1;
+      rollback_id = ckpts[candidates[$urandom_range(candidates.size()-1)]].id;
+      keep_std_rollbacks++;
+      note($sformatf("rollback to checkpoint %0d over the owed data of its first store", rollback_id));
       return 1;
     endfunction
 
