@@ -2349,7 +2349,7 @@ request
 error of an MSHR whose wake waits       ``mshr_unit`` (six directed cases)          ``a_wake_error``, error record
 behind another while its line is                                                    looked up after the refill
 requested again
-MSHR entry kept for the oldest refused  ``mshr_unit_keep`` (28 directed cases)      answer of every miss, lane,
+MSHR entry kept for the oldest refused  ``mshr_unit_keep`` (34 directed cases)      answer of every miss, lane,
 load, its holder chosen by age across                                               hint and uncached request,
 the LQ wrap and a moving commit point                                               ``m_wake_mshr_free`` and
 and known by LQ index and line, the                                                 ``miss_kept`` in every cycle
@@ -2358,7 +2358,13 @@ back, a pair with one miss on the kept                                          
 line allocated, lanes and uncached                                                  cycles counted from the cap to
 requests not held back, its end by the                                              the end of the limit
 line, the limit and reset, and a load
-refused as it ends
+refused as it ends, a refused drain
+lane as holder ahead of a load holder
+and of an older load, against a load
+in the cycle a fill frees an entry and
+against a second lane, and its end by
+its own request, the limit and a count
+started again by a new refusal
 reset with MSHRs busy                   ``top_reset_busy``                          ``a_reset_outputs``
 reset on an open Writeback or snoop,    ``top_reset_error_*``                       resets by kind of moment
 on an Error answer or a line answer

@@ -186,6 +186,7 @@ module tb_bsk_mshr;
   bit model_on;
   int model_busy;
   bit model_kept;
+  bit model_kept_lane;
   logic [LW-1:0] model_kept_line;
   logic [QW-1:0] model_kept_lq;
   int model_count;
@@ -197,6 +198,7 @@ module tb_bsk_mshr;
   task automatic model_reset();
     model_busy = 0;
     model_kept = 1'b0;
+    model_kept_lane = 1'b0;
     model_count = 0;
     model_kept_out = 2'b00;
     model_open.delete();
@@ -226,6 +228,7 @@ module tb_bsk_mshr;
     bit ends;
     bit consumed;
     bit take;
+    bit lane_refused;
     logic [1:0] refused;
     logic [1:0] kept_next;
     logic level;
@@ -248,8 +251,10 @@ module tb_bsk_mshr;
     held_allocs = 0;
     ends = 1'b0;
     consumed = 1'b0;
+    lane_refused = 1'b0;
     if (lane_alloc_valid) begin
       take = avail >= 1;
+      lane_refused = !take;
       check(lane_alloc_ack === take, $sformatf(
             "model: lane request %s, expected %s", answer(lane_alloc_ack), answer(take)));
       if (take) begin
@@ -320,6 +325,19 @@ module tb_bsk_mshr;
       if (model_count >= KEEP_LIMIT) ends = 1'b1;
     end
 
+    // Give the entry to a refused lane ahead of any load
+    // A lane takes the entry from a load holder but never from another lane.
+    kept_next = 2'b00;
+    taken = 1'b0;
+    if (lane_refused &&
+        (!model_kept || ends || !model_kept_lane || lane_alloc_line == model_kept_line)) begin
+      taken = 1'b1;
+      model_kept_lane = 1'b1;
+      model_kept_line = lane_alloc_line;
+      model_count = 0;
+    end
+    if (model_kept && !ends && model_kept_lane) taken = 1'b1;
+
     // Give the entry to the oldest refused load that may take it
     order[0] = 0;
     order[1] = 1;
@@ -327,18 +345,18 @@ module tb_bsk_mshr;
       order[0] = 1;
       order[1] = 0;
     end
-    kept_next = 2'b00;
-    taken = 1'b0;
     foreach (order[k]) begin
       int p;
       p = order[k];
       if (!refused[p] || taken) continue;
       line = miss_line[p*LW+:LW];
       lq = miss_lq_idx[p*QW+:QW];
-      if ((model_kept && !ends && lq == model_kept_lq && line == model_kept_line) ||
-          !model_kept || ends || model_age(lq) < model_age(model_kept_lq)) begin
+      if (!model_kept || ends ||
+          (lq == model_kept_lq && line == model_kept_line) ||
+          model_age(lq) < model_age(model_kept_lq)) begin
         taken = 1'b1;
         kept_next[p] = 1'b1;
+        model_kept_lane = 1'b0;
         model_kept_line = line;
         model_kept_lq = lq;
         model_count = 0;
@@ -1260,6 +1278,125 @@ module tb_bsk_mshr;
     expect_free(1'b0, "entries full");
   endtask
 
+  // Fill the entries and let a refused lane take the kept entry
+  task automatic lane_holds(int cap, logic [LW-1:0] line);
+    fill_entries(cap);
+    expect_free(1'b0, "entries full");
+    lane_try(line, 1'b0, "lane refused, entries full");
+    expect_kept(2'b00, "lane holds, no load kept");
+  endtask
+
+  // Keep the entry a fill frees for a refused lane against a load in that cycle
+  task automatic case_lane_fill();
+    logic [1:0] ack;
+    logic [2*IW-1:0] id;
+    logic [IW-1:0] first;
+    start_case("lane holds the entry of a fill", 0, 30);
+    for (int k = 0; k < N; k += 2) begin
+      misses(2'b11, LINE_FILLER + LW'(k), 100 + k, LINE_FILLER + LW'(k + 1), 101 + k, ack, id);
+      check(ack == 2'b11, "filler pair not taken");
+      allocated(id[IW-1:0]);
+      allocated(id[2*IW-1:IW]);
+      if (k == 0) first = id[IW-1:0];
+    end
+    expect_free(1'b0, "32 entries busy");
+    lane_try(LINE_LANE, 1'b0, "lane refused, 32 entries busy");
+    expect_kept(2'b00, "lane holds, no load kept");
+    complete(first);
+    check(model_free() == 1, "model: no entry free after a fill");
+    expect_free(1'b0, "only the kept entry free");
+    load(load_line(50), 50, 1'b0, "load on another line in the free cycle");
+    expect_kept(2'b00, "lane holds");
+    step();
+    lane_try(LINE_LANE, 1'b1, "lane two cycles after the free cycle");
+    expect_free(1'b0, "32 entries busy");
+  endtask
+
+  // Let a refused lane take the entry from a load holder
+  task automatic case_lane_over_load();
+    start_case("lane takes the entry from a load", 2, 30);
+    hold_for_40(2);
+    lane_try(LINE_LANE, 1'b0, "lane refused while load 40 holds");
+    expect_kept(2'b00, "lane holds");
+    load(load_line(40), 40, 1'b0, "former holder refused");
+    expect_kept(2'b00, "former holder does not hold");
+    free_entries(1, 1'b0, "only the kept entry free");
+    load(load_line(40), 40, 1'b0, "former holder, one entry free");
+    expect_kept(2'b00, "lane holds");
+    lane_try(LINE_LANE, 1'b1, "lane holder");
+    expect_free(1'b0, "entries full");
+    free_entries(1, 1'b1, "entry free, none kept");
+    load(load_line(40), 40, 1'b1, "load 40 after the lane");
+  endtask
+
+  // Keep the entry of a lane from an older load and from the hint
+  task automatic case_lane_older_load();
+    start_case("lane holder and an older load", 2, 30);
+    lane_holds(2, LINE_LANE);
+    load(load_line(35), 35, 1'b0, "older load refused");
+    expect_kept(2'b00, "load 35 does not take the entry over");
+    free_entries(1, 1'b0, "only the kept entry free");
+    load(load_line(35), 35, 1'b0, "load 35, one entry free");
+    expect_kept(2'b00, "lane holds");
+    probe_try(LINE_PROBE, 1'b0, "one entry free, lane holds");
+    lane_try(LINE_LANE, 1'b1, "lane holder");
+    expect_free(1'b0, "entries full");
+  endtask
+
+  // End a lane's entry after the limit and let a load take it
+  task automatic case_lane_expiry();
+    logic [KEEP_LIMIT:0] probe_at;
+    start_case("lane holder expiry", 2, 30);
+    lane_holds(2, LINE_LANE);
+    mshr_cap = mshr_cap + 1'b1;
+    probe_at = '0;
+    probe_at[5] = 1'b1;
+    probe_at[KEEP_LIMIT-1] = 1'b1;
+    count_to_expiry(0, probe_at);
+    expect_free(1'b0, "entries full");
+  endtask
+
+  // Start a lane's count again by its new refusal
+  task automatic case_lane_restart();
+    logic [KEEP_LIMIT:0] probe_at;
+    int counted;
+    start_case("lane holder count restart", 2, 30);
+    lane_holds(2, LINE_LANE);
+    mshr_cap = mshr_cap + 1'b1;
+    counted  = 0;
+    while (counted < 10) begin
+      #1;
+      if (model_free() >= 1) counted++;
+      step();
+    end
+    uncached_take(1'b0, LINE_UNCACHED);
+    expect_free(1'b0, "entries full");
+    lane_try(LINE_LANE, 1'b0, "lane holder refused again");
+    mshr_cap = mshr_cap + 1'b1;
+    probe_at = '0;
+    probe_at[KEEP_LIMIT-1] = 1'b1;
+    probe_at[7:5] = '1;
+    count_to_expiry(0, probe_at);
+  endtask
+
+  // Keep the first lane's entry from a second lane
+  task automatic case_second_lane();
+    start_case("second lane", 2, 30);
+    lane_holds(2, LINE_LANE);
+    lane_try(LINE_STORE, 1'b0, "second lane refused");
+    free_entries(1, 1'b0, "only the kept entry free");
+    load(load_line(50), 50, 1'b0, "load, one entry free");
+    lane_try(LINE_LANE, 1'b1, "first lane");
+    expect_free(1'b0, "entries full");
+    lane_try(LINE_STORE, 1'b0, "second lane refused after the first allocated");
+    free_entries(1, 1'b0, "only the kept entry free");
+    load(load_line(50), 50, 1'b0, "load, one entry free");
+    lane_try(LINE_STORE, 1'b1, "second lane");
+    expect_free(1'b0, "entries full");
+    free_entries(1, 1'b1, "entry free, none kept");
+    load(load_line(50), 50, 1'b1, "load after both lanes");
+  endtask
+
   // Run the kept-entry cases
   task automatic keep_cases();
     model_on = 1'b1;
@@ -1291,6 +1428,12 @@ module tb_bsk_mshr;
     case_pair_refused(42, 45, 1'b0);
     case_pair_refused(45, 35, 1'b1);
     case_reset();
+    case_lane_fill();
+    case_lane_over_load();
+    case_lane_older_load();
+    case_lane_expiry();
+    case_lane_restart();
+    case_second_lane();
     repeat (4) step();
     $display("[%0d] kept-entry cases done, %0d errors", cycle, errors);
     if (errors != 0) $fatal(1, "%0d kept-entry checks failed", errors);
