@@ -1010,8 +1010,8 @@ findings and their answers.
        the checker fired.
      - Minor (checker)
      - The checker ends an entry's watch of a line at the first row write for
-       that line.
-     - ``bsk_l1_marks_sva`` in every top-level test
+       that line, also one in the cycle of the read.
+     - ``l1d_unit_marks_watch``; ``bsk_l1_marks_sva`` in every top-level test
    * - DV-3
      - The buffer text gave the holding time as at least 5 cycles plus the L2's
        acknowledgement latency, which read as the 20-to-24-cycle response

@@ -505,7 +505,8 @@ hold
 LR/SC loop succeeds within 8 attempts            core model
 no eviction without an SSBF row write while a    ``bsk_l1_marks_sva`` in every test
 live LQ entry has read the line from the L1 and
-no row write for the line has followed
+no row write for the line has come in the cycle
+of that read or after it
 ================================================ ==================================================
 
 At the end of a test the core model waits until every operation has committed
@@ -2343,6 +2344,10 @@ line marks of evictions                 ``l1d_unit`` (row write of every evictio
                                         and store writes),                          ``c_marks_store``
                                         ``top_miss_stream_dirty``, ``top_random``,
                                         ``top_resv_refetch``
+read of a line in the cycle of its      ``l1d_unit_marks_watch``                    ``a_unmarked_no_reader``, read
+row-written eviction, its next copy                                                 granted in the eviction cycle,
+evicted unread while the reader is live                                             next copy evicted without a row
+                                                                                    write
 drain entry against fills and snoops    ``top_drain_race``                          own bytes shown early
 AMO or SC while drain lane 0 releases   ``l1d_unit_atomics``                        AMOs, SCs passed and failed,
 its last entry                                                                      atomics with lane 0 releasing

@@ -39,7 +39,9 @@ module bsk_l1_marks_sva (
   // Keep up to two lines that each live LQ entry read from the L1
   // A split load reads two lines. A cancelled read is kept, because the
   // marks count it as well. A row write for the line ends the watch, because
-  // the entry's stamp check then fails whatever comes later.
+  // the entry's stamp check then fails whatever comes later. A read in the
+  // cycle of that row write is not kept either, because the load takes its
+  // stamp from the event count before the event of its own cycle.
   logic [LQN-1:0] first_valid;
   logic [LQN-1:0] second_valid;
   logic [LW-1:0] first_line[LQN];
@@ -65,7 +67,7 @@ module bsk_l1_marks_sva (
       for (int pipe = 0; pipe < 2; pipe++) begin
         automatic logic [LQI-1:0] index = read_lq_idx[pipe*LQI+:LQI];
         automatic logic [LW-1:0] line = read_line[pipe*LW+:LW];
-        if (read_grant[pipe]) begin
+        if (read_grant[pipe] && !(ev_row && line == ev_line)) begin
           if (!first_valid[index]) begin
             first_valid[index] <= 1'b1;
             first_line[index]  <= line;

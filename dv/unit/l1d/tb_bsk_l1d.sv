@@ -38,7 +38,6 @@ module tb_bsk_l1d;
   logic [1:0] lp_s3_grant;
   logic [1:0] lp_s3_miss_valid;
   logic [2*LW-1:0] lp_s3_miss_line;
-  logic [2*`BSK_LQ_IDX_W-1:0] lp_s3_lq_idx;
   logic [1:0] lp_s3_miss_unique;
   logic [1:0] lp_s3_miss_ack;
   logic [2*IW-1:0] lp_s3_miss_id;
@@ -125,6 +124,17 @@ module tb_bsk_l1d;
   logic [LW-1:0] resv_line = '0;
   logic resv_clear = 1'b0;
 
+  // LQ pointers and dispatch
+  // They stay tied together outside the line-mark case, so no LQ entry is live.
+  localparam int LQP = `BSK_LQ_PTR_W;
+  localparam int LQI = `BSK_LQ_IDX_W;
+  logic [LQP-1:0] lq_tail = '0;
+  logic [LQP-1:0] lq_commit = '0;
+  logic [`BSK_DISP_SLOTS-1:0] disp_lq_alloc = '0;
+  logic [`BSK_DISP_SLOTS*LQP-1:0] disp_lq_ptr = '0;
+  logic [1:0] lp_s3_lq_valid;
+  logic [2*LQI-1:0] lp_s3_lq_idx;
+
   // Atomic traffic state
   // +atomics hands AMOs and SCs to the L1 while the drain lanes release their
   // last entries. at_window is set from the request until two cycles after its
@@ -201,8 +211,8 @@ module tb_bsk_l1d;
       .m_ev_valid         (ev_valid),
       .m_ev_row           (ev_row),
       .m_ev_line          (ev_line),
-      .lq_tail            ('0),
-      .lq_commit          ('0),
+      .lq_tail            (lq_tail),
+      .lq_commit          (lq_commit),
       .sb_l1_ahead        (sb_ahead),
       .ld_forward         (ld_forward),
       .m_wake_fill_valid  (wake_fill_valid),
@@ -255,6 +265,25 @@ module tb_bsk_l1d;
       .s_resv_line        (resv_line),
       .s_resv_clear       (resv_clear),
       .l1_miss_count      (l1_miss_count)
+  );
+
+  // Check the SSBF row writes against the reads of live LQ entries
+  // Only loads that hold an LQ entry count as reads.
+  bsk_l1_marks_sva u_marks_sva (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lq_tail      (lq_tail),
+      .lq_commit    (lq_commit),
+      .disp_lq_alloc(disp_lq_alloc),
+      .s_disp_lq_ptr(disp_lq_ptr),
+      .read_grant   (lp_s3_grant & lp_s3_lq_valid),
+      .read_lq_idx  (lp_s3_lq_idx),
+      .read_line    (lp_s3_miss_line),
+      .ev_valid     (ev_valid),
+      .ev_row       (ev_row),
+      .ev_line      (ev_line),
+      .advance      (dut.u_ctrl.u_state.u_marks.advance),
+      .store_marked (|dut.u_ctrl.u_state.u_marks.store_wr_valid && dut.u_ctrl.u_state.u_marks.forward_live)
   );
 
   // Memory model
@@ -633,6 +662,9 @@ module tb_bsk_l1d;
     bit alt_valid;
     logic [63:0] alt_data;
     bit wake_seen;
+    bit lq_valid;
+    logic [LQP-1:0] lq_ptr;
+    bit dropped;
   } load_t;
 
   typedef struct {
@@ -671,7 +703,8 @@ module tb_bsk_l1d;
       lp_s3_miss_valid[p] = st3[p].valid && !st3[p].hit && !st3[p].err;
       lp_s3_miss_line[p*LW+:LW] = st3[p].addr[47:6];
       lp_s3_miss_unique[p] = st3[p].addr[3] ^ st3[p].addr[9];
-      lp_s3_lq_idx[p*`BSK_LQ_IDX_W+:`BSK_LQ_IDX_W] = st3[p].addr[13:6];
+      lp_s3_lq_valid[p] = st3[p].valid && st3[p].lq_valid;
+      lp_s3_lq_idx[p*LQI+:LQI] = st3[p].lq_ptr[LQI-1:0];
     end
   endtask
 
@@ -743,7 +776,7 @@ module tb_bsk_l1d;
     end
 
     for (int p = 0; p < 2; p++) begin
-      if (!st4[p].valid) continue;
+      if (!st4[p].valid || st4[p].dropped) continue;
       if (watch && st4[p].addr == watch_addr)
         $display(
             "[%0d] watch p%0d cancel %0d hit %0d grant %0d err %0d ack %0d mshr %0d woken %0d",
@@ -1492,6 +1525,12 @@ module tb_bsk_l1d;
   logic [7:0] next_way_en;
   logic [5:0] next_mshr_cap;
 
+  // LQ pointers and dispatch for the next cycle
+  logic [LQP-1:0] next_lq_tail = '0;
+  logic [LQP-1:0] next_lq_commit = '0;
+  bit next_disp_valid;
+  logic [LQP-1:0] next_disp_ptr;
+
   // Lines named by eviction events while watch_evictions is set
   bit watch_evictions;
   logic [LW-1:0] evicted[$];
@@ -1501,6 +1540,11 @@ module tb_bsk_l1d;
     cycle++;
     mode_way_en   = next_way_en;
     mode_mshr_cap = next_mshr_cap;
+    lq_tail = next_lq_tail;
+    lq_commit = next_lq_commit;
+    disp_lq_alloc = {{(`BSK_DISP_SLOTS - 1) {1'b0}}, next_disp_valid};
+    disp_lq_ptr = {{((`BSK_DISP_SLOTS - 1) * LQP) {1'b0}}, next_disp_ptr};
+    next_disp_valid = 0;
     if (release_reset) begin
       rst_n = 1;
       release_reset = 0;
@@ -1628,13 +1672,16 @@ module tb_bsk_l1d;
   endtask
 
   // Drive load forwards and the store buffer's early-write flag at random
+  // With forward_quiet set both stay low. The draws are made either way, so
+  // that the random stream of the other phases does not change.
+  bit forward_quiet;
   always @(posedge clk) begin
-    ld_forward <= {$urandom_range(15) == 0, $urandom_range(15) == 0};
-    sb_ahead   <= $urandom_range(7) == 0;
+    ld_forward <= {$urandom_range(15) == 0, $urandom_range(15) == 0} & {2{!forward_quiet}};
+    sb_ahead   <= ($urandom_range(7) == 0) && !forward_quiet;
   end
 
   // Check the SSBF row write of every eviction against the marking accesses
-  // The LQ pointers are tied together, so a generation ends in every cycle and
+  // While the LQ pointers are tied together, a generation ends in every cycle and
   // an access marks for its own cycle and the next. A forward keeps store
   // writes marking for the same two cycles, and a forward while the store
   // buffer has an early write marks every slot. A snoop event always writes
@@ -1661,7 +1708,7 @@ module tb_bsk_l1d;
           marked_now.push_back(dut.bank_addr[pipe*(SW+WW)+:(SW+WW)]);
       end
       if (ev_valid && dut.u_ctrl.c2_snoop && !ev_row) $fatal(1, "snoop event without a row write");
-      if (ev_valid && !dut.u_ctrl.c2_snoop) begin
+      if (ev_valid && !dut.u_ctrl.c2_snoop && lq_tail == lq_commit) begin
         automatic bit [SW+WW-1:0] slot = {
           dut.u_ctrl.c2_line_reg[SW-1:0], dut.u_ctrl.flush_ok ? dut.u_ctrl.flush_way : dut.u_ctrl.victim_way
         };
@@ -2031,6 +2078,155 @@ module tb_bsk_l1d;
     quiesce(name);
   endtask
 
+  // Read a line in the cycle of its row-written eviction, then evict its next copy
+  // One way of the set is enabled at a time, so every victim is known. Pipe 0
+  // loads the watched line in every cycle, each load with a new LQ entry, while
+  // a miss on pipe 1 evicts the line. The load that reads in the eviction cycle
+  // keeps its entry and is issued no more, as a load that waits for a store,
+  // and the younger loads are squashed. A load that is never issued again
+  // fetches the line into way 1, and a last miss evicts that copy, which no
+  // load has read, without a row write while the entry is live. The set must
+  // have bit 3 clear, so that the watched line is requested shared and comes
+  // in clean, and the fill that evicts it gives copy 0 up to the load that
+  // reads in the cycle after the eviction.
+  localparam int MARKS_STREAM_LIMIT = 200;
+
+  task automatic marks_watch_check(string name, logic [SW-1:0] set);
+    logic [LW-1:0] watched;
+    logic [LW-1:0] filler;
+    logic [LW-1:0] last;
+    logic [LQP-1:0] first_ptr;
+    logic [LQP-1:0] reader_ptr;
+    logic [LQP-1:0] younger_ptr;
+    logic [IW-1:0] refetch_mshr;
+    bit refetched;
+    bit evicted_again;
+    int watched_reads;
+    int start;
+
+    watched = {36'hB00, set};
+    filler = {36'hB01, set};
+    last = {36'hB02, set};
+
+    // Quiet the other traffic and enable way 0 alone
+    loads_enabled = 0;
+    stores_enabled = 0;
+    snoop_per_mille = 0;
+    flush_per_mille = 0;
+    forward_quiet = 1;
+    next_way_en = 8'h01;
+    for (int k = 0; k < 4; k++) run_cycle();
+    load_and_wait(watched, name);
+
+    // Load the watched line in every cycle until the filler's fill evicts it
+    // The filler sits in bank 1, so that its replay stays on pipe 1.
+    first_ptr = next_lq_tail;
+    replay_queue[1].push_back({filler, 6'h08});
+    replay_start[1].push_back(cycle);
+    forever begin
+      replay_queue[0].delete();
+      replay_start[0].delete();
+      st1[0] = '{default: 0};
+      st1[0].valid = 1;
+      st1[0].addr = {watched, 6'h00};
+      st1[0].start = cycle;
+      st1[0].lq_valid = 1;
+      st1[0].lq_ptr = next_lq_tail;
+      next_disp_valid = 1;
+      next_disp_ptr = next_lq_tail;
+      next_lq_tail = next_lq_tail + 1'b1;
+      run_cycle();
+      if (ev_valid && ev_line == watched) break;
+      if (next_lq_tail - first_ptr > LQP'(MARKS_STREAM_LIMIT))
+        $fatal(1, "%s: %h not evicted after %0d loads", name, watched, MARKS_STREAM_LIMIT);
+    end
+    replay_queue[0].delete();
+    replay_start[0].delete();
+
+    // Check the eviction and the read of its cycle
+    if (!ev_row) $fatal(1, "%s: eviction of %h wrote no row", name, watched);
+    if (!st4[0].valid || !st4[0].lq_valid || !st4[0].granted || st4[0].addr[47:6] != watched)
+      $fatal(1, "%s: no read of %h granted in its eviction cycle %0d", name, watched, cycle);
+    reader_ptr = st4[0].lq_ptr;
+
+    // Check that the checker watches the older reads up to this edge
+    watched_reads = 0;
+    for (logic [LQP-1:0] ptr = first_ptr; ptr != reader_ptr; ptr++) begin
+      if (u_marks_sva.first_valid[ptr[LQI-1:0]] && u_marks_sva.first_line[ptr[LQI-1:0]] == watched)
+        watched_reads++;
+    end
+    if (watched_reads == 0) $fatal(1, "%s: the line-mark checker watches no read of %h", name, watched);
+    $display("[%0d] %s: entry %0d read %h in the cycle of its row-written eviction, %0d older reads watched",
+             cycle, name, reader_ptr, watched, watched_reads);
+
+    // Keep the reader's entry, squash the younger loads and enable way 1 alone
+    // The load in S2 hit before the eviction and still reads in the next cycle.
+    st4[0].dropped = 1;
+    st3[0].dropped = 1;
+    st2[0] = '{default: 0};
+    st1[0] = '{default: 0};
+    next_lq_tail = reader_ptr + 1'b1;
+    next_way_en = 8'h02;
+    run_cycle();
+
+    // Check that the read after the row write is still watched
+    if (!st4[0].valid || !st4[0].lq_valid || !st4[0].granted)
+      $fatal(1, "%s: no read of %h granted in the cycle after its eviction", name, watched);
+    younger_ptr = st4[0].lq_ptr;
+    run_cycle();
+    if (!u_marks_sva.first_valid[younger_ptr[LQI-1:0]] ||
+        u_marks_sva.first_line[younger_ptr[LQI-1:0]] != watched)
+      $fatal(1, "%s: the read of %h by entry %0d after the row write is not watched", name, watched,
+             younger_ptr);
+
+    // Fetch the line into way 1 with a load that is dropped once its miss is taken
+    refetched = 0;
+    start = cycle;
+    while (!refetched) begin
+      st1[0] = '{default: 0};
+      st1[0].valid = 1;
+      st1[0].addr = {watched, 6'h00};
+      st1[0].start = cycle;
+      st1[0].dropped = 1;
+      for (int k = 0; k < 3; k++) run_cycle();
+      if (st4[0].hit) $fatal(1, "%s: %h still hit after its eviction", name, watched);
+      if (st4[0].acked) begin
+        refetched = 1;
+        refetch_mshr = st4[0].mshr;
+      end
+      if (cycle - start > LOAD_TIMEOUT) $fatal(1, "%s: miss on %h not taken", name, watched);
+    end
+    while (!(wake_fill_valid && wake_fill_mshr == refetch_mshr)) begin
+      run_cycle();
+      if (cycle - start > LOAD_TIMEOUT) $fatal(1, "%s: %h not fetched again", name, watched);
+    end
+
+    // Evict the copy in way 1 with a miss on the last line
+    evicted_again = 0;
+    replay_queue[0].push_back({last, 6'h00});
+    replay_start[0].push_back(cycle);
+    start = cycle;
+    while (!evicted_again || !loads_idle()) begin
+      run_cycle();
+      if (ev_valid) begin
+        if (ev_line != watched || dut.u_ctrl.victim_way != 3'd1)
+          $fatal(1, "%s: eviction of %h from way %0d, expected %h from way 1", name, ev_line,
+                 dut.u_ctrl.victim_way, watched);
+        if (ev_row) $fatal(1, "%s: unread copy of %h evicted with a row write", name, watched);
+        evicted_again = 1;
+      end
+      if (cycle - start > LOAD_TIMEOUT) $fatal(1, "%s: %h not evicted again", name, watched);
+    end
+    $display("[%0d] %s: the copy of %h in way 1 left without a row write while entry %0d was live",
+             cycle, name, watched, reader_ptr);
+
+    // Commit the entry and restore the traffic settings
+    next_lq_commit = next_lq_tail;
+    next_way_en = 8'hFF;
+    forward_quiet = 0;
+    quiesce(name);
+  endtask
+
   // Write every given line once through the drain lanes, so that each is
   // resident and dirty
   task automatic dirty_lines(string name, logic [LW-1:0] lines[$]);
@@ -2381,6 +2577,15 @@ module tb_bsk_l1d;
                             96);
         end
       end
+      copy_check_report();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    // Read a line in the cycle of its row-written eviction
+    if ($test$plusargs("marks_watch")) begin
+      quiesce("reset traffic");
+      marks_watch_check("marks watch", 6'd20);
       copy_check_report();
       $display("TEST PASSED");
       $finish;

@@ -1,6 +1,6 @@
 UNIT_TESTS += l1d_unit
 l1d_unit_TOP := tb_bsk_l1d
-l1d_unit_FILES := rtl/bsk_ram_1p.v rtl/bsk_ram_1r1w.v rtl/bsk_l1_tags.v rtl/bsk_l1_data.v rtl/bsk_mshr.v rtl/bsk_mshr_alloc.v rtl/bsk_mshr_keep.v rtl/bsk_wbb.v rtl/bsk_snoop.v rtl/bsk_l1_drain.v rtl/bsk_l1_ctrl.v rtl/bsk_l1_state.v rtl/bsk_l1_marks.v rtl/bsk_l1_fill.v rtl/bsk_l1_victim.v rtl/bsk_l1_lookup.v rtl/bsk_l1_probe.v rtl/bsk_l1_banks.v rtl/bsk_l1_atomic_alu.v rtl/bsk_l1_atomic_resv.v rtl/bsk_l1_atomic.v rtl/bsk_l1d.v rtl/bsk_l1_lanes.v dv/assert/bsk_l1d_sva.sv dv/assert/bsk_mshr_sva.sv dv/assert/bsk_mshr_keep_sva.sv dv/assert/bsk_l1_ctrl_sva.sv dv/assert/bsk_l1_fill_sva.sv dv/assert/bsk_l1_drain_sva.sv dv/assert/bsk_l1_banks_sva.sv dv/unit/l1d/tb_bsk_l1d.sv
+l1d_unit_FILES := rtl/bsk_ram_1p.v rtl/bsk_ram_1r1w.v rtl/bsk_l1_tags.v rtl/bsk_l1_data.v rtl/bsk_mshr.v rtl/bsk_mshr_alloc.v rtl/bsk_mshr_keep.v rtl/bsk_wbb.v rtl/bsk_snoop.v rtl/bsk_l1_drain.v rtl/bsk_l1_ctrl.v rtl/bsk_l1_state.v rtl/bsk_l1_marks.v rtl/bsk_l1_fill.v rtl/bsk_l1_victim.v rtl/bsk_l1_lookup.v rtl/bsk_l1_probe.v rtl/bsk_l1_banks.v rtl/bsk_l1_atomic_alu.v rtl/bsk_l1_atomic_resv.v rtl/bsk_l1_atomic.v rtl/bsk_l1d.v rtl/bsk_l1_lanes.v dv/assert/bsk_l1d_sva.sv dv/assert/bsk_mshr_sva.sv dv/assert/bsk_mshr_keep_sva.sv dv/assert/bsk_l1_ctrl_sva.sv dv/assert/bsk_l1_fill_sva.sv dv/assert/bsk_l1_drain_sva.sv dv/assert/bsk_l1_banks_sva.sv dv/assert/bsk_l1_marks_sva.sv dv/unit/l1d/tb_bsk_l1d.sv
 l1d_unit_DEFINES :=
 l1d_unit_PLUSARGS :=
 
@@ -45,6 +45,13 @@ l1d_unit_strike_limit_FILES := $(l1d_unit_FILES)
 l1d_unit_strike_limit_DEFINES :=
 l1d_unit_strike_limit_BUILD := l1d_unit
 l1d_unit_strike_limit_PLUSARGS := +strike_limit +seed=13
+
+UNIT_TESTS += l1d_unit_marks_watch
+l1d_unit_marks_watch_TOP := tb_bsk_l1d
+l1d_unit_marks_watch_FILES := $(l1d_unit_FILES)
+l1d_unit_marks_watch_DEFINES :=
+l1d_unit_marks_watch_BUILD := l1d_unit
+l1d_unit_marks_watch_PLUSARGS := +marks_watch +seed=17
 
 UNIT_TESTS += l1_banks_mark
 l1_banks_mark_TOP := tb_bsk_l1_banks
