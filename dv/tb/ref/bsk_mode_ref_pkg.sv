@@ -587,7 +587,7 @@ package bsk_mode_ref_pkg;
       foreach (core.ckpts[i]) if (core.ckpts[i].mark_dseq <= op.dseq) home = core.ckpts[i];
       waiting = (op.state == OP_WAIT_WAKE && op.wake == `BSK_WAKE_COMPLETE) ||
           (mode_at(core.cycle - 1) [`BSK_MODE_SSBD] && mode_at(core.cycle) [`BSK_MODE_SSBD] &&
-           op.state != OP_DONE);
+           op.state != OP_DONE && op.state != OP_DEFERRED);
       if (!waiting || home == null || !ssn_before(
               vif.m_cmt_ssn_complete, op.ssn_older
           ) || !ssn_before(
