@@ -1637,7 +1637,7 @@ before the RTL.
        own refusal restarts the count, and an index match alone never
        replaces the line. The count then frees the entry after 16 free
        cycles.
-     - KE1_TEST
+     - ``mshr_unit_keep`` (the holder's index on another line)
    * - KE-2
      - The kept entry held ``m_wake_mshr_free`` high, so every waiting load
        was issued again and refused while only the kept entry was free. A
@@ -1646,14 +1646,14 @@ before the RTL.
      - Starvation
      - Mended. The level counts only the entries beyond the kept one, and the
        holder replays with wake NOW, marked by the MSHR file in its S4 cycle.
-     - KE2_TEST
+     - ``mshr_unit_keep``, ``pipe_kept``, ``top_miss_stream_mshr``
    * - KE-3
      - A split load whose second part held the entry replayed on the first
        part's fill, so the entry stayed free for the whole count.
      - Minor (throughput)
      - Mended. A second part that holds the entry decides the wake of a split
        load whose parts both replay.
-     - KE3_TEST
+     - ``pipe_kept`` (split cases)
    * - KE-4
      - A young load could take a free entry while an older refused load
        slept, so refused loads were not served strictly in age order and the
@@ -1718,7 +1718,8 @@ resources and stay open.
      - Starvation
      - Mended. A lane refused for want of an entry becomes the holder of the
        kept entry, ahead of any load holder.
-     - KEEP_UNIT_TEST
+     - ``mshr_unit_keep`` (lane cases, which fail on the RTL before the
+       change)
    * - AR-2
      - A re-execution that gets RETRY with wake MSHR waits on the level and
        meets the race of the MSHR fault.

@@ -86,7 +86,7 @@ installs Spike and calls the test command.
 |---|---|
 | `make ci` | the test command: `make lint` and `make elab` side by side, then `make coverage` (the tests of `make test`, run once) with the proofs of `make formal` in the same job pool, then `make mutants` |
 | `make lint` | Verilator -Wall and slang on the simulation and ASAP7 builds and on every bound checker |
-| `make test` | 36 unit tests and 164 top-level tests, fixed seeds, random initial state, assertions on |
+| `make test` | 39 unit tests and 165 top-level tests, fixed seeds, random initial state, assertions on |
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/table.csv`, each on a copy, against its test. It fails on a row not killed that `dv/mutants/known_survivors.txt` does not list, and on an `equivalent` row whose note names no committed proof. `make mutant-proofs` reruns those proofs, outside CI |
 | `make spike-install` | Spike from the PyPI package `spike` (0.0.5.dev20) into `build/venv` |
@@ -96,7 +96,7 @@ installs Spike and calls the test command.
 | `make synth` | Yosys with the slang front end and OpenSTA on ASAP7 at 333 MHz (outside CI) |
 | `make gls-synth` | Yosys netlist of the whole unit on ASAP7 cells and macros, at the reduced size of the gate-level test (outside CI) |
 | `make gls` | gate-level test: reset from X in Icarus, then `top_random` on that netlist in Verilator (each cell written as an assignment of its Liberty function) and a replay of its ports in Icarus on the platform's cell models (outside CI). It refuses a netlist of other RTL |
-| `make pnr` | Fails. On this tree 6 of the 23 leaf units pass under the current budget (the layout table below), 10 miss it, and the other 7 were not laid out under it. `PNR_UNITS` names the units of one run, and `PNR_TARGET` stops the flow at an earlier target for a cheap check of a unit's floorplan or clock tree, which `make pnr` never counts as a pass. Every port delay of a unit is counted from the clock pin of one of its own registers (or of a macro in `bsk_mshr` and `bsk_l1_banks`), so the skew between the clock trees of two units is not in the unit budget, and the routed units have not been timed together |
+| `make pnr` | Fails. On this tree 6 of the 23 leaf units pass under the current budget (the layout table below), 11 miss it, and the other 6 were not laid out under it. `PNR_UNITS` names the units of one run, and `PNR_TARGET` stops the flow at an earlier target for a cheap check of a unit's floorplan or clock tree, which `make pnr` never counts as a pass. Every port delay of a unit is counted from the clock pin of one of its own registers (or of a macro in `bsk_mshr` and `bsk_l1_banks`), so the skew between the clock trees of two units is not in the unit budget, and the routed units have not been timed together |
 
 Tests listed in `dv/known_issues.txt` may fail without failing `make test` or
 `make coverage`.
@@ -125,6 +125,7 @@ stage of a `.ci/run` on commit 49be53d, which runs and judges every test as
 | Random-address store-only stream | 1 store per cycle | 1.000 store per cycle | `make test`, `top_stream_store` |
 | Miss stream, 480 new lines with a 20-to-24-cycle L2 | 1 line per 2 response beats (0.5 per cycle) | 0.500 lines per cycle, counted as ReadShared lines filled on the response channel from the fill of the 192nd line to that of the 432nd (240 lines in 480 cycles). Loads commit at 0.645 per cycle in their own window, because commit catches up with the fills there | `make test`, `top_miss_stream` |
 | The same miss stream with a core that issues a load again right after a REPLAY with wake NOW | 1 line per 2 response beats (0.5 per cycle) | 0.500 lines per cycle, no NOW replay. With a random delay before each issue again, 0.500 and no NOW replay | `make test`, `top_miss_stream_now`, `top_miss_stream_skew` |
+| The same miss stream of 480 loads alone, with a core that issues the oldest ready load first and a load replayed with wake MSHR again in the cycle after it sees `m_wake_mshr_free` high | 1 line per 2 response beats (0.5 per cycle) | 0.500 lines per cycle. Printed beside it: at most 8 wake-MSHR replays in a row of one load, and a longest commit stall of 59 cycles | `make test`, `top_miss_stream_mshr` |
 | The same miss stream with dirty victims | 1 line per 2 response beats (0.5 per cycle) | 0.261 lines per cycle (240 lines in 919 cycles; miss, the test fails and is listed in the known issues), 0.280 before a drain word behind loads on a bank that no load asks for held back fill takes. The bounds printed beside it are 0.333 (response channel) and 0.320 (8 writeback-buffer entries held 25.0 cycles). None of the 240 loads committed in the window re-executed | `make test`, `top_miss_stream_dirty` |
 | Re-executed loads on the aliasing-heavy random programs, `alias.c` family | under 3% | 0.29%, 0.27% and 0.20%, 0.25% over the family, in 94,666, 94,293 and 94,867 cycles (77,315, 64,693 and 57,216 on commit d588f19, before store sets and delayed loads) | `make test`, `top_spike_alias16`, `top_spike_alias32`, `top_spike_alias64` |
 | Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% | 1.56% over the family, 0.68% to 2.96% per program in 14,954 to 42,575 cycles (14,249 to 45,715 on commit d588f19, without them), 1.20% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
@@ -146,7 +147,7 @@ stage of a `.ci/run` on commit 49be53d, which runs and judges every test as
 | Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` (in the `.ci/run` on commit 49be53d) |
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` (in the `.ci/run` on commit 49be53d) |
 | Setup timing at 333 MHz | no negative setup slack (and the 150 ps wire margin that `make synth` sets itself on every path between units) | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps on commit 5dd3309, before the MSHR fix of this tree. Not measured on this tree, whose L1 bank order was never synthesized | `make synth` (commit d4de3ed, and the same figures on commit 0deed0e with `bsk_dtlb` left as a black box) |
-| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 6 of the 23 leaf units pass under the current budget. `bsk_csr`, `bsk_l1_lanes`, `bsk_l1_probe`, `bsk_l1_lookup` and both load pipes miss setup (worst -179.9 ps, `bsk_l1_lookup` at `WC`), the load pipes also miss hold at `WC` by up to 1.0 ps and `bsk_lq` misses hold at `BC` by 3.4 ps. `bsk_dtlb` misses setup at `WC` by 69.0 ps, `bsk_dsc` by 62.4 ps and `bsk_verify` by 217.1 ps at `WC` and 47.5 ps at `BC`. The other 7 were not laid out under it (miss, see below) | `make pnr` |
+| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 6 of the 23 leaf units pass under the current budget. `bsk_mshr` misses setup at `WC` by 407.4 ps. `bsk_csr`, `bsk_l1_lanes`, `bsk_l1_probe`, `bsk_l1_lookup` and both load pipes miss setup (`bsk_l1_lookup` by 179.9 ps at `WC`, the load pipes by up to 65.6 ps at `WC` and 8.0 ps at `BC`), the load pipes also miss hold at `WC` by up to 1.5 ps and `bsk_lq` misses hold at `BC` by 3.4 ps. `bsk_dtlb` misses setup at `WC` by 69.0 ps, `bsk_dsc` by 62.4 ps and `bsk_verify` by 217.1 ps at `WC` and 47.5 ps at `BC`. The other 6 were not laid out under it (miss, see below) | `make pnr` |
 | CI time | half an hour for lint, coverage, elab, formal and mutants | 1,752 s for a `.ci/run` on a clean clone of commit 1bf8b8b with an empty HOME, while a layout run of three cores shared the machine for about 10 of its 29 minutes | `.ci/run` |
 
 The baseline of the re-execution figures, taken before the SSBF kept byte
@@ -261,10 +262,10 @@ micrometres.
 | `bsk_dsc` | full | 26,091 | 3,493.3 | 40.1% | -62.4 | 30.7 | 51.8 | 26.7 | 0 | 0 | 3,386 | `c0be9b99ae97` | fail, setup at WC |
 | `bsk_ssbf` | | | | | | | | | | | | | fail, not laid out (reduced size) |
 | `bsk_l1_ctrl` | | | | | | | | | | | | | fail, not laid out under this budget |
-| `bsk_load_pipe` `PIPE=0` | full | 7,795 | 1,217.6 | 40.4% | -18.2 | -1.0 | -7.6 | 18.5 | 0 | 0 | 709 | `8f977cd4414c` | fail, setup at WC and BC, hold at WC |
-| `bsk_load_pipe` `PIPE=1` | full | 7,711 | 1,211.6 | 40.2% | -25.8 | -0.1 | -13.4 | 20.1 | 0 | 0 | 680 | `8f977cd4414c` | fail, setup at WC and BC, hold at WC |
+| `bsk_load_pipe` `PIPE=0` | full | 8,001 | 1,233.3 | 40.5% | -65.6 | -1.5 | -8.0 | 19.0 | 0 | 0 | 1,336 | `9687af6b6ce3` | fail, setup at WC and BC, hold at WC, two cores |
+| `bsk_load_pipe` `PIPE=1` | full | 7,974 | 1,230.5 | 40.4% | -61.4 | -1.4 | -6.7 | 18.7 | 0 | 0 | 1,357 | `9687af6b6ce3` | fail, setup at WC and BC, hold at WC, two cores |
 | `bsk_verify` | full | 30,225 | 4,212.0 | 40.6% | -217.1 | 20.0 | -47.5 | 20.0 | 0 | 0 | 4,213 | `49808a03c319` | fail, setup at WC and BC, two cores |
-| `bsk_mshr` | | | | | | | | | | | | | fail, not laid out under this budget |
+| `bsk_mshr` | full | 40,621 | 6,380.4 | 42.7% | -407.4 | 26.2 | 106.1 | 20.6 | 0 | 0 | 8,516 | `40b6af46e4fd` | fail, setup at WC |
 | `bsk_sb` | | | | | | | | | | | | | fail, not laid out (reduced size) |
 | `bsk_lq` | full | 8,996 | 3,994.4 | 41.2% | 185.3 | 5.6 | 401.0 | -3.4 | 0 | 0 | 1,269 | `f01d90ffc06f` | fail, hold at BC |
 | `bsk_sq` | | | | | | | | | | | | | fail, not laid out under this budget |
@@ -289,6 +290,18 @@ b9ce542 was killed for memory in detailed routing (13.1 GB, beside another
 layout and test builds), so it left no record. The failing paths of
 `bsk_dtlb`, `bsk_dsc` and `bsk_verify` were not traced, and the budget file of
 `bsk_dtlb` is older than its RTL.
+
+Both load pipes (two cores each, side by side, from commit f079d74) and
+`bsk_mshr` (three cores, from commit 345b742) were laid out again with the
+MSHR entry kept for the oldest refused load. Their new ports (`miss_lq_idx`,
+`lq_commit_idx` and `miss_kept` of `bsk_mshr`, `m_l1_s3_lq_idx` and
+`m_l1_s4_kept` of the load pipes) are not in the budget files, which were
+derived before them, so they take the default boundary at half the period.
+The worst path of both load pipes runs from the input `s_ld_pred_ssn` to the
+output `m_fw_rd_en` (the forwarding read of S1), and that of `bsk_mshr` from
+the input `lookup_line` to the output `lookup_id` (the S2 match of the 32
+MSHRs). Neither passes through the new logic. Each unit had one run with this
+RTL and no second attempt.
 
 `bsk_atomics` passes with no hold margin at `WC` (0.0 ps). `bsk_csr` misses
 setup at `WC` by 7.5 ps on the output `mode_way_en[1]`, which a register
@@ -340,8 +353,8 @@ This tree makes no release claim. A release needs `make pnr` to pass for every
 unit on the RTL that lands, the gate-level test to pass on a netlist of that
 RTL, and no known or undecided data corruption or hang.
 
-- `make pnr` fails. 6 of the 23 leaf units pass, 10 miss setup or hold, and the
-  other 7 were not laid out under the current budget (the layout table above).
+- `make pnr` fails. 6 of the 23 leaf units pass, 11 miss setup or hold, and the
+  other 6 were not laid out under the current budget (the layout table above).
 - The gate-level test has not run on this tree's RTL.
 - `make synth` failed its own 150 ps margin between units on commits d4de3ed
   and 0deed0e (the control pipe's fill register into the MSHR allocation). It
@@ -357,7 +370,9 @@ RTL, and no known or undecided data corruption or hang.
   corruption, LR-1 and SR-1); FAULT slots of the DTLB wait table could
   close the store-address port for good (a hang); the tval of a split access's
   fault named the wrong part; and a hit load could be replayed with wake NOW
-  for hundreds of cycles behind a fill stream. Each has a test that passes
+  for hundreds of cycles behind a fill stream; in a miss stream a load could be
+  refused an MSHR again and again while younger misses took every freed entry,
+  and a drain lane likewise (design review KE and AR rows). Each has a test that passes
   after its fix, and the known issues and the design review say which were
   shown failing before it.
 - Three findings of the code review of the L1 bank order are open (CR-2 to
@@ -386,10 +401,10 @@ plan). The targets met and missed are in the results table.
 | Random-address streams | `top_stream_table` misses the target of two loads and one store per cycle at 1.977 loads and 0.989 stores per cycle, so the test fails and is listed in `dv/known_issues.txt`. Each store of the stream takes its own store-buffer entry, and every entry needs one control-pipe lookup, so the drain starts at most one entry per cycle, which is the demand. The store buffer also takes at most one store per cycle from the SQ. A cycle in which no lane can take its turn in the control pipe, or in which the buffer is full, is lost for good. No test measures a stream of stores to two alternating lines, which the drain now queues in one lane. `top_stream_random` keeps its aliases as a stress figure, where MISMATCH rollbacks and the replay behind them set the rate |
 | Fills with dirty victims | `top_miss_stream_dirty` misses the target at 0.261 lines per cycle (0.280 before the drain word bound of design review CR-2) (line fills on the response channel) against the 0.5 of the specification, so the test fails and is listed in `dv/known_issues.txt`. A stream whose every fill evicts a dirty line cannot reach the target. The response channel carries two Data beats and a WritebackAck per line (0.333 per cycle), and the 8 writeback-buffer entries, held 25.0 cycles on average, allow 0.320. The limit before was that every fill eviction wrote an SSBF row, so loads that had waited long behind the setup stores met events of other lines on their row and were re-executed one at a time at commit. The line marks (design review DV-1 to DV-3) leave the rows alone for lines that no uncommitted load can depend on. A mark can outlive its load by up to two turns of the LQ, and while any load that forwarded from a store already in the L1 is uncommitted, every eviction writes its row. `bsk_l1_marks_sva` watches L1 reads only, and forwarded loads are checked by the model of `l1d_unit`. The proof script `dv/mutants/eqy/bsk_l1_ctrl_split.ys` of an earlier split no longer reads the current files |
 | Timing at 333 MHz | `make synth` failed on commits d4de3ed and 0deed0e: +55.3 ps worst setup and no failing endpoint, but 239 paths between units keep less than the 150 ps wire margin that the flow sets itself. Every one runs from the fill's line register of the control pipe (`u_fill.w_line_reg`, 36 loads) through the store probe's same-cycle change compare into the MSHR allocation (`wait_idx_reg`). The same path kept +173.0 ps on commit 5dd3309, before the MSHR's wake-error bit (ME-1) was added, and the cause of the loss was not traced. A copy of the fill register for the probe, or a register stage on the probe's allocation, would take the path apart, but neither was tried. The synthesis is not placed, so the slack has no wires and no buffering. The registered PMP copy lags the ports by one cycle, which rule 4 of the interface specification covers. The L1 bank order of this tree was never synthesized, so its timing is not known |
-| Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. `bsk_mshr`'s layout now times its ports from a fill-buffer clock pin with a hold margin of 20 ps, and a one-core run to clock tree synthesis repaired those paths to +49.9 ps (WC) and +18.7 ps (BC) before routing (the commit of that run was not recorded, and it was not repeated on this tree). The sign-off report lists their hold slack at both corners and `make pnr-report` fails on a negative one, but `bsk_mshr` has not been routed |
+| Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. `bsk_mshr`'s layout now times its ports from a fill-buffer clock pin with a hold margin of 20 ps, and a one-core run to clock tree synthesis repaired those paths before routing. The routed `bsk_mshr` of commit 345b742 keeps +26.2 ps (WC) and +20.6 ps (BC) of hold at sign-off |
 | Bounded proofs | Store-buffer order is bounded (depth 10), because k-induction does not close on it without helper invariants for the entries, the drain lanes and the watched byte's data, and a bounded check of 14 cycles had not passed cycle 11 after 10 minutes. The MSHR proof is unbounded at an MSHR cap of 2. At a cap of 4 its bounded run found the lost wake error (ME-1, now fixed), and after the fix a bounded run at that cap holds through 8 steps and then fails on a progress bound of the harness that was sized for a cap of 2, so no proof at a larger cap exists. The SSBF harness now stamps stores ahead of `ssn_verify` and squashes them, but lets stamps run at most 3 SSNs ahead |
 | `make coverage` | CI runs it in place of `make test`. Every cover point of the test plan was hit in the last `.ci/run`, and `dv/coverage/known_misses.txt` lists none. `c_corner_ssbf_replay_sb_full` is reached by `top_ssbf_resize_replay_slow` and `top_ssbf_resize_replay_first`. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset. `dv/coverage/coverage.vlt` excludes the lines that no legal stimulus reaches (state-machine defaults, a function that is never called, the DTLB victim fallback), each with a reason. The exclusions are by line number, so an edit of `bsk_atomics.v`, `bsk_dtlb.v`, `bsk_l1_atomic.v`, `bsk_sb.v`, `bsk_snoop.v`, `bsk_verify_rx.v`, `bsk_l1_ctrl.v`, `bsk_verify_decide.v`, `bsk_load_pipe_tag.v` or `bsk_load_pipe_fwd.v` must move them. Nothing checks that an exclusion still points at its line. The DTLB and store-buffer changes before commit bed765c moved three of them by two lines, so the coverage figures of the pre-flight run of that tree were taken with those three on the wrong lines, which commit bed765c moved back onto the default arms and the victim fallback. The figures in the results table come from the later run on commit 49be53d. `bsk_dsc.v` line 123 (`ssn_verify` behind the DSC head) and the all-zero way enable of `bsk_l1_victim` stay unreached |
-| `make pnr` | Fails. 6 of the 23 leaf units pass under the current budget (the layout table). On a machine shared with synthesis and test builds the flow took from 619 s (`bsk_store_pipe`) to 5,214 s (`bsk_csr`) per unit on three cores. Of the units whose RTL changed after the synthesis of commit 5c9b023, the store pipe, both load pipes and the DTLB have been laid out (the load pipes and the DTLB miss their budget). `bsk_dtlb` took 4,701 s on three cores and `bsk_verify` 4,213 s on two, so the other large units are estimated at one to two hours each on an otherwise idle machine, and each needs up to 13 GB in detailed routing. The four units past 40,000 cells take reduced sizes, each under 40,000 cells after synthesis (`bsk_fwd_pred` 36,547, `bsk_dtlb` 38,446, `bsk_ssbf` 38,208, `bsk_sb` 28,496), and of them only `bsk_dtlb` has been laid out |
+| `make pnr` | Fails. 6 of the 23 leaf units pass under the current budget (the layout table). `bsk_mshr` took 8,516 s on three cores and needed about 13.7 GB in detailed routing. On a machine shared with synthesis and test builds the flow took from 619 s (`bsk_store_pipe`) to 5,214 s (`bsk_csr`) per unit on three cores. Of the units whose RTL changed after the synthesis of commit 5c9b023, the store pipe, both load pipes and the DTLB have been laid out (the load pipes and the DTLB miss their budget). `bsk_dtlb` took 4,701 s on three cores and `bsk_verify` 4,213 s on two, so the other large units are estimated at one to two hours each on an otherwise idle machine, and each needs up to 13 GB in detailed routing. The four units past 40,000 cells take reduced sizes, each under 40,000 cells after synthesis (`bsk_fwd_pred` 36,547, `bsk_dtlb` 38,446, `bsk_ssbf` 38,208, `bsk_sb` 28,496), and of them only `bsk_dtlb` has been laid out |
 | Gate-level test | `make gls` passed on a netlist of commit 9fb16ba and was not run on this tree's RTL, in which the DTLB, MSHR, store buffer and verify pipe changed. Its first run on an earlier netlist failed the Icarus replay on an X from the DTLB wait table, where a rollback compared the never-reset fields of a free slot, and the match now takes only busy slots. The reset check passes with every synchronous reset kept as a library gate outside ABC, and may pass only because of that setting (an earlier netlist without the gates kept `s_ld_ready` X after reset, and `GLS_RESET_GATES=0 make gls-synth` makes such a netlist). Verilator builds a copy of the netlist with each cell as an assignment of its Liberty function, and the Icarus replay compares that copy with the platform's models. Cells are simulated without delays, and the bound checkers are left out of the netlist builds |
 | Mutant survivors | None are listed in `dv/mutants/known_survivors.txt`. M107 (the reset value of the predictor's rollback-pending flag) is proved equivalent with eqy (`dv/mutants/eqy/M107.eqy`, 1,188 of 1,188 partitions, 1,681 s), and `make mutants` checks that every row marked `equivalent` names a committed proof, which `make mutant-proofs` reruns. M130 (the lock and grant terms of the atomic engine's lane-idle test joined with `||`) is killed by the new `l1d_unit_atomics`, in which atomics arrive while drain lane 0 still holds slots whose words are written but not yet released. An sby proof (`dv/mutants/eqy/M130.sby`) had shown the row equivalent under a reading of the L1 atomic port rule in which the store buffer has released every slot when an atomic arrives. That stimulus breaks it, so the proof is kept but does not decide the row. The sentence "The store buffer is then empty" of that rule does not say whether held slots count, and a bound checker of the rule was written and left out of this tree, because it fired on `l1d_unit_atomics` and, through its request-hold property, on a top-level test in a cycle where the port values met the rule, which points at the checker rather than the RTL. M065 left the table with the fill's drop-mark register (proved equal with `dv/mutants/eqy/bsk_l1_fill_drop.eqy`). M062 is waived, which with M039 uses both waivers |
 | LR/SC at the top level | `top_resv_refetch` evicts the LR's line by set pressure and by a way disable, has another agent write it and lets it be fetched again between the LR's result and its commit. The ports do not show when the LR is verified, and the test does not reach the span between the LR's start cycle and its commit. Only `atomics_unit` drives events into that span and places two LRs in one verify group. The re-execution watch starts at the issue, a cycle or two before the L1 read, so an event in that gap fails the SC without need. |
@@ -420,3 +435,7 @@ plan). The targets met and missed are in the results table.
 | Misaligned access inside a PMP-denied device word | The interface specification does not give the order of the misaligned fault and the access fault for an access that lies inside one word of a device region that PMP denies, so `top_split_io` leaves that shape out. Without translation the I/O range borders only the PMA gap, so no bare access crosses between device and memory |
 | Copied helper functions | The sequence-number and LQ-range functions are written out in each file that uses them (`ssn_older` in 11 files, `lq_in_range` in 5, `store_woken` in 3, `ssn_in_range` in 2). The copies are the same today, and an earlier SSN-range fault came from two copies that differed |
 | CI time | Each test simulator is built once in the make job pool before its tests, through ccache, longest first, with the proofs in the same pool and the mutant rows in one pool. The pre-flight `.ci/run` on commit 1bf8b8b took 1,752 s, 949 s of it in `make mutants`, with a layout run on the machine for part of it, so the half-hour aim was met with little to spare |
+| MSHR kept entry | One free MSHR is kept for the oldest refused load or drain lane (microarchitecture, MSHR allocation). A load waits for at most two kept entries per older refused load, beside the drain and uncached requests, and the kept entry stays free for a turn of its holder around the core, or up to 16 counted cycles when the holder does not come back. A load whose S3 miss is blocked by a set change gets wake MSHR and waits on the level like a refused one. Both entries of one cycle come from one pool (the entries without an error record while there are any), so with one clean entry and others free with an error record the level counts one entry. `top_miss_stream_mshr` shows a commit stall of 59 cycles at LQ entry 1 early in the stream, which was not traced |
+| Other refused requesters | An audit of the RTL for requesters that are refused and then meet newer ones first-come found four that the kept MSHR entry does not cover, all open and listed in the design review (AR-3 to AR-6): a fill deferred for a full writeback buffer, a line evicted before the load woken by its fill reads it with one or two ways enabled, a load refused while another word holds its pipe's refused-read mark, and the oldest part waiting for a DTLB slot. None has a test in the suite |
+| L1 marks checker | `a_unmarked_no_reader` keeps a read granted in the cycle of its line's row-written eviction off the watch (`l1d_unit_marks_watch`). A second case in which it fires on legal input is open: a load whose S2 hit came in the eviction cycle is granted its read in the next cycle, which the lookup cancels, and the checker still watches the line. It was shown with a changed copy of `l1d_unit_marks_watch` and is not in the suite |
+| Seed-dependent premises | `top_kept_std_next` reaches its store-data premise on purpose (`+keep_std_rollback`) but fails its premise on squashed issues on Verilator seed 2, as it does without that knob. `top_atomic_dsc` fills a checkpoint on purpose (`+ckpt_fill`) and passes on its seed, but fails its goal of a failed SC on two of four other seeds. Every data check passes in these runs |
