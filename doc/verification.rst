@@ -3111,6 +3111,18 @@ invariants of the MSHR proof that name only the MSHR's flops are assertions of
 and ``l1_atomic_unit`` check them as well. The no-loss checker matches the state
 it keeps for every MSHR id with the entry flops (``a_state_entries``).
 
+``bsk_mshr_keep_sva`` checks the kept MSHR entry in every test that builds the
+MSHR file: the free level counts only entries beyond the kept one
+(``a_keep_level``), one entry stays free for the holder's line against other
+loads and the hint (``a_keep_kept``), a miss on that line gets it
+(``a_keep_line_0``, ``a_keep_line_1``), a refused load or lane takes a free
+entry (``a_keep_taken``, ``a_keep_lane``), an older refused load takes it over
+(``a_keep_older_0``, ``a_keep_older_1``), the holder keeps it at most 16 free
+cycles without a new refusal (``a_keep_limit``), and the S4 mark names the
+holder alone (``a_keep_s4_0``, ``a_keep_s4_1``, ``a_keep_s4_one``). Its cover
+points are ``c_keep_kept``, ``c_keep_used``, ``c_keep_older``, ``c_keep_lane``
+and ``c_keep_expired``.
+
 Slot reuse audit
 ----------------
 
