@@ -136,14 +136,14 @@ stage of a `.ci/run` on commit 49be53d, which runs and judges every test as
 | Store-buffer order | proved | bounded, no failure to depth 10, 5-bit SSNs, 4 entries | `make formal` (in the `.ci/run` on commit 49be53d) |
 | MSHR no-loss | proved | proved without a bound (k-induction, depth 6, with helper invariants on the entries, the L2 model and the fill engine), 8 MSHRs at an MSHR cap of 2 | `make formal` (in the `.ci/run` on commit 49be53d) |
 | Protocol and pipeline models | no error within 5 minutes each | both pass (protocol model 2,719,513 states in 174 s, drain pipeline model brought to the lane slots 2,172,639 states in 201 s on two threads). Neither model file has changed since these runs | `make model` (figures recorded in commits c7571d1 and 2a953ac) |
-| RTL line coverage | 90% | 96.4% (2,254 of 2,339) | `make coverage` (in the `.ci/run` on commit 1bf8b8b) |
-| RTL branch coverage | 90% | 93.1% (4,182 of 4,490) | `make coverage` (in the `.ci/run` on commit 1bf8b8b) |
-| Cover points of the test plan | every point hit | 87 of 87 | `make coverage` (in the `.ci/run` on commit 1bf8b8b) |
+| RTL line coverage | 90% | 96.4% (2,273 of 2,359) | `make coverage` (in the `.ci/run` on commit 615f87b) |
+| RTL branch coverage | 90% | 93.5% (4,272 of 4,570) | `make coverage` (in the `.ci/run` on commit 615f87b) |
+| Cover points of the test plan | every point hit | 92 of 92 | `make coverage` (in the `.ci/run` on commit 615f87b) |
 | Gate-level netlist | passes one top-level random test, and every control output is known after a reset from X | not run on this tree's RTL (miss). It passed on a netlist of commit 9fb16ba (387,926 cells at `BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4`, synchronous resets kept as library gates): every control output known in the 200 idle cycles after a reset from X in Icarus, `top_random` in Verilator (15,324 cycles, as on the RTL) and an Icarus replay of 1,000 traced cycles of its ports with no difference in 41,438 fields. The DTLB, MSHR, store buffer and verify pipe have changed since, and `make gls` refuses a netlist of other RTL | `make gls` (commit 9fb16ba) |
 | Snoop answer | first beat within 160 cycles of acceptance, writeback-channel stalls not counted | longest 69 cycles (a reserved line), 8 cycles on a draining line, 7 cycles for the others | `make test`, `top_snoop_hold` |
 | Load order across an eviction, a way flush or a snoop of a line's Writeback, after another agent's write | a committed load's value is no older than that of the load before it, and an SC fails once its reserved line has left the L1 | every round passes: 24 load rounds of fills and way flushes (dirty, clean, or read from the line's own fill), 10 rounds with a snoop of the Writeback, 10 rounds in which every load forwarded, and 10 LR/SC rounds, each kind and shape reached | `make test`, `top_order_fill`, `top_order_flush`, `top_order_wb_snoop`, `top_order_fwd`, `top_order_resv` |
 | Single-hart programs against Spike | every committed load value and the final memory image equal Spike's | all 18 pass (10 programs from `dv/tests/cases/spike/` and 8 generated loop programs) | `make test`, `top_spike_*` |
-| Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 193 of the 200 registered tests (36 unit, 164 top-level) pass. `top_stream`, `top_wbb_full`, `top_stream_table`, `top_miss_stream_dirty`, `top_atomic_dsc_pressure`, `top_atomic_dsc_ssn10` and `l1d_unit_strike_limit` fail and are listed (see known issues) | `make coverage` (in the `.ci/run` on commit 1bf8b8b) |
+| Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 197 of the 204 registered tests (39 unit, 165 top-level) pass. `top_stream`, `top_wbb_full`, `top_stream_table`, `top_miss_stream_dirty`, `top_atomic_dsc_pressure`, `top_atomic_dsc_ssn10` and `l1d_unit_strike_limit` fail and are listed (see known issues) | `make coverage` (in the `.ci/run` on commit 615f87b) |
 | Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` (in the `.ci/run` on commit 49be53d) |
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` (in the `.ci/run` on commit 49be53d) |
 | Setup timing at 333 MHz | no negative setup slack (and the 150 ps wire margin that `make synth` sets itself on every path between units) | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps on commit 5dd3309, before the MSHR fix of this tree. Not measured on this tree, whose L1 bank order was never synthesized | `make synth` (commit d4de3ed, and the same figures on commit 0deed0e with `bsk_dtlb` left as a black box) |
