@@ -817,9 +817,10 @@ Field            Effect
 ``WAY_EN``       Fills from ``t+1`` on choose their victim among the new ways only. Newly
                  disabled ways are flushed in the background (see L1 way disable).
 ``MSHR_CAP``     From ``t+1`` on a miss allocates an MSHR only while fewer than ``MSHR_CAP``
-                 are busy, and otherwise replays with wake MSHR. ``m_wake_mshr_free`` is high
-                 only while one can be allocated under the cap. MSHRs already busy above a
-                 lowered cap finish normally.
+                 are busy, and otherwise replays with wake MSHR (the holder of the kept MSHR
+                 with wake NOW). ``m_wake_mshr_free`` is high only while one beyond the kept
+                 one can be allocated under the cap. MSHRs already busy above a lowered cap
+                 finish normally.
 ================ ==========================================================================
 
 Speculative store bypass disable
@@ -937,8 +938,8 @@ A new MSHR is allocated only while fewer than ``MSHR_CAP`` are in use, counting
 uncached accesses and entries whose fill wake has not yet been sent. A cap below
 the number in use lets those misses finish and blocks every new allocation
 until the count falls below it. A load refused by the cap replays with wake
-MSHR, a refused drain or atomic lookup retries, and a refused ownership hint is
-dropped.
+MSHR (the holder of the kept MSHR with wake NOW), a refused drain or atomic
+lookup retries, and a refused ownership hint is dropped.
 
 Cluster port
 ------------
@@ -1544,10 +1545,10 @@ the stored physical addresses and LQ value. The pipe takes it ahead of issue,
 reads the L1 only and answers MATCH, MISMATCH (after writing the new value into
 the LQ) or RETRY in the cycle a load result would appear. A RETRY carries its
 wake condition on the pipe's ``m_ldr_wake`` and ``m_ldr_wake_arg`` (without
-``m_ldr_valid``), and the verify pipe waits for that fill or a free MSHR before
-it injects the load again. A rollback squashes a re-execution only when its load
-is squashed, and releases a held rollback request only when the rollback
-position is not after the request's position.
+``m_ldr_valid``), and the verify pipe waits for that fill or for
+``m_wake_mshr_free`` before it injects the load again. A rollback squashes a
+re-execution only when its load is squashed, and releases a held rollback
+request only when the rollback position is not after the request's position.
 
 Atomics unit
 ````````````
@@ -1682,7 +1683,8 @@ Store pipe and L1
 
 The store pipe reads the probe tag copy in S1 and S2 and sends an ownership hint
 in S3 for a cacheable line that is absent or Shared. The L1 starts a ReadUnique
-or CleanUnique for it when an MSHR is free, and otherwise drops the hint.
+or CleanUnique for it when an MSHR beyond the kept one can be allocated, and
+otherwise drops the hint.
 
 Store buffer and L1
 ```````````````````
