@@ -250,7 +250,10 @@ ends when a miss on the holder's line merges or allocates, when an MSHR is
 allocated for that line, or after 16 cycles in which an MSHR was free and the
 holder did not allocate. A new refusal of the holder starts the 16 cycles
 again. Drain and uncached accesses are not held back, and a drain ownership
-request refused for want of an MSHR becomes the holder ahead of any load.
+request refused for want of an MSHR becomes the holder ahead of any load. A miss
+blocked by a change of its L1 set in its S3 cycle is not a refusal. It replays
+with wake MSHR, also when its load is the holder, and neither takes the kept
+MSHR over nor starts the 16 cycles again.
 
 An issue of a squashed load or store that is still waiting for ``ready`` may be
 withdrawn in the cycle after the rollback. An issue of a squashed operation that
