@@ -2223,32 +2223,35 @@ buffer takes at most one store per cycle from the SQ.
 Drain measurements
 ~~~~~~~~~~~~~~~~~~
 
-These figures were measured on the pipelined lanes, from the logs of the
-``make coverage`` stage of a ``.ci/run`` on commit 49be53d. A first version of
-the lanes, whose store buffer took a store only after its head entry had
-retired, gave 1.945 loads and 0.972 stores per cycle on ``top_stream_table``.
+These figures were measured on the pipelined lanes with the kept MSHR entry,
+from the logs of ``make run-<test>`` on commit af9d9f5, whose RTL and
+top-level testbench this tree keeps. A first version of the lanes, whose store
+buffer took a store only after its head entry had retired, gave 1.945 loads
+and 0.972 stores per cycle on ``top_stream_table``.
 
 ================================ ================================== ================================
 Test                             Figure                             Target
 ================================ ================================== ================================
-``top_stream_table``             1.969 loads and 0.984 stores per   2 loads and 1 store per cycle
-                                 cycle, 16 loads lost a bank
-``top_stream``                   2.000 loads and 1.000 store per    2 loads and 1 store per cycle
+``top_stream_table``             1.997 loads and 0.998 stores per   2 loads and 1 store per cycle
+                                 cycle, 14 loads lost a bank
+``top_stream``                   1.992 loads and 0.996 store per    2 loads and 1 store per cycle
                                  cycle
 ``top_stream_store``             1.000 store per cycle              1 store per cycle
 ``top_load_to_use``              4 cycles                           4 cycles
-``top_miss_stream``              0.500 lines per cycle, 0.645       0.5 lines per cycle
+``top_miss_stream``              0.500 lines per cycle, 0.563       0.5 lines per cycle
                                  committed loads per cycle
-``top_miss_stream_dirty``        0.280 lines per cycle, 0.360       0.5 lines per cycle
+``top_miss_stream_dirty``        0.257 lines per cycle, 0.346       0.5 lines per cycle
                                  committed loads per cycle, bounds
-                                 0.333 (response channel) and 0.322
+                                 0.333 (response channel) and 0.306
                                  (writeback buffer)
 ``top_miss_stream_now``          0.500 lines per cycle, 0.645       0.5 lines per cycle
-                                 committed loads per cycle, no NOW
-                                 replay
-``top_miss_stream_skew``         0.500 lines per cycle, 0.635       0.5 lines per cycle
-                                 committed loads per cycle, no NOW
-                                 replay
+                                 committed loads per cycle, 70 NOW
+                                 replays in the window, at most 3
+                                 in a row of one load
+``top_miss_stream_skew``         0.500 lines per cycle, 0.563       0.5 lines per cycle
+                                 committed loads per cycle, 76 NOW
+                                 replays in the window, at most 3
+                                 in a row of one load
 ``top_stream_random``            0.104 loads and 0.052 stores per   reported beside the target
                                  cycle
 ================================ ================================== ================================

@@ -112,25 +112,27 @@ of trapping.
 
 Figures from the tests of `make test` (each named below) on the simulation
 build, and from the other make targets named, with the targets of the
-specification. The test figures are taken from the logs of the `make coverage`
-stage of a `.ci/run` on commit 49be53d, which runs and judges every test as
-`make test` does.
+specification. The figures of the top-level tests are taken from the logs of
+`make run-<test>` at their registered arguments on commit af9d9f5, whose RTL and
+top-level testbench this tree keeps, except those of the Spike tests, which come
+from the `make coverage` stage of a `.ci/run` on commit 49be53d (runs that judge
+every test as `make test` does).
 
 | Target | Specification | Measured | Measured by |
 |---|---|---|---|
 | Load-to-use on an aligned hit | 4 cycles | 4 cycles | `make test`, `top_load_to_use` |
 | Throughput stream (two unit-stride load streams, one store stream, L1-resident) | 2 loads and 1 store per cycle | 1.992 loads and 0.996 stores per cycle (miss, the test fails and is listed in the known issues). It measured 2.000 and 1.000 before the drain word bound of design review CR-2, which is the cost of that bound | `make test`, `top_stream` |
-| Random-address all-hit stream, loads from a table and stores to a separate buffer | 2 loads and 1 store per cycle | 1.977 loads and 0.989 stores per cycle (miss, the test fails and is listed in the known issues), 14 loads replayed for a bank, the store stream held 16 cycles at dispatch | `make test`, `top_stream_table` |
-| Random-address all-hit stream with store-to-load aliases | reported beside the target | 0.104 loads and 0.052 stores per cycle, with 2,973 replays for wake COMPLETE and 385 for wake NOW in the window. The README of commit 2a953ac gave 0.754 and 0.377. Commit bed765c records 0.104 already on a tree that had only a DTLB change beyond an earlier one, without naming that tree's commit, so the drop came with that change or an earlier one, which was not traced | `make test`, `top_stream_random` |
+| Random-address all-hit stream, loads from a table and stores to a separate buffer | 2 loads and 1 store per cycle | 1.997 loads and 0.998 stores per cycle (miss, the test fails and is listed in the known issues), 14 loads replayed for a bank or set change, the store stream held 18 cycles at dispatch | `make test`, `top_stream_table` |
+| Random-address all-hit stream with store-to-load aliases | reported beside the target | 0.104 loads and 0.052 stores per cycle, with 3,027 replays for wake COMPLETE and 361 for wake NOW in the window. The README of commit 2a953ac gave 0.754 and 0.377. Commit bed765c records 0.104 already on a tree that had only a DTLB change beyond an earlier one, without naming that tree's commit, so the drop came with that change or an earlier one, which was not traced | `make test`, `top_stream_random` |
 | Random-address store-only stream | 1 store per cycle | 1.000 store per cycle | `make test`, `top_stream_store` |
-| Miss stream, 480 new lines with a 20-to-24-cycle L2 | 1 line per 2 response beats (0.5 per cycle) | 0.500 lines per cycle, counted as ReadShared lines filled on the response channel from the fill of the 192nd line to that of the 432nd (240 lines in 480 cycles). Loads commit at 0.645 per cycle in their own window, because commit catches up with the fills there | `make test`, `top_miss_stream` |
-| The same miss stream with a core that issues a load again right after a REPLAY with wake NOW | 1 line per 2 response beats (0.5 per cycle) | 0.500 lines per cycle, no NOW replay. With a random delay before each issue again, 0.500 and no NOW replay | `make test`, `top_miss_stream_now`, `top_miss_stream_skew` |
+| Miss stream, 480 new lines with a 20-to-24-cycle L2 | 1 line per 2 response beats (0.5 per cycle) | 0.500 lines per cycle, counted as ReadShared lines filled on the response channel from the fill of the 192nd line to that of the 432nd (240 lines in 480 cycles). Loads commit at 0.563 per cycle in their own window (240 in 426 cycles) | `make test`, `top_miss_stream` |
+| The same miss stream with a core that issues a load again right after a REPLAY with wake NOW | 1 line per 2 response beats (0.5 per cycle) | 0.500 lines per cycle, with 70 REPLAY results with wake NOW in the window and at most 3 in a row of one load. With a random delay before each issue again, 0.500, with 76 and at most 3 in a row | `make test`, `top_miss_stream_now`, `top_miss_stream_skew` |
 | The same miss stream of 480 loads alone, with a core that issues the oldest ready load first and a load replayed with wake MSHR again in the cycle after it sees `m_wake_mshr_free` high | 1 line per 2 response beats (0.5 per cycle) | 0.500 lines per cycle. Printed beside it: at most 8 wake-MSHR replays in a row of one load, and a longest commit stall of 59 cycles | `make test`, `top_miss_stream_mshr` |
-| The same miss stream with dirty victims | 1 line per 2 response beats (0.5 per cycle) | 0.261 lines per cycle (240 lines in 919 cycles; miss, the test fails and is listed in the known issues), 0.280 before a drain word behind loads on a bank that no load asks for held back fill takes. The bounds printed beside it are 0.333 (response channel) and 0.320 (8 writeback-buffer entries held 25.0 cycles). None of the 240 loads committed in the window re-executed | `make test`, `top_miss_stream_dirty` |
+| The same miss stream with dirty victims | 1 line per 2 response beats (0.5 per cycle) | 0.257 lines per cycle (240 lines in 934 cycles; miss, the test fails and is listed in the known issues). The bounds printed beside it are 0.333 (response channel) and 0.306 (8 writeback-buffer entries held 26.1 cycles). None of the 241 loads committed in the window re-executed | `make test`, `top_miss_stream_dirty` |
 | Re-executed loads on the aliasing-heavy random programs, `alias.c` family | under 3% | 0.29%, 0.27% and 0.20%, 0.25% over the family, in 94,666, 94,293 and 94,867 cycles (77,315, 64,693 and 57,216 on commit d588f19, before store sets and delayed loads) | `make test`, `top_spike_alias16`, `top_spike_alias32`, `top_spike_alias64` |
 | Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% | 1.56% over the family, 0.68% to 2.96% per program in 14,954 to 42,575 cycles (14,249 to 45,715 on commit d588f19, without them), 1.20% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
 | Re-executed loads, stress program with a new operation at every PC visit | reported beside the target | 5.54% (133 of 2,402) | `make test`, `top_alias` |
-| Mode change latency | store-buffer drain time at arrival plus 64 cycles | 3 to 17 cycles against bounds of 64 to 3,125 cycles, none exceeded | `make test`, `top_mode_latency` and the other mode tests |
+| Mode change latency | store-buffer drain time at arrival plus 64 cycles | 3 to 19 cycles against bounds of 64 to 3,643 cycles, none exceeded | `make test`, `top_mode_latency` and the other mode tests |
 | Mutants | every row killed, at most two waived | 128 of the 128 rows run killed, no survivor, M046, M069 and M107 proved equivalent with eqy and two rows waived, 133 rows in all (M210, M215, M216 and M219 to M227 were not drawn but chosen by hand, see `dv/mutants/README.rst`) | `make mutants` (in the `.ci/run` on commit 1bf8b8b, 949 s) |
 | SSBF invariant, per byte | proved | proved without a bound (k-induction, depth 1), 6-bit SSNs, 2 rows of 8 entries, with stores stamped up to 3 SSNs ahead of `ssn_verify` and squashed, so that a later stamp can lower a squashed store's stamp | `make formal` (in the `.ci/run` on commit 49be53d) |
 | Store-buffer order | proved | bounded, no failure to depth 10, 5-bit SSNs, 4 entries | `make formal` (in the `.ci/run` on commit 49be53d) |
@@ -140,7 +142,7 @@ stage of a `.ci/run` on commit 49be53d, which runs and judges every test as
 | RTL branch coverage | 90% | 93.5% (4,272 of 4,570) | `make coverage` (in the `.ci/run` on commit 615f87b) |
 | Cover points of the test plan | every point hit | 92 of 92 | `make coverage` (in the `.ci/run` on commit 615f87b) |
 | Gate-level netlist | passes one top-level random test, and every control output is known after a reset from X | not run on this tree's RTL (miss). It passed on a netlist of commit 9fb16ba (387,926 cells at `BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4`, synchronous resets kept as library gates): every control output known in the 200 idle cycles after a reset from X in Icarus, `top_random` in Verilator (15,324 cycles, as on the RTL) and an Icarus replay of 1,000 traced cycles of its ports with no difference in 41,438 fields. The DTLB, MSHR, store buffer and verify pipe have changed since, and `make gls` refuses a netlist of other RTL | `make gls` (commit 9fb16ba) |
-| Snoop answer | first beat within 160 cycles of acceptance, writeback-channel stalls not counted | longest 69 cycles (a reserved line), 8 cycles on a draining line, 7 cycles for the others | `make test`, `top_snoop_hold` |
+| Snoop answer | first beat within 160 cycles of acceptance, writeback-channel stalls not counted | longest 67 cycles (a reserved line), 8 cycles on a draining line, 6 cycles for the others | `make test`, `top_snoop_hold` |
 | Load order across an eviction, a way flush or a snoop of a line's Writeback, after another agent's write | a committed load's value is no older than that of the load before it, and an SC fails once its reserved line has left the L1 | every round passes: 24 load rounds of fills and way flushes (dirty, clean, or read from the line's own fill), 10 rounds with a snoop of the Writeback, 10 rounds in which every load forwarded, and 10 LR/SC rounds, each kind and shape reached | `make test`, `top_order_fill`, `top_order_flush`, `top_order_wb_snoop`, `top_order_fwd`, `top_order_resv` |
 | Single-hart programs against Spike | every committed load value and the final memory image equal Spike's | all 18 pass (10 programs from `dv/tests/cases/spike/` and 8 generated loop programs) | `make test`, `top_spike_*` |
 | Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 197 of the 204 registered tests (39 unit, 165 top-level) pass. `top_stream`, `top_wbb_full`, `top_stream_table`, `top_miss_stream_dirty`, `top_atomic_dsc_pressure`, `top_atomic_dsc_ssn10` and `l1d_unit_strike_limit` fail and are listed (see known issues) | `make coverage` (in the `.ci/run` on commit 615f87b) |
@@ -398,8 +400,8 @@ plan). The targets met and missed are in the results table.
 | Item | Reason |
 |---|---|
 | Re-execution rate | Meets its target on all eleven Spike aliasing programs with the store-set predictor and delayed loads (0.20% to 2.96% on this tree, printed by `scripts/reexec_table.sh`). The per-program table in the test plan is of commit 5794131. The delay costs cycles: on that commit the `alias.c` programs ran 24% to 67% longer and the loop programs between 5% shorter and 72% longer than without it, 28.7% more cycles over all eleven. The largest remaining cause on the loop family is SSBF row and tag aliasing (275 of the re-executions that the monitor saw start), then loads with an untrained PC and restart stamps (227), which no longer train the predictor but are still re-executed, because the filter keeps no older stamp for the bytes. A load that is rightly delayed is never trained again, so the decay costs about one re-execution per colliding load PC every 24,576 committed loads |
-| Random-address streams | `top_stream_table` misses the target of two loads and one store per cycle at 1.977 loads and 0.989 stores per cycle, so the test fails and is listed in `dv/known_issues.txt`. Each store of the stream takes its own store-buffer entry, and every entry needs one control-pipe lookup, so the drain starts at most one entry per cycle, which is the demand. The store buffer also takes at most one store per cycle from the SQ. A cycle in which no lane can take its turn in the control pipe, or in which the buffer is full, is lost for good. No test measures a stream of stores to two alternating lines, which the drain now queues in one lane. `top_stream_random` keeps its aliases as a stress figure, where MISMATCH rollbacks and the replay behind them set the rate |
-| Fills with dirty victims | `top_miss_stream_dirty` misses the target at 0.261 lines per cycle (0.280 before the drain word bound of design review CR-2) (line fills on the response channel) against the 0.5 of the specification, so the test fails and is listed in `dv/known_issues.txt`. A stream whose every fill evicts a dirty line cannot reach the target. The response channel carries two Data beats and a WritebackAck per line (0.333 per cycle), and the 8 writeback-buffer entries, held 25.0 cycles on average, allow 0.320. The limit before was that every fill eviction wrote an SSBF row, so loads that had waited long behind the setup stores met events of other lines on their row and were re-executed one at a time at commit. The line marks (design review DV-1 to DV-3) leave the rows alone for lines that no uncommitted load can depend on. A mark can outlive its load by up to two turns of the LQ, and while any load that forwarded from a store already in the L1 is uncommitted, every eviction writes its row. `bsk_l1_marks_sva` watches L1 reads only, and forwarded loads are checked by the model of `l1d_unit`. The proof script `dv/mutants/eqy/bsk_l1_ctrl_split.ys` of an earlier split no longer reads the current files |
+| Random-address streams | `top_stream_table` misses the target of two loads and one store per cycle at 1.997 loads and 0.998 stores per cycle, so the test fails and is listed in `dv/known_issues.txt`. Each store of the stream takes its own store-buffer entry, and every entry needs one control-pipe lookup, so the drain starts at most one entry per cycle, which is the demand. The store buffer also takes at most one store per cycle from the SQ. A cycle in which no lane can take its turn in the control pipe, or in which the buffer is full, is lost for good. No test measures a stream of stores to two alternating lines, which the drain now queues in one lane. `top_stream_random` keeps its aliases as a stress figure, where MISMATCH rollbacks and the replay behind them set the rate |
+| Fills with dirty victims | `top_miss_stream_dirty` misses the target at 0.257 lines per cycle (line fills on the response channel) against the 0.5 of the specification, so the test fails and is listed in `dv/known_issues.txt`. A stream whose every fill evicts a dirty line cannot reach the target. The response channel carries two Data beats and a WritebackAck per line (0.333 per cycle), and the 8 writeback-buffer entries, held 26.1 cycles on average, allow 0.306. The limit before was that every fill eviction wrote an SSBF row, so loads that had waited long behind the setup stores met events of other lines on their row and were re-executed one at a time at commit. The line marks (design review DV-1 to DV-3) leave the rows alone for lines that no uncommitted load can depend on. A mark can outlive its load by up to two turns of the LQ, and while any load that forwarded from a store already in the L1 is uncommitted, every eviction writes its row. `bsk_l1_marks_sva` watches L1 reads only, and forwarded loads are checked by the model of `l1d_unit`. The proof script `dv/mutants/eqy/bsk_l1_ctrl_split.ys` of an earlier split no longer reads the current files |
 | Timing at 333 MHz | `make synth` failed on commits d4de3ed and 0deed0e: +55.3 ps worst setup and no failing endpoint, but 239 paths between units keep less than the 150 ps wire margin that the flow sets itself. Every one runs from the fill's line register of the control pipe (`u_fill.w_line_reg`, 36 loads) through the store probe's same-cycle change compare into the MSHR allocation (`wait_idx_reg`). The same path kept +173.0 ps on commit 5dd3309, before the MSHR's wake-error bit (ME-1) was added, and the cause of the loss was not traced. A copy of the fill register for the probe, or a register stage on the probe's allocation, would take the path apart, but neither was tried. The synthesis is not placed, so the slack has no wires and no buffering. The registered PMP copy lags the ports by one cycle, which rule 4 of the interface specification covers. The L1 bank order of this tree was never synthesized, so its timing is not known |
 | Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. `bsk_mshr`'s layout now times its ports from a fill-buffer clock pin with a hold margin of 20 ps, and a one-core run to clock tree synthesis repaired those paths before routing. The routed `bsk_mshr` of commit 345b742 keeps +26.2 ps (WC) and +20.6 ps (BC) of hold at sign-off |
 | Bounded proofs | Store-buffer order is bounded (depth 10), because k-induction does not close on it without helper invariants for the entries, the drain lanes and the watched byte's data, and a bounded check of 14 cycles had not passed cycle 11 after 10 minutes. The MSHR proof is unbounded at an MSHR cap of 2. At a cap of 4 its bounded run found the lost wake error (ME-1, now fixed), and after the fix a bounded run at that cap holds through 8 steps and then fails on a progress bound of the harness that was sized for a cap of 2, so no proof at a larger cap exists. The SSBF harness now stamps stores ahead of `ssn_verify` and squashes them, but lets stamps run at most 3 SSNs ahead |
@@ -421,7 +423,7 @@ plan). The targets met and missed are in the results table.
 | Split-access tval | Fixed in this tree. A page or access fault of the second part of a split load or store reported the address of the first part or of the whole access. It now reports the first byte of the faulting part, as the interface specification gives, and an uncached split keeps the access's address for its misaligned fault. For a split inside one page this differs from the reference ISA simulator, which reports the access's address (design review LR-2 and SR-2). The Spike programs take no traps, so they do not meet the difference. `pipe_load` and `pipe_store` check the tval of each case, and `top_split_tval` checks it at the ports for loads and stores across faulting pages, and passed on commit 7beb4fb |
 | Loads behind a fill stream | Fixed in this tree (design review FB-1 to FB-5 and CR-1 to CR-6). The fill's write stage took every bank of both data copies every other cycle during a fill stream, and fills went before loads, so a hit load that the core issued again at once after a REPLAY with wake NOW met the write stage each time (84 NOW replays of one load in a row in `top_miss_stream_now`). Loads now read the other data copy and take banks from a clean fill write, whose copy 0 is written a cycle later, and fills are held back while a marked load is kept out of both copies. `l1d_unit_fill_stream` fails before the change and passes after, and `top_miss_stream_now` meets the target |
 | MSHR error wake | Fixed in this tree (ME-1). An Error answer that met the wake of a lower MSHR and, in the cycle between, a new request of its line woke without its error, so a drain lane waiting on that ownership request would look the line up again instead of dropping its store. Each MSHR now keeps the error of its wake apart from the error record that loads look up. `mshr_unit` and the checker property `a_wake_error` cover it. `mshr_unit` also binds the MSHR no-loss checker, which matches a failed MSHR by the error of its wake until the wake, and a bounded run of the MSHR harness at an MSHR cap of 4, where the fault first showed, holds through 8 steps on the fixed RTL. No top-level test reaches the case, because the L2 model answers Error by address, so the new request also ends in Error. Before the fix, `a_wake_filled` of the MSHR no-loss checker had failed once in an earlier, heavier form of `top_reset_error` (seed 311) with Error answers running, which is the signature of this fault, but that run was not repeated on the fixed RTL |
-| Atomics mode tests | `top_atomic_modes`, `top_atomic_dsc`, `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` run the atomics mix with L2 Error lines under mode writes of every kind, paired rollbacks, rollbacks during replay and stalled channels. `top_atomic_modes` passes. On an earlier tree of this work it failed with `cnt_pmis` below the range that the mode model counted, and the fault was in the model: it judged a predicted store by its translation in the load's context, while the store had been issued under the context before a mode switch, faulted, and so is not counted by the rule of `cnt_pmis`. The model now leaves such an issue undecided, which raises only the upper bound of the range. `top_atomic_dsc` passes. `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` reach their end with every check of the unit and of the models met, and fail their own end checks: no cycle had the open checkpoint full in either (not traced further). `top_atomic_dsc_pressure` committed no failed SC, and `top_atomic_dsc_ssn10` one. Under SSBD the mode model takes a REPLAY with wake TLB, or NOW after a walk, for a load that went through the DTLB, as the specification allows |
+| Atomics mode tests | `top_atomic_modes`, `top_atomic_dsc`, `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` run the atomics mix with L2 Error lines under mode writes of every kind, paired rollbacks, rollbacks during replay and stalled channels. `top_atomic_modes` passes. On an earlier tree of this work it failed with `cnt_pmis` below the range that the mode model counted, and the fault was in the model: it judged a predicted store by its translation in the load's context, while the store had been issued under the context before a mode switch, faulted, and so is not counted by the rule of `cnt_pmis`. The model now leaves such an issue undecided, which raises only the upper bound of the range. `top_atomic_dsc` passes. `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` reach their end with every check of the unit and of the models met, and fail their own end checks: no cycle had the open checkpoint full in either (not traced further). `top_atomic_dsc_pressure` and `top_atomic_dsc_ssn10` each committed one failed SC. Under SSBD the mode model takes a REPLAY with wake TLB, or NOW after a walk, for a load that went through the DTLB, as the specification allows |
 | Predictor training | `fwd_pred_random` binds an independent model of the set tables beside its own checks and compares every prediction and wait-mark read. The interface specification now gives the three same-cycle orders of the set tables that it left open. The design dropped the slot-table entries of a group accepted in a predictor-flush cycle, which the rule keeps because that group lies after the flush, and now keeps them (the test failed before the change and passes after, and mutant M210 covers it). Its stimulus reaches no reused slot-table entry, so that drop rule is not exercised. `top_pred_sets` checks set merges, a delayed load and its candidate, a covering candidate, prediction off, DSC off, speculative store bypass disable, a predictor flush and the decay after two and three periods. The other rules that drop a training request and the rollback invalidation of last-store instances are checked only at the unit's ports |
 | Predictor size | `bsk_fwd_pred` has 90,208 cells on its own in `make synth` of commit d4de3ed (an earlier run, recorded in commit 2a953ac, gave 90,030 cells with 8,342 flops and 20 RAM macros), past the 40,000 cells at which a unit is laid out at full size, so it is laid out at a quarter of its tables (36,547 cells, `syn/pnr/bsk_fwd_pred.mk`). Its set-id tables are in RAM, but the last-store table, the 256-entry stamp table, the confidences and the wait marks are flop arrays with several write ports, and which of them takes the logic was not broken down |
 | File sizes | `bsk_mshr.v` and `bsk_l1_ctrl.v` are split (`bsk_mshr_alloc.v` and `bsk_l1_state.v`), each proved equal to the file before with Yosys `equiv_*` (`dv/mutants/eqy/bsk_mshr_split.ys`, 1,685 of 1,685 cells, and `dv/mutants/eqy/bsk_l1_ctrl_split.ys`, 4,669 cells in three selections), because eqy's partitions did not finish within 20 minutes. `bsk_verify.v` gave the record decode, consume order and SSBF accesses to `bsk_verify_issue.v` (proved with `dv/mutants/eqy/verify_split.ys`) and has 701 lines, 179 of them its port list, because the monitor and bound checkers refer to the signals left in it. `bsk_l1d.v` (735 lines, most of them ports and instance connections) is not split |
