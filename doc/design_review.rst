@@ -1736,7 +1736,9 @@ resources and stay open.
        a drain lane, nothing bounds it.
      - Starvation
      - Open. A buffer entry kept for the oldest deferred fill would bound it.
-     - None
+     - ``top_starve_wbb``, ``top_starve_wbb_slow`` and ``top_starve_wbb_owned``
+       print the wait. A fill was installed up to 3,481 cycles after its last
+       Data beat, behind 208 later lines, and every run ended
    * - AR-4
      - With one or two ways enabled, a fill of the same set can evict a line
        two cycles after its install, before the load woken by its fill reads
@@ -1744,7 +1746,9 @@ resources and stay open.
        Reading only.
      - Starvation
      - Open.
-     - None
+     - ``top_starve_set_*``. While rollbacks send younger loads of the set
+       again, the oldest load waits for the whole run with one or two ways
+       enabled, and those tests fail (Starvation probes of the test plan)
    * - AR-5
      - The refused-read mark of a pipe is taken by the next refused load while
        it is free, so a load refused while another word holds the mark has no

@@ -152,13 +152,23 @@ Plusarg                    Effect
 ``+stall_limit=<n>``       the test fails when the oldest uncommitted operation stays the
                            oldest for ``n`` cycles. It prints what the core model waits for
                            and whether the core model or the unit holds the operation
+``+commit_limit=<n>``      cycles without a commit before the watchdog stops the run (20,000)
+``+way_en=<hex>``          ``WAY_EN`` written before the first operation. Dispatch is held until
+                           the flush of the other ways has finished
+``+watch_prog=<n>``        the load at this program index is watched, and its wait is printed
+``+set_lines=<n>``         lines of the one set that ``starve_set`` loads from (64)
+``+store_gap=<n>``         ``starve_wbb`` stores to a new line every ``n`` operations (8)
+``+l2_chase_wait=<n>``     the L2 model holds the fill of the oldest load that has no value for up
+                           to ``n`` cycles past its latency, until a request for another line of
+                           the same set waits, and sends that line right behind it
+``+rollback_young``        random rollbacks go only to checkpoints younger than the oldest live one
 ``+l2_*``, ``+walk_*``     other knobs of the L2 and walker models
 ========================== ============================================================
 
 A test prints its progress every 1,000 cycles, then ``TEST PASSED`` and calls
 ``$finish``. Any failed check prints ``ERROR:`` with the operation and calls
 ``$fatal``. The watchdog calls ``$fatal`` at the cycle limit (200,000 by default),
-after 20,000 cycles without a commit, and when the oldest snoop has gone 5,000
+after 20,000 cycles without a commit (``+commit_limit``), and when the oldest snoop has gone 5,000
 cycles without an answer. A hang therefore ends in the watchdog with a message,
 never in the time-out of the test script.
 
@@ -1547,6 +1557,85 @@ The first two tests run with ``+ops=4000`` fail earlier, each on a committed
 load value that the ordering rule does not allow. In both, a store squashed by
 a SPLIT rollback shared its SQ slot with a committed SC 128 SSNs older that the
 rollback had passed, and the load read the squashed store's bytes.
+
+Starvation probes
+-----------------
+
+The ``top_starve_*`` tests try to hold back one load or store for good under
+stimulus that a core and an L2 may legally produce, in the two open cases of the
+design review's audit of refused requesters: a fill deferred for a full
+writeback buffer (AR-3), and a line evicted by a fill of its set before the
+load woken by its own fill reads it, with one or two ways enabled (AR-4). The
+interface specification bounds neither wait, so each test prints its figures as
+``MEASURE`` lines and fails only on the watchdog.
+
+The figures are:
+
+- the longest wait of one load from its first issue to its DATA result, with
+  its REPLAY results, those with wake FILL, and the DATA results of other loads
+  in the meantime;
+- the same for the watched load (``+watch_prog``), and for the oldest load that
+  is still waiting when the watchdog stops the run;
+- the longest wait of one store from its commit to its completion;
+- the longest time from the last Data beat of a fill to its fill wake, with the
+  lines installed in the meantime, for ReadShared, for other ownership requests
+  and for the ownership requests of the line of a committed store that has not
+  completed, which come from a drain lane;
+- the cycles with the writeback buffer full, and the longest commit stall.
+
+================================== =====================================================================
+Test                               Program and conditions
+================================== =====================================================================
+``top_starve_set_one``             ``WAY_EN`` 0x01, then 1,500 operations: loads to 64 lines of set 5,
+                                   4 KiB apart, and every fourth operation a store to one far line of
+                                   set 63. Each woken load is issued again in the next cycle, and the
+                                   L2 answers in 20 to 24 cycles. The first load is watched
+``top_starve_set_two``             the same with ``WAY_EN`` 0x03
+``top_starve_set_chase``           one way, with an L2 that sends another line of the set right behind
+                                   the line of the oldest load without a value (``+l2_chase_wait=200``)
+``top_starve_set_chase_roll``      the same with random rollbacks to checkpoints younger than the
+                                   oldest (``+rollback_permille=4 +rollback_young``), which dispatch and
+                                   issue younger loads of the set again
+``top_starve_set_roll``            one way, the L2 of ``top_starve_set_one`` and those rollbacks
+``top_starve_set_two_roll``        the same with two ways
+``top_starve_set_two_chase``       two ways with the chasing L2
+``top_starve_set_two_chase_roll``  two ways with the chasing L2 and the rollbacks
+``top_starve_wbb``                 512 stores dirty every line of the L1, then each load opens a new
+                                   line and every eighth operation stores to a line that the L1 does
+                                   not hold. The writeback channel takes a beat in 30% of the cycles
+                                   and the L2 acknowledges a Writeback 1 to 60 cycles later
+``top_starve_wbb_slow``            a store every fourth operation, 15% and 1 to 200 cycles
+``top_starve_wbb_owned``           a store every second operation, 15% and 1 to 200 cycles, and every
+                                   ReadUnique granted M, so that every line a store takes becomes a
+                                   dirty victim again
+================================== =====================================================================
+
+With one way enabled and no rollbacks, the oldest load of the set stream got its
+line after 15,512 to 17,971 cycles in three of five runs of the random L2, and in
+the other two (``top_starve_set_one`` among them) the watchdog stopped the run
+while the load had waited 18,170 cycles. The younger loads of the set got their
+data one by one in that time. With the rollbacks, which keep sending younger
+loads of the set, the wait did not end within a run. In a run by hand of
+``top_starve_set_roll`` on seed 305 (``+seed``, ``+l2_seed`` and the Verilator
+seed) with ``+commit_limit=300000 +max_cycles=400000``, the oldest load was
+still waiting after 298,170 cycles and 2,197 FILL replays, while 2,133 other
+loads received DATA and 60,865 lines were installed. Two ways behave alike under
+the rollbacks. ``top_starve_set_two_roll`` run by hand in the same way to the
+400,000-cycle limit left a load waiting after 398,431 cycles and 4,525 FILL
+replays, while 10,645 other loads had received DATA and only 4 loads had
+committed. These tests fail and are
+listed in ``dv/known_issues.txt``. Without rollbacks two ways gave waits of up to
+8,103 cycles, and those tests pass.
+
+The writeback-buffer tests pass on every seed that was run (311 to 313, 321,
+322, 331, 332, 341 and 342, and by hand 333 to 335 with the rollbacks of the set
+tests). A ReadShared fill waited up to 3,481 cycles from
+its last Data beat to its install while 208 other lines were installed, and a
+drain lane's ownership fill up to 1,465 cycles behind 191 lines, where a fill
+served in arrival order has at most 31 lines ahead of it. A store waited up to
+4,364 cycles from its commit to its completion. The waits end because the dirty
+victims run out: while a drain lane waits, no younger store is written into the
+L1, so new dirty lines come only from M grants of ownership hints.
 
 Spike reference programs
 ------------------------

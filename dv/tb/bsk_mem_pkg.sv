@@ -414,6 +414,15 @@ package bsk_mem_pkg;
     // follows, so that its snoop comes right behind the last beat
     int fill_snoop_pct = 0;
 
+    // A line request of chase_line waits up to chase_wait cycles past its
+    // latency for a line request of another line of the same set, which is then
+    // answered right behind it. The testbench names the line.
+    int chase_wait = 0;
+    bit chase_valid;
+    paddr_t chase_line;
+    int chase_pairs;
+    int chase_alone;
+
     paddr_t agent_lines[$];
     bsk_agent_op directed_ops[$];
 
@@ -481,6 +490,7 @@ package bsk_mem_pkg;
       void'($value$plusargs("l2_slow_size=%h", slow_size));
       void'($value$plusargs("l2_slow_lat=%d", slow_lat));
       void'($value$plusargs("l2_fill_snoop_pct=%d", fill_snoop_pct));
+      void'($value$plusargs("l2_chase_wait=%d", chase_wait));
       if ($test$plusargs("l2_sc_error")) sc_error = 1;
       if ($test$plusargs("l2_withhold")) withhold = 1;
     endfunction

@@ -130,6 +130,15 @@ package bsk_tb_pkg;
     // Loads in each group of the translation-fault progress test
     int unsigned fault_group = 3;
 
+    // Starvation probes
+    // way_en is written into WAY_EN before the first operation when it is not
+    // zero. The set stream loads from set_lines lines of one set, and the
+    // buffer stream stores to a new line every store_gap operations.
+    bit [7:0] way_en = 0;
+    int unsigned set_lines = 64;
+    int unsigned store_gap = 8;
+    int watch_prog = -1;
+
     constraint c_ranges {
       store_pct inside {[25 : 45]};
       misalign_pct inside {[5 : 15]};
@@ -414,6 +423,25 @@ package bsk_tb_pkg;
           quiet_on_request = 1;
           resets = 9;
         end
+        // Loads to distinct lines of one set, or a dirty miss stream with
+        // stores to absent lines, for the starvation probes
+        "starve_set", "starve_wbb": begin
+          ops = name == "starve_set" ? 1500 : 2000;
+          store_pct = 0;
+          misalign_pct = 0;
+          cross_page_pct = 0;
+          issue_delay_max = 0;
+          issue_hold_pct = 0;
+          csr_poll = 0;
+          rollback_permille = 0;
+          wrong_path_permille = 0;
+          if (name == "starve_set") way_en = 8'h01;
+          else begin
+            hzn_lag_max = 0;
+            retire_pct = 100;
+            ckpt_pct = 2;
+          end
+        end
         default:  tb_fail({"unknown test ", name});
       endcase
 
@@ -429,6 +457,10 @@ package bsk_tb_pkg;
       if ($value$plusargs("ckpt_fill=%d", value)) ckpt_fill = value;
       if ($value$plusargs("issue_delay_max=%d", value)) issue_delay_max = value;
       if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
+      if ($value$plusargs("way_en=%h", value)) way_en = 8'(value);
+      if ($value$plusargs("set_lines=%d", value)) set_lines = value;
+      if ($value$plusargs("store_gap=%d", value)) store_gap = value;
+      if ($value$plusargs("watch_prog=%d", value)) watch_prog = value;
 
       // Translation pressure knobs
       if ($value$plusargs("rollback_permille=%d", value)) rollback_permille = value;

@@ -286,6 +286,82 @@ module tb_top;
     end
   end
 
+  // Time each line fill from its last Data beat to its fill wake
+  // The fill wakes of other MSHRs in between count the lines installed ahead of
+  // it. Fills are kept apart by kind: ReadShared, other ownership requests, and
+  // ownership requests for the line of a committed store that has not
+  // completed, which are those of a drain lane.
+  localparam int ClIds = 1 << `BSK_CL_ID_W;
+  longint fill_beat_at[ClIds];
+  longint fill_beat_wakes[ClIds];
+  bit fill_beat_open[ClIds];
+  int fill_kind_by_id[ClIds];
+  int fill_beat_kind[ClIds];
+  longint fill_wakes_seen = 0;
+  longint fill_wait_max[3] = '{-1, -1, -1};
+  longint fill_wait_passed[3];
+  string fill_wait_at[3] = '{"none", "none", "none"};
+  longint fills_timed[3] = '{0, 0, 0};
+  longint wbb_full_cycles = 0;
+  longint owner_requests = 0;
+  longint drain_requests = 0;
+
+  function automatic bit committed_store_line(logic [`BSK_PA_W-1:0] line);
+    foreach (core.window[i]) begin
+      bsk_tb_op op = core.window[i];
+      if (op.is_store() && op.committed && !op.wrong_path &&
+          ssn_before(core.ssn_complete, op.ssn) && op.va[47:6] == line[47:6])
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (fill_beat_open[i]) fill_beat_open[i] = 0;
+    end else begin
+      if (m_creq_valid && m_creq_ready) begin
+        fill_kind_by_id[m_creq_id] = 0;
+        if (m_creq_op == `BSK_CREQ_READ_UNIQUE || m_creq_op == `BSK_CREQ_CLEAN_UNIQUE) begin
+          owner_requests++;
+          fill_kind_by_id[m_creq_id] = 1;
+          if (starve_test() && committed_store_line(m_creq_addr)) begin
+            drain_requests++;
+            fill_kind_by_id[m_creq_id] = 2;
+          end
+        end
+      end
+      if (core_if.m_wake_fill_valid) begin
+        int id;
+        int kind;
+        longint waited;
+        id = int'(core_if.m_wake_fill_mshr);
+        if (fill_beat_open[id]) begin
+          kind = fill_beat_kind[id];
+          waited = cycle_count - fill_beat_at[id];
+          fills_timed[kind]++;
+          if (waited > fill_wait_max[kind]) begin
+            fill_wait_max[kind] = waited;
+            fill_wait_passed[kind] = fill_wakes_seen - fill_beat_wakes[id];
+            fill_wait_at[kind] = $sformatf("MSHR %0d, cycles %0d to %0d", id, fill_beat_at[id],
+                                           cycle_count);
+          end
+          fill_beat_open[id] = 0;
+        end
+        fill_wakes_seen++;
+      end
+      if (s_cresp_valid && s_cresp_op == `BSK_CRSP_DATA && s_cresp_beat) begin
+        fill_beat_at[s_cresp_id] = cycle_count;
+        fill_beat_wakes[s_cresp_id] = fill_wakes_seen;
+        fill_beat_kind[s_cresp_id] = fill_kind_by_id[s_cresp_id];
+        fill_beat_open[s_cresp_id] = 1;
+      end
+`ifndef BSK_GLS
+      if ($countones(dut.u_l1d.u_wbb.wbb_pending) == `BSK_WBB_N) wbb_full_cycles++;
+`endif
+    end
+  end
+
   // Record the cycle of every completed ReadShared fill
   // The response carries only the MSHR index, so the opcode is kept per index
   // from the accepted request.
@@ -580,6 +656,10 @@ module tb_top;
              l2.withhold != 0 ? "withheld behind it" : "waiting", core.lq_commit);
   endfunction
 
+  // Cycles without a commit before the watchdog stops the run
+  longint commit_limit = 20000;
+  initial void'($value$plusargs("commit_limit=%d", commit_limit));
+
   // Run one cycle of the core model
   task automatic step();
     @(negedge clk);
@@ -594,6 +674,9 @@ module tb_top;
     watch_snoop_hold();
     report_flushes();
     in_replay = core.rpl_expect.size() != 0;
+    if (starve_test() && (cycle_count > longint'(knobs.max_cycles) ||
+                          (!core.in_reset && cycle_count - core.last_progress > commit_limit)))
+      report_starvation();
     if (cycle_count > longint'(knobs.max_cycles))
       $fatal(
           1,
@@ -602,7 +685,7 @@ module tb_top;
           core.loads_committed
       );
     watch_snoops();
-    if (!core.in_reset && cycle_count - core.last_progress > 20000) begin
+    if (!core.in_reset && cycle_count - core.last_progress > commit_limit) begin
       // Show the oldest operations that have not committed
       int shown = 0;
       foreach (core.window[i]) begin
@@ -622,10 +705,11 @@ module tb_top;
       $display("[tb] L2: %0d response beats withheld, %0d requests in flight",
                bsk_mem_pkg::l2_config().responses_held, bsk_mem_pkg::l2_config().in_flight);
     end
-    if (!core.in_reset && cycle_count - core.last_progress > 20000)
+    if (!core.in_reset && cycle_count - core.last_progress > commit_limit)
       $fatal(
           1,
-          "watchdog: no commit for 20000 cycles at cycle %0d, lq_commit %h lq_tail %h",
+          "watchdog: no commit for %0d cycles at cycle %0d, lq_commit %h lq_tail %h",
+          commit_limit,
           cycle_count,
           core.lq_commit,
           core.lq_tail
@@ -888,6 +972,88 @@ module tb_top;
     csr_expect(`BSK_CSR_STATUS, 64'(`BSK_MODE_RESET), "status");
     csr_expect(`BSK_CSR_CNT_BASE + 12'd9, 64'd2, "cnt_mode");
   endtask
+
+  // Write WAY_EN while dispatch is held at the first operation
+  bsk_start_hold start_hold;
+  task automatic write_way_en();
+    logic [63:0] value = 64'(`BSK_MODE_RESET);
+    logic [63:0] status;
+    value[`BSK_MODE_WAY_EN] = knobs.way_en;
+    core.csr_write(`BSK_CSR_MODE, value);
+    core.marker_request = 1;
+    wait_csr();
+    // Wait for the flush of the disabled ways
+    repeat (10) step();
+    for (int polls = 0; polls < 1000; polls++) begin
+      csr_read_now(`BSK_CSR_STATUS, status);
+      if (!status[33]) break;
+      repeat (20) step();
+    end
+    if (status[`BSK_MODE_WAY_EN] != knobs.way_en || status[32] || status[33])
+      tb_fail($sformatf("status %h after the write of WAY_EN %h", status, knobs.way_en));
+    start_hold.hold = 0;
+    core.hooks = null;
+    $display("[tb] cycle %0d: WAY_EN %h written before traffic", cycle_count, knobs.way_en);
+  endtask
+
+  // Name to the L2 model the line of the oldest load that has no value yet
+  function automatic void chase_oldest_load();
+    bsk_mem_pkg::bsk_l2_config l2 = bsk_mem_pkg::l2_config();
+    l2.chase_valid = 0;
+    foreach (core.window[i]) begin
+      bsk_tb_op op = core.window[i];
+      if (op.wrong_path || op.committed || !op.is_load() || op.have_value) continue;
+      l2.chase_line = {op.va[47:6], 6'd0};
+      l2.chase_valid = 1;
+      return;
+    end
+  endfunction
+
+  function automatic bit starve_test();
+    return knobs.name == "starve_set" || knobs.name == "starve_wbb";
+  endfunction
+
+  // Figures of the starvation probes
+  // No bound on these waits is given in the interface specification, so they
+  // are printed and only the watchdog fails the test.
+  function automatic void report_starvation();
+    bsk_mem_pkg::bsk_l2_config l2 = bsk_mem_pkg::l2_config();
+    $display("MEASURE: longest load wait %0d cycles from first issue to DATA, %0d REPLAY results, %0d with wake FILL, %0d other loads given DATA meanwhile (%s)",
+             core.load_wait_max, core.load_wait_replays, core.load_wait_fills,
+             core.load_wait_others, core.load_wait_op);
+    $display("MEASURE: most FILL replays of one load %0d, waiting %0d cycles (%s)",
+             core.fill_replays_max, core.fill_replays_wait, core.fill_replays_op);
+    if (knobs.watch_prog >= 0)
+      $display("MEASURE: watched load prog %0d waited %0d cycles, %0d REPLAY results, %0d with wake FILL",
+               knobs.watch_prog, core.watch_wait, core.watch_replays, core.watch_fills);
+    foreach (core.window[i]) begin
+      bsk_tb_op op = core.window[i];
+      if (op.wrong_path || !op.is_load() || op.have_value || !core.load_first_issue.exists(op.dseq))
+        continue;
+      $display("MEASURE: load still waiting %0d cycles since its first issue, %0d REPLAY results, %0d with wake FILL, %0d other loads given DATA meanwhile (%s)",
+               cycle_count - core.load_first_issue[op.dseq], core.load_replay_count[op.dseq],
+               core.load_fill_replays[op.dseq],
+               core.load_data_results - core.load_data_first[op.dseq], op.describe());
+      break;
+    end
+    $display("MEASURE: longest store wait %0d cycles from commit to completion (SSN %h, completed at cycle %0d)",
+             core.store_wait_max, core.store_wait_ssn, core.store_wait_at);
+    $display("MEASURE: longest commit stall %0d cycles (%s)", core.commit_stall_max,
+             core.commit_stall_at);
+    $display("MEASURE: longest ReadShared fill from last beat to fill wake %0d cycles, %0d lines installed ahead (%s), %0d fills timed",
+             fill_wait_max[0], fill_wait_passed[0], fill_wait_at[0], fills_timed[0]);
+    $display("MEASURE: longest ownership fill from last beat to fill wake %0d cycles, %0d lines installed ahead (%s), %0d fills timed",
+             fill_wait_max[1], fill_wait_passed[1], fill_wait_at[1], fills_timed[1]);
+    $display("MEASURE: longest drain-lane ownership fill from last beat to fill wake %0d cycles, %0d lines installed ahead (%s), %0d fills timed",
+             fill_wait_max[2], fill_wait_passed[2], fill_wait_at[2], fills_timed[2]);
+    $display("MEASURE: writeback buffer full in %0d cycles, %0d Writebacks, %0d ownership requests (%0d for committed stores), %0d fill wakes, %0d REPLAY results with wake NOW, %0d with wake MSHR",
+             wbb_full_cycles, writebacks_taken, owner_requests, drain_requests, fill_wakes_seen,
+             core.replays_by_wake[`BSK_WAKE_NOW], core.replays_by_wake[`BSK_WAKE_MSHR]);
+    if (l2.chase_wait != 0)
+      $display("MEASURE: chased fills %0d with a partner of their set behind them, %0d alone",
+               l2.chase_pairs, l2.chase_alone);
+    $display("MEASURE: no bound on these waits is stated, so only the watchdog fails the test");
+  endfunction
 
   function automatic longint counter(int index);
     int addr = int'(`BSK_CSR_CNT_BASE) + index;
@@ -2541,6 +2707,11 @@ module tb_top;
     observer = new(model);
     bsk_mem_pkg::shared_mem().add_observer(observer);
     core = new(core_if, knobs, model, sb);
+    if (knobs.way_en != 0) begin
+      if (base_test(test_name) != "") tb_fail("+way_en is not supported by the mode tests");
+      start_hold = new();
+      core.hooks = start_hold;
+    end
     if (base_test(test_name) != "") begin
       modes = new(core_if, core, knobs, test_name);
       core.hooks = modes;
@@ -2573,6 +2744,7 @@ module tb_top;
     hold_reset(8);
     release_reset();
     configure_models();
+    if (knobs.way_en != 0) write_way_en();
     if (knobs.name == "csr_regs") csr_register_test();
     $display("[tb] cycle %0d: traffic starts", cycle_count);
     if (knobs.name == "s1_cross") run_s1_rounds();
@@ -2608,6 +2780,7 @@ module tb_top;
         core.csr_read(`BSK_CSR_CNT_BASE + 12'd2);
       end
       if (knobs.check_wbb) wbb_agents();
+      if (bsk_mem_pkg::l2_config().chase_wait != 0) chase_oldest_load();
       atomic_traffic();
       refetch_traffic();
       if (knobs.reset_mid && !reset_done && core.loads_committed > total_loads / 3 &&
@@ -2693,6 +2866,7 @@ module tb_top;
                core.commit_stall_at);
     end
     report_measures(start_cycle, start_loads, start_stores, end_cycle, end_loads, end_stores);
+    if (starve_test()) report_starvation();
 
     // Hold each aliasing program to the re-execution target on its own
     if (core.source.spike != null && core.source.spike.measure)

@@ -310,6 +310,44 @@ package bsk_core_pkg;
       classify(op);
     endfunction
 
+    // Starvation probe programs
+    // The set stream loads from set_lines lines of set 5, 4 KiB apart, and
+    // stores to a far line of set 63 every fourth operation. The buffer stream
+    // dirties every line of the L1 first, then opens a new line with each load
+    // and stores to a line that the L1 does not hold every store_gap operations.
+    function void make_starve(bsk_tb_op op, int index);
+      logic [63:0] base = {16'd0, knobs.region_base};
+      int gap = int'(knobs.store_gap);
+      if (knobs.name == "starve_set") begin
+        if (index % 4 == 3) begin
+          fill(op, 1, 3, base + 64'h20_0FC0 + 64'(8 * (index % 8)));
+          op.pc = 64'h1008;
+        end else begin
+          int line = (index - index / 4) % int'(knobs.set_lines);
+          fill(op, 0, 3, base + 64'h10_0140 + 64'(4096 * line) + 64'(8 * (index % 8)));
+          op.pc = 64'h1000 + 64'(4 * (index % 2));
+        end
+        return;
+      end
+
+      // Dirty every way of every set
+      if (index < DirtyLines) begin
+        fill(op, 1, 3, base + 64'h40_0000 + 64'(64 * index + 8 * (index % 8)));
+        op.pc = 64'h100C;
+        return;
+      end
+      index -= DirtyLines;
+
+      // Open a new line with each load or store
+      if (index % gap == gap - 1) begin
+        fill(op, 1, 3, base + 64'h60_0000 + 64'(64 * (index / gap) + 8 * (index % 8)));
+        op.pc = 64'h1008;
+      end else begin
+        fill(op, 0, 3, base + 64'(64 * index + 8 * (index % 8)));
+        op.pc = 64'h1000 + 64'(4 * (index % 2));
+      end
+    endfunction
+
     function bsk_tb_op make(int index, bit wrong);
       bsk_tb_op op = new();
       bit store;
@@ -378,6 +416,11 @@ package bsk_core_pkg;
         end
         fill(op, stream == 2, 3, va);
         op.pc = 64'h1000 + 64'(4 * stream);
+        return op;
+      end
+
+      if (knobs.name == "starve_set" || knobs.name == "starve_wbb") begin
+        make_starve(op, index);
         return op;
       end
 
@@ -598,6 +641,23 @@ package bsk_core_pkg;
     endfunction
   endclass
 
+  // Hold dispatch at the first operation until the testbench releases it
+  class bsk_start_hold extends bsk_core_hooks;
+    bit hold = 1;
+
+    virtual function bit marker_before(int prog);
+      return 0;
+    endfunction
+
+    virtual function bit dispatch_hold(int prog);
+      return hold && prog == 0;
+    endfunction
+
+    virtual function bit horizon_hold(int prog);
+      return 0;
+    endfunction
+  endclass
+
   // Cycles a committed load waits for a MISMATCH request before its value is taken
   localparam longint MismatchGrace = 16;
 
@@ -765,6 +825,34 @@ package bsk_core_pkg;
     longint commit_stall_max;
     string commit_stall_at = "none";
 
+    // Longest wait of one load from its first issue to its DATA result, with
+    // its REPLAY results, those with wake FILL and the DATA results of other
+    // loads in the meantime
+    longint load_first_issue[longint];
+    int load_fill_replays[longint];
+    int load_replay_count[longint];
+    longint load_data_first[longint];
+    longint load_data_results;
+    longint load_wait_max = -1;
+    int load_wait_fills;
+    int load_wait_replays;
+    longint load_wait_others;
+    string load_wait_op = "none";
+    int fill_replays_max;
+    longint fill_replays_wait;
+    string fill_replays_op = "none";
+    longint watch_wait = -1;
+    int watch_fills;
+    int watch_replays;
+
+    // Longest wait of one store from its commit to its completion, counted
+    // from program index store_wait_from on
+    int store_wait_from;
+    longint store_verified_at[ssn_t];
+    longint store_wait_max = -1;
+    ssn_t store_wait_ssn;
+    longint store_wait_at;
+
     // Squashed issues kept on the ports until taken, and when they were taken
     int keep_squashed_pct;
     int keep_squashed_hold = 16;
@@ -818,6 +906,9 @@ package bsk_core_pkg;
     longint tlb_squashes;
     longint tlb_squashes_cross;
 
+    // Random rollbacks only to checkpoints younger than the oldest live one
+    bit rollback_young;
+
     // Oldest uncommitted operation and the cycle it became the oldest
     int stall_limit;
     longint oldest_dseq = -1;
@@ -844,6 +935,7 @@ package bsk_core_pkg;
       model = model_in;
       sb = sb_in;
       source = new(knobs);
+      store_wait_from = knobs.name == "starve_wbb" ? DirtyLines : 0;
       if (source.atomics != null) atomics = new(this, source.atomics);
       trace = $test$plusargs("trace");
       if (!$value$plusargs("now_reissue=%d", now_reissue)) now_reissue = -1;
@@ -868,6 +960,7 @@ package bsk_core_pkg;
       if (!$value$plusargs("tlb_squash_permille=%d", tlb_squash_permille)) tlb_squash_permille = 0;
       tlb_squash_cross = $test$plusargs("tlb_squash_cross");
       if (!$value$plusargs("stall_limit=%d", stall_limit)) stall_limit = 0;
+      rollback_young = $test$plusargs("rollback_young");
       clear();
     endfunction
 
@@ -1081,6 +1174,7 @@ package bsk_core_pkg;
           $urandom_range(999) < knobs.rollback_permille) begin
         int candidates[$];
         foreach (ckpts[i]) begin
+          if (rollback_young && i == 0) continue;
           if (!ckpts[i].wrong_path && ckpts[i].mark_prog >= 0) candidates.push_back(i);
         end
         if (candidates.size() > 0) begin
@@ -1089,7 +1183,7 @@ package bsk_core_pkg;
           // Now and then follow with a second rollback in the next cycle
           if ($urandom_range(99) < knobs.double_rollback_pct) begin
             rollback_next = 1;
-            if (double_rollback_same) rollback_next_id = rollback_id;
+            if (double_rollback_same || rollback_young) rollback_next_id = rollback_id;
             else rollback_next_id = ckpts[$urandom_range(ckpts.size()-1)].id;
           end
         end
@@ -2004,6 +2098,21 @@ package bsk_core_pkg;
         end
       end else if (mshr_run.exists(op.dseq)) mshr_run.delete(op.dseq);
 
+      // Follow each load from its first issue
+      if (!load_first_issue.exists(op.dseq)) begin
+        load_first_issue[op.dseq] = op.issue_at;
+        load_fill_replays[op.dseq] = 0;
+        load_replay_count[op.dseq] = 0;
+        load_data_first[op.dseq] = load_data_results;
+      end
+      if (status == `BSK_RES_REPLAY) begin
+        load_replay_count[op.dseq]++;
+        if (vif.m_ldr_wake[3*pipe+:3] == `BSK_WAKE_FILL) load_fill_replays[op.dseq]++;
+      end else if (status == `BSK_RES_DATA && op.state == OP_ISSUED) begin
+        note_load_wait(op);
+        load_data_results++;
+      end
+
       case (status)
         `BSK_RES_DATA: begin
           if (!op.is_split() && op.state == OP_ISSUED) hit_latency.push_back(cycle - op.issue_at);
@@ -2043,6 +2152,36 @@ package bsk_core_pkg;
         end
         default: op.state = OP_DEFERRED;
       endcase
+    endfunction
+
+    // Keep the longest load wait, the most FILL replays and the watched load's figures
+    function void note_load_wait(bsk_tb_op op);
+      longint waited = cycle - load_first_issue[op.dseq];
+      int fills = load_fill_replays[op.dseq];
+      int count = load_replay_count[op.dseq];
+      string where = $sformatf("%s, cycles %0d to %0d", op.describe(), load_first_issue[op.dseq],
+                               cycle);
+      if (waited > load_wait_max) begin
+        load_wait_max = waited;
+        load_wait_fills = fills;
+        load_wait_replays = count;
+        load_wait_others = load_data_results - load_data_first[op.dseq];
+        load_wait_op = where;
+      end
+      if (fills > fill_replays_max) begin
+        fill_replays_max = fills;
+        fill_replays_wait = waited;
+        fill_replays_op = where;
+      end
+      if (op.prog == knobs.watch_prog && !op.wrong_path) begin
+        watch_wait = waited;
+        watch_fills = fills;
+        watch_replays = count;
+      end
+      load_first_issue.delete(op.dseq);
+      load_fill_replays.delete(op.dseq);
+      load_replay_count.delete(op.dseq);
+      load_data_first.delete(op.dseq);
     endfunction
 
     // The unit never names a wake that a broadcast before the result cycle already satisfied.
@@ -2239,6 +2378,21 @@ package bsk_core_pkg;
       if (ssn_before(new_verify, new_complete))
         tb_fail($sformatf("ssn_complete %h passed ssn_verify %h", new_complete, new_verify));
       if (new_commit != lq_commit || new_verify != ssn_verify) last_progress = cycle;
+
+      // Time each store from its commit to its completion
+      for (ssn_t ssn = ssn_verify + 1; ssn != ssn_t'(new_verify + 1); ssn++) begin
+        bsk_tb_op store = find_ssn(ssn);
+        if (store != null && store.prog >= store_wait_from) store_verified_at[ssn] = cycle;
+      end
+      for (ssn_t ssn = ssn_complete + 1; ssn != ssn_t'(new_complete + 1); ssn++) begin
+        if (!store_verified_at.exists(ssn)) continue;
+        if (cycle - store_verified_at[ssn] > store_wait_max) begin
+          store_wait_max = cycle - store_verified_at[ssn];
+          store_wait_ssn = ssn;
+          store_wait_at = cycle;
+        end
+        store_verified_at.delete(ssn);
+      end
 
       // Measure how long commit stands still while loads wait behind it
       if (new_commit != lq_commit || lq_commit == lq_tail) commit_moved_at = cycle;

@@ -348,13 +348,58 @@ module bsk_l2_model (
       cfg.agent_write(dword, rng.next(), rng.next() [7:0] | 8'h01);
   endfunction
 
+  // A fill request of the chased line
+  function automatic bit chased(bsk_l2_request request);
+    return cfg.chase_wait != 0 && cfg.chase_valid && line_of(request.addr) == cfg.chase_line &&
+        (request.op == `BSK_CREQ_READ_SHARED || request.op == `BSK_CREQ_READ_UNIQUE);
+  endfunction
+
+  // Another waiting line request of the same set, or null
+  function automatic bsk_l2_request chase_partner(bsk_l2_request request);
+    paddr_t line = line_of(request.addr);
+    foreach (waiting[i]) begin
+      paddr_t other = line_of(waiting[i].addr);
+      if ((waiting[i].op == `BSK_CREQ_READ_SHARED || waiting[i].op == `BSK_CREQ_READ_UNIQUE) &&
+          other != line && other[11:6] == line[11:6] && !agent_busy.exists(other))
+        return waiting[i];
+    end
+    return null;
+  endfunction
+
+  function automatic void drop_waiting(bsk_l2_request request);
+    foreach (waiting[i]) begin
+      if (waiting[i] == request) begin
+        waiting.delete(i);
+        return;
+      end
+    end
+  endfunction
+
   // Answer requests whose latency has run out
+  // A chased request waits for a partner of its set, and the partner's Data
+  // beats follow its own on the response channel.
   function automatic void decide_requests();
     int i = 0;
     while (i < waiting.size()) begin
       bsk_l2_request request = waiting[i];
       bit blocked = is_line_op(request.op) && agent_busy.exists(line_of(request.addr));
-      if (request.due <= mem.cycle && !blocked) begin
+      if (request.due <= mem.cycle && !blocked && chased(request)) begin
+        bsk_l2_request partner = chase_partner(request);
+        if (partner == null && mem.cycle - request.due < longint'(cfg.chase_wait)) begin
+          i++;
+          continue;
+        end
+        decide(request);
+        waiting.delete(i);
+        if (partner != null) begin
+          decide(partner);
+          drop_waiting(partner);
+          cfg.chase_pairs++;
+        end else begin
+          cfg.chase_alone++;
+        end
+        i = 0;
+      end else if (request.due <= mem.cycle && !blocked) begin
         decide(request);
         waiting.delete(i);
       end else begin
@@ -624,6 +669,9 @@ module bsk_l2_model (
     if (cfg.withhold != 0)
       $display("[l2] responses withheld behind snoops in %0d cycles, longest stretch %0d",
                cfg.withheld_cycles, cfg.withheld_longest);
+    if (cfg.chase_wait != 0)
+      $display("[l2] chased fills %0d with a partner of their set behind them, %0d alone",
+               cfg.chase_pairs, cfg.chase_alone);
   end
 
 endmodule
