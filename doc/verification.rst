@@ -504,9 +504,11 @@ drain lock and at the end of the reservation     ``bsk_l1d_sva`` in every test
 hold
 LR/SC loop succeeds within 8 attempts            core model
 no eviction without an SSBF row write while a    ``bsk_l1_marks_sva`` in every test
-live LQ entry has read the line from the L1 and
-no row write for the line has come in the cycle
-of that read or after it
+live LQ entry has taken a value from an L1 read
+of the line (a DATA write of the entry or a
+MATCH or MISMATCH answer for that read) and no
+row write for the line has come in the cycle of
+that read or after it
 ================================================ ==================================================
 
 At the end of a test the core model waits until every operation has committed
@@ -2348,6 +2350,10 @@ read of a line in the cycle of its      ``l1d_unit_marks_watch``                
 row-written eviction, its next copy                                                 granted in the eviction cycle,
 evicted unread while the reader is live                                             next copy evicted without a row
                                                                                     write
+read that the lookup cancels in the     ``l1d_unit_marks_cancel``                   ``a_unmarked_no_reader``, read
+cycle after its line's row-written                                                  granted and cancelled after the
+eviction, the next copy evicted unread                                              eviction, next copy evicted
+while that load is live                                                             without a row write
 drain entry against fills and snoops    ``top_drain_race``                          own bytes shown early
 AMO or SC while drain lane 0 releases   ``l1d_unit_atomics``                        AMOs, SCs passed and failed,
 its last entry                                                                      atomics with lane 0 releasing

@@ -134,6 +134,8 @@ module tb_bsk_l1d;
   logic [`BSK_DISP_SLOTS*LQP-1:0] disp_lq_ptr = '0;
   logic [1:0] lp_s3_lq_valid;
   logic [2*LQI-1:0] lp_s3_lq_idx;
+  logic [1:0] lp_s4_value;
+  logic [2*LQI-1:0] lp_s4_lq_idx;
 
   // Atomic traffic state
   // +atomics hands AMOs and SCs to the L1 while the drain lanes release their
@@ -268,8 +270,11 @@ module tb_bsk_l1d;
   );
 
   // Check the SSBF row writes against the reads of live LQ entries
-  // Only loads that hold an LQ entry count as reads.
-  bsk_l1_marks_sva u_marks_sva (
+  // Only loads that hold an LQ entry count as reads. The model takes a load's
+  // value in S4, one cycle after the grant.
+  bsk_l1_marks_sva #(
+      .VALUE_DELAY(1)
+  ) u_marks_sva (
       .clk          (clk),
       .rst_n        (rst_n),
       .lq_tail      (lq_tail),
@@ -277,8 +282,11 @@ module tb_bsk_l1d;
       .disp_lq_alloc(disp_lq_alloc),
       .s_disp_lq_ptr(disp_lq_ptr),
       .read_grant   (lp_s3_grant & lp_s3_lq_valid),
+      .read_late    (2'b00),
       .read_lq_idx  (lp_s3_lq_idx),
       .read_line    (lp_s3_miss_line),
+      .value_valid  (lp_s4_value),
+      .value_lq_idx (lp_s4_lq_idx),
       .ev_valid     (ev_valid),
       .ev_row       (ev_row),
       .ev_line      (ev_line),
@@ -773,6 +781,14 @@ module tb_bsk_l1d;
           waiters.delete(k);
         end
       end
+    end
+
+    // Report the loads that take their S4 data, for the line-mark checker
+    // The report holds until the next sample, because the stages move on before the clock edge.
+    for (int p = 0; p < 2; p++) begin
+      lp_s4_value[p] = st4[p].valid && !st4[p].dropped && st4[p].lq_valid && st4[p].hit &&
+          st4[p].granted && !lp_s4_cancel[p];
+      lp_s4_lq_idx[p*LQI+:LQI] = st4[p].lq_ptr[LQI-1:0];
     end
 
     for (int p = 0; p < 2; p++) begin
@@ -2082,16 +2098,19 @@ module tb_bsk_l1d;
   // One way of the set is enabled at a time, so every victim is known. Pipe 0
   // loads the watched line in every cycle, each load with a new LQ entry, while
   // a miss on pipe 1 evicts the line. The load that reads in the eviction cycle
-  // keeps its entry and is issued no more, as a load that waits for a store,
-  // and the younger loads are squashed. A load that is never issued again
-  // fetches the line into way 1, and a last miss evicts that copy, which no
-  // load has read, without a row write while the entry is live. The set must
-  // have bit 3 clear, so that the watched line is requested shared and comes
-  // in clean, and the fill that evicts it gives copy 0 up to the load that
-  // reads in the cycle after the eviction.
+  // keeps its entry and is issued no more, as a load that waits for a store.
+  // The next load, whose S2 hit came in the eviction cycle, reads in the cycle
+  // after it, and the lookup cancels that read. Its replay is held back, and
+  // with keep_cancelled its entry stays live, otherwise it is squashed with the
+  // younger loads. A load that is never issued again fetches the line into way
+  // 1, and a last miss evicts that copy, which no load has read, without a row
+  // write while the entries are live. The set must have bit 3 clear, so that
+  // the watched line is requested shared and comes in clean, and the fill that
+  // evicts it gives copy 0 up to the load that reads in the cycle after the
+  // eviction.
   localparam int MARKS_STREAM_LIMIT = 200;
 
-  task automatic marks_watch_check(string name, logic [SW-1:0] set);
+  task automatic marks_watch_check(string name, logic [SW-1:0] set, bit keep_cancelled);
     logic [LW-1:0] watched;
     logic [LW-1:0] filler;
     logic [LW-1:0] last;
@@ -2159,25 +2178,30 @@ module tb_bsk_l1d;
     $display("[%0d] %s: entry %0d read %h in the cycle of its row-written eviction, %0d older reads watched",
              cycle, name, reader_ptr, watched, watched_reads);
 
-    // Keep the reader's entry, squash the younger loads and enable way 1 alone
+    // Keep the reader's entry, clear the stages behind the next load and enable way 1 alone
     // The load in S2 hit before the eviction and still reads in the next cycle.
     st4[0].dropped = 1;
-    st3[0].dropped = 1;
     st2[0] = '{default: 0};
     st1[0] = '{default: 0};
-    next_lq_tail = reader_ptr + 1'b1;
+    younger_ptr = st3[0].lq_ptr;
+    next_lq_tail = keep_cancelled ? younger_ptr + 1'b1 : reader_ptr + 1'b1;
     next_way_en = 8'h02;
     run_cycle();
 
-    // Check that the read after the row write is still watched
-    if (!st4[0].valid || !st4[0].lq_valid || !st4[0].granted)
+    // Check that the read after the row write is granted and then cancelled
+    if (!st4[0].valid || !st4[0].lq_valid || !st4[0].granted || st4[0].lq_ptr != younger_ptr)
       $fatal(1, "%s: no read of %h granted in the cycle after its eviction", name, watched);
-    younger_ptr = st4[0].lq_ptr;
     run_cycle();
-    if (!u_marks_sva.first_valid[younger_ptr[LQI-1:0]] ||
-        u_marks_sva.first_line[younger_ptr[LQI-1:0]] != watched)
-      $fatal(1, "%s: the read of %h by entry %0d after the row write is not watched", name, watched,
-             younger_ptr);
+    if (!lp_s4_cancel[0])
+      $fatal(1, "%s: the read of %h by entry %0d after the row write was not cancelled", name,
+             watched, younger_ptr);
+    $display("[%0d] %s: entry %0d read %h in the cycle after the eviction, and the lookup cancelled it",
+             cycle, name, younger_ptr, watched);
+
+    // Hold back the replay of the cancelled load
+    replay_queue[0].delete();
+    replay_start[0].delete();
+    st1[0] = '{default: 0};
 
     // Fetch the line into way 1 with a load that is dropped once its miss is taken
     refetched = 0;
@@ -2217,8 +2241,15 @@ module tb_bsk_l1d;
       end
       if (cycle - start > LOAD_TIMEOUT) $fatal(1, "%s: %h not evicted again", name, watched);
     end
-    $display("[%0d] %s: the copy of %h in way 1 left without a row write while entry %0d was live",
-             cycle, name, watched, reader_ptr);
+    $display("[%0d] %s: the copy of %h in way 1 left without a row write while entries %0d to %0d were live",
+             cycle, name, watched, lq_commit[LQI-1:0], LQI'(lq_tail - 1'b1));
+
+    // Check that the cancelled read is not watched
+    if ((u_marks_sva.first_valid[younger_ptr[LQI-1:0]] &&
+         u_marks_sva.first_line[younger_ptr[LQI-1:0]] == watched) ||
+        (u_marks_sva.second_valid[younger_ptr[LQI-1:0]] &&
+         u_marks_sva.second_line[younger_ptr[LQI-1:0]] == watched))
+      $fatal(1, "%s: the cancelled read of %h by entry %0d is watched", name, watched, younger_ptr);
 
     // Commit the entry and restore the traffic settings
     next_lq_commit = next_lq_tail;
@@ -2585,7 +2616,16 @@ module tb_bsk_l1d;
     // Read a line in the cycle of its row-written eviction
     if ($test$plusargs("marks_watch")) begin
       quiesce("reset traffic");
-      marks_watch_check("marks watch", 6'd20);
+      marks_watch_check("marks watch", 6'd20, 0);
+      copy_check_report();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    // Keep a load live whose read the lookup cancels after the row-written eviction
+    if ($test$plusargs("marks_cancel")) begin
+      quiesce("reset traffic");
+      marks_watch_check("marks cancel", 6'd36, 1);
       copy_check_report();
       $display("TEST PASSED");
       $finish;

@@ -53,6 +53,13 @@ l1d_unit_marks_watch_DEFINES :=
 l1d_unit_marks_watch_BUILD := l1d_unit
 l1d_unit_marks_watch_PLUSARGS := +marks_watch +seed=17
 
+UNIT_TESTS += l1d_unit_marks_cancel
+l1d_unit_marks_cancel_TOP := tb_bsk_l1d
+l1d_unit_marks_cancel_FILES := $(l1d_unit_FILES)
+l1d_unit_marks_cancel_DEFINES :=
+l1d_unit_marks_cancel_BUILD := l1d_unit
+l1d_unit_marks_cancel_PLUSARGS := +marks_cancel +seed=19
+
 UNIT_TESTS += l1_banks_mark
 l1_banks_mark_TOP := tb_bsk_l1_banks
 l1_banks_mark_FILES := rtl/bsk_ram_1p.v rtl/bsk_l1_data.v rtl/bsk_l1_banks.v dv/assert/bsk_l1_banks_sva.sv dv/unit/l1d/tb_bsk_l1_banks.sv
