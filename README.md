@@ -86,7 +86,7 @@ installs Spike and calls the test command.
 |---|---|
 | `make ci` | the test command: `make lint` and `make elab` side by side, then `make coverage` (the tests of `make test`, run once) with the proofs of `make formal` in the same job pool, then `make mutants` |
 | `make lint` | Verilator -Wall and slang on the simulation and ASAP7 builds and on every bound checker |
-| `make test` | 39 unit tests and 176 top-level tests, fixed seeds, random initial state, assertions on |
+| `make test` | 40 unit tests and 176 top-level tests, fixed seeds, random initial state, assertions on |
 | `make elab` | Yosys elaboration: no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/table.csv`, each on a copy, against its test. It fails on a row not killed that `dv/mutants/known_survivors.txt` does not list, and on an `equivalent` row whose note names no committed proof. `make mutant-proofs` reruns those proofs, outside CI |
 | `make spike-install` | Spike from the PyPI package `spike` (0.0.5.dev20) into `build/venv` |
@@ -439,5 +439,5 @@ plan). The targets met and missed are in the results table.
 | CI time | Each test simulator is built once in the make job pool before its tests, through ccache, longest first, with the proofs in the same pool and the mutant rows in one pool. The pre-flight `.ci/run` on commit 1bf8b8b took 1,752 s, 949 s of it in `make mutants`, with a layout run on the machine for part of it, so the half-hour aim was met with little to spare |
 | MSHR kept entry | One free MSHR is kept for the oldest refused load or drain lane (microarchitecture, MSHR allocation). A load waits for at most two kept entries per older refused load, beside the drain and uncached requests, and the kept entry stays free for a turn of its holder around the core, or up to 16 counted cycles when the holder does not come back. A load whose S3 miss is blocked by a set change gets wake MSHR and waits on the level like a refused one. Both entries of one cycle come from one pool (the entries without an error record while there are any), so with one clean entry and others free with an error record the level counts one entry. `top_miss_stream_mshr` shows a commit stall of 59 cycles at LQ entry 1 early in the stream, which was not traced |
 | Other refused requesters | An audit of the RTL for requesters that are refused and then meet newer ones first-come found four that the kept MSHR entry does not cover, all open and listed in the design review (AR-3 to AR-6): a fill deferred for a full writeback buffer, a line evicted before the load woken by its fill reads it with one or two ways enabled, a load refused while another word holds its pipe's refused-read mark, and the oldest part waiting for a DTLB slot. The first two have top-level probes (`top_starve_wbb*` and `top_starve_set_*`). A fill deferred for the full buffer was installed up to 3,481 cycles after its data, behind 208 later lines, and every run ended. With one way enabled the oldest load of a set stream outlasted the watchdog's 20,000 cycles on two of five seeds. With rollbacks that send younger loads of the set again it was still waiting after 298,170 cycles in a run by hand, and two ways behave alike. Five of these tests fail and are listed in `dv/known_issues.txt`. The other two cases have no test |
-| L1 marks checker | `a_unmarked_no_reader` keeps a read granted in the cycle of its line's row-written eviction off the watch (`l1d_unit_marks_watch`). A second case in which it fires on legal input is open: a load whose S2 hit came in the eviction cycle is granted its read in the next cycle, which the lookup cancels, and the checker still watches the line. It was shown with a changed copy of `l1d_unit_marks_watch` and is not in the suite |
+| L1 marks checker | `a_unmarked_no_reader` watches a line for an LQ entry only once the load took a value from its read, a DATA write of its entry or a MATCH or MISMATCH answer of its re-execution, and a row write of the line in any cycle from the grant up to that result leaves the read out. A read that the lookup cancels, or that ends in REPLAY, FAULT, DEFER or a squash, is not watched (`l1d_unit_marks_watch`, `l1d_unit_marks_cancel`, which fails with the checker that watched every granted read). No test shows a read after a row write that gives a value and is then watched, because in these shapes every such read is cancelled until the line is fetched again |
 | Seed-dependent premises | `top_kept_std_next` reaches its store-data premise on purpose (`+keep_std_rollback`) but fails its premise on squashed issues on Verilator seed 2, as it does without that knob. `top_atomic_dsc` fills a checkpoint on purpose (`+ckpt_fill`) and passes on its seed, but fails its goal of a failed SC on two of four other seeds. Every data check passes in these runs |
