@@ -112,11 +112,9 @@ of trapping.
 
 Figures from the tests of `make test` (each named below) on the simulation
 build, and from the other make targets named, with the targets of the
-specification. The figures of the top-level tests are taken from the logs of
-`make run-<test>` at their registered arguments on commit af9d9f5, whose RTL and
-top-level testbench this tree keeps, except those of the Spike tests, which come
-from the `make coverage` stage of a `.ci/run` on commit 49be53d (runs that judge
-every test as `make test` does).
+specification. The test figures are taken from the logs of the `make coverage`
+stage of a `.ci/run` on commit 2db1ee9, which runs and judges every test as
+`make test` does.
 
 | Target | Specification | Measured | Measured by |
 |---|---|---|---|
@@ -130,24 +128,24 @@ every test as `make test` does).
 | The same miss stream of 480 loads alone, with a core that issues the oldest ready load first and a load replayed with wake MSHR again in the cycle after it sees `m_wake_mshr_free` high | 1 line per 2 response beats (0.5 per cycle) | 0.500 lines per cycle. Printed beside it: at most 8 wake-MSHR replays in a row of one load, and a longest commit stall of 59 cycles | `make test`, `top_miss_stream_mshr` |
 | The same miss stream with dirty victims | 1 line per 2 response beats (0.5 per cycle) | 0.257 lines per cycle (240 lines in 934 cycles; miss, the test fails and is listed in the known issues). The bounds printed beside it are 0.333 (response channel) and 0.306 (8 writeback-buffer entries held 26.1 cycles). None of the 241 loads committed in the window re-executed | `make test`, `top_miss_stream_dirty` |
 | Re-executed loads on the aliasing-heavy random programs, `alias.c` family | under 3% | 0.29%, 0.27% and 0.20%, 0.25% over the family, in 94,666, 94,293 and 94,867 cycles (77,315, 64,693 and 57,216 on commit d588f19, before store sets and delayed loads) | `make test`, `top_spike_alias16`, `top_spike_alias32`, `top_spike_alias64` |
-| Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% | 1.56% over the family, 0.68% to 2.96% per program in 14,954 to 42,575 cycles (14,249 to 45,715 on commit d588f19, without them), 1.20% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
+| Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% | 1.49% over the family, 0.72% to 2.39% per program in 14,608 to 41,396 cycles (14,249 to 45,715 on commit d588f19, without them), 1.15% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
 | Re-executed loads, stress program with a new operation at every PC visit | reported beside the target | 5.54% (133 of 2,402) | `make test`, `top_alias` |
 | Mode change latency | store-buffer drain time at arrival plus 64 cycles | 3 to 19 cycles against bounds of 64 to 3,643 cycles, none exceeded | `make test`, `top_mode_latency` and the other mode tests |
 | Mutants | every row killed, at most two waived | 128 of the 128 rows run killed, no survivor, M046, M069 and M107 proved equivalent with eqy and two rows waived, 133 rows in all (M210, M215, M216 and M219 to M227 were not drawn but chosen by hand, see `dv/mutants/README.rst`) | `make mutants` (in the `.ci/run` on commit 1bf8b8b, 949 s) |
-| SSBF invariant, per byte | proved | proved without a bound (k-induction, depth 1), 6-bit SSNs, 2 rows of 8 entries, with stores stamped up to 3 SSNs ahead of `ssn_verify` and squashed, so that a later stamp can lower a squashed store's stamp | `make formal` (in the `.ci/run` on commit 49be53d) |
-| Store-buffer order | proved | bounded, no failure to depth 10, 5-bit SSNs, 4 entries | `make formal` (in the `.ci/run` on commit 49be53d) |
-| MSHR no-loss | proved | proved without a bound (k-induction, depth 6, with helper invariants on the entries, the L2 model and the fill engine), 8 MSHRs at an MSHR cap of 2 | `make formal` (in the `.ci/run` on commit 49be53d) |
+| SSBF invariant, per byte | proved | proved without a bound (k-induction, depth 1), 6-bit SSNs, 2 rows of 8 entries, with stores stamped up to 3 SSNs ahead of `ssn_verify` and squashed, so that a later stamp can lower a squashed store's stamp | `make formal` (in the `.ci/run` on commit 2db1ee9) |
+| Store-buffer order | proved | bounded, no failure to depth 10, 5-bit SSNs, 4 entries | `make formal` (in the `.ci/run` on commit 2db1ee9) |
+| MSHR no-loss | proved | proved without a bound (k-induction, depth 6, with helper invariants on the entries, the L2 model and the fill engine), 8 MSHRs at an MSHR cap of 2 | `make formal` (in the `.ci/run` on commit 2db1ee9) |
 | Protocol and pipeline models | no error within 5 minutes each | both pass (protocol model 2,719,513 states in 174 s, drain pipeline model brought to the lane slots 2,172,639 states in 201 s on two threads). Neither model file has changed since these runs | `make model` (figures recorded in commits c7571d1 and 2a953ac) |
-| RTL line coverage | 90% | 96.4% (2,273 of 2,359) | `make coverage` (in the `.ci/run` on commit 615f87b) |
-| RTL branch coverage | 90% | 93.5% (4,272 of 4,570) | `make coverage` (in the `.ci/run` on commit 615f87b) |
-| Cover points of the test plan | every point hit | 92 of 92 | `make coverage` (in the `.ci/run` on commit 615f87b) |
+| RTL line coverage | 90% | 96.4% (2,273 of 2,359) | `make coverage` (in the `.ci/run` on commit 2db1ee9) |
+| RTL branch coverage | 90% | 93.5% (4,272 of 4,570) | `make coverage` (in the `.ci/run` on commit 2db1ee9) |
+| Cover points of the test plan | every point hit | 92 of 92 | `make coverage` (in the `.ci/run` on commit 2db1ee9) |
 | Gate-level netlist | passes one top-level random test, and every control output is known after a reset from X | not run on this tree's RTL (miss). It passed on a netlist of commit 9fb16ba (387,926 cells at `BSK_SSN_W=10 BSK_SQ_IDX_W=6 BSK_SSBF_ROW_W=4`, synchronous resets kept as library gates): every control output known in the 200 idle cycles after a reset from X in Icarus, `top_random` in Verilator (15,324 cycles, as on the RTL) and an Icarus replay of 1,000 traced cycles of its ports with no difference in 41,438 fields. The DTLB, MSHR, store buffer and verify pipe have changed since, and `make gls` refuses a netlist of other RTL | `make gls` (commit 9fb16ba) |
 | Snoop answer | first beat within 160 cycles of acceptance, writeback-channel stalls not counted | longest 67 cycles (a reserved line), 8 cycles on a draining line, 6 cycles for the others | `make test`, `top_snoop_hold` |
 | Load order across an eviction, a way flush or a snoop of a line's Writeback, after another agent's write | a committed load's value is no older than that of the load before it, and an SC fails once its reserved line has left the L1 | every round passes: 24 load rounds of fills and way flushes (dirty, clean, or read from the line's own fill), 10 rounds with a snoop of the Writeback, 10 rounds in which every load forwarded, and 10 LR/SC rounds, each kind and shape reached | `make test`, `top_order_fill`, `top_order_flush`, `top_order_wb_snoop`, `top_order_fwd`, `top_order_resv` |
 | Single-hart programs against Spike | every committed load value and the final memory image equal Spike's | all 18 pass (10 programs from `dv/tests/cases/spike/` and 8 generated loop programs) | `make test`, `top_spike_*` |
-| Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 197 of the 204 registered tests (39 unit, 165 top-level) pass. `top_stream`, `top_wbb_full`, `top_stream_table`, `top_miss_stream_dirty`, `top_atomic_dsc_pressure`, `top_atomic_dsc_ssn10` and `l1d_unit_strike_limit` fail and are listed (see known issues) | `make coverage` (in the `.ci/run` on commit 615f87b) |
-| Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` (in the `.ci/run` on commit 49be53d) |
-| Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` (in the `.ci/run` on commit 49be53d) |
+| Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 204 of the 216 registered tests (40 unit, 176 top-level) pass. `top_stream`, `top_wbb_full`, `top_stream_table`, `top_miss_stream_dirty`, `top_atomic_dsc_pressure`, `top_atomic_dsc_ssn10`, `l1d_unit_strike_limit` and five starvation probes (`top_starve_set_one`, `top_starve_set_roll`, `top_starve_set_two_roll`, `top_starve_set_chase_roll`, `top_starve_set_two_chase_roll`) fail and are listed (see known issues) | `make coverage` (in the `.ci/run` on commit 2db1ee9) |
+| Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` (in the `.ci/run` on commit 2db1ee9) |
+| Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` (in the `.ci/run` on commit 2db1ee9) |
 | Setup timing at 333 MHz | no negative setup slack (and the 150 ps wire margin that `make synth` sets itself on every path between units) | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps on commit 5dd3309, before the MSHR fix of this tree. Not measured on this tree, whose L1 bank order was never synthesized | `make synth` (commit d4de3ed, and the same figures on commit 0deed0e with `bsk_dtlb` left as a black box) |
 | Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 6 of the 23 leaf units pass under the current budget. `bsk_mshr` misses setup at `WC` by 407.4 ps. `bsk_csr`, `bsk_l1_lanes`, `bsk_l1_probe`, `bsk_l1_lookup` and both load pipes miss setup (`bsk_l1_lookup` by 179.9 ps at `WC`, the load pipes by up to 65.6 ps at `WC` and 8.0 ps at `BC`), the load pipes also miss hold at `WC` by up to 1.5 ps and `bsk_lq` misses hold at `BC` by 3.4 ps. `bsk_dtlb` misses setup at `WC` by 69.0 ps, `bsk_dsc` by 62.4 ps and `bsk_verify` by 217.1 ps at `WC` and 47.5 ps at `BC`. The other 6 were not laid out under it (miss, see below) | `make pnr` |
 | CI time | half an hour for lint, coverage, elab, formal and mutants | 1,752 s for a `.ci/run` on a clean clone of commit 1bf8b8b with an empty HOME, while a layout run of three cores shared the machine for about 10 of its 29 minutes | `.ci/run` |
@@ -399,7 +397,7 @@ plan). The targets met and missed are in the results table.
 
 | Item | Reason |
 |---|---|
-| Re-execution rate | Meets its target on all eleven Spike aliasing programs with the store-set predictor and delayed loads (0.20% to 2.96% on this tree, printed by `scripts/reexec_table.sh`). The per-program table in the test plan is of commit 5794131. The delay costs cycles: on that commit the `alias.c` programs ran 24% to 67% longer and the loop programs between 5% shorter and 72% longer than without it, 28.7% more cycles over all eleven. The largest remaining cause on the loop family is SSBF row and tag aliasing (275 of the re-executions that the monitor saw start), then loads with an untrained PC and restart stamps (227), which no longer train the predictor but are still re-executed, because the filter keeps no older stamp for the bytes. A load that is rightly delayed is never trained again, so the decay costs about one re-execution per colliding load PC every 24,576 committed loads |
+| Re-execution rate | Meets its target on all eleven Spike aliasing programs with the store-set predictor and delayed loads (0.20% to 2.39% on this tree, printed by `scripts/reexec_table.sh`). The per-program table in the test plan is of commit 5794131. The delay costs cycles: on that commit the `alias.c` programs ran 24% to 67% longer and the loop programs between 5% shorter and 72% longer than without it, 28.7% more cycles over all eleven. The largest remaining cause on the loop family is SSBF row and tag aliasing (275 of the re-executions that the monitor saw start), then loads with an untrained PC and restart stamps (227), which no longer train the predictor but are still re-executed, because the filter keeps no older stamp for the bytes. A load that is rightly delayed is never trained again, so the decay costs about one re-execution per colliding load PC every 24,576 committed loads |
 | Random-address streams | `top_stream_table` misses the target of two loads and one store per cycle at 1.997 loads and 0.998 stores per cycle, so the test fails and is listed in `dv/known_issues.txt`. Each store of the stream takes its own store-buffer entry, and every entry needs one control-pipe lookup, so the drain starts at most one entry per cycle, which is the demand. The store buffer also takes at most one store per cycle from the SQ. A cycle in which no lane can take its turn in the control pipe, or in which the buffer is full, is lost for good. No test measures a stream of stores to two alternating lines, which the drain now queues in one lane. `top_stream_random` keeps its aliases as a stress figure, where MISMATCH rollbacks and the replay behind them set the rate |
 | Fills with dirty victims | `top_miss_stream_dirty` misses the target at 0.257 lines per cycle (line fills on the response channel) against the 0.5 of the specification, so the test fails and is listed in `dv/known_issues.txt`. A stream whose every fill evicts a dirty line cannot reach the target. The response channel carries two Data beats and a WritebackAck per line (0.333 per cycle), and the 8 writeback-buffer entries, held 26.1 cycles on average, allow 0.306. The limit before was that every fill eviction wrote an SSBF row, so loads that had waited long behind the setup stores met events of other lines on their row and were re-executed one at a time at commit. The line marks (design review DV-1 to DV-3) leave the rows alone for lines that no uncommitted load can depend on. A mark can outlive its load by up to two turns of the LQ, and while any load that forwarded from a store already in the L1 is uncommitted, every eviction writes its row. `bsk_l1_marks_sva` watches L1 reads only, and forwarded loads are checked by the model of `l1d_unit`. The proof script `dv/mutants/eqy/bsk_l1_ctrl_split.ys` of an earlier split no longer reads the current files |
 | Timing at 333 MHz | `make synth` failed on commits d4de3ed and 0deed0e: +55.3 ps worst setup and no failing endpoint, but 239 paths between units keep less than the 150 ps wire margin that the flow sets itself. Every one runs from the fill's line register of the control pipe (`u_fill.w_line_reg`, 36 loads) through the store probe's same-cycle change compare into the MSHR allocation (`wait_idx_reg`). The same path kept +173.0 ps on commit 5dd3309, before the MSHR's wake-error bit (ME-1) was added, and the cause of the loss was not traced. A copy of the fill register for the probe, or a register stage on the probe's allocation, would take the path apart, but neither was tried. The synthesis is not placed, so the slack has no wires and no buffering. The registered PMP copy lags the ports by one cycle, which rule 4 of the interface specification covers. The L1 bank order of this tree was never synthesized, so its timing is not known |
