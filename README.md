@@ -438,5 +438,5 @@ plan). The targets met and missed are in the results table.
 | MSHR kept entry | One free MSHR is kept for the oldest refused load or drain lane (microarchitecture, MSHR allocation). A load waits for at most two kept entries per older refused load, beside the drain and uncached requests, and the kept entry stays free for a turn of its holder around the core, or up to 16 counted cycles when the holder does not come back. A load whose S3 miss is blocked by a set change gets wake MSHR and waits on the level like a refused one. Both entries of one cycle come from one pool (the entries without an error record while there are any), so with one clean entry and others free with an error record the level counts one entry. `top_miss_stream_mshr` shows a commit stall of 59 cycles at LQ entry 1 early in the stream, which was not traced |
 | Other refused requesters | An audit of the RTL for requesters that are refused and then meet newer ones first-come found four that the kept MSHR entry does not cover, all open and listed in the design review (AR-3 to AR-6): a fill deferred for a full writeback buffer, a line evicted before the load woken by its fill reads it with one or two ways enabled, a load refused while another word holds its pipe's refused-read mark, and the oldest part waiting for a DTLB slot. The first two have top-level probes (`top_starve_wbb*` and `top_starve_set_*`). A fill deferred for the full buffer was installed up to 3,481 cycles after its data, behind 208 later lines, and every run ended. With one way enabled the oldest load of a set stream outlasted the watchdog's 20,000 cycles on two of five seeds. With rollbacks that send younger loads of the set again it was still waiting after 298,170 cycles in a run by hand, and two ways behave alike. Five of these tests fail and are listed in `dv/known_issues.txt`. The other two cases have no test |
 | L1 marks checker | `a_unmarked_no_reader` watches a line for an LQ entry only once the load took a value from its read, a DATA write of its entry or a MATCH or MISMATCH answer of its re-execution, and a row write of the line in any cycle from the grant up to that result leaves the read out. A read that the lookup cancels, or that ends in REPLAY, FAULT, DEFER or a squash, is not watched (`l1d_unit_marks_watch`, `l1d_unit_marks_cancel`, which fails with the checker that watched every granted read). No test shows a read after a row write that gives a value and is then watched, because in these shapes every such read is cancelled until the line is fetched again |
-| Seed-dependent premises | `top_kept_std_next` reaches its store-data premise on purpose (`+keep_std_rollback`) but fails its premise on squashed issues on Verilator seed 2, as it does without that knob. `top_atomic_dsc` fills a checkpoint on purpose (`+ckpt_fill`) and passes on its seed, but fails its goal of a failed SC on two of four other seeds. Every data check passes in these runs. A seed sweep of this tree (seeds 3001 to 3196 and 4001 to 4068 of 33 rows, 4,274 runs) found no data error, checker failure or hang of the unit. It found `top_kept_random` missing its premise of a squashed issue taken after its rollback on 64 of 195 seeds, `top_reset_random_short` missing its premise of squashed store data on 4 of 195, and `top_vm_pma_gap` committing no misaligned device store on 8 of 68 |
+| Seed-dependent premises | `top_kept_std_next` reaches its store-data premise on purpose (`+keep_std_rollback`) but fails its premise on squashed issues on Verilator seed 2, as it does without that knob. `top_atomic_dsc` fills a checkpoint on purpose (`+ckpt_fill`) and passes on its seed, but fails its goal of a failed SC on two of four other seeds. Every data check passes in these runs. A seed sweep of this tree (4,274 runs of 33 rows with new seeds from 3001 and 4001) found no data error, checker failure or hang of the unit. It found `top_kept_random` missing its premise of a squashed issue taken after its rollback on 64 of 195 seeds, `top_reset_random_short` missing its premise of squashed store data on 4 of 195, and `top_vm_pma_gap` committing no misaligned device store on 8 of 68 |
 | Testbench faults found by the seed sweep | Two faults of the testbench stop runs on other seeds than the registered ones, and neither is mended in this tree. The core model opens no checkpoint behind an SFENCE.VMA that is the last operation of the program, against core rule 2, so the unit's REFETCH request names a checkpoint the model never opened (`top_atomic_random_sv48` seed 4011, `top_atomic_random_withhold` seed 4027). The reference model takes a byte of an AMO's line that a snoop answered with the old data for the AMO's early write when it happens to equal the new value, and reports an atomicity error although the unit returned the value memory held (`top_order_random_1` seed 3002). In both the unit's ports agree with the interface specification |
