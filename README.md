@@ -96,7 +96,7 @@ installs Spike and calls the test command.
 | `make synth` | Yosys with the slang front end and OpenSTA on ASAP7 at 333 MHz (outside CI) |
 | `make gls-synth` | Yosys netlist of the whole unit on ASAP7 cells and macros, at the reduced size of the gate-level test (outside CI) |
 | `make gls` | gate-level test: reset from X in Icarus, then `top_random` on that netlist in Verilator (each cell written as an assignment of its Liberty function) and a replay of its ports in Icarus on the platform's cell models (outside CI). It refuses a netlist of other RTL |
-| `make pnr` | Fails. On this tree 6 of the 23 leaf units pass under the current budget (the layout table below), 11 miss it, and the other 6 were not laid out under it. `PNR_UNITS` names the units of one run, and `PNR_TARGET` stops the flow at an earlier target for a cheap check of a unit's floorplan or clock tree, which `make pnr` never counts as a pass. Every port delay of a unit is counted from the clock pin of one of its own registers (or of a macro in `bsk_mshr` and `bsk_l1_banks`), so the skew between the clock trees of two units is not in the unit budget, and the routed units have not been timed together |
+| `make pnr` | Fails. On this tree 6 of the 23 leaf units pass under the current budget (the layout table below), 12 miss it, and the other 5 were not laid out under it. `PNR_UNITS` names the units of one run, and `PNR_TARGET` stops the flow at an earlier target for a cheap check of a unit's floorplan or clock tree, which `make pnr` never counts as a pass. Every port delay of a unit is counted from the clock pin of one of its own registers (or of a macro in `bsk_mshr` and `bsk_l1_banks`), so the skew between the clock trees of two units is not in the unit budget, and the routed units have not been timed together |
 
 Tests listed in `dv/known_issues.txt` may fail without failing `make test` or
 `make coverage`.
@@ -147,7 +147,7 @@ stage of a `.ci/run` on commit 2db1ee9, which runs and judges every test as
 | Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` (in the `.ci/run` on commit 2db1ee9) |
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` (in the `.ci/run` on commit 2db1ee9) |
 | Setup timing at 333 MHz | no negative setup slack (and the 150 ps wire margin that `make synth` sets itself on every path between units) | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps on commit 5dd3309, before the MSHR fix of this tree. Not measured on this tree, whose L1 bank order was never synthesized | `make synth` (commit d4de3ed, and the same figures on commit 0deed0e with `bsk_dtlb` left as a black box) |
-| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 6 of the 23 leaf units pass under the current budget. `bsk_mshr` misses setup at `WC` by 407.4 ps. `bsk_csr`, `bsk_l1_lanes`, `bsk_l1_probe`, `bsk_l1_lookup` and both load pipes miss setup (`bsk_l1_lookup` by 179.9 ps at `WC`, the load pipes by up to 65.6 ps at `WC` and 8.0 ps at `BC`), the load pipes also miss hold at `WC` by up to 1.5 ps and `bsk_lq` misses hold at `BC` by 3.4 ps. `bsk_dtlb` misses setup at `WC` by 69.0 ps, `bsk_dsc` by 62.4 ps and `bsk_verify` by 217.1 ps at `WC` and 47.5 ps at `BC`. The other 6 were not laid out under it (miss, see below) | `make pnr` |
+| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 6 of the 23 leaf units pass under the current budget. `bsk_mshr` misses setup at `WC` by 407.4 ps. `bsk_csr`, `bsk_l1_lanes`, `bsk_l1_probe`, `bsk_l1_lookup` and both load pipes miss setup (`bsk_l1_lookup` by 179.9 ps at `WC`, the load pipes by up to 65.6 ps at `WC` and 8.0 ps at `BC`), the load pipes also miss hold at `WC` by up to 1.5 ps and `bsk_lq` misses hold at `BC` by 3.4 ps. `bsk_dtlb` misses setup at `WC` by 69.0 ps, `bsk_dsc` by 62.4 ps and `bsk_verify` by 217.1 ps at `WC` and 47.5 ps at `BC`. `bsk_ssbf` (64 rows) misses setup by 68.6 ps at `WC` and 2.4 ps at `BC` and hold at `BC` by 2.3 ps. The other 5 were not laid out under it (miss, see below) | `make pnr` |
 | CI time | half an hour for lint, coverage, elab, formal and mutants | 1,752 s for a `.ci/run` on a clean clone of commit 1bf8b8b with an empty HOME, while a layout run of three cores shared the machine for about 10 of its 29 minutes | `.ci/run` |
 
 The baseline of the re-execution figures, taken before the SSBF kept byte
@@ -260,7 +260,7 @@ micrometres.
 | `bsk_store_pipe` | full | 5,605 | 842.3 | 40.8% | 22.9 | 1.3 | 165.4 | 20.0 | 0 | 0 | 541 | `f892233c7f19` | pass |
 | `bsk_l1_banks` | | | | | | | | | | | | | fail, not laid out under this budget |
 | `bsk_dsc` | full | 26,091 | 3,493.3 | 40.1% | -62.4 | 30.7 | 51.8 | 26.7 | 0 | 0 | 3,386 | `c0be9b99ae97` | fail, setup at WC |
-| `bsk_ssbf` | | | | | | | | | | | | | fail, not laid out (reduced size) |
+| `bsk_ssbf` | 64 rows | 36,919 | 7,979.9 | 40.3% | -68.6 | 9.4 | -2.4 | -2.3 | 0 | 0 | 11,603 | `5ef6d94ead65` | fail, setup at WC and BC, hold at BC, stopped and resumed (see below) |
 | `bsk_l1_ctrl` | | | | | | | | | | | | | fail, not laid out under this budget |
 | `bsk_load_pipe` `PIPE=0` | full | 8,001 | 1,233.3 | 40.5% | -65.6 | -1.5 | -8.0 | 19.0 | 0 | 0 | 1,336 | `9687af6b6ce3` | fail, setup at WC and BC, hold at WC, two cores |
 | `bsk_load_pipe` `PIPE=1` | full | 7,974 | 1,230.5 | 40.4% | -61.4 | -1.4 | -6.7 | 18.7 | 0 | 0 | 1,357 | `9687af6b6ce3` | fail, setup at WC and BC, hold at WC, two cores |
@@ -302,6 +302,15 @@ output `m_fw_rd_en` (the forwarding read of S1), and that of `bsk_mshr` from
 the input `lookup_line` to the output `lookup_id` (the S2 match of the 32
 MSHRs). Neither passes through the new logic. Each unit had one run with this
 RTL and no second attempt.
+
+`bsk_ssbf` at 64 rows (12 macros) was laid out from commit af9d9f5 on two
+cores beside another layout. Both runs were stopped by hand in detailed
+routing after 6,912 s, when the two together and test builds left no memory
+free (about 10 GB each), and only this one was resumed, from its global route
+on three cores (4,691 s more). The other, `bsk_fwd_pred`, left no record. The
+worst setup path runs from the input `s_rw_valid` to `count_reg[0]`, and the
+worst hold path from the input `s_gw_gran[1]` to the write pins of a store-copy
+macro. Neither was traced further, and the unit had no second attempt.
 
 `bsk_atomics` passes with no hold margin at `WC` (0.0 ps). `bsk_csr` misses
 setup at `WC` by 7.5 ps on the output `mode_way_en[1]`, which a register
@@ -353,8 +362,8 @@ This tree makes no release claim. A release needs `make pnr` to pass for every
 unit on the RTL that lands, the gate-level test to pass on a netlist of that
 RTL, and no known or undecided data corruption or hang.
 
-- `make pnr` fails. 6 of the 23 leaf units pass, 11 miss setup or hold, and the
-  other 6 were not laid out under the current budget (the layout table above).
+- `make pnr` fails. 6 of the 23 leaf units pass, 12 miss setup or hold, and the
+  other 5 were not laid out under the current budget (the layout table above).
 - The gate-level test has not run on this tree's RTL.
 - `make synth` failed its own 150 ps margin between units on commits d4de3ed
   and 0deed0e (the control pipe's fill register into the MSHR allocation). It
