@@ -148,7 +148,7 @@ stage of a `.ci/run` on commit 2db1ee9, which runs and judges every test as
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` (in the `.ci/run` on commit 2db1ee9) |
 | Setup timing at 333 MHz | no negative setup slack (and the 150 ps wire margin that `make synth` sets itself on every path between units) | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps on commit 5dd3309, before the MSHR fix of this tree. Not measured on this tree, whose L1 bank order was never synthesized | `make synth` (commit d4de3ed, and the same figures on commit 0deed0e with `bsk_dtlb` left as a black box) |
 | Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 6 of the 23 leaf units pass under the current budget. `bsk_mshr` misses setup at `WC` by 407.4 ps. `bsk_csr`, `bsk_l1_lanes`, `bsk_l1_probe`, `bsk_l1_lookup` and both load pipes miss setup (`bsk_l1_lookup` by 179.9 ps at `WC`, the load pipes by up to 65.6 ps at `WC` and 8.0 ps at `BC`), the load pipes also miss hold at `WC` by up to 1.5 ps and `bsk_lq` misses hold at `BC` by 3.4 ps. `bsk_dtlb` misses setup at `WC` by 69.0 ps, `bsk_dsc` by 62.4 ps and `bsk_verify` by 217.1 ps at `WC` and 47.5 ps at `BC`. `bsk_ssbf` (64 rows) misses setup by 68.6 ps at `WC` and 2.4 ps at `BC` and hold at `BC` by 2.3 ps. The other 5 were not laid out under it (miss, see below) | `make pnr` |
-| CI time | half an hour for lint, coverage, elab, formal and mutants | 1,752 s for a `.ci/run` on a clean clone of commit 1bf8b8b with an empty HOME, while a layout run of three cores shared the machine for about 10 of its 29 minutes | `.ci/run` |
+| CI time | half an hour for lint, coverage, elab, formal and mutants | not measured on this tree (miss). The `.ci/run` of commit af9d9f5, the tree before it, took 3,067 s. A pre-flight `.ci/run` of this tree on four cores beside a layout and test runs passed lint, elab, coverage and formal in about 60 minutes and had not finished `make mutants` when it was stopped | `.ci/run` |
 
 The baseline of the re-execution figures, taken before the SSBF kept byte
 masks, is in the test plan. The per-program table of both families is printed from the logs
@@ -443,7 +443,7 @@ plan). The targets met and missed are in the results table.
 | Seed-dependent end checks | Two tests end with a check of what their random stimulus reached, which their registered seeds meet and a few other seeds miss with every data check met. `top_snoop_hold` on seed 5018 lost a reservation round to the L2 model's own random snoop of the round's line before the round was armed, and `top_vm_pma_gap` on seed 1012 committed no misaligned device store that trapped. `top_vm_pma_gap` run by hand on seed 1233 for both the test and the core model misses the same check, because each of its four device stores was drawn in supervisor mode without SUM and took a store page fault first |
 | Misaligned access inside a PMP-denied device word | The interface specification does not give the order of the misaligned fault and the access fault for an access that lies inside one word of a device region that PMP denies, so `top_split_io` leaves that shape out. Without translation the I/O range borders only the PMA gap, so no bare access crosses between device and memory |
 | Copied helper functions | The sequence-number and LQ-range functions are written out in each file that uses them (`ssn_older` in 11 files, `lq_in_range` in 5, `store_woken` in 3, `ssn_in_range` in 2). The copies are the same today, and an earlier SSN-range fault came from two copies that differed |
-| CI time | Each test simulator is built once in the make job pool before its tests, through ccache, longest first, with the proofs in the same pool and the mutant rows in one pool. The pre-flight `.ci/run` on commit 1bf8b8b took 1,752 s, 949 s of it in `make mutants`, with a layout run on the machine for part of it, so the half-hour aim was met with little to spare |
+| CI time | Each test simulator is built once in the make job pool before its tests, through ccache, longest first, with the proofs in the same pool and the mutant rows in one pool. The pre-flight `.ci/run` on commit 1bf8b8b took 1,752 s, 949 s of it in `make mutants`, with a layout run on the machine for part of it. The `.ci/run` of commit af9d9f5 took 3,067 s, over the half-hour aim, and where the time went was not traced |
 | MSHR kept entry | One free MSHR is kept for the oldest refused load or drain lane (microarchitecture, MSHR allocation). A load waits for at most two kept entries per older refused load, beside the drain and uncached requests, and the kept entry stays free for a turn of its holder around the core, or up to 16 counted cycles when the holder does not come back. A load whose S3 miss is blocked by a set change gets wake MSHR and waits on the level like a refused one. Both entries of one cycle come from one pool (the entries without an error record while there are any), so with one clean entry and others free with an error record the level counts one entry. `top_miss_stream_mshr` shows a commit stall of 59 cycles at LQ entry 1 early in the stream, which was not traced |
 | Other refused requesters | An audit of the RTL for requesters that are refused and then meet newer ones first-come found four that the kept MSHR entry does not cover, all open and listed in the design review (AR-3 to AR-6): a fill deferred for a full writeback buffer, a line evicted before the load woken by its fill reads it with one or two ways enabled, a load refused while another word holds its pipe's refused-read mark, and the oldest part waiting for a DTLB slot. The first two have top-level probes (`top_starve_wbb*` and `top_starve_set_*`). A fill deferred for the full buffer was installed up to 3,481 cycles after its data, behind 208 later lines, and every run ended. With one way enabled the oldest load of a set stream outlasted the watchdog's 20,000 cycles on two of five seeds. With rollbacks that send younger loads of the set again it was still waiting after 298,170 cycles in a run by hand, and two ways behave alike. Five of these tests fail and are listed in `dv/known_issues.txt`. The other two cases have no test |
 | L1 marks checker | `a_unmarked_no_reader` watches a line for an LQ entry only once the load took a value from its read, a DATA write of its entry or a MATCH or MISMATCH answer of its re-execution, and a row write of the line in any cycle from the grant up to that result leaves the read out. A read that the lookup cancels, or that ends in REPLAY, FAULT, DEFER or a squash, is not watched (`l1d_unit_marks_watch`, `l1d_unit_marks_cancel`, which fails with the checker that watched every granted read). No test shows a read after a row write that gives a value and is then watched, because in these shapes every such read is cancelled until the line is fetched again |
