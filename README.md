@@ -131,7 +131,7 @@ stage of a `.ci/run` on commit 2db1ee9, which runs and judges every test as
 | Re-executed loads on the aliasing-heavy random programs, generated loop family | under 3% | 1.49% over the family, 0.72% to 2.39% per program in 14,608 to 41,396 cycles (14,249 to 45,715 on commit d588f19, without them), 1.15% over all eleven programs of both families | `make test`, `top_spike_loop1` to `top_spike_loop8` |
 | Re-executed loads, stress program with a new operation at every PC visit | reported beside the target | 5.54% (133 of 2,402) | `make test`, `top_alias` |
 | Mode change latency | store-buffer drain time at arrival plus 64 cycles | 3 to 19 cycles against bounds of 64 to 3,643 cycles, none exceeded | `make test`, `top_mode_latency` and the other mode tests |
-| Mutants | every row killed, at most two waived | 128 of the 128 rows run killed, no survivor, M046, M069 and M107 proved equivalent with eqy and two rows waived, 133 rows in all (M210, M215, M216 and M219 to M227 were not drawn but chosen by hand, see `dv/mutants/README.rst`) | `make mutants` (in the `.ci/run` on commit 1bf8b8b, 949 s) |
+| Mutants | every row killed, at most two waived | 128 of the 128 rows run killed, no survivor, M046, M069 and M107 proved equivalent with eqy and two rows waived, 133 rows in all (M210, M215, M216 and M219 to M227 were not drawn but chosen by hand, see `dv/mutants/README.rst`) | `make mutants` (in the `.ci/run` on commit 2db1ee9, 1,187 s on four cores) |
 | SSBF invariant, per byte | proved | proved without a bound (k-induction, depth 1), 6-bit SSNs, 2 rows of 8 entries, with stores stamped up to 3 SSNs ahead of `ssn_verify` and squashed, so that a later stamp can lower a squashed store's stamp | `make formal` (in the `.ci/run` on commit 2db1ee9) |
 | Store-buffer order | proved | bounded, no failure to depth 10, 5-bit SSNs, 4 entries | `make formal` (in the `.ci/run` on commit 2db1ee9) |
 | MSHR no-loss | proved | proved without a bound (k-induction, depth 6, with helper invariants on the entries, the L2 model and the fill engine), 8 MSHRs at an MSHR cap of 2 | `make formal` (in the `.ci/run` on commit 2db1ee9) |
@@ -148,7 +148,7 @@ stage of a `.ci/run` on commit 2db1ee9, which runs and judges every test as
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` (in the `.ci/run` on commit 2db1ee9) |
 | Setup timing at 333 MHz | no negative setup slack (and the 150 ps wire margin that `make synth` sets itself on every path between units) | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps on commit 5dd3309, before the MSHR fix of this tree. Not measured on this tree, whose L1 bank order was never synthesized | `make synth` (commit d4de3ed, and the same figures on commit 0deed0e with `bsk_dtlb` left as a black box) |
 | Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 6 of the 23 leaf units pass under the current budget. `bsk_mshr` misses setup at `WC` by 407.4 ps. `bsk_csr`, `bsk_l1_lanes`, `bsk_l1_probe`, `bsk_l1_lookup` and both load pipes miss setup (`bsk_l1_lookup` by 179.9 ps at `WC`, the load pipes by up to 65.6 ps at `WC` and 8.0 ps at `BC`), the load pipes also miss hold at `WC` by up to 1.5 ps and `bsk_lq` misses hold at `BC` by 3.4 ps. `bsk_dtlb` misses setup at `WC` by 69.0 ps, `bsk_dsc` by 62.4 ps and `bsk_verify` by 217.1 ps at `WC` and 47.5 ps at `BC`. `bsk_ssbf` (64 rows) misses setup by 68.6 ps at `WC` and 2.4 ps at `BC` and hold at `BC` by 2.3 ps. The other 5 were not laid out under it (miss, see below) | `make pnr` |
-| CI time | half an hour for lint, coverage, elab, formal and mutants | not measured on this tree (miss). The `.ci/run` of commit af9d9f5, the tree before it, took 3,067 s. A pre-flight `.ci/run` of this tree on four cores beside a layout and test runs passed lint, elab, coverage and formal in about 60 minutes and had not finished `make mutants` when it was stopped | `.ci/run` |
+| CI time | half an hour for lint, coverage, elab, formal and mutants | 4,926 s for a `.ci/run` on a clean clone of commit 2db1ee9 with an empty HOME, held to four of the eight cores while a layout run and test runs shared the machine (miss). The `.ci/run` of commit af9d9f5, the tree before it, took 3,067 s | `.ci/run` |
 
 The baseline of the re-execution figures, taken before the SSBF kept byte
 masks, is in the test plan. The per-program table of both families is printed from the logs
