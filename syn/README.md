@@ -198,15 +198,27 @@ halo of 2 um on each side (`MACRO_PLACE_HALO = 2 2`).
 ## Running it
 
 You start the run with `make pnr`. It lays out the units that have a settings
-file, one after another with the small units first, and then checks every unit's
-reports. `make pnr-report` runs the check alone on the layouts already in
-`build/pnr/`. Both stay outside CI and need `FLOW_HOME`, `openroad`, `yosys`,
-`slang` and `timeout`.
+file and then checks every unit's reports. `make pnr-report` runs the check
+alone on the layouts already in `build/pnr/`. Both stay outside CI and need
+`FLOW_HOME`, `openroad`, `yosys`, `slang` and `timeout`.
+
+The units run side by side from a queue, the longest first. A unit starts
+when its cores and its memory estimate fit beside the units already running,
+and a unit that does not fit lets a smaller one behind it start. The eleven
+large units (`bsk_mshr`, `bsk_ssbf`, `bsk_sq`, `bsk_fwd_pred`, `bsk_dtlb`,
+`bsk_l1_ctrl`, `bsk_verify`, `bsk_sb`, `bsk_dsc`, `bsk_wbb` and
+`bsk_l1_banks`) are counted at 14 GB, because the detailed router took up to
+13.7 GB for them, and the others at 4 GB. On the 8 cores and 24 GB of the
+machine used here, one large unit therefore runs at a time on 5 cores, beside
+one small unit on 3 cores, and the large units set the length of the run.
 
 | Variable | Default | Meaning |
 |----------|---------|---------|
 | `PNR_UNITS` | every leaf unit in `pnr.sh` | Units to lay out, separated by spaces. The other units keep their layouts from the earlier run |
-| `PNR_CORES` | 3 | Cores given to the flow (`NUM_CORES`) |
+| `PNR_CORES` | 3 | Cores given to the flow (`NUM_CORES`) of a small unit |
+| `PNR_LARGE_CORES` | the machine's cores less `PNR_CORES` | Cores given to the flow of a large unit |
+| `PNR_MEMORY_GB` | the machine's memory less 3 GB | Memory that the estimates of the running units may add up to |
+| `PNR_JOBS` | the machine's cores | Units that may run at once |
 | `PNR_UNIT_MINUTES` | 240 | Time limit of one unit's flow |
 | `PNR_OUT` | `build/pnr` | Output folder |
 | `PNR_TARGET` | `finish` | Flow target to stop at, for example `floorplan` or `place` to check a unit's floorplan, macro placement and pin placement before a full run. A unit stopped early fails the check, because it has no sign-off figures |
