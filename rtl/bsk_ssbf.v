@@ -81,11 +81,13 @@ module bsk_ssbf (
   reg reset_pulse_reg;
 
   // Line event held for its row write
-  reg event_pend_valid_reg;
+  reg event_seen_reg;
+  reg running_reg;
   reg event_pend_all_reg;
   reg [ROW_W-1:0] event_pend_row_reg;
   reg [SSN-1:0] event_pend_ssn_reg;
   reg [EVT-1:0] event_pend_evt_reg;
+  wire event_pend_valid = event_seen_reg && running_reg;
 
   // Store write pipeline
   reg write_valid_reg;
@@ -140,8 +142,12 @@ module bsk_ssbf (
   endfunction
 
   // Clear the event count whenever ssn_complete moves
+  // count_reg leaves out the line event of the previous cycle, which is added back
+  // from event_pend_valid, so that s_rw_valid from the L1 meets only a flop.
   wire complete_moved = (count_ssn_reg != ssn_complete);
-  wire [EVT-1:0] count_now = complete_moved ? {EVT{1'b0}} : count_reg;
+  wire [EVT-1:0] count_held = (count_reg == EVT_MAX) ? EVT_MAX : count_reg + 1'b1;
+  wire [EVT-1:0] count_kept = event_pend_valid ? count_held : count_reg;
+  wire [EVT-1:0] count_now = complete_moved ? {EVT{1'b0}} : count_kept;
   wire count_full = (count_now == EVT_MAX);
 
   // Pick the event stamp
@@ -172,29 +178,33 @@ module bsk_ssbf (
   // hits every lookup.
   always @(posedge clk) begin
     if (!rst_n) begin
-      event_pend_valid_reg <= 1'b0;
-      event_pend_all_reg   <= 1'b0;
+      running_reg        <= 1'b0;
+      event_pend_all_reg <= 1'b0;
     end else begin
-      event_pend_valid_reg <= s_rw_valid;
-      event_pend_all_reg   <= conservative_reset;
+      running_reg        <= 1'b1;
+      event_pend_all_reg <= conservative_reset;
     end
   end
 
+  // Hold the line event
+  // s_rw_valid comes late from the L1, so its flop has no reset gate in front, and
+  // running_reg masks it in the first cycle after reset.
   always @(posedge clk) begin
+    event_seen_reg     <= s_rw_valid;
     event_pend_row_reg <= row_of(s_rw_line, mode_size, mode_hash);
     event_pend_ssn_reg <= event_ssn;
     event_pend_evt_reg <= event_evt;
   end
 
   wire [ROW_W-1:0] event_row = event_pend_row_reg;
-  wire event_row_write = event_pend_valid_reg && !event_pend_all_reg;
-  wire event_floor_write = event_pend_valid_reg && event_pend_all_reg;
+  wire event_row_write = event_pend_valid && !event_pend_all_reg;
+  wire event_floor_write = event_pend_valid && event_pend_all_reg;
 
   // Track the largest stamps, the held event included
   wire event_raises_max = newer(
       event_pend_ssn_reg, event_pend_evt_reg, evt_max_ssn_reg, evt_max_evt_reg
   );
-  wire event_max_write = event_pend_valid_reg && event_raises_max;
+  wire event_max_write = event_pend_valid && event_raises_max;
   wire [SSN-1:0] evt_max_ssn_next = event_max_write ? event_pend_ssn_reg : evt_max_ssn_reg;
   wire [EVT-1:0] evt_max_evt_next = event_max_write ? event_pend_evt_reg : evt_max_evt_reg;
   wire store_raises_max = newer(s_gw_ssn, {EVT{1'b0}}, store_max_reg, {EVT{1'b0}});
@@ -335,8 +345,7 @@ module bsk_ssbf (
     end else begin
       reset_pulse_reg <= conservative_reset;
       count_ssn_reg   <= ssn_complete;
-      if (s_rw_valid) count_reg <= count_full ? EVT_MAX : count_now + 1'b1;
-      else count_reg <= count_now;
+      count_reg       <= count_now;
 
       // Restart the maxima at the floor so that they never age past the compare window
       if (conservative_reset) begin
@@ -429,7 +438,7 @@ module bsk_ssbf (
       wire event_valid = event_valid_reg[row];
       wire [SSN-1:0] row_event_ssn = event_ssn_reg[row];
       wire [EVT-1:0] row_event_evt = event_evt_reg[row];
-      wire pend_hit = event_pend_valid_reg && (event_pend_all_reg || event_row == row);
+      wire pend_hit = event_pend_valid && (event_pend_all_reg || event_row == row);
       wire store_over_event = !event_valid || newer(
           store_ssn, {EVT{1'b0}}, row_event_ssn, row_event_evt
       );

@@ -445,7 +445,7 @@ module bsk_ssbf_formal (
   wire [EVT-1:0] evt_max_evt = u_ssbf.evt_max_evt_reg;
 
   // Read the line event held for its row write
-  wire pend_valid = u_ssbf.event_pend_valid_reg;
+  wire pend_valid = u_ssbf.event_pend_valid;
   wire pend_all = u_ssbf.event_pend_all_reg;
   wire [SSN-1:0] pend_ssn = u_ssbf.event_pend_ssn_reg;
   wire [EVT-1:0] pend_evt = u_ssbf.event_pend_evt_reg;
@@ -507,7 +507,8 @@ module bsk_ssbf_formal (
       assert (backlog <= SQ_DEPTH);
       if (wrap_reset_reg) assert (ssn_verify_reg[SSN-3:0] == '0);
       assert (u_ssbf.count_ssn_reg == ref_count_base_reg);
-      assert (u_ssbf.count_reg == ref_count_reg);
+      assert (ref_count_reg == ((pend_valid && u_ssbf.count_reg != {EVT{1'b1}}) ?
+                                u_ssbf.count_reg + 1'b1 : u_ssbf.count_reg));
       assert (in_window(floor_ssn));
       assert (in_window(store_max));
       assert (in_window(evt_max_ssn));

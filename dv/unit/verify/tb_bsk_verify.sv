@@ -1213,8 +1213,8 @@ module tb_bsk_verify;
           look_evt = u_ssbf.event_evt_reg[idx[ROW_W+2:3]];
         end
         // Count the line event held for its row write, as the lookups do
-        if (u_ssbf.event_pend_valid_reg && (u_ssbf.event_pend_all_reg ||
-                                            u_ssbf.event_row == idx[ROW_W+2:3]) && stamp_newer(
+        if (u_ssbf.event_pend_valid && (u_ssbf.event_pend_all_reg ||
+                                        u_ssbf.event_row == idx[ROW_W+2:3]) && stamp_newer(
                 u_ssbf.event_pend_ssn_reg, u_ssbf.event_pend_evt_reg, look_ssn, look_evt
             )) begin
           look_ssn = u_ssbf.event_pend_ssn_reg;
