@@ -76,6 +76,14 @@ done
 [ -z "$problems" ] || fail "OpenSTA reported a problem, see $check/budget.log"
 grep -E '^budget: ([0-9]* unit pins|rewriting)' "$check/budget.log"
 
+# Fail where a receiver starts before the driver of its net ends
+# The kept files take part, so a partial run also fails on a kept file that
+# disagrees with a new one. The log lists every such boundary.
+grep -m 20 '^budget: crossed ' "$check/budget.log" || true
+crossed=$(sed -n 's/^budget: \([0-9]*\) boundaries where a receiver.*/\1/p' "$check/budget.log")
+[ "$crossed" = 0 ] || fail "$crossed boundaries start before their driver ends, see $check/budget.log"
+echo "budget: every receiver starts at or after the driver of its net"
+
 # Time every unit netlist under its budget
 # A unit that meets its budget here has kept the share of the stitched run,
 # because the budget only spreads the slack of each path over its parts.

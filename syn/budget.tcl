@@ -52,11 +52,14 @@ proc finite {value} {
 # loads inside the unit and that of an output at its driver. A pin wired
 # straight through the unit has neither, so it takes the slack of every load
 # of the net and is marked as a wire. A pin with no timed path gives an empty
-# arrival.
+# arrival. An input whose own loads lie on no timed path takes the slack at
+# the net's driver, that of the worst path through the net, so that it cannot
+# start before the driver ends.
 proc pin_timing {instance pin direction edge} {
   set net [[$pin term] net]
   set arrival ""
   set slack ""
+  set net_slack ""
   set wire 0
   set drivers [sta::net_driver_pins $net]
   set inside {}
@@ -64,6 +67,10 @@ proc pin_timing {instance pin direction edge} {
     set value [get_property $driver arrival_max_$edge]
     if {[finite $value] && ($arrival eq "" || $value > $arrival)} {
       set arrival $value
+    }
+    set value [get_property $driver slack_max_$edge]
+    if {[finite $value] && ($net_slack eq "" || $value < $net_slack)} {
+      set net_slack $value
     }
     if {[string first $instance/ [get_full_name $driver]] == 0} {
       lappend inside $driver
@@ -86,6 +93,9 @@ proc pin_timing {instance pin direction edge} {
       set slack $value
     }
   }
+  if {$slack eq ""} {
+    set slack $net_slack
+  }
   return [list $arrival $slack $wire]
 }
 
@@ -95,18 +105,20 @@ proc pin_timing {instance pin direction edge} {
 # worst path through the pin evenly between the two sides. Inputs round up and
 # outputs round down, so the gap between the two sides of a boundary can only
 # grow. An output wired straight from an input rounds up like the input, so
-# the unit keeps the zero delay between them. A pin with no timed path gives
-# the whole period to the other side.
+# the unit keeps the zero delay between them.
+# A net with no timed path gives the whole period to the side that has one.
+# Without an arrival (a constant) the receivers get it, and with an arrival
+# but no slack (nothing reads the net in a timed path) the driver gets it,
+# and every receiver takes the same time.
 proc boundary {arrival slack direction wire} {
   global period margin step
   if {$arrival eq ""} {
     return [expr {$direction eq "input" ? 0 : $period - $margin}]
   }
   if {$slack eq ""} {
-    set time [expr {$direction eq "input" ? $arrival : $period - $margin}]
-  } else {
-    set time [expr {$arrival + ($slack - $margin) / 2.0}]
+    return [expr {$period - $margin}]
   }
+  set time [expr {$arrival + ($slack - $margin) / 2.0}]
   if {$direction eq "input" || $wire} {
     set time [expr {$step * ceil($time / $step)}]
   } else {
@@ -134,12 +146,12 @@ proc bit_order {left right} {
 }
 
 # Read the boundary times of one budget file into a dict of port and bit
-proc read_budget {file} {
+proc read_budget {file {lists {inputs outputs}}} {
   set times [dict create]
   set channel [open $file]
   set lines [split [read $channel] "\n"]
   close $channel
-  foreach direction {inputs outputs} {
+  foreach direction $lists {
     set first_line [lsearch -exact $lines "set budget_$direction \{"]
     set last_line [lsearch -exact -start [expr {$first_line + 1}] $lines "\}"]
     if {$first_line < 0 || $last_line < 0} {
@@ -231,7 +243,7 @@ foreach unit $units {
     set times_of_pin {}
     foreach edge {rise fall} {
       lassign [pin_timing $instance $pin $direction $edge] arrival slack wire
-      if {$slack ne "" && $slack < $margin} {
+      if {$slack ne "" && $slack < $margin && $port ne "rst_n"} {
         incr short
       }
       lappend times_of_pin [boundary $arrival $slack $direction $wire]
@@ -305,4 +317,60 @@ foreach {port first last rise fall} $budget_outputs {
 }
 puts "budget: $short unit pins lie on paths with less than $margin ps of slack"
 puts "budget: $pinned unit pins take the time of a kept unit"
+
+# Check that the two sides of every net meet
+# Every budget file is read back, the kept ones too, and each receiver must
+# start no earlier than the driver of its net ends. A constant net may give
+# the driver the whole period and its receivers 0 ps, and nothing else may
+# cross.
+set net_drivers [dict create]
+set net_receivers [dict create]
+foreach unit $units {
+  lassign $unit cell instance ref
+  set file [file join $folder $ref.sdc]
+  set inputs [read_budget $file inputs]
+  set outputs [read_budget $file outputs]
+  foreach pin [get_pins -of_objects $cell] {
+    set net [$pin net]
+    if {$net eq "NULL"} {
+      continue
+    }
+    set name [get_full_name $pin]
+    set key [join [port_bit [string range $name [string length $instance/] end]] " "]
+    if {[dict exists $outputs $key]} {
+      dict lappend net_drivers $net [list $name {*}[dict get $outputs $key]]
+    } elseif {[dict exists $inputs $key]} {
+      dict lappend net_receivers $net [list $name {*}[dict get $inputs $key]]
+    }
+  }
+}
+set crossed 0
+dict for {net drivers} $net_drivers {
+  if {![dict exists $net_receivers $net]} {
+    continue
+  }
+  foreach driver $drivers {
+    foreach receiver [dict get $net_receivers $net] {
+      foreach edge {rise fall} index {1 2} {
+        set end [lindex $driver $index]
+        set start [lindex $receiver $index]
+        if {$start >= $end} {
+          continue
+        }
+        set constant [expr {$end == $period - $margin && $start == 0}]
+        foreach source [sta::net_driver_pins $net] {
+          if {[finite [get_property $source arrival_max_$edge]]} {
+            set constant 0
+          }
+        }
+        if {!$constant} {
+          puts [format "budget: crossed %s %s: %s ends at %d ps, %s starts at %d ps" \
+            [get_full_name $net] $edge [lindex $driver 0] $end [lindex $receiver 0] $start]
+          incr crossed
+        }
+      }
+    }
+  }
+}
+puts "budget: $crossed boundaries where a receiver starts before its driver ends"
 puts "budget: done"

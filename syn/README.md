@@ -339,13 +339,30 @@ buffers that layout adds inside a unit. The boundary time is
 
 which lies halfway between the arrival and the latest time that still leaves
 the wire margin at the end of the path. Inputs round up to 1 ps and outputs
-round down, so rounding only widens the gap between the two sides. A pin
-with no timed path gives the whole period to the side that has one. The reset
-is held inactive while the data paths are timed, because its own arrivals
-would mix with theirs at every gate it reaches. It runs from the top port
-straight to every unit, so each unit's `rst_n` takes the top's input delay
-(600 ps) as its boundary, and paths from `rst_n` to a unit's outputs are left
-to the stitched runs, which time them with the top's port delays.
+round down, so rounding only widens the gap between the two sides.
+
+A net with no timed path gives the whole period to the side that has one. A
+constant has no arrival, so its receivers may use it from 0 ps while its
+driver has until 2,850 ps (the period less the wire margin). A net that is
+driven in time but not read on any timed path, such as an input that a unit
+leaves unused, gives 2,850 ps to its driver and to every receiver. A receiver
+whose own loads lie on no timed path takes the slack at the driver, which is
+that of the worst path through the net.
+
+The reset is held inactive while the data paths are timed, because its own
+arrivals would mix with theirs at every gate it reaches. It runs from the top
+port straight to every unit, so each unit's `rst_n` takes the top's input
+delay (600 ps) as its boundary, and paths from `rst_n` to a unit's outputs
+are left to the stitched runs, which time them with the top's port delays.
+
+After writing the files, `budget.sh` reads every budget file back, the kept
+ones of a partial run too, and compares the two sides of each net between
+unit pins in the stitched netlist. It fails when a receiver starts before the
+driver of its net ends, on either edge, and prints the net, both pins and
+their times (the full list is in `build/budget/budget.log`). Only a constant
+net may give its driver 2,850 ps and its receivers 0 ps. A partial run
+therefore also fails when two files disagree on a shared net. Nets that pass
+gates of the wiring levels are not compared.
 
 Every port delay is counted from the clock pin of one of the unit's own
 registers (`-reference_pin`). After clock tree synthesis the flow propagates
