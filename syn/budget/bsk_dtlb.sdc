@@ -890,115 +890,115 @@ set budget_inputs {
   pmpaddr                       863  863   317   239
   pmpcfg                          0    0   647   720
   pmpcfg                          1    1   656   723
-  pmpcfg                          2    2   108    97
+  pmpcfg                          2    2  2850  2850
   pmpcfg                          3    3   607   586
   pmpcfg                          4    4   611   601
-  pmpcfg                          5    6   108    97
+  pmpcfg                          5    6  2850  2850
   pmpcfg                          7    7   720   648
   pmpcfg                          8    8   644   709
   pmpcfg                          9    9   644   704
-  pmpcfg                         10   10   108    97
+  pmpcfg                         10   10  2850  2850
   pmpcfg                         11   11   580   591
   pmpcfg                         12   12   582   567
-  pmpcfg                         13   14   108    97
+  pmpcfg                         13   14  2850  2850
   pmpcfg                         15   15   718   625
   pmpcfg                         16   16   669   712
   pmpcfg                         17   17   657   713
-  pmpcfg                         18   18   108    97
+  pmpcfg                         18   18  2850  2850
   pmpcfg                         19   19   577   593
   pmpcfg                         20   20   579   593
-  pmpcfg                         21   22   108    97
+  pmpcfg                         21   22  2850  2850
   pmpcfg                         23   23   719   661
   pmpcfg                         24   24   657   719
   pmpcfg                         25   25   657   714
-  pmpcfg                         26   26   108    97
+  pmpcfg                         26   26  2850  2850
   pmpcfg                         27   27   611   591
   pmpcfg                         28   28   612   590
-  pmpcfg                         29   30   108    97
+  pmpcfg                         29   30  2850  2850
   pmpcfg                         31   31   728   638
   pmpcfg                         32   32   669   712
   pmpcfg                         33   33   656   695
-  pmpcfg                         34   34   108    97
+  pmpcfg                         34   34  2850  2850
   pmpcfg                         35   35   587   583
   pmpcfg                         36   36   598   587
-  pmpcfg                         37   38   108    97
+  pmpcfg                         37   38  2850  2850
   pmpcfg                         39   39   719   662
   pmpcfg                         40   40   641   709
   pmpcfg                         41   41   640   711
-  pmpcfg                         42   42   108    97
+  pmpcfg                         42   42  2850  2850
   pmpcfg                         43   43   553   576
   pmpcfg                         44   44   576   555
-  pmpcfg                         45   46   108    97
+  pmpcfg                         45   46  2850  2850
   pmpcfg                         47   47   708   621
   pmpcfg                         48   48   624   674
   pmpcfg                         49   49   611   658
-  pmpcfg                         50   50   108    97
+  pmpcfg                         50   50  2850  2850
   pmpcfg                         51   51   550   556
   pmpcfg                         52   52   551   563
-  pmpcfg                         53   54   108    97
+  pmpcfg                         53   54  2850  2850
   pmpcfg                         55   55   682   614
   pmpcfg                         56   56   585   654
   pmpcfg                         57   57   584   649
-  pmpcfg                         58   58   108    97
+  pmpcfg                         58   58  2850  2850
   pmpcfg                         59   59   543   524
   pmpcfg                         60   60   546   557
-  pmpcfg                         61   62   108    97
+  pmpcfg                         61   62  2850  2850
   pmpcfg                         63   63   663   583
   pmpcfg                         64   64   566   648
   pmpcfg                         65   65   568   649
-  pmpcfg                         66   66   108    97
+  pmpcfg                         66   66  2850  2850
   pmpcfg                         67   67   478   504
   pmpcfg                         68   68   481   532
-  pmpcfg                         69   70   108    97
+  pmpcfg                         69   70  2850  2850
   pmpcfg                         71   71   645   546
   pmpcfg                         72   72   561   633
   pmpcfg                         73   73   559   627
-  pmpcfg                         74   74   108    97
+  pmpcfg                         74   74  2850  2850
   pmpcfg                         75   75   519   498
   pmpcfg                         76   76   518   526
-  pmpcfg                         77   78   108    97
+  pmpcfg                         77   78  2850  2850
   pmpcfg                         79   79   641   558
   pmpcfg                         80   80   554   634
   pmpcfg                         81   81   554   631
-  pmpcfg                         82   82   108    97
+  pmpcfg                         82   82  2850  2850
   pmpcfg                         83   83   506   484
   pmpcfg                         84   84   509   517
-  pmpcfg                         85   86   108    97
+  pmpcfg                         85   86  2850  2850
   pmpcfg                         87   87   631   534
   pmpcfg                         88   88   533   611
   pmpcfg                         89   89   534   608
-  pmpcfg                         90   90   108    97
+  pmpcfg                         90   90  2850  2850
   pmpcfg                         91   91   468   470
   pmpcfg                         92   92   468   468
-  pmpcfg                         93   94   108    97
+  pmpcfg                         93   94  2850  2850
   pmpcfg                         95   95   608   514
   pmpcfg                         96   96   516   593
   pmpcfg                         97   97   517   591
-  pmpcfg                         98   98   108    97
+  pmpcfg                         98   98  2850  2850
   pmpcfg                         99   99   458   461
   pmpcfg                        100  100   453   450
-  pmpcfg                        101  102   108    97
+  pmpcfg                        101  102  2850  2850
   pmpcfg                        103  103   589   495
   pmpcfg                        104  104   502   570
   pmpcfg                        105  105   490   554
-  pmpcfg                        106  106   108    97
+  pmpcfg                        106  106  2850  2850
   pmpcfg                        107  107   441   422
   pmpcfg                        108  108   442   451
-  pmpcfg                        109  110   108    97
+  pmpcfg                        109  110  2850  2850
   pmpcfg                        111  111   578   493
   pmpcfg                        112  112   500   574
   pmpcfg                        113  113   486   557
-  pmpcfg                        114  114   108    97
+  pmpcfg                        114  114  2850  2850
   pmpcfg                        115  115   436   427
   pmpcfg                        116  116   419   413
-  pmpcfg                        117  118   108    97
+  pmpcfg                        117  118  2850  2850
   pmpcfg                        119  119   572   478
   pmpcfg                        120  120   488   550
   pmpcfg                        121  121   475   533
-  pmpcfg                        122  122   108    97
+  pmpcfg                        122  122  2850  2850
   pmpcfg                        123  123   388   390
   pmpcfg                        124  124   387   381
-  pmpcfg                        125  126   108    97
+  pmpcfg                        125  126  2850  2850
   pmpcfg                        127  127   549   473
   priv                            0    0   685   767
   priv                            1    1   685   768

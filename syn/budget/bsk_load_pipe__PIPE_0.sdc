@@ -129,7 +129,7 @@ set budget_inputs {
   m_tlb_chk_cause                 2    3     0     0
   m_tlb_chk_fault                 -    -  1543  1587
   m_tlb_fault                     -    -  2136  2077
-  m_tlb_hit                       -    -  1561  1690
+  m_tlb_hit                       -    -  2850  2850
   m_tlb_miss                      -    -  1996  1986
   m_tlb_pa                        0    2  1461  1455
   m_tlb_pa                        3   11  1459  1453

@@ -17,7 +17,7 @@ set budget_inputs {
   m_tlb_chk_cause                 2    3     0     0
   m_tlb_chk_fault                 -    -  1565  1491
   m_tlb_fault                     -    -  2194  2171
-  m_tlb_hit                       -    -  1670  1690
+  m_tlb_hit                       -    -  2850  2850
   m_tlb_miss                      -    -  2002  1929
   m_tlb_pa                        0    2  1487  1488
   m_tlb_pa                        3   11  1485  1486

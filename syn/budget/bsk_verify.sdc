@@ -547,7 +547,7 @@ set budget_inputs {
   s_rxr_status                    3    3  1093  1069
   s_rxr_valid                     0    0  1910  1908
   s_rxr_valid                     1    1  1909  1907
-  s_rxr_value                     0  127   135   126
+  s_rxr_value                     0  127  2850  2850
   s_rxr_wake                      0    0  1353  1323
   s_rxr_wake                      1    1  1333  1316
   s_rxr_wake                      2    2  1327  1330
