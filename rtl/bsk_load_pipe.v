@@ -250,6 +250,8 @@ module bsk_load_pipe #(
   wire [`BSK_EVT_W-1:0] s4_nvul_evt_reg;
   wire s4_uncached_reg;
   wire s4_tlb_replay_reg;
+  wire s4_fill_valid_reg;
+  wire [`BSK_MSHR_W-1:0] s4_fill_mshr_reg;
 
   // Take the wait mark into S3
   reg s3_mark_reg;
@@ -526,6 +528,8 @@ module bsk_load_pipe #(
       .s4_nvul_evt_reg(s4_nvul_evt_reg),
       .s4_uncached_reg(s4_uncached_reg),
       .s4_tlb_replay_reg(s4_tlb_replay_reg),
+      .s4_fill_valid_reg(s4_fill_valid_reg),
+      .s4_fill_mshr_reg(s4_fill_mshr_reg),
       .s4_result_reg(s4_result_reg),
       .s4_report_reg(s4_report_reg)
   );
@@ -588,6 +592,8 @@ module bsk_load_pipe #(
       .s4_nvul_evt_reg(s4_nvul_evt_reg),
       .s4_uncached_reg(s4_uncached_reg),
       .s4_tlb_replay_reg(s4_tlb_replay_reg),
+      .s4_fill_valid_reg(s4_fill_valid_reg),
+      .s4_fill_mshr_reg(s4_fill_mshr_reg),
       .s4_result_reg(s4_result_reg),
       .s4_report_reg(s4_report_reg)
   );

@@ -104,13 +104,14 @@ module bsk_load_pipe_agu (
   localparam [LEN-1:0] WORD_BYTES = `BSK_WORD_BYTES;
 
   // Modulo SSN order, first strictly older than second
+  // The sign of the distance comes from a compare of the low bits and a zero
+  // distance from an equality, so neither waits for the whole subtraction.
   function automatic ssn_older;
     input [SSN-1:0] first;
     input [SSN-1:0] second;
-    reg [SSN-1:0] distance;
     begin
-      distance  = second - first;
-      ssn_older = (distance != {SSN{1'b0}}) && !distance[SSN-1];
+      ssn_older = (second != first) &&
+          ((second[SSN-1] == first[SSN-1]) != (second[SSN-2:0] < first[SSN-2:0]));
     end
   endfunction
 
@@ -153,6 +154,9 @@ module bsk_load_pipe_agu (
   // Add the sign-extended immediate
   wire [VA-1:0] agu_va = s_ld_base + {{(VA - `BSK_IMM_W) {s_ld_imm[`BSK_IMM_W-1]}}, s_ld_imm};
 
+  // Start the second part at the next word
+  wire [VA-1:0] second_va = {second_word_reg[VA-1:BYTE] + 1'b1, {BYTE{1'b0}}};
+
   // Pick the S1 fields
   reg s1_rx;
   reg [LQI-1:0] s1_lq_idx;
@@ -172,7 +176,7 @@ module bsk_load_pipe_agu (
       s1_size      = second_size_reg;
       s1_signed    = second_signed_reg;
       s1_ssn_older = second_ssn_older_reg;
-      s1_va        = {second_word_reg[VA-1:BYTE] + 1'b1, {BYTE{1'b0}}};
+      s1_va        = second_va;
       s1_word      = second_rx_reg ? second_word_reg : s1_va;
       s1_paddr     = second_paddr_reg;
     end else if (rx_take) begin
@@ -248,14 +252,17 @@ module bsk_load_pipe_agu (
   wire s1_drop = (s1_squash | ~s1_allocated) & ~s1_result;
 
   // Look up the DTLB
+  // A lookup comes only from an issue or a second part, so the request fields
+  // choose between those two and skip the rest of the S1 select.
   wire s1_lookup = ~s1_rx & ~s1_result & ~s1_is_sfence;
+  wire [`BSK_OP_W-1:0] lookup_op = second_valid_reg ? second_op_reg : s_ld_op;
   assign m_tlb_valid  = s1_valid & s1_lookup & s1_allocated;
-  assign m_tlb_va     = s1_va;
-  assign m_tlb_store  = s1_is_sc_amo;
-  assign m_tlb_atomic = s1_is_atomic;
+  assign m_tlb_va     = second_valid_reg ? second_va : agu_va;
+  assign m_tlb_store  = (lookup_op == `BSK_OP_SC) || (lookup_op == `BSK_OP_AMO);
+  assign m_tlb_atomic = m_tlb_store || (lookup_op == `BSK_OP_LR);
   assign m_tlb_len    = s1_len;
   assign m_tlb_ssn    = s1_ssn_older;
-  assign m_tlb_lq_idx = s1_lq_idx;
+  assign m_tlb_lq_idx = second_valid_reg ? second_lq_idx_reg : s_ld_lq_idx;
   assign m_tlb_part2  = second_valid_reg;
   assign m_tlb_first  = s1_split_first;
 

@@ -110,6 +110,8 @@ module bsk_load_pipe_fwd (
     output reg [`BSK_EVT_W-1:0] s4_nvul_evt_reg,
     output reg s4_uncached_reg,
     output reg s4_tlb_replay_reg,
+    output reg s4_fill_valid_reg,
+    output reg [`BSK_MSHR_W-1:0] s4_fill_mshr_reg,
     output reg s4_result_reg,
     output reg s4_report_reg
 );
@@ -134,13 +136,14 @@ module bsk_load_pipe_fwd (
   localparam [2:0] PATH_RESULT = 3'd6;
 
   // Modulo SSN order, first strictly older than second
+  // The sign of the distance comes from a compare of the low bits and a zero
+  // distance from an equality, so neither waits for the whole subtraction.
   function automatic ssn_older;
     input [SSN-1:0] first;
     input [SSN-1:0] second;
-    reg [SSN-1:0] distance;
     begin
-      distance  = second - first;
-      ssn_older = (distance != {SSN{1'b0}}) && !distance[SSN-1];
+      ssn_older = (second != first) &&
+          ((second[SSN-1] == first[SSN-1]) != (second[SSN-2:0] < first[SSN-2:0]));
     end
   endfunction
 
@@ -355,11 +358,12 @@ module bsk_load_pipe_fwd (
   );
 
   // Wake a miss on its fill
+  // The MSHR answer comes too late in S3 to compare its MSHR with the fill
+  // broadcast. That broadcast is registered instead, and S4 drops the FILL wake.
   wire s3_hit_fill_now = s3_fill_seen_reg | (wake_fill_valid & (wake_fill_mshr == s3_mshr_id_reg));
-  wire s3_ack_fill_now = s3_fill_seen_reg | (wake_fill_valid & (wake_fill_mshr == m_l1_s3_miss_id));
   wire [WAKE-1:0] s3_hit_left = s3_mshr_hit_reg ?
       (s3_hit_fill_now ? `BSK_WAKE_NOW : `BSK_WAKE_FILL) : `BSK_WAKE_MSHR;
-  wire [WAKE-1:0] s3_ack_left = s3_ack_fill_now ? `BSK_WAKE_NOW : `BSK_WAKE_FILL;
+  wire [WAKE-1:0] s3_ack_left = s3_fill_seen_reg ? `BSK_WAKE_NOW : `BSK_WAKE_FILL;
   wire s3_l1_miss = s3_l1_path & ~s3_l1_hit_reg;
   wire [WAKE-1:0] s3_miss_left = m_l1_s3_miss_ack ? s3_ack_left : s3_hit_left;
   wire [WAKE-1:0] s3_wake_left = s3_l1_miss ? s3_miss_left : s3_path_left;
@@ -372,9 +376,11 @@ module bsk_load_pipe_fwd (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s4_valid_reg <= 1'b0;
+      s4_valid_reg      <= 1'b0;
+      s4_fill_valid_reg <= 1'b0;
     end else begin
-      s4_valid_reg <= s3_valid_reg & ~(s3_squash & ~s3_result_reg);
+      s4_valid_reg      <= s3_valid_reg & ~(s3_squash & ~s3_result_reg);
+      s4_fill_valid_reg <= wake_fill_valid;
     end
   end
 
@@ -398,6 +404,7 @@ module bsk_load_pipe_fwd (
     s4_nvul_evt_reg   <= s3_forward ? {EVT{1'b0}} : evt_count;
     s4_uncached_reg   <= s3_uncached;
     s4_tlb_replay_reg <= (s3_path == PATH_TLB);
+    s4_fill_mshr_reg  <= wake_fill_mshr;
     s4_result_reg     <= s3_result_reg;
     s4_report_reg     <= s3_report_reg & ~s3_squash;
     s4_delay_reg      <= s3_delay;

@@ -74,6 +74,8 @@ module bsk_load_pipe_out (
     input wire [`BSK_EVT_W-1:0] s4_nvul_evt_reg,
     input wire s4_uncached_reg,
     input wire s4_tlb_replay_reg,
+    input wire s4_fill_valid_reg,
+    input wire [`BSK_MSHR_W-1:0] s4_fill_mshr_reg,
     input wire s4_result_reg,
     input wire s4_report_reg
 );
@@ -93,13 +95,14 @@ module bsk_load_pipe_out (
   localparam integer BITS_W4 = `BSK_BITS_W4;
 
   // Modulo SSN order, first strictly older than second
+  // The sign of the distance comes from a compare of the low bits and a zero
+  // distance from an equality, so neither waits for the whole subtraction.
   function automatic ssn_older;
     input [SSN-1:0] first;
     input [SSN-1:0] second;
-    reg [SSN-1:0] distance;
     begin
-      distance  = second - first;
-      ssn_older = (distance != {SSN{1'b0}}) && !distance[SSN-1];
+      ssn_older = (second != first) &&
+          ((second[SSN-1] == first[SSN-1]) != (second[SSN-2:0] < first[SSN-2:0]));
     end
   endfunction
 
@@ -204,7 +207,8 @@ module bsk_load_pipe_out (
   wire s4_cancelled = s4_from_l1_reg & m_l1_s4_cancel;
   wire [`BSK_RES_W-1:0] s4_status = s4_cancelled ? `BSK_RES_REPLAY : s4_status_reg;
   wire s4_store_now = store_woken(wake_st_valid, wake_st_ssn, s4_arg_reg);
-  wire s4_fill_now = wake_fill_valid & (wake_fill_mshr == s4_arg_reg[`BSK_MSHR_W-1:0]);
+  wire s4_fill_now = (wake_fill_valid & (wake_fill_mshr == s4_arg_reg[`BSK_MSHR_W-1:0])) |
+      (s4_fill_valid_reg & (s4_fill_mshr_reg == s4_arg_reg[`BSK_MSHR_W-1:0]));
   wire s4_complete_now = ~ssn_older(ssn_complete, s4_arg_reg);
   wire [WAKE-1:0] s4_wake_left = wake_after(
       s4_wake_reg, s4_store_now, s4_fill_now, wake_tlb, s4_complete_now
