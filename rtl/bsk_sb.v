@@ -94,6 +94,32 @@ module bsk_sb (
     end
   endfunction
 
+  // List the words that hold a byte of a line mask
+  function automatic [WORDS-1:0] mask_words;
+    input [LINE_BYTES-1:0] mask;
+    integer word;
+    begin
+      for (word = 0; word < WORDS; word = word + 1) begin
+        mask_words[word] = |mask[word*WORD+:WORD];
+      end
+    end
+  endfunction
+
+  // Keep the lowest word of a list, or word 0 of an empty list
+  function automatic [WORDS-1:0] lowest_word;
+    input [WORDS-1:0] words;
+    reg seen;
+    integer word;
+    begin
+      seen = 1'b0;
+      for (word = 0; word < WORDS; word = word + 1) begin
+        lowest_word[word] = words[word] && !seen;
+        seen = seen || words[word];
+      end
+      lowest_word[0] = lowest_word[0] || !seen;
+    end
+  endfunction
+
   // Compare SSNs modulo their width
   function automatic younger;
     input [SSN-1:0] a;
@@ -109,6 +135,7 @@ module bsk_sb (
   reg [LINE-1:0] line_reg[0:N-1];
   reg [LINE_BITS-1:0] data_reg[0:N-1];
   reg [LINE_BYTES-1:0] mask_reg[0:N-1];
+  reg [WORDS-1:0] words_reg[0:N-1];
   reg [SSN-1:0] cmp_ssn_reg[0:N-1];
   reg [SSN-1:0] top_ssn_reg[0:N-1];
   reg [N-1:0] uncached_reg;
@@ -142,6 +169,7 @@ module bsk_sb (
   reg [SLW:0] lane_head_reg[0:1];
   reg [SLW:0] lane_write_reg[0:1];
   reg [3:0] words_left_reg[0:1];
+  reg [1:0] write_fresh_reg;
   reg [IW-1:0] slot_entry_reg[0:2*SLOTS-1];
   reg [WORDS-1:0] slot_words_reg[0:2*SLOTS-1];
   reg last_lane_reg;
@@ -264,6 +292,8 @@ module bsk_sb (
       end
       if (entry_new[entry] || entry_new2[entry]) mask_reg[entry] <= entry_we[entry];
       else mask_reg[entry] <= mask_reg[entry] | entry_we[entry];
+      if (entry_new[entry] || entry_new2[entry]) words_reg[entry] <= mask_words(entry_we[entry]);
+      else words_reg[entry] <= words_reg[entry] | mask_words(entry_we[entry]);
 
       if (entry_new[entry]) begin
         line_reg[entry] <= fill_line;
@@ -298,14 +328,14 @@ module bsk_sb (
     integer lane;
     integer word;
     for (lane = 0; lane < 2; lane = lane + 1) begin
+      grant_words[lane] = words_reg[req_entry_reg[lane]];
       grant_count[lane] = 4'd0;
       for (word = 0; word < WORDS; word = word + 1) begin
-        grant_words[lane][word] = |mask_reg[req_entry_reg[lane]][word*WORD+:WORD];
         grant_count[lane] = grant_count[lane] + {3'd0, grant_words[lane][word]};
       end
       write_slot[lane]  = lane_write_reg[lane][SLW-1:0];
       write_entry[lane] = slot_entry_reg[{lane[0], write_slot[lane]}];
-      write_fresh[lane] = req_busy_reg[lane] && lane_write_reg[lane] == lane_tail_reg[lane] - 1'b1;
+      write_fresh[lane] = write_fresh_reg[lane];
     end
   end
 
@@ -373,20 +403,31 @@ module bsk_sb (
       // Write the first word of an entry in its grant cycle
       words_left[lane] = write_fresh[lane] ? grant_words[lane] :
           slot_words_reg[{lane[0], write_slot[lane]}];
+
+      // Take the lowest word of both lists before the choice, and select the
+      // word with the one-hot result, to keep the encoder off the write outputs
+      taken_bit[lane] = write_fresh[lane] ? lowest_word(grant_words[lane]) :
+          lowest_word(slot_words_reg[{lane[0], write_slot[lane]}]);
       low_bank = {BW{1'b0}};
-      for (word = WORDS - 1; word >= 0; word = word - 1) begin
-        if (words_left[lane][word]) low_bank = word[BW-1:0];
+      wr_data[lane*XLEN+:XLEN] = {XLEN{1'b0}};
+      wr_mask[lane*WORD+:WORD] = {WORD{1'b0}};
+      for (word = 0; word < WORDS; word = word + 1) begin
+        if (taken_bit[lane][word]) begin
+          low_bank = low_bank | word[BW-1:0];
+          wr_data[lane*XLEN+:XLEN] = wr_data[lane*XLEN+:XLEN] |
+              data_reg[write_entry[lane]][word*XLEN+:XLEN];
+          wr_mask[lane*WORD+:WORD] = wr_mask[lane*WORD+:WORD] |
+              mask_reg[write_entry[lane]][word*WORD+:WORD];
+        end
       end
+
       req_line[lane*LINE+:LINE] = lane_start[lane] ? start_line : line_reg[req_entry_reg[lane]];
       req_slot[lane*SLW+:SLW] = lane_start[lane] ? lane_tail_reg[lane][SLW-1:0] :
           req_slot_reg[lane];
-      wr_valid[lane] = lane_write_reg[lane] != lane_tail_reg[lane] &&
-          (!write_fresh[lane] || grant_ok[lane]);
+      wr_valid[lane] = (lane_write_reg[lane] != lane_tail_reg[lane] && !write_fresh[lane]) ||
+          (write_fresh[lane] && m_dr_grant_valid[lane] && !m_dr_grant_error[lane]);
       wr_slot[lane*SLW+:SLW] = write_slot[lane];
       wr_bank[lane*BW+:BW] = low_bank;
-      wr_data[lane*XLEN+:XLEN] = data_reg[write_entry[lane]][low_bank*XLEN+:XLEN];
-      wr_mask[lane*WORD+:WORD] = mask_reg[write_entry[lane]][low_bank*WORD+:WORD];
-      taken_bit[lane] = {{(WORDS - 1) {1'b0}}, 1'b1} << low_bank;
     end
   end
 
@@ -446,14 +487,31 @@ module bsk_sb (
   assign m_dr_wr_mask   = wr_mask;
   assign m_dr_release   = release_now;
 
+  // Find the lanes that write the slot of their open request next cycle
+  reg [1:0] fresh_next;
+  reg busy_next;
+  reg [SLW:0] tail_next;
+  reg [SLW:0] write_next;
+  always @(*) begin : fresh_slots
+    integer lane;
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      busy_next = lane_start[lane] || (req_busy_reg[lane] && !m_dr_grant_valid[lane]);
+      tail_next = lane_start[lane] ? lane_tail_reg[lane] + 1'b1 :
+          grant_bad[lane] ? lane_tail_reg[lane] - 1'b1 : lane_tail_reg[lane];
+      write_next = last_write[lane] ? lane_write_reg[lane] + 1'b1 : lane_write_reg[lane];
+      fresh_next[lane] = busy_next && write_next == tail_next - 1'b1;
+    end
+  end
+
   // Step the lanes
   // A failed grant hands its slot back at once. It is the youngest slot of the
   // lane, because a lane takes no new entry before its lookup is answered.
   always @(posedge clk) begin : lane_step
     integer lane;
     if (!rst_n) begin
-      req_busy_reg  <= 2'b00;
-      last_lane_reg <= 1'b1;
+      req_busy_reg    <= 2'b00;
+      write_fresh_reg <= 2'b00;
+      last_lane_reg   <= 1'b1;
       for (lane = 0; lane < 2; lane = lane + 1) begin
         lane_tail_reg[lane]  <= {(SLW + 1) {1'b0}};
         lane_head_reg[lane]  <= {(SLW + 1) {1'b0}};
@@ -462,6 +520,7 @@ module bsk_sb (
       end
     end else begin
       if (cached_start) last_lane_reg <= start_lane;
+      write_fresh_reg <= fresh_next;
       for (lane = 0; lane < 2; lane = lane + 1) begin
         if (lane_start[lane]) req_busy_reg[lane] <= 1'b1;
         else if (m_dr_grant_valid[lane]) req_busy_reg[lane] <= 1'b0;
