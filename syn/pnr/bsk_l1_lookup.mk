@@ -1,7 +1,11 @@
 # bsk_l1_lookup layout
 
-# Leave room beside the 16 tag macros
-# At 40% utilization clock tree synthesis could not place a clock buffer
-# between the macros (DPL-0036).
 export BSK_PNR_SIZE = full
-export CORE_UTILIZATION = 30
+
+# Leave room beside the 16 tag macros
+# With a 2 um side halo at 40% utilization, clock tree synthesis found no place
+# for a clock buffer between the macros (DPL-0036). A 4 um side halo keeps
+# rows between them at the default utilization.
+export MACRO_PLACE_HALO = 4 2
+
+export IO_CONSTRAINTS = $(BSK_ROOT)/syn/pnr/clock_pin.tcl
