@@ -146,7 +146,7 @@ stage of a `.ci/run` on commit 2db1ee9, which runs and judges every test as
 | Registered tests | every test passes, a failing one listed in `dv/known_issues.txt` | 204 of the 216 registered tests (40 unit, 176 top-level) pass. `top_stream`, `top_wbb_full`, `top_stream_table`, `top_miss_stream_dirty`, `top_atomic_dsc_pressure`, `top_atomic_dsc_ssn10`, `l1d_unit_strike_limit` and five starvation probes (`top_starve_set_one`, `top_starve_set_roll`, `top_starve_set_two_roll`, `top_starve_set_chase_roll`, `top_starve_set_two_chase_roll`) fail and are listed (see known issues) | `make coverage` (in the `.ci/run` on commit 2db1ee9) |
 | Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` (in the `.ci/run` on commit 2db1ee9) |
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` (in the `.ci/run` on commit 2db1ee9) |
-| Setup timing at 333 MHz | no negative setup slack (and the 150 ps wire margin that `make synth` sets itself on every path between units) | +55.3 ps worst setup, no failing endpoint, but 239 paths between units keep less than 150 ps (miss). All of them run from the fill's line register in the control pipe through the store probe into the MSHR allocation, which kept +173.0 ps on commit 5dd3309, before the MSHR fix of this tree. Not measured on this tree, whose L1 bank order was never synthesized | `make synth` (commit d4de3ed, and the same figures on commit 0deed0e with `bsk_dtlb` left as a black box) |
+| Setup timing at 333 MHz | no negative setup slack (and the 150 ps wire margin that `make synth` sets itself on every path between units) | +264.0 ps worst setup, no failing endpoint and no path between units under 150 ps. Six units miss their own budget files at synthesis (the table below), which layout must meet | `make synth` (a whole run of commit 869027c and runs of the changed units with `SYNTH_UNITS`) |
 | Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 6 of the 23 leaf units pass under the current budget. `bsk_mshr` misses setup at `WC` by 407.4 ps. `bsk_csr`, `bsk_l1_lanes`, `bsk_l1_probe`, `bsk_l1_lookup` and both load pipes miss setup (`bsk_l1_lookup` by 179.9 ps at `WC`, the load pipes by up to 65.6 ps at `WC` and 8.0 ps at `BC`), the load pipes also miss hold at `WC` by up to 1.5 ps and `bsk_lq` misses hold at `BC` by 3.4 ps. `bsk_dtlb` misses setup at `WC` by 69.0 ps, `bsk_dsc` by 62.4 ps and `bsk_verify` by 217.1 ps at `WC` and 47.5 ps at `BC`. `bsk_ssbf` (64 rows) misses setup by 68.6 ps at `WC` and 2.4 ps at `BC` and hold at `BC` by 2.3 ps. The other 5 were not laid out under it (miss, see below) | `make pnr` |
 | CI time | half an hour for lint, coverage, elab, formal and mutants | 4,926 s for a `.ci/run` on a clean clone of commit 2db1ee9 with an empty HOME, held to four of the eight cores while a layout run and test runs shared the machine (miss). The `.ci/run` of commit af9d9f5, the tree before it, took 3,067 s | `.ci/run` |
 
@@ -165,75 +165,51 @@ by the `make synth` flow itself and is not a figure of the specification. The
 synthesis README in `syn/` describes the run and gives the worst path of every
 pair of units.
 
-The figures below are of commit d4de3ed, from a whole run of commit c703619
-and later runs of the changed units with `SYNTH_UNITS`.
-A whole run of commit 0deed0e with `SYNTH_JOBS=2` on a shared
-machine gave the same stitched figures, but `bsk_dtlb` passed its 45-minute
-limit and was left as a black box, so paths through the DTLB were not timed
-and its row below is of the earlier run. `make synth` failed on both commits,
-because 239 paths between units keep less than 150 ps, and on commit 0deed0e
-also because the DTLB did not finish.
-
-`make synth` has not been run on this tree. The L1 bank order (`bsk_l1_banks.v`)
-and the fill changes that came with it (`bsk_l1_fill.v`, `bsk_l1_ctrl.v` and
-`bsk_l1d.v`) were committed after commit 0deed0e and were never synthesized, so
-no figure of this section covers them and their timing is not known (design
-review FB-5 and CR-4).
+The figures below are of this tree's RTL. A whole `make synth` of commit
+869027c failed on three paths between units into the SSBF's event count (66.0
+to 149.8 ps), which the SSBF now ends at a flop. The changed units were then
+synthesized again with `SYNTH_UNITS` on a copy of that run, and the stitched
+run passes. The synthesis README in `syn/` gives the steps.
 
 | Figure | Result |
 |---|---|
-| Worst stitched setup slack at 3.0 ns | +55.3 ps, no failing endpoint (`u_fill.w_line_reg` of the control pipe through the store probe into `wait_idx_reg` of the MSHR) |
-| Paths between units under 150 ps | 239, every one from `u_fill.w_line_reg` through the store probe into the MSHR allocation (`wait_idx_reg`), worst +55.3 ps |
+| Worst stitched setup slack at 3.0 ns | +264.0 ps, no failing endpoint (a `pmpaddr` register of the wiring levels into `wait_wb_reg` of the MSHR) |
+| Paths between units under 150 ps | none |
 | Worst hold slack (slow corner, ideal clock) | -10.0 ps, 280 endpoints, every one a `s_cresp_*` input into the MSHR fill-buffer macro |
-| Cells and area of the 23 units and the wiring levels | 571,149 cells, 120,774.6 um^2 |
+| Cells and area of the 23 units and the wiring levels | 572,117 cells, 121,296.5 um^2 |
 | RAM macros | 32 fakeram_256x64, 64 fakeregfile_128x64, 36 fakeregfile_64x64 |
 
-The whole run of commit c703619 missed 3.0 ns by 355.9 ps. Two changes removed
-its failing paths, and the control pipe's fill register is now the worst. The
-same path kept +173.0 ps on commit 5dd3309, before the MSHR fix (design review ME-1), which
-adds one flop per entry beside `err_reg` and no logic to this path in the RTL.
-The path now spends 363 ps in the fill register, which drives 36 loads, and
-1,097 ps in the MSHR from its input to `wait_idx_reg`. It was not compared gate
-by gate with the earlier netlist, so how the 117.7 ps were lost is not known.
-The miss is listed under known issues.
+The slack of each unit under its budget file follows. The load pipes, the
+store buffer, the lookup and the probe were timed on their netlists of this
+tree, and the other units by `syn/budget.sh` on the netlists of commit 705c42e,
+whose RTL of those units this tree keeps. Six units miss their budget.
 
-| Path | c703619 (ps) | d4de3ed (ps) |
-|---|---:|---:|
-| `s_pmpaddr` (now its registered copy) through the PMP check and the S3 miss into `s4_wake_reg` of load pipe 0 | -355.9 | +218.6 or more (the worst path into load pipe 0) |
-| `s_pmpaddr` into the MSHR allocation (`err_reg`, `wait_wb_reg`) | -347.6 | +55.3 or more (the worst path into the MSHR) |
-| `s_pmpaddr` into `s4_wake_reg` of load pipe 1 | -241.5 | +333.5 or more (the worst path into load pipe 1) |
-| `u_fill.w_line_reg` through the store probe and the MSHR into `s4_wake_reg` of load pipe 0 | +44.4 | +218.6 |
-
-The LSU registers `s_pmpcfg` and `s_pmpaddr` before the DTLB, which rule 4 of
-the interface specification allows (design review PM-1 and PM-2), and the load
-pipe forms its S3 wake for each MSHR answer from early signals (proved equal
-with `dv/mutants/eqy/bsk_load_pipe_fwd_wake.ys`).
-
-| Unit | Cells | Area (um^2) | Macros | Slack on its own under the unit budget (ps) |
+| Unit | Cells | Area (um^2) | Macros | Slack under its budget (ps) |
 |---|---:|---:|---|---:|
-| `bsk_fwd_pred` | 90,208 | 16,459.8 | 20 fakeregfile_128x64 | +574.4 |
-| `bsk_dtlb` | 74,720 | 10,159.2 | none | +255.7 |
-| `bsk_ssbf` | 68,975 | 14,859.7 | 24 fakeregfile_128x64 | +464.9 |
-| `bsk_sb` | 50,072 | 6,171.0 | none | +523.9 |
-| `bsk_mshr` | 38,308 | 5,828.3 | 4 fakeregfile_64x64 | +391.9 |
-| `bsk_l1_ctrl` | 36,683 | 6,291.3 | 8 fakeregfile_64x64 | +179.5 |
-| `bsk_sq` | 36,100 | 7,237.6 | 10 fakeregfile_128x64 | +1,134.4 |
-| `bsk_verify` | 31,799 | 4,163.7 | none | +659.5 |
-| `bsk_dsc` | 28,186 | 3,494.1 | none | +561.0 |
-| `bsk_wbb` | 24,720 | 3,585.0 | none | +1,252.3 |
-| `bsk_l1_banks` | 22,508 | 24,593.1 | 32 fakeram_256x64 | +1,047.6 |
-| `bsk_csr` | 8,403 | 1,190.1 | none | +1,331.9 |
-| `bsk_lq` | 8,038 | 3,831.1 | 10 fakeregfile_128x64 | +1,328.6 |
-| `bsk_load_pipe` (`PIPE=0`, `PIPE=1`) | 7,970 each | 1,160.7 each | none | +608.6 |
-| `bsk_ssn_tracker` | 6,301 | 763.2 | none | +825.4 |
-| `bsk_l1_lanes` | 6,263 | 792.0 | none | +1,262.8 |
-| `bsk_l1_lookup` | 5,672 | 4,407.2 | 16 fakeregfile_64x64 | +1,090.9 |
-| `bsk_store_pipe` | 5,411 | 785.5 | none | +706.9 |
-| `bsk_l1_probe` | 4,667 | 2,384.9 | 8 fakeregfile_64x64 | +719.9 |
-| `bsk_atomics` | 3,260 | 488.3 | none | +1,137.4 |
-| `bsk_snoop` | 2,534 | 408.4 | none | +1,444.6 |
-| `bsk_l1_flush` | 274 | 36.6 | none | +1,403.1 |
-| `bsk_lsu` wiring levels | 2,107 | 523.1 | none | |
+| `bsk_fwd_pred` | 90,208 | 16,459.8 | 20 fakeregfile_128x64 | +56.1 |
+| `bsk_dtlb` | 75,527 | 10,302.4 | none | +99.8 |
+| `bsk_ssbf` | 69,096 | 14,865.3 | 24 fakeregfile_128x64 | -16.4 |
+| `bsk_sb` | 49,056 | 6,201.3 | none | +35.9 |
+| `bsk_mshr` | 39,100 | 5,968.5 | 4 fakeregfile_64x64 | -11.1 |
+| `bsk_l1_ctrl` | 36,378 | 6,245.2 | 8 fakeregfile_64x64 | -17.7 |
+| `bsk_sq` | 36,100 | 7,237.6 | 10 fakeregfile_128x64 | +101.8 |
+| `bsk_verify` | 31,799 | 4,163.7 | none | +29.1 |
+| `bsk_dsc` | 28,186 | 3,494.1 | none | +11.1 |
+| `bsk_wbb` | 24,720 | 3,585.0 | none | +71.0 |
+| `bsk_l1_banks` | 24,292 | 24,816.9 | 32 fakeram_256x64 | +61.8 |
+| `bsk_csr` | 8,403 | 1,190.1 | none | +19.5 |
+| `bsk_lq` | 8,038 | 3,831.1 | 10 fakeregfile_128x64 | +349.9 |
+| `bsk_load_pipe` `PIPE=1` | 7,969 | 1,168.4 | none | -53.9 |
+| `bsk_load_pipe` `PIPE=0` | 7,969 | 1,168.4 | none | -53.9 |
+| `bsk_ssn_tracker` | 6,301 | 763.2 | none | +23.2 |
+| `bsk_l1_lanes` | 6,263 | 792.0 | none | +15.6 |
+| `bsk_l1_lookup` | 6,065 | 4,537.2 | 16 fakeregfile_64x64 | +9.3 |
+| `bsk_store_pipe` | 5,774 | 828.7 | none | +11.5 |
+| `bsk_atomics` | 3,260 | 488.3 | none | +57.6 |
+| `bsk_l1_probe` | 2,697 | 2,221.0 | 8 fakeregfile_64x64 | +42.3 |
+| `bsk_snoop` | 2,534 | 408.4 | none | +19.7 |
+| `bsk_l1_flush` | 274 | 36.6 | none | +91.4 |
+| `bsk_lsu` wiring levels | 2,108 | 523.2 | none | |
 
 `make pnr` lays out the units one at a time through the OpenROAD flow on ASAP7
 at 3.0 ns with the slow (`WC`) and fast (`BC`) corners, each under its unit
@@ -409,7 +385,7 @@ plan). The targets met and missed are in the results table.
 | Re-execution rate | Meets its target on all eleven Spike aliasing programs with the store-set predictor and delayed loads (0.20% to 2.39% on this tree, printed by `scripts/reexec_table.sh`). The per-program table in the test plan is of commit 5794131. The delay costs cycles: on that commit the `alias.c` programs ran 24% to 67% longer and the loop programs between 5% shorter and 72% longer than without it, 28.7% more cycles over all eleven. The largest remaining cause on the loop family is SSBF row and tag aliasing (275 of the re-executions that the monitor saw start), then loads with an untrained PC and restart stamps (227), which no longer train the predictor but are still re-executed, because the filter keeps no older stamp for the bytes. A load that is rightly delayed is never trained again, so the decay costs about one re-execution per colliding load PC every 24,576 committed loads |
 | Random-address streams | `top_stream_table` misses the target of two loads and one store per cycle at 1.997 loads and 0.998 stores per cycle, so the test fails and is listed in `dv/known_issues.txt`. Each store of the stream takes its own store-buffer entry, and every entry needs one control-pipe lookup, so the drain starts at most one entry per cycle, which is the demand. The store buffer also takes at most one store per cycle from the SQ. A cycle in which no lane can take its turn in the control pipe, or in which the buffer is full, is lost for good. No test measures a stream of stores to two alternating lines, which the drain now queues in one lane. `top_stream_random` keeps its aliases as a stress figure, where MISMATCH rollbacks and the replay behind them set the rate |
 | Fills with dirty victims | `top_miss_stream_dirty` misses the target at 0.257 lines per cycle (line fills on the response channel) against the 0.5 of the specification, so the test fails and is listed in `dv/known_issues.txt`. A stream whose every fill evicts a dirty line cannot reach the target. The response channel carries two Data beats and a WritebackAck per line (0.333 per cycle), and the 8 writeback-buffer entries, held 26.1 cycles on average, allow 0.306. The limit before was that every fill eviction wrote an SSBF row, so loads that had waited long behind the setup stores met events of other lines on their row and were re-executed one at a time at commit. The line marks (design review DV-1 to DV-3) leave the rows alone for lines that no uncommitted load can depend on. A mark can outlive its load by up to two turns of the LQ, and while any load that forwarded from a store already in the L1 is uncommitted, every eviction writes its row. `bsk_l1_marks_sva` watches L1 reads only, and forwarded loads are checked by the model of `l1d_unit`. The proof script `dv/mutants/eqy/bsk_l1_ctrl_split.ys` of an earlier split no longer reads the current files |
-| Timing at 333 MHz | `make synth` failed on commits d4de3ed and 0deed0e: +55.3 ps worst setup and no failing endpoint, but 239 paths between units keep less than the 150 ps wire margin that the flow sets itself. Every one runs from the fill's line register of the control pipe (`u_fill.w_line_reg`, 36 loads) through the store probe's same-cycle change compare into the MSHR allocation (`wait_idx_reg`). The same path kept +173.0 ps on commit 5dd3309, before the MSHR's wake-error bit (ME-1) was added, and the cause of the loss was not traced. A copy of the fill register for the probe, or a register stage on the probe's allocation, would take the path apart, but neither was tried. The synthesis is not placed, so the slack has no wires and no buffering. The registered PMP copy lags the ports by one cycle, which rule 4 of the interface specification covers. The L1 bank order of this tree was never synthesized, so its timing is not known |
+| Timing at 333 MHz | `make synth` passes on this tree: +264.0 ps worst setup, no path between units under the 150 ps wire margin. The last whole run was of commit 869027c, and the units changed since were run again with `SYNTH_UNITS` on a copy of it. The stitched pass does not carry over to the units laid out alone: six units miss their budget files at synthesis (`bsk_l1_ctrl`, `bsk_mshr`, `bsk_sb` at full size, `bsk_ssbf` and both load pipes), and layout lost 50 to 330 ps more on the units routed so far |
 | Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. `bsk_mshr`'s layout now times its ports from a fill-buffer clock pin with a hold margin of 20 ps, and a one-core run to clock tree synthesis repaired those paths before routing. The routed `bsk_mshr` of commit 345b742 keeps +26.2 ps (WC) and +20.6 ps (BC) of hold at sign-off |
 | Bounded proofs | Store-buffer order is bounded (depth 10), because k-induction does not close on it without helper invariants for the entries, the drain lanes and the watched byte's data, and a bounded check of 14 cycles had not passed cycle 11 after 10 minutes. The MSHR proof is unbounded at an MSHR cap of 2. At a cap of 4 its bounded run found the lost wake error (ME-1, now fixed), and after the fix a bounded run at that cap holds through 8 steps and then fails on a progress bound of the harness that was sized for a cap of 2, so no proof at a larger cap exists. The SSBF harness now stamps stores ahead of `ssn_verify` and squashes them, but lets stamps run at most 3 SSNs ahead |
 | `make coverage` | CI runs it in place of `make test`. Every cover point of the test plan was hit in the last `.ci/run`, and `dv/coverage/known_misses.txt` lists none. `c_corner_ssbf_replay_sb_full` is reached by `top_ssbf_resize_replay_slow` and `top_ssbf_resize_replay_first`. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset. `dv/coverage/coverage.vlt` excludes the lines that no legal stimulus reaches (state-machine defaults, a function that is never called, the DTLB victim fallback), each with a reason. The exclusions are by line number, so an edit of `bsk_atomics.v`, `bsk_dtlb.v`, `bsk_l1_atomic.v`, `bsk_sb.v`, `bsk_snoop.v`, `bsk_verify_rx.v`, `bsk_l1_ctrl.v`, `bsk_verify_decide.v`, `bsk_load_pipe_tag.v` or `bsk_load_pipe_fwd.v` must move them. Nothing checks that an exclusion still points at its line. The DTLB and store-buffer changes before commit bed765c moved three of them by two lines, so the coverage figures of the pre-flight run of that tree were taken with those three on the wrong lines, which commit bed765c moved back onto the default arms and the victim fallback. The figures in the results table come from the later run on commit 49be53d. `bsk_dsc.v` line 123 (`ssn_verify` behind the DSC head) and the all-zero way enable of `bsk_l1_victim` stay unreached |

@@ -144,45 +144,33 @@ insert them.
 
 ## Last run
 
-A whole `make synth` with `SYNTH_JOBS=2` of commit 0deed0e, on a machine
-shared with layout runs and test builds, took 111 minutes and failed. Its
-`bsk_dtlb` passed the 45-minute limit in technology mapping and was left as a
-black box, so no path through the DTLB was timed. The other 22 units were
-mapped (`bsk_fwd_pred` took 2,258 s, `bsk_l1_ctrl` 1,638 s). The stitched
-netlist without the DTLB has 497,062 cells and 110,720.0 um^2, the same
-macros as below, a worst setup slack of +55.3 ps with the same 239 paths
-between units under 150 ps, and the same hold figures. Both load pipes now
-have 8,250 cells and 1,210.6 um^2 and the store pipe 5,483 cells and
-790.2 um^2.
+A whole `make synth` with `SYNTH_JOBS=4` of commit 869027c took about 30
+minutes on an otherwise busy machine and failed on three paths between units,
+all from `u_sb/mask_reg[3][63]` through `bsk_l1_lanes`, `bsk_l1_banks` and
+`bsk_l1_ctrl` into the event count of `bsk_ssbf` (66.0, 117.7 and 149.8 ps).
+The last gate of that path was the SSBF's count select on `s_rw_valid`, which
+now meets only a flop (the count of the held event is added a cycle later).
+The changed units were then synthesized again with `SYNTH_UNITS` on a copy of
+that run: `bsk_ssbf` (commit 705c42e), both load pipes and `bsk_sb` (commit
+d8a777a), and `bsk_l1_lookup` and `bsk_l1_probe` (the RTL of this tree). Every
+other unit keeps its netlist of commit 869027c, whose RTL this tree keeps.
 
-No run has been made since. The L1 bank order in `bsk_l1_banks.v` and the fill
-changes in `bsk_l1_fill.v`, `bsk_l1_ctrl.v` and `bsk_l1d.v` came after commit
-0deed0e, so `bsk_l1_banks` and `bsk_l1_ctrl` of the tree have never been
-synthesized, and none of the figures here covers them.
+The stitched run of this tree's RTL passes. It has a worst setup slack of
++264.0 ps (a `pmpaddr` register of the wiring levels into `wait_wb_reg` of
+`bsk_mshr`), no path between units under 150 ps and 572,117 cells with
+121,296.5 um^2, with 32 fakeram_256x64, 64 fakeregfile_128x64 and 36
+fakeregfile_64x64 macros. The worst hold slack is -10.0 ps on 280 endpoints,
+all of them `s_cresp_*` inputs into the fill-buffer macro of `bsk_mshr` (see
+Hold).
 
-The run before it, a whole `make synth` with `SYNTH_JOBS=3`, mapped all 23
-units of commit 5c9b023 in about 25 minutes, most of it in `bsk_dtlb` (692 s) and
-`bsk_fwd_pred` (436 s). The run fails, because 239 paths between units keep
-less than 150 ps of setup slack. All of them run from the fill register of
-the control pipe through `bsk_l1_probe` into the wait table of `bsk_mshr`.
-
-The stitched netlist meets 3.0 ns with a worst setup slack of +55.3 ps and no
-failing endpoint. It has 571,149 cells and 120,774.6 um^2, with 32
-fakeram_256x64, 64 fakeregfile_128x64 and 36 fakeregfile_64x64 macros. The
-worst hold slack is -10.0 ps on 280 endpoints, all of them `s_cresp_*` inputs
-into the fill-buffer macro of `bsk_mshr` (see Hold). The worst paths of the
-five worst pairs of units follow.
-
-| Slack (ps) | From | To | Startpoint | Endpoint |
-|-----------:|------|----|------------|----------|
-| 55.3 | bsk_l1_ctrl | bsk_mshr | `u_l1d.u_ctrl/u_fill.w_line_reg[1]$_DFF_P_/Q` | `u_l1d.u_mshr/wait_idx_reg[26][0]$_DFFE_PP_/D` |
-| 150.3 | wiring | bsk_ssbf | `pmpaddr_reg[57]$_SDFF_PN0_/Q` | `u_ssbf/count_reg[0]$_SDFF_PN0_/D` |
-| 199.2 | port | bsk_sq | `s_ckpt_rb_id[1]` | `u_sq/m_wake_st_valid[0]$_SDFF_PN0_/D` |
-| 218.6 | bsk_l1_ctrl | bsk_load_pipe__PIPE_0 | `u_l1d.u_ctrl/u_fill.w_line_reg[1]$_DFF_P_/Q` | `g_load_pipe[0].u_load_pipe/u_fwd.s4_wake_reg[1]$_DFF_P_/D` |
-| 333.5 | bsk_l1_ctrl | bsk_load_pipe__PIPE_1 | `u_l1d.u_ctrl/u_fill.w_line_reg[1]$_DFF_P_/Q` | `g_load_pipe[1].u_load_pipe/u_fwd.s4_wake_reg[1]$_DFF_P_/D` |
-
-The per-unit table is in the README. Its budget slack is that of each unit
-under the earlier budget, which gave every port 40% of the period.
+The former failing path, into `u_ssbf/event_seen_reg`, kept +229.9 ps in the
+run of commit 705c42e. It arrived 2,760.7 ps after the edge and passed about
+60 gates: 830 ps in the store buffer's drain choice, 200 ps in the lanes,
+900 ps in the bank order and 735 ps in the control pipe's line event. The
+budget of this tree was derived from that run, and once the layout allowance
+is added the path no longer leaves the wire margin, so the budget gives its
+SSBF end no time (see Budget of this tree). With the lookup and probe of this
+tree the worst path into that flop keeps +340.5 ps.
 
 # Layout on ASAP7
 
@@ -441,39 +429,51 @@ every unit netlist under its budget, and it fails when a unit misses it.
 
 ### Budget of this tree
 
-The budget files of seven units were derived from the `make synth` run of
-commit 5c9b023: `bsk_l1_flush`, `bsk_snoop`, `bsk_ssn_tracker`, `bsk_csr`,
-`bsk_atomics` and `bsk_l1_lanes`, which were laid out under them, and
-`bsk_dtlb`, whose synthesis did not finish in the later run. The other 16
-were derived again with `BUDGET_UNITS` from the run of commit 0deed0e (see
-Last run), so every boundary that they share with the seven keeps its earlier
-time. The table gives each unit's slack under its own file, timed on the
-netlist of the run that the file came from. Nine units miss it, and
-`budget.sh` fails. Each miss lies on a stitched path that keeps less than the
-wire margin once the allowance is added, except in the load pipes. There the
-input bits `s_pr_cause[0]`, `[2]` and `[3]` take the time of the kept file of
-`bsk_atomics`, which gives its own side the whole period (2,850 ps), because
-no path through those bits was timed in the earlier run. The pinning rule
-cannot tell such a time from a real one. The short paths must be shortened in
-the RTL, or the kept units must be derived again, after which their layouts
-no longer count. The files of `bsk_l1_banks` and `bsk_l1_ctrl` come from
-netlists of commit 0deed0e, older than the L1 bank order of the tree, so they
-must be derived again after a `make synth` run of that RTL.
+Every budget file of this tree was derived in one run of `budget.sh` from the
+stitched synthesis of commit 705c42e (commit 869027c with the SSBF count
+change). The files before it came from four runs over several commits and no
+longer agreed on shared nets. Units derived while `bsk_dtlb` was a black box
+gave the pipes the whole period on the DTLB nets, the constant `s_pr_cause`
+bits pinned the load pipes' inputs to the end of the period, and the
+boundaries of `mode_way_en` and `lock_set` sat before the clock-to-output of
+their registers. The generator was then mended so that a net with an arrival
+but no timed path gives one time to its driver and every receiver, and
+`budget.sh` checks that no receiver starts before its driver ends. That
+changed only inputs with no loads (`m_tlb_hit` of the pipes, `s_rxr_value` of
+`bsk_verify` and 48 `pmpcfg` bits of `bsk_dtlb`).
+
+The table gives each unit's slack under its file, timed on the netlists of
+that run (full sizes). Six units miss it. The load pipes, `bsk_sb` and
+`bsk_l1_lookup` and `bsk_l1_probe` were synthesized again on their RTL of this
+tree under the same files. Both load pipes then miss by 53.9 ps on
+feedthroughs from `m_tlb_chk_fault` to `forward` and from `s_ld_base` through
+the address add to `m_tlb_va`, and `bsk_sb` keeps +35.9 ps at full size.
+`bsk_ssbf` misses by 16.4 ps at every size, because its input `s_rw_valid`
+ends the long path of Last run and takes the end of the period (2,850 ps), so
+the flop it feeds has no time left for its setup. Only a shorter path in the
+store buffer, the lanes, the bank order or the control pipe, followed by a new
+derivation, can move that boundary.
 
 | Unit | Slack (ps) | Unit | Slack (ps) |
 |------|-----------:|------|-----------:|
-| `bsk_atomics` | 59.6 | `bsk_load_pipe` `PIPE=0` | -16.4 |
-| `bsk_csr` | -1.5 | `bsk_load_pipe` `PIPE=1` | -16.4 |
-| `bsk_dsc` | 11.1 | `bsk_lq` | 311.9 |
-| `bsk_dtlb` | 97.9 | `bsk_mshr` | -77.3 |
-| `bsk_fwd_pred` | 55.1 | `bsk_sb` | -12.2 |
-| `bsk_l1_banks` | 76.9 | `bsk_snoop` | 20.7 |
-| `bsk_l1_ctrl` | -71.5 | `bsk_sq` | 144.2 |
-| `bsk_l1_flush` | 92.4 | `bsk_ssbf` | -83.1 |
-| `bsk_l1_lanes` | -17.6 | `bsk_ssn_tracker` | 23.2 |
-| `bsk_l1_lookup` | 34.6 | `bsk_store_pipe` | 13.5 |
-| `bsk_l1_probe` | 34.3 | `bsk_verify` | -105.3 |
-| | | `bsk_wbb` | 72.0 |
+| `bsk_atomics` | 57.6 | `bsk_load_pipe` `PIPE=0` | -2.2 |
+| `bsk_csr` | 19.5 | `bsk_load_pipe` `PIPE=1` | -5.5 |
+| `bsk_dsc` | 11.1 | `bsk_lq` | 349.9 |
+| `bsk_dtlb` | 99.8 | `bsk_mshr` | -11.1 |
+| `bsk_fwd_pred` | 56.1 | `bsk_sb` | -17.0 |
+| `bsk_l1_banks` | 61.8 | `bsk_snoop` | 19.7 |
+| `bsk_l1_ctrl` | -17.7 | `bsk_sq` | 101.8 |
+| `bsk_l1_flush` | 91.4 | `bsk_ssbf` | -16.4 |
+| `bsk_l1_lanes` | 15.6 | `bsk_ssn_tracker` | 23.2 |
+| `bsk_l1_lookup` | 32.6 | `bsk_store_pipe` | 11.5 |
+| `bsk_l1_probe` | 35.3 | `bsk_verify` | 29.1 |
+| | | `bsk_wbb` | 71.0 |
+
+Two limits of the generator are left. On many timed nets a receiver's time is
+later than its driver's (up to about 200 ps), because each receiver places its
+boundary from the slack at its own loads, so that time belongs to neither
+side. In a run with `BUDGET_UNITS`, a constant net still gives its receivers
+the kept driver's 2,850 ps, which the check cannot tell from a real time.
 
 ### Units that count from a macro clock
 
