@@ -589,22 +589,24 @@ unit that was never laid out is never counted as a pass.
 ## Runs on this tree
 
 The layout table of the README gives every unit's state, as `make
-pnr-report` found it on an output folder of its own (`PNR_OUT`), and the
-records in `pnr/runs/` hold the same lines. Each unit was started with
+pnr-report` found it on the output folders of this session, and the records in
+`pnr/runs/` hold the same lines. The units were started with
 
-    make pnr PNR_UNITS=<unit> PNR_CORES=3 PNR_OUT=<folder>
+    syn/pnr.sh with PNR_UNITS=<units> PNR_OUT=<folder>
 
-two units at a time, on a machine that a synthesis run and test builds shared
-(a load average of about 20 on 8 cores), so the run times are long. The commit
-of each layout is in its record.
+and two or three such runs side by side, small units on two cores and large
+ones on two or three, on a machine that test builds, unit syntheses and
+`.ci/run` shared. The commit of each layout is in its record. Every layout
+was made under the budget files of commit 3a3413c.
 
-| Units | Laid out from | Budget files from |
-|-------|---------------|-------------------|
-| `bsk_l1_flush`, `bsk_snoop`, `bsk_ssn_tracker`, `bsk_csr`, `bsk_atomics`, `bsk_l1_lanes` | commit 0deed0e | synthesis of commit 5c9b023 |
-| `bsk_wbb`, `bsk_l1_lookup`, `bsk_lq`, both load pipes | commit 0d3ce4d | synthesis of commit 0deed0e |
-| `bsk_store_pipe`, `bsk_l1_probe` | commit 49be53d | synthesis of commit 0deed0e |
+`bsk_l1_lookup` returns to 40% utilization with a side halo of 4 um on its 16
+macros, which leaves rows for the clock buffers that clock tree synthesis could
+not place at 2 um (DPL-0036). It and `bsk_l1_probe` place the clock pin at the
+middle of the bottom edge (`pnr/clock_pin.tcl`), which shortened the insertion
+delay of the probe's reference register at clock tree synthesis. `bsk_snoop`
+runs at 25%, because its 1,393 pins need more than the places on the die edge
+that 40% gives.
 
-`bsk_l1_lookup` stopped in clock tree synthesis at 40% utilization in an
-earlier run (DPL-0036, no place for a clock buffer between its 16 macros), so
-its settings lower the utilization to 30%. `bsk_snoop` runs at 25%, because
-its 1,393 pins need more than the places on the die edge that 40% gives.
+The cell counts at reduced size in Unit settings are of the commits named
+there. `bsk_ssbf` at 64 rows now has 37,567 cells after synthesis, and the
+4-entry `bsk_sb` of this tree, whose fill logic changed, was not synthesized alone.
