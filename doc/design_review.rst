@@ -1485,7 +1485,9 @@ what bounds the case.
        ``clash`` and ``borrow_first``. The RAM address is usually the
        tightest input of a bank.
      - Minor (timing)
-     - Open. Not timed, because no synthesis run was made of this change. The
+     - Open. ``make synth`` of a later tree times it. The stitched run passes,
+       and the worst path into a bank macro address pin keeps +948.2 ps, but
+       ``bsk_l1_banks`` has no layout under the budget of that tree. The
        proposed fix chooses the address of each copy from ``own_free`` and
        ``borrow`` and lets the clash decide only the grant.
      - None
