@@ -96,7 +96,7 @@ installs Spike and calls the test command.
 | `make synth` | Yosys with the slang front end and OpenSTA on ASAP7 at 333 MHz (outside CI) |
 | `make gls-synth` | Yosys netlist of the whole unit on ASAP7 cells and macros, at the reduced size of the gate-level test (outside CI) |
 | `make gls` | gate-level test: reset from X in Icarus, then `top_random` on that netlist in Verilator (each cell written as an assignment of its Liberty function) and a replay of its ports in Icarus on the platform's cell models (outside CI). It refuses a netlist of other RTL |
-| `make pnr` | Fails. 8 of the 23 leaf units pass under the budget of this tree. `bsk_sq` misses setup at `WC` by 113.7 ps and hold at `BC` by 0.8 ps, `bsk_l1_lookup` misses setup at `WC` by 34.7 ps, the `bsk_sb` run was killed for memory, and the other 12 were not laid out under this budget. `PNR_UNITS` names the units of one run, and `PNR_TARGET` stops the flow at an earlier target for a cheap check of a unit's floorplan or clock tree, which `make pnr` never counts as a pass. The units run side by side within the cores and memory of the machine (`PNR_CORES`, `PNR_LARGE_CORES`, `PNR_MEMORY_GB`). Every port delay of a unit is counted from the clock pin of one of its own registers (or of a macro in `bsk_mshr` and `bsk_l1_banks`), so the skew between the clock trees of two units is not in the unit budget, and the routed units have not been timed together |
+| `make pnr` | Fails. 8 of the 23 leaf units pass under the budget of this tree. `bsk_sq` misses setup at `WC` by 113.7 ps and hold at `BC` by 0.8 ps, `bsk_l1_lookup` misses setup at `WC` by 34.7 ps, the `bsk_sb` and `bsk_fwd_pred` runs were killed for memory in detailed routing, and the other 11 were not laid out under this budget. `PNR_UNITS` names the units of one run, and `PNR_TARGET` stops the flow at an earlier target for a cheap check of a unit's floorplan or clock tree, which `make pnr` never counts as a pass. The units run side by side within the cores and memory of the machine (`PNR_CORES`, `PNR_LARGE_CORES`, `PNR_MEMORY_GB`). Every port delay of a unit is counted from the clock pin of one of its own registers (or of a macro in `bsk_mshr` and `bsk_l1_banks`), so the skew between the clock trees of two units is not in the unit budget, and the routed units have not been timed together |
 
 Tests listed in `dv/known_issues.txt` may fail without failing `make test` or
 `make coverage`.
@@ -147,7 +147,7 @@ stage of a `.ci/run` on commit 2db1ee9, which runs and judges every test as
 | Lint | no warning from Verilator -Wall or slang on the simulation and ASAP7 builds and the bound checkers, every waiver with a reason | pass, no warning on any of the three builds | `make lint` (in the `.ci/run` on commit 2db1ee9) |
 | Elaboration | no unintended latch, combinational loop, undriven or multiply driven net | pass | `make elab` (in the `.ci/run` on commit 2db1ee9) |
 | Setup timing at 333 MHz | no negative setup slack (and the 150 ps wire margin that `make synth` sets itself on every path between units) | +264.0 ps worst setup, no failing endpoint and no path between units under 150 ps. Six units miss their own budget files at synthesis (the table below), which layout must meet | `make synth` (a whole run of commit 869027c and runs of the changed units with `SYNTH_UNITS`) |
-| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 8 of the 23 leaf units pass under the budget of this tree. `bsk_sq` misses setup at `WC` by 113.7 ps and hold at `BC` by 0.8 ps, `bsk_l1_lookup` misses setup at `WC` by 34.7 ps, the `bsk_sb` run was killed for memory, and the other 12 were not laid out under this budget. (miss, the layout table) | `make pnr` (units named with `PNR_UNITS`, not one whole run) |
+| Layout | every unit routed with no DRC violation and no negative setup or hold slack at both corners | 8 of the 23 leaf units pass under the budget of this tree. `bsk_sq` misses setup at `WC` by 113.7 ps and hold at `BC` by 0.8 ps, `bsk_l1_lookup` misses setup at `WC` by 34.7 ps, the `bsk_sb` and `bsk_fwd_pred` runs were killed for memory in detailed routing, and the other 11 were not laid out under this budget. (miss, the layout table) | `make pnr` (units named with `PNR_UNITS`, not one whole run) |
 | CI time | half an hour for lint, coverage, elab, formal and mutants | 4,926 s for a `.ci/run` on a clean clone of commit 2db1ee9 with an empty HOME, held to four of the eight cores while a layout run and test runs shared the machine (miss). The `.ci/run` of commit af9d9f5, the tree before it, took 3,067 s | `.ci/run` |
 
 The baseline of the re-execution figures, taken before the SSBF kept byte
@@ -246,7 +246,7 @@ in square micrometres.
 | `bsk_lq` | full | 8,534 | 3,958.1 | 40.9% | 203.9 | 26.7 | 421.8 | 16.2 | 0 | 0 | 3,938 | `f01d90ffc06f` | pass |
 | `bsk_sq` | full | 36,288 | 7,591.3 | 41.7% | -113.7 | 15.0 | 287.4 | -0.8 | 0 | 0 | 7,448 | `0b0b5a3e799a` | fail, setup-WC hold-BC |
 | `bsk_dtlb` | | | | | | | | | | | | | fail, not laid out under this budget |
-| `bsk_fwd_pred` | | | | | | | | | | | | | fail, not laid out under this budget |
+| `bsk_fwd_pred` | | | | | | | | | | | | | fail, the flow was killed for memory in detailed routing (see below) |
 
 Every budget file of this tree comes from one derivation (commit 3a3413c), so
 every layout made before it no longer counts, and their records are removed.
@@ -272,7 +272,11 @@ under this budget.
 
 The `bsk_sb` run (4 entries, three cores) was killed by the system for memory
 in detailed routing at 8.4 GB, while `bsk_fwd_pred` routed beside it and test
-builds ran, so it has no figures. The units without figures were not laid out
+builds ran, so it has no figures. The `bsk_fwd_pred` run (reduced tables, two
+cores), its first layout, was killed in the same way later at 11.4 GB, in the
+fourth pass of detailed routing with 1,558 violations left, while `.ci/run`
+ran beside it. A `bsk_l1_probe` run was stopped by hand in detailed routing to
+give its cores to `.ci/run`. The units without figures were not laid out
 under this budget in this session. Their last layouts under the earlier files
 are in the known issues with their figures.
 
@@ -283,8 +287,8 @@ unit on the RTL that lands, the gate-level test to pass on a netlist of that
 RTL, and no known or undecided data corruption or hang.
 
 - `make pnr` fails. 8 of the 23 leaf units pass under the budget of this tree,
-  `bsk_sq` and `bsk_l1_lookup` miss it, and the other 13 have no layout under
-  it (the layout table above).
+  `bsk_sq` and `bsk_l1_lookup` miss it, and the other 13 have no finished
+  layout under it (the layout table above).
 - The gate-level test has not run on this tree's RTL.
 - `make synth` passes on this tree (+264.0 ps, no path between units under
   150 ps), but six units miss their own budget files at synthesis.
@@ -333,7 +337,7 @@ plan). The targets met and missed are in the results table.
 | Hold in `make synth` | The stitched run reports hold slack without failing on it, because with an ideal clock and no wires the fix belongs to layout. Every failing hold endpoint (280, at -10.0 ps) is a `s_cresp_*` input that reaches the write address or data pin of the MSHR fill-buffer macro with no logic between. `bsk_mshr`'s layout now times its ports from a fill-buffer clock pin with a hold margin of 20 ps, and a one-core run to clock tree synthesis repaired those paths before routing. The routed `bsk_mshr` of commit 345b742 keeps +26.2 ps (WC) and +20.6 ps (BC) of hold at sign-off |
 | Bounded proofs | Store-buffer order is bounded (depth 10), because k-induction does not close on it without helper invariants for the entries, the drain lanes and the watched byte's data, and a bounded check of 14 cycles had not passed cycle 11 after 10 minutes. The MSHR proof is unbounded at an MSHR cap of 2. At a cap of 4 its bounded run found the lost wake error (ME-1, now fixed), and after the fix a bounded run at that cap holds through 8 steps and then fails on a progress bound of the harness that was sized for a cap of 2, so no proof at a larger cap exists. The SSBF harness now stamps stores ahead of `ssn_verify` and squashes them, but lets stamps run at most 3 SSNs ahead |
 | `make coverage` | CI runs it in place of `make test`. Every cover point of the test plan was hit in the last `.ci/run`, and `dv/coverage/known_misses.txt` lists none. `c_corner_ssbf_replay_sb_full` is reached by `top_ssbf_resize_replay_slow` and `top_ssbf_resize_replay_first`. The store-data stall point left the plan, because the store pipe asserts that port ready in every cycle outside reset. `dv/coverage/coverage.vlt` excludes the lines that no legal stimulus reaches (state-machine defaults, a function that is never called, the DTLB victim fallback), each with a reason. The exclusions are by line number, so an edit of `bsk_atomics.v`, `bsk_dtlb.v`, `bsk_l1_atomic.v`, `bsk_sb.v`, `bsk_snoop.v`, `bsk_verify_rx.v`, `bsk_l1_ctrl.v`, `bsk_verify_decide.v`, `bsk_load_pipe_tag.v` or `bsk_load_pipe_fwd.v` must move them. Nothing checks that an exclusion still points at its line. The DTLB and store-buffer changes before commit bed765c moved three of them by two lines, so the coverage figures of the pre-flight run of that tree were taken with those three on the wrong lines, which commit bed765c moved back onto the default arms and the victim fallback. The figures in the results table come from the later run on commit 49be53d. `bsk_dsc.v` line 123 (`ssn_verify` behind the DSC head) and the all-zero way enable of `bsk_l1_victim` stay unreached |
-| `make pnr` | Fails. 8 of the 23 leaf units pass under the budget of this tree. `bsk_sq` misses setup at `WC` by 113.7 ps and hold at `BC` by 0.8 ps, `bsk_l1_lookup` misses setup at `WC` by 34.7 ps, the `bsk_sb` run was killed for memory, and the other 12 were not laid out under this budget. Units not laid out under this budget, with their last layouts under the earlier budget files (not comparable, kept in the git history of `syn/pnr/runs/`): `bsk_mshr` -407.4 ps setup at `WC` (commit 345b742), `bsk_verify` -217.1 at `WC` and -47.5 at `BC` (fcc07c2), `bsk_dtlb` -69.0 at `WC` (fcc07c2), `bsk_ssbf` -68.6 at `WC`, -2.4 at `BC` and -2.3 of hold at `BC` (af9d9f5), both load pipes -65.6 at `WC` (f079d74), `bsk_l1_probe` -64.4 at `WC` (49be53d), `bsk_dsc` -62.4 at `WC` (b9ce542), `bsk_l1_lanes` -26.1 and `bsk_csr` -7.5 at `WC` (0deed0e). `bsk_l1_ctrl`, `bsk_l1_banks`, `bsk_sb` and `bsk_fwd_pred` have never been routed. Six units already miss their budget files at synthesis (`bsk_l1_ctrl` -17.7 ps, `bsk_mshr` -11.1, `bsk_ssbf` -16.4, `bsk_sb` -17.0 at full size, both load pipes -53.9), and layout lost 50 to 330 ps more than synthesis on the units routed so far (`bsk_sq` +101.8 ps at synthesis and -113.7 after routing), so the units that pass at synthesis with less than about 100 ps are expected to miss too. `bsk_ssbf` cannot meet its file, because its input `s_rw_valid` takes the end of the period. The fixes need shorter paths in the RTL (the SQ forwarding slot select, the MSHR match, the long store-buffer to SSBF event path and the others named in the synthesis README) and then a new derivation of the budget of the changed units. A large unit needed up to 13.7 GB in detailed routing, and a run beside another large one and test builds was killed for memory |
+| `make pnr` | Fails. 8 of the 23 leaf units pass under the budget of this tree. `bsk_sq` misses setup at `WC` by 113.7 ps and hold at `BC` by 0.8 ps, `bsk_l1_lookup` misses setup at `WC` by 34.7 ps, the `bsk_sb` and `bsk_fwd_pred` runs were killed for memory in detailed routing, and the other 11 were not laid out under this budget. Units not laid out under this budget, with their last layouts under the earlier budget files (not comparable, kept in the git history of `syn/pnr/runs/`): `bsk_mshr` -407.4 ps setup at `WC` (commit 345b742), `bsk_verify` -217.1 at `WC` and -47.5 at `BC` (fcc07c2), `bsk_dtlb` -69.0 at `WC` (fcc07c2), `bsk_ssbf` -68.6 at `WC`, -2.4 at `BC` and -2.3 of hold at `BC` (af9d9f5), both load pipes -65.6 at `WC` (f079d74), `bsk_l1_probe` -64.4 at `WC` (49be53d), `bsk_dsc` -62.4 at `WC` (b9ce542), `bsk_l1_lanes` -26.1 and `bsk_csr` -7.5 at `WC` (0deed0e). `bsk_l1_ctrl`, `bsk_l1_banks`, `bsk_sb` and `bsk_fwd_pred` have never been routed to the end. Six units already miss their budget files at synthesis (`bsk_l1_ctrl` -17.7 ps, `bsk_mshr` -11.1, `bsk_ssbf` -16.4, `bsk_sb` -17.0 at full size, both load pipes -53.9), and layout lost 50 to 330 ps more than synthesis on the units routed so far (`bsk_sq` +101.8 ps at synthesis and -113.7 after routing), so the units that pass at synthesis with less than about 100 ps are expected to miss too. `bsk_ssbf` cannot meet its file, because its input `s_rw_valid` takes the end of the period. The fixes need shorter paths in the RTL (the SQ forwarding slot select, the MSHR match, the long store-buffer to SSBF event path and the others named in the synthesis README) and then a new derivation of the budget of the changed units. A large unit needed up to 13.7 GB in detailed routing, and a run beside another large one and test builds was killed for memory |
 | Gate-level test | `make gls` passed on a netlist of commit 9fb16ba and was not run on this tree's RTL, in which the DTLB, MSHR, store buffer and verify pipe changed. Its first run on an earlier netlist failed the Icarus replay on an X from the DTLB wait table, where a rollback compared the never-reset fields of a free slot, and the match now takes only busy slots. The reset check passes with every synchronous reset kept as a library gate outside ABC, and may pass only because of that setting (an earlier netlist without the gates kept `s_ld_ready` X after reset, and `GLS_RESET_GATES=0 make gls-synth` makes such a netlist). Verilator builds a copy of the netlist with each cell as an assignment of its Liberty function, and the Icarus replay compares that copy with the platform's models. Cells are simulated without delays, and the bound checkers are left out of the netlist builds |
 | Mutant survivors | None are listed in `dv/mutants/known_survivors.txt`. M107 (the reset value of the predictor's rollback-pending flag) is proved equivalent with eqy (`dv/mutants/eqy/M107.eqy`, 1,188 of 1,188 partitions, 1,681 s), and `make mutants` checks that every row marked `equivalent` names a committed proof, which `make mutant-proofs` reruns. M130 (the lock and grant terms of the atomic engine's lane-idle test joined with `||`) is killed by the new `l1d_unit_atomics`, in which atomics arrive while drain lane 0 still holds slots whose words are written but not yet released. An sby proof (`dv/mutants/eqy/M130.sby`) had shown the row equivalent under a reading of the L1 atomic port rule in which the store buffer has released every slot when an atomic arrives. That stimulus breaks it, so the proof is kept but does not decide the row. The sentence "The store buffer is then empty" of that rule does not say whether held slots count, and a bound checker of the rule was written and left out of this tree, because it fired on `l1d_unit_atomics` and, through its request-hold property, on a top-level test in a cycle where the port values met the rule, which points at the checker rather than the RTL. M065 left the table with the fill's drop-mark register (proved equal with `dv/mutants/eqy/bsk_l1_fill_drop.eqy`). M062 is waived, which with M039 uses both waivers |
 | LR/SC at the top level | `top_resv_refetch` evicts the LR's line by set pressure and by a way disable, has another agent write it and lets it be fetched again between the LR's result and its commit. The ports do not show when the LR is verified, and the test does not reach the span between the LR's start cycle and its commit. Only `atomics_unit` drives events into that span and places two LRs in one verify group. The re-execution watch starts at the issue, a cycle or two before the L1 read, so an event in that gap fails the SC without need. |
