@@ -277,7 +277,7 @@ cores), its first layout, was killed in the same way later at 11.4 GB, in the
 fourth pass of detailed routing with 1,558 violations left, while `.ci/run`
 ran beside it. A `bsk_l1_probe` run was stopped by hand in detailed routing to
 give its cores to `.ci/run`. The units without figures were not laid out
-under this budget in this session. Their last layouts under the earlier files
+under this budget. Their last layouts under the earlier files
 are in the known issues with their figures.
 
 ## Release status

@@ -589,7 +589,7 @@ unit that was never laid out is never counted as a pass.
 ## Runs on this tree
 
 The layout table of the README gives every unit's state, as `make
-pnr-report` found it on the output folders of this session, and the records in
+pnr-report` found it on the output folders of the runs below, and the records in
 `pnr/runs/` hold the same lines. The units were started with
 
     syn/pnr.sh with PNR_UNITS=<units> PNR_OUT=<folder>
