@@ -253,8 +253,8 @@ every layout made before it no longer counts, and their records are removed.
 The rows with figures were laid out under these files by `syn/pnr.sh` with
 `PNR_UNITS` naming a few units, on a machine that test builds, unit
 syntheses and `.ci/run` shared (a load average of 10 to 24 on 8 cores), so
-the run times are long. Each record gives its commit and cores. `make pnr` has not been run as one whole run on this tree, so its time is
-not known. The large units took 5,345 s (`bsk_wbb`) and 7,448 s (`bsk_sq`) on
+the run times are long. Each record gives its commit and cores. `make pnr`
+has not been run as one whole run on this tree, so its time is not known. The large units took 5,345 s (`bsk_wbb`) and 7,448 s (`bsk_sq`) on
 three cores here.
 
 `bsk_sq` misses setup at `WC` by 113.7 ps and hold at `BC` by 0.8 ps. Its
@@ -277,8 +277,8 @@ cores), its first layout, was killed in the same way later at 11.4 GB, in the
 fourth pass of detailed routing with 1,558 violations left, while `.ci/run`
 ran beside it. A `bsk_l1_probe` run was stopped by hand in detailed routing to
 give its cores to `.ci/run`. The units without figures were not laid out
-under this budget. Their last layouts under the earlier files
-are in the known issues with their figures.
+under this budget. Their last layouts under the earlier files are in the
+known issues with their figures.
 
 ## Release status
 
